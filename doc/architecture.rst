@@ -196,11 +196,62 @@ ready travel beside the struct.
    inside the controller.
 
 ``ib_periph_req_t`` / ``ib_periph_rsp_t`` (load-store unit to the peripheral port)
-   A single-cycle read or write; read data in the next cycle; the port never waits (the
-   reference document's peripheral bus, *VSBUS Protocol*).
+   A read or write request, held until the peripheral answers ``ready``; with ``ready`` high in
+   the cycle after the request the access completes in one cycle (the reference document's
+   peripheral bus, *VSBUS Protocol*, is this case). Read data and ``err`` are valid with
+   ``ready``. The fault collector completes a request that waits past its programmed limit with
+   ``err``; ``err`` on a load is a precise load access fault, on a store an imprecise error
+   event (the store has retired).
 
-``ib_err_event_t`` (memories to the fault collector)
-   Corrected or uncorrected error, source, word address and syndrome, one per source a cycle.
+``ib_ic_req_t`` / ``ib_ic_rsp_t`` (frontend to I-cache)
+   An 8-byte aligned fetch-block address with a tag and the privilege, valid/ready. The
+   frontend requests only with a free response slot of its own, so responses have no ready;
+   they return in request order with any latency, carry the request's tag, and the frontend
+   drops a response whose tag is stale. ``icache_kill`` drops every outstanding response.
+   ``bus_err`` per 32-bit word marks an access fault (bus error on the refill, or a parity
+   error that persisted after one refetch); it becomes a trap only if such an instruction
+   reaches writeback.
+
+``ib_maint_req_t`` (backend and cache-control registers to the caches)
+   Invalidate, clean or flush of one line or of the whole cache, valid/ready and a ``done``
+   pulse when finished. ``fence.i`` sends an invalidate-all to the I-cache after the store
+   buffer and the D-cache's dirty lines of the written range are clean (the D-cache is
+   cleaned whole by ``fence.i``); the refetch starts after ``done``.
+
+``ib_dc_req_t`` / ``ib_dc_rsp_t`` (load-store unit to D-cache)
+   Loads, LR, SC, AMOs and the three ``cbo`` operations, from execute or memory, each with one
+   response in order and no response ready; a cached load hit answers in the cycle after its
+   grant, as DTCM does. Committed stores come from the store buffer and get no response. The
+   request carries the attribute of its address (``ib_pma_e``) and the privilege. ``rdata`` is
+   the lane-aligned corrected word; ``bus_err`` and ``ecc_err`` are precise access faults.
+   ``dcache_kill`` drops the response of a flushed load.
+
+``ib_sysreg_req_t`` / ``ib_sysreg_rsp_t`` (load-store unit to the core-local registers)
+   See "System-register bus" below.
+
+``ib_irq_req_t`` / ``ib_irq_ctx_t`` (interrupt controller and core)
+   The controller's registered winner (source, level, handler address) with ``valid``; the
+   core's ``ack`` with the interrupted context on entry, its ``mret`` pulse, and the
+   controller's top-of-stack context that the core restores on ``mret`` (``doc/irq.rst``).
+
+``ib_dbg_reg_req_t`` / ``ib_dbg_mem_req_t`` (debug module and core)
+   Halt request (level), resume request (pulse), halted and running status; abstract GPR and
+   CSR access while halted, one request at a time; memory access through the load-store unit's
+   debug port with valid/ready and one response in order (``doc/debug.rst``).
+
+``ib_pmp_region_t`` (CSR file to the PMP checkers)
+   One region's ``pmpcfg`` fields and ``pmpaddr`` as the CSR file holds them, for the checkers
+   in F1/F2 and in the memory stage.
+
+``ib_err_event_t`` (memories, caches, AXI masters, peripheral port and watchdogs to the fault
+collector)
+   Corrected, uncorrected or fatal; source, address, syndrome, cache way, AXI ID, byte enables
+   of a lost store and the master. One event per source a cycle; the fault collector logs every
+   one (``doc/fault.rst``).
+
+``ib_err_inject_t`` (fault collector to each TCM and cache array)
+   Armed by the fault collector's injection registers: flip the bits of ``mask`` in the
+   codeword of the next read or write of the word at ``addr``, then pulse ``done``.
 
 ``ib_retire_t`` (backend to the testbench checker)
    Per slot: PC, raw instruction, destination and value, memory effect, trap or interrupt and
@@ -213,20 +264,60 @@ Memory map
 ----------
 
 ==================== ============ =============== ==============================================
-Region               Base         Size            Path
+Region               Base         Size            Path and attribute
 ==================== ============ =============== ==============================================
 ITCM                 0x1000_0000  ``ItcmBytes``   fetch port and core data port of the ITCM
 DTCM                 0x2000_0000  ``DtcmBytes``   core data port of the DTCM
-Peripheral port      0x4000_0000  16 MiB          32-bit single-cycle port, uncached, in order
-Core-local registers 0x5000_0000  64 KiB          interrupt controller, timer, fault collector
-                                                  (later)
-Device               0x6000_0000  512 MiB         AXI data master, uncached, in order (later)
-Memory               0x8000_0000  2 GiB           AXI masters through the caches (later)
+Peripheral port      0x4000_0000  16 MiB          32-bit peripheral port, in order,
+                                                  non-speculative
+Core-local registers 0x5000_0000  64 KiB          system-register bus, in order,
+                                                  non-speculative
+Device               0x6000_0000  512 MiB         AXI data master, ``PMA_DEVICE``: in order,
+                                                  non-speculative, one access at a time, no
+                                                  fetch, no LR/SC or AMO
+Memory               0x8000_0000  1 GiB           ``PMA_CACHED``: I-cache and D-cache over the
+                                                  two AXI masters; fetch, LR/SC and AMOs
+Uncached memory      0xC000_0000  1 GiB           AXI data master, ``PMA_UNCACHED``: single
+                                                  accesses, loads may be speculative, no fetch,
+                                                  no LR/SC or AMO
 ==================== ============ =============== ==============================================
 
 An access outside these regions, or to a region whose unit is not built, raises an access
-fault. The AXI slave port sees ITCM and DTCM at the same addresses and answers DECERR elsewhere.
+fault; so do a fetch outside ITCM and Memory and an LR, SC or AMO outside DTCM and Memory.
+The AXI slave port sees ITCM and DTCM at the same addresses and answers DECERR elsewhere.
 The reset PC is ``boot_addr_i``.
+
+System-register bus
+~~~~~~~~~~~~~~~~~~~
+
+The core-local register window at 0x5000_0000 is reached from the load-store unit over
+``ib_sysreg_req_t``: a request is one cycle of ``valid`` with write enable, byte offset, byte
+enables, write data and the privilege; ``rdata`` and ``err`` come in the next cycle; the bus
+never waits. Address bits [15:12] select a 4 KiB block:
+
+===== ============ ===================================================================
+Block Offset       Target
+===== ============ ===================================================================
+0     0x0000       interrupt controller (``doc/irq.rst``)
+1     0x1000       machine timer and software interrupt (``doc/irq.rst``)
+2     0x2000       fault collector: logs, timeouts, watchdogs, injection, safe state
+                   (``doc/fault.rst``)
+3     0x3000       whole-cache maintenance and cache status (``doc/dcache.rst``)
+===== ============ ===================================================================
+
+``err`` (an unmapped block or register, a write to a read-only or locked register, any U-mode
+access) is a precise access fault of the load or store. Like peripheral accesses, these
+accesses wait for ``lsu_nonspec`` and an empty store buffer, because a read may have a side
+effect (claiming an interrupt).
+
+Peripheral port
+~~~~~~~~~~~~~~~
+
+The port of the reference document's peripheral bus (*VSBUS Protocol*) completes an access in
+one cycle. Sequencer registers that need wait states answer with ``pp_ready_i`` low; the
+request stays on the port until ``pp_ready_i`` is high. An error answer (``pp_err_i``) and a
+wait past the fault collector's limit complete the access with an error: a precise access fault
+on a load, an imprecise error event on a store.
 
 Clocks and resets
 -----------------

@@ -69,23 +69,27 @@ ITCM and DTCM appear at their core addresses; everything else answers DECERR. IN
 bursts, narrow transfers, byte strobes, several outstanding transactions; FIXED bursts and
 illegal WRAP lengths answer SLVERR; a double-bit ECC error answers SLVERR.
 
-Peripheral port (32-bit, single cycle), ``pp_``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Peripheral port (32-bit), ``pp_``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 =============== === ===== ========================================================================
 Port            Dir Width Description
 =============== === ===== ========================================================================
-``pp_rd_o``     out 1     read request, one cycle
-``pp_wr_o``     out 1     write request, one cycle
+``pp_rd_o``     out 1     read request, held until ``pp_ready_i``
+``pp_wr_o``     out 1     write request, held until ``pp_ready_i``
 ``pp_addr_o``   out 32    word-aligned byte address in the window 0x4000_0000..0x40FF_FFFF
 ``pp_be_o``     out 4     byte enables
 ``pp_wdata_o``  out 32    write data, lane aligned
-``pp_rdata_i``  in  32    read data, sampled in the cycle after ``pp_rd_o``
+``pp_rdata_i``  in  32    read data, valid with ``pp_ready_i``
+``pp_ready_i``  in  1     the request completes; high in the cycle after the request completes
+                          it in one cycle (tie high for a peripheral without wait states)
+``pp_err_i``    in  1     the request completes with an error (valid with ``pp_ready_i``)
 =============== === ===== ========================================================================
 
-The port never waits: a peripheral answers every read in the next cycle (the reference
-document's peripheral bus, *VSBUS Protocol*). Accesses are in program order and never
-speculative.
+A peripheral without wait states ties ``pp_ready_i`` high and answers every read in the next
+cycle (the reference document's peripheral bus, *VSBUS Protocol*). Accesses are in program
+order and never speculative. A request waiting past the fault collector's limit is completed
+with an error (``doc/architecture.rst``, "Peripheral port").
 
 APB4 debug port (``dbg_clk_i`` domain), ``dbg_p``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

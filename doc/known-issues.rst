@@ -23,6 +23,9 @@ Features not yet built
   safe state): not built; ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` stay low and the
   TCMs' error events are not logged anywhere at the top level.
 
+* Peripheral wait states and errors: ``pp_ready_i`` and ``pp_err_i`` are ports of ``ib_top``,
+  but the load-store unit still completes every access in one cycle and ignores both.
+
 Data loss and hangs that these leave open
 -----------------------------------------
 

@@ -1,6 +1,7 @@
-// ib_periph_if: the 32-bit single-cycle peripheral port. The DUT requests in one cycle
-// (rd or wr); the test bench's peripheral model answers a read in the next cycle. cb samples the
-// request just before the edge and drives the read data 100 ps after it.
+// ib_periph_if: the 32-bit peripheral port. The DUT holds a request (rd or wr) until the
+// peripheral model answers ready in a later cycle (ready high at reset: single cycle); read data
+// and err are valid with ready. cb samples the request just before the edge and drives the
+// answer after it.
 interface ib_periph_if (
   input logic clk_i,
   input logic rst_ni
@@ -11,11 +12,13 @@ interface ib_periph_if (
   logic [3:0]  be;
   logic [31:0] wdata;
   logic [31:0] rdata;
+  logic        ready = 1'b1;
+  logic        err = 1'b0;
 
   clocking cb @(posedge clk_i);
     default input #1step output #0;
     input rst_ni;
     input rd, wr, addr, be, wdata;
-    output rdata;
+    output rdata, ready, err;
   endclocking
 endinterface

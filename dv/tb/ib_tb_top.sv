@@ -236,6 +236,8 @@ module ib_tb_top;
     .pp_be_o       (u_pp.be),
     .pp_wdata_o    (u_pp.wdata),
     .pp_rdata_i    (u_pp.rdata),
+    .pp_ready_i    (u_pp.ready),
+    .pp_err_i      (u_pp.err),
     // APB4 debug port
     .dbg_psel_i    (u_apb.psel),
     .dbg_penable_i (u_apb.penable),

@@ -246,6 +246,8 @@ module ib_tb_netlist;
     .pp_be_o       (pp_be),
     .pp_wdata_o    (pp_wdata),
     .pp_rdata_i    (32'h0),
+    .pp_ready_i    (1'b1),
+    .pp_err_i      (1'b0),
     // APB4 debug port
     .dbg_psel_i    (1'b0),
     .dbg_penable_i (1'b0),

@@ -660,6 +660,10 @@ module ib_lsu #(
   logic unused_snoop_offset;
   assign unused_snoop_offset = ^dtcm_snoop_addr_i[2:0];
 
+  // The peripheral port's ready and err are not used yet: every access completes in one cycle.
+  logic unused_periph_status;
+  assign unused_periph_status = periph_rsp_i.ready ^ periph_rsp_i.err;
+
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------------------------
   // Assertions

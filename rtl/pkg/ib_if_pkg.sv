@@ -305,8 +305,11 @@ package ib_if_pkg;
   } ib_tcm_wide_rsp_t;
 
   // =============================================================================================
-  // 32-bit single-cycle peripheral port. A request is one cycle of rd or wr; the read data is
-  // valid in the cycle after the request. The port never waits.
+  // 32-bit peripheral port. A request is rd or wr with its address, held until the peripheral
+  // answers ready in the cycle after it (ready = 1 there completes a request in one cycle,
+  // the single-cycle case); read data and err are valid in the cycle ready is high. A request
+  // still waiting after the fault collector's limit is completed by the fault collector with
+  // err (doc/architecture.rst, "Peripheral port").
   // =============================================================================================
   typedef struct packed {
     logic        rd;
@@ -316,7 +319,11 @@ package ib_if_pkg;
     logic [31:0] wdata;
   } ib_periph_req_t;
 
-  typedef struct packed {logic [31:0] rdata;} ib_periph_rsp_t;
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        ready;               // the request of the previous cycle(s) completes now
+    logic        err;                 // it completes with an error (access fault on a load)
+  } ib_periph_rsp_t;
 
   // =============================================================================================
   // Memory error events, towards the fault collector. One event per source a cycle.
@@ -331,18 +338,42 @@ package ib_if_pkg;
     ERR_SRC_DTCM_SCRUB = 4'd6,
     ERR_SRC_ICACHE     = 4'd7,
     ERR_SRC_DCACHE     = 4'd8,
-    ERR_SRC_AXI_TIMEOUT = 4'd9,
-    ERR_SRC_PERIPH_TIMEOUT = 4'd10,
-    ERR_SRC_RETIRE_WDT = 4'd11
+    ERR_SRC_AXI_TIMEOUT = 4'd9,       // a response missing past its limit (id: the AXI ID)
+    ERR_SRC_PERIPH_TIMEOUT = 4'd10,   // peripheral port: error response or wait past limit
+    ERR_SRC_RETIRE_WDT = 4'd11,
+    ERR_SRC_WINDOW_WDT = 4'd12,
+    ERR_SRC_AXI_WRITE = 4'd13,        // SLVERR or DECERR on a posted store or a write-back
+    ERR_SRC_TCM_RMW = 4'd14,          // partial store lost to a double-bit error (fatal)
+    ERR_SRC_AXI_READ = 4'd15          // SLVERR or DECERR on a refill or uncached load
   } ib_err_src_e;
 
+  // One event of one source in one cycle. Exactly one of corrected, uncorrected and fatal is
+  // set when the event is valid; an all-zero event is no event. way: the cache way, id: the
+  // AXI ID (0 where there is none), be: byte enables of a lost store, master: 0 data, 1
+  // instruction (AXI sources only).
   typedef struct packed {
     logic        corrected;           // single-bit error corrected (and scrubbed)
-    logic        uncorrected;         // double-bit error, or a timeout
+    logic        uncorrected;         // double-bit error, bus error or a timeout
+    logic        fatal;               // data lost, or a watchdog expiry
     ib_err_src_e src;
-    logic [31:0] addr;                // byte address of the word
-    logic [6:0]  syndrome;
+    logic [31:0] addr;                // byte address of the word, or the AXI address
+    logic [6:0]  syndrome;            // SECDED syndrome, parity (bit 0), or AXI resp (1:0)
+    logic [1:0]  way;
+    logic [3:0]  id;
+    logic [3:0]  be;
+    logic        master;
   } ib_err_event_t;
+
+  // Error injection, from the fault collector's registers to one memory. While armed, the
+  // memory flips the bits of mask in the codeword of the next access of the selected kind
+  // (on_write: the next write stores the flipped codeword; else the next read sees it) to
+  // the word at addr, then pulses done. The target's own select is in the fault collector.
+  typedef struct packed {
+    logic        armed;
+    logic        on_write;
+    logic [31:0] addr;                // byte address of the word
+    logic [38:0] mask;                // bits of the stored codeword to flip (one or two)
+  } ib_err_inject_t;
 
   // =============================================================================================
   // APB4 debug port (debug clock domain), 4 KiB register space
@@ -376,6 +407,182 @@ package ib_if_pkg;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // =============================================================================================
+  // Frontend <-> I-cache. Request valid/ready; the frontend sends a request only when it holds
+  // a free slot for its response (its own credit count), so responses have no ready. Responses
+  // return in request order with any latency and carry the request's tag; kill drops every
+  // outstanding response (the I-cache still finishes its refills, but answers nothing more for
+  // requests accepted before kill). A response whose tag is not the frontend's current tag is
+  // dropped by the frontend.
+  // =============================================================================================
+  localparam int unsigned IcTagBits = 2;
+
+  typedef struct packed {
+    logic [31:0]          addr;       // 8-byte aligned fetch-block address
+    logic [IcTagBits-1:0] tag;        // changes on every redirect
+    logic                 user;       // fetch in U-mode (ARPROT[0] = 0 then; PMP is separate)
+  } ib_ic_req_t;
+
+  typedef struct packed {
+    logic [63:0]          data;       // fetch block, little-endian halfwords
+    logic [IcTagBits-1:0] tag;
+    logic [1:0]           bus_err;    // per 32-bit word: access fault (bus error, parity twice)
+  } ib_ic_rsp_t;
+
+  // =============================================================================================
+  // Cache maintenance of a whole cache or one line (fence.i, cbo.*, the cache-control
+  // registers). valid/ready for the request; done pulses once the operation has finished
+  // (every dirty line written back and acknowledged for clean and flush).
+  // =============================================================================================
+  typedef enum logic [1:0] {
+    MAINT_INVAL = 2'd0,               // invalidate (dirty data is dropped)
+    MAINT_CLEAN = 2'd1,               // write back dirty data, keep the line valid
+    MAINT_FLUSH = 2'd2                // write back dirty data, then invalidate
+  } ib_maint_op_e;
+
+  typedef struct packed {
+    ib_maint_op_e op;
+    logic         all;                // the whole cache, else the line of addr
+    logic [31:0]  addr;
+  } ib_maint_req_t;
+
+  // =============================================================================================
+  // Physical memory attributes of an address (doc/architecture.rst, "Memory map")
+  // =============================================================================================
+  typedef enum logic [1:0] {
+    PMA_CACHED   = 2'd0,              // Memory region: through the D-cache
+    PMA_UNCACHED = 2'd1,              // Uncached region: single accesses, may be speculative
+    PMA_DEVICE   = 2'd2               // Device region: in order, never speculative
+  } ib_pma_e;
+
+  // =============================================================================================
+  // Load-store unit -> D-cache (and its uncached and device paths). Request valid/ready. The
+  // LSU presents a load, LR, SC, AMO or cache-block operation from execute or memory; each of
+  // them gets exactly one response, in request order, with no ready (the LSU always takes it);
+  // a cached load that hits answers in the cycle after its grant. A store comes from the store
+  // buffer after it is committed and gets no response: its acceptance is its completion (a
+  // bus error on it later is an imprecise error event). Device loads are presented only when
+  // lsu_nonspec holds. kill drops the response of a load not yet answered (flush of the
+  // memory stage); the cache still finishes the refill it started.
+  // =============================================================================================
+  typedef enum logic [3:0] {
+    DC_LOAD      = 4'd0,
+    DC_STORE     = 4'd1,
+    DC_LR        = 4'd2,
+    DC_SC        = 4'd3,
+    DC_AMO       = 4'd4,
+    DC_CBO_CLEAN = 4'd5,
+    DC_CBO_FLUSH = 4'd6,
+    DC_CBO_INVAL = 4'd7
+  } ib_dc_op_e;
+
+  typedef struct packed {
+    ib_dc_op_e   op;
+    ib_amo_op_e  amo_op;
+    ib_size_e    size;
+    ib_pma_e     pma;
+    logic        user;                // U-mode access (AxPROT[0] = 0 then)
+    logic [31:0] addr;                // byte address (loads), word aligned for stores
+    logic [3:0]  be;                  // byte enables (stores, SC, AMO: 1111)
+    logic [31:0] wdata;               // lane-aligned
+  } ib_dc_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;               // lane-aligned corrected word; SC: 0 success, 1 failure
+    logic        bus_err;             // SLVERR, DECERR or a timeout: precise access fault
+    logic        ecc_err;             // double-bit data error: precise access fault
+  } ib_dc_rsp_t;
+
+  // =============================================================================================
+  // System-register bus: load-store unit -> core-local registers at SysRegBase. A request is
+  // one cycle of valid; the response (rdata, err) is valid in the next cycle; the bus never
+  // waits. Address bits [15:12] select the block (ib_pkg::SysRegBlk*), [11:2] the register.
+  // err (an unmapped register, a write to a read-only or locked one, a U-mode access) is a
+  // precise load or store access fault. Accesses are non-speculative (lsu_nonspec) and in
+  // order, like the peripheral port: a read may have side effects (claim).
+  // =============================================================================================
+  typedef struct packed {
+    logic        we;
+    logic [15:0] addr;                // byte offset in the window, word aligned
+    logic [3:0]  be;
+    logic [31:0] wdata;
+    logic        user;
+  } ib_sysreg_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;
+  } ib_sysreg_rsp_t;
+
+  // =============================================================================================
+  // Interrupt controller <-> core. The controller offers its registered winner (valid, id,
+  // priority level, handler address) while it is above the current level and the threshold
+  // and the master enable is set; the core takes it between instructions when mstatus.MIE
+  // allows (or in U-mode) and pulses ack in that cycle with the interrupted context, which the
+  // controller pushes onto its nesting stack. On mret the core pulses mret; when the stack is
+  // not empty the core restores mepc, mcause, MPIE and MPP from ctx_top in that cycle and the
+  // controller pops it (doc/irq.rst).
+  // =============================================================================================
+  localparam int unsigned IrqIdBits = 6;
+  localparam int unsigned IrqPrioMaxBits = 4;
+
+  typedef struct packed {
+    logic [IrqIdBits-1:0]      id;
+    logic [IrqPrioMaxBits-1:0] level;   // priority, higher wins; 0 never interrupts
+    logic [31:0]               vector;  // handler's first instruction
+  } ib_irq_req_t;
+
+  typedef struct packed {
+    logic [31:0] mepc;
+    logic [31:0] mcause;
+    logic        mpie;
+    logic [1:0]  mpp;
+  } ib_irq_ctx_t;
+
+  // =============================================================================================
+  // Debug module (core-domain half) <-> core. halt_req is a level, resume_req a pulse taken only
+  // while halted. Abstract register access while halted: one request (valid) at a time, one
+  // response (rsp_valid) some cycles later. Memory access through the load-store unit's debug
+  // port, valid/ready with one response in order (only while halted, or anytime through the
+  // system-bus registers: the LSU arbitrates it between core accesses).
+  // =============================================================================================
+  typedef struct packed {
+    logic        we;
+    logic        is_csr;              // else a GPR (addr[4:0])
+    logic [11:0] addr;
+    logic [31:0] wdata;
+  } ib_dbg_reg_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;                 // no such register, or the core is not halted
+  } ib_dbg_reg_rsp_t;
+
+  typedef struct packed {
+    logic        we;
+    ib_size_e    size;
+    logic [31:0] addr;
+    logic [31:0] wdata;               // right-aligned
+  } ib_dbg_mem_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;               // right-aligned, zero-extended
+    logic        err;
+  } ib_dbg_mem_rsp_t;
+
+  // =============================================================================================
+  // Physical memory protection: one region's configuration as the CSR file holds it, to the
+  // PMP checkers in fetch and in the memory stage.
+  // =============================================================================================
+  typedef struct packed {
+    logic        lock;
+    logic [1:0]  mode;                // 0 OFF, 1 TOR, 2 NA4, 3 NAPOT
+    logic        x;
+    logic        w;
+    logic        r;
+    logic [31:0] addr;                // pmpaddr: address bits [33:2]
+  } ib_pmp_region_t;
 
   // =============================================================================================
   // Retire port: per slot, what the reference-model checker compares. Records are in program

@@ -30,8 +30,18 @@ package ib_pkg;
   localparam logic [31:0] SysRegBytes = 32'h0001_0000;  // 64 KiB
   localparam logic [31:0] DeviceBase = 32'h6000_0000;  // uncached, in-order, AXI data master
   localparam logic [31:0] DeviceBytes = 32'h2000_0000;  // 512 MiB
-  localparam logic [31:0] MemBase = 32'h8000_0000;  // cacheable, AXI masters
-  localparam logic [31:0] MemBytes = 32'h8000_0000;  // 2 GiB
+  localparam logic [31:0] MemBase = 32'h8000_0000;  // cacheable, AXI masters through caches
+  localparam logic [31:0] MemBytes = 32'h4000_0000;  // 1 GiB
+  localparam logic [31:0] UncachedBase = 32'hC000_0000;  // normal memory, not cached
+  localparam logic [31:0] UncachedBytes = 32'h4000_0000;  // 1 GiB
+
+  // Core-local register window: one 4 KiB block per target, selected by address bits [15:12]
+  // (doc/architecture.rst, "System-register bus").
+  localparam int unsigned SysRegBlockBits = 12;
+  localparam logic [3:0] SysRegBlkIrq = 4'h0;  // interrupt controller
+  localparam logic [3:0] SysRegBlkTimer = 4'h1;  // machine timer and software interrupt
+  localparam logic [3:0] SysRegBlkFault = 4'h2;  // fault collector
+  localparam logic [3:0] SysRegBlkCache = 4'h3;  // whole-cache maintenance and cache status
 
   // ---------------------------------------------------------------------------------------------
   // Configuration struct. All fields are 32-bit unsigned; switches are 0 or 1.
@@ -173,6 +183,10 @@ package ib_pkg;
 
   function automatic bit in_mem(logic [31:0] addr);
     return (addr & ~(MemBytes - 1)) == MemBase;
+  endfunction
+
+  function automatic bit in_uncached(logic [31:0] addr);
+    return (addr & ~(UncachedBytes - 1)) == UncachedBase;
   endfunction
 
 endpackage

@@ -127,7 +127,9 @@ module ib_top #(
   output logic [31:0]        pp_addr_o,        // word-aligned byte address
   output logic [3:0]         pp_be_o,          // byte enables
   output logic [31:0]        pp_wdata_o,
-  input  logic [31:0]        pp_rdata_i,       // valid in the cycle after pp_rd_o
+  input  logic [31:0]        pp_rdata_i,       // valid with pp_ready_i
+  input  logic               pp_ready_i,       // the request completes (1: single cycle)
+  input  logic               pp_err_i,         // it completes with an error (with pp_ready_i)
   // ---------------------------------------------------------------- APB4 debug port (dbg_clk_i)
   input  logic               dbg_psel_i,
   input  logic               dbg_penable_i,
@@ -261,6 +263,8 @@ module ib_top #(
   assign pp_be_o = periph_req.be;
   assign pp_wdata_o = periph_req.wdata;
   assign periph_rsp.rdata = pp_rdata_i;
+  assign periph_rsp.ready = pp_ready_i;
+  assign periph_rsp.err = pp_err_i;
 
   // ---------------------------------------------------------------------------------------------
   // TCMs and the AXI slave into them
