@@ -280,6 +280,9 @@ package ib_if_pkg;
     logic [3:0]  be;                  // byte enables of a write; partial -> read-modify-write
     logic [31:0] wdata;               // lane-aligned
     logic        urgent;              // already waited for the port: arbitrate as starved
+    logic        lock;                // read of a locked read-modify-write (AMO): the bank
+                                      // serves no other writer until this port's next request,
+                                      // the write, which follows within four cycles
   } ib_tcm_req_t;
 
   typedef struct packed {

@@ -535,6 +535,10 @@ module ib_tcm #(
     .space_o()
   );
 
+  // The locked read-modify-write of an AMO is not built yet: lock is ignored.
+  logic unused_core_lock;
+  assign unused_core_lock = core_req_i.lock;
+
 `ifndef SYNTHESIS
   // Every granted access answers in the next cycle; nothing is granted during initialization.
   logic fetch_taken;
