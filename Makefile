@@ -65,7 +65,27 @@ $(BUILD)/elab/%.log: FORCE
 -include dv/dv.mk
 -include syn/syn.mk
 
-TEST_RESULTS := $(BUILD)/test/lint/bad_cfg.result $(TEST_RESULTS_UNITS) $(TEST_RESULTS_TOP)
+TEST_RESULTS := $(BUILD)/test/lint/bad_cfg.result $(TEST_RESULTS_UNITS) $(TEST_RESULTS_TOP) \
+  $(BENCH_RESULTS)
+
+# Every figure of `make bench` that has a target from the requirements is a test: it passes
+# when the measured figure meets its target, and fails when it misses it or is not measured.
+# The programs are built first, so that the bench's own make call does not build them again
+# beside the test runs.
+BENCH_LOG := $(BUILD)/test/bench.log
+BENCH_RESULTS := $(BENCH_METRICS:%=$(BUILD)/test/bench/%.result)
+$(BENCH_LOG): $(call tb_bin,ftl) $(foreach r,$(BENCH_RUNS),$(call bench_elf,$(subst :, ,$(r)))) \
+    FORCE
+	@mkdir -p $(@D)
+	@$(MAKE) --no-print-directory bench > $@ 2>&1 || true
+
+$(BUILD)/test/bench/%.result: $(BENCH_LOG)
+	@mkdir -p $(@D)
+	@line=$$(grep -E '^$*: ' $< | tail -n 1); case "$$line" in \
+	  *" pass") echo "PASS bench_$* ($$line)" ;; \
+	  "") echo "FAIL bench_$* (not measured)" ;; \
+	  *) echo "FAIL bench_$* ($$line)" ;; esac > $@
+	@cat $@
 
 # An illegal configuration must stop elaboration with a message naming the field.
 $(BUILD)/test/lint/bad_cfg.result: FORCE

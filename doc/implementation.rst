@@ -13,13 +13,23 @@ Targets
 ``make synth``
    The main configuration (ftl; ``SYN_CFG=channel`` for the smallest one) through ORFS
    synthesis (Yosys with the slang frontend, ABC mapping) and the floorplan stage, whose setup
-   repair resizes and swaps cells, in one flow call. Then OpenSTA reads the floorplan database
-   and writes ``build/syn/<cfg>/reports/asap7/ib_top_<cfg>/base/synth_timing.rpt``: one summary
-   line per corner and check (worst slack, total negative slack, failing endpoints), the
-   failing setup endpoints counted by the unit of their start and end point, every failing
-   endpoint, the 200 worst setup paths with fanout, capacitance and slew, and the 20 worst hold
-   paths at BC. Cells and area per unit are in ``synth_stat.txt`` beside it. The target fails
-   when a setup check fails at the slow corner.
+   repair resizes and swaps cells, then through the stock flow's place stage (global
+   placement, timing-driven resizing and buffering, detailed placement). OpenSTA times both
+   stages with the SDC's clock uncertainty and writes, in
+   ``build/syn/<cfg>/reports/asap7/ib_top_<cfg>/base/``, ``floorplan_timing.rpt`` and
+   ``place_timing.rpt``: one summary line per corner and check (worst slack, total negative
+   slack, failing endpoints), the failing setup endpoints counted by the unit of their start
+   and end point, every failing endpoint, the 200 worst setup paths with fanout, capacitance
+   and slew, and the 20 worst hold paths at BC. The floorplan figure has zero wire
+   capacitance: the ASAP7 libraries have no wire-load models and OpenSTA uses none (warning
+   ``EST-0027``), so it is not a figure to close on. The placement figure uses placement
+   parasitics (``estimate_parasitics -placement``) and checks recovery and removal too, since
+   the place stage has buffered the reset trees. Cells and area per unit are in
+   ``synth_stat.txt``; ``synth_figures.txt`` lists the figures as ``name: value`` lines (cells,
+   area, worst WC setup and BC hold slack of each stage), which ``make synth`` prints. The
+   target fails when a figure is missing or a setup check fails at the slow corner after
+   placement. Run it on a copy of the tree that nothing edits meanwhile: each flow call
+   starts synthesis anew when a source is newer than the netlist.
 ``make pnr``
    The smallest configuration (channel) through the whole flow to a routed layout, then a
    sign-off script: parasitics from OpenRCX, propagated clocks, setup and hold (recovery and
@@ -68,10 +78,14 @@ Floorplan                   ``CORE_UTILIZATION`` 40 (ftl) and 35 (channel),
 Constraints
 -----------
 
-``syn/ib_top.sdc`` (times in ps): ``core_clk`` on ``clk_i`` with a period of 2353 ps
-(425 MHz), ``dbg_clk`` on ``dbg_clk_i`` (10000 ps) and ``wdt_clk`` on ``wdt_clk_i``
-(20000 ps). Every input and output except the clocks has an input or output delay of 40 % of
-its domain's period, the reset inputs included; outputs drive 2 fF.
+``syn/ib_top.sdc`` (times in ps, capacitances in fF): ``core_clk`` on ``clk_i`` with a period
+of 2353 ps (425 MHz), ``dbg_clk`` on ``dbg_clk_i`` (10000 ps) and ``wdt_clk`` on ``wdt_clk_i``
+(20000 ps). Every clock has a setup uncertainty of 60 ps and a hold uncertainty of 20 ps (the
+skew and jitter that the clock tree and the SoC's clock source add; after clock-tree synthesis
+the propagated clocks replace the ideal latency and the uncertainty stays as the jitter
+margin) and a transition of 20 ps at the sinks. Every input is driven by a ``BUFx2_ASAP7_75t_R``
+(clocks included), every output drives 2 fF. Every input and output except the clocks has an
+input or output delay of 40 % of its domain's period, the reset inputs included.
 
 One exception: the three clocks are asynchronous groups (``set_clock_groups -asynchronous``).
 Reason: today no signal crosses between the domains; each reset input is synchronized by an
@@ -79,8 +93,9 @@ Reason: today no signal crosses between the domains; each reset input is synchro
 data registers behind ``ib_fifo_async`` and ``ib_sync_handshake`` need a maximum-delay
 constraint of one destination period (``doc/common.rst``), which this group does not give.
 
-Before placement the reset nets are not buffered, so ``synth`` turns the recovery and removal
-checks off and times data pins and ports only; ``pnr`` checks them on the routed layout.
+Before placement the reset nets are not buffered, so the floorplan report turns the recovery
+and removal checks off and times data pins and ports only; the placement report and ``pnr``
+check them.
 
 What was run
 ------------
@@ -134,7 +149,8 @@ The backend's count includes the retire record, which ends unused at ``ib_core``
 module keeps the logic behind its outputs. The floorplan stage removes unused instances
 (7,026 in ftl, 6,229 in channel).
 
-Timing at the floorplan stage (ideal clocks, wire-load estimates, setup repair by sizing):
+Timing at the floorplan stage of runs 1 to 5 (ideal clocks, no clock uncertainty in the SDC of
+those runs, zero wire capacitance, setup repair by sizing):
 
 ============== ======================= ========== ================
 Run            WC setup                BC setup   hold (WC / BC)
@@ -176,9 +192,9 @@ then every state that the grant of the core's request changes in the same cycle.
   95 endpoints) and the scrubber's word pointer (-86 ps).
 
 * Runs 4 and 5: no failing endpoint at either corner. Run 5 (ftl 140,731 cells, 125,209 um2;
-  channel 89,995 cells) is the state of the RTL this page describes. These figures are from
-  the floorplan stage, with ideal clocks and wire-load estimates; placement, clock tree and
-  routing are not run, so they are not sign-off figures.
+  channel 89,995 cells). These figures are from the floorplan stage, with ideal clocks and
+  zero wire capacitance; placement, clock tree and routing were not run, so they are not
+  figures to close on.
 
 Netlist test, Icarus Verilog 13, through ``make netlist-test`` with ``SYN_NETLIST_TB`` pointing
 at the test bench outside the repository, on the channel netlists of run 1 and run 3: ``reset``

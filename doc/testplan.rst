@@ -164,7 +164,9 @@ Fault outputs idle (not built)      every test                idle
 Measurements (``make bench``)
 -----------------------------
 
-Each figure is measured by a simulation of the ftl configuration; none is a constant. The
+Each figure is measured by a simulation of the ftl configuration; none is a constant. Every
+figure with a target is also a test of ``make test``: ``build/test/bench/<figure>.result``
+passes when the figure meets its target and fails when it misses it or is not measured. The
 definitions (cycles are core clock cycles; a gap is the number of cycles between two
 retirements as the retire port shows them):
 

@@ -123,6 +123,8 @@ Command                                           Does
                                                   beside it)
 ``make build/test/top/<cfg>/spike_<name>.result`` the Spike comparison of one program
 ``make bench``                                    the seven measured figures with pass or miss
+``make build/test/bench/<figure>.result``         one figure against its target, as a test
+                                                  of ``make test``
 ``COVERAGE=1``                                    builds with ``--coverage-user`` and writes a
                                                   coverage file per run
 ================================================= ============================================

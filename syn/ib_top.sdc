@@ -8,6 +8,17 @@ create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name dbg_clk -period $dbg_period [get_ports dbg_clk_i]
 create_clock -name wdt_clk -period $wdt_period [get_ports wdt_clk_i]
 
+# Clock quality before the clock tree exists: the uncertainty stands for the skew and jitter
+# that the clock tree and the SoC's clock source will add (about 2.5 % of the core period for
+# setup), and the transition for the slew at the sinks. After clock-tree synthesis the flow's
+# propagated clocks replace the ideal latency; the uncertainty stays as the jitter margin.
+set clk_setup_uncertainty 60
+set clk_hold_uncertainty 20
+set clk_transition 20
+set_clock_uncertainty -setup $clk_setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $clk_hold_uncertainty [all_clocks]
+set_clock_transition $clk_transition [all_clocks]
+
 # No signal crosses between the domains today: each reset input is synchronized by an
 # ib_rst_sync of its own domain, and the units that will cross (debug module, watchdog) are not
 # built. When they are, the data registers behind ib_fifo_async and ib_sync_handshake need a
@@ -32,4 +43,8 @@ set_input_delay [expr 0.4 * $core_period] -clock core_clk [get_ports rst_ni]
 set_input_delay [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports dbg_rst_ni]
 set_input_delay [expr 0.4 * $wdt_period] -clock wdt_clk [get_ports wdt_rst_ni]
 
+# Every input is driven by a two-times buffer of the SoC (clocks included, so that the first
+# stage of the clock tree sees a real slew); every output drives 2 fF, about four gate inputs
+# and a short wire (ASAP7 capacitance unit: fF).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 2.0 [all_outputs]

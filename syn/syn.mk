@@ -1,10 +1,15 @@
 # ASAP7 implementation through OpenROAD-flow-scripts (ORFS in $FLOW_HOME), included by the
 # Makefile. Design settings: syn/config.mk; constraints: syn/ib_top.sdc.
-#   make synth   the main configuration ftl: synthesis, the floorplan stage (timing repair by
-#                sizing) and a setup report at the slow corner (WC)
+#   make synth   the main configuration ftl: synthesis, the floorplan, and the stock flow's
+#                place stage (global placement, timing-driven resizing, detailed placement);
+#                setup and hold reports at both stages, the placement one with placement
+#                parasitics (estimate_parasitics -placement) and the SDC's clock uncertainty
 #                -> build/syn/ftl/reports/asap7/ib_top_ftl/base/synth_stat.txt (cells and
-#                   area per unit), synth_timing_summary.txt (worst and total negative slack
-#                   per corner, PASS or FAIL) and synth_timing.rpt (failing endpoints, paths)
+#                   area per unit), {floorplan,place}_timing_summary.txt (worst and total
+#                   negative slack per corner and check), {floorplan,place}_timing.rpt
+#                   (failing endpoints by unit, paths) and synth_figures.txt (the figures as
+#                   `name: value` lines, printed at the end). The verdict is the placement
+#                   stage's: PASS without a setup violation at WC.
 #   make pnr     the smallest configuration channel through the whole flow to a routed layout,
 #                then the sign-off check: every net routed, no router DRC violation, no
 #                negative setup or hold slack at WC and BC (extracted parasitics)
@@ -37,19 +42,23 @@ syn_reports = $(SYN_BUILD)/$(1)/reports/asap7/ib_top_$(1)/base
 syn_results = $(SYN_BUILD)/$(1)/results/asap7/ib_top_$(1)/base
 
 # ------------------------------------------------------------------------------------------------
-# Timing report after the floorplan stage (OpenSTA, ideal clocks, wire-load estimates). Before
-# placement the reset trees are not buffered yet, so recovery and removal checks are left to
-# `pnr`; data pins and ports are timed. The report starts with one summary line per corner and
-# check (worst slack, total negative slack, failing endpoints), then the failing endpoints
-# counted by the units of their start and end points, then the endpoints and full paths.
-# synth_timing_summary.txt holds the summary and, written last, PASS or FAIL (a setup check
-# fails at WC); `synth` prints it and fails unless it says PASS.
+# Timing report of one stage (OpenSTA, ideal clocks with the SDC's uncertainty). @STAGE@ is
+# floorplan or place, @ODB@/@SDC@ the stage's database and constraints, @PARASITICS@ the
+# command that estimates wire parasitics: none at the floorplan (the ASAP7 libraries have no
+# wire-load models, so that figure has zero wire capacitance and is not one to close on), and
+# `estimate_parasitics -placement` after placement. Recovery and removal are checked only
+# after placement, where the flow's repair has buffered the reset trees. The report starts
+# with one summary line per corner and check (worst slack, total negative slack, failing
+# endpoints), then the failing endpoints counted by the units of their start and end points,
+# then the endpoints and full paths. @STAGE@_timing_summary.txt holds the summary and,
+# written last, PASS or FAIL (a setup check fails at WC).
 # ------------------------------------------------------------------------------------------------
 define SYN_TIMING_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
-load_design 2_1_floorplan.odb 2_1_floorplan.sdc
-sta::set_recovery_removal_checks_enabled 0
-set rpt $$::env(REPORTS_DIR)/synth_timing.rpt
+load_design @ODB@ @SDC@
+@PARASITICS@
+sta::set_recovery_removal_checks_enabled @RECOVERY@
+set rpt $$::env(REPORTS_DIR)/@STAGE@_timing.rpt
 # Unit of a pin or port: the kept module instance it sits in, else the top level.
 proc syn_unit {pin} {
   set name [get_full_name $$pin]
@@ -100,8 +109,8 @@ report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_cou
   -format end -digits 0 >> $$rpt
 report_design_area
 # The summary with its verdict, written last: a run that stops early leaves no verdict.
-file copy -force $$rpt.summary $$::env(REPORTS_DIR)/synth_timing_summary.txt
-set out [open $$::env(REPORTS_DIR)/synth_timing_summary.txt a]
+file copy -force $$rpt.summary $$::env(REPORTS_DIR)/@STAGE@_timing_summary.txt
+set out [open $$::env(REPORTS_DIR)/@STAGE@_timing_summary.txt a]
 puts $$out [expr {$$fail ? "FAIL: setup violations at WC" : "PASS: no setup violation at WC"}]
 close $$out
 endef
@@ -158,16 +167,44 @@ syn-check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME must name the OpenROAD-flow-scripts flow directory"; exit 1; }
 
-# One flow call for synthesis and floorplan: a second call would compare the time stamps of
-# the sources again and start synthesis anew if a source changed while the first one ran.
+# $(call syn_timing,cfg,stage,odb,sdc,parasitics,recovery): the timing script of one stage.
+syn_timing_tcl = $(subst @STAGE@,$(2),$(subst @ODB@,$(3),$(subst @SDC@,$(4),$(subst \
+  @PARASITICS@,$(5),$(subst @RECOVERY@,$(6),$(SYN_TIMING_TCL))))))
+syn_timing = $(shell mkdir -p $(SYN_BUILD)/$(1))$(file >$(SYN_BUILD)/$(1)/$(2)_timing.tcl,$(call \
+  syn_timing_tcl,$(1),$(2),$(3),$(4),$(5),$(6)))rm -f $(call syn_reports,$(1))/$(2)_timing_summary.txt \
+  && $(call syn_flow,$(1)) run RUN_SCRIPT=$(SYN_BUILD)/$(1)/$(2)_timing.tcl \
+  RUN_LOG_NAME_STEM=$(2)_timing
+
+# The figures of one configuration as `name: value` lines: cells and area after synthesis,
+# worst setup and hold slack (ps) at each stage; a figure whose report line is missing is
+# printed as `missing`, and synth then fails.
+define SYN_FIGURES_SH
+r=$(call syn_reports,$(1)); \
+cells=$$(awk '/=== design hierarchy ===/ { h = 1 } h && / cells$$/ { print $$1; exit }' \
+  $$r/synth_stat.txt 2> /dev/null); \
+area=$$(awk '/Chip area for top module/ { print $$NF; exit }' $$r/synth_stat.txt 2> /dev/null); \
+echo "synth_cells_$(1): $${cells:-missing}"; \
+echo "synth_area_um2_$(1): $${area:-missing}"; \
+for stage in floorplan place; do \
+  for check in "WC max:setup_wc" "BC min:hold_bc"; do \
+    v=$$(sed -n "s/^$${check%%:*}: worst slack \([-0-9.none]*\) ps.*/\1/p" \
+      $$r/$${stage}_timing_summary.txt 2> /dev/null); \
+    echo "$${stage}_$${check##*:}_slack_ps_$(1): $${v:-missing}"; \
+  done; \
+done
+endef
+
+# Each flow call compares the time stamps of the sources with the netlist and starts synthesis
+# anew if a source changed meanwhile: run synth on a copy of the tree that nothing edits.
 synth: syn-check-flow
 	$(call syn_flow,$(SYN_CFG)) 2_1_floorplan
-	$(call syn_write,$(SYN_BUILD)/$(SYN_CFG)/synth_timing.tcl,SYN_TIMING_TCL)
-	@rm -f $(call syn_reports,$(SYN_CFG))/synth_timing_summary.txt
-	$(call syn_flow,$(SYN_CFG)) run RUN_SCRIPT=$(SYN_BUILD)/$(SYN_CFG)/synth_timing.tcl \
-	  RUN_LOG_NAME_STEM=synth_timing
-	@cat $(call syn_reports,$(SYN_CFG))/synth_timing_summary.txt
-	@grep -q '^PASS' $(call syn_reports,$(SYN_CFG))/synth_timing_summary.txt
+	$(call syn_timing,$(SYN_CFG),floorplan,2_1_floorplan.odb,2_1_floorplan.sdc,,0)
+	$(call syn_flow,$(SYN_CFG)) place
+	$(call syn_timing,$(SYN_CFG),place,3_place.odb,3_place.sdc,estimate_parasitics -placement,1)
+	@{ $(call SYN_FIGURES_SH,$(SYN_CFG)); } | tee $(call syn_reports,$(SYN_CFG))/synth_figures.txt
+	@cat $(call syn_reports,$(SYN_CFG))/place_timing_summary.txt
+	@! grep -q ': missing$$' $(call syn_reports,$(SYN_CFG))/synth_figures.txt
+	@grep -q '^PASS' $(call syn_reports,$(SYN_CFG))/place_timing_summary.txt
 
 pnr: syn-check-flow
 	$(call syn_flow,$(SYN_PNR_CFG)) synth

@@ -69,7 +69,8 @@ All fields: `rtl/pkg/ib_pkg.sv` and `doc/architecture.rst`.
 
 ```
 make run                 # the main job: FTL benchmark kernel on ftl (PROG=, CFG= choose others)
-make lint test elab      # the test command (CI runs it through .ci/run)
+make lint test elab      # the test command (CI runs it through .ci/run); every bench figure
+                         # with a target is one of its tests
 make bench               # measured cycle figures against the targets
 make synth               # ASAP7 synthesis and timing of ftl (OpenROAD flow, not part of CI)
 ```
@@ -92,10 +93,12 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `nmi_latency_cycles` (NMI to the handler's first instruction, ITCM) | 8 | <= 20 |
 
-`make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
-ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
-125,209 um2 (of which 107,338 um2 are the 32 TCM macros); channel +103 ps. `make pnr` is not
-reached (`doc/known-issues.rst`).
+`make synth` now times ftl after the stock place stage with placement parasitics and the SDC's
+clock uncertainty (`doc/implementation.rst`). The last figures of the earlier flow were from
+the floorplan stage, with ideal clocks, no clock uncertainty and zero wire capacitance (the
+ASAP7 libraries have no wire-load models), so they are not figures to close on: ftl +213 ps
+worst setup slack at the slow corner, 140,731 cells and 125,209 um2 (of which 107,338 um2 are
+the 32 TCM macros); channel +103 ps. `make pnr` is not reached (`doc/known-issues.rst`).
 
 Not measured yet: the interrupt-controller latency and preemption, D-cache and timeout
 recovery (their units are not built; `doc/known-issues.rst`).
