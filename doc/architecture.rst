@@ -183,8 +183,9 @@ ready travel beside the struct.
    enables, immediate and operand selects, CSR address, control-transfer kind, illegal flag.
 
 ``ib_lsu_req_t`` / ``ib_lsu_rsp_t`` (backend to load-store unit)
-   In EX, ``lsu_req_valid`` with the operation, size, address and store data as the memory-slot
-   instruction moves to MEM; the backend moves it only when MEM is free. In MEM,
+   In EX, ``lsu_req_valid`` with the operation (``ib_lsu_op_e``: load, store, LR, SC, AMO,
+   fence, fence.i and the Zicbom operations cbo.clean, cbo.flush and cbo.inval, whose address
+   is rs1), size, address and store data as the memory-slot instruction moves to MEM; the backend moves it only when MEM is free. In MEM,
    ``lsu_rsp_valid`` with the load result or the exception; MEM holds until then and takes the
    response in that cycle. ``lsu_nonspec`` permits side effects; ``lsu_commit`` retires the
    memory operation in WB; ``lsu_flush`` kills the operation in MEM and every uncommitted

@@ -19,7 +19,11 @@ Decoder
 
 ``ib_decoder`` is combinational: an expanded 32-bit instruction in, one ``ib_uop_t`` out. It
 decodes RV32I, M, A (LR.W, SC.W, AMO*.W), Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb and Zicond,
-``fence``, ``fence.i``, ``ecall``, ``ebreak``, ``mret`` and ``wfi``. Conventions of the fields:
+``fence``, ``fence.i``, ``ecall``, ``ebreak``, ``mret`` and ``wfi``, and the Zicbom operations
+``cbo.clean``, ``cbo.flush`` and ``cbo.inval`` (MISC-MEM, funct3 010, the immediate 1, 2 or 0
+selects the operation, ``rd`` must be ``x0``; a memory-slot operation whose address is ``rs1``;
+their U-mode rule under ``menvcfg`` is not decoded, ``doc/known-issues.rst``). Conventions of
+the fields:
 
 * ``rs1``, ``rs2``, ``rd`` hold the instruction's fields; ``rs1_re``/``rs2_re`` are set only for
   operands that are read, ``rd_we`` only when ``rd`` is not ``x0``. ``lui`` has ``rs1 = x0``

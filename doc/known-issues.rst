@@ -10,9 +10,15 @@ Features not yet built
 
 * I-cache: not built. A fetch outside ITCM returns an instruction access fault; the AXI
   instruction master is idle.
-* D-cache, uncached and device paths: not built. A data access outside the TCMs and the
-  peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
-  DTCM only.
+* D-cache, uncached and device paths: not built. The load-store unit sends the accesses of the
+  Memory, Uncached and Device regions to its D-cache port; until the D-cache exists ``ib_top``
+  answers every load, LR, SC, AMO and cbo there with a bus error (a precise access fault) and
+  accepts stores there without effect: such a store is lost silently, where the reference model
+  expects a store access fault (no test stores there). The AXI data master is idle.
+* Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
+  the decoder has no privilege input and ``menvcfg`` is not built. The reference model does not
+  decode Zicbom, so no top-level test executes a cbo (the decoder unit test covers the
+  encodings).
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
   writes.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows

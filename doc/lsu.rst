@@ -3,8 +3,9 @@ Load-store unit (ib_lsu)
 
 The load-store unit serves the single memory slot of the pipeline. It checks alignment,
 decodes the region of every access, reads and writes the ITCM and DTCM through their 32-bit
-core data ports, keeps a store buffer with load forwarding, performs peripheral-port accesses
-in program order, holds the LR reservation and performs SC and the AMOs. The mechanisms that
+core data ports and the Memory, Uncached and Device regions through the D-cache port, keeps a
+store buffer with load forwarding, performs peripheral-port accesses in program order, holds
+the LR reservation of DTCM and performs SC and the AMOs in DTCM. The mechanisms that
 follow the reference document *VSRV1 and VSRV2 RISC-V Cores: Architecture, Design and
 Implementation* are the load/store unit's access width and sign extension (section *Load/Store
 Unit (LSU)*) and the non-blocking single-cycle peripheral bus (section *VSBUS Protocol*).
@@ -18,6 +19,7 @@ File               Contents
 ib_lsu.sv          memory-stage state machine, peripheral port, reservation, response
 ib_lsu_port_sel.sv TCM port selection: requesters of each port, drain wait and lock, urgent
                    requests
+ib_lsu_dc_sel.sv   D-cache port selection: memory stage, execute-stage load, store drain
 ib_lsu_decode.sv   execute-stage decode: size, alignment, region, exception, byte enables,
                    lane data
 ib_store_buffer.sv circular store buffer with commit, flush, in-order drain and forwarding
@@ -29,8 +31,8 @@ Interfaces
 
 The ports are those of the ``u_lsu`` instance in ``rtl/core/ib_core.sv``; the structs are in
 ``rtl/pkg/ib_if_pkg.sv`` and are type parameters (``lsu_req_t``, ``lsu_rsp_t``, ``tcm_req_t``,
-``tcm_rsp_t``, ``periph_req_t``, ``periph_rsp_t``); ``Cfg.StoreBufDepth`` sizes the store
-buffer (4 in ftl, 2 in channel).
+``tcm_rsp_t``, ``periph_req_t``, ``periph_rsp_t``, ``dc_req_t``, ``dc_rsp_t``);
+``Cfg.StoreBufDepth`` sizes the store buffer (4 in ftl, 2 in channel).
 
 =========================== ==================================================================
 Port group                  Use
@@ -38,12 +40,19 @@ Port group                  Use
 ``lsu_req_valid_i/_i``      execute: the memory-slot operation moves to memory in this cycle
 ``lsu_rsp_valid_o/_o``      memory: the operation is done; the backend takes it in this cycle
 ``lsu_nonspec_i``           memory: nothing older can trap; side effects may start
+``lsu_user_i``              effective privilege of data accesses is U (the D-cache request's
+                            ``user``); tied to 0 in ``ib_core`` until the PMP is built
 ``lsu_commit_i``            writeback: the memory operation in writeback retires
 ``lsu_flush_i``             writeback: kill the memory-stage operation and uncommitted stores
 ``itcm_*`` / ``dtcm_*``     core data ports of the two TCM controllers (valid/ready; a read's
                             word arrives exactly one cycle after its grant)
 ``dtcm_snoop_*``            every AXI-slave write accepted by the DTCM (8-byte address)
 ``periph_req_o/rsp_i``      32-bit single-cycle peripheral port
+``dcache_*``                D-cache port: requests valid/ready, responses in order with any
+                            latency and no ready, ``dcache_kill_o`` drops the response of a
+                            flushed load
+``fencei_req_o/done_i``     fence.i: request (a level) after the store buffer drained, until
+                            the caches pulse done
 =========================== ==================================================================
 
 Timing
@@ -72,7 +81,13 @@ load partly covered by a buffered store until that store drains, then a TCM read
 store to a TCM                          1 when the store buffer has a free entry
 peripheral store                        2 after the store buffer is empty and nonspec
 peripheral load                         3 after the store buffer is empty and nonspec
-fence, fence.i                          until the store buffer is empty (at least 1)
+fence                                   until the store buffer is empty (at least 1)
+fence.i                                 buffer empty and nonspec, then until fencei_done
+cached or uncached load (D-cache)       1 on a hit granted in execute; else until the
+                                        D-cache answers
+device load, D-cache LR, SC, AMO, cbo   buffer empty and nonspec, then until the D-cache
+                                        answers
+store to Memory, Uncached or Device     1 when the store buffer has a free entry
 SC                                      buffer empty, then a write at nonspec, then 1
 AMO                                     buffer empty, read, 2 cycles, write at nonspec, 1
 misaligned or access-fault access       1
@@ -86,18 +101,24 @@ Address misaligned takes priority over access fault; ``exc_tval`` is the access 
 =============== ============================================ ==================================
 Operation       Misaligned                                   Access fault
 =============== ============================================ ==================================
-load            halfword at odd, word at non-multiple of 4:  outside ITCM, DTCM and the
-                cause 4                                      peripheral window: cause 5
+load            halfword at odd, word at non-multiple of 4:  outside ITCM, DTCM, the
+                cause 4                                      peripheral window, Device, Memory
+                                                             and Uncached: cause 5
 store           as load: cause 6                             as load: cause 7
-LR              word not aligned: cause 4                    outside DTCM: cause 5
-SC, AMO         word not aligned: cause 6                    outside DTCM: cause 7
+LR              word not aligned: cause 4                    outside DTCM and Memory: cause 5
+SC, AMO         word not aligned: cause 6                    outside DTCM and Memory: cause 7
+cbo.clean,      never                                        outside Memory: cause 7
+cbo.flush,
+cbo.inval
 fence, fence.i  never                                        never
 =============== ============================================ ==================================
 
-LR is a load and SC and the AMOs are stores for the exception cause, as in the RISC-V
-privileged architecture's cause table and the Spike ISA simulator. The core-local registers,
-device and memory regions raise an access fault until their units (interrupt controller,
-timer, fault collector, D-cache and data master) are built. A TCM read response with
+LR is a load and SC, the AMOs and the cache-block operations are stores for the exception
+cause, as in the RISC-V privileged architecture's cause table, the Zicbom specification and
+the Spike ISA simulator. The core-local register window raises an access fault until the
+system-register port is built. A D-cache response with ``bus_err`` or ``ecc_err`` is a
+precise access fault: cause 5 for a load or LR, 7 for an SC, AMO or cbo; a load fully covered
+by a buffered store takes the store's bytes and does not fault. A TCM read response with
 ``ecc_err`` (a double-bit error) gives a load access fault (cause 5) when the load uses the
 TCM word (a load fully covered by a buffered store does not), and a store/AMO access fault
 (cause 7) for an AMO, which then writes nothing.
@@ -106,10 +127,10 @@ Store buffer
 ------------
 
 ``Cfg.StoreBufDepth`` entries of one word: word address, byte enables, lane-replicated data
-(a byte store holds its byte in all four lanes, the byte enables pick the lane) and the
-target TCM. Entries form a circular queue, oldest first:
+(a byte store holds its byte in all four lanes, the byte enables pick the lane), the target
+(ITCM, DTCM or the D-cache port) and the privilege of the store. Entries form a circular queue, oldest first:
 
-* **Enter.** A store to ITCM or DTCM enters from the memory stage; the response is valid in
+* **Enter.** A store to ITCM, DTCM, Memory, Uncached or Device enters from the memory stage; the response is valid in
   the same cycle when an entry is free (registered "not full"), else the store waits.
   Entering clears an LR reservation on the same word.
 * **Commit.** The LSU remembers whether the operation it last passed to writeback was a
@@ -119,8 +140,10 @@ target TCM. Entries form a circular queue, oldest first:
   uncommitted, so the tail pointer moves back to the commit pointer); a commit in the same
   cycle is applied first, so a store retiring in slot 0 survives a trap of slot 1.
 * **Drain.** The oldest entry, once committed, is presented to its TCM as a write with its
-  byte enables (a partial write is a read-modify-write inside the TCM controller). It leaves
-  when the port grants. Entries drain strictly in order.
+  byte enables (a partial write is a read-modify-write inside the TCM controller), or to the
+  D-cache port as a ``DC_STORE`` with its byte enables, the size they imply, the attribute
+  of its address and its privilege. It leaves when the port grants; a store to the D-cache
+  gets no response (its acceptance is its completion). Entries drain strictly in order.
 
 Forwarding. In the execute cycle of a load the store buffer compares the load's word
 address with every valid entry and with the entry entering in that cycle, and registers the
@@ -239,6 +262,52 @@ multiplexer level. The write data and byte enables of a port are those of its me
 or drain request whatever is presented (a read ignores them), so the TCM can encode the core
 word before its bank selects (``doc/tcm.rst``, *Access pipeline*).
 
+D-cache port
+------------
+
+Loads, LR, SC, AMOs and the three cache-block operations of the Memory, Uncached and Device
+regions, and the committed stores to them, use the D-cache port (``ib_dc_req_t``,
+``ib_dc_rsp_t``). Every request carries the attribute of its address (``PMA_CACHED`` for
+Memory, ``PMA_UNCACHED`` for Uncached, ``PMA_DEVICE`` for Device) and ``user``
+(``lsu_user_i``). ``ib_lsu_dc_sel`` chooses, highest priority first:
+
+== =================== ==========================================================================
+#  Requester           When
+== =================== ==========================================================================
+1  locked drain        a drain that was presented and refused; it keeps the port until granted
+2  memory stage        a load retry, or an LR, SC, AMO, cbo or device load once the store buffer
+                       is empty and ``lsu_nonspec_i`` is high (then held until granted)
+3  forced drain        the committed head has waited 16 cycles
+4  execute-stage load  an aligned load whose address bit 31 is set (Memory or Uncached)
+5  drain               the committed head, when its target is the D-cache port
+== =================== ==========================================================================
+
+* **Cached and uncached loads** are presented in execute, from the address adder, like a
+  TCM load, so that a hit granted there answers in the memory stage (load-use costs one
+  bubble, as for DTCM). Bit 31 alone selects both regions, so the execute-stage request needs
+  no further decode and cannot fault. A load not granted in execute retries from the memory
+  stage with the same payload. Store-buffer forwarding applies as for a TCM load: a load fully
+  covered by a buffered store takes the store's bytes (the D-cache's word and error flags are
+  unused), a partial overlap waits until the store drains and then requests again.
+* **Device loads**, and LR, SC, AMOs and cbo in Memory, wait in the memory stage for an empty
+  store buffer (every older store accepted by its memory) and ``lsu_nonspec_i``: they are
+  never speculative, and once presented they are never flushed. LR, SC and AMOs in Memory
+  keep their reservation in the D-cache; the load-store unit's own reservation covers DTCM
+  only (an SC of Memory still clears it, as every SC does).
+* **Stores** drain from the store buffer in order; no drain to the D-cache is presented while
+  a D-cache load of the memory stage waits for its response, so that the load's forwarding
+  match stays exact.
+* **Responses** come in request order, one per request except stores, with no ready; the
+  memory stage holds one operation, so at most one is outstanding. A load flushed while its
+  response is outstanding raises ``dcache_kill_o`` in the flush cycle; the D-cache then
+  answers nothing more for it. No other D-cache operation can be flushed after it was
+  presented.
+
+Until the D-cache is built, ``ib_top`` accepts every request and answers each one that
+expects a response one cycle later with ``bus_err`` (so every load, LR, SC, AMO and cbo there
+takes a precise access fault), accepts stores without effect, and answers ``fencei_req`` with
+``fencei_done`` one cycle later.
+
 Peripheral port
 ---------------
 
@@ -261,14 +330,18 @@ specification's rule that an instruction that started a side effect under
 fence and fence.i
 -----------------
 
-Both answer in the first cycle the store buffer is empty, so every older store has been
-granted by its TCM. For ``fence.i`` the backend then redirects the frontend, whose fetches
-the ITCM orders after the granted data-port writes.
+``fence`` answers in the first cycle the store buffer is empty, so every older store has been
+granted by its TCM or accepted by the D-cache. ``fence.i`` waits for the same and for
+``lsu_nonspec_i`` (so it is not flushed afterwards), then raises ``fencei_req_o`` until
+``fencei_done_i`` pulses (the D-cache is clean and the I-cache invalid) and answers in that
+cycle. The backend then redirects the frontend, whose fetches the ITCM orders after the
+granted data-port writes.
 
 LR/SC and AMOs
 --------------
 
-These work on DTCM words only; the D-cache path for other regions comes with the D-cache.
+This section describes LR, SC and AMOs of DTCM words. Those of Memory go to the D-cache port
+(*D-cache port* above); every other region faults.
 
 * **LR** is a load (forwarding included). When it answers without an exception it sets the
   reservation on its word address, unless an AXI-slave write to the word's 8-byte block is
@@ -326,14 +399,27 @@ buffer; SC and AMO writes granted only with ``lsu_nonspec_i``.
 Known limitations
 -----------------
 
-* LR, SC and AMOs outside DTCM raise an access fault until the D-cache path is built.
-* Accesses to the core-local registers, device and memory regions raise an access fault
-  until their units are built.
+* Accesses to the core-local register window raise an access fault until the
+  system-register port is built.
+* The privilege rule of the cache-block operations in U-mode (``menvcfg.CBIE`` and
+  ``CBCFE``) is not applied: the decoder has no privilege input (``doc/known-issues.rst``).
 * The reservation and the AMO conflict check compare 8-byte blocks with the AXI-slave snoop:
   a DMA write to the other word of the block makes an SC fail or an AMO repeat its read.
 
 Verification status
 -------------------
+
+For the D-cache port (``ib_lsu_dc_sel``, the D-cache states of the memory stage, the store
+buffer's D-cache target, fence.i's request) the following was run, with the tie-off of
+``ib_top`` behind the port: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration
+on ftl and channel; the decoder unit test (with the Zicbom encodings); and the top-level tests
+dcache_port (new: loads, LR, SC and AMOs of Memory, Uncached and Device, a load flushed with
+its response outstanding; also against Spike), store_buffer, tcm_access, dtcm_stress,
+dma_bank_stress, lrsc_dma, ecc_load, isa/a, align_traps, periph_regs, periph_counter,
+random_mem_1, random_memdma_1 and random_traps_1 on both configurations, all passing. No
+test reaches a D-cache hit, a store drained to the D-cache, forwarding into a D-cache load or
+a cbo: there is no D-cache behind the port yet, the tie-off loses stores, and the reference
+model does not decode Zicbom.
 
 For the port selection of ``ib_lsu_port_sel`` and the urgent requests (this page's current
 design) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys

@@ -85,6 +85,11 @@ mcause, mscratch
 DTCM and ITCM data accesses, bank   ``tcm_access``            model, self, spike
 conflicts, access faults outside
 the TCMs and in unbuilt regions
+D-cache port: loads of Memory,      ``dcache_port``           model, self, spike
+Uncached and Device, LR, SC, AMOs
+there, a flushed load with its
+response outstanding (access faults
+while no D-cache answers)
 Program load through the AXI slave  every test                axi
 port with the core held
 DMA into DTCM while firmware runs,  ``dma_poll``,             model (DMA window volatile),

@@ -43,7 +43,7 @@ $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
 # Top-level tests: a program (dv/tests/cases/<name>.S|.c) run by a test class (default prog)
 # ------------------------------------------------------------------------------------------------
 TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls store_buffer \
-  periph_regs periph_counter align_traps illegal_instr ecall tcm_access dtcm_stress \
+  periph_regs periph_counter align_traps illegal_instr ecall tcm_access dtcm_stress dcache_port \
   alu_pair_ipc branch_taken_loop branch_mispredict \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)

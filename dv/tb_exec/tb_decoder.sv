@@ -259,6 +259,18 @@ module tb_decoder;
     return e;
   endfunction
 
+  // Zicbom: the address is rs1 + 0; rd is x0.
+  function automatic exp_t e_cbo(ib_lsu_op_e op, int rs1);
+    exp_t e;
+    e = e_base(FU_LSU, 0, rs1, 0, 1, 0, 0);
+    e.uop.lsu_op = op;
+    e.uop.lsu_size = SIZE_WORD;
+    e.uop.op_b_imm = 1'b1;
+    e.uop.imm = '0;
+    e.imm_care = 1'b1;
+    return e;
+  endfunction
+
   function automatic exp_t e_sys(ib_sys_op_e op);
     exp_t e;
     e = e_base(FU_SYS, 0, 0, 0, 0, 0, 0);
@@ -463,7 +475,13 @@ module tb_decoder;
     check_entry("fence fm=1111", 32'hF000_000F, e_fence(0));
     check_entry("fence.i", 32'h0000_100F, e_fence(1));
     check_entry("fence.i imm/rs1/rd", 32'h1235_958F, e_fence(1));
-    check_entry("misc-mem f3=010", 32'h0000_200F, e_illegal());
+    check_entry("cbo.inval x0", 32'h0000_200F, e_cbo(LSU_CBO_INVAL, 0));
+    check_entry("cbo.clean x10", 32'h0015_200F, e_cbo(LSU_CBO_CLEAN, 10));
+    check_entry("cbo.flush x31", 32'h002F_A00F, e_cbo(LSU_CBO_FLUSH, 31));
+    check_entry("cbo rd != x0", 32'h0015_208F, e_illegal());
+    check_entry("cbo imm 3", 32'h0035_200F, e_illegal());
+    check_entry("cbo.zero (Zicboz)", 32'h0045_200F, e_illegal());
+    check_entry("misc-mem f3=011", 32'h0000_300F, e_illegal());
     // SYSTEM
     check_entry("ecall", 32'h0000_0073, e_sys(SYS_ECALL));
     check_entry("ebreak", 32'h0010_0073, e_sys(SYS_EBREAK));
@@ -795,6 +813,9 @@ module tb_decoder;
       "remu": e = e_div(DIV_REMU, rd, rs1, rs2);
       "fence", "fence.tso", "pause": e = e_fence(0);
       "fence.i": e = e_fence(1);
+      "cbo.inval": e = e_cbo(LSU_CBO_INVAL, int'(w[19:15]));
+      "cbo.clean": e = e_cbo(LSU_CBO_CLEAN, int'(w[19:15]));
+      "cbo.flush": e = e_cbo(LSU_CBO_FLUSH, int'(w[19:15]));
       "ecall": e = e_sys(SYS_ECALL);
       "ebreak": e = e_sys(SYS_EBREAK);
       "mret": e = e_sys(SYS_MRET);

@@ -13,6 +13,8 @@ module ib_core #(
   parameter type tcm_rsp_t = ib_if_pkg::ib_tcm_rsp_t,
   parameter type periph_req_t = ib_if_pkg::ib_periph_req_t,
   parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t,
+  parameter type dc_req_t = ib_if_pkg::ib_dc_req_t,
+  parameter type dc_rsp_t = ib_if_pkg::ib_dc_rsp_t,
   parameter type retire_t = ib_if_pkg::ib_retire_t
 ) (
   // Clock and reset (core domain)
@@ -53,6 +55,16 @@ module ib_core #(
   // Peripheral port (single cycle, read data in the next cycle)
   output periph_req_t         periph_req_o,
   input  periph_rsp_t         periph_rsp_i,
+  // D-cache port (Memory, Uncached and Device regions; responses in order, any latency)
+  output logic                dcache_req_valid_o,
+  output dc_req_t             dcache_req_o,
+  input  logic                dcache_req_ready_i,
+  input  logic                dcache_rsp_valid_i,
+  input  dc_rsp_t             dcache_rsp_i,
+  output logic                dcache_kill_o,       // drop the response of a flushed load
+  // fence.i: level after the store buffer drained, until the caches pulse done
+  output logic                fencei_req_o,
+  input  logic                fencei_done_i,
   // Interrupt requests (levels, core domain)
   input  logic                irq_m_ext_i,
   input  logic                irq_m_timer_i,
@@ -141,12 +153,19 @@ module ib_core #(
     .retire_o         (retire_o)
   );
 
+  // Until the PMP is built: the effective privilege of data accesses is M.
+  logic lsu_user;
+
+  assign lsu_user = 1'b0;
+
   ib_lsu #(
     .Cfg         (Cfg),
     .tcm_req_t   (tcm_req_t),
     .tcm_rsp_t   (tcm_rsp_t),
     .periph_req_t(periph_req_t),
-    .periph_rsp_t(periph_rsp_t)
+    .periph_rsp_t(periph_rsp_t),
+    .dc_req_t    (dc_req_t),
+    .dc_rsp_t    (dc_rsp_t)
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -155,6 +174,7 @@ module ib_core #(
     .lsu_rsp_valid_o  (lsu_rsp_valid),
     .lsu_rsp_o        (lsu_rsp),
     .lsu_nonspec_i    (lsu_nonspec),
+    .lsu_user_i       (lsu_user),
     .lsu_commit_i     (lsu_commit),
     .lsu_flush_i      (lsu_flush),
     .itcm_req_valid_o (itcm_data_req_valid_o),
@@ -169,6 +189,14 @@ module ib_core #(
     .dtcm_rsp_i       (dtcm_data_rsp_i),
     .dtcm_snoop_valid_i(dtcm_snoop_valid_i),
     .dtcm_snoop_addr_i(dtcm_snoop_addr_i),
+    .dcache_req_valid_o(dcache_req_valid_o),
+    .dcache_req_o     (dcache_req_o),
+    .dcache_req_ready_i(dcache_req_ready_i),
+    .dcache_rsp_valid_i(dcache_rsp_valid_i),
+    .dcache_rsp_i     (dcache_rsp_i),
+    .dcache_kill_o    (dcache_kill_o),
+    .fencei_req_o     (fencei_req_o),
+    .fencei_done_i    (fencei_done_i),
     .periph_req_o     (periph_req_o),
     .periph_rsp_i     (periph_rsp_i)
   );

@@ -1,13 +1,13 @@
 // ib_decoder: decodes one expanded 32-bit instruction into an ib_uop_t micro-operation.
 //
-// Covers RV32I, M, A (LR.W, SC.W, AMO*.W), Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb and Zicond,
-// plus fence, fence.i, ecall, ebreak, mret and wfi. Every reserved or unimplemented encoding
-// (uret, sret, sfence.vma, wrong funct3/funct7, RV64-only forms, shift immediates with
-// shamt[5] set, LR.W with rs2 != 0) sets `illegal`; an illegal uop reads and writes no register
-// and carries no control-transfer kind. CSR instructions are legal for any address: the CSR
-// unit decides address and privilege legality. FENCE is legal for any fm/pred/succ; the
-// reserved rs1/rd fields of FENCE and the imm/rs1/rd fields of FENCE.I are ignored, as the
-// unprivileged specification requires of base implementations.
+// Covers RV32I, M, A (LR.W, SC.W, AMO*.W), Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb, Zicond and
+// Zicbom, plus fence, fence.i, ecall, ebreak, mret and wfi. Every reserved or unimplemented
+// encoding (uret, sret, sfence.vma, wrong funct3/funct7, RV64-only forms, shift immediates with
+// shamt[5] set, LR.W with rs2 != 0, cbo with rd != x0) sets `illegal`; an illegal uop reads and
+// writes no register and carries no control-transfer kind. CSR instructions are legal for any
+// address: the CSR unit decides address and privilege legality. FENCE is legal for any
+// fm/pred/succ; the reserved rs1/rd fields of FENCE and the imm/rs1/rd fields of FENCE.I are
+// ignored, as the unprivileged specification requires of base implementations.
 // Field conventions: rs1/rs2/rd hold the instruction fields (lui: rs1 = x0); rsN_re is set only
 // for an operand that is read; rd_we is never set for rd = x0. CSR immediate forms keep the
 // zimm field in rs1 (rs1_re clear) and the zero-extended zimm in imm. op_b_imm selects imm as
@@ -333,6 +333,27 @@ module ib_decoder (
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Zicbom: cbo.inval, cbo.clean, cbo.flush (MISC-MEM, funct3 CBO, rd x0, imm selects).
+  // Their privilege rule (menvcfg.CBIE and CBCFE in U-mode) is not decoded here: this decoder
+  // has no privilege input (doc/known-issues.rst).
+  // ---------------------------------------------------------------------------------------------
+  logic       cbo_legal;
+  ib_lsu_op_e cbo_lsu_op;
+
+  always_comb begin
+    cbo_legal = (funct3 == F3_CBO) && (rd == RegZero);
+    unique case (instr_i[31:20])
+      CBO_INVAL: cbo_lsu_op = LSU_CBO_INVAL;
+      CBO_CLEAN: cbo_lsu_op = LSU_CBO_CLEAN;
+      CBO_FLUSH: cbo_lsu_op = LSU_CBO_FLUSH;
+      default: begin
+        cbo_lsu_op = LSU_CBO_INVAL;
+        cbo_legal = 1'b0;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Micro-operation
   // ---------------------------------------------------------------------------------------------
   ib_uop_t uop;
@@ -456,9 +477,16 @@ module ib_decoder (
       end
       OPC_MISC_MEM: begin
         // fence: any fm/pred/succ; fence.i. rs1, rd (and imm of fence.i) are ignored.
-        uop.illegal = (funct3 != F3_FENCE) && (funct3 != F3_FENCE_I);
+        // cbo.*: rd must be x0; the address is rs1 (the immediate selects the operation).
+        uop.illegal = (funct3 != F3_FENCE) && (funct3 != F3_FENCE_I) && !cbo_legal;
         uop.fu = FU_LSU;
         uop.lsu_op = (funct3 == F3_FENCE_I) ? LSU_FENCE_I : LSU_FENCE;
+        if (funct3 == F3_CBO) begin
+          uop.lsu_op = cbo_lsu_op;
+          uop.rs1_re = cbo_legal;
+          uop.op_b_imm = 1'b1;
+          uop.imm = '0;
+        end
       end
       OPC_SYSTEM: begin
         if (funct3 == F3_PRIV) begin

@@ -1,22 +1,22 @@
 // ib_lsu: load-store unit of the memory slot: alignment, address decode, ITCM and DTCM data
-// ports, store buffer with load forwarding, peripheral port, LR/SC reservation and AMOs.
-//
+// ports, D-cache port, store buffer with load forwarding, peripheral port, LR/SC reservation
+// of DTCM, AMOs in DTCM, fences and fence.i.
 // Execute: lsu_req_valid_i with the operation as it moves to memory. A load whose address has
-// the ITCM or DTCM top nibble requests that TCM in this cycle, so a grant returns the word in
-// the memory stage; else the memory stage requests it until granted. Memory: lsu_rsp_valid_o
-// when the operation is done (the backend takes it in that cycle). Loads take TCM data, or the
-// youngest buffered store that covers them; a partial overlap waits for that store to drain.
-// Stores enter the store buffer (they wait while it is full), are committed by lsu_commit_i
-// and drain in order in cycles without a load on their port, or before execute-stage loads
-// once the head has waited 4 x (TcmStarveLimit + 1) cycles. Peripheral loads and stores wait
-// for an empty store buffer and lsu_nonspec_i, then use the port: request one cycle later
-// from a register, read data one cycle after. fence and fence.i wait for an empty buffer.
-// LR/SC and AMOs work on DTCM only; SC and AMO writes bypass the buffer after it drains.
-// Latency: a TCM load hit answers in the cycle after execute; a store in that cycle when the
-// buffer has room. Handshakes: TCM ports valid/ready, response one cycle after the grant; a
-// request not granted is held, except a drain (a load may take its port) and an SC or AMO
-// write (withdrawn when it may not happen).
-// lsu_flush_i kills the memory-stage operation and every uncommitted store-buffer entry.
+// the ITCM or DTCM top nibble requests that TCM in this cycle, an aligned load of Memory or
+// Uncached the D-cache port, so a grant returns the word in the memory stage; else the memory
+// stage requests it until granted. Memory: lsu_rsp_valid_o when the operation is done. Loads
+// take the memory's word, or the youngest buffered store that covers them; a partial overlap
+// waits for that store to drain. Stores enter the store buffer, are committed by lsu_commit_i
+// and drain in order to their TCM or to the D-cache port. Peripheral accesses, device loads,
+// D-cache LR, SC, AMO and cbo wait for an empty store buffer and lsu_nonspec_i. fence waits for
+// an empty buffer; fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM
+// bypass the buffer after it drains.
+// Latency: a TCM load or D-cache hit answers in the cycle after execute. Handshakes: TCM and
+// D-cache ports valid/ready (TCM read one cycle after the grant, D-cache in order, any
+// latency); a request not granted is held, except a TCM drain (a load may take its port) and
+// an SC or AMO write in DTCM (withdrawn when it may not happen).
+// lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
+// every uncommitted store-buffer entry.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
@@ -24,7 +24,9 @@ module ib_lsu #(
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,
   parameter type tcm_rsp_t = ib_if_pkg::ib_tcm_rsp_t,
   parameter type periph_req_t = ib_if_pkg::ib_periph_req_t,
-  parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t
+  parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t,
+  parameter type dc_req_t = ib_if_pkg::ib_dc_req_t,
+  parameter type dc_rsp_t = ib_if_pkg::ib_dc_rsp_t
 ) (
   // ---------------------------------------------------------------- clock and reset
   input  logic        clk_i,               // core clock
@@ -36,6 +38,7 @@ module ib_lsu #(
   output logic        lsu_rsp_valid_o,     // operation in memory done, taken this cycle
   output lsu_rsp_t    lsu_rsp_o,
   input  logic        lsu_nonspec_i,       // nothing older can trap: side effects may start
+  input  logic        lsu_user_i,          // effective privilege of data accesses is U
   // ---------------------------------------------------------------- backend: writeback
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
@@ -54,6 +57,16 @@ module ib_lsu #(
   // ---------------------------------------------------------------- DTCM write snoop
   input  logic        dtcm_snoop_valid_i,  // an AXI-slave write to DTCM, granted now or last cycle
   input  logic [31:0] dtcm_snoop_addr_i,   // 8-byte aligned address of that write
+  // ---------------------------------------------------------------- D-cache port
+  output logic        dcache_req_valid_o,
+  output dc_req_t     dcache_req_o,
+  input  logic        dcache_req_ready_i,
+  input  logic        dcache_rsp_valid_i,  // one response per request except stores, in order
+  input  dc_rsp_t     dcache_rsp_i,
+  output logic        dcache_kill_o,       // drop the response of the flushed load
+  // ---------------------------------------------------------------- fence.i
+  output logic        fencei_req_o,        // store buffer drained: clean D-cache, invalidate I
+  input  logic        fencei_done_i,       // pulse: the caches are done
   // ---------------------------------------------------------------- peripheral port
   output periph_req_t periph_req_o,        // one-cycle rd or wr, from a register
   input  periph_rsp_t periph_rsp_i         // read data, one cycle after rd
@@ -103,7 +116,11 @@ module ib_lsu #(
     MEM_AMO_READ,      // AMO: read the word
     MEM_AMO_RSP,       // AMO: the old word arrives
     MEM_AMO_CALC,      // AMO: compute the new word
-    MEM_AMO_WRITE      // AMO: write the new word unless the AXI slave wrote it meanwhile
+    MEM_AMO_WRITE,     // AMO: write the new word unless the AXI slave wrote it meanwhile
+    MEM_DC_WAIT,       // D-cache LR, SC, AMO, cbo, device load: wait for empty buffer, nonspec
+    MEM_DC_REQ,        // D-cache: request the port until granted
+    MEM_DC_RSP,        // D-cache: wait for the response
+    MEM_FENCEI         // fence.i: fencei_req_o until fencei_done_i
   } mem_state_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -113,6 +130,9 @@ module ib_lsu #(
   ib_size_e    ex_size;
   logic        ex_misaligned;
   logic        ex_in_periph;
+  logic        ex_in_device;
+  logic        ex_in_dcache;    // Memory or Uncached
+  ib_pma_e     ex_pma;
   logic        ex_nibble_itcm;  // fast region decode of the TCM request
   logic        ex_nibble_dtcm;
   logic        ex_exc;
@@ -129,6 +149,11 @@ module ib_lsu #(
     .size_o       (ex_size),
     .misaligned_o (ex_misaligned),
     .in_periph_o  (ex_in_periph),
+    .in_sysreg_o  (),
+    .in_device_o  (ex_in_device),
+    .in_dcache_o  (ex_in_dcache),
+    .pma_o        (ex_pma),
+    .cbo_o        (),
     .nibble_itcm_o(ex_nibble_itcm),
     .nibble_dtcm_o(ex_nibble_dtcm),
     .exc_o        (ex_exc),
@@ -155,6 +180,9 @@ module ib_lsu #(
   logic [31:0] mem_lane_data_q;  // lane-replicated store data
   logic [3:0]  mem_be_q;
   logic        mem_port_dtcm_q;  // TCM port of the access: DTCM, else ITCM
+  logic        mem_dc_q;         // the access goes to the D-cache port
+  ib_pma_e     mem_pma_q;
+  logic        mem_user_q;       // U-mode access
   logic        exc_q;            // answer of MEM_RESPOND
   logic        exc_d;
   exc_cause_e  cause_q;
@@ -179,10 +207,13 @@ module ib_lsu #(
   logic [31:0] sb_fwd_data;
   logic        sb_drain_valid;
   logic        sb_drain_itcm;
+  logic        sb_drain_dcache;
+  logic        sb_drain_user;
   logic [29:0] sb_drain_word;
   logic [3:0]  sb_drain_be;
   logic [31:0] sb_drain_data;
-  logic        sb_drain_ready;
+  logic        sb_drain_tcm_ready;
+  logic        sb_drain_dc_ready;
   logic        sb_empty;
   logic        wb_store_q;       // the operation in writeback is a buffered store
 
@@ -197,6 +228,8 @@ module ib_lsu #(
     .enq_valid_i   (sb_enq_valid),
     .enq_ready_o   (sb_enq_ready),
     .enq_itcm_i    (!mem_port_dtcm_q),
+    .enq_dcache_i  (mem_dc_q),
+    .enq_user_i    (mem_user_q),
     .enq_word_i    (mem_addr_q[31:2]),
     .enq_be_i      (mem_be_q),
     .enq_data_i    (mem_lane_data_q),
@@ -210,10 +243,12 @@ module ib_lsu #(
     .fwd_data_o    (sb_fwd_data),
     .drain_valid_o (sb_drain_valid),
     .drain_itcm_o  (sb_drain_itcm),
+    .drain_dcache_o(sb_drain_dcache),
+    .drain_user_o  (sb_drain_user),
     .drain_word_o  (sb_drain_word),
     .drain_be_o    (sb_drain_be),
     .drain_data_o  (sb_drain_data),
-    .drain_ready_i (sb_drain_ready),
+    .drain_ready_i (sb_drain_tcm_ready || sb_drain_dc_ready),
     .empty_o       (sb_empty),
     .full_o        ()
   );
@@ -338,12 +373,12 @@ module ib_lsu #(
     .mem_wdata_i     (mem_wdata),
     .mem_urgent_i    (mem_urgent_q),
     .mem_granted_o   (mem_granted),
-    .drain_valid_i   (sb_drain_valid),
+    .drain_valid_i   (sb_drain_valid && !sb_drain_dcache),
     .drain_itcm_i    (sb_drain_itcm),
     .drain_word_i    (sb_drain_word),
     .drain_be_i      (sb_drain_be),
     .drain_data_i    (sb_drain_data),
-    .drain_ready_o   (sb_drain_ready),
+    .drain_ready_o   (sb_drain_tcm_ready),
     .port_valid_o    (port_valid),
     .port_req_o      (port_req),
     .port_ready_i    (port_ready)
@@ -366,6 +401,117 @@ module ib_lsu #(
 
   assign mem_rsp_valid = port_rsp_valid[mem_port_dtcm_q ? PortDtcm : PortItcm];
   assign mem_rsp = port_rsp[mem_port_dtcm_q ? PortDtcm : PortItcm];
+
+  // ---------------------------------------------------------------------------------------------
+  // D-cache port (ib_lsu_dc_sel): the memory-stage operation, the execute-stage load (aligned,
+  // Memory or Uncached: address bit 31 selects them, no exception is possible) and the drain of
+  // a committed store to Memory, Uncached or Device. No store drains to the D-cache while a
+  // D-cache load of the memory stage waits for its response, so that the forwarding match of
+  // that load stays exact (an entry that left would be missing from the word it reads).
+  // ---------------------------------------------------------------------------------------------
+  function automatic ib_pma_e pma_of(logic [31:0] addr);
+    if (in_device(addr)) begin
+      return PMA_DEVICE;
+    end
+    return addr[30] ? PMA_UNCACHED : PMA_CACHED;
+  endfunction
+
+  function automatic ib_size_e size_of_be(logic [3:0] be);
+    unique case (be)
+      4'b0001, 4'b0010, 4'b0100, 4'b1000: return SIZE_BYTE;
+      4'b0011, 4'b1100:                   return SIZE_HALF;
+      default:                            return SIZE_WORD;
+    endcase
+  endfunction
+
+  logic    dc_ex_valid;
+  logic    dc_ex_granted;
+  dc_req_t dc_ex_req;
+  logic    dc_mem_valid;
+  dc_req_t dc_mem_req;
+  logic    dc_mem_granted;
+  logic    dc_drain_valid;
+  dc_req_t dc_drain_req;
+  logic    dc_kill;
+  ib_dc_op_e mem_dc_op;
+
+  assign dc_ex_valid = capture && (lsu_req_i.op == LSU_LOAD) && ex_in_dcache && !ex_misaligned;
+  assign dc_mem_valid = (mem_state_q == MEM_DC_REQ) ||
+                        ((mem_state_q == MEM_DC_WAIT) && sb_empty && lsu_nonspec_i);
+  assign dc_drain_valid = sb_drain_valid && sb_drain_dcache && (mem_state_q != MEM_DC_RSP);
+  assign dc_kill = lsu_flush_i;
+
+  always_comb begin
+    unique case (mem_op_q)
+      LSU_LR:        mem_dc_op = DC_LR;
+      LSU_SC:        mem_dc_op = DC_SC;
+      LSU_AMO:       mem_dc_op = DC_AMO;
+      LSU_CBO_CLEAN: mem_dc_op = DC_CBO_CLEAN;
+      LSU_CBO_FLUSH: mem_dc_op = DC_CBO_FLUSH;
+      LSU_CBO_INVAL: mem_dc_op = DC_CBO_INVAL;
+      default:       mem_dc_op = DC_LOAD;
+    endcase
+  end
+
+  // The execute-stage load and its memory-stage retry carry the same payload.
+  always_comb begin
+    dc_ex_req = '0;
+    dc_ex_req.op = DC_LOAD;
+    dc_ex_req.amo_op = lsu_req_i.amo_op;
+    dc_ex_req.size = ex_size;
+    dc_ex_req.pma = ex_pma;
+    dc_ex_req.user = lsu_user_i;
+    dc_ex_req.addr = lsu_req_i.addr;
+    dc_ex_req.be = ex_be;
+
+    dc_mem_req = '0;
+    dc_mem_req.op = mem_dc_op;
+    dc_mem_req.amo_op = mem_amo_op_q;
+    dc_mem_req.size = mem_size_q;
+    dc_mem_req.pma = mem_pma_q;
+    dc_mem_req.user = mem_user_q;
+    dc_mem_req.addr = mem_addr_q;
+    dc_mem_req.be = mem_be_q;
+    dc_mem_req.wdata = ((mem_op_q == LSU_SC) || (mem_op_q == LSU_AMO)) ? mem_operand_q : '0;
+
+    dc_drain_req = '0;
+    dc_drain_req.op = DC_STORE;
+    dc_drain_req.amo_op = AMO_SWAP;
+    dc_drain_req.size = size_of_be(sb_drain_be);
+    dc_drain_req.pma = pma_of({sb_drain_word, 2'b00});
+    dc_drain_req.user = sb_drain_user;
+    dc_drain_req.addr = {sb_drain_word, 2'b00};
+    dc_drain_req.be = sb_drain_be;
+    dc_drain_req.wdata = sb_drain_data;
+  end
+
+  ib_lsu_dc_sel #(
+    .dc_req_t(dc_req_t)
+  ) u_dc_sel (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .kill_i        (dc_kill),
+    .ex_valid_i    (dc_ex_valid),
+    .ex_req_i      (dc_ex_req),
+    .ex_presented_o(),
+    .ex_granted_o  (dc_ex_granted),
+    .mem_valid_i   (dc_mem_valid),
+    .mem_req_i     (dc_mem_req),
+    .mem_granted_o (dc_mem_granted),
+    .drain_valid_i (dc_drain_valid),
+    .drain_req_i   (dc_drain_req),
+    .drain_ready_o (sb_drain_dc_ready),
+    .dc_valid_o    (dcache_req_valid_o),
+    .dc_req_o      (dcache_req_o),
+    .dc_ready_i    (dcache_req_ready_i)
+  );
+
+  // Only a load (cached or uncached) can be flushed while its response is outstanding: every
+  // other D-cache operation was presented with lsu_nonspec_i.
+  assign dcache_kill_o = dc_kill && (mem_state_q == MEM_DC_RSP);
+
+  // fence.i: the D-cache cleans and the I-cache invalidates once the buffer has drained.
+  assign fencei_req_o = (mem_state_q == MEM_FENCEI);
 
   // ---------------------------------------------------------------------------------------------
   // Peripheral port: the request leaves from a register one cycle after the decision
@@ -413,6 +559,11 @@ module ib_lsu #(
   // ---------------------------------------------------------------------------------------------
   logic        fwd_partial;
   logic [31:0] load_word;
+  logic        mem_load_like;    // load or LR in the memory stage
+  logic        dc_rsp_use;       // the D-cache response answers the operation
+
+  assign mem_load_like = (mem_op_q == LSU_LOAD) || (mem_op_q == LSU_LR);
+  assign dc_rsp_use = dcache_rsp_valid_i && !(mem_load_like && fwd_partial);
 
   assign fwd_partial = sb_fwd_hit && !sb_fwd_full;
 
@@ -420,7 +571,9 @@ module ib_lsu #(
     unique case (mem_state_q)
       MEM_LOAD_RSP:   lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial;
       MEM_STORE:      lsu_rsp_valid_o = sb_enq_ready;
-      MEM_FENCE:      lsu_rsp_valid_o = sb_empty;
+      MEM_FENCE:      lsu_rsp_valid_o = sb_empty && (mem_op_q == LSU_FENCE);
+      MEM_FENCEI:     lsu_rsp_valid_o = fencei_done_i;
+      MEM_DC_RSP:     lsu_rsp_valid_o = dc_rsp_use;
       MEM_PERIPH_RSP: lsu_rsp_valid_o = 1'b1;
       MEM_RESPOND:    lsu_rsp_valid_o = 1'b1;
       default:        lsu_rsp_valid_o = 1'b0;
@@ -447,6 +600,8 @@ module ib_lsu #(
       load_word = periph_rsp_i.rdata;
     end else if (sb_fwd_full) begin
       load_word = sb_fwd_data;
+    end else if (mem_state_q == MEM_DC_RSP) begin
+      load_word = dcache_rsp_i.rdata;
     end else begin
       load_word = mem_rsp.rdata;
     end
@@ -460,6 +615,14 @@ module ib_lsu #(
       // A double-bit error faults only when the load uses the TCM word.
       lsu_rsp_o.exc = (mem_state_q == MEM_LOAD_RSP) && mem_rsp.ecc_err && !sb_fwd_full;
       lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
+    end else if (mem_state_q == MEM_DC_RSP) begin
+      // A bus or double-bit error faults unless the load takes a buffered store's bytes.
+      lsu_rsp_o.rdata = mem_load_like ?
+                        load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q) :
+                        dcache_rsp_i.rdata;
+      lsu_rsp_o.exc = (dcache_rsp_i.bus_err || dcache_rsp_i.ecc_err) &&
+                      !(mem_load_like && sb_fwd_full);
+      lsu_rsp_o.exc_cause = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
     end else begin
       lsu_rsp_o.rdata = result_q;
       lsu_rsp_o.exc = exc_q && (mem_state_q == MEM_RESPOND);
@@ -480,6 +643,10 @@ module ib_lsu #(
           ex_state = (ex_presented && !ex_granted) ? MEM_LOAD_REQ : MEM_RESPOND;
         end else if (ex_in_periph) begin
           ex_state = MEM_PERIPH_WAIT;
+        end else if (ex_in_device || (ex_in_dcache && (lsu_req_i.op == LSU_LR))) begin
+          ex_state = MEM_DC_WAIT;
+        end else if (ex_in_dcache) begin
+          ex_state = dc_ex_granted ? MEM_DC_RSP : MEM_DC_REQ;
         end else begin
           ex_state = ex_granted ? MEM_LOAD_RSP : MEM_LOAD_REQ;
         end
@@ -493,8 +660,11 @@ module ib_lsu #(
           ex_state = MEM_STORE;
         end
       end
-      LSU_SC:  ex_state = ex_exc ? MEM_RESPOND : MEM_SC_WAIT;
-      LSU_AMO: ex_state = ex_exc ? MEM_RESPOND : MEM_AMO_WAIT;
+      LSU_SC:  ex_state = ex_exc ? MEM_RESPOND : (ex_in_dcache ? MEM_DC_WAIT : MEM_SC_WAIT);
+      LSU_AMO: ex_state = ex_exc ? MEM_RESPOND : (ex_in_dcache ? MEM_DC_WAIT : MEM_AMO_WAIT);
+      LSU_CBO_CLEAN, LSU_CBO_FLUSH, LSU_CBO_INVAL: begin
+        ex_state = ex_exc ? MEM_RESPOND : MEM_DC_WAIT;
+      end
       default: ex_state = MEM_FENCE;
     endcase
   end
@@ -515,7 +685,30 @@ module ib_lsu #(
       end
       MEM_LOAD_WAIT: begin
         if (!sb_fwd_hit) begin
-          mem_state_d = MEM_LOAD_REQ;
+          mem_state_d = mem_dc_q ? MEM_DC_REQ : MEM_LOAD_REQ;
+        end
+      end
+      MEM_DC_WAIT: begin
+        if (dc_mem_granted) begin
+          mem_state_d = MEM_DC_RSP;
+        end else if (dc_mem_valid) begin
+          mem_state_d = MEM_DC_REQ;
+        end
+      end
+      MEM_DC_REQ: begin
+        if (dc_mem_granted) begin
+          mem_state_d = MEM_DC_RSP;
+        end
+      end
+      MEM_DC_RSP: begin
+        if (dcache_rsp_valid_i && mem_load_like && fwd_partial) begin
+          mem_state_d = MEM_LOAD_WAIT;
+        end
+      end
+      MEM_FENCE: begin
+        // fence.i asks the caches only once nothing older can trap: it is not flushed then.
+        if (sb_empty && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
+          mem_state_d = MEM_FENCEI;
         end
       end
       MEM_PERIPH_WAIT: begin
@@ -642,6 +835,9 @@ module ib_lsu #(
       mem_lane_data_q <= ex_lane_data;
       mem_be_q <= ex_be;
       mem_port_dtcm_q <= ex_nibble_dtcm;
+      mem_dc_q <= ex_in_dcache || ex_in_device;
+      mem_pma_q <= ex_pma;
+      mem_user_q <= lsu_user_i;
     end
   end
 

@@ -1,15 +1,16 @@
 // ib_lsu_decode: execute-stage decode of a load-store request.
 //
 // From the operation, size and address (straight from the address adder): the access size
-// (LR, SC and AMOs are words), alignment, the region (full decode of ITCM, DTCM and the
-// peripheral window, and the fast ITCM/DTCM decode from address bits [31:28] that steers the
-// execute-stage TCM request), the exception with its cause, the byte enables and the store
-// data replicated to every lane (the byte enables pick the lane, so no shifter follows the
-// adder). Exceptions: address misaligned takes priority over access fault; LR is a load
-// (causes 4 and 5), SC and AMOs are stores (6 and 7); LR, SC and AMOs reach DTCM only; an
-// address outside ITCM, DTCM and the peripheral window faults (the units behind the other
-// regions are not built). Purely combinational: only the fast decode and the alignment feed
-// the TCM request in the same cycle; the rest lands in memory-stage registers.
+// (LR, SC and AMOs are words), alignment, the region (full decode of every region of the memory
+// map, the fast ITCM/DTCM decode from address bits [31:28] that steers the execute-stage TCM
+// request, and the D-cache regions Memory and Uncached, which address bit 31 alone selects),
+// the D-cache attribute, the exception with its cause, the byte enables and the store data
+// replicated to every lane (the byte enables pick the lane, so no shifter follows the adder).
+// Exceptions: address misaligned takes priority over access fault; LR is a load (causes 4 and
+// 5), SC, AMOs and cbo are stores (6 and 7); LR, SC and AMOs reach DTCM and Memory only, cbo
+// Memory only and is never misaligned; an address outside the memory map faults. Purely
+// combinational: only the fast decodes and the alignment feed requests in the same cycle; the
+// rest lands in memory-stage registers.
 // Latency: none. Handshakes: none.
 module ib_lsu_decode #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -22,6 +23,11 @@ module ib_lsu_decode #(
   output ib_if_pkg::ib_size_e       size_o,         // access size
   output logic                      misaligned_o,
   output logic                      in_periph_o,    // peripheral window (full decode)
+  output logic                      in_sysreg_o,    // core-local register window
+  output logic                      in_device_o,    // Device region
+  output logic                      in_dcache_o,    // Memory or Uncached region (bit 31)
+  output ib_if_pkg::ib_pma_e        pma_o,          // attribute of a D-cache-port access
+  output logic                      cbo_o,          // cbo.clean, cbo.flush or cbo.inval
   output logic                      nibble_itcm_o,  // address bits [31:28] of ITCM
   output logic                      nibble_dtcm_o,  // address bits [31:28] of DTCM
   output logic                      exc_o,          // the access raises an exception
@@ -39,7 +45,8 @@ module ib_lsu_decode #(
   logic atomic;     // LR, SC or AMO
   logic itcm_hit;   // full decode: ITCM
   logic dtcm_hit;   // full decode: DTCM
-  logic in_any;     // a region whose unit is built
+  logic mem_hit;    // Memory region (cached)
+  logic in_any;     // a region of the memory map
 
   assign load_like_o = (req_i.op == LSU_LOAD) || (req_i.op == LSU_LR);
   assign atomic = (req_i.op == LSU_LR) || (req_i.op == LSU_SC) || (req_i.op == LSU_AMO);
@@ -49,17 +56,36 @@ module ib_lsu_decode #(
   assign itcm_hit = in_itcm(Cfg, req_i.addr);
   assign dtcm_hit = in_dtcm(Cfg, req_i.addr);
   assign in_periph_o = in_periph(req_i.addr);
-  assign in_any = itcm_hit || dtcm_hit || in_periph_o;
+  assign in_sysreg_o = in_sysreg(req_i.addr);
+  assign in_device_o = in_device(req_i.addr);
+  assign mem_hit = in_mem(req_i.addr);
+  // Memory (0x8000_0000, 1 GiB) and Uncached (0xC000_0000, 1 GiB) fill the upper half.
+  assign in_dcache_o = req_i.addr[31];
+  assign cbo_o = (req_i.op == LSU_CBO_CLEAN) || (req_i.op == LSU_CBO_FLUSH) ||
+                 (req_i.op == LSU_CBO_INVAL);
+  // The core-local register window faults until the system-register port is built.
+  assign in_any = itcm_hit || dtcm_hit || in_periph_o || in_device_o || in_dcache_o;
+
+  always_comb begin
+    if (in_device_o) begin
+      pma_o = PMA_DEVICE;
+    end else if (req_i.addr[30]) begin
+      pma_o = PMA_UNCACHED;
+    end else begin
+      pma_o = PMA_CACHED;
+    end
+  end
 
   // The PC, AMO kind and extension are not needed to decode the access.
   logic unused_fields;
   assign unused_fields = ^{req_i.pc, req_i.amo_op, req_i.unsigned_load};
 
+  // A cbo names any byte of its block: it is never misaligned.
   always_comb begin
     unique case (size_o)
       SIZE_BYTE: misaligned_o = 1'b0;
       SIZE_HALF: misaligned_o = req_i.addr[0];
-      default:   misaligned_o = (req_i.addr[1:0] != 2'b00);
+      default:   misaligned_o = (req_i.addr[1:0] != 2'b00) && !cbo_o;
     endcase
   end
 
@@ -87,7 +113,7 @@ module ib_lsu_decode #(
         cause_o = misaligned_o ? EXC_LOAD_MISALIGNED : EXC_LOAD_ACCESS;
       end
       LSU_LR: begin
-        exc_o = misaligned_o || !dtcm_hit;
+        exc_o = misaligned_o || !(dtcm_hit || mem_hit);
         cause_o = misaligned_o ? EXC_LOAD_MISALIGNED : EXC_LOAD_ACCESS;
       end
       LSU_STORE: begin
@@ -95,8 +121,12 @@ module ib_lsu_decode #(
         cause_o = misaligned_o ? EXC_STORE_MISALIGNED : EXC_STORE_ACCESS;
       end
       LSU_SC, LSU_AMO: begin
-        exc_o = misaligned_o || !dtcm_hit;
+        exc_o = misaligned_o || !(dtcm_hit || mem_hit);
         cause_o = misaligned_o ? EXC_STORE_MISALIGNED : EXC_STORE_ACCESS;
+      end
+      LSU_CBO_CLEAN, LSU_CBO_FLUSH, LSU_CBO_INVAL: begin
+        exc_o = !mem_hit;
+        cause_o = EXC_STORE_ACCESS;
       end
       default: begin
         exc_o = 1'b0;

@@ -1,6 +1,7 @@
 // ib_store_buffer: in-order store buffer of the load-store unit, with load forwarding.
 //
-// Depth entries of one word each (word address, byte enables, lane-aligned data, target TCM),
+// Depth entries of one word each (word address, byte enables, lane-aligned data, target: ITCM,
+// DTCM or the D-cache port, and the privilege of the store),
 // kept in a circular queue: the oldest entries are committed, the youngest may not be yet.
 // A store enters from the memory stage (enq_valid_i while enq_ready_o, which is registered
 // "not full"); commit_i marks the oldest uncommitted entry committed when its store retires;
@@ -26,6 +27,8 @@ module ib_store_buffer #(
   input  logic        enq_valid_i,    // a store enters
   output logic        enq_ready_o,    // an entry is free (registered)
   input  logic        enq_itcm_i,     // target: ITCM (else DTCM)
+  input  logic        enq_dcache_i,   // target: the D-cache port (enq_itcm_i is then ignored)
+  input  logic        enq_user_i,     // U-mode store
   input  logic [29:0] enq_word_i,     // word address
   input  logic [3:0]  enq_be_i,       // byte enables
   input  logic [31:0] enq_data_i,     // lane-aligned data
@@ -42,6 +45,8 @@ module ib_store_buffer #(
   // ---------------------------------------------------------------- drain towards the TCMs
   output logic        drain_valid_o,  // the head entry is committed
   output logic        drain_itcm_o,   // its target: ITCM (else DTCM)
+  output logic        drain_dcache_o, // its target: the D-cache port
+  output logic        drain_user_o,   // U-mode store
   output logic [29:0] drain_word_o,
   output logic [3:0]  drain_be_o,
   output logic [31:0] drain_data_o,
@@ -82,6 +87,8 @@ module ib_store_buffer #(
   count_t           committed_count_d;
 
   logic             itcm_q[Depth];
+  logic             dcache_q[Depth];
+  logic             user_q[Depth];
   logic [29:0]      word_q[Depth];
   logic [3:0]       be_q[Depth];
   logic [31:0]      data_q[Depth];
@@ -155,6 +162,8 @@ module ib_store_buffer #(
   always_ff @(posedge clk_i) begin
     if (enq_fire) begin
       itcm_q[tail_q] <= enq_itcm_i;
+      dcache_q[tail_q] <= enq_dcache_i;
+      user_q[tail_q] <= enq_user_i;
       word_q[tail_q] <= enq_word_i;
       be_q[tail_q] <= enq_be_i;
       data_q[tail_q] <= enq_data_i;
@@ -165,6 +174,8 @@ module ib_store_buffer #(
   // Drain: the head entry
   // ---------------------------------------------------------------------------------------------
   assign drain_itcm_o = itcm_q[head_q];
+  assign drain_dcache_o = dcache_q[head_q];
+  assign drain_user_o = user_q[head_q];
   assign drain_word_o = word_q[head_q];
   assign drain_be_o = be_q[head_q];
   assign drain_data_o = data_q[head_q];

@@ -2,4 +2,5 @@ rtl/lsu/ib_lsu_decode.sv
 rtl/lsu/ib_lsu_amo.sv
 rtl/lsu/ib_store_buffer.sv
 rtl/lsu/ib_lsu_port_sel.sv
+rtl/lsu/ib_lsu_dc_sel.sv
 rtl/lsu/ib_lsu.sv

@@ -175,14 +175,17 @@ package ib_if_pkg;
     DIV_REMU
   } ib_div_op_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     LSU_LOAD,
     LSU_STORE,
     LSU_LR,
     LSU_SC,
     LSU_AMO,
     LSU_FENCE,
-    LSU_FENCE_I
+    LSU_FENCE_I,
+    LSU_CBO_CLEAN,                    // Zicbom cache-block operations on the block of addr
+    LSU_CBO_FLUSH,
+    LSU_CBO_INVAL
   } ib_lsu_op_e;
 
   typedef enum logic [3:0] {

@@ -51,6 +51,10 @@ package ib_riscv_pkg;
   // funct3 of MISC-MEM
   localparam logic [2:0] F3_FENCE = 3'b000;
   localparam logic [2:0] F3_FENCE_I = 3'b001;
+  localparam logic [2:0] F3_CBO = 3'b010;  // Zicbom: imm[11:0] selects the operation
+  localparam logic [11:0] CBO_INVAL = 12'h000;
+  localparam logic [11:0] CBO_CLEAN = 12'h001;
+  localparam logic [11:0] CBO_FLUSH = 12'h002;
   // funct3 of SYSTEM
   localparam logic [2:0] F3_PRIV = 3'b000;  // ecall, ebreak, mret, wfi
   localparam logic [2:0] F3_CSRRW = 3'b001;

@@ -210,6 +210,14 @@ module ib_top #(
   logic [31:0]      dtcm_snoop_addr;
   ib_periph_req_t   periph_req;
   ib_periph_rsp_t   periph_rsp;
+  logic             dcache_req_valid;
+  ib_dc_req_t       dcache_req;
+  logic             dcache_req_ready;
+  logic             dcache_rsp_valid;
+  ib_dc_rsp_t       dcache_rsp;
+  logic             dcache_kill;
+  logic             fencei_req;
+  logic             fencei_done;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
 
@@ -246,6 +254,14 @@ module ib_top #(
     .dtcm_snoop_addr_i     (dtcm_snoop_addr),
     .periph_req_o          (periph_req),
     .periph_rsp_i          (periph_rsp),
+    .dcache_req_valid_o    (dcache_req_valid),
+    .dcache_req_o          (dcache_req),
+    .dcache_req_ready_i    (dcache_req_ready),
+    .dcache_rsp_valid_i    (dcache_rsp_valid),
+    .dcache_rsp_i          (dcache_rsp),
+    .dcache_kill_o         (dcache_kill),
+    .fencei_req_o          (fencei_req),
+    .fencei_done_i         (fencei_done),
     .irq_m_ext_i           (1'b0),
     .irq_m_timer_i         (1'b0),
     .irq_m_soft_i          (1'b0),
@@ -425,6 +441,30 @@ module ib_top #(
   assign icache_req_ready = 1'b1;
   assign icache_rsp_valid = icache_fault_pending_q && !icache_kill;
   assign icache_rsp = '{data: '0, ecc_err: '0, bus_err: 1'b1};
+
+  // ---------------------------------------------------------------------------------------------
+  // Until the D-cache is built: every D-cache request is accepted; each one that expects a
+  // response (all but a store) is answered one cycle later with bus_err, a precise access
+  // fault, unless dcache_kill drops it. A store is accepted and lost. fence.i is done one cycle
+  // after it is requested.
+  // ---------------------------------------------------------------------------------------------
+  logic dcache_fault_pending_q;
+  logic fencei_done_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dcache_fault_pending_q <= 1'b0;
+      fencei_done_q <= 1'b0;
+    end else begin
+      dcache_fault_pending_q <= dcache_req_valid && (dcache_req.op != DC_STORE);
+      fencei_done_q <= fencei_req && !fencei_done_q;
+    end
+  end
+
+  assign dcache_req_ready = 1'b1;
+  assign dcache_rsp_valid = dcache_fault_pending_q && !dcache_kill;
+  assign dcache_rsp = '{rdata: '0, bus_err: 1'b1, ecc_err: 1'b0};
+  assign fencei_done = fencei_done_q;
 
   // ---------------------------------------------------------------------------------------------
   // AXI instruction and data masters: idle until the caches are built
