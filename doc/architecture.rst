@@ -318,7 +318,9 @@ The port of the reference document's peripheral bus (*VSBUS Protocol*) completes
 one cycle. Sequencer registers that need wait states answer with ``pp_ready_i`` low; the
 request stays on the port until ``pp_ready_i`` is high. An error answer (``pp_err_i``) and a
 wait past the fault collector's limit complete the access with an error: a precise access fault
-on a load, an imprecise error event on a store.
+on a load, an imprecise error event on a store (stores are posted: the load-store unit reports
+the error on its error-event output with source ``ERR_SRC_PERIPH_TIMEOUT``, the address and
+the byte enables; ``doc/lsu.rst``).
 
 Clocks and resets
 -----------------

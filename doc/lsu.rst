@@ -20,6 +20,8 @@ ib_lsu.sv          memory-stage state machine, peripheral port, reservation, res
 ib_lsu_port_sel.sv TCM port selection: requesters of each port, drain wait and lock, urgent
                    requests
 ib_lsu_dc_sel.sv   D-cache port selection: memory stage, execute-stage load, store drain
+ib_lsu_io.sv       peripheral and system-register ports: request registers, wait states,
+                   posted stores and their error events
 ib_lsu_decode.sv   execute-stage decode: size, alignment, region, exception, byte enables,
                    lane data
 ib_store_buffer.sv circular store buffer with commit, flush, in-order drain and forwarding
@@ -31,7 +33,8 @@ Interfaces
 
 The ports are those of the ``u_lsu`` instance in ``rtl/core/ib_core.sv``; the structs are in
 ``rtl/pkg/ib_if_pkg.sv`` and are type parameters (``lsu_req_t``, ``lsu_rsp_t``, ``tcm_req_t``,
-``tcm_rsp_t``, ``periph_req_t``, ``periph_rsp_t``, ``dc_req_t``, ``dc_rsp_t``);
+``tcm_rsp_t``, ``periph_req_t``, ``periph_rsp_t``, ``dc_req_t``, ``dc_rsp_t``,
+``sysreg_req_t``, ``sysreg_rsp_t``, ``err_event_t``);
 ``Cfg.StoreBufDepth`` sizes the store buffer (4 in ftl, 2 in channel).
 
 =========================== ==================================================================
@@ -47,7 +50,9 @@ Port group                  Use
 ``itcm_*`` / ``dtcm_*``     core data ports of the two TCM controllers (valid/ready; a read's
                             word arrives exactly one cycle after its grant)
 ``dtcm_snoop_*``            every AXI-slave write accepted by the DTCM (8-byte address)
-``periph_req_o/rsp_i``      32-bit single-cycle peripheral port
+``periph_req_o/rsp_i``      32-bit peripheral port: request held until ``ready``
+``sysreg_*``                system-register port: one-cycle request, answer in the next cycle
+``lsu_err_event_o``         error of a posted peripheral store (``ib_err_event_t``)
 ``dcache_*``                D-cache port: requests valid/ready, responses in order with any
                             latency and no ready, ``dcache_kill_o`` drops the response of a
                             flushed load
@@ -79,8 +84,11 @@ load, TCM busy in execute               1 + cycles until the grant
 load fully covered by a buffered store  1 (the TCM read still happens; its data is unused)
 load partly covered by a buffered store until that store drains, then a TCM read
 store to a TCM                          1 when the store buffer has a free entry
-peripheral store                        2 after the store buffer is empty and nonspec
-peripheral load                         3 after the store buffer is empty and nonspec
+peripheral store                        2 after the store buffer is empty, nonspec and
+                                        the port free (posted)
+peripheral load                         3 + wait states after the buffer is empty,
+                                        nonspec and the port free
+system-register load or store           3 after the same
 fence                                   until the store buffer is empty (at least 1)
 fence.i                                 buffer empty and nonspec, then until fencei_done
 cached or uncached load (D-cache)       1 on a hit granted in execute; else until the
@@ -115,8 +123,8 @@ fence, fence.i  never                                        never
 
 LR is a load and SC, the AMOs and the cache-block operations are stores for the exception
 cause, as in the RISC-V privileged architecture's cause table, the Zicbom specification and
-the Spike ISA simulator. The core-local register window raises an access fault until the
-system-register port is built. A D-cache response with ``bus_err`` or ``ecc_err`` is a
+the Spike ISA simulator. A system-register ``err`` and a peripheral ``err`` on a load are
+precise access faults (*Peripheral and system-register ports*). A D-cache response with ``bus_err`` or ``ecc_err`` is a
 precise access fault: cause 5 for a load or LR, 7 for an SC, AMO or cbo; a load fully covered
 by a buffered store takes the store's bytes and does not fault. A TCM read response with
 ``ecc_err`` (a double-bit error) gives a load access fault (cause 5) when the load uses the
@@ -308,20 +316,48 @@ expects a response one cycle later with ``bus_err`` (so every load, LR, SC, AMO 
 takes a precise access fault), accepts stores without effect, and answers ``fencei_req`` with
 ``fencei_done`` one cycle later.
 
-Peripheral port
----------------
+Peripheral and system-register ports
+------------------------------------
 
-Peripheral loads and stores do not use the store buffer. In the memory stage an access to
-the peripheral window waits until the store buffer is empty (all older stores, including a
-store still in writeback, have drained into their TCM) and ``lsu_nonspec_i`` is high; in that
-cycle the access is decided and it appears on the port in the next cycle from a register
-(``rd`` or ``wr`` for one cycle, word address, byte enables, lane-replicated data). A store
-answers in the cycle its request is on the port; a load answers one cycle later with
-``periph_rsp_i.rdata``, byte-selected and extended. The port never waits. The memory stage
-holds one operation, so there is at most one peripheral access per cycle, never two in
-consecutive cycles, and peripheral accesses are in program order with each other and after
-every older TCM store. A TCM store younger than a peripheral access enters the store buffer
-only after the access has answered.
+Both ports are in ``ib_lsu_io``. Their accesses do not use the store buffer. In the memory
+stage an access to the peripheral window or the core-local register window waits until the
+store buffer is empty (all older stores, including a store still in writeback, have drained
+into their memory), ``lsu_nonspec_i`` is high and no earlier access of either port is still
+outstanding; in that cycle the access is decided, and it leaves from registers in the next
+cycle (word address, byte enables, lane-replicated data, privilege). There is one access at a
+time, so they are in program order with each other and after every older store. A TCM or
+D-cache store younger than an access enters the store buffer only after the access has
+answered the memory stage.
+
+**Peripheral port** (``ib_periph_req_t``, ``ib_periph_rsp_t``). The request (``rd`` or
+``wr``) is on the port in its first cycle and stays there, unchanged, while the peripheral
+answers ``ready`` low; ``ready`` in a cycle answers the request of the cycle before, so the
+request is dropped in the cycle in which ``ready`` is high (``rd``/``wr`` are the request
+register gated by ``ready`` after the first cycle). ``rdata`` and ``err`` are valid with
+``ready``. A peripheral with ``ready`` tied high sees every request for exactly one cycle.
+
+* A load answers the memory stage in the cycle ``ready`` completes it, with ``rdata``
+  byte-selected and extended; ``err`` then is a precise load access fault (cause 5,
+  ``mtval`` the address) and the destination is not written.
+* A store is posted: it answers the memory stage in its first cycle on the port, so it
+  retires while the peripheral may still be waiting. The port stays busy until ``ready``;
+  the next peripheral or system-register access and every ``fence`` and ``fence.i`` wait
+  for it. An ``err`` on a store cannot be an exception of that store any more: the unit
+  reports it one cycle later on ``lsu_err_event_o`` (``uncorrected``, source
+  ``ERR_SRC_PERIPH_TIMEOUT``, the word address and the byte enables) for the fault
+  collector, and the store has no effect that the unit knows of.
+
+With no wait states a peripheral store answers 1 cycle after the decision and a load 2, as
+before wait states existed; each wait state adds a cycle to a load, and delays the next
+access after a store.
+
+**System-register port** (``ib_sysreg_req_t``, ``ib_sysreg_rsp_t``, 0x5000_0000 window).
+The request is valid for one cycle with write enable, the byte offset in the window
+(``addr[15:0]``), byte enables, data and ``user``; ``rdata`` and ``err`` come in the next
+cycle, in which the access answers the memory stage (2 cycles after the decision, loads and
+stores alike). ``err`` is a precise access fault: cause 5 for a load, 7 for a store (a store
+waits for its answer so that it can still fault; it is not posted). Until the bus fabric is
+built, ``ib_top`` answers every access with ``err``.
 
 The decision uses ``lsu_nonspec_i`` and the access follows one cycle later: the
 specification's rule that an instruction that started a side effect under
@@ -392,15 +428,19 @@ committed bits); commits only with an uncommitted entry; the drained entry is th
 head; in-order drain (every entry carries a sequence number, rewound past flushed entries,
 and entries drain with consecutive numbers); one youngest forwarding entry; TCM requests held
 stable until granted (with the two exceptions above); one requester per port; a TCM read
-answered one cycle after its grant; requests only when the memory stage is free; at most one
-peripheral access per cycle, never two in consecutive cycles, only with an empty store
-buffer; SC and AMO writes granted only with ``lsu_nonspec_i``.
+answered one cycle after its grant; requests only when the memory stage is free; a
+peripheral or system-register access starts only with an empty store buffer and
+``lsu_nonspec_i``, one at a time (``ib_lsu_io``), never with a read and a write together, and
+a peripheral request is held with a stable payload until ``ready``; SC and AMO writes granted
+only with ``lsu_nonspec_i``; D-cache requests held stable until granted unless killed, a
+refused drain kept until granted, one requester of the D-cache port at a time
+(``ib_lsu_dc_sel``).
 
 Known limitations
 -----------------
 
 * Accesses to the core-local register window raise an access fault until the
-  system-register port is built.
+  system-register bus fabric is built behind the port.
 * The privilege rule of the cache-block operations in U-mode (``menvcfg.CBIE`` and
   ``CBCFE``) is not applied: the decoder has no privilege input (``doc/known-issues.rst``).
 * The reservation and the AMO conflict check compare 8-byte blocks with the AXI-slave snoop:
@@ -408,6 +448,15 @@ Known limitations
 
 Verification status
 -------------------
+
+For the peripheral and system-register ports (``ib_lsu_io``, the states ``MEM_IO_WAIT`` and
+``MEM_IO_RSP``) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys
+elaboration on ftl and channel, and the top-level tests store_buffer, tcm_access (a load of
+the core-local register window faults through the port's ``err``), dcache_port,
+periph_regs, periph_counter, random_mem_1, random_traps_1, random_any_1, nmi_fault_store,
+ecall and alu_pairs on both configurations and periph_regs and tcm_access against Spike on
+ftl, all passing, with a peripheral model that answers every access at once (``ready`` high,
+no ``err``).
 
 For the D-cache port (``ib_lsu_dc_sel``, the D-cache states of the memory stage, the store
 buffer's D-cache target, fence.i's request) the following was run, with the tie-off of

@@ -15,6 +15,9 @@ module ib_core #(
   parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t,
   parameter type dc_req_t = ib_if_pkg::ib_dc_req_t,
   parameter type dc_rsp_t = ib_if_pkg::ib_dc_rsp_t,
+  parameter type sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
+  parameter type sysreg_rsp_t = ib_if_pkg::ib_sysreg_rsp_t,
+  parameter type err_event_t = ib_if_pkg::ib_err_event_t,
   parameter type retire_t = ib_if_pkg::ib_retire_t
 ) (
   // Clock and reset (core domain)
@@ -52,9 +55,15 @@ module ib_core #(
   // DTCM write snoop from the AXI slave path: clears a matching LR reservation
   input  logic                dtcm_snoop_valid_i,
   input  logic [31:0]         dtcm_snoop_addr_i,
-  // Peripheral port (single cycle, read data in the next cycle)
+  // Peripheral port (request held until ready; ready, read data and err a cycle or more later)
   output periph_req_t         periph_req_o,
   input  periph_rsp_t         periph_rsp_i,
+  // System-register port (core-local registers; one-cycle request, response in the next)
+  output logic                sysreg_req_valid_o,
+  output sysreg_req_t         sysreg_req_o,
+  input  sysreg_rsp_t         sysreg_rsp_i,
+  // Imprecise errors of the load-store unit (posted peripheral stores)
+  output err_event_t          lsu_err_event_o,
   // D-cache port (Memory, Uncached and Device regions; responses in order, any latency)
   output logic                dcache_req_valid_o,
   output dc_req_t             dcache_req_o,
@@ -165,7 +174,10 @@ module ib_core #(
     .periph_req_t(periph_req_t),
     .periph_rsp_t(periph_rsp_t),
     .dc_req_t    (dc_req_t),
-    .dc_rsp_t    (dc_rsp_t)
+    .dc_rsp_t    (dc_rsp_t),
+    .sysreg_req_t(sysreg_req_t),
+    .sysreg_rsp_t(sysreg_rsp_t),
+    .err_event_t (err_event_t)
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -198,7 +210,11 @@ module ib_core #(
     .fencei_req_o     (fencei_req_o),
     .fencei_done_i    (fencei_done_i),
     .periph_req_o     (periph_req_o),
-    .periph_rsp_i     (periph_rsp_i)
+    .periph_rsp_i     (periph_rsp_i),
+    .sysreg_req_valid_o(sysreg_req_valid_o),
+    .sysreg_req_o     (sysreg_req_o),
+    .sysreg_rsp_i     (sysreg_rsp_i),
+    .lsu_err_event_o  (lsu_err_event_o)
   );
 
 endmodule

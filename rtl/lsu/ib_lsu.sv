@@ -1,13 +1,14 @@
 // ib_lsu: load-store unit of the memory slot: alignment, address decode, ITCM and DTCM data
-// ports, D-cache port, store buffer with load forwarding, peripheral port, LR/SC reservation
-// of DTCM, AMOs in DTCM, fences and fence.i.
+// ports, D-cache port, store buffer with load forwarding, peripheral and system-register
+// ports, LR/SC reservation of DTCM, AMOs in DTCM, fences and fence.i.
 // Execute: lsu_req_valid_i with the operation as it moves to memory. A load whose address has
 // the ITCM or DTCM top nibble requests that TCM in this cycle, an aligned load of Memory or
 // Uncached the D-cache port, so a grant returns the word in the memory stage; else the memory
 // stage requests it until granted. Memory: lsu_rsp_valid_o when the operation is done. Loads
 // take the memory's word, or the youngest buffered store that covers them; a partial overlap
 // waits for that store to drain. Stores enter the store buffer, are committed by lsu_commit_i
-// and drain in order to their TCM or to the D-cache port. Peripheral accesses, device loads,
+// and drain in order to their TCM or to the D-cache port. Peripheral and system-register
+// accesses (ib_lsu_io; a peripheral store is posted), device loads,
 // D-cache LR, SC, AMO and cbo wait for an empty store buffer and lsu_nonspec_i. fence waits for
 // an empty buffer; fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM
 // bypass the buffer after it drains.
@@ -26,7 +27,10 @@ module ib_lsu #(
   parameter type periph_req_t = ib_if_pkg::ib_periph_req_t,
   parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t,
   parameter type dc_req_t = ib_if_pkg::ib_dc_req_t,
-  parameter type dc_rsp_t = ib_if_pkg::ib_dc_rsp_t
+  parameter type dc_rsp_t = ib_if_pkg::ib_dc_rsp_t,
+  parameter type sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
+  parameter type sysreg_rsp_t = ib_if_pkg::ib_sysreg_rsp_t,
+  parameter type err_event_t = ib_if_pkg::ib_err_event_t
 ) (
   // ---------------------------------------------------------------- clock and reset
   input  logic        clk_i,               // core clock
@@ -68,8 +72,14 @@ module ib_lsu #(
   output logic        fencei_req_o,        // store buffer drained: clean D-cache, invalidate I
   input  logic        fencei_done_i,       // pulse: the caches are done
   // ---------------------------------------------------------------- peripheral port
-  output periph_req_t periph_req_o,        // one-cycle rd or wr, from a register
-  input  periph_rsp_t periph_rsp_i         // read data, one cycle after rd
+  output periph_req_t periph_req_o,        // rd or wr from a register, held until ready
+  input  periph_rsp_t periph_rsp_i,        // ready, read data and err, a cycle or more later
+  // ---------------------------------------------------------------- system-register port
+  output logic        sysreg_req_valid_o,  // one cycle per access
+  output sysreg_req_t sysreg_req_o,
+  input  sysreg_rsp_t sysreg_rsp_i,        // rdata and err in the next cycle
+  // ---------------------------------------------------------------- error events
+  output err_event_t  lsu_err_event_o      // a posted peripheral store completed with err
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -105,9 +115,9 @@ module ib_lsu #(
     MEM_LOAD_RSP,      // load or LR: TCM word arrives (granted last cycle)
     MEM_LOAD_WAIT,     // load overlaps a buffered store it cannot take: wait for its drain
     MEM_STORE,         // store: enter the store buffer when it has room
-    MEM_PERIPH_WAIT,   // peripheral access: wait for an empty store buffer and nonspec
-    MEM_PERIPH_REQ,    // peripheral read on the port
-    MEM_PERIPH_RSP,    // peripheral read data on the port
+    MEM_IO_WAIT,       // peripheral or system-register access: wait for an empty store
+                       // buffer, nonspec and a free port
+    MEM_IO_RSP,        // peripheral or system-register access: wait for its answer
     MEM_FENCE,         // fence or fence.i: wait for an empty store buffer
     MEM_RESPOND,       // answer from registers (exception, SC result, AMO old value)
     MEM_SC_WAIT,       // SC with a reservation: wait for an empty store buffer
@@ -130,6 +140,7 @@ module ib_lsu #(
   ib_size_e    ex_size;
   logic        ex_misaligned;
   logic        ex_in_periph;
+  logic        ex_in_sysreg;
   logic        ex_in_device;
   logic        ex_in_dcache;    // Memory or Uncached
   ib_pma_e     ex_pma;
@@ -149,7 +160,7 @@ module ib_lsu #(
     .size_o       (ex_size),
     .misaligned_o (ex_misaligned),
     .in_periph_o  (ex_in_periph),
-    .in_sysreg_o  (),
+    .in_sysreg_o  (ex_in_sysreg),
     .in_device_o  (ex_in_device),
     .in_dcache_o  (ex_in_dcache),
     .pma_o        (ex_pma),
@@ -183,6 +194,7 @@ module ib_lsu #(
   logic        mem_dc_q;         // the access goes to the D-cache port
   ib_pma_e     mem_pma_q;
   logic        mem_user_q;       // U-mode access
+  logic        mem_sysreg_q;     // the access goes to the system-register port
   logic        exc_q;            // answer of MEM_RESPOND
   logic        exc_d;
   exc_cause_e  cause_q;
@@ -514,44 +526,46 @@ module ib_lsu #(
   assign fencei_req_o = (mem_state_q == MEM_FENCEI);
 
   // ---------------------------------------------------------------------------------------------
-  // Peripheral port: the request leaves from a register one cycle after the decision
+  // Peripheral and system-register ports (ib_lsu_io): the access is decided in the memory stage
+  // with an empty store buffer and lsu_nonspec_i, and leaves from registers one cycle later.
+  // A posted peripheral store still occupies the port; the next access, and a fence, wait.
   // ---------------------------------------------------------------------------------------------
-  logic        periph_issue;
-  logic        periph_rd_q;
-  logic        periph_wr_q;
-  logic [31:0] periph_addr_q;
-  logic [3:0]  periph_be_q;
-  logic [31:0] periph_wdata_q;
+  logic        io_issue;
+  logic        io_busy;
+  logic        io_done;
+  logic [31:0] io_rdata;
+  logic        io_err;
 
-  assign periph_issue = (mem_state_q == MEM_PERIPH_WAIT) && sb_empty && lsu_nonspec_i &&
-                        !lsu_flush_i;
+  assign io_issue = (mem_state_q == MEM_IO_WAIT) && sb_empty && lsu_nonspec_i && !io_busy &&
+                    !lsu_flush_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      periph_rd_q <= 1'b0;
-      periph_wr_q <= 1'b0;
-    end else begin
-      periph_rd_q <= periph_issue && (mem_op_q != LSU_STORE);
-      periph_wr_q <= periph_issue && (mem_op_q == LSU_STORE);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (periph_issue) begin
-      periph_addr_q <= {mem_addr_q[31:2], 2'b00};
-      periph_be_q <= mem_be_q;
-      periph_wdata_q <= mem_lane_data_q;
-    end
-  end
-
-  always_comb begin
-    periph_req_o = '0;
-    periph_req_o.rd = periph_rd_q;
-    periph_req_o.wr = periph_wr_q;
-    periph_req_o.addr = periph_addr_q;
-    periph_req_o.be = periph_be_q;
-    periph_req_o.wdata = periph_wdata_q;
-  end
+  ib_lsu_io #(
+    .periph_req_t(periph_req_t),
+    .periph_rsp_t(periph_rsp_t),
+    .sysreg_req_t(sysreg_req_t),
+    .sysreg_rsp_t(sysreg_rsp_t),
+    .err_event_t (err_event_t)
+  ) u_io (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .issue_i           (io_issue),
+    .sysreg_i          (mem_sysreg_q),
+    .we_i              (mem_op_q == LSU_STORE),
+    .addr_i            (mem_addr_q[31:2]),
+    .be_i              (mem_be_q),
+    .wdata_i           (mem_lane_data_q),
+    .user_i            (mem_user_q),
+    .busy_o            (io_busy),
+    .done_o            (io_done),
+    .rdata_o           (io_rdata),
+    .err_o             (io_err),
+    .periph_req_o      (periph_req_o),
+    .periph_rsp_i      (periph_rsp_i),
+    .sysreg_req_valid_o(sysreg_req_valid_o),
+    .sysreg_req_o      (sysreg_req_o),
+    .sysreg_rsp_i      (sysreg_rsp_i),
+    .err_event_o       (lsu_err_event_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Response. Valid comes from the registered state, the TCM response valid and the store
@@ -571,10 +585,10 @@ module ib_lsu #(
     unique case (mem_state_q)
       MEM_LOAD_RSP:   lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial;
       MEM_STORE:      lsu_rsp_valid_o = sb_enq_ready;
-      MEM_FENCE:      lsu_rsp_valid_o = sb_empty && (mem_op_q == LSU_FENCE);
+      MEM_FENCE:      lsu_rsp_valid_o = sb_empty && !io_busy && (mem_op_q == LSU_FENCE);
       MEM_FENCEI:     lsu_rsp_valid_o = fencei_done_i;
       MEM_DC_RSP:     lsu_rsp_valid_o = dc_rsp_use;
-      MEM_PERIPH_RSP: lsu_rsp_valid_o = 1'b1;
+      MEM_IO_RSP:     lsu_rsp_valid_o = io_done;
       MEM_RESPOND:    lsu_rsp_valid_o = 1'b1;
       default:        lsu_rsp_valid_o = 1'b0;
     endcase
@@ -596,8 +610,8 @@ module ib_lsu #(
   endfunction
 
   always_comb begin
-    if (mem_state_q == MEM_PERIPH_RSP) begin
-      load_word = periph_rsp_i.rdata;
+    if (mem_state_q == MEM_IO_RSP) begin
+      load_word = io_rdata;
     end else if (sb_fwd_full) begin
       load_word = sb_fwd_data;
     end else if (mem_state_q == MEM_DC_RSP) begin
@@ -610,11 +624,16 @@ module ib_lsu #(
   always_comb begin
     lsu_rsp_o = '0;
     lsu_rsp_o.exc_tval = mem_addr_q;
-    if ((mem_state_q == MEM_LOAD_RSP) || (mem_state_q == MEM_PERIPH_RSP)) begin
+    if (mem_state_q == MEM_LOAD_RSP) begin
       lsu_rsp_o.rdata = load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
       // A double-bit error faults only when the load uses the TCM word.
-      lsu_rsp_o.exc = (mem_state_q == MEM_LOAD_RSP) && mem_rsp.ecc_err && !sb_fwd_full;
+      lsu_rsp_o.exc = mem_rsp.ecc_err && !sb_fwd_full;
       lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
+    end else if (mem_state_q == MEM_IO_RSP) begin
+      lsu_rsp_o.rdata = (mem_op_q == LSU_STORE) ? '0 :
+                        load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
+      lsu_rsp_o.exc = io_err;
+      lsu_rsp_o.exc_cause = (mem_op_q == LSU_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     end else if (mem_state_q == MEM_DC_RSP) begin
       // A bus or double-bit error faults unless the load takes a buffered store's bytes.
       lsu_rsp_o.rdata = mem_load_like ?
@@ -641,8 +660,8 @@ module ib_lsu #(
           // A faulting load whose request went out is held until granted (requests stay
           // stable), then answers with its exception.
           ex_state = (ex_presented && !ex_granted) ? MEM_LOAD_REQ : MEM_RESPOND;
-        end else if (ex_in_periph) begin
-          ex_state = MEM_PERIPH_WAIT;
+        end else if (ex_in_periph || ex_in_sysreg) begin
+          ex_state = MEM_IO_WAIT;
         end else if (ex_in_device || (ex_in_dcache && (lsu_req_i.op == LSU_LR))) begin
           ex_state = MEM_DC_WAIT;
         end else if (ex_in_dcache) begin
@@ -654,8 +673,8 @@ module ib_lsu #(
       LSU_STORE: begin
         if (ex_exc) begin
           ex_state = MEM_RESPOND;
-        end else if (ex_in_periph) begin
-          ex_state = MEM_PERIPH_WAIT;
+        end else if (ex_in_periph || ex_in_sysreg) begin
+          ex_state = MEM_IO_WAIT;
         end else begin
           ex_state = MEM_STORE;
         end
@@ -707,16 +726,15 @@ module ib_lsu #(
       end
       MEM_FENCE: begin
         // fence.i asks the caches only once nothing older can trap: it is not flushed then.
-        if (sb_empty && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
+        if (sb_empty && !io_busy && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
           mem_state_d = MEM_FENCEI;
         end
       end
-      MEM_PERIPH_WAIT: begin
-        if (periph_issue) begin
-          mem_state_d = (mem_op_q == LSU_STORE) ? MEM_RESPOND : MEM_PERIPH_REQ;
+      MEM_IO_WAIT: begin
+        if (io_issue) begin
+          mem_state_d = MEM_IO_RSP;
         end
       end
-      MEM_PERIPH_REQ: mem_state_d = MEM_PERIPH_RSP;
       MEM_SC_WAIT: begin
         if (!resv_ok) begin
           mem_state_d = MEM_RESPOND;
@@ -838,6 +856,7 @@ module ib_lsu #(
       mem_dc_q <= ex_in_dcache || ex_in_device;
       mem_pma_q <= ex_pma;
       mem_user_q <= lsu_user_i;
+      mem_sysreg_q <= ex_in_sysreg;
     end
   end
 
@@ -856,9 +875,6 @@ module ib_lsu #(
   logic unused_snoop_offset;
   assign unused_snoop_offset = ^dtcm_snoop_addr_i[2:0];
 
-  // The peripheral port's ready and err are not used yet: every access completes in one cycle.
-  logic unused_periph_status;
-  assign unused_periph_status = periph_rsp_i.ready ^ periph_rsp_i.err;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------------------------
@@ -904,16 +920,10 @@ module ib_lsu #(
   a_load_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_wait_q <= LoadWaitMax);
 
-  // One peripheral access per cycle, never in two consecutive cycles, only with an empty
-  // store buffer.
-  a_periph_one_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(periph_req_o.rd && periph_req_o.wr));
-  a_periph_spaced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    periph_req_o.rd || periph_req_o.wr |=> !(periph_req_o.rd || periph_req_o.wr));
-  a_periph_after_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    periph_req_o.rd || periph_req_o.wr |-> sb_empty);
+  // A peripheral or system-register access starts only with an empty store buffer, after
+  // every older store; its port rules are checked in ib_lsu_io.
+  a_io_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) io_issue |-> sb_empty && lsu_nonspec_i);
 
   // SC and AMO writes happen only when nothing older can trap.
   a_atomic_write_nonspec :

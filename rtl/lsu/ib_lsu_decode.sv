@@ -63,8 +63,8 @@ module ib_lsu_decode #(
   assign in_dcache_o = req_i.addr[31];
   assign cbo_o = (req_i.op == LSU_CBO_CLEAN) || (req_i.op == LSU_CBO_FLUSH) ||
                  (req_i.op == LSU_CBO_INVAL);
-  // The core-local register window faults until the system-register port is built.
-  assign in_any = itcm_hit || dtcm_hit || in_periph_o || in_device_o || in_dcache_o;
+  assign in_any = itcm_hit || dtcm_hit || in_periph_o || in_sysreg_o || in_device_o ||
+                  in_dcache_o;
 
   always_comb begin
     if (in_device_o) begin

@@ -3,4 +3,5 @@ rtl/lsu/ib_lsu_amo.sv
 rtl/lsu/ib_store_buffer.sv
 rtl/lsu/ib_lsu_port_sel.sv
 rtl/lsu/ib_lsu_dc_sel.sv
+rtl/lsu/ib_lsu_io.sv
 rtl/lsu/ib_lsu.sv

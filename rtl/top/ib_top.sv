@@ -3,7 +3,8 @@
 // Instantiates the core, the ITCM and DTCM controllers and the AXI4 slave into both TCMs, and
 // synchronizes the three reset inputs. Ports are flat and grouped by interface
 // (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
-// The peripheral port is single cycle: read data is sampled one cycle after pp_rd_o.
+// The peripheral port holds a request until pp_ready_i (high in the cycle after the request:
+// single cycle); read data and pp_err_i are sampled with pp_ready_i.
 // Units not yet built drive their outputs to idle values (doc/integration.rst, "Idle values").
 // The default configuration is IB_TOP_CFG (ib_pkg::IbCfgFtl unless defined otherwise, e.g.
 // +define+IB_TOP_CFG=ib_pkg::IbCfgChannel); an SoC instantiates ib_top #(.Cfg(...)).
@@ -218,6 +219,10 @@ module ib_top #(
   logic             dcache_kill;
   logic             fencei_req;
   logic             fencei_done;
+  logic             sysreg_req_valid;
+  ib_sysreg_req_t   sysreg_req;
+  ib_sysreg_rsp_t   sysreg_rsp;
+  ib_err_event_t    lsu_err_event;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
 
@@ -262,6 +267,10 @@ module ib_top #(
     .dcache_kill_o         (dcache_kill),
     .fencei_req_o          (fencei_req),
     .fencei_done_i         (fencei_done),
+    .sysreg_req_valid_o    (sysreg_req_valid),
+    .sysreg_req_o          (sysreg_req),
+    .sysreg_rsp_i          (sysreg_rsp),
+    .lsu_err_event_o       (lsu_err_event),
     .irq_m_ext_i           (1'b0),
     .irq_m_timer_i         (1'b0),
     .irq_m_soft_i          (1'b0),
@@ -465,6 +474,12 @@ module ib_top #(
   assign dcache_rsp_valid = dcache_fault_pending_q && !dcache_kill;
   assign dcache_rsp = '{rdata: '0, bus_err: 1'b1, ecc_err: 1'b0};
   assign fencei_done = fencei_done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Until the system-register bus is built: every access to the core-local register window
+  // is answered with err (a precise access fault) in the cycle after its request.
+  // ---------------------------------------------------------------------------------------------
+  assign sysreg_rsp = '{rdata: '0, err: 1'b1};
 
   // ---------------------------------------------------------------------------------------------
   // AXI instruction and data masters: idle until the caches are built
