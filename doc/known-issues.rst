@@ -29,9 +29,6 @@ Features not yet built
   safe state): not built; ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` stay low and the
   TCMs' error events are not logged anywhere at the top level.
 
-* Peripheral wait states and errors: the load-store unit holds a request until ``pp_ready_i``
-  and takes ``pp_err_i`` (``doc/lsu.rst``), but no test drives ``pp_ready_i`` low or
-  ``pp_err_i`` high yet.
 * System-register bus: the load-store unit's port to the core-local registers exists, but no
   fabric or target is behind it: ``ib_top`` answers every access with ``err`` (a precise access
   fault).

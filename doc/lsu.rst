@@ -457,6 +457,13 @@ periph_regs, periph_counter, random_mem_1, random_traps_1, random_any_1, nmi_fau
 ecall and alu_pairs on both configurations and periph_regs and tcm_access against Spike on
 ftl, all passing, with a peripheral model that answers every access at once (``ready`` high,
 no ``err``).
+With the peripheral model's wait states (0 to 4 per access, random) and error words
+(``ib_periph_agent``; the model checks that a waiting request is held unchanged and is gone in
+its answer cycle, and that each store answered with ``err`` gives one ``lsu_err_event`` with its
+address and byte enables and nothing else does): periph_err (loads of error words fault
+precisely, stores to them are posted), periph_regs_wait (periph_regs with wait states),
+random_mem_3 and random_any_3 (with 0 to 3 wait states; also against Spike on ftl) on both
+configurations, and periph_regs and periph_counter again without wait states, all passing.
 
 For the D-cache port (``ib_lsu_dc_sel``, the D-cache states of the memory stage, the store
 buffer's D-cache target, fence.i's request) the following was run, with the tie-off of

@@ -89,6 +89,12 @@ slave write, all four strobes    written; the mark is cleared
 slave write, some strobes        dropped; the mark stays (read-modify-write as above)
 ================================ ==============================================================
 
+A word of the peripheral window may be marked too: it stands for a sequencer register that
+answers every access with ``err`` (the test bench's peripheral model marks its error words
+at their first access, ``dv/env/ib_periph_agent.sv``). A load of it takes a load access fault
+(cause 5, ``mtval`` the address); a store to it retires (the port posts stores) and changes
+nothing, and the mark stays.
+
 One difference from the RTL is left open: the RTL forwards a load that a buffered store
 covers fully without reading the TCM (``doc/lsu.rst``), so a byte load right behind a byte
 store into a poisoned word gets the stored byte there, while the model faults. Tests that

@@ -36,7 +36,9 @@ axi        slave-port responses: BRESP/RRESP as the specification requires (OKAY
            DECERR outside, SLVERR for FIXED bursts), RLAST on the last beat only, read data of
            the program load read back
 periph     peripheral-port protocol: no read and write in one cycle, word-aligned addresses in
-           the window, byte enables on writes; read data sampled in the cycle after the request
+           the window, byte enables on writes; read data sampled in the cycle ``ready`` is
+           high; a request held unchanged through its wait states and gone in its answer
+           cycle; one load-store error event for each store answered with ``err``, none else
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
@@ -85,6 +87,10 @@ mcause, mscratch
 DTCM and ITCM data accesses, bank   ``tcm_access``            model, self, spike
 conflicts, access faults outside
 the TCMs and in unbuilt regions
+Peripheral wait states and error    ``periph_err``,           model (error words marked),
+answers: held requests, precise     ``periph_regs_wait``,     self, periph (held request,
+load faults, posted stores and      ``random_mem_3``,         error events)
+their error events                  ``random_any_3``
 D-cache port: loads of Memory,      ``dcache_port``           model, self, spike
 Uncached and Device, LR, SC, AMOs
 there, a flushed load with its

@@ -43,7 +43,8 @@ $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
 # Top-level tests: a program (dv/tests/cases/<name>.S|.c) run by a test class (default prog)
 # ------------------------------------------------------------------------------------------------
 TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls store_buffer \
-  periph_regs periph_counter align_traps illegal_instr ecall tcm_access dtcm_stress dcache_port \
+  periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
+  dcache_port \
   alu_pair_ipc branch_taken_loop branch_mispredict \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
@@ -52,8 +53,9 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
 # seed.
 TESTS_RANDOM := random_alu_1 random_alu_2 random_branchy_1 random_branchy_2 random_mem_1 \
   random_mem_2 random_memdma_1 random_memdma_2 random_muldiv_1 random_muldiv_2 random_traps_1 \
-  random_traps_2 random_any_1 random_any_2
+  random_traps_2 random_any_1 random_any_2 random_mem_3 random_any_3
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
+  periph_regs_wait \
   nmi_wfi nmi_fault_store \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
@@ -61,10 +63,11 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_s
 TESTS_FTL_ONLY := ftl_bench
 tests_top = $(if $(filter channel,$(1)),$(filter-out $(TESTS_FTL_ONLY),$(TESTS_TOP)),$(TESTS_TOP))
 tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
-# Not compared with Spike: the test bench's counter has no counterpart there, and programs that
-# read mcycle or minstret see Spike's counts (mcycle counts instructions, minstret includes the
-# five instructions of Spike's boot ROM).
-TESTS_SPIKE := $(filter-out periph_counter alu_pair_ipc ftl_bench isa/csr isa/traps,$(TESTS_PROG)) \
+# Not compared with Spike: the test bench's counter and error words have no counterpart there,
+# and programs that read mcycle or minstret see Spike's counts (mcycle counts instructions,
+# minstret includes the five instructions of Spike's boot ROM).
+TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps,\
+  $(TESTS_PROG)) \
   $(TESTS_RANDOM)
 TB_TEST_dma_poll := dma
 TB_TEST_dma_stress := dma
@@ -87,6 +90,12 @@ TB_TEST_ecc_burst := ecc
 TB_TEST_ecc_race := ecc
 TB_TEST_ecc_stress := ecc_random
 TB_TEST_lrsc_dma := lrsc_dma
+# Peripheral wait states (0 to 4, random, per access) and error words (ib_periph_agent)
+TB_ARGS_periph_err := +periph_wait=4
+TB_ELF_periph_regs_wait := periph_regs
+TB_ARGS_periph_regs_wait := +periph_wait=4
+TB_ARGS_random_mem_3 := +periph_wait=3
+TB_ARGS_random_any_3 := +periph_wait=3
 tb_test = $(or $(TB_TEST_$(1)),prog)
 tb_elf = $(BUILD)/sw/$(1)/$(or $(TB_ELF_$(2)),$(2)).elf
 
@@ -138,7 +147,8 @@ $(BUILD)/test/top/$(1)/random_%.result: $(call tb_bin,$(1)) FORCE
 	@mkdir -p $$(@D)
 	@timeout $(TB_TIMEOUT_S) $(call tb_bin,$(1)) +test=random +name=random_$$* \
 	  +mix=$$(call random_mix,$$*) +seed=$$(call random_seed,$$*) +random_out=$$(@:.result=) \
-	  +tohost=$(RANDOM_TOHOST) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) $(TB_PLUSARGS) \
+	  +tohost=$(RANDOM_TOHOST) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+	  $$(TB_ARGS_random_$$*) $(TB_PLUSARGS) \
 	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$(@:.result=.dat)) \
 	  +trace=$$(@:.result=.trace) > $$(@:.result=.log) 2>&1 || true
 	@$$(call tb_result,$$(@:.result=.log),random_$$*,$$@)

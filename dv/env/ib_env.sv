@@ -31,7 +31,7 @@ class ib_env;
     host = new("saxi host", saxi, cfg);
     imem = new("iaxi memory", iaxi, cfg, 1'b1);
     dmem = new("daxi memory", daxi, cfg, 1'b0);
-    periph = new("peripheral", pp, cfg);
+    periph = new("peripheral", pp, probe, cfg);
     irq = new("irq", irq_vif, cfg);
     apb = new("apb", apb_vif, cfg);
     scoreboard = new(cfg);

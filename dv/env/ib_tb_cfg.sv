@@ -8,6 +8,7 @@
 //                    branch_mispredict_cycles, dma)                 +bench_pc=<hex> branch measured
 // +dma_base=<hex> +dma_bytes=<n>   DMA window (default: the top 1 KiB of DTCM, sw/link_common.ld)
 // +no_backpressure   ready signals of the test bench always high
+// +periph_wait=<n>   the peripheral model inserts 0..n wait states (random) into every access
 // +verbose           every completed slave-port burst is printed
 class ib_tb_cfg;
   // DUT configuration
@@ -30,6 +31,7 @@ class ib_tb_cfg;
   bit [31:0]   dma_base;
   int unsigned dma_bytes;
   bit          backpressure;
+  int unsigned periph_wait_max;
   bit          verbose;
 
   localparam bit [31:0] ItcmBase = 32'h1000_0000;
@@ -56,6 +58,7 @@ class ib_tb_cfg;
     dma_base = DtcmBase + dtcm_bytes - DmaBufferBytes;
     dma_bytes = DmaBufferBytes;
     backpressure = 1'b1;
+    periph_wait_max = 0;
     verbose = 1'b0;
   endfunction
 
@@ -72,6 +75,7 @@ class ib_tb_cfg;
     if ($value$plusargs("dma_base=%h", number)) dma_base = number[31:0];
     if ($value$plusargs("dma_bytes=%d", number)) dma_bytes = number[31:0];
     if ($test$plusargs("no_backpressure")) backpressure = 1'b0;
+    if ($value$plusargs("periph_wait=%d", number)) periph_wait_max = number[31:0];
     if ($test$plusargs("verbose")) verbose = 1'b1;
     if ($value$plusargs("name=%s", text)) run_name = text;
     else run_name = test_name;

@@ -237,8 +237,12 @@ void IbModel::ExternalWrite(uint32_t addr, uint32_t data, uint32_t be) {
 }
 
 bool IbModel::SetPoison(uint32_t addr, bool poisoned) {
+  // TCM words with a double-bit error, and peripheral words that answer every access with an
+  // error: a load of either takes a load access fault.
   const Region region = RegionOf(addr);
-  if (region != Region::kItcm && region != Region::kDtcm) return false;
+  if (region != Region::kItcm && region != Region::kDtcm && region != Region::kPeriph) {
+    return false;
+  }
   if (poisoned) {
     poisoned_.insert(addr & ~3u);
   } else {
@@ -306,7 +310,10 @@ uint32_t IbModel::LoadRaw(uint32_t addr, uint32_t size, bool* external) {
 
 // A full word replaces a poisoned word; a byte or halfword store into one is dropped by the
 // TCM's read-modify-write (doc/tcm.rst, Read-modify-write) and the word stays poisoned.
+// A peripheral word marked as an error word answers every write with an error: it keeps
+// nothing and stays marked.
 void IbModel::StoreRaw(uint32_t addr, uint32_t size, uint32_t value) {
+  if (RegionOf(addr) == Region::kPeriph && IsPoisoned(addr)) return;
   if (size == 4) {
     poisoned_.erase(addr & ~3u);
   } else if (IsPoisoned(addr)) {

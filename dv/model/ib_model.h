@@ -114,7 +114,9 @@ class IbModel {
   // the mark. False (and no change) outside ITCM and DTCM. Effects: a load or LR of the word
   // faults with cause 5, an AMO with cause 7, a fetch of a halfword in it with cause 1 (tval
   // the halfword's address); a full-word store (sw, c.sw, c.swsp, successful SC) clears the
-  // mark; a byte or halfword store retires but leaves the word and its mark unchanged.
+  // mark; a byte or halfword store retires but leaves the word and its mark unchanged. A word
+  // of the peripheral window may be marked too: it is a register that answers every access
+  // with an error (a load faults with cause 5, a store retires and changes nothing).
   bool SetPoison(uint32_t addr, bool poisoned);
   bool IsPoisoned(uint32_t addr) const;
   // Loads (and LR, AMO reads) from [base, base + bytes) take the external value.

@@ -254,7 +254,10 @@ extern "C" void ib_model_poison(unsigned int addr, svBit poisoned) {
     return;
   }
   if (!g_model->SetPoison(addr, poisoned != 0)) {
-    std::fprintf(stderr, "ib_model: ib_model_poison: 0x%08x lies outside ITCM and DTCM\n", addr);
+    std::fprintf(stderr,
+                 "ib_model: ib_model_poison: 0x%08x lies outside ITCM, DTCM and the peripheral "
+                 "window\n",
+                 addr);
   }
 }
 

@@ -1,8 +1,8 @@
 // ib_probe_if: signals of the DUT that the test bench watches through hierarchical paths:
 // the retire port of the core (both slots), the issue stage's pairing decision and the execute
 // stage's operand selects (coverage), the core's and the AXI side's DTCM requests and the
-// synchronized core reset, the NMI input, the core's wfi sleep, the fault outputs and the
-// error events of both TCMs (fetch, core, AXI side, scrubber). Sampled just before the core
+// synchronized core reset, the NMI input, the core's wfi sleep, the fault outputs, the
+// error events of both TCMs (fetch, core, AXI side, scrubber) and of the load-store unit. Sampled just before the core
 // clock edge. It also carries the backdoor of the TCM SRAM models (ib_ecc_injector): the
 // harness shows the codeword at bd_row of every bank and writes bd_wdata to bank bd_bank of
 // the TCM bd_itcm selects when bd_wr_count changes.
@@ -33,6 +33,7 @@ interface ib_probe_if (
   logic                        core_sleep;      // the core waits in wfi
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
+  ib_if_pkg::ib_err_event_t    lsu_err_event;   // posted peripheral store with an error
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -84,7 +85,7 @@ interface ib_probe_if (
   clocking cb @(posedge clk_i);
     default input #1step;
     input retire, dtcm_req_valid, dtcm_req_ready, core_rst_n, fault, fault_fatal, safe_state;
-    input itcm_err_event, dtcm_err_event;
+    input itcm_err_event, dtcm_err_event, lsu_err_event;
     input nmi, core_sleep;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;

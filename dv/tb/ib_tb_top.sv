@@ -281,6 +281,7 @@ module ib_tb_top;
   assign u_probe.dtcm_banks = Cfg.TcmBanks;
   assign u_probe.itcm_err_event = dut.itcm_err_event;
   assign u_probe.dtcm_err_event = dut.dtcm_err_event;
+  assign u_probe.lsu_err_event = dut.lsu_err_event;
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
