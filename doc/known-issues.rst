@@ -20,7 +20,8 @@ Features not yet built
   decode Zicbom, so no top-level test executes a cbo (the decoder unit test covers the
   encodings).
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
-  writes.
+  writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
+  ``ib_core``, so its handling of a denied operation has not been exercised by any test.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
   no machine external, timer or software interrupt. The NMI input reaches the core.
 * Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no

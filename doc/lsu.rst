@@ -45,6 +45,9 @@ Port group                  Use
 ``lsu_nonspec_i``           memory: nothing older can trap; side effects may start
 ``lsu_user_i``              effective privilege of data accesses is U (the D-cache request's
                             ``user``); tied to 0 in ``ib_core`` until the PMP is built
+``pmp_deny_i``              memory: the PMP denies the operation (valid in every cycle it is
+                            in the memory stage); tied to 0 in ``ib_core`` until the PMP is
+                            built
 ``lsu_commit_i``            writeback: the memory operation in writeback retires
 ``lsu_flush_i``             writeback: kill the memory-stage operation and uncommitted stores
 ``itcm_*`` / ``dtcm_*``     core data ports of the two TCM controllers (valid/ready; a read's
@@ -130,6 +133,21 @@ by a buffered store takes the store's bytes and does not fault. A TCM read respo
 ``ecc_err`` (a double-bit error) gives a load access fault (cause 5) when the load uses the
 TCM word (a load fully covered by a buffered store does not), and a store/AMO access fault
 (cause 7) for an AMO, which then writes nothing.
+
+PMP denial
+----------
+
+``pmp_deny_i`` comes from the PMP checker of the memory stage and is valid in every cycle
+the operation is there. A denied operation performs no access and answers an access fault
+with ``mtval`` the address: cause 5 for a load or LR, 7 for a store, SC, AMO or cbo (after the
+alignment and memory-map checks of execute, whose exceptions take priority). It answers in
+the first cycle of a state that has not yet had an effect: a store enters no store-buffer
+entry, a peripheral or system-register access is not issued, a device load, LR, SC, AMO or
+cbo of the D-cache port is not presented, an SC or AMO of DTCM neither reads nor writes. A
+load that requested a TCM in execute and was granted finishes the read and ignores the word;
+one still waiting for its TCM grant keeps its request until granted (TCM requests stay
+stable), then answers the fault. A cached or uncached load withdraws its D-cache request, or
+drops its response with ``dcache_kill_o``. ``fence`` and ``fence.i`` are never denied.
 
 Store buffer
 ------------
@@ -448,6 +466,13 @@ Known limitations
 
 Verification status
 -------------------
+
+For the PMP denial: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on ftl
+and channel, and the top-level tests store_buffer, tcm_access, dcache_port, periph_err,
+periph_regs, dtcm_stress, lrsc_dma, dma_bank_stress, ecc_load, ecc_race, isa/a,
+random_mem_1, random_memdma_2, random_traps_2, random_any_3, load_use and align_traps on both
+configurations with ``pmp_deny_i`` tied to 0: no test raises a denial until the PMP is built,
+so the denial itself has been run by no test (``doc/known-issues.rst``).
 
 For the peripheral and system-register ports (``ib_lsu_io``, the states ``MEM_IO_WAIT`` and
 ``MEM_IO_RSP``) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys

@@ -162,10 +162,13 @@ module ib_core #(
     .retire_o         (retire_o)
   );
 
-  // Until the PMP is built: the effective privilege of data accesses is M.
+  // Until the PMP is built: the effective privilege of data accesses is M and the PMP denies
+  // nothing.
   logic lsu_user;
+  logic lsu_pmp_deny;
 
   assign lsu_user = 1'b0;
+  assign lsu_pmp_deny = 1'b0;
 
   ib_lsu #(
     .Cfg         (Cfg),
@@ -187,6 +190,7 @@ module ib_core #(
     .lsu_rsp_o        (lsu_rsp),
     .lsu_nonspec_i    (lsu_nonspec),
     .lsu_user_i       (lsu_user),
+    .pmp_deny_i       (lsu_pmp_deny),
     .lsu_commit_i     (lsu_commit),
     .lsu_flush_i      (lsu_flush),
     .itcm_req_valid_o (itcm_data_req_valid_o),

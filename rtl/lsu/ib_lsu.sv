@@ -17,7 +17,7 @@
 // latency); a request not granted is held, except a TCM drain (a load may take its port) and
 // an SC or AMO write in DTCM (withdrawn when it may not happen).
 // lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
-// every uncommitted store-buffer entry.
+// every uncommitted store-buffer entry; pmp_deny_i makes it an access fault without access.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
@@ -43,6 +43,7 @@ module ib_lsu #(
   output lsu_rsp_t    lsu_rsp_o,
   input  logic        lsu_nonspec_i,       // nothing older can trap: side effects may start
   input  logic        lsu_user_i,          // effective privilege of data accesses is U
+  input  logic        pmp_deny_i,          // the PMP denies the memory-stage operation
   // ---------------------------------------------------------------- backend: writeback
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
@@ -209,6 +210,28 @@ module ib_lsu #(
   assign capture = lsu_req_valid_i && !lsu_flush_i;
 
   // ---------------------------------------------------------------------------------------------
+  // PMP denial. pmp_deny_i is valid in every cycle of the memory stage, so a denied operation
+  // answers an access fault in the first cycle of a state that has not yet had an effect: no
+  // store-buffer entry, no peripheral, system-register, device, SC, AMO or cbo access. A TCM
+  // load already granted finishes its read and ignores the word; a TCM read still waiting is
+  // held until granted (TCM requests stay stable), then answers the fault. A D-cache load
+  // withdraws its request, or drops its response with dcache_kill_o.
+  // ---------------------------------------------------------------------------------------------
+  logic deny_now;
+  logic deny_state;  // a state in which a denied operation answers at once
+
+  always_comb begin
+    unique case (mem_state_q)
+      MEM_LOAD_RSP, MEM_LOAD_WAIT, MEM_STORE, MEM_IO_WAIT, MEM_DC_WAIT, MEM_SC_WAIT,
+      MEM_AMO_WAIT: deny_state = 1'b1;
+      MEM_DC_REQ, MEM_DC_RSP: deny_state = (mem_op_q == LSU_LOAD);
+      default: deny_state = 1'b0;
+    endcase
+  end
+
+  assign deny_now = pmp_deny_i && deny_state;
+
+  // ---------------------------------------------------------------------------------------------
   // Store buffer
   // ---------------------------------------------------------------------------------------------
   logic        sb_enq_valid;
@@ -229,7 +252,7 @@ module ib_lsu #(
   logic        sb_empty;
   logic        wb_store_q;       // the operation in writeback is a buffered store
 
-  assign sb_enq_valid = (mem_state_q == MEM_STORE) && !lsu_flush_i;
+  assign sb_enq_valid = (mem_state_q == MEM_STORE) && !lsu_flush_i && !deny_now;
   assign sb_commit = lsu_commit_i && wb_store_q;
 
   ib_store_buffer #(
@@ -269,7 +292,7 @@ module ib_lsu #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_store_q <= 1'b0;
-    end else if ((mem_state_q == MEM_STORE) && mem_fire && !lsu_flush_i) begin
+    end else if ((mem_state_q == MEM_STORE) && mem_fire && !lsu_flush_i && !deny_now) begin
       wb_store_q <= 1'b1;
     end else if (lsu_commit_i || lsu_flush_i) begin
       wb_store_q <= 1'b0;
@@ -451,7 +474,7 @@ module ib_lsu #(
   assign dc_mem_valid = (mem_state_q == MEM_DC_REQ) ||
                         ((mem_state_q == MEM_DC_WAIT) && sb_empty && lsu_nonspec_i);
   assign dc_drain_valid = sb_drain_valid && sb_drain_dcache && (mem_state_q != MEM_DC_RSP);
-  assign dc_kill = lsu_flush_i;
+  assign dc_kill = lsu_flush_i || deny_now;
 
   always_comb begin
     unique case (mem_op_q)
@@ -518,8 +541,9 @@ module ib_lsu #(
     .dc_ready_i    (dcache_req_ready_i)
   );
 
-  // Only a load (cached or uncached) can be flushed while its response is outstanding: every
-  // other D-cache operation was presented with lsu_nonspec_i.
+  // Only a load (cached or uncached) can be flushed or denied while its response is
+  // outstanding: every other D-cache operation was presented with lsu_nonspec_i, after its
+  // first memory-stage cycle.
   assign dcache_kill_o = dc_kill && (mem_state_q == MEM_DC_RSP);
 
   // fence.i: the D-cache cleans and the I-cache invalidates once the buffer has drained.
@@ -537,7 +561,7 @@ module ib_lsu #(
   logic        io_err;
 
   assign io_issue = (mem_state_q == MEM_IO_WAIT) && sb_empty && lsu_nonspec_i && !io_busy &&
-                    !lsu_flush_i;
+                    !lsu_flush_i && !deny_now;
 
   ib_lsu_io #(
     .periph_req_t(periph_req_t),
@@ -592,6 +616,9 @@ module ib_lsu #(
       MEM_RESPOND:    lsu_rsp_valid_o = 1'b1;
       default:        lsu_rsp_valid_o = 1'b0;
     endcase
+    if (deny_now) begin
+      lsu_rsp_valid_o = 1'b1;
+    end
   end
 
   assign mem_fire = lsu_rsp_valid_o;
@@ -646,6 +673,11 @@ module ib_lsu #(
       lsu_rsp_o.rdata = result_q;
       lsu_rsp_o.exc = exc_q && (mem_state_q == MEM_RESPOND);
       lsu_rsp_o.exc_cause = cause_q;
+    end
+    if (deny_now) begin
+      lsu_rsp_o.rdata = '0;
+      lsu_rsp_o.exc = 1'b1;
+      lsu_rsp_o.exc_cause = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
     end
   end
 
@@ -922,6 +954,11 @@ module ib_lsu #(
 
   // A peripheral or system-register access starts only with an empty store buffer, after
   // every older store; its port rules are checked in ib_lsu_io.
+  // A denied operation performs no access.
+  a_deny_no_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deny_now |-> !sb_enq_valid && !io_issue && !dc_mem_granted && lsu_rsp_valid_o &&
+                 lsu_rsp_o.exc);
   a_io_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) io_issue |-> sb_empty && lsu_nonspec_i);
 
