@@ -100,7 +100,8 @@ device load, D-cache LR, SC, AMO, cbo   buffer empty and nonspec, then until the
                                         answers
 store to Memory, Uncached or Device     1 when the store buffer has a free entry
 SC                                      buffer empty, then a write at nonspec, then 1
-AMO                                     buffer empty, read, 2 cycles, write at nonspec, 1
+AMO                                     buffer empty and nonspec, locked read, 2 cycles,
+                                        write, 1
 misaligned or access-fault access       1
 ======================================= ===============================================
 
@@ -246,8 +247,8 @@ table:
   can enter while they hold the memory stage.
 
 The only requests withdrawn before their grant are a drain replaced by a load, those of an
-operation killed by ``lsu_flush_i``, and an SC or AMO write that may no longer happen
-(``lsu_nonspec_i`` low, reservation lost, AXI-slave write to the AMO word).
+operation killed by ``lsu_flush_i``, and an SC write that may no longer happen
+(``lsu_nonspec_i`` low, reservation lost).
 
 **Wait bounds.** The TCM bounds the wait of a request held stable under any AXI-slave,
 scrubber and ECC activity to ``Cfg.TcmStarveLimit`` + 1 cycles, 4 in both configurations
@@ -411,16 +412,21 @@ This section describes LR, SC and AMOs of DTCM words. Those of Memory go to the 
   ``lsu_nonspec_i`` while the reservation holds and no snoop hits the word's block in that
   cycle; the grant makes it succeed (answer 0 in the next cycle). Losing the reservation
   before the grant makes it answer 1 without a write.
-* **AMO** waits for an empty store buffer, reads the word, registers it, computes the new
-  word in the next cycle (``ib_lsu_amo``), and presents the write in cycles with
-  ``lsu_nonspec_i``. It answers the old word in the cycle after the write grant. If a snoop
-  of the word's 8-byte block arrives from the read grant up to the cycle of the write
-  grant, the write is withdrawn (or not presented) and the AMO reads again, so the AMO is
-  atomic with respect to the AXI slave. The aq and rl bits need no action: the memory stage
-  is in order and the AMO waits for older stores.
+* **AMO** is a locked read-modify-write. It waits for an empty store buffer and
+  ``lsu_nonspec_i`` (from then on it cannot be flushed), reads the word with ``lock`` set
+  (``ib_tcm_req_t``), registers it, computes the new word in the next cycle (``ib_lsu_amo``)
+  and presents the write in the cycle after that; it answers the old word in the cycle after
+  the write grant. The read's grant locks the word's DTCM bank against the AXI side and the
+  scrubber until the port's next grant, the AMO's write (``doc/tcm.rst``, *Locked
+  read-modify-write*), so no other writer can come between the read and the write and the
+  AMO never repeats its read: however many host writes hit the word, an AMO finishes within
+  its own bounded waits. A read that finds a double-bit error ends the AMO with a store/AMO
+  access fault and no write; the TCM then releases the lock with that response. The aq and
+  rl bits need no action: the memory stage is in order and the AMO waits for older stores.
 
 SC and AMO writes bypass the store buffer: they are performed in the memory stage, after
-every older store has drained, only in a cycle with ``lsu_nonspec_i``.
+every older store has drained; an SC write only in a cycle with ``lsu_nonspec_i``, an AMO
+(read and write) only after ``lsu_nonspec_i`` was seen.
 
 Assumptions on the neighbouring units
 -------------------------------------
@@ -434,8 +440,9 @@ Assumptions on the neighbouring units
   TCM performs core and AXI requests in grant order, so a read granted after a write sees
   it, also when the write is a read-modify-write; ``snoop_valid_o`` reports an AXI-side
   write in the cycle of its grant or in the next one (``ib_tcm`` reports it in the next
-  one). The LSU therefore also holds back an SC or AMO write in a cycle whose snoop hits the
-  word's block: that AXI write was granted before any write granted now.
+  one). The LSU therefore also holds back an SC write in a cycle whose snoop hits the word's
+  block: that AXI write was granted before any write granted now. A core read with ``lock``
+  keeps AXI-side and scrubber accesses off its bank until the port's next grant.
 
 Assertions
 ----------
@@ -461,11 +468,17 @@ Known limitations
   system-register bus fabric is built behind the port.
 * The privilege rule of the cache-block operations in U-mode (``menvcfg.CBIE`` and
   ``CBCFE``) is not applied: the decoder has no privilege input (``doc/known-issues.rst``).
-* The reservation and the AMO conflict check compare 8-byte blocks with the AXI-slave snoop:
-  a DMA write to the other word of the block makes an SC fail or an AMO repeat its read.
+* The reservation compares 8-byte blocks with the AXI-slave snoop: a DMA write to the other
+  word of the block makes an SC fail.
 
 Verification status
 -------------------
+
+For the locked AMO in DTCM (``lock`` on the AMO's read, no retry): Verilator ``--lint-only
+-Wall``, slang and the Yosys elaboration on ftl and channel, and the tests listed in
+``doc/tcm.rst`` (*What was run*, locked read-modify-write), all passing. No test runs AMOs
+against host writes to the same word in a tight loop; the AMO's bound follows from the lock
+(its read and write wait only for the TCM's bounded arbitration).
 
 For the PMP denial: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on ftl
 and channel, and the top-level tests store_buffer, tcm_access, dcache_port, periph_err,

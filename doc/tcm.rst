@@ -155,7 +155,8 @@ t+4   core                               granted: waited 4 cycles             3 
 **AXI bound.** Once the AXI side is starved only the starved core, RMW writes and
 write-backs can take its banks, and the starved core comes back at most every
 ``TcmStarveLimit + 1`` cycles; a request held stable waits at most ``TcmStarveLimit + 4``
-cycles (``a_axi_wait_bound``). A tight fetch or load loop therefore cannot starve the AXI
+cycles, 8 more when it meets the lock of a core AMO (*Locked read-modify-write*;
+``a_axi_wait_bound``). A tight fetch or load loop therefore cannot starve the AXI
 side. With the core idle the AXI side loses its banks only to its own RMW writes, write-backs
 and the scrubber (one read per ``TcmScrubInterval`` cycles).
 
@@ -177,6 +178,24 @@ over the bank pairs of four banks, or of 32-bit beats over two banks) runs at on
 because each beat's RMW write shares the cycle with the next beat's read of the other banks.
 An AXI beat whose two words are full and partial writes the full word at once and merges the
 other.
+
+Locked read-modify-write
+------------------------
+
+The load-store unit performs an AMO on a DTCM word as a read with ``lock`` set
+(``ib_tcm_req_t``) and, two cycles after the read's response, a full-word write of the new
+word. The grant of a locked read sets the lock of its bank (``lock_q``, a register); until
+the core port's next grant, which is the AMO's write, the arbiter (``ib_tcm_bank_arb``,
+``lock_i``) gives that bank to no AXI-side or scrubber request, starved or not, exactly as if
+an RMW write held it. Their starvation counters keep counting, so the AXI side and the
+scrubber are starved when the lock ends and go before the core. A locked read whose response
+carries ``ecc_err`` is not followed by a write (the AMO faults): that response releases the
+lock. The lock lasts from the read's grant to the write's grant: four cycles without
+contention, more only while an RMW write or a correction write-back of the bank delays the
+write (asserted: at most 8). An AXI-side request that meets a lock therefore waits up to 8
+cycles longer than its bound without one (``a_axi_wait_bound``: ``TcmStarveLimit`` + 4 + 8),
+once per request: it is starved when the lock ends and goes before the core's next locked
+read. Other banks, and the fetch port of the ITCM, are not affected.
 
 Single errors: correction write-back
 ------------------------------------
@@ -347,6 +366,20 @@ requests are held stable until taken.
 
 What was run
 ------------
+
+For the locked read-modify-write (the bank lock of ``ib_tcm``, ``lock_i`` of
+``ib_tcm_bank_arb``): the unit testbench's tests axi_basic, axi_random, mixed, ecc, reset and
+perf on ftl and channel, all passing. In mixed, one in ten core reads is a locked read followed
+by its write, and the port monitor checks that no AXI-side access that uses the locked bank is
+granted between them (it saw 300 to 570 cycles of AXI-side requests waiting on a locked bank
+per TCM and configuration, and no violation). perf: 1.000 DMA write beats a cycle with the core
+idle and a longest core wait of 2 cycles under DMA, on both configurations. At the top level:
+lrsc_dma, isa/a, dtcm_stress, dma_bank_stress, dma_stress, dma_poll, ecc_load, ecc_race,
+ecc_axi, ecc_burst, ecc_stress, store_buffer and the random_mem, random_memdma and random_any
+tests (seeds 1 and 2) on both configurations, all passing with the assertions on
+(``a_lock_excludes_axi``, ``a_lock_excludes_scrub``, ``a_lock_bound``, ``a_axi_wait_bound``).
+The scrubber's exclusion is checked by the assertion only: at the configured interval of 1024
+cycles no run met a scrubber read on a locked bank that a test could observe.
 
 For the current design of these modules (write sources encoded before the bank selects, the
 core's grant in the last gate and multiplexer level, the stale flag of the correction

@@ -1,8 +1,9 @@
 // tcm_core_agent: random traffic on the core data port of one TCM, as the load-store unit
 // issues it: word reads (byte enables all set) and writes with full or partial byte
 // enables, inside the test window, with random gaps, after any directed requests a test
-// queued. A request is held unchanged until granted. Counts the cycles each request waits
-// for its grant once init_done is high.
+// queued; with cfg.core_lock_pct, some reads are the locked read of an AMO, followed at once
+// by the full-word write of the same word. A request is held unchanged until granted. Counts
+// the cycles each request waits for its grant once init_done is high.
 class tcm_core_agent;
   virtual tb_tcm_port_if vif;
   tcm_cfg                cfg;
@@ -14,6 +15,7 @@ class tcm_core_agent;
   int unsigned max_wait;
   int unsigned n_granted;
   int unsigned n_waited_long;   // requests that waited more than four cycles
+  int unsigned n_locked;        // locked reads issued
   bit          measure;         // count waits (set by the test)
   ib_if_pkg::ib_tcm_req_t directed_q[$];   // requests of a directed test, before random ones
 
@@ -40,6 +42,7 @@ class tcm_core_agent;
   function void clear_stats();
     max_wait = 0;
     n_granted = 0;
+    n_locked = 0;
     n_waited_long = 0;
   endfunction
 
@@ -72,6 +75,17 @@ class tcm_core_agent;
           default: r.be = 4'($urandom_range(1, 14));
         endcase
       end
+    end
+    // The locked read of an AMO and its write, the port's next request
+    if (!r.we && $urandom_range(0, 99) < cfg.core_lock_pct) begin
+      ib_if_pkg::ib_tcm_req_t w;
+      r.lock = 1'b1;
+      w = r;
+      w.lock = 1'b0;
+      w.we = 1'b1;
+      w.wdata = $urandom;
+      directed_q.push_back(w);
+      n_locked++;
     end
     vif.core_req = r;
     vif.core_valid = 1;

@@ -174,7 +174,7 @@ class tcm_env;
                     {
                       "%s grants: core %0d reads %0d writes, fetch %0d, ",
                       "AXI side %0d reads %0d writes, ",
-                      "core with AXI side %0d, all three %0d"
+                      "core with AXI side %0d, all three %0d, AXI-side waits on a locked bank %0d"
                     },
                     img[t].name,
                     mon[t].n_core_rd,
@@ -183,7 +183,8 @@ class tcm_env;
                     mon[t].n_axi_rd,
                     mon[t].n_axi_wr,
                     mon[t].n_core_axi,
-                    mon[t].n_three_way
+                    mon[t].n_three_way,
+                    mon[t].n_lock_axi_waits
                     ));
     end
     tcm_log::info($sformatf(

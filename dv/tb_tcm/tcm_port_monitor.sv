@@ -71,6 +71,8 @@ class tcm_port_monitor;
     snoop_q.delete();
     last_grant.delete();
     init_seen = 0;
+    lock_active = 0;
+    lock_rsp_due = 0;
   endfunction
 
   function bit recently_granted(int unsigned w, int unsigned now);
@@ -243,6 +245,41 @@ class tcm_port_monitor;
   endfunction
 
   // ------------------------------------------------------------------ grants
+  // Locked read-modify-write: from the grant of a locked core read to the core port's next
+  // grant (both included), no AXI-side beat that uses the locked word's bank is granted; a
+  // locked read answered with ecc_err releases the lock after its response cycle.
+  bit          lock_active;
+  int unsigned lock_bank;
+  bit          lock_rsp_due;     // the locked read's response is in this cycle
+  int unsigned n_lock_axi_waits; // cycles an AXI-side request waited on a locked bank
+
+  function void check_lock();
+    bit core_g = vif.core_valid && vif.core_ready;
+    bit axi_g = vif.axi_valid && vif.axi_ready;
+    if (lock_active) begin
+      ib_if_pkg::ib_tcm_wide_req_t r = vif.axi_req;
+      int unsigned                 w0 = img.index({r.addr[31:3], 3'b000});
+      bit                          uses;
+      uses = ((r.be[3:0] != 0) && (w0 % Banks == lock_bank)) ||
+             ((r.be[7:4] != 0) && ((w0 + 1) % Banks == lock_bank));
+      if (axi_g && uses) begin
+        tcm_log::error(
+          $sformatf(
+          "%s AXI-side access %h granted on bank %0d locked by an AMO", img.name, r.addr, lock_bank
+          ));
+      end
+      if (vif.axi_valid && !vif.axi_ready && uses) n_lock_axi_waits++;
+    end
+    if (core_g) begin
+      lock_active = !vif.core_req.we && vif.core_req.lock;
+      lock_bank = img.index(vif.core_req.addr) % Banks;
+      lock_rsp_due = lock_active;
+    end else begin
+      if (lock_rsp_due && vif.core_rsp_valid && vif.core_rsp.ecc_err) lock_active = 0;
+      lock_rsp_due = 0;
+    end
+  endfunction
+
   function void take_grants(int unsigned now);
     bit core_g = vif.core_valid && vif.core_ready;
     bit fetch_g = has_fetch && vif.fetch_valid && vif.fetch_ready;
@@ -363,6 +400,7 @@ class tcm_port_monitor;
     if (vif.init_done) init_seen = 1;
     if (init_seen) tcm_log::check(vif.init_done, $sformatf("%s init_done fell", img.name));
     check_responses();
+    check_lock();
     take_grants(now);
     check_snoop(now);
   endfunction

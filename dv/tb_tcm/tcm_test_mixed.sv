@@ -1,7 +1,8 @@
 // tcm_test_mixed: random AXI traffic together with random core traffic on both core data
 // ports and random fetches from ITCM, all in the same small windows, so that the three
 // requesters meet in the same banks and words; every access is checked in the TCM's grant
-// order.
+// order. Some core reads are the locked read of an AMO followed by its write; no AXI-side
+// access may take the locked bank between them.
 class tcm_test_mixed extends tcm_test_base;
   int unsigned cycles;
 
@@ -15,6 +16,7 @@ class tcm_test_mixed extends tcm_test_base;
     cfg.win_bytes = 512;
     cfg.core_req_pct = 60;
     cfg.fetch_req_pct = 50;
+    cfg.core_lock_pct = 10;
   endfunction
 
   virtual task body();

@@ -123,11 +123,11 @@ module ib_lsu #(
     MEM_RESPOND,       // answer from registers (exception, SC result, AMO old value)
     MEM_SC_WAIT,       // SC with a reservation: wait for an empty store buffer
     MEM_SC_WRITE,      // SC: write DTCM while the reservation holds
-    MEM_AMO_WAIT,      // AMO: wait for an empty store buffer
-    MEM_AMO_READ,      // AMO: read the word
+    MEM_AMO_WAIT,      // AMO: wait for an empty store buffer and nonspec
+    MEM_AMO_READ,      // AMO: read the word, locking its DTCM bank
     MEM_AMO_RSP,       // AMO: the old word arrives
     MEM_AMO_CALC,      // AMO: compute the new word
-    MEM_AMO_WRITE,     // AMO: write the new word unless the AXI slave wrote it meanwhile
+    MEM_AMO_WRITE,     // AMO: write the new word (the bank's lock ends with this grant)
     MEM_DC_WAIT,       // D-cache LR, SC, AMO, cbo, device load: wait for empty buffer, nonspec
     MEM_DC_REQ,        // D-cache: request the port until granted
     MEM_DC_RSP,        // D-cache: wait for the response
@@ -204,8 +204,6 @@ module ib_lsu #(
   logic [31:0] result_d;
   logic [31:0] amo_new_q;
   logic [31:0] amo_new;
-  logic        amo_conflict_q;   // the AXI slave wrote the AMO word since its read
-  logic        amo_conflict_d;
 
   assign capture = lsu_req_valid_i && !lsu_flush_i;
 
@@ -375,16 +373,18 @@ module ib_lsu #(
   assign dtcm_req_valid_o = port_valid[PortDtcm];
   assign dtcm_req_o = port_req[PortDtcm];
 
-  // SC and AMO writes are side effects that cannot be undone: they are presented only in a
-  // cycle with lsu_nonspec_i, and only while the reservation holds (SC) or no AXI write hit
-  // the word since the read (AMO). The DTCM reports an AXI write up to one cycle after its
-  // grant, so a snoop of the word in the current cycle also holds the write back: that AXI
-  // write is ahead of any write granted now.
+  // SC and AMO writes are side effects that cannot be undone. An SC write is presented only
+  // in a cycle with lsu_nonspec_i while the reservation holds; the DTCM reports an AXI write
+  // up to one cycle after its grant, so a snoop of the word in the current cycle also holds
+  // the SC back (that AXI write is ahead of any write granted now). An AMO is a locked
+  // read-modify-write: it reads only after lsu_nonspec_i (it can no longer be flushed), its
+  // read locks the DTCM bank against the AXI side and the scrubber, and its write, presented
+  // two cycles after the read's response, ends the lock, so no other writer comes between
+  // them and no retry is needed.
   assign mem_read_state = (mem_state_q == MEM_LOAD_REQ) || (mem_state_q == MEM_AMO_READ);
   assign mem_write_state = (mem_state_q == MEM_SC_WRITE) || (mem_state_q == MEM_AMO_WRITE);
-  assign mem_write_ok = lsu_nonspec_i && !snoop_hit_mem &&
-                        (((mem_state_q == MEM_SC_WRITE) && resv_ok) ||
-                         ((mem_state_q == MEM_AMO_WRITE) && !amo_conflict_q));
+  assign mem_write_ok = ((mem_state_q == MEM_SC_WRITE) && lsu_nonspec_i && !snoop_hit_mem &&
+                         resv_ok) || (mem_state_q == MEM_AMO_WRITE);
   assign mem_wdata = (mem_state_q == MEM_SC_WRITE) ? mem_operand_q : amo_new_q;
 
   ib_lsu_port_sel #(
@@ -407,6 +407,7 @@ module ib_lsu #(
     .mem_word_i      (mem_addr_q[31:2]),
     .mem_wdata_i     (mem_wdata),
     .mem_urgent_i    (mem_urgent_q),
+    .mem_lock_i      (mem_state_q == MEM_AMO_READ),
     .mem_granted_o   (mem_granted),
     .drain_valid_i   (sb_drain_valid && !sb_drain_dcache),
     .drain_itcm_i    (sb_drain_itcm),
@@ -780,7 +781,7 @@ module ib_lsu #(
         end
       end
       MEM_AMO_WAIT: begin
-        if (sb_empty) begin
+        if (sb_empty && lsu_nonspec_i) begin
           mem_state_d = MEM_AMO_READ;
         end
       end
@@ -798,8 +799,6 @@ module ib_lsu #(
       MEM_AMO_WRITE: begin
         if (mem_granted) begin
           mem_state_d = MEM_RESPOND;
-        end else if (amo_conflict_q) begin
-          mem_state_d = MEM_AMO_READ;
         end
       end
       default: ;
@@ -848,28 +847,15 @@ module ib_lsu #(
     .new_o    (amo_new)
   );
 
-  // AXI-slave writes to the AMO word between its read grant and its write grant
-  always_comb begin
-    unique case (mem_state_q)
-      MEM_AMO_READ:  amo_conflict_d = mem_granted && snoop_hit_mem;
-      MEM_AMO_RSP,
-      MEM_AMO_CALC:  amo_conflict_d = amo_conflict_q || snoop_hit_mem;
-      MEM_AMO_WRITE: amo_conflict_d = amo_conflict_q || (snoop_hit_mem && !mem_granted);
-      default:       amo_conflict_d = 1'b0;
-    endcase
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_state_q <= MEM_IDLE;
       exc_q <= 1'b0;
       cause_q <= EXC_LOAD_ACCESS;
-      amo_conflict_q <= 1'b0;
     end else begin
       mem_state_q <= mem_state_d;
       exc_q <= exc_d;
       cause_q <= cause_d;
-      amo_conflict_q <= amo_conflict_d;
     end
   end
 
@@ -965,7 +951,15 @@ module ib_lsu #(
   // SC and AMO writes happen only when nothing older can trap.
   a_atomic_write_nonspec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mem_granted && mem_write_state |-> lsu_nonspec_i);
+    mem_granted && (mem_state_q == MEM_SC_WRITE) |-> lsu_nonspec_i);
+  a_amo_read_nonspec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mem_state_q == MEM_AMO_WAIT) && (mem_state_d == MEM_AMO_READ) |-> lsu_nonspec_i);
+  // A locked read-modify-write is never abandoned between its read and its write.
+  a_amo_not_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mem_state_q == MEM_AMO_READ) || (mem_state_q == MEM_AMO_RSP) ||
+    (mem_state_q == MEM_AMO_CALC) || (mem_state_q == MEM_AMO_WRITE) |-> !lsu_flush_i);
   // A store-buffer entry is committed only for a buffered store in writeback.
   a_commit_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_commit |-> !sb_empty);

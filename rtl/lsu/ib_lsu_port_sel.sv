@@ -39,6 +39,7 @@ module ib_lsu_port_sel #(
   input  logic [29:0]              mem_word_i,
   input  logic [31:0]              mem_wdata_i,      // SC data or new AMO word
   input  logic                     mem_urgent_i,     // a load that gave its port to a drain
+  input  logic                     mem_lock_i,       // the read of a locked RMW (AMO)
   output logic                     mem_granted_o,
   // ---------------------------------------------------------------- store-buffer head
   input  logic                     drain_valid_i,    // committed head
@@ -94,6 +95,7 @@ module ib_lsu_port_sel #(
     mem_req.be = 4'b1111;
     mem_req.wdata = mem_wdata_i;
     mem_req.urgent = mem_urgent_i;
+    mem_req.lock = mem_lock_i;
 
     drain_req = '0;
     drain_req.addr = {drain_word_i, 2'b00};

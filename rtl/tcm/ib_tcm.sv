@@ -12,8 +12,9 @@
 // Latency: every response (reads and writes) one cycle after the grant; err_event_o one
 // cycle after the response at the earliest (index 0 fetch, 1 core, 2 AXI, 3 scrubber).
 // snoop_valid_o/snoop_addr_o: the cycle after the grant of an AXI-side write, the 8-byte
-// aligned address of its block. Handshakes: valid/ready requests (ready is a combinational
-// grant); responses have no ready.
+// aligned address of its block. A core read with lock locks its bank against the AXI side
+// and the scrubber until the core port's next grant. Handshakes: valid/ready requests (ready
+// is a combinational grant); responses have no ready.
 module ib_tcm #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter int unsigned     Bytes = Cfg.ItcmBytes,
@@ -177,6 +178,37 @@ module ib_tcm #(
                     (axi_word_en[1] ? (bank_onehot(axi_bank_even) << 1) : '0);
   assign scrub_mask = bank_onehot(scrub_bank);
 
+  // ---------------------------------------------------------------- locked read-modify-write
+  // A core read with lock (the read of an AMO) locks its bank: until the core port's next
+  // grant, which is the AMO's write, the bank takes no AXI-side or scrubber request, so that
+  // no other writer comes between the AMO's read and its write. A locked read that finds a
+  // double-bit error is not followed by a write (the AMO faults): its response releases the
+  // lock. The lock is a register and blocks the AXI side and the scrubber in the arbiter like
+  // an RMW write; their starvation counters keep counting, so after the lock they go first.
+  bank_mask_t lock_q;
+  bank_mask_t lock_d;
+  logic       lock_rsp_q;    // the core response of this cycle is a locked read's
+  logic       core_gnt_w;    // the core's grant (the arbiter's output)
+
+  always_comb begin
+    lock_d = lock_q;
+    if (core_gnt_w) begin
+      lock_d = (core_req_i.lock && !core_req_i.we) ? core_mask : '0;
+    end else if (lock_rsp_q && core_rsp_o.ecc_err) begin
+      lock_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= '0;
+      lock_rsp_q <= 1'b0;
+    end else begin
+      lock_q <= lock_d;
+      lock_rsp_q <= core_gnt_w && core_req_i.lock && !core_req_i.we;
+    end
+  end
+
   // ---------------------------------------------------------------- arbitration
   logic       fetch_gnt;
   logic       core_gnt;
@@ -204,6 +236,7 @@ module ib_tcm #(
     .axi_mask_i   (axi_mask),
     .scrub_valid_i(scrub_valid),
     .scrub_mask_i (scrub_mask),
+    .lock_i       (lock_q),
     .rmw_busy_i   (rmw_busy),
     .wb_pending_i (wb_pending),
     .plain_read_i (plain_read),
@@ -218,6 +251,7 @@ module ib_tcm #(
 
   assign fetch_req_ready_o = fetch_gnt;
   assign core_req_ready_o = core_gnt;
+  assign core_gnt_w = core_gnt;
   assign axi_req_ready_o = axi_gnt;
 
   // ---------------------------------------------------------------- banks
@@ -586,9 +620,12 @@ module ib_tcm #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(scrub_event_banks));
 
   // Wait bounds for a request held stable: the core waits at most TcmStarveLimit + 1 cycles;
-  // the AXI side at most TcmStarveLimit + 4 (while its event queue has room).
+  // the AXI side at most TcmStarveLimit + 4 (while its event queue has room), plus the
+  // LockMax cycles of at most one locked read-modify-write of the core (the AXI side is
+  // starved when the lock ends, so it goes before the core's next locked read).
+  localparam int unsigned LockMax = 8;
   localparam logic [7:0] CoreWaitMax = 8'(Cfg.TcmStarveLimit + 1);
-  localparam logic [7:0] AxiWaitMax = 8'(Cfg.TcmStarveLimit + 4);
+  localparam logic [7:0] AxiWaitMax = 8'(Cfg.TcmStarveLimit + 4 + LockMax);
 
   logic       core_waiting;
   logic       axi_waiting;
@@ -630,6 +667,28 @@ module ib_tcm #(
 
   a_core_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_wait_q <= CoreWaitMax);
+  // A locked bank serves no AXI-side or scrubber access, and a lock ends within LockMax cycles
+  // (the AMO's write follows its read within four cycles, behind at most an RMW write or a
+  // correction write-back of the bank).
+  int unsigned lock_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_cycles_q <= 0;
+    end else begin
+      lock_cycles_q <= (lock_q != '0) ? lock_cycles_q + 1 : 0;
+    end
+  end
+
+  a_lock_excludes_axi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_gnt |-> (axi_mask & lock_q) == '0);
+  a_lock_excludes_scrub :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_gnt |-> (scrub_mask & lock_q) == '0);
+  a_lock_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lock_q));
+  a_lock_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_cycles_q <= LockMax);
   a_axi_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wait_q <= AxiWaitMax);
 `endif

@@ -6,7 +6,8 @@
 // the starved core; the correction write-back; the starved AXI side; the starved scrubber;
 // the core; the fetch; the AXI side; the scrubber. A requester is starved after it has lost
 // StarveLimit cycles in a row (the core also while core_urgent_i); a grant or a cycle without
-// request clears its count. The
+// request clears its count. A bank locked by the core (lock_i: an AMO between its read and its
+// write) takes no AXI-side or scrubber request, starved or not; their counts go on. The
 // correction write-back yields to the starved core only when no plain read is decoded on the
 // bank (so the one-entry correction register cannot overflow); the starved core then loses
 // at most one more cycle, to an RMW write or that write-back, and waits at most
@@ -35,6 +36,7 @@ module ib_tcm_bank_arb #(
   input  logic [Banks-1:0] axi_mask_i,     // banks of the enabled words of the AXI beat
   input  logic             scrub_valid_i,
   input  logic [Banks-1:0] scrub_mask_i,   // bank of the scrubbed word (one-hot)
+  input  logic [Banks-1:0] lock_i,         // banks locked by the core (register)
   // ---------------------------------------------------------------- bank state (registers)
   input  logic [Banks-1:0] rmw_busy_i,     // RMW write this cycle
   input  logic [Banks-1:0] wb_pending_i,   // correction register occupied
@@ -114,20 +116,20 @@ module ib_tcm_bank_arb #(
 
   always_comb begin
     if (axi_starved) begin
-      axi_block_early = rmw_busy_i | wb_pending_i;
+      axi_block_early = rmw_busy_i | wb_pending_i | lock_i;
       axi_yields_core = core_starved;
     end else begin
-      axi_block_early = rmw_busy_i | wb_pending_i | scrub_starved_req | fetch_req;
+      axi_block_early = rmw_busy_i | wb_pending_i | lock_i | scrub_starved_req | fetch_req;
       axi_yields_core = 1'b1;
     end
   end
 
   always_comb begin
     if (scrub_starved) begin
-      scrub_block_early = rmw_busy_i | wb_pending_i | axi_starved_req;
+      scrub_block_early = rmw_busy_i | wb_pending_i | lock_i | axi_starved_req;
       scrub_yields_core = core_starved;
     end else begin
-      scrub_block_early = rmw_busy_i | wb_pending_i | fetch_req | axi_req;
+      scrub_block_early = rmw_busy_i | wb_pending_i | lock_i | fetch_req | axi_req;
       scrub_yields_core = 1'b1;
     end
   end
