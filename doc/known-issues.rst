@@ -10,11 +10,18 @@ Features not yet built
 
 * I-cache: not built. A fetch outside ITCM returns an instruction access fault; the AXI
   instruction master is idle.
-* D-cache, uncached and device paths: not built. A data access outside the TCMs and the
-  peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
-  DTCM only.
+* D-cache, uncached and device paths: not built. The load-store unit sends the accesses of the
+  Memory, Uncached and Device regions to its D-cache port; until the D-cache exists ``ib_top``
+  answers every load, LR, SC, AMO and cbo there with a bus error (a precise access fault) and
+  accepts stores there without effect: such a store is lost silently, where the reference model
+  expects a store access fault (no test stores there). The AXI data master is idle.
+* Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
+  the decoder has no privilege input and ``menvcfg`` is not built. The reference model does not
+  decode Zicbom, so no top-level test executes a cbo (the decoder unit test covers the
+  encodings).
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
-  writes.
+  writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
+  ``ib_core``, so its handling of a denied operation has not been exercised by any test.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
   no machine external, timer or software interrupt. The NMI input reaches the core.
 * Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
@@ -23,8 +30,12 @@ Features not yet built
   safe state): not built; ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` stay low and the
   TCMs' error events are not logged anywhere at the top level.
 
-* Peripheral wait states and errors: ``pp_ready_i`` and ``pp_err_i`` are ports of ``ib_top``,
-  but the load-store unit still completes every access in one cycle and ignores both.
+* System-register bus: the load-store unit's port to the core-local registers exists, but no
+  fabric or target is behind it: ``ib_top`` answers every access with ``err`` (a precise access
+  fault).
+* Error events of the load-store unit (``lsu_err_event``, an error answer to a posted
+  peripheral store) reach no logger until the fault collector is built; the error of such a
+  store is silent at the top level meanwhile.
 
 Data loss and hangs that these leave open
 -----------------------------------------

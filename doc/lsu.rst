@@ -3,8 +3,9 @@ Load-store unit (ib_lsu)
 
 The load-store unit serves the single memory slot of the pipeline. It checks alignment,
 decodes the region of every access, reads and writes the ITCM and DTCM through their 32-bit
-core data ports, keeps a store buffer with load forwarding, performs peripheral-port accesses
-in program order, holds the LR reservation and performs SC and the AMOs. The mechanisms that
+core data ports and the Memory, Uncached and Device regions through the D-cache port, keeps a
+store buffer with load forwarding, performs peripheral-port accesses in program order, holds
+the LR reservation of DTCM and performs SC and the AMOs in DTCM. The mechanisms that
 follow the reference document *VSRV1 and VSRV2 RISC-V Cores: Architecture, Design and
 Implementation* are the load/store unit's access width and sign extension (section *Load/Store
 Unit (LSU)*) and the non-blocking single-cycle peripheral bus (section *VSBUS Protocol*).
@@ -18,6 +19,9 @@ File               Contents
 ib_lsu.sv          memory-stage state machine, peripheral port, reservation, response
 ib_lsu_port_sel.sv TCM port selection: requesters of each port, drain wait and lock, urgent
                    requests
+ib_lsu_dc_sel.sv   D-cache port selection: memory stage, execute-stage load, store drain
+ib_lsu_io.sv       peripheral and system-register ports: request registers, wait states,
+                   posted stores and their error events
 ib_lsu_decode.sv   execute-stage decode: size, alignment, region, exception, byte enables,
                    lane data
 ib_store_buffer.sv circular store buffer with commit, flush, in-order drain and forwarding
@@ -29,8 +33,9 @@ Interfaces
 
 The ports are those of the ``u_lsu`` instance in ``rtl/core/ib_core.sv``; the structs are in
 ``rtl/pkg/ib_if_pkg.sv`` and are type parameters (``lsu_req_t``, ``lsu_rsp_t``, ``tcm_req_t``,
-``tcm_rsp_t``, ``periph_req_t``, ``periph_rsp_t``); ``Cfg.StoreBufDepth`` sizes the store
-buffer (4 in ftl, 2 in channel).
+``tcm_rsp_t``, ``periph_req_t``, ``periph_rsp_t``, ``dc_req_t``, ``dc_rsp_t``,
+``sysreg_req_t``, ``sysreg_rsp_t``, ``err_event_t``);
+``Cfg.StoreBufDepth`` sizes the store buffer (4 in ftl, 2 in channel).
 
 =========================== ==================================================================
 Port group                  Use
@@ -38,12 +43,24 @@ Port group                  Use
 ``lsu_req_valid_i/_i``      execute: the memory-slot operation moves to memory in this cycle
 ``lsu_rsp_valid_o/_o``      memory: the operation is done; the backend takes it in this cycle
 ``lsu_nonspec_i``           memory: nothing older can trap; side effects may start
+``lsu_user_i``              effective privilege of data accesses is U (the D-cache request's
+                            ``user``); tied to 0 in ``ib_core`` until the PMP is built
+``pmp_deny_i``              memory: the PMP denies the operation (valid in every cycle it is
+                            in the memory stage); tied to 0 in ``ib_core`` until the PMP is
+                            built
 ``lsu_commit_i``            writeback: the memory operation in writeback retires
 ``lsu_flush_i``             writeback: kill the memory-stage operation and uncommitted stores
 ``itcm_*`` / ``dtcm_*``     core data ports of the two TCM controllers (valid/ready; a read's
                             word arrives exactly one cycle after its grant)
 ``dtcm_snoop_*``            every AXI-slave write accepted by the DTCM (8-byte address)
-``periph_req_o/rsp_i``      32-bit single-cycle peripheral port
+``periph_req_o/rsp_i``      32-bit peripheral port: request held until ``ready``
+``sysreg_*``                system-register port: one-cycle request, answer in the next cycle
+``lsu_err_event_o``         error of a posted peripheral store (``ib_err_event_t``)
+``dcache_*``                D-cache port: requests valid/ready, responses in order with any
+                            latency and no ready, ``dcache_kill_o`` drops the response of a
+                            flushed load
+``fencei_req_o/done_i``     fence.i: request (a level) after the store buffer drained, until
+                            the caches pulse done
 =========================== ==================================================================
 
 Timing
@@ -70,11 +87,21 @@ load, TCM busy in execute               1 + cycles until the grant
 load fully covered by a buffered store  1 (the TCM read still happens; its data is unused)
 load partly covered by a buffered store until that store drains, then a TCM read
 store to a TCM                          1 when the store buffer has a free entry
-peripheral store                        2 after the store buffer is empty and nonspec
-peripheral load                         3 after the store buffer is empty and nonspec
-fence, fence.i                          until the store buffer is empty (at least 1)
+peripheral store                        2 after the store buffer is empty, nonspec and
+                                        the port free (posted)
+peripheral load                         3 + wait states after the buffer is empty,
+                                        nonspec and the port free
+system-register load or store           3 after the same
+fence                                   until the store buffer is empty (at least 1)
+fence.i                                 buffer empty and nonspec, then until fencei_done
+cached or uncached load (D-cache)       1 on a hit granted in execute; else until the
+                                        D-cache answers
+device load, D-cache LR, SC, AMO, cbo   buffer empty and nonspec, then until the D-cache
+                                        answers
+store to Memory, Uncached or Device     1 when the store buffer has a free entry
 SC                                      buffer empty, then a write at nonspec, then 1
-AMO                                     buffer empty, read, 2 cycles, write at nonspec, 1
+AMO                                     buffer empty and nonspec, locked read, 2 cycles,
+                                        write, 1
 misaligned or access-fault access       1
 ======================================= ===============================================
 
@@ -86,30 +113,51 @@ Address misaligned takes priority over access fault; ``exc_tval`` is the access 
 =============== ============================================ ==================================
 Operation       Misaligned                                   Access fault
 =============== ============================================ ==================================
-load            halfword at odd, word at non-multiple of 4:  outside ITCM, DTCM and the
-                cause 4                                      peripheral window: cause 5
+load            halfword at odd, word at non-multiple of 4:  outside ITCM, DTCM, the
+                cause 4                                      peripheral window, Device, Memory
+                                                             and Uncached: cause 5
 store           as load: cause 6                             as load: cause 7
-LR              word not aligned: cause 4                    outside DTCM: cause 5
-SC, AMO         word not aligned: cause 6                    outside DTCM: cause 7
+LR              word not aligned: cause 4                    outside DTCM and Memory: cause 5
+SC, AMO         word not aligned: cause 6                    outside DTCM and Memory: cause 7
+cbo.clean,      never                                        outside Memory: cause 7
+cbo.flush,
+cbo.inval
 fence, fence.i  never                                        never
 =============== ============================================ ==================================
 
-LR is a load and SC and the AMOs are stores for the exception cause, as in the RISC-V
-privileged architecture's cause table and the Spike ISA simulator. The core-local registers,
-device and memory regions raise an access fault until their units (interrupt controller,
-timer, fault collector, D-cache and data master) are built. A TCM read response with
+LR is a load and SC, the AMOs and the cache-block operations are stores for the exception
+cause, as in the RISC-V privileged architecture's cause table, the Zicbom specification and
+the Spike ISA simulator. A system-register ``err`` and a peripheral ``err`` on a load are
+precise access faults (*Peripheral and system-register ports*). A D-cache response with ``bus_err`` or ``ecc_err`` is a
+precise access fault: cause 5 for a load or LR, 7 for an SC, AMO or cbo; a load fully covered
+by a buffered store takes the store's bytes and does not fault. A TCM read response with
 ``ecc_err`` (a double-bit error) gives a load access fault (cause 5) when the load uses the
 TCM word (a load fully covered by a buffered store does not), and a store/AMO access fault
 (cause 7) for an AMO, which then writes nothing.
+
+PMP denial
+----------
+
+``pmp_deny_i`` comes from the PMP checker of the memory stage and is valid in every cycle
+the operation is there. A denied operation performs no access and answers an access fault
+with ``mtval`` the address: cause 5 for a load or LR, 7 for a store, SC, AMO or cbo (after the
+alignment and memory-map checks of execute, whose exceptions take priority). It answers in
+the first cycle of a state that has not yet had an effect: a store enters no store-buffer
+entry, a peripheral or system-register access is not issued, a device load, LR, SC, AMO or
+cbo of the D-cache port is not presented, an SC or AMO of DTCM neither reads nor writes. A
+load that requested a TCM in execute and was granted finishes the read and ignores the word;
+one still waiting for its TCM grant keeps its request until granted (TCM requests stay
+stable), then answers the fault. A cached or uncached load withdraws its D-cache request, or
+drops its response with ``dcache_kill_o``. ``fence`` and ``fence.i`` are never denied.
 
 Store buffer
 ------------
 
 ``Cfg.StoreBufDepth`` entries of one word: word address, byte enables, lane-replicated data
-(a byte store holds its byte in all four lanes, the byte enables pick the lane) and the
-target TCM. Entries form a circular queue, oldest first:
+(a byte store holds its byte in all four lanes, the byte enables pick the lane), the target
+(ITCM, DTCM or the D-cache port) and the privilege of the store. Entries form a circular queue, oldest first:
 
-* **Enter.** A store to ITCM or DTCM enters from the memory stage; the response is valid in
+* **Enter.** A store to ITCM, DTCM, Memory, Uncached or Device enters from the memory stage; the response is valid in
   the same cycle when an entry is free (registered "not full"), else the store waits.
   Entering clears an LR reservation on the same word.
 * **Commit.** The LSU remembers whether the operation it last passed to writeback was a
@@ -119,8 +167,10 @@ target TCM. Entries form a circular queue, oldest first:
   uncommitted, so the tail pointer moves back to the commit pointer); a commit in the same
   cycle is applied first, so a store retiring in slot 0 survives a trap of slot 1.
 * **Drain.** The oldest entry, once committed, is presented to its TCM as a write with its
-  byte enables (a partial write is a read-modify-write inside the TCM controller). It leaves
-  when the port grants. Entries drain strictly in order.
+  byte enables (a partial write is a read-modify-write inside the TCM controller), or to the
+  D-cache port as a ``DC_STORE`` with its byte enables, the size they imply, the attribute
+  of its address and its privilege. It leaves when the port grants; a store to the D-cache
+  gets no response (its acceptance is its completion). Entries drain strictly in order.
 
 Forwarding. In the execute cycle of a load the store buffer compares the load's word
 address with every valid entry and with the entry entering in that cycle, and registers the
@@ -197,8 +247,8 @@ table:
   can enter while they hold the memory stage.
 
 The only requests withdrawn before their grant are a drain replaced by a load, those of an
-operation killed by ``lsu_flush_i``, and an SC or AMO write that may no longer happen
-(``lsu_nonspec_i`` low, reservation lost, AXI-slave write to the AMO word).
+operation killed by ``lsu_flush_i``, and an SC write that may no longer happen
+(``lsu_nonspec_i`` low, reservation lost).
 
 **Wait bounds.** The TCM bounds the wait of a request held stable under any AXI-slave,
 scrubber and ECC activity to ``Cfg.TcmStarveLimit`` + 1 cycles, 4 in both configurations
@@ -239,20 +289,94 @@ multiplexer level. The write data and byte enables of a port are those of its me
 or drain request whatever is presented (a read ignores them), so the TCM can encode the core
 word before its bank selects (``doc/tcm.rst``, *Access pipeline*).
 
-Peripheral port
----------------
+D-cache port
+------------
 
-Peripheral loads and stores do not use the store buffer. In the memory stage an access to
-the peripheral window waits until the store buffer is empty (all older stores, including a
-store still in writeback, have drained into their TCM) and ``lsu_nonspec_i`` is high; in that
-cycle the access is decided and it appears on the port in the next cycle from a register
-(``rd`` or ``wr`` for one cycle, word address, byte enables, lane-replicated data). A store
-answers in the cycle its request is on the port; a load answers one cycle later with
-``periph_rsp_i.rdata``, byte-selected and extended. The port never waits. The memory stage
-holds one operation, so there is at most one peripheral access per cycle, never two in
-consecutive cycles, and peripheral accesses are in program order with each other and after
-every older TCM store. A TCM store younger than a peripheral access enters the store buffer
-only after the access has answered.
+Loads, LR, SC, AMOs and the three cache-block operations of the Memory, Uncached and Device
+regions, and the committed stores to them, use the D-cache port (``ib_dc_req_t``,
+``ib_dc_rsp_t``). Every request carries the attribute of its address (``PMA_CACHED`` for
+Memory, ``PMA_UNCACHED`` for Uncached, ``PMA_DEVICE`` for Device) and ``user``
+(``lsu_user_i``). ``ib_lsu_dc_sel`` chooses, highest priority first:
+
+== =================== ==========================================================================
+#  Requester           When
+== =================== ==========================================================================
+1  locked drain        a drain that was presented and refused; it keeps the port until granted
+2  memory stage        a load retry, or an LR, SC, AMO, cbo or device load once the store buffer
+                       is empty and ``lsu_nonspec_i`` is high (then held until granted)
+3  forced drain        the committed head has waited 16 cycles
+4  execute-stage load  an aligned load whose address bit 31 is set (Memory or Uncached)
+5  drain               the committed head, when its target is the D-cache port
+== =================== ==========================================================================
+
+* **Cached and uncached loads** are presented in execute, from the address adder, like a
+  TCM load, so that a hit granted there answers in the memory stage (load-use costs one
+  bubble, as for DTCM). Bit 31 alone selects both regions, so the execute-stage request needs
+  no further decode and cannot fault. A load not granted in execute retries from the memory
+  stage with the same payload. Store-buffer forwarding applies as for a TCM load: a load fully
+  covered by a buffered store takes the store's bytes (the D-cache's word and error flags are
+  unused), a partial overlap waits until the store drains and then requests again.
+* **Device loads**, and LR, SC, AMOs and cbo in Memory, wait in the memory stage for an empty
+  store buffer (every older store accepted by its memory) and ``lsu_nonspec_i``: they are
+  never speculative, and once presented they are never flushed. LR, SC and AMOs in Memory
+  keep their reservation in the D-cache; the load-store unit's own reservation covers DTCM
+  only (an SC of Memory still clears it, as every SC does).
+* **Stores** drain from the store buffer in order; no drain to the D-cache is presented while
+  a D-cache load of the memory stage waits for its response, so that the load's forwarding
+  match stays exact.
+* **Responses** come in request order, one per request except stores, with no ready; the
+  memory stage holds one operation, so at most one is outstanding. A load flushed while its
+  response is outstanding raises ``dcache_kill_o`` in the flush cycle; the D-cache then
+  answers nothing more for it. No other D-cache operation can be flushed after it was
+  presented.
+
+Until the D-cache is built, ``ib_top`` accepts every request and answers each one that
+expects a response one cycle later with ``bus_err`` (so every load, LR, SC, AMO and cbo there
+takes a precise access fault), accepts stores without effect, and answers ``fencei_req`` with
+``fencei_done`` one cycle later.
+
+Peripheral and system-register ports
+------------------------------------
+
+Both ports are in ``ib_lsu_io``. Their accesses do not use the store buffer. In the memory
+stage an access to the peripheral window or the core-local register window waits until the
+store buffer is empty (all older stores, including a store still in writeback, have drained
+into their memory), ``lsu_nonspec_i`` is high and no earlier access of either port is still
+outstanding; in that cycle the access is decided, and it leaves from registers in the next
+cycle (word address, byte enables, lane-replicated data, privilege). There is one access at a
+time, so they are in program order with each other and after every older store. A TCM or
+D-cache store younger than an access enters the store buffer only after the access has
+answered the memory stage.
+
+**Peripheral port** (``ib_periph_req_t``, ``ib_periph_rsp_t``). The request (``rd`` or
+``wr``) is on the port in its first cycle and stays there, unchanged, while the peripheral
+answers ``ready`` low; ``ready`` in a cycle answers the request of the cycle before, so the
+request is dropped in the cycle in which ``ready`` is high (``rd``/``wr`` are the request
+register gated by ``ready`` after the first cycle). ``rdata`` and ``err`` are valid with
+``ready``. A peripheral with ``ready`` tied high sees every request for exactly one cycle.
+
+* A load answers the memory stage in the cycle ``ready`` completes it, with ``rdata``
+  byte-selected and extended; ``err`` then is a precise load access fault (cause 5,
+  ``mtval`` the address) and the destination is not written.
+* A store is posted: it answers the memory stage in its first cycle on the port, so it
+  retires while the peripheral may still be waiting. The port stays busy until ``ready``;
+  the next peripheral or system-register access and every ``fence`` and ``fence.i`` wait
+  for it. An ``err`` on a store cannot be an exception of that store any more: the unit
+  reports it one cycle later on ``lsu_err_event_o`` (``uncorrected``, source
+  ``ERR_SRC_PERIPH_TIMEOUT``, the word address and the byte enables) for the fault
+  collector, and the store has no effect that the unit knows of.
+
+With no wait states a peripheral store answers 1 cycle after the decision and a load 2, as
+before wait states existed; each wait state adds a cycle to a load, and delays the next
+access after a store.
+
+**System-register port** (``ib_sysreg_req_t``, ``ib_sysreg_rsp_t``, 0x5000_0000 window).
+The request is valid for one cycle with write enable, the byte offset in the window
+(``addr[15:0]``), byte enables, data and ``user``; ``rdata`` and ``err`` come in the next
+cycle, in which the access answers the memory stage (2 cycles after the decision, loads and
+stores alike). ``err`` is a precise access fault: cause 5 for a load, 7 for a store (a store
+waits for its answer so that it can still fault; it is not posted). Until the bus fabric is
+built, ``ib_top`` answers every access with ``err``.
 
 The decision uses ``lsu_nonspec_i`` and the access follows one cycle later: the
 specification's rule that an instruction that started a side effect under
@@ -261,14 +385,18 @@ specification's rule that an instruction that started a side effect under
 fence and fence.i
 -----------------
 
-Both answer in the first cycle the store buffer is empty, so every older store has been
-granted by its TCM. For ``fence.i`` the backend then redirects the frontend, whose fetches
-the ITCM orders after the granted data-port writes.
+``fence`` answers in the first cycle the store buffer is empty, so every older store has been
+granted by its TCM or accepted by the D-cache. ``fence.i`` waits for the same and for
+``lsu_nonspec_i`` (so it is not flushed afterwards), then raises ``fencei_req_o`` until
+``fencei_done_i`` pulses (the D-cache is clean and the I-cache invalid) and answers in that
+cycle. The backend then redirects the frontend, whose fetches the ITCM orders after the
+granted data-port writes.
 
 LR/SC and AMOs
 --------------
 
-These work on DTCM words only; the D-cache path for other regions comes with the D-cache.
+This section describes LR, SC and AMOs of DTCM words. Those of Memory go to the D-cache port
+(*D-cache port* above); every other region faults.
 
 * **LR** is a load (forwarding included). When it answers without an exception it sets the
   reservation on its word address, unless an AXI-slave write to the word's 8-byte block is
@@ -284,16 +412,21 @@ These work on DTCM words only; the D-cache path for other regions comes with the
   ``lsu_nonspec_i`` while the reservation holds and no snoop hits the word's block in that
   cycle; the grant makes it succeed (answer 0 in the next cycle). Losing the reservation
   before the grant makes it answer 1 without a write.
-* **AMO** waits for an empty store buffer, reads the word, registers it, computes the new
-  word in the next cycle (``ib_lsu_amo``), and presents the write in cycles with
-  ``lsu_nonspec_i``. It answers the old word in the cycle after the write grant. If a snoop
-  of the word's 8-byte block arrives from the read grant up to the cycle of the write
-  grant, the write is withdrawn (or not presented) and the AMO reads again, so the AMO is
-  atomic with respect to the AXI slave. The aq and rl bits need no action: the memory stage
-  is in order and the AMO waits for older stores.
+* **AMO** is a locked read-modify-write. It waits for an empty store buffer and
+  ``lsu_nonspec_i`` (from then on it cannot be flushed), reads the word with ``lock`` set
+  (``ib_tcm_req_t``), registers it, computes the new word in the next cycle (``ib_lsu_amo``)
+  and presents the write in the cycle after that; it answers the old word in the cycle after
+  the write grant. The read's grant locks the word's DTCM bank against the AXI side and the
+  scrubber until the port's next grant, the AMO's write (``doc/tcm.rst``, *Locked
+  read-modify-write*), so no other writer can come between the read and the write and the
+  AMO never repeats its read: however many host writes hit the word, an AMO finishes within
+  its own bounded waits. A read that finds a double-bit error ends the AMO with a store/AMO
+  access fault and no write; the TCM then releases the lock with that response. The aq and
+  rl bits need no action: the memory stage is in order and the AMO waits for older stores.
 
 SC and AMO writes bypass the store buffer: they are performed in the memory stage, after
-every older store has drained, only in a cycle with ``lsu_nonspec_i``.
+every older store has drained; an SC write only in a cycle with ``lsu_nonspec_i``, an AMO
+(read and write) only after ``lsu_nonspec_i`` was seen.
 
 Assumptions on the neighbouring units
 -------------------------------------
@@ -307,8 +440,9 @@ Assumptions on the neighbouring units
   TCM performs core and AXI requests in grant order, so a read granted after a write sees
   it, also when the write is a read-modify-write; ``snoop_valid_o`` reports an AXI-side
   write in the cycle of its grant or in the next one (``ib_tcm`` reports it in the next
-  one). The LSU therefore also holds back an SC or AMO write in a cycle whose snoop hits the
-  word's block: that AXI write was granted before any write granted now.
+  one). The LSU therefore also holds back an SC write in a cycle whose snoop hits the word's
+  block: that AXI write was granted before any write granted now. A core read with ``lock``
+  keeps AXI-side and scrubber accesses off its bank until the port's next grant.
 
 Assertions
 ----------
@@ -319,21 +453,67 @@ committed bits); commits only with an uncommitted entry; the drained entry is th
 head; in-order drain (every entry carries a sequence number, rewound past flushed entries,
 and entries drain with consecutive numbers); one youngest forwarding entry; TCM requests held
 stable until granted (with the two exceptions above); one requester per port; a TCM read
-answered one cycle after its grant; requests only when the memory stage is free; at most one
-peripheral access per cycle, never two in consecutive cycles, only with an empty store
-buffer; SC and AMO writes granted only with ``lsu_nonspec_i``.
+answered one cycle after its grant; requests only when the memory stage is free; a
+peripheral or system-register access starts only with an empty store buffer and
+``lsu_nonspec_i``, one at a time (``ib_lsu_io``), never with a read and a write together, and
+a peripheral request is held with a stable payload until ``ready``; SC and AMO writes granted
+only with ``lsu_nonspec_i``; D-cache requests held stable until granted unless killed, a
+refused drain kept until granted, one requester of the D-cache port at a time
+(``ib_lsu_dc_sel``).
 
 Known limitations
 -----------------
 
-* LR, SC and AMOs outside DTCM raise an access fault until the D-cache path is built.
-* Accesses to the core-local registers, device and memory regions raise an access fault
-  until their units are built.
-* The reservation and the AMO conflict check compare 8-byte blocks with the AXI-slave snoop:
-  a DMA write to the other word of the block makes an SC fail or an AMO repeat its read.
+* Accesses to the core-local register window raise an access fault until the
+  system-register bus fabric is built behind the port.
+* The privilege rule of the cache-block operations in U-mode (``menvcfg.CBIE`` and
+  ``CBCFE``) is not applied: the decoder has no privilege input (``doc/known-issues.rst``).
+* The reservation compares 8-byte blocks with the AXI-slave snoop: a DMA write to the other
+  word of the block makes an SC fail.
 
 Verification status
 -------------------
+
+For the locked AMO in DTCM (``lock`` on the AMO's read, no retry): Verilator ``--lint-only
+-Wall``, slang and the Yosys elaboration on ftl and channel, and the tests listed in
+``doc/tcm.rst`` (*What was run*, locked read-modify-write), all passing. No test runs AMOs
+against host writes to the same word in a tight loop; the AMO's bound follows from the lock
+(its read and write wait only for the TCM's bounded arbitration).
+
+For the PMP denial: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on ftl
+and channel, and the top-level tests store_buffer, tcm_access, dcache_port, periph_err,
+periph_regs, dtcm_stress, lrsc_dma, dma_bank_stress, ecc_load, ecc_race, isa/a,
+random_mem_1, random_memdma_2, random_traps_2, random_any_3, load_use and align_traps on both
+configurations with ``pmp_deny_i`` tied to 0: no test raises a denial until the PMP is built,
+so the denial itself has been run by no test (``doc/known-issues.rst``).
+
+For the peripheral and system-register ports (``ib_lsu_io``, the states ``MEM_IO_WAIT`` and
+``MEM_IO_RSP``) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys
+elaboration on ftl and channel, and the top-level tests store_buffer, tcm_access (a load of
+the core-local register window faults through the port's ``err``), dcache_port,
+periph_regs, periph_counter, random_mem_1, random_traps_1, random_any_1, nmi_fault_store,
+ecall and alu_pairs on both configurations and periph_regs and tcm_access against Spike on
+ftl, all passing, with a peripheral model that answers every access at once (``ready`` high,
+no ``err``).
+With the peripheral model's wait states (0 to 4 per access, random) and error words
+(``ib_periph_agent``; the model checks that a waiting request is held unchanged and is gone in
+its answer cycle, and that each store answered with ``err`` gives one ``lsu_err_event`` with its
+address and byte enables and nothing else does): periph_err (loads of error words fault
+precisely, stores to them are posted), periph_regs_wait (periph_regs with wait states),
+random_mem_3 and random_any_3 (with 0 to 3 wait states; also against Spike on ftl) on both
+configurations, and periph_regs and periph_counter again without wait states, all passing.
+
+For the D-cache port (``ib_lsu_dc_sel``, the D-cache states of the memory stage, the store
+buffer's D-cache target, fence.i's request) the following was run, with the tie-off of
+``ib_top`` behind the port: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration
+on ftl and channel; the decoder unit test (with the Zicbom encodings); and the top-level tests
+dcache_port (new: loads, LR, SC and AMOs of Memory, Uncached and Device, a load flushed with
+its response outstanding; also against Spike), store_buffer, tcm_access, dtcm_stress,
+dma_bank_stress, lrsc_dma, ecc_load, isa/a, align_traps, periph_regs, periph_counter,
+random_mem_1, random_memdma_1 and random_traps_1 on both configurations, all passing. No
+test reaches a D-cache hit, a store drained to the D-cache, forwarding into a D-cache load or
+a cbo: there is no D-cache behind the port yet, the tie-off loses stores, and the reference
+model does not decode Zicbom.
 
 For the port selection of ``ib_lsu_port_sel`` and the urgent requests (this page's current
 design) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys

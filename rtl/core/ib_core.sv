@@ -13,6 +13,11 @@ module ib_core #(
   parameter type tcm_rsp_t = ib_if_pkg::ib_tcm_rsp_t,
   parameter type periph_req_t = ib_if_pkg::ib_periph_req_t,
   parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t,
+  parameter type dc_req_t = ib_if_pkg::ib_dc_req_t,
+  parameter type dc_rsp_t = ib_if_pkg::ib_dc_rsp_t,
+  parameter type sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
+  parameter type sysreg_rsp_t = ib_if_pkg::ib_sysreg_rsp_t,
+  parameter type err_event_t = ib_if_pkg::ib_err_event_t,
   parameter type retire_t = ib_if_pkg::ib_retire_t
 ) (
   // Clock and reset (core domain)
@@ -50,9 +55,25 @@ module ib_core #(
   // DTCM write snoop from the AXI slave path: clears a matching LR reservation
   input  logic                dtcm_snoop_valid_i,
   input  logic [31:0]         dtcm_snoop_addr_i,
-  // Peripheral port (single cycle, read data in the next cycle)
+  // Peripheral port (request held until ready; ready, read data and err a cycle or more later)
   output periph_req_t         periph_req_o,
   input  periph_rsp_t         periph_rsp_i,
+  // System-register port (core-local registers; one-cycle request, response in the next)
+  output logic                sysreg_req_valid_o,
+  output sysreg_req_t         sysreg_req_o,
+  input  sysreg_rsp_t         sysreg_rsp_i,
+  // Imprecise errors of the load-store unit (posted peripheral stores)
+  output err_event_t          lsu_err_event_o,
+  // D-cache port (Memory, Uncached and Device regions; responses in order, any latency)
+  output logic                dcache_req_valid_o,
+  output dc_req_t             dcache_req_o,
+  input  logic                dcache_req_ready_i,
+  input  logic                dcache_rsp_valid_i,
+  input  dc_rsp_t             dcache_rsp_i,
+  output logic                dcache_kill_o,       // drop the response of a flushed load
+  // fence.i: level after the store buffer drained, until the caches pulse done
+  output logic                fencei_req_o,
+  input  logic                fencei_done_i,
   // Interrupt requests (levels, core domain)
   input  logic                irq_m_ext_i,
   input  logic                irq_m_timer_i,
@@ -141,12 +162,25 @@ module ib_core #(
     .retire_o         (retire_o)
   );
 
+  // Until the PMP is built: the effective privilege of data accesses is M and the PMP denies
+  // nothing.
+  logic lsu_user;
+  logic lsu_pmp_deny;
+
+  assign lsu_user = 1'b0;
+  assign lsu_pmp_deny = 1'b0;
+
   ib_lsu #(
     .Cfg         (Cfg),
     .tcm_req_t   (tcm_req_t),
     .tcm_rsp_t   (tcm_rsp_t),
     .periph_req_t(periph_req_t),
-    .periph_rsp_t(periph_rsp_t)
+    .periph_rsp_t(periph_rsp_t),
+    .dc_req_t    (dc_req_t),
+    .dc_rsp_t    (dc_rsp_t),
+    .sysreg_req_t(sysreg_req_t),
+    .sysreg_rsp_t(sysreg_rsp_t),
+    .err_event_t (err_event_t)
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -155,6 +189,8 @@ module ib_core #(
     .lsu_rsp_valid_o  (lsu_rsp_valid),
     .lsu_rsp_o        (lsu_rsp),
     .lsu_nonspec_i    (lsu_nonspec),
+    .lsu_user_i       (lsu_user),
+    .pmp_deny_i       (lsu_pmp_deny),
     .lsu_commit_i     (lsu_commit),
     .lsu_flush_i      (lsu_flush),
     .itcm_req_valid_o (itcm_data_req_valid_o),
@@ -169,8 +205,20 @@ module ib_core #(
     .dtcm_rsp_i       (dtcm_data_rsp_i),
     .dtcm_snoop_valid_i(dtcm_snoop_valid_i),
     .dtcm_snoop_addr_i(dtcm_snoop_addr_i),
+    .dcache_req_valid_o(dcache_req_valid_o),
+    .dcache_req_o     (dcache_req_o),
+    .dcache_req_ready_i(dcache_req_ready_i),
+    .dcache_rsp_valid_i(dcache_rsp_valid_i),
+    .dcache_rsp_i     (dcache_rsp_i),
+    .dcache_kill_o    (dcache_kill_o),
+    .fencei_req_o     (fencei_req_o),
+    .fencei_done_i    (fencei_done_i),
     .periph_req_o     (periph_req_o),
-    .periph_rsp_i     (periph_rsp_i)
+    .periph_rsp_i     (periph_rsp_i),
+    .sysreg_req_valid_o(sysreg_req_valid_o),
+    .sysreg_req_o     (sysreg_req_o),
+    .sysreg_rsp_i     (sysreg_rsp_i),
+    .lsu_err_event_o  (lsu_err_event_o)
   );
 
 endmodule

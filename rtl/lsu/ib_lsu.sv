@@ -1,22 +1,23 @@
 // ib_lsu: load-store unit of the memory slot: alignment, address decode, ITCM and DTCM data
-// ports, store buffer with load forwarding, peripheral port, LR/SC reservation and AMOs.
-//
+// ports, D-cache port, store buffer with load forwarding, peripheral and system-register
+// ports, LR/SC reservation of DTCM, AMOs in DTCM, fences and fence.i.
 // Execute: lsu_req_valid_i with the operation as it moves to memory. A load whose address has
-// the ITCM or DTCM top nibble requests that TCM in this cycle, so a grant returns the word in
-// the memory stage; else the memory stage requests it until granted. Memory: lsu_rsp_valid_o
-// when the operation is done (the backend takes it in that cycle). Loads take TCM data, or the
-// youngest buffered store that covers them; a partial overlap waits for that store to drain.
-// Stores enter the store buffer (they wait while it is full), are committed by lsu_commit_i
-// and drain in order in cycles without a load on their port, or before execute-stage loads
-// once the head has waited 4 x (TcmStarveLimit + 1) cycles. Peripheral loads and stores wait
-// for an empty store buffer and lsu_nonspec_i, then use the port: request one cycle later
-// from a register, read data one cycle after. fence and fence.i wait for an empty buffer.
-// LR/SC and AMOs work on DTCM only; SC and AMO writes bypass the buffer after it drains.
-// Latency: a TCM load hit answers in the cycle after execute; a store in that cycle when the
-// buffer has room. Handshakes: TCM ports valid/ready, response one cycle after the grant; a
-// request not granted is held, except a drain (a load may take its port) and an SC or AMO
-// write (withdrawn when it may not happen).
-// lsu_flush_i kills the memory-stage operation and every uncommitted store-buffer entry.
+// the ITCM or DTCM top nibble requests that TCM in this cycle, an aligned load of Memory or
+// Uncached the D-cache port, so a grant returns the word in the memory stage; else the memory
+// stage requests it until granted. Memory: lsu_rsp_valid_o when the operation is done. Loads
+// take the memory's word, or the youngest buffered store that covers them; a partial overlap
+// waits for that store to drain. Stores enter the store buffer, are committed by lsu_commit_i
+// and drain in order to their TCM or to the D-cache port. Peripheral and system-register
+// accesses (ib_lsu_io; a peripheral store is posted), device loads,
+// D-cache LR, SC, AMO and cbo wait for an empty store buffer and lsu_nonspec_i. fence waits for
+// an empty buffer; fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM
+// bypass the buffer after it drains.
+// Latency: a TCM load or D-cache hit answers in the cycle after execute. Handshakes: TCM and
+// D-cache ports valid/ready (TCM read one cycle after the grant, D-cache in order, any
+// latency); a request not granted is held, except a TCM drain (a load may take its port) and
+// an SC or AMO write in DTCM (withdrawn when it may not happen).
+// lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
+// every uncommitted store-buffer entry; pmp_deny_i makes it an access fault without access.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
@@ -24,7 +25,12 @@ module ib_lsu #(
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,
   parameter type tcm_rsp_t = ib_if_pkg::ib_tcm_rsp_t,
   parameter type periph_req_t = ib_if_pkg::ib_periph_req_t,
-  parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t
+  parameter type periph_rsp_t = ib_if_pkg::ib_periph_rsp_t,
+  parameter type dc_req_t = ib_if_pkg::ib_dc_req_t,
+  parameter type dc_rsp_t = ib_if_pkg::ib_dc_rsp_t,
+  parameter type sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
+  parameter type sysreg_rsp_t = ib_if_pkg::ib_sysreg_rsp_t,
+  parameter type err_event_t = ib_if_pkg::ib_err_event_t
 ) (
   // ---------------------------------------------------------------- clock and reset
   input  logic        clk_i,               // core clock
@@ -36,6 +42,8 @@ module ib_lsu #(
   output logic        lsu_rsp_valid_o,     // operation in memory done, taken this cycle
   output lsu_rsp_t    lsu_rsp_o,
   input  logic        lsu_nonspec_i,       // nothing older can trap: side effects may start
+  input  logic        lsu_user_i,          // effective privilege of data accesses is U
+  input  logic        pmp_deny_i,          // the PMP denies the memory-stage operation
   // ---------------------------------------------------------------- backend: writeback
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
@@ -54,9 +62,25 @@ module ib_lsu #(
   // ---------------------------------------------------------------- DTCM write snoop
   input  logic        dtcm_snoop_valid_i,  // an AXI-slave write to DTCM, granted now or last cycle
   input  logic [31:0] dtcm_snoop_addr_i,   // 8-byte aligned address of that write
+  // ---------------------------------------------------------------- D-cache port
+  output logic        dcache_req_valid_o,
+  output dc_req_t     dcache_req_o,
+  input  logic        dcache_req_ready_i,
+  input  logic        dcache_rsp_valid_i,  // one response per request except stores, in order
+  input  dc_rsp_t     dcache_rsp_i,
+  output logic        dcache_kill_o,       // drop the response of the flushed load
+  // ---------------------------------------------------------------- fence.i
+  output logic        fencei_req_o,        // store buffer drained: clean D-cache, invalidate I
+  input  logic        fencei_done_i,       // pulse: the caches are done
   // ---------------------------------------------------------------- peripheral port
-  output periph_req_t periph_req_o,        // one-cycle rd or wr, from a register
-  input  periph_rsp_t periph_rsp_i         // read data, one cycle after rd
+  output periph_req_t periph_req_o,        // rd or wr from a register, held until ready
+  input  periph_rsp_t periph_rsp_i,        // ready, read data and err, a cycle or more later
+  // ---------------------------------------------------------------- system-register port
+  output logic        sysreg_req_valid_o,  // one cycle per access
+  output sysreg_req_t sysreg_req_o,
+  input  sysreg_rsp_t sysreg_rsp_i,        // rdata and err in the next cycle
+  // ---------------------------------------------------------------- error events
+  output err_event_t  lsu_err_event_o      // a posted peripheral store completed with err
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -92,18 +116,22 @@ module ib_lsu #(
     MEM_LOAD_RSP,      // load or LR: TCM word arrives (granted last cycle)
     MEM_LOAD_WAIT,     // load overlaps a buffered store it cannot take: wait for its drain
     MEM_STORE,         // store: enter the store buffer when it has room
-    MEM_PERIPH_WAIT,   // peripheral access: wait for an empty store buffer and nonspec
-    MEM_PERIPH_REQ,    // peripheral read on the port
-    MEM_PERIPH_RSP,    // peripheral read data on the port
+    MEM_IO_WAIT,       // peripheral or system-register access: wait for an empty store
+                       // buffer, nonspec and a free port
+    MEM_IO_RSP,        // peripheral or system-register access: wait for its answer
     MEM_FENCE,         // fence or fence.i: wait for an empty store buffer
     MEM_RESPOND,       // answer from registers (exception, SC result, AMO old value)
     MEM_SC_WAIT,       // SC with a reservation: wait for an empty store buffer
     MEM_SC_WRITE,      // SC: write DTCM while the reservation holds
-    MEM_AMO_WAIT,      // AMO: wait for an empty store buffer
-    MEM_AMO_READ,      // AMO: read the word
+    MEM_AMO_WAIT,      // AMO: wait for an empty store buffer and nonspec
+    MEM_AMO_READ,      // AMO: read the word, locking its DTCM bank
     MEM_AMO_RSP,       // AMO: the old word arrives
     MEM_AMO_CALC,      // AMO: compute the new word
-    MEM_AMO_WRITE      // AMO: write the new word unless the AXI slave wrote it meanwhile
+    MEM_AMO_WRITE,     // AMO: write the new word (the bank's lock ends with this grant)
+    MEM_DC_WAIT,       // D-cache LR, SC, AMO, cbo, device load: wait for empty buffer, nonspec
+    MEM_DC_REQ,        // D-cache: request the port until granted
+    MEM_DC_RSP,        // D-cache: wait for the response
+    MEM_FENCEI         // fence.i: fencei_req_o until fencei_done_i
   } mem_state_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -113,6 +141,10 @@ module ib_lsu #(
   ib_size_e    ex_size;
   logic        ex_misaligned;
   logic        ex_in_periph;
+  logic        ex_in_sysreg;
+  logic        ex_in_device;
+  logic        ex_in_dcache;    // Memory or Uncached
+  ib_pma_e     ex_pma;
   logic        ex_nibble_itcm;  // fast region decode of the TCM request
   logic        ex_nibble_dtcm;
   logic        ex_exc;
@@ -129,6 +161,11 @@ module ib_lsu #(
     .size_o       (ex_size),
     .misaligned_o (ex_misaligned),
     .in_periph_o  (ex_in_periph),
+    .in_sysreg_o  (ex_in_sysreg),
+    .in_device_o  (ex_in_device),
+    .in_dcache_o  (ex_in_dcache),
+    .pma_o        (ex_pma),
+    .cbo_o        (),
     .nibble_itcm_o(ex_nibble_itcm),
     .nibble_dtcm_o(ex_nibble_dtcm),
     .exc_o        (ex_exc),
@@ -155,6 +192,10 @@ module ib_lsu #(
   logic [31:0] mem_lane_data_q;  // lane-replicated store data
   logic [3:0]  mem_be_q;
   logic        mem_port_dtcm_q;  // TCM port of the access: DTCM, else ITCM
+  logic        mem_dc_q;         // the access goes to the D-cache port
+  ib_pma_e     mem_pma_q;
+  logic        mem_user_q;       // U-mode access
+  logic        mem_sysreg_q;     // the access goes to the system-register port
   logic        exc_q;            // answer of MEM_RESPOND
   logic        exc_d;
   exc_cause_e  cause_q;
@@ -163,10 +204,30 @@ module ib_lsu #(
   logic [31:0] result_d;
   logic [31:0] amo_new_q;
   logic [31:0] amo_new;
-  logic        amo_conflict_q;   // the AXI slave wrote the AMO word since its read
-  logic        amo_conflict_d;
 
   assign capture = lsu_req_valid_i && !lsu_flush_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // PMP denial. pmp_deny_i is valid in every cycle of the memory stage, so a denied operation
+  // answers an access fault in the first cycle of a state that has not yet had an effect: no
+  // store-buffer entry, no peripheral, system-register, device, SC, AMO or cbo access. A TCM
+  // load already granted finishes its read and ignores the word; a TCM read still waiting is
+  // held until granted (TCM requests stay stable), then answers the fault. A D-cache load
+  // withdraws its request, or drops its response with dcache_kill_o.
+  // ---------------------------------------------------------------------------------------------
+  logic deny_now;
+  logic deny_state;  // a state in which a denied operation answers at once
+
+  always_comb begin
+    unique case (mem_state_q)
+      MEM_LOAD_RSP, MEM_LOAD_WAIT, MEM_STORE, MEM_IO_WAIT, MEM_DC_WAIT, MEM_SC_WAIT,
+      MEM_AMO_WAIT: deny_state = 1'b1;
+      MEM_DC_REQ, MEM_DC_RSP: deny_state = (mem_op_q == LSU_LOAD);
+      default: deny_state = 1'b0;
+    endcase
+  end
+
+  assign deny_now = pmp_deny_i && deny_state;
 
   // ---------------------------------------------------------------------------------------------
   // Store buffer
@@ -179,14 +240,17 @@ module ib_lsu #(
   logic [31:0] sb_fwd_data;
   logic        sb_drain_valid;
   logic        sb_drain_itcm;
+  logic        sb_drain_dcache;
+  logic        sb_drain_user;
   logic [29:0] sb_drain_word;
   logic [3:0]  sb_drain_be;
   logic [31:0] sb_drain_data;
-  logic        sb_drain_ready;
+  logic        sb_drain_tcm_ready;
+  logic        sb_drain_dc_ready;
   logic        sb_empty;
   logic        wb_store_q;       // the operation in writeback is a buffered store
 
-  assign sb_enq_valid = (mem_state_q == MEM_STORE) && !lsu_flush_i;
+  assign sb_enq_valid = (mem_state_q == MEM_STORE) && !lsu_flush_i && !deny_now;
   assign sb_commit = lsu_commit_i && wb_store_q;
 
   ib_store_buffer #(
@@ -197,6 +261,8 @@ module ib_lsu #(
     .enq_valid_i   (sb_enq_valid),
     .enq_ready_o   (sb_enq_ready),
     .enq_itcm_i    (!mem_port_dtcm_q),
+    .enq_dcache_i  (mem_dc_q),
+    .enq_user_i    (mem_user_q),
     .enq_word_i    (mem_addr_q[31:2]),
     .enq_be_i      (mem_be_q),
     .enq_data_i    (mem_lane_data_q),
@@ -210,10 +276,12 @@ module ib_lsu #(
     .fwd_data_o    (sb_fwd_data),
     .drain_valid_o (sb_drain_valid),
     .drain_itcm_o  (sb_drain_itcm),
+    .drain_dcache_o(sb_drain_dcache),
+    .drain_user_o  (sb_drain_user),
     .drain_word_o  (sb_drain_word),
     .drain_be_o    (sb_drain_be),
     .drain_data_o  (sb_drain_data),
-    .drain_ready_i (sb_drain_ready),
+    .drain_ready_i (sb_drain_tcm_ready || sb_drain_dc_ready),
     .empty_o       (sb_empty),
     .full_o        ()
   );
@@ -222,7 +290,7 @@ module ib_lsu #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_store_q <= 1'b0;
-    end else if ((mem_state_q == MEM_STORE) && mem_fire && !lsu_flush_i) begin
+    end else if ((mem_state_q == MEM_STORE) && mem_fire && !lsu_flush_i && !deny_now) begin
       wb_store_q <= 1'b1;
     end else if (lsu_commit_i || lsu_flush_i) begin
       wb_store_q <= 1'b0;
@@ -305,16 +373,18 @@ module ib_lsu #(
   assign dtcm_req_valid_o = port_valid[PortDtcm];
   assign dtcm_req_o = port_req[PortDtcm];
 
-  // SC and AMO writes are side effects that cannot be undone: they are presented only in a
-  // cycle with lsu_nonspec_i, and only while the reservation holds (SC) or no AXI write hit
-  // the word since the read (AMO). The DTCM reports an AXI write up to one cycle after its
-  // grant, so a snoop of the word in the current cycle also holds the write back: that AXI
-  // write is ahead of any write granted now.
+  // SC and AMO writes are side effects that cannot be undone. An SC write is presented only
+  // in a cycle with lsu_nonspec_i while the reservation holds; the DTCM reports an AXI write
+  // up to one cycle after its grant, so a snoop of the word in the current cycle also holds
+  // the SC back (that AXI write is ahead of any write granted now). An AMO is a locked
+  // read-modify-write: it reads only after lsu_nonspec_i (it can no longer be flushed), its
+  // read locks the DTCM bank against the AXI side and the scrubber, and its write, presented
+  // two cycles after the read's response, ends the lock, so no other writer comes between
+  // them and no retry is needed.
   assign mem_read_state = (mem_state_q == MEM_LOAD_REQ) || (mem_state_q == MEM_AMO_READ);
   assign mem_write_state = (mem_state_q == MEM_SC_WRITE) || (mem_state_q == MEM_AMO_WRITE);
-  assign mem_write_ok = lsu_nonspec_i && !snoop_hit_mem &&
-                        (((mem_state_q == MEM_SC_WRITE) && resv_ok) ||
-                         ((mem_state_q == MEM_AMO_WRITE) && !amo_conflict_q));
+  assign mem_write_ok = ((mem_state_q == MEM_SC_WRITE) && lsu_nonspec_i && !snoop_hit_mem &&
+                         resv_ok) || (mem_state_q == MEM_AMO_WRITE);
   assign mem_wdata = (mem_state_q == MEM_SC_WRITE) ? mem_operand_q : amo_new_q;
 
   ib_lsu_port_sel #(
@@ -337,13 +407,14 @@ module ib_lsu #(
     .mem_word_i      (mem_addr_q[31:2]),
     .mem_wdata_i     (mem_wdata),
     .mem_urgent_i    (mem_urgent_q),
+    .mem_lock_i      (mem_state_q == MEM_AMO_READ),
     .mem_granted_o   (mem_granted),
-    .drain_valid_i   (sb_drain_valid),
+    .drain_valid_i   (sb_drain_valid && !sb_drain_dcache),
     .drain_itcm_i    (sb_drain_itcm),
     .drain_word_i    (sb_drain_word),
     .drain_be_i      (sb_drain_be),
     .drain_data_i    (sb_drain_data),
-    .drain_ready_o   (sb_drain_ready),
+    .drain_ready_o   (sb_drain_tcm_ready),
     .port_valid_o    (port_valid),
     .port_req_o      (port_req),
     .port_ready_i    (port_ready)
@@ -368,44 +439,158 @@ module ib_lsu #(
   assign mem_rsp = port_rsp[mem_port_dtcm_q ? PortDtcm : PortItcm];
 
   // ---------------------------------------------------------------------------------------------
-  // Peripheral port: the request leaves from a register one cycle after the decision
+  // D-cache port (ib_lsu_dc_sel): the memory-stage operation, the execute-stage load (aligned,
+  // Memory or Uncached: address bit 31 selects them, no exception is possible) and the drain of
+  // a committed store to Memory, Uncached or Device. No store drains to the D-cache while a
+  // D-cache load of the memory stage waits for its response, so that the forwarding match of
+  // that load stays exact (an entry that left would be missing from the word it reads).
   // ---------------------------------------------------------------------------------------------
-  logic        periph_issue;
-  logic        periph_rd_q;
-  logic        periph_wr_q;
-  logic [31:0] periph_addr_q;
-  logic [3:0]  periph_be_q;
-  logic [31:0] periph_wdata_q;
-
-  assign periph_issue = (mem_state_q == MEM_PERIPH_WAIT) && sb_empty && lsu_nonspec_i &&
-                        !lsu_flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      periph_rd_q <= 1'b0;
-      periph_wr_q <= 1'b0;
-    end else begin
-      periph_rd_q <= periph_issue && (mem_op_q != LSU_STORE);
-      periph_wr_q <= periph_issue && (mem_op_q == LSU_STORE);
+  function automatic ib_pma_e pma_of(logic [31:0] addr);
+    if (in_device(addr)) begin
+      return PMA_DEVICE;
     end
-  end
+    return addr[30] ? PMA_UNCACHED : PMA_CACHED;
+  endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (periph_issue) begin
-      periph_addr_q <= {mem_addr_q[31:2], 2'b00};
-      periph_be_q <= mem_be_q;
-      periph_wdata_q <= mem_lane_data_q;
-    end
-  end
+  function automatic ib_size_e size_of_be(logic [3:0] be);
+    unique case (be)
+      4'b0001, 4'b0010, 4'b0100, 4'b1000: return SIZE_BYTE;
+      4'b0011, 4'b1100:                   return SIZE_HALF;
+      default:                            return SIZE_WORD;
+    endcase
+  endfunction
+
+  logic    dc_ex_valid;
+  logic    dc_ex_granted;
+  dc_req_t dc_ex_req;
+  logic    dc_mem_valid;
+  dc_req_t dc_mem_req;
+  logic    dc_mem_granted;
+  logic    dc_drain_valid;
+  dc_req_t dc_drain_req;
+  logic    dc_kill;
+  ib_dc_op_e mem_dc_op;
+
+  assign dc_ex_valid = capture && (lsu_req_i.op == LSU_LOAD) && ex_in_dcache && !ex_misaligned;
+  assign dc_mem_valid = (mem_state_q == MEM_DC_REQ) ||
+                        ((mem_state_q == MEM_DC_WAIT) && sb_empty && lsu_nonspec_i);
+  assign dc_drain_valid = sb_drain_valid && sb_drain_dcache && (mem_state_q != MEM_DC_RSP);
+  assign dc_kill = lsu_flush_i || deny_now;
 
   always_comb begin
-    periph_req_o = '0;
-    periph_req_o.rd = periph_rd_q;
-    periph_req_o.wr = periph_wr_q;
-    periph_req_o.addr = periph_addr_q;
-    periph_req_o.be = periph_be_q;
-    periph_req_o.wdata = periph_wdata_q;
+    unique case (mem_op_q)
+      LSU_LR:        mem_dc_op = DC_LR;
+      LSU_SC:        mem_dc_op = DC_SC;
+      LSU_AMO:       mem_dc_op = DC_AMO;
+      LSU_CBO_CLEAN: mem_dc_op = DC_CBO_CLEAN;
+      LSU_CBO_FLUSH: mem_dc_op = DC_CBO_FLUSH;
+      LSU_CBO_INVAL: mem_dc_op = DC_CBO_INVAL;
+      default:       mem_dc_op = DC_LOAD;
+    endcase
   end
+
+  // The execute-stage load and its memory-stage retry carry the same payload.
+  always_comb begin
+    dc_ex_req = '0;
+    dc_ex_req.op = DC_LOAD;
+    dc_ex_req.amo_op = lsu_req_i.amo_op;
+    dc_ex_req.size = ex_size;
+    dc_ex_req.pma = ex_pma;
+    dc_ex_req.user = lsu_user_i;
+    dc_ex_req.addr = lsu_req_i.addr;
+    dc_ex_req.be = ex_be;
+
+    dc_mem_req = '0;
+    dc_mem_req.op = mem_dc_op;
+    dc_mem_req.amo_op = mem_amo_op_q;
+    dc_mem_req.size = mem_size_q;
+    dc_mem_req.pma = mem_pma_q;
+    dc_mem_req.user = mem_user_q;
+    dc_mem_req.addr = mem_addr_q;
+    dc_mem_req.be = mem_be_q;
+    dc_mem_req.wdata = ((mem_op_q == LSU_SC) || (mem_op_q == LSU_AMO)) ? mem_operand_q : '0;
+
+    dc_drain_req = '0;
+    dc_drain_req.op = DC_STORE;
+    dc_drain_req.amo_op = AMO_SWAP;
+    dc_drain_req.size = size_of_be(sb_drain_be);
+    dc_drain_req.pma = pma_of({sb_drain_word, 2'b00});
+    dc_drain_req.user = sb_drain_user;
+    dc_drain_req.addr = {sb_drain_word, 2'b00};
+    dc_drain_req.be = sb_drain_be;
+    dc_drain_req.wdata = sb_drain_data;
+  end
+
+  ib_lsu_dc_sel #(
+    .dc_req_t(dc_req_t)
+  ) u_dc_sel (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .kill_i        (dc_kill),
+    .ex_valid_i    (dc_ex_valid),
+    .ex_req_i      (dc_ex_req),
+    .ex_presented_o(),
+    .ex_granted_o  (dc_ex_granted),
+    .mem_valid_i   (dc_mem_valid),
+    .mem_req_i     (dc_mem_req),
+    .mem_granted_o (dc_mem_granted),
+    .drain_valid_i (dc_drain_valid),
+    .drain_req_i   (dc_drain_req),
+    .drain_ready_o (sb_drain_dc_ready),
+    .dc_valid_o    (dcache_req_valid_o),
+    .dc_req_o      (dcache_req_o),
+    .dc_ready_i    (dcache_req_ready_i)
+  );
+
+  // Only a load (cached or uncached) can be flushed or denied while its response is
+  // outstanding: every other D-cache operation was presented with lsu_nonspec_i, after its
+  // first memory-stage cycle.
+  assign dcache_kill_o = dc_kill && (mem_state_q == MEM_DC_RSP);
+
+  // fence.i: the D-cache cleans and the I-cache invalidates once the buffer has drained.
+  assign fencei_req_o = (mem_state_q == MEM_FENCEI);
+
+  // ---------------------------------------------------------------------------------------------
+  // Peripheral and system-register ports (ib_lsu_io): the access is decided in the memory stage
+  // with an empty store buffer and lsu_nonspec_i, and leaves from registers one cycle later.
+  // A posted peripheral store still occupies the port; the next access, and a fence, wait.
+  // ---------------------------------------------------------------------------------------------
+  logic        io_issue;
+  logic        io_busy;
+  logic        io_done;
+  logic [31:0] io_rdata;
+  logic        io_err;
+
+  assign io_issue = (mem_state_q == MEM_IO_WAIT) && sb_empty && lsu_nonspec_i && !io_busy &&
+                    !lsu_flush_i && !deny_now;
+
+  ib_lsu_io #(
+    .periph_req_t(periph_req_t),
+    .periph_rsp_t(periph_rsp_t),
+    .sysreg_req_t(sysreg_req_t),
+    .sysreg_rsp_t(sysreg_rsp_t),
+    .err_event_t (err_event_t)
+  ) u_io (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .issue_i           (io_issue),
+    .sysreg_i          (mem_sysreg_q),
+    .we_i              (mem_op_q == LSU_STORE),
+    .addr_i            (mem_addr_q[31:2]),
+    .be_i              (mem_be_q),
+    .wdata_i           (mem_lane_data_q),
+    .user_i            (mem_user_q),
+    .busy_o            (io_busy),
+    .done_o            (io_done),
+    .rdata_o           (io_rdata),
+    .err_o             (io_err),
+    .periph_req_o      (periph_req_o),
+    .periph_rsp_i      (periph_rsp_i),
+    .sysreg_req_valid_o(sysreg_req_valid_o),
+    .sysreg_req_o      (sysreg_req_o),
+    .sysreg_rsp_i      (sysreg_rsp_i),
+    .err_event_o       (lsu_err_event_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Response. Valid comes from the registered state, the TCM response valid and the store
@@ -413,6 +598,11 @@ module ib_lsu #(
   // ---------------------------------------------------------------------------------------------
   logic        fwd_partial;
   logic [31:0] load_word;
+  logic        mem_load_like;    // load or LR in the memory stage
+  logic        dc_rsp_use;       // the D-cache response answers the operation
+
+  assign mem_load_like = (mem_op_q == LSU_LOAD) || (mem_op_q == LSU_LR);
+  assign dc_rsp_use = dcache_rsp_valid_i && !(mem_load_like && fwd_partial);
 
   assign fwd_partial = sb_fwd_hit && !sb_fwd_full;
 
@@ -420,11 +610,16 @@ module ib_lsu #(
     unique case (mem_state_q)
       MEM_LOAD_RSP:   lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial;
       MEM_STORE:      lsu_rsp_valid_o = sb_enq_ready;
-      MEM_FENCE:      lsu_rsp_valid_o = sb_empty;
-      MEM_PERIPH_RSP: lsu_rsp_valid_o = 1'b1;
+      MEM_FENCE:      lsu_rsp_valid_o = sb_empty && !io_busy && (mem_op_q == LSU_FENCE);
+      MEM_FENCEI:     lsu_rsp_valid_o = fencei_done_i;
+      MEM_DC_RSP:     lsu_rsp_valid_o = dc_rsp_use;
+      MEM_IO_RSP:     lsu_rsp_valid_o = io_done;
       MEM_RESPOND:    lsu_rsp_valid_o = 1'b1;
       default:        lsu_rsp_valid_o = 1'b0;
     endcase
+    if (deny_now) begin
+      lsu_rsp_valid_o = 1'b1;
+    end
   end
 
   assign mem_fire = lsu_rsp_valid_o;
@@ -443,10 +638,12 @@ module ib_lsu #(
   endfunction
 
   always_comb begin
-    if (mem_state_q == MEM_PERIPH_RSP) begin
-      load_word = periph_rsp_i.rdata;
+    if (mem_state_q == MEM_IO_RSP) begin
+      load_word = io_rdata;
     end else if (sb_fwd_full) begin
       load_word = sb_fwd_data;
+    end else if (mem_state_q == MEM_DC_RSP) begin
+      load_word = dcache_rsp_i.rdata;
     end else begin
       load_word = mem_rsp.rdata;
     end
@@ -455,15 +652,33 @@ module ib_lsu #(
   always_comb begin
     lsu_rsp_o = '0;
     lsu_rsp_o.exc_tval = mem_addr_q;
-    if ((mem_state_q == MEM_LOAD_RSP) || (mem_state_q == MEM_PERIPH_RSP)) begin
+    if (mem_state_q == MEM_LOAD_RSP) begin
       lsu_rsp_o.rdata = load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
       // A double-bit error faults only when the load uses the TCM word.
-      lsu_rsp_o.exc = (mem_state_q == MEM_LOAD_RSP) && mem_rsp.ecc_err && !sb_fwd_full;
+      lsu_rsp_o.exc = mem_rsp.ecc_err && !sb_fwd_full;
       lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
+    end else if (mem_state_q == MEM_IO_RSP) begin
+      lsu_rsp_o.rdata = (mem_op_q == LSU_STORE) ? '0 :
+                        load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
+      lsu_rsp_o.exc = io_err;
+      lsu_rsp_o.exc_cause = (mem_op_q == LSU_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    end else if (mem_state_q == MEM_DC_RSP) begin
+      // A bus or double-bit error faults unless the load takes a buffered store's bytes.
+      lsu_rsp_o.rdata = mem_load_like ?
+                        load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q) :
+                        dcache_rsp_i.rdata;
+      lsu_rsp_o.exc = (dcache_rsp_i.bus_err || dcache_rsp_i.ecc_err) &&
+                      !(mem_load_like && sb_fwd_full);
+      lsu_rsp_o.exc_cause = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
     end else begin
       lsu_rsp_o.rdata = result_q;
       lsu_rsp_o.exc = exc_q && (mem_state_q == MEM_RESPOND);
       lsu_rsp_o.exc_cause = cause_q;
+    end
+    if (deny_now) begin
+      lsu_rsp_o.rdata = '0;
+      lsu_rsp_o.exc = 1'b1;
+      lsu_rsp_o.exc_cause = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
     end
   end
 
@@ -478,8 +693,12 @@ module ib_lsu #(
           // A faulting load whose request went out is held until granted (requests stay
           // stable), then answers with its exception.
           ex_state = (ex_presented && !ex_granted) ? MEM_LOAD_REQ : MEM_RESPOND;
-        end else if (ex_in_periph) begin
-          ex_state = MEM_PERIPH_WAIT;
+        end else if (ex_in_periph || ex_in_sysreg) begin
+          ex_state = MEM_IO_WAIT;
+        end else if (ex_in_device || (ex_in_dcache && (lsu_req_i.op == LSU_LR))) begin
+          ex_state = MEM_DC_WAIT;
+        end else if (ex_in_dcache) begin
+          ex_state = dc_ex_granted ? MEM_DC_RSP : MEM_DC_REQ;
         end else begin
           ex_state = ex_granted ? MEM_LOAD_RSP : MEM_LOAD_REQ;
         end
@@ -487,14 +706,17 @@ module ib_lsu #(
       LSU_STORE: begin
         if (ex_exc) begin
           ex_state = MEM_RESPOND;
-        end else if (ex_in_periph) begin
-          ex_state = MEM_PERIPH_WAIT;
+        end else if (ex_in_periph || ex_in_sysreg) begin
+          ex_state = MEM_IO_WAIT;
         end else begin
           ex_state = MEM_STORE;
         end
       end
-      LSU_SC:  ex_state = ex_exc ? MEM_RESPOND : MEM_SC_WAIT;
-      LSU_AMO: ex_state = ex_exc ? MEM_RESPOND : MEM_AMO_WAIT;
+      LSU_SC:  ex_state = ex_exc ? MEM_RESPOND : (ex_in_dcache ? MEM_DC_WAIT : MEM_SC_WAIT);
+      LSU_AMO: ex_state = ex_exc ? MEM_RESPOND : (ex_in_dcache ? MEM_DC_WAIT : MEM_AMO_WAIT);
+      LSU_CBO_CLEAN, LSU_CBO_FLUSH, LSU_CBO_INVAL: begin
+        ex_state = ex_exc ? MEM_RESPOND : MEM_DC_WAIT;
+      end
       default: ex_state = MEM_FENCE;
     endcase
   end
@@ -515,15 +737,37 @@ module ib_lsu #(
       end
       MEM_LOAD_WAIT: begin
         if (!sb_fwd_hit) begin
-          mem_state_d = MEM_LOAD_REQ;
+          mem_state_d = mem_dc_q ? MEM_DC_REQ : MEM_LOAD_REQ;
         end
       end
-      MEM_PERIPH_WAIT: begin
-        if (periph_issue) begin
-          mem_state_d = (mem_op_q == LSU_STORE) ? MEM_RESPOND : MEM_PERIPH_REQ;
+      MEM_DC_WAIT: begin
+        if (dc_mem_granted) begin
+          mem_state_d = MEM_DC_RSP;
+        end else if (dc_mem_valid) begin
+          mem_state_d = MEM_DC_REQ;
         end
       end
-      MEM_PERIPH_REQ: mem_state_d = MEM_PERIPH_RSP;
+      MEM_DC_REQ: begin
+        if (dc_mem_granted) begin
+          mem_state_d = MEM_DC_RSP;
+        end
+      end
+      MEM_DC_RSP: begin
+        if (dcache_rsp_valid_i && mem_load_like && fwd_partial) begin
+          mem_state_d = MEM_LOAD_WAIT;
+        end
+      end
+      MEM_FENCE: begin
+        // fence.i asks the caches only once nothing older can trap: it is not flushed then.
+        if (sb_empty && !io_busy && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
+          mem_state_d = MEM_FENCEI;
+        end
+      end
+      MEM_IO_WAIT: begin
+        if (io_issue) begin
+          mem_state_d = MEM_IO_RSP;
+        end
+      end
       MEM_SC_WAIT: begin
         if (!resv_ok) begin
           mem_state_d = MEM_RESPOND;
@@ -537,7 +781,7 @@ module ib_lsu #(
         end
       end
       MEM_AMO_WAIT: begin
-        if (sb_empty) begin
+        if (sb_empty && lsu_nonspec_i) begin
           mem_state_d = MEM_AMO_READ;
         end
       end
@@ -555,8 +799,6 @@ module ib_lsu #(
       MEM_AMO_WRITE: begin
         if (mem_granted) begin
           mem_state_d = MEM_RESPOND;
-        end else if (amo_conflict_q) begin
-          mem_state_d = MEM_AMO_READ;
         end
       end
       default: ;
@@ -605,28 +847,15 @@ module ib_lsu #(
     .new_o    (amo_new)
   );
 
-  // AXI-slave writes to the AMO word between its read grant and its write grant
-  always_comb begin
-    unique case (mem_state_q)
-      MEM_AMO_READ:  amo_conflict_d = mem_granted && snoop_hit_mem;
-      MEM_AMO_RSP,
-      MEM_AMO_CALC:  amo_conflict_d = amo_conflict_q || snoop_hit_mem;
-      MEM_AMO_WRITE: amo_conflict_d = amo_conflict_q || (snoop_hit_mem && !mem_granted);
-      default:       amo_conflict_d = 1'b0;
-    endcase
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_state_q <= MEM_IDLE;
       exc_q <= 1'b0;
       cause_q <= EXC_LOAD_ACCESS;
-      amo_conflict_q <= 1'b0;
     end else begin
       mem_state_q <= mem_state_d;
       exc_q <= exc_d;
       cause_q <= cause_d;
-      amo_conflict_q <= amo_conflict_d;
     end
   end
 
@@ -642,6 +871,10 @@ module ib_lsu #(
       mem_lane_data_q <= ex_lane_data;
       mem_be_q <= ex_be;
       mem_port_dtcm_q <= ex_nibble_dtcm;
+      mem_dc_q <= ex_in_dcache || ex_in_device;
+      mem_pma_q <= ex_pma;
+      mem_user_q <= lsu_user_i;
+      mem_sysreg_q <= ex_in_sysreg;
     end
   end
 
@@ -660,9 +893,6 @@ module ib_lsu #(
   logic unused_snoop_offset;
   assign unused_snoop_offset = ^dtcm_snoop_addr_i[2:0];
 
-  // The peripheral port's ready and err are not used yet: every access completes in one cycle.
-  logic unused_periph_status;
-  assign unused_periph_status = periph_rsp_i.ready ^ periph_rsp_i.err;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------------------------
@@ -708,21 +938,28 @@ module ib_lsu #(
   a_load_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_wait_q <= LoadWaitMax);
 
-  // One peripheral access per cycle, never in two consecutive cycles, only with an empty
-  // store buffer.
-  a_periph_one_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(periph_req_o.rd && periph_req_o.wr));
-  a_periph_spaced :
+  // A peripheral or system-register access starts only with an empty store buffer, after
+  // every older store; its port rules are checked in ib_lsu_io.
+  // A denied operation performs no access.
+  a_deny_no_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    periph_req_o.rd || periph_req_o.wr |=> !(periph_req_o.rd || periph_req_o.wr));
-  a_periph_after_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    periph_req_o.rd || periph_req_o.wr |-> sb_empty);
+    deny_now |-> !sb_enq_valid && !io_issue && !dc_mem_granted && lsu_rsp_valid_o &&
+                 lsu_rsp_o.exc);
+  a_io_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) io_issue |-> sb_empty && lsu_nonspec_i);
 
   // SC and AMO writes happen only when nothing older can trap.
   a_atomic_write_nonspec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mem_granted && mem_write_state |-> lsu_nonspec_i);
+    mem_granted && (mem_state_q == MEM_SC_WRITE) |-> lsu_nonspec_i);
+  a_amo_read_nonspec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mem_state_q == MEM_AMO_WAIT) && (mem_state_d == MEM_AMO_READ) |-> lsu_nonspec_i);
+  // A locked read-modify-write is never abandoned between its read and its write.
+  a_amo_not_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mem_state_q == MEM_AMO_READ) || (mem_state_q == MEM_AMO_RSP) ||
+    (mem_state_q == MEM_AMO_CALC) || (mem_state_q == MEM_AMO_WRITE) |-> !lsu_flush_i);
   // A store-buffer entry is committed only for a buffered store in writeback.
   a_commit_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_commit |-> !sb_empty);

@@ -3,7 +3,8 @@
 // Instantiates the core, the ITCM and DTCM controllers and the AXI4 slave into both TCMs, and
 // synchronizes the three reset inputs. Ports are flat and grouped by interface
 // (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
-// The peripheral port is single cycle: read data is sampled one cycle after pp_rd_o.
+// The peripheral port holds a request until pp_ready_i (high in the cycle after the request:
+// single cycle); read data and pp_err_i are sampled with pp_ready_i.
 // Units not yet built drive their outputs to idle values (doc/integration.rst, "Idle values").
 // The default configuration is IB_TOP_CFG (ib_pkg::IbCfgFtl unless defined otherwise, e.g.
 // +define+IB_TOP_CFG=ib_pkg::IbCfgChannel); an SoC instantiates ib_top #(.Cfg(...)).
@@ -210,6 +211,18 @@ module ib_top #(
   logic [31:0]      dtcm_snoop_addr;
   ib_periph_req_t   periph_req;
   ib_periph_rsp_t   periph_rsp;
+  logic             dcache_req_valid;
+  ib_dc_req_t       dcache_req;
+  logic             dcache_req_ready;
+  logic             dcache_rsp_valid;
+  ib_dc_rsp_t       dcache_rsp;
+  logic             dcache_kill;
+  logic             fencei_req;
+  logic             fencei_done;
+  logic             sysreg_req_valid;
+  ib_sysreg_req_t   sysreg_req;
+  ib_sysreg_rsp_t   sysreg_rsp;
+  ib_err_event_t    lsu_err_event;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
 
@@ -246,6 +259,18 @@ module ib_top #(
     .dtcm_snoop_addr_i     (dtcm_snoop_addr),
     .periph_req_o          (periph_req),
     .periph_rsp_i          (periph_rsp),
+    .dcache_req_valid_o    (dcache_req_valid),
+    .dcache_req_o          (dcache_req),
+    .dcache_req_ready_i    (dcache_req_ready),
+    .dcache_rsp_valid_i    (dcache_rsp_valid),
+    .dcache_rsp_i          (dcache_rsp),
+    .dcache_kill_o         (dcache_kill),
+    .fencei_req_o          (fencei_req),
+    .fencei_done_i         (fencei_done),
+    .sysreg_req_valid_o    (sysreg_req_valid),
+    .sysreg_req_o          (sysreg_req),
+    .sysreg_rsp_i          (sysreg_rsp),
+    .lsu_err_event_o       (lsu_err_event),
     .irq_m_ext_i           (1'b0),
     .irq_m_timer_i         (1'b0),
     .irq_m_soft_i          (1'b0),
@@ -425,6 +450,36 @@ module ib_top #(
   assign icache_req_ready = 1'b1;
   assign icache_rsp_valid = icache_fault_pending_q && !icache_kill;
   assign icache_rsp = '{data: '0, ecc_err: '0, bus_err: 1'b1};
+
+  // ---------------------------------------------------------------------------------------------
+  // Until the D-cache is built: every D-cache request is accepted; each one that expects a
+  // response (all but a store) is answered one cycle later with bus_err, a precise access
+  // fault, unless dcache_kill drops it. A store is accepted and lost. fence.i is done one cycle
+  // after it is requested.
+  // ---------------------------------------------------------------------------------------------
+  logic dcache_fault_pending_q;
+  logic fencei_done_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dcache_fault_pending_q <= 1'b0;
+      fencei_done_q <= 1'b0;
+    end else begin
+      dcache_fault_pending_q <= dcache_req_valid && (dcache_req.op != DC_STORE);
+      fencei_done_q <= fencei_req && !fencei_done_q;
+    end
+  end
+
+  assign dcache_req_ready = 1'b1;
+  assign dcache_rsp_valid = dcache_fault_pending_q && !dcache_kill;
+  assign dcache_rsp = '{rdata: '0, bus_err: 1'b1, ecc_err: 1'b0};
+  assign fencei_done = fencei_done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Until the system-register bus is built: every access to the core-local register window
+  // is answered with err (a precise access fault) in the cycle after its request.
+  // ---------------------------------------------------------------------------------------------
+  assign sysreg_rsp = '{rdata: '0, err: 1'b1};
 
   // ---------------------------------------------------------------------------------------------
   // AXI instruction and data masters: idle until the caches are built
