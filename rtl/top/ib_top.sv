@@ -427,7 +427,7 @@ module ib_top #(
   assign icache_rsp = '{data: '0, ecc_err: '0, bus_err: 1'b1};
 
   // ---------------------------------------------------------------------------------------------
-  // AXI instruction and data masters: idle until the caches are built
+  // AXI instruction master: idle until the I-cache is built
   // ---------------------------------------------------------------------------------------------
   assign iaxi_arid_o = '0;
   assign iaxi_araddr_o = '0;
@@ -441,32 +441,163 @@ module ib_top #(
   assign iaxi_arvalid_o = 1'b0;
   assign iaxi_rready_o = 1'b1;
 
-  assign daxi_awid_o = '0;
-  assign daxi_awaddr_o = '0;
-  assign daxi_awlen_o = '0;
-  assign daxi_awsize_o = '0;
-  assign daxi_awburst_o = AXI_BURST_INCR;
-  assign daxi_awlock_o = 1'b0;
-  assign daxi_awcache_o = '0;
-  assign daxi_awprot_o = '0;
-  assign daxi_awqos_o = '0;
-  assign daxi_awvalid_o = 1'b0;
-  assign daxi_wdata_o = '0;
-  assign daxi_wstrb_o = '0;
-  assign daxi_wlast_o = 1'b0;
-  assign daxi_wvalid_o = 1'b0;
-  assign daxi_bready_o = 1'b1;
-  assign daxi_arid_o = '0;
-  assign daxi_araddr_o = '0;
-  assign daxi_arlen_o = '0;
-  assign daxi_arsize_o = '0;
-  assign daxi_arburst_o = AXI_BURST_INCR;
-  assign daxi_arlock_o = 1'b0;
-  assign daxi_arcache_o = '0;
-  assign daxi_arprot_o = '0;
-  assign daxi_arqos_o = '0;
-  assign daxi_arvalid_o = 1'b0;
-  assign daxi_rready_o = 1'b1;
+  // ---------------------------------------------------------------------------------------------
+  // D-cache and cache-control registers
+  // ---------------------------------------------------------------------------------------------
+  logic           dcache_req_valid;
+  ib_dc_req_t     dcache_req;
+  logic           dcache_req_ready;
+  logic           dcache_rsp_valid;
+  ib_dc_rsp_t     dcache_rsp;
+  logic           dcache_kill;
+  logic           fencei_req;
+  logic           fencei_done;
+  logic           cache_sysreg_req_valid;
+  ib_sysreg_req_t sysreg_blk_req;
+  ib_sysreg_rsp_t cache_sysreg_rsp;
+  logic           dcache_maint_valid;
+  ib_maint_req_t  dcache_maint_req;
+  logic           dcache_maint_ready;
+  logic           dcache_maint_done;
+  logic           dcache_busy;
+  logic           icache_maint_valid;
+  ib_maint_req_t  icache_maint_req;
+  logic           icache_maint_ready;
+  logic           icache_maint_done;
+  axi_req_t       dcache_axi_req;
+  axi_rsp_t       dcache_axi_rsp;
+  axi_req_t       daxi_req;
+  axi_rsp_t       daxi_rsp;
+  ib_err_event_t  dcache_err_event;
+  ib_err_inject_t dcache_inject_data;
+  ib_err_inject_t dcache_inject_tag;
+  logic           dcache_inject_data_done;
+  logic           dcache_inject_tag_done;
+
+  // Until the load-store unit drives the D-cache port:
+  assign dcache_req_valid = 1'b0;
+  assign dcache_req = '0;
+  assign dcache_kill = 1'b0;
+  assign fencei_req = 1'b0;
+
+  // Until the system-register bus is built:
+  assign cache_sysreg_req_valid = 1'b0;
+  assign sysreg_blk_req = '0;
+
+  // Until the fault collector is built:
+  assign dcache_inject_data = '0;
+  assign dcache_inject_tag = '0;
+
+  ib_dcache #(
+    .Cfg        (Cfg),
+    .req_t      (ib_dc_req_t),
+    .rsp_t      (ib_dc_rsp_t),
+    .maint_req_t(ib_maint_req_t),
+    .axi_req_t  (axi_req_t),
+    .axi_rsp_t  (axi_rsp_t)
+  ) u_dcache (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .req_valid_i       (dcache_req_valid),
+    .req_i             (dcache_req),
+    .req_ready_o       (dcache_req_ready),
+    .rsp_valid_o       (dcache_rsp_valid),
+    .rsp_o             (dcache_rsp),
+    .kill_i            (dcache_kill),
+    .maint_valid_i     (dcache_maint_valid),
+    .maint_req_i       (dcache_maint_req),
+    .maint_ready_o     (dcache_maint_ready),
+    .maint_done_o      (dcache_maint_done),
+    .busy_o            (dcache_busy),
+    .axi_req_o         (dcache_axi_req),
+    .axi_rsp_i         (dcache_axi_rsp),
+    .err_event_o       (dcache_err_event),
+    .inject_data_i     (dcache_inject_data),
+    .inject_data_done_o(dcache_inject_data_done),
+    .inject_tag_i      (dcache_inject_tag),
+    .inject_tag_done_o (dcache_inject_tag_done)
+  );
+
+  ib_cache_ctrl #(
+    .Cfg         (Cfg),
+    .sysreg_req_t(ib_sysreg_req_t),
+    .sysreg_rsp_t(ib_sysreg_rsp_t),
+    .maint_req_t (ib_maint_req_t)
+  ) u_cache_ctrl (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .sysreg_req_valid_i(cache_sysreg_req_valid),
+    .sysreg_req_i      (sysreg_blk_req),
+    .sysreg_rsp_o      (cache_sysreg_rsp),
+    .fencei_req_i      (fencei_req),
+    .fencei_done_o     (fencei_done),
+    .dc_maint_valid_o  (dcache_maint_valid),
+    .dc_maint_req_o    (dcache_maint_req),
+    .dc_maint_ready_i  (dcache_maint_ready),
+    .dc_maint_done_i   (dcache_maint_done),
+    .dc_busy_i         (dcache_busy),
+    .ic_maint_valid_o  (icache_maint_valid),
+    .ic_maint_req_o    (icache_maint_req),
+    .ic_maint_ready_i  (icache_maint_ready),
+    .ic_maint_done_i   (icache_maint_done)
+  );
+
+  // Until the I-cache is built: its maintenance port takes every request and reports it done
+  // in the next cycle (there is nothing to invalidate).
+  logic icache_maint_done_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      icache_maint_done_q <= 1'b0;
+    end else begin
+      icache_maint_done_q <= icache_maint_valid;
+    end
+  end
+
+  assign icache_maint_ready = 1'b1;
+  assign icache_maint_done = icache_maint_done_q;
+
+  // AXI data master: bundle <-> flat ports
+  assign daxi_req = dcache_axi_req;
+  assign dcache_axi_rsp = daxi_rsp;
+
+  assign daxi_awid_o = daxi_req.aw.id;
+  assign daxi_awaddr_o = daxi_req.aw.addr;
+  assign daxi_awlen_o = daxi_req.aw.len;
+  assign daxi_awsize_o = daxi_req.aw.size;
+  assign daxi_awburst_o = daxi_req.aw.burst;
+  assign daxi_awlock_o = daxi_req.aw.lock;
+  assign daxi_awcache_o = daxi_req.aw.cache;
+  assign daxi_awprot_o = daxi_req.aw.prot;
+  assign daxi_awqos_o = daxi_req.aw.qos;
+  assign daxi_awvalid_o = daxi_req.aw_valid;
+  assign daxi_wdata_o = daxi_req.w.data;
+  assign daxi_wstrb_o = daxi_req.w.strb;
+  assign daxi_wlast_o = daxi_req.w.last;
+  assign daxi_wvalid_o = daxi_req.w_valid;
+  assign daxi_bready_o = daxi_req.b_ready;
+  assign daxi_arid_o = daxi_req.ar.id;
+  assign daxi_araddr_o = daxi_req.ar.addr;
+  assign daxi_arlen_o = daxi_req.ar.len;
+  assign daxi_arsize_o = daxi_req.ar.size;
+  assign daxi_arburst_o = daxi_req.ar.burst;
+  assign daxi_arlock_o = daxi_req.ar.lock;
+  assign daxi_arcache_o = daxi_req.ar.cache;
+  assign daxi_arprot_o = daxi_req.ar.prot;
+  assign daxi_arqos_o = daxi_req.ar.qos;
+  assign daxi_arvalid_o = daxi_req.ar_valid;
+  assign daxi_rready_o = daxi_req.r_ready;
+  assign daxi_rsp.aw_ready = daxi_awready_i;
+  assign daxi_rsp.w_ready = daxi_wready_i;
+  assign daxi_rsp.b.id = daxi_bid_i;
+  assign daxi_rsp.b.resp = daxi_bresp_i;
+  assign daxi_rsp.b_valid = daxi_bvalid_i;
+  assign daxi_rsp.ar_ready = daxi_arready_i;
+  assign daxi_rsp.r.id = daxi_rid_i;
+  assign daxi_rsp.r.data = daxi_rdata_i;
+  assign daxi_rsp.r.resp = daxi_rresp_i;
+  assign daxi_rsp.r.last = daxi_rlast_i;
+  assign daxi_rsp.r_valid = daxi_rvalid_i;
 
   // ---------------------------------------------------------------------------------------------
   // APB4 debug port: the debug module is not built; every access completes at once with

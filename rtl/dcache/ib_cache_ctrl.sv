@@ -1,0 +1,204 @@
+// ib_cache_ctrl: cache-control registers (system-register block 3) and the fence.i sequence.
+//
+// Registers (doc/dcache.rst, doc/registers.rst): DC_CMD starts a whole D-cache invalidate,
+// clean or flush; IC_CMD starts a whole I-cache invalidate; STATUS shows what runs. The
+// sequencer runs one job at a time: a D-cache operation, an I-cache invalidate, or for
+// fence.i (fencei_req_i, a level until fencei_done_o) a D-cache clean followed by an I-cache
+// invalidate, then a one-cycle fencei_done_o. A command written while a job runs, a write to
+// STATUS, an unmapped offset and any U-mode access answer err.
+// Latency: register response in the cycle after the request. Handshakes: system-register
+// bus (one-cycle request, response next cycle); maintenance ports valid/ready with done.
+module ib_cache_ctrl #(
+  parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
+  parameter type sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
+  parameter type sysreg_rsp_t = ib_if_pkg::ib_sysreg_rsp_t,
+  parameter type maint_req_t = ib_if_pkg::ib_maint_req_t
+) (
+  // ---------------------------------------------------------------- clock and reset
+  input  logic        clk_i,              // core clock
+  input  logic        rst_ni,             // asynchronous reset, active low
+  // ---------------------------------------------------------------- system-register target
+  input  logic        sysreg_req_valid_i,
+  input  sysreg_req_t sysreg_req_i,
+  output sysreg_rsp_t sysreg_rsp_o,       // valid in the cycle after the request
+  // ---------------------------------------------------------------- fence.i
+  input  logic        fencei_req_i,       // level until fencei_done_o
+  output logic        fencei_done_o,      // pulse: D-cache clean, I-cache invalid
+  // ---------------------------------------------------------------- D-cache maintenance
+  output logic        dc_maint_valid_o,
+  output maint_req_t  dc_maint_req_o,
+  input  logic        dc_maint_ready_i,
+  input  logic        dc_maint_done_i,
+  input  logic        dc_busy_i,          // initialization or maintenance running
+  // ---------------------------------------------------------------- I-cache maintenance
+  output logic        ic_maint_valid_o,
+  output maint_req_t  ic_maint_req_o,
+  input  logic        ic_maint_ready_i,
+  input  logic        ic_maint_done_i
+);
+  import ib_if_pkg::*;
+
+  // Register offsets in the 4 KiB block
+  localparam logic [11:0] OffDcCmd = 12'h000;
+  localparam logic [11:0] OffIcCmd = 12'h004;
+  localparam logic [11:0] OffStatus = 12'h008;
+  // DC_CMD.OP encodings: those of ib_maint_op_e; 3 is reserved.
+  localparam logic [1:0] DcOpReserved = 2'd3;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_DC_REQ,
+    S_DC_WAIT,
+    S_IC_REQ,
+    S_IC_WAIT,
+    S_FENCEI_DONE
+  } state_e;
+
+  if (Cfg.DcacheWays < 1) begin : g_bad_ways
+    $fatal(1, "ib_cfg_t.DcacheWays must be at least 1, is %0d", Cfg.DcacheWays);
+  end
+
+  state_e       state_q;
+  logic         do_ic_q;
+  logic         fencei_q;
+  ib_maint_op_e dc_op_q;
+  logic         fencei_served_q;
+  sysreg_rsp_t  rsp_q;
+
+  // ---------------------------------------------------------------- register decode
+  logic [11:0] offset;
+  logic        is_write;
+  logic        hit_dc_cmd;
+  logic        hit_ic_cmd;
+  logic        hit_status;
+  logic        busy;
+  logic        req_err;
+  logic        start_dc;
+  logic        start_ic;
+  logic        start_fencei;
+
+  assign offset = sysreg_req_i.addr[11:0];
+  assign is_write = sysreg_req_i.we;
+  assign hit_dc_cmd = offset == OffDcCmd;
+  assign hit_ic_cmd = offset == OffIcCmd;
+  assign hit_status = offset == OffStatus;
+  assign busy = state_q != S_IDLE;
+
+  always_comb begin
+    req_err = 1'b0;
+    if (sysreg_req_i.user) begin
+      req_err = 1'b1;
+    end else if (!(hit_dc_cmd || hit_ic_cmd || hit_status)) begin
+      req_err = 1'b1;
+    end else if (is_write && hit_status) begin
+      req_err = 1'b1;
+    end else if (is_write && busy) begin
+      req_err = 1'b1;
+    end else if (is_write && hit_dc_cmd && sysreg_req_i.be[0] &&
+                 sysreg_req_i.wdata[1:0] == DcOpReserved) begin
+      req_err = 1'b1;
+    end
+  end
+
+  // fence.i has priority over a command of the same cycle, which then answers err (busy).
+  assign start_fencei = state_q == S_IDLE && fencei_req_i && !fencei_served_q;
+  assign start_dc = sysreg_req_valid_i && !req_err && is_write && hit_dc_cmd &&
+    sysreg_req_i.be[0] && !start_fencei;
+  assign start_ic = sysreg_req_valid_i && !req_err && is_write && hit_ic_cmd &&
+    sysreg_req_i.be[0] && sysreg_req_i.wdata[0] && !start_fencei;
+
+  // ---------------------------------------------------------------- sequencer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+      do_ic_q <= 1'b0;
+      fencei_q <= 1'b0;
+      dc_op_q <= MAINT_CLEAN;
+    end else begin
+      case (state_q)
+        S_IDLE: begin
+          if (start_fencei) begin
+            state_q <= S_DC_REQ;
+            do_ic_q <= 1'b1;
+            fencei_q <= 1'b1;
+            dc_op_q <= MAINT_CLEAN;
+          end else if (start_dc) begin
+            state_q <= S_DC_REQ;
+            do_ic_q <= 1'b0;
+            fencei_q <= 1'b0;
+            dc_op_q <= ib_maint_op_e'(sysreg_req_i.wdata[1:0]);
+          end else if (start_ic) begin
+            state_q <= S_IC_REQ;
+            do_ic_q <= 1'b1;
+            fencei_q <= 1'b0;
+          end
+        end
+        S_DC_REQ: if (dc_maint_ready_i) state_q <= S_DC_WAIT;
+        S_DC_WAIT: begin
+          if (dc_maint_done_i) begin
+            state_q <= do_ic_q ? S_IC_REQ : (fencei_q ? S_FENCEI_DONE : S_IDLE);
+          end
+        end
+        S_IC_REQ: if (ic_maint_ready_i) state_q <= S_IC_WAIT;
+        S_IC_WAIT: if (ic_maint_done_i) state_q <= fencei_q ? S_FENCEI_DONE : S_IDLE;
+        S_FENCEI_DONE: state_q <= S_IDLE;
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  // A fence.i request is served once; the next one starts after the level has dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fencei_served_q <= 1'b0;
+    end else if (state_q == S_FENCEI_DONE) begin
+      fencei_served_q <= 1'b1;
+    end else if (!fencei_req_i) begin
+      fencei_served_q <= 1'b0;
+    end
+  end
+
+  assign fencei_done_o = state_q == S_FENCEI_DONE;
+  assign dc_maint_valid_o = state_q == S_DC_REQ;
+  assign dc_maint_req_o = '{op: dc_op_q, all: 1'b1, addr: '0};
+  assign ic_maint_valid_o = state_q == S_IC_REQ;
+  assign ic_maint_req_o = '{op: MAINT_INVAL, all: 1'b1, addr: '0};
+
+  // ---------------------------------------------------------------- register response
+  logic [31:0] status;
+  assign status = {
+    28'b0,
+    dc_busy_i,
+    fencei_q && busy,
+    state_q == S_IC_REQ || state_q == S_IC_WAIT,
+    state_q == S_DC_REQ || state_q == S_DC_WAIT
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else if (sysreg_req_valid_i) begin
+      rsp_q.err <= req_err;
+      rsp_q.rdata <= (!req_err && !is_write && hit_status) ? status : '0;
+    end else begin
+      rsp_q <= '0;
+    end
+  end
+
+  assign sysreg_rsp_o = rsp_q;
+
+`ifndef SYNTHESIS
+  // verilog_format: off  (keeps the assertions laid out by hand)
+  // Maintenance requests held until ready; the sequencer runs one job at a time.
+  a_dc_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_maint_valid_o && !dc_maint_ready_i |=> dc_maint_valid_o && $stable(dc_maint_req_o));
+  a_ic_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ic_maint_valid_o && !ic_maint_ready_i |=> ic_maint_valid_o && $stable(ic_maint_req_o));
+  a_one_start : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({start_fencei, start_dc, start_ic}));
+  a_done_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fencei_done_o |=> !fencei_done_o);
+  // verilog_format: on
+`endif
+
+endmodule
