@@ -162,6 +162,7 @@ module ib_dcache #(
   way_idx_t [Mshrs-1:0]          mshr_way;
   logic [Mshrs-1:0][7:0]         mshr_word_valid;
   logic [Mshrs-1:0]              mshr_err;
+  logic [Mshrs-1:0]              mshr_installing;
   logic [Mshrs-1:0][7:0][31:0]   mshr_data;
   logic                          mshr_free;
   logic [Mshrs-1:0]              mshr_evict_req;
@@ -179,8 +180,6 @@ module ib_dcache #(
   logic                          mshr_pending;
   logic                          mshr_rsp_valid;
   rsp_t                          mshr_rsp;
-  logic                          mshr_rsp_lr;
-  line_addr_t                    mshr_rsp_line;
   logic                          mshr_evt_valid;
   ib_err_event_t                 mshr_evt;
   logic                          mshr_evt_ack;
@@ -247,6 +246,7 @@ module ib_dcache #(
     .mshr_way_i        (mshr_way),
     .mshr_word_valid_i (mshr_word_valid),
     .mshr_err_i        (mshr_err),
+    .mshr_installing_i (mshr_installing),
     .mshr_data_i       (mshr_data),
     .mshr_free_i       (mshr_free),
     .wbuf_valid_i      (wbuf_valid),
@@ -306,7 +306,6 @@ module ib_dcache #(
     .alloc_word_i (s1_req_q.addr[OffsetBits-1:2]),
     .alloc_user_i (s1_req_q.user),
     .alloc_wait_i (lk_alloc_wait),
-    .alloc_lr_i   (s1_req_q.op == DC_LR),
     .alloc_store_i(lk_alloc_store),
     .alloc_be_i   (s1_req_q.be),
     .alloc_wdata_i(s1_req_q.wdata),
@@ -318,12 +317,12 @@ module ib_dcache #(
     .merge_wdata_i(s1_req_q.wdata),
     .attach_i     (lk_attach),
     .attach_word_i(s1_req_q.addr[OffsetBits-1:2]),
-    .attach_lr_i  (s1_req_q.op == DC_LR),
     .active_o     (mshr_active),
     .line_o       (mshr_line),
     .way_o        (mshr_way),
     .word_valid_o (mshr_word_valid),
     .err_o        (mshr_err),
+    .installing_o (mshr_installing),
     .data_o       (mshr_data),
     .evict_req_o  (mshr_evict_req),
     .evict_line_o (mshr_evict_line),
@@ -345,8 +344,6 @@ module ib_dcache #(
     .pending_o    (mshr_pending),
     .rsp_valid_o  (mshr_rsp_valid),
     .rsp_o        (mshr_rsp),
-    .rsp_lr_o     (mshr_rsp_lr),
-    .rsp_line_o   (mshr_rsp_line),
     .ar_valid_o   (axi_req_o.ar_valid),
     .ar_id_o      (axi_req_o.ar.id),
     .ar_addr_o    (axi_req_o.ar.addr),
@@ -696,9 +693,6 @@ module ib_dcache #(
     end else if (lk_done && lk_resv_set) begin
       resv_valid_q <= 1'b1;
       resv_line_q <= s1_req_q.addr[31:OffsetBits];
-    end else if (mshr_rsp_lr) begin
-      resv_valid_q <= 1'b1;
-      resv_line_q <= mshr_rsp_line;
     end else if ((lk_done && lk_resv_clr) || (lk_alloc && lk_resv_clr) || mt_resv_clr) begin
       resv_valid_q <= 1'b0;
     end

@@ -38,6 +38,7 @@ module ib_dcache_lookup #(
   input  ib_dcache_pkg::way_idx_t [Mshrs-1:0]     mshr_way_i,
   input  logic [Mshrs-1:0][7:0]                   mshr_word_valid_i,
   input  logic [Mshrs-1:0]                        mshr_err_i,
+  input  logic [Mshrs-1:0]                        mshr_installing_i,
   input  logic [Mshrs-1:0][7:0][31:0]             mshr_data_i,
   input  logic                                    mshr_free_i,
   input  logic [Entries-1:0]                      wbuf_valid_i,
@@ -146,7 +147,7 @@ module ib_dcache_lookup #(
     end
   end
 
-  assign inject_tag_done_o = tag_inj && (|match_w) && done_o;
+  assign inject_tag_done_o = tag_inj && (|match_w) && (done_o || retry_o);
 
   // ---------------------------------------------------------------- data
   code_t       code;
@@ -186,7 +187,7 @@ module ib_dcache_lookup #(
   assign old_word = fwd_hit ? fwd_word_i : dec_data;
   assign single_err = !fwd_hit && dec_single;
   assign double_err = !fwd_hit && dec_double;
-  assign inject_data_done_o = data_inj && done_o;
+  assign inject_data_done_o = data_inj && (done_o || retry_o);
 
   // ---------------------------------------------------------------- MSHRs, buffer, victim
   logic [Mshrs-1:0] mline;
@@ -195,6 +196,7 @@ module ib_dcache_lookup #(
   logic             wb_match;
   logic             m_word_valid;
   logic             m_err;
+  logic             m_installing;
   logic [31:0]      m_data;
 
   always_comb begin
@@ -209,11 +211,13 @@ module ib_dcache_lookup #(
     end
     m_word_valid = 1'b0;
     m_err = 1'b0;
+    m_installing = 1'b0;
     m_data = '0;
     for (int m = 0; m < Mshrs; m++) begin
       if (mline[m]) begin
         m_word_valid = mshr_word_valid_i[m][word];
         m_err = mshr_err_i[m];
+        m_installing = mshr_installing_i[m];
         m_data = mshr_data_i[m][word];
       end
     end
@@ -314,8 +318,9 @@ module ib_dcache_lookup #(
           uc_rd_o = 1'b1;
         end
       end else begin
-        // A device store waits until no other uncached access is outstanding.
-        if (uc_wr_full_i || (req_i.pma == PMA_DEVICE && (uc_wr_pending_i || uc_rd_busy_i))) begin
+        // A store waits for an earlier uncached load (AXI does not order a write after a
+        // read); a device store also waits until no other uncached store is outstanding.
+        if (uc_wr_full_i || uc_rd_busy_i || (req_i.pma == PMA_DEVICE && uc_wr_pending_i)) begin
           retry_o = 1'b1;
         end else begin
           done_o = 1'b1;
@@ -351,6 +356,12 @@ module ib_dcache_lookup #(
       end else if (is_load) begin
         done_o = 1'b1;
         attach_o = 1'b1;
+        resv_set_o = req_i.op == DC_LR;
+      end else if (req_i.op == DC_STORE && (rsp_pending_i || m_installing)) begin
+        // A load waits on this line: the store joins after it is answered, so that the load
+        // does not see a store granted after it. Once the line is being written into the
+        // arrays, the store waits for the write to end and then hits.
+        retry_o = 1'b1;
       end else if (req_i.op == DC_STORE) begin
         done_o = 1'b1;
         merge_o = 1'b1;
@@ -450,6 +461,8 @@ module ib_dcache_lookup #(
           end else begin
             alloc_o = 1'b1;
             alloc_wait_o = is_load;
+            // An LR reserves the line when it is accepted, so a later store clears it.
+            resv_set_o = req_i.op == DC_LR;
             alloc_store_o = req_i.op == DC_STORE;
             resv_clr_o = resv_valid_i && victim_valid && alloc_vline_o == resv_line_i;
             // An AMO is looked up again once the line is in (it then hits).

@@ -30,7 +30,6 @@ module ib_dcache_mshr #(
   input  ib_dcache_pkg::word_idx_t          alloc_word_i,   // critical word
   input  logic                              alloc_user_i,   // U-mode (ARPROT)
   input  logic                              alloc_wait_i,   // a load waits for the word
-  input  logic                              alloc_lr_i,     // the waiting load is an LR
   input  logic                              alloc_store_i,  // merge a store
   input  logic [3:0]                        alloc_be_i,     // store byte enables
   input  logic [31:0]                       alloc_wdata_i,  // store data, lane-aligned
@@ -43,13 +42,13 @@ module ib_dcache_mshr #(
   input  logic [31:0]                       merge_wdata_i,
   input  logic                              attach_i,       // a load waits on it
   input  ib_dcache_pkg::word_idx_t          attach_word_i,
-  input  logic                              attach_lr_i,
   // ---------------------------------------------------------------- status
   output logic [Mshrs-1:0]                  active_o,
   output ib_dcache_pkg::line_addr_t [Mshrs-1:0] line_o,
   output ib_dcache_pkg::way_idx_t [Mshrs-1:0] way_o,
   output logic [Mshrs-1:0][7:0]             word_valid_o,   // refill word arrived
   output logic [Mshrs-1:0]                  err_o,          // a refill beat had an error
+  output logic [Mshrs-1:0]                  installing_o,   // the line is being written
   output logic [Mshrs-1:0][7:0][31:0]       data_o,         // line buffers
   // ---------------------------------------------------------------- victim copy jobs
   output logic [Mshrs-1:0]                  evict_req_o,    // copy the victim out
@@ -75,8 +74,6 @@ module ib_dcache_mshr #(
   output logic                              pending_o,      // a load response is owed
   output logic                              rsp_valid_o,
   output ib_if_pkg::ib_dc_rsp_t             rsp_o,
-  output logic                              rsp_lr_o,       // set the reservation on rsp_line_o
-  output ib_dcache_pkg::line_addr_t         rsp_line_o,
   // ---------------------------------------------------------------- AXI AR and R
   output logic                              ar_valid_o,
   output logic [IdW-1:0]                    ar_id_o,
@@ -135,7 +132,6 @@ module ib_dcache_mshr #(
   logic                        wait_q;
   logic [Mshrs-1:0]            wait_sel_q;
   word_idx_t                   wait_word_q;
-  logic                        wait_lr_q;
   logic                        inst_busy_q;
   logic [Mshrs-1:0]            inst_sel_q;
   word_idx_t                   inst_word_q;
@@ -337,6 +333,7 @@ module ib_dcache_mshr #(
   assign way_o = way_q;
   assign word_valid_o = wvalid_q;
   assign err_o = err_q;
+  assign installing_o = cur_inst;
   assign data_o = data_q;
   assign evict_req_o = active_q & evict_q;
   assign evict_line_o = vline_q;
@@ -390,19 +387,16 @@ module ib_dcache_mshr #(
   logic                   wait_hit;
   logic [31:0]            wait_data;
   logic                   wait_err;
-  line_addr_t             wait_line;
 
   always_comb begin
     wait_hit = 1'b0;
     wait_data = '0;
     wait_err = 1'b0;
-    wait_line = '0;
     for (int m = 0; m < Mshrs; m++) begin
       if (wait_sel_q[m]) begin
         wait_hit = wvalid_q[m][wait_word_q];
         wait_data = data_q[m][wait_word_q];
         wait_err = err_q[m];
-        wait_line = line_q[m];
       end
     end
   end
@@ -412,19 +406,16 @@ module ib_dcache_mshr #(
       wait_q <= 1'b0;
       wait_sel_q <= '0;
       wait_word_q <= '0;
-      wait_lr_q <= 1'b0;
     end else if (kill_i) begin
       wait_q <= 1'b0;
     end else if (alloc_i && alloc_wait_i) begin
       wait_q <= 1'b1;
       wait_sel_q <= free_sel;
       wait_word_q <= alloc_word_i;
-      wait_lr_q <= alloc_lr_i;
     end else if (attach_i) begin
       wait_q <= 1'b1;
       wait_sel_q <= match_sel_i;
       wait_word_q <= attach_word_i;
-      wait_lr_q <= attach_lr_i;
     end else if (wait_q && wait_hit) begin
       wait_q <= 1'b0;
     end
@@ -485,8 +476,6 @@ module ib_dcache_mshr #(
     bus_err: wait_rsp ? wait_err : r_err,
     ecc_err: 1'b0
   };
-  assign rsp_lr_o = wait_rsp && wait_lr_q && !wait_err;
-  assign rsp_line_o = wait_line;
 
   // ---------------------------------------------------------------- error events
   ib_err_event_t r_evt;
