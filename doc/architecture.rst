@@ -141,7 +141,8 @@ ib_tcm         one TCM: banks, SECDED, RMW, arbitration with a   ``rtl/tcm``
                starvation counter, initializer, scrubber
 ib_axi_slave   AXI4 slave into both TCMs                         ``rtl/tcm``
 I-cache        4-way, 32-byte lines, parity (later)              ``rtl/icache``
-D-cache        4-way write-back, SECDED, two MSHRs (later)       ``rtl/dcache``
+D-cache        4-way write-back, SECDED, two MSHRs, cache        ``rtl/dcache``
+               control registers (not on the LSU port yet)
 PMP            TOR and NAPOT, fetch and memory stages (later)    ``rtl/csr``
 Interrupt ctrl prioritized vectored nesting, machine timer       ``rtl/irq``
                (later)

@@ -13,6 +13,7 @@ Ibadan-CPU
    backend
    lsu
    tcm
+   dcache
    registers
    model
    verification

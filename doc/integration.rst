@@ -139,7 +139,9 @@ ftl           4 banks x 4 macros (128 KiB)      4 banks x 4 macros (128 KiB)
 channel       2 banks x 1 macro, half used      2 banks x 1 macro, half used
 ============= ================================= ================================
 
-The caches' macros are given when the caches are built.
+The D-cache's macros (``doc/dcache.rst``): ftl 4 x fakeram7_2048x39 (data, one per way) and
+4 x fakeram7_256x32 (tags, one per way); channel 2 x fakeram7_2048x39, a quarter used each,
+with the tags in flops. The I-cache's macros are given when it is built.
 
 Idle values
 -----------
@@ -150,8 +152,6 @@ Units that are not built yet keep their place and drive these values (``doc/know
 Interface                        Value
 ================================ ==============================================================
 AXI instruction master           ``arvalid_o`` = 0, ``rready_o`` = 1, other outputs 0
-AXI data master                  ``awvalid_o`` = ``wvalid_o`` = ``arvalid_o`` = 0, ``bready_o``
-                                 = ``rready_o`` = 1, other outputs 0
 APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o`` = 1 in the
                                  access phase: every access completes at once with an error
 Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0

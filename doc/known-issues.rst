@@ -10,9 +10,13 @@ Features not yet built
 
 * I-cache: not built. A fetch outside ITCM returns an instruction access fault; the AXI
   instruction master is idle.
-* D-cache, uncached and device paths: not built. A data access outside the TCMs and the
-  peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
-  DTCM only.
+* D-cache, uncached and device paths: built and run on their bring-up bench
+  (``dv/tb_dcache``) only. The load-store unit does not drive the D-cache port yet, so at the
+  top level a data access outside the TCMs and the peripheral window still raises an access
+  fault, the AXI data master stays idle, and LR/SC and AMOs work on DTCM only. The
+  system-register bus and the fault collector are not built either: the cache-control
+  registers are not reachable and the D-cache's error events and injection inputs are not
+  connected (tied off in ``ib_top``); the I-cache's maintenance port is answered in ``ib_top``.
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
   writes.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
@@ -70,6 +74,25 @@ Weaknesses found by tests, probes or reading
   record only; synthesis keeps it while the backend's hierarchy is kept.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
+
+* D-cache (``doc/dcache.rst``), found by reading and by the bring-up bench:
+
+  * a store takes the arrays twice (read, then write one cycle later), so the store buffer
+    drains into the D-cache at one store every two cycles;
+  * an MSHR writing its line (eight cycles), a victim copy (eight cycles) and a whole-cache
+    operation hold off new requests; streaming loads reach about 1.5 bytes per cycle on the
+    bench;
+  * a miss in a set with an active MSHR, an access to a line in the write-back buffer, and a
+    store to a line on which a load waits, wait until that MSHR or write-back is done;
+  * a double-bit error in a dirty line being written back is written back as read (a fatal
+    event); a dirty line with a tag parity error is lost (a fatal event, the access answers
+    ``ecc_err``); stores merged into a refill that ends with a bus error are lost (a fatal
+    event);
+  * the victim-copy reads take no error injection;
+  * the address path from the execute-stage adder to the RAM pins and the hit path to the LSU
+    have not been timed (``make synth`` was not run with the D-cache);
+  * not covered by the bench: DECERR, a refill error with merged stores, the kill of an
+    uncached load, tag injection on write.
 
 Checks not run
 --------------

@@ -271,9 +271,11 @@ The first list below is the plan the covergroups were written from.
   pair a faulting instruction with a store, so the store follows it one issue cycle behind),
   with the maskable interrupts once the interrupt controller lands. A DMA write to a reserved
   DTCM block between LR and SC: ``lrsc_dma``. A double-bit error on a wrong-path fetch, which
-  must not trap: ``ecc_fetch``. Planned with their units: a dirty eviction racing a
-  clean-by-address operation (D-cache); a late AXI response in the cycle its timeout fires
-  (fault collector).
+  must not trap: ``ecc_fetch``. A dirty eviction racing a clean-by-address operation: on
+  the D-cache's bring-up bench only (``directed_ftl``, ``directed_channel`` of
+  ``dv/tb_dcache``, which check that the line is written once and memory ends equal to the
+  model), not yet at the top level. Planned with its unit: a late AXI response in the cycle
+  its timeout fires (fault collector).
 
 What CI runs
 ------------

@@ -3,7 +3,7 @@
 # the last "PASS <name>" or "FAIL <name>" line of its log to $(BUILD)/test/dcache/<name>.result,
 # <name> being <test>_<cfg>. The perf test prints dcache_load_hit_cycles,
 # dcache_miss_first_use_cycles and dcache_stream_bytes_per_cycle.
-TB_DCACHE_TESTS := directed random perf
+TB_DCACHE_TESTS := directed random perf ctrl
 TB_DCACHE_CFGS := ftl channel
 TESTS_DCACHE := $(foreach c,$(TB_DCACHE_CFGS),$(TB_DCACHE_TESTS:%=%_$(c)))
 

@@ -79,6 +79,63 @@ module tb_dcache_top;
     .inject_tag_done_o (inject_tag_done)
   );
 
+  // ------------------------------------------------------------------ cache-control registers
+  // The ctrl test drives the D-cache's maintenance port through ib_cache_ctrl; the other
+  // tests drive it directly. The I-cache's maintenance port is answered here.
+  logic           use_ctrl;
+  logic           tb_maint_valid;
+  ib_maint_req_t  tb_maint_req;
+  logic           ctrl_maint_valid;
+  ib_maint_req_t  ctrl_maint_req;
+  logic           sr_valid;
+  ib_sysreg_req_t sr_req;
+  ib_sysreg_rsp_t sr_rsp;
+  logic           fencei_req;
+  logic           fencei_done;
+  logic           ic_valid;
+  ib_maint_req_t  ic_req;
+  logic           ic_done;
+  int unsigned    ic_invals;
+  longint         ic_inval_cycle;
+  longint         dc_done_cycle;
+
+  assign maint_valid = use_ctrl ? ctrl_maint_valid : tb_maint_valid;
+  assign maint_req = use_ctrl ? ctrl_maint_req : tb_maint_req;
+
+  ib_cache_ctrl #(
+    .Cfg(Cfg)
+  ) u_ctrl (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .sysreg_req_valid_i(sr_valid),
+    .sysreg_req_i      (sr_req),
+    .sysreg_rsp_o      (sr_rsp),
+    .fencei_req_i      (fencei_req),
+    .fencei_done_o     (fencei_done),
+    .dc_maint_valid_o  (ctrl_maint_valid),
+    .dc_maint_req_o    (ctrl_maint_req),
+    .dc_maint_ready_i  (maint_ready),
+    .dc_maint_done_i   (maint_done),
+    .dc_busy_i         (busy),
+    .ic_maint_valid_o  (ic_valid),
+    .ic_maint_req_o    (ic_req),
+    .ic_maint_ready_i  (1'b1),
+    .ic_maint_done_i   (ic_done)
+  );
+
+  always @(posedge clk) begin
+    ic_done <= rst_n && ic_valid;
+    if (rst_n && ic_valid) begin
+      if (ic_req.op != MAINT_INVAL || !ic_req.all) begin
+        $display("ERROR I-cache request is not an invalidate-all");
+        errors++;
+      end
+      ic_invals++;
+      ic_inval_cycle = cycle;
+    end
+    if (rst_n && maint_done) dc_done_cycle = cycle;
+  end
+
   tb_dcache_axi_mem #(
     .DataW(DataW),
     .IdW  (4)
@@ -408,11 +465,11 @@ module tb_dcache_top;
   task automatic maint(ib_maint_op_e op);
     int unsigned n;
     wait_idle();
-    maint_valid <= 1'b1;
-    maint_req <= '{op: op, all: 1'b1, addr: '0};
+    tb_maint_valid <= 1'b1;
+    tb_maint_req <= '{op: op, all: 1'b1, addr: '0};
     @(posedge clk);
     while (!maint_ready) @(posedge clk);
-    maint_valid <= 1'b0;
+    tb_maint_valid <= 1'b0;
     n = 0;
     while (!maint_done) begin
       @(posedge clk);
@@ -422,8 +479,13 @@ module tb_dcache_top;
         $finish;
       end
     end
-    if (op == MAINT_INVAL) model.delete();
+    if (op == MAINT_INVAL) resync_model();
   endtask
+
+  // After a whole-cache invalidate, memory is what the program sees again.
+  function automatic void resync_model();
+    foreach (model[a]) model[a] = u_mem.read_byte(a);
+  endfunction
 
   // After a whole-cache flush the AXI memory holds every byte of the model.
   task automatic check_memory();
@@ -446,6 +508,7 @@ module tb_dcache_top;
   `include "tb_dcache_test_directed.svh"
   `include "tb_dcache_test_random.svh"
   `include "tb_dcache_test_perf.svh"
+  `include "tb_dcache_test_ctrl.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
@@ -457,8 +520,13 @@ module tb_dcache_top;
     max_lat = 8;
     backpressure = 1'b1;
     err_base = ErrCached;
-    maint_valid = 1'b0;
-    maint_req = '0;
+    tb_maint_valid = 1'b0;
+    tb_maint_req = '0;
+    use_ctrl = 1'b0;
+    sr_valid = 1'b0;
+    sr_req = '0;
+    fencei_req = 1'b0;
+    ic_invals = 0;
     inject_data = '0;
     inject_tag = '0;
     evt_corrected = 0;
@@ -474,6 +542,7 @@ module tb_dcache_top;
       "directed": run_directed();
       "random":   run_random();
       "perf":     run_perf();
+      "ctrl":     run_ctrl();
       default: begin
         $display("FAIL %s_%s (unknown test)", test, CfgName);
         $finish;

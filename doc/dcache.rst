@@ -1,0 +1,343 @@
+D-cache, uncached and device paths: microarchitecture
+=====================================================
+
+This page describes ``ib_dcache`` (the D-cache with its uncached and device paths and the AXI4
+data master) and ``ib_cache_ctrl`` (the cache-control registers of system-register block 3
+and the ``fence.i`` sequence), in ``rtl/dcache``. The interfaces are those of
+``doc/architecture.rst``: ``ib_dc_req_t``/``ib_dc_rsp_t``, ``ib_maint_req_t``,
+``ib_err_event_t``, ``ib_err_inject_t``, ``ib_sysreg_req_t``/``ib_sysreg_rsp_t`` and the
+``IB_AXI_TYPEDEF`` bundles. Tag initialization after reset, line invalidate and flush, and
+the write-back of dirty lines over AXI4 follow the cache chapters of *VSRV1 and VSRV2 RISC-V
+Cores: Architecture, Design and Implementation* (the data-cache sections on tag
+initialization, the invalidate and flush requests, and the AXI4 write-back); the rest is this
+project's own.
+
+Modules
+-------
+
+===================== ==================================================================
+Module                Function
+===================== ==================================================================
+``ib_dcache``         top: request port, array-port arbitration, lookup and store-write
+                      stage registers, replay queue, dirty bits, LRU, reservation,
+                      responses, error-event output, injection on writes
+``ib_dcache_arrays``  tag and data RAMs of every way (``ib_ram_1p``), tag initialization
+``ib_dcache_lookup``  lookup-stage decision (combinational)
+``ib_dcache_mshr``    MSHRs with line buffers, waiting load, install, uncached read slot,
+                      AR issue, R routing
+``ib_dcache_wbuf``    victim copy engine, write-back buffer, uncached store slot, AW/W
+                      issue, B handling
+``ib_dcache_maint``   clean, flush and invalidate of one line or of the whole cache
+``ib_dcache_pkg``     line geometry, AXI IDs, AxCACHE values, merge and AMO functions,
+                      pseudo-LRU functions, the store-write record ``w2_t``
+``ib_cache_ctrl``     cache-control registers, ``fence.i`` sequencer, maintenance masters
+                      of both caches
+===================== ==================================================================
+
+Configuration and geometry
+--------------------------
+
+================================ ======================== ======================
+Quantity                         ftl                      channel
+================================ ======================== ======================
+``DcacheBytes``, ``DcacheWays``  32 KiB, 4                4 KiB, 2
+Sets (``Bytes / Ways / 32``)     256                      64
+Address split                    tag [31:13], set         tag [31:11], set
+                                 [12:5], word [4:2]       [10:5], word [4:2]
+Tag entry                        21 bits                  23 bits
+Data RAM per way                 2048 x 39                512 x 39
+Tag RAM per way                  256 x 32 (entry padded)  64 x 23 (flops)
+ASAP7 macros (``IB_ASAP7``)      4 x fakeram7_2048x39,    2 x fakeram7_2048x39
+                                 4 x fakeram7_256x32      (a quarter used each)
+``DcacheMshrs``                  2                        1
+``DcacheWbufEntries``            2                        1
+AXI data width, beats per line   64, 4                    32, 8
+================================ ======================== ======================
+
+Lines are 32 bytes (``DcacheLineBytes`` must be 32). Elaboration stops with a message naming
+the field when ``DcacheWays`` is not 1, 2 or 4 (the event's way field has two bits),
+``DcacheMshrs`` is not 1 or 2, ``AxiIdWidth`` is below 4 or ``AxiMaxReads`` is below
+``DcacheMshrs + 1``.
+
+Arrays and line state
+---------------------
+
+* Data: per way one ``ib_ram_1p`` of ``Sets x 8`` 39-bit Hsiao SECDED codewords (the TCMs'
+  code, ``ib_secded_enc``/``ib_secded_dec``), one 32-bit word per address
+  (``{set, word}``).
+* Tags: per way one ``ib_ram_1p`` of ``Sets`` entries ``{parity, valid, tag}``, even parity
+  over the whole entry (an all-zero entry is invalid with good parity). An array above 4,096
+  bits is padded to 32 bits so that it maps to a fakeram7_256x32 macro.
+* Dirty bits (``Sets x Ways``) and tree pseudo-LRU bits (``Sets x (Ways - 1)``) are flops,
+  reset to zero. The valid bits live in the tag RAM.
+* Tag initialization: after reset ``ib_dcache_arrays`` writes the all-zero entry into every
+  set of every way, one set a cycle (256 cycles in ftl, 64 in channel); ``req_ready_o`` is low
+  and ``busy_o`` high meanwhile.
+* The arrays have one port: each cycle exactly one owner reads or writes them, in this
+  order: the store-write stage (W2), the victim copy, the maintenance engine, the MSHR
+  install, the replay queue, a new request. A read reads every way at once.
+
+Pipeline and timing
+-------------------
+
+=============== =========================== ===============================================
+Stage           LSU stage                   Work
+=============== =========================== ===============================================
+S0 (grant)      execute                     ``req_valid_i && req_ready_o``; the tag and data
+                                            RAMs of every way are read at the request's
+                                            set and word
+S1 (lookup)     memory                      parity and tag compare per way, hit-way select
+                                            of the codeword, SECDED correct; a load hit is
+                                            answered here; every other decision is taken
+W2 (store)      (after memory)              a store, SC or AMO hit, or a scrub, writes its
+                                            word; a tag with a parity error is invalidated
+=============== =========================== ===============================================
+
+Address path. ``req_ready_o`` depends on registers only (initialization, W2 valid, the
+internal owners' requests, replay queue empty, no maintenance pending, no AMO in S1) and on
+``kill_i``. The request's address bits [12:2] go to the RAM address pins through one
+multiplexer whose select comes from flops (the owner of the cycle); the RAM enables are
+``req_valid_i`` AND that select. So the path from the execute-stage adder to the macro pins
+is the 32-bit add (about 1.1 ns of the 2.353 ns period), the LSU's request mux and one 2:1
+mux level plus the macro's setup time. This path has not been timed yet (``make synth``
+has not been run with the D-cache); if it fails, the index will be taken from the operand
+register plus the immediate's low bits (the index bits are below bit 13) in a narrow adder.
+
+Hit path (S1): macro read 0.22 ns after the clock, parity of a 21-bit entry and a 19-bit tag
+compare per way, a 4:1 way select of 39 bits, the SECDED decoder, and the response
+multiplexer to the LSU, about 1.3 ns before the LSU's align and extend.
+
+Forwarding: a load in S1 that hits the word W2 writes in the same cycle (same set, word and
+way) takes W2's merged word instead of the array's (the array was read before the write). An
+AMO's W2 word comes out of an adder, so nothing is granted while an AMO is in S1 and no
+load is in S1 while an AMO writes.
+
+Requests, responses and order
+-----------------------------
+
+* Every request except ``DC_STORE`` gets exactly one response; responses come in grant
+  order. The cache accepts a second response-bearing request while one is owed (the first
+  waits on a refill, the second is looked up and waits in the replay queue).
+* A request's effect takes place in grant order: a load returns memory as left by every
+  request granted before it and by none granted after it.
+* ``kill_i`` (one cycle): every response owed for requests granted before that cycle is
+  dropped (the waiting load, the uncached load in flight, the request in S1 and those in the
+  replay queue that owe a response, a running ``cbo``'s answer); stores keep their effect;
+  ``req_ready_o`` is low in that cycle, so a request offered then is not granted. Refills and
+  uncached reads already started finish. LR, SC, AMO and ``cbo.*`` are offered only when
+  non-speculative, so kill drops at most their response.
+* Replay queue: two entries. A request that cannot finish in S1 (below) goes to its tail;
+  while the queue is not empty no new request is granted, the head is re-issued when the
+  arrays are free and S1 is empty, and a re-issued head that cannot finish stays at the head.
+  The request granted in the same cycle as a retry goes behind it, so order is kept.
+
+Lookup decisions
+----------------
+
+In this order (``ib_dcache_lookup``):
+
+1. Killed request that owes a response: leaves without effect.
+2. Retry if the queue holds an older request, the maintenance engine runs, or the request
+   owes a response while another is owed.
+3. Uncached or device (``pma`` not ``PMA_CACHED``): LR, SC, AMO answer ``bus_err`` (the LSU
+   raises the access fault before that); ``cbo.*`` answer at once; a load waits until no
+   uncached load or store is outstanding, then takes the uncached read slot; a store waits
+   until the store slot is free and no uncached load is outstanding (a device store also
+   until every earlier uncached store has its write response), then is posted.
+4. Tag parity error in any way: the way's entry is invalidated in W2. Clean line: a
+   corrected event and retry (the access then misses and refetches). Dirty line: a fatal
+   event (the line's address is lost, so it cannot be written back), the access answers
+   ``ecc_err`` (a store is dropped).
+5. The line is in an MSHR: a load (LR) whose word has arrived is answered from the line
+   buffer; otherwise it becomes the MSHR's waiting load. A store merges its bytes into the
+   line buffer, unless a load is owed or the MSHR is writing the line into the arrays (then
+   retry). SC, AMO and ``cbo.*`` retry until the line is in the arrays. A refill with an
+   error response makes every access to the line retry until the MSHR is freed (then it
+   misses again).
+6. Retry if the hit way is an active MSHR's victim, or the access misses in a set that has an
+   active MSHR (one MSHR per set).
+7. Hit: load and LR answer the corrected word (an LR also reserves the line); a single-bit
+   error is a corrected event and W2 writes the corrected word back (scrub); a double-bit
+   error answers ``ecc_err`` with an uncorrected event. A store writes in W2 (byte merge into
+   the corrected word) and sets the dirty bit; a byte or halfword store into a word with a
+   double-bit error is dropped with a fatal event. SC succeeds (answers 0, writes in W2) when
+   the reservation holds the line, else answers 1; the reservation is cleared either way. An
+   AMO answers the old word and W2 writes the AMO result (not on a double-bit error). A
+   ``cbo.*`` is handed to the maintenance engine, which answers when done.
+8. The line is in the write-back buffer: retry until its write response has come (the line
+   is then read again from memory).
+9. Miss: ``cbo.*`` answers at once (nothing cached; no write-back of the line pending); SC
+   answers 1. Load, LR, store and AMO allocate the free MSHR (else retry) with the victim
+   way: the lowest invalid way, else the pseudo-LRU way. A load waits for its word; a store's
+   bytes go into the line buffer and it is done; an AMO is retried and performed once the
+   line is in. An LR reserves the line when it is accepted.
+
+The pseudo-LRU tree of a set is updated on every hit and when a line is installed.
+
+MSHRs, refill and install
+-------------------------
+
+An MSHR holds the line address, the victim way and line, whether the victim is dirty, the
+critical word, the line buffer (eight words), the byte mask of merged stores, the words that
+have arrived and an error flag. At allocation the refill read is requested at once: one
+WRAP burst (``ARLEN`` = beats - 1, full width) starting at the beat of the critical word,
+with the MSHR's ID; a dirty victim is copied to the write-back buffer meanwhile, so the
+refill read is issued ahead of the write-back. Each R beat fills its words, except bytes that
+stores have written. A waiting load is answered in the cycle after its word has arrived.
+
+When every beat is in and the victim copy is done, the MSHR writes the line into the arrays,
+one word a cycle when it owns the port, the tag entry (valid) with the first word, sets the
+dirty bit when stores were merged, updates the LRU and frees itself: eight cycles of the
+arrays. A refill with an error beat is not installed: the MSHR is freed, the waiting load (if
+its word came with or after the error) answers ``bus_err``, and merged stores are lost (one
+fatal event, source ``ERR_SRC_AXI_READ``). With two MSHRs two refills are outstanding at
+once, each with its own ID; the uncached read slot is a third.
+
+Write-back buffer, victim copy and writes
+-----------------------------------------
+
+The copy engine takes one job at a time (MSHR victims first, then the maintenance engine)
+when a buffer entry is free: it clears the line's dirty bit, reads the eight codewords (one
+read a cycle when it owns the port), corrects each (a single-bit error is a corrected event,
+a double-bit error a fatal one: the word is written back as decoded) and marks the entry
+ready. The write side issues one transaction at a time, AW and W together: a ready entry as
+an INCR burst of the line with the entry's ID, or the uncached store slot as one beat. An
+entry is freed by its write response. Several write-backs and posted stores can wait for
+their responses at once.
+
+Uncached and device paths
+-------------------------
+
+* Loads: one read of the request's size (``ARSIZE`` = size, ``ARLEN`` = 0, INCR) at the
+  request's byte address, ID 2; the response takes the 32-bit half of the beat that holds the
+  address (lane-aligned word, bytes outside the access undefined). ``RRESP`` SLVERR or
+  DECERR answers ``bus_err`` and is an uncorrected event (``ERR_SRC_AXI_READ``).
+* Stores: posted (granted means complete): one beat at the address of the lowest enabled
+  byte, ``AWSIZE`` = size, ``WSTRB`` = the byte enables in the beat's lanes, ID 8. An error
+  response is an uncorrected event (``ERR_SRC_AXI_WRITE``, address and byte enables of the
+  store). Up to two posted stores wait for their responses.
+* Order: the loads and stores of both regions are done in grant order with the waits of
+  step 3 above; device accesses are therefore one at a time.
+
+AXI4 data master
+----------------
+
+========================= ====== ===================== ========== ========================
+Transaction               ID     Burst                 AxCACHE    AxPROT
+========================= ====== ===================== ========== ========================
+Refill of MSHR m          m      WRAP, 4 or 8 beats    ``1111``   ``{0, 0, !user}``
+Uncached / device load    2      INCR, 1 beat, narrow  ``0011`` / ``{0, 0, !user}``
+                                                       ``0000``
+Write-back of entry e     4 + e  INCR, 4 or 8 beats    ``1111``   ``000`` + privileged
+Uncached / device store   8      INCR, 1 beat, narrow  ``0011`` / ``{0, 0, !user}``
+                                                       ``0001``
+========================= ====== ===================== ========== ========================
+
+``AxLOCK`` and ``AxQOS`` are 0. At most ``DcacheMshrs + 1`` reads are outstanding (within
+``AxiMaxReads``). ``RREADY`` and ``BREADY`` drop only while an error event of that channel
+waits to be reported. AR, AW and W hold valid and payload until ready (assertions).
+
+Maintenance
+-----------
+
+* ``cbo.clean``, ``cbo.flush``, ``cbo.inval`` (``DC_CBO_*``, one response each): a line
+  that is not cached answers at once (after any write-back of it has been answered, step 8); a
+  cached line is handed to ``ib_dcache_maint``, which copies it to the write-back buffer if
+  dirty (clean, flush), invalidates it (flush, inval; inval drops dirty data), waits until the
+  write-back buffer is empty and answers.
+* Whole cache (``maint_valid_i``/``maint_req_i`` with ``all`` = 1, from ``ib_cache_ctrl``):
+  accepted when nothing is in S1, the replay queue, an MSHR or W2; new requests wait meanwhile.
+  Then per set: read the tags, copy every dirty applicable way, write the invalid entry into
+  the ways to invalidate (and into every way with a tag parity error; a dirty one is a fatal
+  event), next set; finally wait until the write-back buffer is empty and pulse
+  ``maint_done_o``. About three cycles a set plus nine per dirty line copied.
+* Flush and inval clear the reservation of the lines they invalidate.
+* A dirty eviction racing a clean of the same line: while the victim's MSHR is active the
+  ``cbo.clean`` retries (step 6); once the MSHR has installed its line the victim is no longer
+  cached and the ``cbo`` retries until the victim's write-back has been answered (step 8), then
+  answers. The line is written once.
+
+Atomics and the reservation
+---------------------------
+
+LR, SC and AMOs are done in cacheable memory only. The reservation is one line address: set
+when an LR is accepted (hit, waiting on an MSHR, or allocating one); cleared by SC, by a
+store to the line, by an AMO to the line, by the line's eviction (when it is chosen as a
+victim) and by a flush or inval of it. An AMO's read-modify-write happens in S1 and W2 on a
+hit line; a missing AMO first allocates the refill and is performed when the line is in.
+
+Errors and injection
+--------------------
+
+``err_event_o`` carries one event a cycle, registered, in this priority: lookup (never
+waits), write side (copy ECC, write responses), read side, maintenance. Sources:
+``ERR_SRC_DCACHE`` (data ECC, tag parity; ``way`` set, ``syndrome`` the SECDED syndrome or
+1 for parity), ``ERR_SRC_AXI_READ`` and ``ERR_SRC_AXI_WRITE`` (``syndrome[1:0]`` the response,
+``id`` the AXI ID). Injection (``inject_data_i``, ``inject_tag_i``, held armed until the
+matching ``*_done_o``): data on read flips the codeword of the hit word at ``addr`` in a
+lookup; data on write flips the codeword written to the word at ``addr`` (store, AMO, scrub
+or install); tag on read flips the entry of the way holding the line of ``addr`` in a
+lookup; tag on write flips the entry written when that line is installed. Victim-copy reads
+take no injection.
+
+Cache-control registers (system-register block 3, 0x5000_3000)
+---------------------------------------------------------------
+
+====== ========== ====== ==============================================================
+Offset Name       Access Fields
+====== ========== ====== ==============================================================
+0x000  DC_CMD     W      write with byte 0 enabled: start a whole D-cache operation,
+                         OP [1:0]: 0 invalidate, 1 clean, 2 flush; 3 answers err.
+                         Reads 0.
+0x004  IC_CMD     W      write with byte 0 enabled and bit 0 = 1: invalidate the whole
+                         I-cache. Reads 0.
+0x008  STATUS     RO     [0] D-cache operation running, [1] I-cache invalidate running,
+                         [2] ``fence.i`` sequence running, [3] D-cache busy
+                         (initialization or maintenance)
+====== ========== ====== ==============================================================
+
+A write of DC_CMD or IC_CMD while an operation or ``fence.i`` runs, a write to STATUS, an
+unmapped offset and any U-mode access answer ``err``. The response comes in the cycle after
+the request. Software starts an operation and polls STATUS until bits [2:0] are 0.
+
+``fence.i``: ``fencei_req_i`` (a level from the LSU after the store buffer has drained)
+starts a D-cache clean of the whole cache, then an I-cache invalidate of the whole cache,
+then one cycle of ``fencei_done_o``; a second sequence starts only after the level has
+dropped. It has priority over a register command of the same cycle.
+
+Figures
+-------
+
+Predicted at the top level, and measured on the unit bench (``make
+build/test/dcache/perf_ftl.result``, ``perf_channel``; zero-wait memory, no backpressure):
+
+======================================== ========= =================== ===================
+Figure                                   Predicted Unit bench, ftl     Unit bench, channel
+======================================== ========= =================== ===================
+Load hit: grant to answer, cycles        1         1                   1
+Load miss to first use, grant to answer  4         4                   4
+Streaming sequential word loads, bytes   about 1.5 1.523               1.516
+per cycle
+======================================== ========= =================== ===================
+
+A hit answers in the cycle after the grant, as DTCM does (load-use one bubble). A miss: S1 at
++1, AR at +2, first R beat (critical word) at +3, answer at +4. Streaming: per 32-byte line
+one miss (4 cycles), seven loads from the line buffer as the beats arrive, and eight cycles
+of install during which no request is granted. Not measured at the top level yet: the LSU
+does not drive the port (``doc/known-issues.rst``).
+
+Verification
+------------
+
+``dv/tb_dcache`` is a bring-up bench, not the unit's test bench. An LSU driver presents the
+operations in order (at most two owing a response) and checks every answer against the
+bench's own byte model; the AXI memory model (``tb_dcache_axi_mem``) has random latency,
+random ready, R and B reordering across IDs and an error window. Tests, each on ftl and
+channel: ``directed`` (hits, misses, evictions with write-back, hit under miss, ``cbo.*``,
+the eviction racing a clean, AMOs, LR/SC, uncached and device accesses, bus errors on a
+refill, an uncached load and a posted store, single- and double-bit data errors, tag parity,
+``kill``, whole-cache clean), ``random`` (4,000 operations over four sets with eight lines
+each, a whole-cache clean or flush now and then) and ``perf``. Each ends with a whole-cache
+flush and a comparison of the AXI memory with the model. Not covered by the bench:
+``ib_cache_ctrl`` and ``fence.i``, whole-cache invalidate, DECERR, a refill error with merged
+stores, the kill of an uncached load, injection on tag write.

@@ -17,8 +17,8 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
             |   | SECDED,RMW |        +--------------+          | SECDED,RMW   |     |
             |   +------------+                                  +--------------+     |
  pp_* <-----|   peripheral port (32-bit, single cycle)                               |
- iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, debug, fault collector: |
- dbg APB <->|   not built yet (doc/known-issues.rst)                                 |
+ iaxi,daxi<-|   D-cache (unit bench only, not yet on the LSU port); I-cache, PMP,    |
+ dbg APB <->|   interrupt ctrl, debug, fault collector: not built (known issues)     |
             +-------------------------------------------------------------------------+
 ```
 
@@ -97,5 +97,9 @@ ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cel
 125,209 um2 (of which 107,338 um2 are the 32 TCM macros); channel +103 ps. `make pnr` is not
 reached (`doc/known-issues.rst`).
 
-Not measured yet: the interrupt-controller latency and preemption, D-cache and timeout
-recovery (their units are not built; `doc/known-issues.rst`).
+D-cache on its bring-up bench (`make build/test/dcache/perf_ftl.result`, zero-wait memory):
+load hit answered 1 cycle after the grant, miss to first use 4 cycles, streaming loads 1.523
+bytes per cycle (`doc/dcache.rst`); not yet measured at the top level.
+
+Not measured yet: the interrupt-controller latency and preemption, the D-cache at the top
+level, and timeout recovery (`doc/known-issues.rst`).
