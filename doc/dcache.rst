@@ -334,10 +334,14 @@ operations in order (at most two owing a response) and checks every answer again
 bench's own byte model; the AXI memory model (``tb_dcache_axi_mem``) has random latency,
 random ready, R and B reordering across IDs and an error window. Tests, each on ftl and
 channel: ``directed`` (hits, misses, evictions with write-back, hit under miss, ``cbo.*``,
-the eviction racing a clean, AMOs, LR/SC, uncached and device accesses, bus errors on a
-refill, an uncached load and a posted store, single- and double-bit data errors, tag parity,
-``kill``, whole-cache clean), ``random`` (4,000 operations over four sets with eight lines
-each, a whole-cache clean or flush now and then) and ``perf``. Each ends with a whole-cache
-flush and a comparison of the AXI memory with the model. Not covered by the bench:
-``ib_cache_ctrl`` and ``fence.i``, whole-cache invalidate, DECERR, a refill error with merged
-stores, the kill of an uncached load, injection on tag write.
+the eviction racing a clean, AMOs, LR/SC, uncached and device accesses, SLVERR and DECERR on
+a refill and an uncached load, SLVERR on a posted store, single- and double-bit data errors,
+tag parity on a clean line, ``kill``, whole-cache clean), ``random`` (4,000 operations over
+four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo.flush``,
+uncached and device accesses, loads that get a bus error, killed cached and uncached loads,
+a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
+STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate) and ``perf``.
+Each ends with a whole-cache flush and a comparison of the AXI memory with the model. An SC
+may fail where the model holds a reservation (the line may have been evicted), never the
+reverse. Not covered by the bench: a refill error with merged stores, injection on tag
+write, a tag parity error on a dirty line, an uncorrectable error in a victim copy.

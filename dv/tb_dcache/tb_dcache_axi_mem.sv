@@ -4,7 +4,8 @@
 // writes take a random latency of 0..max_lat_i cycles; R bursts of different IDs are
 // returned in random order, those of one ID in order; B responses likewise. Ready signals
 // drop at random when backpressure_i is set. Accesses to [err_base_i, err_base_i + 256)
-// answer SLVERR (and writes there change nothing). INCR and WRAP bursts, narrow beats.
+// answer SLVERR, in its upper half DECERR (writes there change nothing). INCR and WRAP
+// bursts, narrow beats.
 module tb_dcache_axi_mem #(
   parameter int unsigned DataW = 64,
   parameter int unsigned IdW = 4
@@ -233,7 +234,7 @@ module tb_dcache_axi_mem #(
         end
         if (wb.last) begin
           b.ready_at = cycle + rand_lat();
-          b.burst = in_err(b.addr) ? 2'b11 : 2'b00;  // remember the error
+          b.burst = in_err(b.addr) ? (b.addr[7] ? 2'b11 : 2'b10) : 2'b00;  // the response
           bq.push_back(b);
           void'(awq.pop_front());
           w_beat = 0;
@@ -250,7 +251,7 @@ module tb_dcache_axi_mem #(
         if (i >= 0) begin
           b_valid_o <= 1'b1;
           b_id_o <= bq[i].id;
-          b_resp_o <= (bq[i].burst == 2'b11) ? 2'b10 : 2'b00;
+          b_resp_o <= bq[i].burst;
           bq.delete(i);
         end
       end
@@ -265,7 +266,7 @@ module tb_dcache_axi_mem #(
     r_valid_o <= 1'b1;
     r_id_o <= b.id;
     r_last_o <= n == b.len;
-    r_resp_o <= in_err(b.addr) ? 2'b10 : 2'b00;
+    r_resp_o <= in_err(b.addr) ? (b.addr[7] ? 2'b11 : 2'b10) : 2'b00;
     for (int k = 0; k < Bytes; k++) r_data_o[8*k+:8] <= read_byte(base + k);
   endtask
 

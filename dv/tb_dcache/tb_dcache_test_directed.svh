@@ -93,13 +93,15 @@ task automatic run_directed();
   // Bus errors: a refill, an uncached load, an uncached store (imprecise event)
   ev = evt_axi_read;
   push(DC_LOAD, ErrCached + 32'h40);
+  push(DC_LOAD, ErrCached + 32'hC4);  // DECERR
   wait_idle();
   err_base = ErrUncached;
   push(DC_LOAD, ErrUncached + 32'h4);
+  push(DC_LOAD, ErrUncached + 32'h84);  // DECERR
   push(DC_STORE, ErrUncached + 32'h8, SIZE_WORD, 32'h1);
   wait_idle();
   repeat (40) @(posedge clk);
-  if (evt_axi_read < ev + 2 || evt_axi_write == 0) begin
+  if (evt_axi_read < ev + 4 || evt_axi_write == 0) begin
     $display("ERROR bus-error events: %0d read, %0d write", evt_axi_read - ev, evt_axi_write);
     errors++;
   end

@@ -14,7 +14,14 @@ task automatic run_random();
     if (sz == SIZE_HALF) a = a + 2 * $urandom_range(1, 0);
     if (sz == SIZE_BYTE) a = a + $urandom_range(3, 0);
     if (i % 500 == 0) max_lat = $urandom_range(12, 0);
-    if (r < 38) push(DC_LOAD, a, sz);
+    if (r < 1) push(DC_LOAD, ErrCached + {$urandom_range(63, 0), 2'b00});
+    else if (r < 2) begin
+      op_t o;
+      o.r = mk(DC_LOAD, $urandom_range(1, 0) ? a : 32'hC000_0000 + {$urandom_range(63, 0), 2'b00},
+               sz, 0);
+      o.kill_next = 1'b1;
+      opq.push_back(o);
+    end else if (r < 38) push(DC_LOAD, a, sz);
     else if (r < 70) push(DC_STORE, a, sz, $urandom());
     else if (r < 75)
       push(DC_AMO, {a[31:2], 2'b00}, SIZE_WORD, $urandom(), ib_amo_op_e'($urandom_range(8, 0)));

@@ -356,14 +356,14 @@ module tb_dcache_top;
       if (opq.size() != 0 && !kill_pending) begin
         op_t o;
         bit busy_serial;
+        bit alone;
+        bit room;
         o = opq[0];
         busy_serial = 1'b0;
         foreach (oweq[i]) if (serial(oweq[i].r.op)) busy_serial = 1'b1;
-        if (!(owes(
-            o.r.op
-          ) && oweq.size() >= 2) && !busy_serial && !(serial(
-            o.r.op
-          ) && oweq.size() != 0)) begin
+        alone = serial(o.r.op) || o.kill_next;
+        room = !owes(o.r.op) || oweq.size() < 2;
+        if (room && !busy_serial && !(alone && oweq.size() != 0) && !kill) begin
           req_valid <= 1'b1;
           req <= o.r;
         end
