@@ -145,9 +145,9 @@ In this order (``ib_dcache_lookup``):
    until the store slot is free and no uncached load is outstanding (a device store also
    until every earlier uncached store has its write response), then is posted.
 4. Tag parity error in any way: the way's entry is invalidated in W2. Clean line: a
-   corrected event and retry (the access then misses and refetches). Dirty line: a fatal
-   event (the line's address is lost, so it cannot be written back), the access answers
-   ``ecc_err`` (a store is dropped).
+   corrected event and retry (the access then misses and refetches). Dirty line: an
+   uncorrected event; the line is dropped (its address is lost, so it cannot be written
+   back) and the access answers ``ecc_err`` (a store is dropped).
 5. The line is in an MSHR: a load (LR) whose word has arrived is answered from the line
    buffer; otherwise it becomes the MSHR's waiting load. A store merges its bytes into the
    line buffer, unless a load is owed or the MSHR is writing the line into the arrays (then
@@ -248,8 +248,8 @@ Maintenance
 * Whole cache (``maint_valid_i``/``maint_req_i`` with ``all`` = 1, from ``ib_cache_ctrl``):
   accepted when nothing is in S1, the replay queue, an MSHR or W2; new requests wait meanwhile.
   Then per set: read the tags, copy every dirty applicable way, write the invalid entry into
-  the ways to invalidate (and into every way with a tag parity error; a dirty one is a fatal
-  event), next set; finally wait until the write-back buffer is empty and pulse
+  the ways to invalidate (and into every way with a tag parity error; a dirty one is an
+  uncorrected event), next set; finally wait until the write-back buffer is empty and pulse
   ``maint_done_o``. About three cycles a set plus nine per dirty line copied.
 * Flush and inval clear the reservation of the lines they invalidate.
 * A dirty eviction racing a clean of the same line: while the victim's MSHR is active the
@@ -336,7 +336,7 @@ random ready, R and B reordering across IDs and an error window. Tests, each on 
 channel: ``directed`` (hits, misses, evictions with write-back, hit under miss, ``cbo.*``,
 the eviction racing a clean, AMOs, LR/SC, uncached and device accesses, SLVERR and DECERR on
 a refill and an uncached load, SLVERR on a posted store, single- and double-bit data errors,
-tag parity on a clean line, ``kill``, whole-cache clean), ``random`` (4,000 operations over
+tag parity on a clean and on a dirty line, ``kill``, whole-cache clean), ``random`` (4,000 operations over
 four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo.flush``,
 uncached and device accesses, loads that get a bus error, killed cached and uncached loads,
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
@@ -344,4 +344,4 @@ STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate) an
 Each ends with a whole-cache flush and a comparison of the AXI memory with the model. An SC
 may fail where the model holds a reservation (the line may have been evicted), never the
 reverse. Not covered by the bench: a refill error with merged stores, injection on tag
-write, a tag parity error on a dirty line, an uncorrectable error in a victim copy.
+write, an uncorrectable error in a victim copy.

@@ -85,14 +85,14 @@ Weaknesses found by tests, probes or reading
   * a miss in a set with an active MSHR, an access to a line in the write-back buffer, and a
     store to a line on which a load waits, wait until that MSHR or write-back is done;
   * a double-bit error in a dirty line being written back is written back as read (a fatal
-    event); a dirty line with a tag parity error is lost (a fatal event, the access answers
-    ``ecc_err``); stores merged into a refill that ends with a bus error are lost (a fatal
+    event); a dirty line with a tag parity error is lost (an uncorrected event, the access
+    answers ``ecc_err``); stores merged into a refill that ends with a bus error are lost (a fatal
     event);
   * the victim-copy reads take no error injection;
   * the address path from the execute-stage adder to the RAM pins and the hit path to the LSU
     have not been timed (``make synth`` was not run with the D-cache);
-  * not covered by the bench: a refill error with merged stores, tag injection on write, a
-    tag parity error on a dirty line, an uncorrectable error in a victim copy.
+  * not covered by the bench: a refill error with merged stores, tag injection on write, an
+    uncorrectable error in a victim copy.
 
 Checks not run
 --------------

@@ -153,6 +153,24 @@ task automatic run_directed();
     $display("ERROR tag parity: %0d corrected events", evt_corrected - ev);
     errors++;
   end
+  // Tag parity error on a dirty line: the access answers ecc_err, the line is dropped
+  a = caddr(2, 14, 0);
+  push(DC_STORE, a, SIZE_WORD, 32'h1111_2222);
+  wait_idle();
+  repeat (40) @(posedge clk);
+  ev = evt_uncorrected;
+  inject_tag = '{armed: 1'b1, on_write: 1'b0, addr: a, mask: 39'h1};
+  exp_ecc_next = 1'b1;
+  push(DC_LOAD, a + 4);
+  wait_idle();
+  repeat (4) @(posedge clk);
+  if (evt_uncorrected != ev + 1) begin
+    $display("ERROR dirty tag parity: %0d uncorrected events", evt_uncorrected - ev);
+    errors++;
+  end
+  for (int b = 0; b < 32; b++) model[{a[31:5], 5'(b)}] = u_mem.read_byte({a[31:5], 5'(b)});
+  push(DC_LOAD, a);
+  wait_idle();
   // Kill drops the response of a missing load; the cache goes on
   begin
     op_t o;

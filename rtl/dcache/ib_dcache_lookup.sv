@@ -334,9 +334,10 @@ module ib_dcache_lookup #(
       evt.way = 2'(pway);
       evt.syndrome = 7'd1;
       if (|(perr_w & dirty_i)) begin
-        // The dirty line cannot be written back without its address: it is lost.
+        // The dirty line cannot be written back without its address: it is dropped, and the
+        // access answers ecc_err with an uncorrected event.
         done_o = 1'b1;
-        evt.fatal = 1'b1;
+        evt.uncorrected = 1'b1;
         rsp_valid_o = needs_rsp;
         rsp_o.ecc_err = 1'b1;
       end else begin

@@ -184,7 +184,7 @@ module ib_dcache_maint #(
         M_TAG_RD: if (arr_gnt_i) state_q <= M_TAG_CHK;
         M_TAG_CHK: begin
           // A dirty line with a tag parity error cannot be written back (its address is
-          // lost): it is invalidated and reported as fatal.
+          // lost): it is invalidated and reported as uncorrected.
           if (!evt_valid_q || evt_ack_i) begin
             state_q <= M_COPY;
             copy_q <= (op_q == MAINT_INVAL) ? '0 : applies & dirty_i;
@@ -243,7 +243,7 @@ module ib_dcache_maint #(
     end else if (state_q == M_TAG_CHK && (|perr_dirty) && (!evt_valid_q || evt_ack_i)) begin
       evt_valid_q <= 1'b1;
       evt_q <= '0;
-      evt_q.fatal <= 1'b1;
+      evt_q.uncorrected <= 1'b1;
       evt_q.src <= ERR_SRC_DCACHE;
       evt_q.addr <= 32'(set_q) << OffsetBits;  // the set; the tag is unknown
       evt_q.syndrome <= 7'd1;
