@@ -336,12 +336,12 @@ random ready, R and B reordering across IDs and an error window. Tests, each on 
 channel: ``directed`` (hits, misses, evictions with write-back, hit under miss, ``cbo.*``,
 the eviction racing a clean, AMOs, LR/SC, uncached and device accesses, SLVERR and DECERR on
 a refill and an uncached load, SLVERR on a posted store, single- and double-bit data errors,
-tag parity on a clean and on a dirty line, ``kill``, whole-cache clean), ``random`` (4,000 operations over
+tag parity on a clean and on a dirty line, tag injection on write, a store lost in a
+refill with a bus error, ``kill``, whole-cache clean), ``random`` (4,000 operations over
 four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo.flush``,
 uncached and device accesses, loads that get a bus error, killed cached and uncached loads,
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
 STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate) and ``perf``.
 Each ends with a whole-cache flush and a comparison of the AXI memory with the model. An SC
 may fail where the model holds a reservation (the line may have been evicted), never the
-reverse. Not covered by the bench: a refill error with merged stores, injection on tag
-write, an uncorrectable error in a victim copy.
+reverse. Not covered by the bench: an uncorrectable error in a victim copy.

@@ -91,8 +91,7 @@ Weaknesses found by tests, probes or reading
   * the victim-copy reads take no error injection;
   * the address path from the execute-stage adder to the RAM pins and the hit path to the LSU
     have not been timed (``make synth`` was not run with the D-cache);
-  * not covered by the bench: a refill error with merged stores, tag injection on write, an
-    uncorrectable error in a victim copy.
+  * not covered by the bench: an uncorrectable error in a victim copy.
 
 Checks not run
 --------------

@@ -171,6 +171,30 @@ task automatic run_directed();
   for (int b = 0; b < 32; b++) model[{a[31:5], 5'(b)}] = u_mem.read_byte({a[31:5], 5'(b)});
   push(DC_LOAD, a);
   wait_idle();
+  // Tag injection on write: the installed entry has a parity error; the next lookup
+  // invalidates the clean line and refetches it
+  a = caddr(3, 15, 0);
+  ev = evt_corrected;
+  inject_tag = '{armed: 1'b1, on_write: 1'b1, addr: a, mask: 39'h2};
+  push(DC_LOAD, a);
+  wait_idle();
+  repeat (40) @(posedge clk);
+  push(DC_LOAD, a + 8);
+  wait_idle();
+  repeat (4) @(posedge clk);
+  if (evt_corrected != ev + 1 || inject_tag.armed) begin
+    $display("ERROR tag injection on write: %0d corrected events", evt_corrected - ev);
+    errors++;
+  end
+  // A store merged into a refill that ends with a bus error is lost: one fatal event
+  ev = evt_fatal;
+  push(DC_STORE, ErrCached + 32'h24, SIZE_WORD, 32'h0DD0_0DD0);
+  wait_idle();
+  repeat (60) @(posedge clk);
+  if (evt_fatal != ev + 1) begin
+    $display("ERROR store lost in a failed refill: %0d fatal events", evt_fatal - ev);
+    errors++;
+  end
   // Kill drops the response of a missing load; the cache goes on
   begin
     op_t o;
