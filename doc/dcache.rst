@@ -228,7 +228,7 @@ Transaction               ID     Burst                 AxCACHE    AxPROT
 Refill of MSHR m          m      WRAP, 4 or 8 beats    ``1111``   ``{0, 0, !user}``
 Uncached / device load    2      INCR, 1 beat, narrow  ``0011`` / ``{0, 0, !user}``
                                                        ``0000``
-Write-back of entry e     4 + e  INCR, 4 or 8 beats    ``1111``   ``000`` + privileged
+Write-back of entry e     4 + e  INCR, 4 or 8 beats    ``1111``   ``001`` (privileged)
 Uncached / device store   8      INCR, 1 beat, narrow  ``0011`` / ``{0, 0, !user}``
                                                        ``0001``
 ========================= ====== ===================== ========== ========================
