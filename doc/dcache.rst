@@ -339,7 +339,8 @@ a refill and an uncached load, SLVERR on a posted store, single- and double-bit 
 tag parity on a clean and on a dirty line, tag injection on write, a store lost in a
 refill with a bus error, ``kill``, whole-cache clean), ``random`` (4,000 operations over
 four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo.flush``,
-uncached and device accesses, loads that get a bus error, killed cached and uncached loads,
+uncached and device accesses, loads that get a bus error, cached and uncached loads killed
+0 to 12 cycles after their grant (waiting on a refill or in the replay queue),
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
 STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate) and ``perf``.
 Each ends with a whole-cache flush and a comparison of the AXI memory with the model. An SC

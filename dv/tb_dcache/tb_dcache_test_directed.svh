@@ -200,6 +200,7 @@ task automatic run_directed();
     op_t o;
     o.r = mk(DC_LOAD, caddr(5, 13, 0), SIZE_WORD, 0);
     o.kill_next = 1'b1;
+    o.kill_delay = 0;
     opq.push_back(o);
   end
   push(DC_LOAD, caddr(5, 13, 1));

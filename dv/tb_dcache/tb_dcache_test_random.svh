@@ -20,6 +20,7 @@ task automatic run_random();
       o.r = mk(DC_LOAD, $urandom_range(1, 0) ? a : 32'hC000_0000 + {$urandom_range(63, 0), 2'b00},
                sz, 0);
       o.kill_next = 1'b1;
+      o.kill_delay = $urandom_range(12, 0);
       opq.push_back(o);
     end else if (r < 38) push(DC_LOAD, a, sz);
     else if (r < 70) push(DC_STORE, a, sz, $urandom());

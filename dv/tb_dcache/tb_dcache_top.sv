@@ -179,7 +179,8 @@ module tb_dcache_top;
   // ------------------------------------------------------------------ model and driver
   typedef struct {
     ib_dc_req_t  r;
-    bit          kill_next;   // pulse kill in the cycle after the grant
+    bit          kill_next;   // kill the operation's response
+    int unsigned kill_delay;  // in the cycle after the grant (0), or this many cycles later
   } op_t;
 
   typedef struct {
@@ -189,6 +190,7 @@ module tb_dcache_top;
     bit          exp_bus_err;
     bit          sc_may;      // SC may succeed
     bit          exp_ecc;     // a double-bit error is expected
+    bit          killable;    // its response may be killed
     longint      grant_cycle;
   } owe_t;
 
@@ -200,7 +202,8 @@ module tb_dcache_top;
   int unsigned checked;
   bit          resv_valid;
   logic [26:0] resv_line;
-  bit          kill_pending;
+  int unsigned kill_countdown;
+  int unsigned kills;
   bit          exp_ecc_next;
   logic [31:0] aw_log[$];
   longint      last_rsp_cycle;
@@ -263,6 +266,7 @@ module tb_dcache_top;
     w.exp_bus_err = 1'b0;
     w.sc_may = 1'b0;
     w.exp_ecc = 1'b0;
+    w.killable = o.kill_next;
     w.grant_cycle = cycle;
     case (o.r.op)
       DC_STORE: begin
@@ -294,7 +298,7 @@ module tb_dcache_top;
         if (o.r.op != DC_CBO_CLEAN && resv_valid && resv_line == line) resv_valid = 1'b0;
       end
     endcase
-    if (o.r.op != DC_STORE && !o.kill_next) oweq.push_back(w);
+    if (o.r.op != DC_STORE && !(o.kill_next && o.kill_delay == 0)) oweq.push_back(w);
   endfunction
 
   function automatic bit owes(ib_dc_op_e op);
@@ -345,15 +349,28 @@ module tb_dcache_top;
           end
         end
       end
+      // A delayed kill drops the operation if it has not been answered by then.
+      if (kill_countdown != 0) begin
+        kill_countdown--;
+        if (kill_countdown == 0 && oweq.size() != 0 && oweq[0].killable) begin
+          kill <= 1'b1;
+          kills++;
+          void'(oweq.pop_front());
+        end
+      end
       if (req_valid && req_ready) begin
         op_t o;
         o = opq.pop_front();
         apply(o);
-        if (o.kill_next) kill <= 1'b1;
+        if (o.kill_next && o.kill_delay == 0) begin
+          kill <= 1'b1;
+          kills++;
+        end
+        if (o.kill_next && o.kill_delay != 0) kill_countdown = o.kill_delay;
       end
       // Next request: in order; at most two owing a response; serial ones alone.
       req_valid <= 1'b0;
-      if (opq.size() != 0 && !kill_pending) begin
+      if (opq.size() != 0 && kill_countdown == 0) begin
         op_t o;
         bit busy_serial;
         bit alone;
@@ -445,6 +462,7 @@ module tb_dcache_top;
     op_t o;
     o.r = mk(op, addr, size, data, amo);
     o.kill_next = 1'b0;
+    o.kill_delay = 0;
     opq.push_back(o);
   endtask
 
@@ -515,7 +533,8 @@ module tb_dcache_top;
     errors = 0;
     checked = 0;
     resv_valid = 1'b0;
-    kill_pending = 1'b0;
+    kill_countdown = 0;
+    kills = 0;
     exp_ecc_next = 1'b0;
     max_lat = 8;
     backpressure = 1'b1;
@@ -553,7 +572,7 @@ module tb_dcache_top;
     maint(MAINT_FLUSH);
     check_memory();
     if (errors == 0 && checked > 0)
-      $display("PASS %s_%s (%0d responses checked)", test, CfgName, checked);
+      $display("PASS %s_%s (%0d responses checked, %0d killed)", test, CfgName, checked, kills);
     else $display("FAIL %s_%s (%0d errors, %0d responses checked)", test, CfgName, errors, checked);
     $finish;
   end
