@@ -343,6 +343,9 @@ uncached and device accesses, loads that get a bus error, cached and uncached lo
 0 to 12 cycles after their grant (waiting on a refill or in the replay queue),
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
 STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate) and ``perf``.
-Each ends with a whole-cache flush and a comparison of the AXI memory with the model. An SC
+``directed`` and ``random`` run again with ``IB_ASAP7``, the RAMs being the ASAP7 macros
+behind ``ib_ram_1p`` with the bench models of ``dv/tb_common/asap7`` (``*_ftl_asap7``,
+``*_channel_asap7``). Each test ends with a whole-cache flush and a comparison of the AXI
+memory with the model. An SC
 may fail where the model holds a reservation (the line may have been evicted), never the
 reverse. Not covered by the bench: an uncorrectable error in a victim copy.

@@ -1,11 +1,18 @@
 # Bring-up bench of the D-cache (ib_dcache) with an AXI memory model, one simulator per
 # configuration in $(BUILD)/tb/dcache/<cfg>/. Each test runs it with +test=<test> and writes
 # the last "PASS <name>" or "FAIL <name>" line of its log to $(BUILD)/test/dcache/<name>.result,
-# <name> being <test>_<cfg>. The perf test prints dcache_load_hit_cycles,
+# <name> being <test>_<cfg> (cfg ftl, channel, and ftl_asap7, channel_asap7 with the ASAP7
+# macro models). The perf test prints dcache_load_hit_cycles,
 # dcache_miss_first_use_cycles and dcache_stream_bytes_per_cycle.
 TB_DCACHE_TESTS := directed random perf ctrl
 TB_DCACHE_CFGS := ftl channel
 TESTS_DCACHE := $(foreach c,$(TB_DCACHE_CFGS),$(TB_DCACHE_TESTS:%=%_$(c)))
+# The same bench with IB_ASAP7: the RAMs are the ASAP7 macros behind ib_ram_1p, simulated
+# with the bench models of dv/tb_common/asap7.
+TB_DCACHE_MACRO_TESTS := directed random
+TESTS_DCACHE += $(foreach c,ftl_asap7 channel_asap7,$(TB_DCACHE_MACRO_TESTS:%=%_$(c)))
+TB_DCACHE_MACROS := dv/tb_common/asap7/fakeram7_2048x39.sv dv/tb_common/asap7/fakeram7_256x32.sv \
+  dv/tb_common/asap7/tb_asap7_sram_model.sv
 
 BUILD ?= build
 VERILATOR ?= verilator
@@ -31,8 +38,11 @@ test-dcache: $(TESTS_DCACHE:%=$(TB_DCACHE_OUT)/%.result)
 
 $(TB_DCACHE_OBJ)/ftl/Vtb: TB_DCACHE_DEFINES :=
 $(TB_DCACHE_OBJ)/channel/Vtb: TB_DCACHE_DEFINES := +define+TB_DCACHE_CHANNEL
+$(TB_DCACHE_OBJ)/ftl_asap7/Vtb: TB_DCACHE_DEFINES := +define+IB_ASAP7 $(TB_DCACHE_MACROS)
+$(TB_DCACHE_OBJ)/channel_asap7/Vtb: TB_DCACHE_DEFINES := +define+IB_ASAP7 \
+  +define+TB_DCACHE_CHANNEL $(TB_DCACHE_MACROS)
 
-$(TB_DCACHE_OBJ)/%/Vtb: $(TB_DCACHE_RTL) $(TB_DCACHE_TB) $(TB_DCACHE_INC)
+$(TB_DCACHE_OBJ)/%/Vtb: $(TB_DCACHE_RTL) $(TB_DCACHE_TB) $(TB_DCACHE_INC) $(TB_DCACHE_MACROS)
 	@mkdir -p $(@D)
 	@echo "verilator: tb_dcache ($*)"
 	@$(VERILATOR) $(TB_DCACHE_VFLAGS) $(TB_DCACHE_DEFINES) --Mdir $(@D) \
@@ -53,3 +63,9 @@ $(TB_DCACHE_OUT)/%_ftl.result: $(TB_DCACHE_OBJ)/ftl/Vtb FORCE
 
 $(TB_DCACHE_OUT)/%_channel.result: $(TB_DCACHE_OBJ)/channel/Vtb FORCE
 	$(call tb_dcache_run,$<,$*,$*_channel)
+
+$(TB_DCACHE_OUT)/%_ftl_asap7.result: $(TB_DCACHE_OBJ)/ftl_asap7/Vtb FORCE
+	$(call tb_dcache_run,$<,$*,$*_ftl_asap7)
+
+$(TB_DCACHE_OUT)/%_channel_asap7.result: $(TB_DCACHE_OBJ)/channel_asap7/Vtb FORCE
+	$(call tb_dcache_run,$<,$*,$*_channel_asap7)

@@ -9,12 +9,17 @@ module tb_dcache_top;
   import ib_pkg::*;
   import ib_if_pkg::*;
 
+`ifdef IB_ASAP7
+  localparam string MacroName = "_asap7";  // the RAMs are the ASAP7 macro models
+`else
+  localparam string MacroName = "";
+`endif
 `ifdef TB_DCACHE_CHANNEL
   localparam ib_cfg_t Cfg = IbCfgChannel;
-  localparam string CfgName = "channel";
+  localparam string CfgName = {"channel", MacroName};
 `else
   localparam ib_cfg_t Cfg = IbCfgFtl;
-  localparam string CfgName = "ftl";
+  localparam string CfgName = {"ftl", MacroName};
 `endif
   localparam int unsigned DataW = Cfg.AxiDataWidth;
   localparam int unsigned Sets = Cfg.DcacheBytes / (Cfg.DcacheWays * 32);
