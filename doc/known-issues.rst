@@ -10,15 +10,14 @@ Features not yet built
 
 * I-cache: not built. A fetch outside ITCM returns an instruction access fault; the AXI
   instruction master is idle.
-* D-cache, uncached and device paths: not built. The load-store unit sends the accesses of the
-  Memory, Uncached and Device regions to its D-cache port; until the D-cache exists ``ib_top``
-  answers every load, LR, SC, AMO and cbo there with a bus error (a precise access fault) and
-  accepts stores there without effect: such a store is lost silently, where the reference model
-  expects a store access fault (no test stores there). The AXI data master is idle.
+* D-cache, uncached and device paths: the load-store unit's D-cache port drives the D-cache
+  in ``ib_top``; the cache runs on its bring-up bench (``dv/tb_dcache``). No top-level test
+  reaches the Memory, Uncached or Device regions yet. The cache-control registers are
+  reachable only once the system-register bus exists; the D-cache's error events and
+  injection inputs are not connected (tied off in ``ib_top``); the I-cache's maintenance port
+  is answered in ``ib_top``.
 * Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
-  the decoder has no privilege input and ``menvcfg`` is not built. The reference model does not
-  decode Zicbom, so no top-level test executes a cbo (the decoder unit test covers the
-  encodings).
+  the decoder has no privilege input and ``menvcfg`` is not built.
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
   writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
   ``ib_core``, so its handling of a denied operation has not been exercised by any test.
@@ -81,6 +80,24 @@ Weaknesses found by tests, probes or reading
   record only; synthesis keeps it while the backend's hierarchy is kept.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
+
+* D-cache (``doc/dcache.rst``), found by reading and by the bring-up bench:
+
+  * a store takes the arrays twice (read, then write one cycle later), so the store buffer
+    drains into the D-cache at one store every two cycles;
+  * an MSHR writing its line (eight cycles), a victim copy (eight cycles) and a whole-cache
+    operation hold off new requests; streaming loads reach about 1.5 bytes per cycle on the
+    bench;
+  * a miss in a set with an active MSHR, an access to a line in the write-back buffer, and a
+    store to a line on which a load waits, wait until that MSHR or write-back is done;
+  * a double-bit error in a dirty line being written back is written back as read (a fatal
+    event); a dirty line with a tag parity error is lost (an uncorrected event, the access
+    answers ``ecc_err``); stores merged into a refill that ends with a bus error are lost (a fatal
+    event);
+  * the victim-copy reads take no error injection;
+  * the address path from the execute-stage adder to the RAM pins and the hit path to the LSU
+    have not been timed (``make synth`` was not run with the D-cache);
+  * not covered by the bench: an uncorrectable error in a victim copy.
 
 Checks not run
 --------------
