@@ -41,8 +41,10 @@ Boot and identity
 =================== === ===== ===================================================================
 Port                Dir Width Description
 =================== === ===== ===================================================================
-``fetch_enable_i``  in  1     the core fetches nothing while low; the TCMs and the AXI slave run
-``boot_addr_i``     in  32    first PC; hold stable while ``fetch_enable_i`` is low
+``fetch_enable_i``  in  1     the core fetches nothing while low; the TCMs and the AXI slave run;
+                              registered once in ``ib_top``: fetch starts one cycle after it rises
+``boot_addr_i``     in  32    first PC; hold stable while ``fetch_enable_i`` is low (registered
+                              once in ``ib_top``, like ``fetch_enable_i``)
 ``hart_id_i``       in  32    value of ``mhartid``; tie to a constant per instance
 =================== === ===== ===================================================================
 

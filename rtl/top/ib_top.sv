@@ -226,13 +226,29 @@ module ib_top #(
   logic             core_sleep;
   ib_retire_t [1:0] retire;
 
+  // Boot inputs come from the SoC with most of a cycle spent outside the complex: register
+  // them once, so that no path runs from a pin through the fetch request into the ITCM macros.
+  // The core leaves reset with fetch held; it starts one cycle after fetch_enable_i rises.
+  logic        fetch_enable_q;
+  logic [31:0] boot_addr_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fetch_enable_q <= 1'b0;
+      boot_addr_q <= '0;
+    end else begin
+      fetch_enable_q <= fetch_enable_i;
+      boot_addr_q <= boot_addr_i;
+    end
+  end
+
   ib_core #(
     .Cfg(Cfg)
   ) u_core (
     .clk_i                 (clk_i),
     .rst_ni                (core_rst_n),
-    .fetch_enable_i        (fetch_enable_i),
-    .boot_addr_i           (boot_addr_i),
+    .fetch_enable_i        (fetch_enable_q),
+    .boot_addr_i           (boot_addr_q),
     .hart_id_i             (hart_id_i),
     .itcm_fetch_req_valid_o(itcm_fetch_req_valid),
     .itcm_fetch_req_o      (itcm_fetch_req),
