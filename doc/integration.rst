@@ -164,7 +164,7 @@ APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o
 Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0
 Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` goes straight to the core
 Fetch outside ITCM               instruction access fault
-Data access outside the TCMs,    access fault; a store to Memory, Uncached or Device is
-the peripheral window and the    accepted and dropped (no D-cache behind the port)
-core-local register window
+Data access outside the TCMs,    access fault (loads, LR, SC, AMOs and cbo of Memory,
+the peripheral window and the    Uncached and Device through the D-cache port's bus error,
+core-local register window       stores there in execute)
 ================================ ==============================================================

@@ -12,9 +12,9 @@ Features not yet built
   instruction master is idle.
 * D-cache, uncached and device paths: not built. The load-store unit sends the accesses of the
   Memory, Uncached and Device regions to its D-cache port; until the D-cache exists ``ib_top``
-  answers every load, LR, SC, AMO and cbo there with a bus error (a precise access fault) and
-  accepts stores there without effect: such a store is lost silently, where the reference model
-  expects a store access fault (no test stores there). The AXI data master is idle.
+  answers every load, LR, SC, AMO and cbo there with a bus error (a precise access fault), and
+  a store there takes a store access fault in execute (``DcachePresent`` = 0), so no test
+  drains a store to the D-cache port. The AXI data master is idle.
 * Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
   the decoder has no privilege input and ``menvcfg`` is not built. The reference model does not
   decode Zicbom, so no top-level test executes a cbo (the decoder unit test covers the

@@ -116,7 +116,9 @@ Operation       Misaligned                                   Access fault
 load            halfword at odd, word at non-multiple of 4:  outside ITCM, DTCM, the
                 cause 4                                      peripheral window, Device, Memory
                                                              and Uncached: cause 5
-store           as load: cause 6                             as load: cause 7
+store           as load: cause 6                             as load: cause 7; also Memory,
+                                                             Uncached and Device while
+                                                             ``DcachePresent`` is 0
 LR              word not aligned: cause 4                    outside DTCM and Memory: cause 5
 SC, AMO         word not aligned: cause 6                    outside DTCM and Memory: cause 7
 cbo.clean,      never                                        outside Memory: cause 7
@@ -332,8 +334,12 @@ Memory, ``PMA_UNCACHED`` for Uncached, ``PMA_DEVICE`` for Device) and ``user``
 
 Until the D-cache is built, ``ib_top`` accepts every request and answers each one that
 expects a response one cycle later with ``bus_err`` (so every load, LR, SC, AMO and cbo there
-takes a precise access fault), accepts stores without effect, and answers ``fencei_req`` with
-``fencei_done`` one cycle later.
+takes a precise access fault), and answers ``fencei_req`` with ``fencei_done`` one cycle
+later. It also sets the parameter ``DcachePresent`` of ``ib_core`` and ``ib_lsu`` to 0: a
+store to Memory, Uncached or Device then takes a store access fault (cause 7) in execute, as
+a store gets no response from the port and could not fault later; with a D-cache
+(``DcachePresent`` = 1, the default) such stores enter the store buffer and drain to the
+port.
 
 Peripheral and system-register ports
 ------------------------------------
@@ -512,8 +518,9 @@ its response outstanding; also against Spike), store_buffer, tcm_access, dtcm_st
 dma_bank_stress, lrsc_dma, ecc_load, isa/a, align_traps, periph_regs, periph_counter,
 random_mem_1, random_memdma_1 and random_traps_1 on both configurations, all passing. No
 test reaches a D-cache hit, a store drained to the D-cache, forwarding into a D-cache load or
-a cbo: there is no D-cache behind the port yet, the tie-off loses stores, and the reference
-model does not decode Zicbom.
+a cbo: there is no D-cache behind the port yet (so ``ib_top`` sets ``DcachePresent`` to 0 and
+stores there fault in execute; isa/traps checks that fault), and the reference model does not
+decode Zicbom.
 
 For the port selection of ``ib_lsu_port_sel`` and the urgent requests (this page's current
 design) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys

@@ -7,6 +7,7 @@
 // after the grant. The retire port reports every retirement for the reference-model checker.
 module ib_core #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
+  parameter bit DcachePresent = 1'b1,  // 0: stores to the D-cache regions fault (ib_lsu)
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
   parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t,
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,
@@ -171,16 +172,17 @@ module ib_core #(
   assign lsu_pmp_deny = 1'b0;
 
   ib_lsu #(
-    .Cfg         (Cfg),
-    .tcm_req_t   (tcm_req_t),
-    .tcm_rsp_t   (tcm_rsp_t),
-    .periph_req_t(periph_req_t),
-    .periph_rsp_t(periph_rsp_t),
-    .dc_req_t    (dc_req_t),
-    .dc_rsp_t    (dc_rsp_t),
-    .sysreg_req_t(sysreg_req_t),
-    .sysreg_rsp_t(sysreg_rsp_t),
-    .err_event_t (err_event_t)
+    .Cfg          (Cfg),
+    .DcachePresent(DcachePresent),
+    .tcm_req_t    (tcm_req_t),
+    .tcm_rsp_t    (tcm_rsp_t),
+    .periph_req_t (periph_req_t),
+    .periph_rsp_t (periph_rsp_t),
+    .dc_req_t     (dc_req_t),
+    .dc_rsp_t     (dc_rsp_t),
+    .sysreg_req_t (sysreg_req_t),
+    .sysreg_rsp_t (sysreg_rsp_t),
+    .err_event_t  (err_event_t)
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

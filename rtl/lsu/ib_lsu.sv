@@ -15,11 +15,12 @@
 // Latency: a TCM load or D-cache hit answers in the cycle after execute. Handshakes: TCM and
 // D-cache ports valid/ready (TCM read one cycle after the grant, D-cache in order, any
 // latency); a request not granted is held, except a TCM drain (a load may take its port) and
-// an SC or AMO write in DTCM (withdrawn when it may not happen).
+// an SC write in DTCM (withdrawn when it may not happen).
 // lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
 // every uncommitted store-buffer entry; pmp_deny_i makes it an access fault without access.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
+  parameter bit DcachePresent = 1'b1,  // 0: stores to the D-cache regions fault at decode
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
   parameter type lsu_rsp_t = ib_if_pkg::ib_lsu_rsp_t,
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,
@@ -153,8 +154,9 @@ module ib_lsu #(
   logic [31:0] ex_lane_data;
 
   ib_lsu_decode #(
-    .Cfg      (Cfg),
-    .lsu_req_t(lsu_req_t)
+    .Cfg          (Cfg),
+    .DcachePresent(DcachePresent),
+    .lsu_req_t    (lsu_req_t)
   ) u_decode (
     .req_i        (lsu_req_i),
     .load_like_o  (ex_load_like),

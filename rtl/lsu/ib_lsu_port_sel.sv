@@ -13,8 +13,8 @@
 // arbitrates it as starved, which bounds the load's wait to the TCM's (see doc/lsu.rst).
 // Latency: combinational; the drain's wait counter and lock update at the clock edge.
 // Handshakes: valid/ready per port; a request not granted is presented again unchanged, except
-// a drain (a load may take its port), a request of a flushed operation and an SC or AMO write
-// that may no longer happen (mem_write_ok_i low).
+// a drain (a load may take its port), a request of a flushed operation and an SC write that
+// may no longer happen (mem_write_ok_i low). The read of an AMO carries lock (mem_lock_i).
 module ib_lsu_port_sel #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,

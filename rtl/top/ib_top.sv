@@ -226,8 +226,11 @@ module ib_top #(
   logic             core_sleep;
   ib_retire_t [1:0] retire;
 
+  // Until the D-cache is built: no D-cache serves the core's D-cache port, so a store to its
+  // regions faults at decode (a store gets no response and would otherwise be lost).
   ib_core #(
-    .Cfg(Cfg)
+    .Cfg          (Cfg),
+    .DcachePresent(1'b0)
   ) u_core (
     .clk_i                 (clk_i),
     .rst_ni                (core_rst_n),
