@@ -353,7 +353,9 @@ ItcmBytes           128 KiB    8 KiB      ITCM size
 DtcmBytes           128 KiB    8 KiB      DTCM size
 TcmBanks            4          2          word-interleaved banks per TCM
 TcmStarveLimit      3          3          cycles a requester loses its bank before it wins
-TcmScrubInterval    1024       1024       cycles between background scrub reads
+TcmScrubInterval    1024       1024       cycles between background scrub reads (the
+                                          value driven until the fault collector's
+                                          register drives ``scrub_interval_i``)
 IcacheBytes         32 KiB     4 KiB      I-cache size
 IcacheWays          4          2          I-cache ways
 IcacheLineBytes     32         32         I-cache line

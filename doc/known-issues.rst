@@ -78,7 +78,19 @@ Weaknesses found by tests, probes or reading
 * After a mispredicted jump the global history drops the bit of an earlier branch of the same
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
-  record only; synthesis keeps it while the backend's hierarchy is kept.
+  record only; synthesis keeps it while the backend's hierarchy is kept. The load-store unit's
+  response (``ib_lsu_rsp_t``) has no field for that word yet: a field that the backend's memory
+  stage does not read fails ``make lint``, so it comes together with the backend's use of it.
+* TCM ECC hardening not built: the word address is not folded into the SECDED code (a read of
+  a wrong row or a stuck address line is not detected), the all-zero and all-one codewords are
+  valid, ``ib_tcm`` has no error-injection port (``inject_i``, ``inject_done_o``), and a
+  partial store lost to a double-bit error is reported as an uncorrected event of the core
+  source, not as a fatal ``ERR_SRC_TCM_RMW`` event with its byte enables.
+* Timing of the memory-access path: the execute-stage request still runs from the operand
+  forwarding select through the address add into the TCM port selection and bank arbitration
+  in one cycle (``doc/implementation.rst``). ``make synth`` was not run on the D-cache port,
+  the peripheral and system-register ports or the TCM lock; the D-cache request of an
+  execute-stage load leaves from the same address adder.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

@@ -263,8 +263,10 @@ Scrubber
 --------
 
 ``ib_tcm_scrub`` requests a read of the next word (word addresses in order, all banks,
-wrapping) ``Cfg.TcmScrubInterval`` cycles after its previous read was granted (0 turns it
-off). It has the lowest priority, rising above the core and the AXI side once starved, so it
+wrapping) ``scrub_interval_i`` cycles after its previous read was granted (0 turns it
+off). ``scrub_interval_i`` is an input of ``ib_tcm`` for a register of the fault collector; a
+new value applies to the count in progress (a count already past it makes the read due at
+once). Until the fault collector is built, ``ib_top`` drives ``Cfg.TcmScrubInterval``. It has the lowest priority, rising above the core and the AXI side once starved, so it
 progresses under any traffic at a cost of one bank cycle per interval. Its reads are plain
 reads: a single error is written back through the correction register, every error is
 reported with the scrubber as source. A full pass takes ``Bytes/4 * TcmScrubInterval``
@@ -366,6 +368,10 @@ requests are held stable until taken.
 
 What was run
 ------------
+
+For the scrubber's interval input (``scrub_interval_i``): ``make test`` (every unit and
+top-level test, both configurations) with the input driven by ``Cfg.TcmScrubInterval``; no
+run changes the interval while it runs, so the update of a count in progress is not tested.
 
 For the locked read-modify-write (the bank lock of ``ib_tcm``, ``lock_i`` of
 ``ib_tcm_bank_arb``): the unit testbench's tests axi_basic, axi_random, mixed, ecc, reset and

@@ -56,7 +56,8 @@ module tb_tcm_top;
     .axi_rsp_o        (itcm_if.axi_rsp),
     .snoop_valid_o    (itcm_if.snoop_valid),
     .snoop_addr_o     (itcm_if.snoop_addr),
-    .err_event_o      (itcm_if.err_event)
+    .err_event_o      (itcm_if.err_event),
+    .scrub_interval_i (Cfg.TcmScrubInterval)
   );
 
   ib_tcm #(
@@ -86,7 +87,8 @@ module tb_tcm_top;
     .axi_rsp_o        (dtcm_if.axi_rsp),
     .snoop_valid_o    (dtcm_if.snoop_valid),
     .snoop_addr_o     (dtcm_if.snoop_addr),
-    .err_event_o      (dtcm_if.err_event)
+    .err_event_o      (dtcm_if.err_event),
+    .scrub_interval_i (Cfg.TcmScrubInterval)
   );
 
   ib_axi_slave #(

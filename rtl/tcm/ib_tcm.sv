@@ -54,7 +54,9 @@ module ib_tcm #(
   output logic                           snoop_valid_o,      // an AXI-side write landed
   output logic [31:0]                    snoop_addr_o,       // its 8-byte block address
   // ---------------------------------------------------------------- error events
-  output ib_if_pkg::ib_err_event_t [3:0] err_event_o         // fetch, core, AXI, scrubber
+  output ib_if_pkg::ib_err_event_t [3:0] err_event_o,        // fetch, core, AXI, scrubber
+  // ---------------------------------------------------------------- scrubber
+  input  logic [31:0]                    scrub_interval_i    // cycles between reads, 0: off
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -128,13 +130,13 @@ module ib_tcm #(
   );
 
   ib_tcm_scrub #(
-    .Words   (Words),
-    .Banks   (Banks),
-    .Interval(Cfg.TcmScrubInterval)
+    .Words(Words),
+    .Banks(Banks)
   ) u_scrub (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .enable_i   (init_done),
+    .interval_i (scrub_interval_i),
     .req_valid_o(scrub_valid),
     .req_bank_o (scrub_bank),
     .req_row_o  (scrub_row),

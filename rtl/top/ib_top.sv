@@ -315,6 +315,10 @@ module ib_top #(
   logic             dtcm_init_done;
   logic             itcm_snoop_valid;
   logic [31:0]      itcm_snoop_addr;
+  logic [31:0]      scrub_interval;
+
+  // Until the fault collector is built: the scrubbers run at the configured interval.
+  assign scrub_interval = Cfg.TcmScrubInterval;
 
   ib_tcm #(
     .Cfg         (Cfg),
@@ -343,7 +347,8 @@ module ib_top #(
     .axi_rsp_o        (itcm_axi_rsp),
     .snoop_valid_o    (itcm_snoop_valid),
     .snoop_addr_o     (itcm_snoop_addr),
-    .err_event_o      (itcm_err_event)
+    .err_event_o      (itcm_err_event),
+    .scrub_interval_i (scrub_interval)
   );
 
   ib_tcm #(
@@ -373,7 +378,8 @@ module ib_top #(
     .axi_rsp_o        (dtcm_axi_rsp),
     .snoop_valid_o    (dtcm_snoop_valid),
     .snoop_addr_o     (dtcm_snoop_addr),
-    .err_event_o      (dtcm_err_event)
+    .err_event_o      (dtcm_err_event),
+    .scrub_interval_i (scrub_interval)
   );
 
   ib_axi_slave #(
