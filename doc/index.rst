@@ -13,6 +13,7 @@ Ibadan-CPU
    backend
    lsu
    tcm
+   fault
    registers
    model
    verification

@@ -1,0 +1,374 @@
+Fault collector
+===============
+
+The fault collector bounds every hang in time and reports every detected fault. It is made of
+
+* two AXI timeout units (``ib_axi_timeout``), one between each cache's AXI master and the
+  top-level AXI ports: the instruction master (read channels only) and the data master (all
+  five channels);
+* a peripheral timeout unit (``ib_periph_timeout``) between the load-store unit's peripheral
+  port and the ``pp_`` pins;
+* the collector itself (``ib_fault``): the event queue and error log (``ib_fault_log``), the
+  registers (``ib_fault_regs``), the retire watchdog (``ib_retire_wdt``) and the windowed
+  watchdog (``ib_window_wdt``, on ``wdt_clk_i``).
+
+All of it runs on ``clk_i`` except the windowed watchdog's counter. The RTL is in
+``rtl/fault`` (``rtl/fault/fault.f``). The registers are block 2 of the system-register bus
+(``doc/architecture.rst``, "System-register bus"): byte address 0x5000_2000 + offset.
+
+This page is the specification of the fault collector: every rule below is what the RTL does,
+and a model or a test can be written from it. "Cycle" means a ``clk_i`` cycle unless it says
+``wdt_clk_i``.
+
+Block diagram
+-------------
+
+::
+
+   I-cache --AXI--> ib_axi_timeout (I, read only) --> iaxi_* pins
+   D-cache --AXI--> ib_axi_timeout (D, all)       --> daxi_* pins
+   LSU --periph--> ib_periph_timeout              --> pp_* pins
+                          | events, limits, injection
+   TCMs, caches, LSU --> ib_fault: event queue -> log -> registers (sysreg block 2)
+                         retire watchdog (retire port, core_sleep)
+                         windowed watchdog (wdt_clk_i) <-> ib_sync_handshake
+                         -> fault_nmi (into the core's NMI), fault_o, fault_fatal_o,
+                            safe_state_o, *_inject (to the TCM and cache arrays),
+                            scrub_interval
+
+Event sources
+-------------
+
+Every source presents at most one ``ib_err_event_t`` a cycle (``doc/architecture.rst``,
+"Interfaces between units"). An event is valid when at least one of ``corrected``,
+``uncorrected``, ``fatal`` is set. Its class is the highest flag set: fatal, then
+uncorrected, then corrected. The collector has 16 source inputs, numbered:
+
+====== ==================================== ========================================== =======
+Input  Source                               Events (``src``)                           Class
+====== ==================================== ========================================== =======
+0-3    ITCM fetch, core, AXI, scrubber      ``ERR_SRC_ITCM_*``, ``ERR_SRC_TCM_RMW``    as sent
+4-7    DTCM (fetch, unused), core, AXI,     ``ERR_SRC_DTCM_*``, ``ERR_SRC_TCM_RMW``    as sent
+       scrubber
+8      I-cache                              ``ERR_SRC_ICACHE``                         as sent
+9      D-cache                              ``ERR_SRC_DCACHE``                         as sent
+10     load-store unit (``lsu_err_event``)  as sent (a failed imprecise store)         as sent
+11     instruction AXI timeout unit         ``ERR_SRC_AXI_TIMEOUT``, ``ERR_SRC_AXI_READ`` unc.
+12     data AXI timeout unit                ``ERR_SRC_AXI_TIMEOUT``, ``ERR_SRC_AXI_READ``, unc.
+                                            ``ERR_SRC_AXI_WRITE``
+13     peripheral timeout unit              ``ERR_SRC_PERIPH_TIMEOUT``                 unc.
+14     retire watchdog                      ``ERR_SRC_RETIRE_WDT``                     fatal
+15     windowed watchdog                    ``ERR_SRC_WINDOW_WDT``                     unc. first,
+                                                                                       fatal second
+====== ==================================== ========================================== =======
+
+The AXI timeout units are the source of every AXI error event: a SLVERR or DECERR read or
+write response is logged by them (with the transaction's address), so the caches do not
+report AXI responses themselves. Inputs whose unit is not built yet are tied to zero in
+``ib_top``.
+
+Fields that a source does not have are zero. The fields the fault collector's own sources
+set:
+
+* AXI timeout units: ``addr`` = AxADDR of the transaction, ``id`` = its AxID, ``master`` = 1
+  for the instruction master, 0 for the data master, ``be`` = 0, ``way`` = 0, ``syndrome``:
+  bits [1:0] the response given to the cache (``10`` SLVERR, ``11`` DECERR), bit 2 injected
+  (the error or the missing response was forced by ``INJ_AXI``), bit 3 stray response (an R or
+  B beat whose ID has no outstanding transaction; ``addr`` = 0), bit 4 the address was never
+  accepted by the port before the timeout.
+* Peripheral timeout unit: ``addr`` = the request's address, ``be`` = its byte enables,
+  ``syndrome`` bits [1:0] = 1 timeout, 2 error response (``pp_err_i``), bit 2 injected, bit 3
+  the request was a write.
+* Retire watchdog: ``addr`` = PC of the last instruction that retired (0 if none since reset),
+  ``syndrome`` = 0.
+* Windowed watchdog: ``addr`` = 0, ``syndrome`` bit 0 no refresh before the timeout, bit 1
+  refresh before the window opened, bit 2 wrong key, bit 3 second fault.
+
+Event queue and log
+-------------------
+
+**Input registers.** Each source input has one holding register. An event on input *i* is
+taken into it when it is empty or when its content moves on in the same cycle; otherwise the
+event is dropped and ``CNT_OVF.QUEUE_DROP`` counts it. A round-robin arbiter (``ib_arb_rr``)
+picks one full holding register a cycle; its event leaves the queue in that cycle. An event
+therefore waits at most 16 cycles in the queue, and a source that sends one event in each of
+two consecutive cycles loses none of them while no other source is busy.
+
+**Log.** The log is a FIFO of ``Cfg.FaultLogEntries`` entries (8 in ftl, 4 in channel). The
+event that leaves the queue is counted in the counter of its class (``CNT_CORR``, ``CNT_UNC``,
+``CNT_FATAL``) and written at the tail of the log with the timestamp ``TIME`` of that cycle.
+When the log is full the event is not stored and ``CNT_OVF.LOG_OVF`` counts it (it is still
+counted in its class counter). Software reads the oldest entry at ``LOG_INFO``, ``LOG_ADDR``,
+``LOG_TIME`` and removes it by writing ``LOG_CTRL.POP``; ``LOG_CTRL.CLEAR`` empties the log.
+A pop, a clear and a write to the log in the same cycle: the clear wins over both (the
+written event is lost and not counted as overflow); a pop and a write of a full log in the
+same cycle store the new event.
+
+**Arrival effects.** In the cycle an event is presented on an input (before the queue, so a
+dropped event has them too):
+
+* a fatal event sets ``fault_fatal_o``;
+* an event of a class enabled in ``SAFE_EN``, and the second fault of the windowed watchdog
+  whatever ``SAFE_EN``, sets ``safe_state_o``;
+* an event requests the NMI when (uncorrected and ``NMI_EN.UNC``) or (fatal and
+  ``NMI_EN.FATAL``) or (corrected and ``NMI_EN.CORR``) or (first fault of the windowed
+  watchdog and ``NMI_EN.WDT``).
+
+``fault_fatal_o`` and ``safe_state_o`` are set one cycle after the arrival and stay set until
+the core reset. ``fault_o`` is high while the log holds at least one entry.
+
+**NMI.** ``fault_nmi`` goes to the core as ``nmi_i || fault_nmi``; the core takes an NMI on a
+rising edge. An NMI request sets a pending bit; ``fault_nmi`` is high for one cycle when the
+pending bit is set and ``fault_nmi`` was low in the previous cycle, which clears the pending
+bit (unless a new request arrives in that cycle). ``fault_nmi`` is therefore high one cycle
+after the arrival of the event, and requests in consecutive cycles give one pulse every two
+cycles, each a rising edge. Several requests between two pulses give one pulse.
+
+Timeouts
+--------
+
+AXI timeout unit
+~~~~~~~~~~~~~~~~
+
+Each unit has ``Cfg.AxiMaxReads`` read slots and, on the data master, as many write slots. A
+slot holds one transaction from the cycle its address is taken from the cache until the cache
+has its last response beat and the port has given the last beat of the real response (or will
+never give it). Rules:
+
+1. **One transaction per ID and direction.** An AR (AW) from the cache is taken only when a
+   read (write) slot is free and no read (write) slot holds the same ID, including a
+   quarantined one (rule 6). Otherwise ``arready`` (``awready``) to the cache stays low.
+   Reads and writes with the same ID may be outstanding together.
+2. **Address path.** A taken AR or AW goes into a one-entry register and is presented at the
+   port from there until the port accepts it; the register takes the next request in the
+   cycle the port accepts the current one. The address therefore reaches the port one cycle
+   after the cache offered it.
+3. **Write data.** W beats pass in the order of the taken AWs. A W beat passes to the port
+   only once its AW was taken (one cycle after the AW handshake at the cache side at the
+   earliest); AWVALID at the port does not wait for WVALID and the reverse.
+4. **Counter.** Each slot counts cycles from the cycle after its address was taken. The
+   counter restarts (value 1 in the next cycle) on every cycle of progress of the slot: the
+   address accepted by the port, an R beat of the slot taken by the cache (reads), a W beat
+   of the slot accepted by the port or a B of the slot taken by the cache (writes). While the port
+   offers a response beat (R or B) of the slot that the cache has not taken yet, the counter
+   holds. The limit is ``AXI_TMO_I`` or ``AXI_TMO_D`` (cycles, 16 bits); 0 disables the
+   timeout.
+5. **Expiry.** A slot expires in a cycle when its counter equals the limit, its response is
+   not complete, and the port does not offer a response beat of its ID in that cycle. The
+   counter is at the limit ``limit`` cycles after the last progress, so the expiry comes at
+   most ``limit`` cycles after the address was taken or the last beat moved. **Same-cycle
+   rule: a response beat the port offers in the cycle the limit is reached wins**: it is
+   passed to the cache as usual and no timeout fires in that cycle (the counter holds at the
+   limit until the cache takes the beat and then restarts). From the cycle after an expiry
+   on, every beat of that ID from the port is dropped, so a transaction is never completed
+   twice.
+6. **Completion and quarantine.** After an expiry the unit completes the transaction toward
+   the cache: a read gets all its remaining beats with RRESP = SLVERR, RDATA = 0, its RID and
+   RLAST on the last; a write gets one B with BRESP = SLVERR after the cache has given its
+   last W beat (the unit takes and drops the cache's remaining W beats of that write). If the
+   port has not yet received all W beats of the expired write, the unit sends the missing
+   beats to the port itself with WSTRB = 0 (nothing is written) and WLAST on the last, so the
+   write-data order at the port stays aligned with its AWs. The slot then stays quarantined,
+   blocking its ID (rule 1), until the port gives the late response (the R beat with RLAST or
+   the B of that ID), which is dropped. A late response that never comes keeps the slot
+   quarantined until reset.
+7. **Order of the completion beats.** Completion beats of a read go to the cache only while
+   no other read burst is open at the cache side (a beat without RLAST was given to the cache
+   for another ID), so the unit never interleaves beats into another burst; between the ports'
+   beats and completion beats, completion beats have priority, and the port's R is held
+   meanwhile. Among several expired slots the lowest-numbered goes first. A completion of a
+   read therefore starts at most one limit after its expiry (when another open burst also
+   expires) plus its queueing behind other completions.
+8. **Error responses.** A SLVERR or DECERR from the port is passed to the cache unchanged.
+   The first error beat of a read and an error B are logged (``ERR_SRC_AXI_READ``,
+   ``ERR_SRC_AXI_WRITE``, syndrome = the response).
+9. **Stray responses.** An R or B beat from the port whose ID has no slot waiting for a
+   response is taken from the port (RREADY/BREADY high), not passed on and logged with
+   syndrome bit 3.
+10. **Events.** A timeout sets the timeout report bit of its slot, a logged error its error
+    report bit; the slot is not reused before its reports have been sent. One report a cycle
+    leaves the unit on its event output, from a register loaded in the cycle after the report
+    bit was set at the earliest. Order: timeout reports first (read slots, then write slots,
+    lowest first), then error reports (same order), then the stray reports (read, write). A
+    stray response while the stray report of that channel is still waiting is not reported.
+    A timeout is therefore on the collector's input at most 1 + (number of slots) cycles
+    after the expiry (9 with ``Cfg.AxiMaxReads`` = 4 on the data master), and ``fault_nmi``
+    rises in the cycle after that: with the limit *N* the NMI of a response that never comes
+    rises at most *N* + 10 cycles after the last progress of its transaction, within the
+    specification's bound of the timeout plus 16 cycles.
+11. **Injection** (``INJ_AXI``, one 2-bit field per master: 0 none, 1 SLVERR, 2 DECERR, 3
+    missing response). An armed field is taken by the next transaction whose address the
+    cache hands to the unit (on the data master an AR wins over an AW of the same cycle), and
+    the field reads 0 from the next cycle on. With SLVERR or DECERR the transaction goes to
+    the port normally and every response beat of it reaches the cache with that response
+    (logged as an error response, syndrome bit 2 set). With a missing response the address is
+    not sent to the port, the cache's W beats are taken and dropped, and the transaction
+    expires at its limit and is completed by rule 6 without quarantine (no late response will
+    come); its timeout event has syndrome bit 2 set. A missing response with the limit 0
+    never completes.
+
+Peripheral timeout unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The load-store unit presents a request (``rd`` or ``wr``) and holds it until a cycle in which
+``ready`` is high; that cycle completes it with ``rdata`` and ``err``. The unit is transparent
+while the pins answer in time: the pins see the request, the load-store unit sees the pins'
+``ready``, ``rdata`` and ``err``. Rules:
+
+1. A request starts in the first cycle ``rd`` or ``wr`` is high while no request is in
+   progress; the cycle that completes a request ends it; ``rd``/``wr`` in that cycle belong to
+   the completed request, and the next request starts one cycle later at the earliest.
+2. The counter holds the number of cycles since the start (0 in the start cycle *S*, *k* in
+   cycle *S* + *k*); the limit is ``PP_TMO`` (16 bits, 0 disables). A request completes from
+   the pins when ``pp_ready_i`` is high in a cycle after its start (``pp_ready_i`` in the
+   start cycle is ignored). When the counter equals the limit in a cycle without
+   ``pp_ready_i``, the unit completes the request toward the load-store unit in that cycle
+   with ``ready`` = 1, ``err`` = 1, ``rdata`` = 0: a request started in cycle *S* is
+   completed in cycle *S* + ``PP_TMO`` at the latest. Same-cycle rule: ``pp_ready_i`` in the
+   limit cycle wins and completes the request normally.
+3. After a timeout the pins keep the request (from a copy in the unit) until ``pp_ready_i``;
+   that answer is dropped. A new request of the load-store unit meanwhile does not reach the
+   pins: it waits and counts toward its own limit, reaches the pins in the cycle after the
+   late answer, or is completed with ``err`` at its limit.
+4. An error answer (``pp_err_i`` with ``pp_ready_i``) is passed on and logged (syndrome 2).
+   Every timeout is logged (syndrome 1). The event leaves the unit from a register, in the
+   cycle after the completion; ``fault_nmi`` rises one cycle later. A late answer after a
+   timeout is not logged.
+5. **Injection** (``INJ_PP``: 0 none, 1 error, 2 timeout). The next request that starts takes
+   the armed mode (the field reads 0 from the next cycle) and does not reach the pins. With
+   error it completes one cycle after its start with ``err``; with timeout it completes at its
+   limit with ``err`` (with the limit 0: never). Both are logged with syndrome bit 2.
+
+Retire watchdog
+~~~~~~~~~~~~~~~
+
+The counter counts cycles in which no instruction retires (no ``valid`` record on the retire
+port) while the core is awake: not waiting in ``wfi`` (``core_sleep``), not halted by debug
+(input tied to 0 until the debug module exists) and with ``fetch_enable_i`` high. A
+retirement, sleep, halt or ``fetch_enable_i`` low resets it to 0. When it reaches
+``RWDT_LIMIT`` (24 bits, 0 disables; reset value 0) the watchdog sends one fatal event with
+the PC of the last retired instruction and then stays silent until the next retirement.
+
+Windowed watchdog
+~~~~~~~~~~~~~~~~~
+
+The watchdog counts ``wdt_clk_i`` cycles (50 MHz) in its own domain, reset by ``wdt_rst_ni``
+(through ``ib_rst_sync``). Its configuration (``WDT_CTRL.EN``, ``WDT_TIMEOUT``,
+``WDT_WINDOW``) is written in the core domain and sent whole through an ``ib_sync_handshake``
+each time one of them changes (a change during a crossing is sent after it;
+``WDT_STATUS.CFG_BUSY`` is high meanwhile). Refreshes cross through a second
+``ib_sync_handshake``; refreshes that arrive while one is crossing merge into one (a wrong key
+among them wins). Faults come back through a third one. Both domains must be reset together
+(``doc/common.rst``, "Clock domain crossings").
+
+* **Enable.** The counter runs while the received ``EN`` is 1 and restarts at 0 when ``EN``
+  turns on. A new configuration while running takes effect at once and does not restart the
+  counter.
+* **Refresh.** Software writes ``WDT_REFRESH`` = 0x5555_AAAA and then 0xAAAA_5555 (other
+  registers may be written in between). The second key sends a refresh. A write of any other
+  value, or of the second key without the first, sends a wrong-key refresh. While disabled,
+  refreshes are ignored.
+* **Window.** A refresh with the counter at or above ``WDT_WINDOW`` and below
+  ``WDT_TIMEOUT`` is valid: the counter restarts at 0 and the first-fault state clears. A
+  refresh with the counter below ``WDT_WINDOW`` (early) or with a wrong key is a fault; so is
+  the counter reaching ``WDT_TIMEOUT`` (no refresh in time). After every fault the counter
+  restarts at 0.
+* **First and second fault.** A fault with the first-fault state clear sets it and sends an
+  uncorrected event (NMI by ``NMI_EN.WDT`` or ``NMI_EN.UNC``). A fault with it set sends a
+  fatal event with syndrome bit 3, which asserts ``safe_state_o`` whatever ``SAFE_EN``.
+* Latency: a fault reaches the collector's input about two to four ``clk_i`` cycles after the
+  handshake request in the watchdog domain; a refresh reaches the watchdog about two to three
+  ``wdt_clk_i`` cycles after the second key was written.
+
+Error injection into the memories
+---------------------------------
+
+``INJ_MEM_CTRL.ARM`` drives ``armed`` on the ``ib_err_inject_t`` output of the target chosen
+by ``INJ_MEM_CTRL.TARGET`` (0 ITCM, 1 DTCM, 2 I-cache data, 3 I-cache tag, 4 D-cache data, 5
+D-cache tag; 6 and 7 reach nothing) with ``addr`` = ``INJ_MEM_ADDR``, ``on_write`` =
+``INJ_MEM_CTRL.ON_WRITE`` and ``mask`` = bit ``INJ_MEM_BITS.BIT0`` set, plus bit
+``INJ_MEM_BITS.BIT1`` when ``INJ_MEM_CTRL.TWO`` is set (an index above 38 sets no bit). The
+other outputs are not armed. The target's ``done`` pulse clears ``ARM`` in the next cycle;
+writing ``ARM`` = 0 disarms. The memory then flips those bits of the stored codeword of the
+next access of that kind to the word (``doc/architecture.rst``, ``ib_err_inject_t``); the
+resulting corrected or uncorrected error is reported by the memory as usual. A target that is
+not built never answers ``done``.
+
+Register map
+------------
+
+Offsets within block 2 (address 0x5000_2000 + offset). Every access is a 32-bit word access
+in M-mode. ``err`` is returned (a precise load or store access fault) for: a U-mode access,
+an offset not listed, a write with byte enables other than 1111, a write to an RO register,
+and a write to a lockable register (L) while ``CTRL.LOCK`` is set. Reads have no side effect;
+WO registers read 0. Reset values apply at the core reset.
+
+====== ================ ====== ===== ============ =============================================
+Offset Name             Access Lock  Reset        Fields
+====== ================ ====== ===== ============ =============================================
+0x000  ``STATUS``       RO           0            [0] FAULT (``fault_o``), [1] FATAL
+                                                  (``fault_fatal_o``), [2] SAFE
+                                                  (``safe_state_o``), [3] LOCKED, [4] NMI
+                                                  pending, [15:8] LOG_COUNT (entries held)
+0x004  ``CTRL``         RW           0            [0] LOCK: write 1 sets, stays until reset;
+                                                  [1] SAFE_FORCE: write 1 sets
+                                                  ``safe_state_o``; reads 0. Allowed while
+                                                  locked
+0x008  ``NMI_EN``       RW     L     0x0000_000E  [0] CORR, [1] UNC, [2] FATAL, [3] WDT
+0x00C  ``SAFE_EN``      RW     L     0x0000_0004  [0] CORR, [1] UNC, [2] FATAL
+0x010  ``CNT_CORR``     RW           0            corrected events, saturating at
+                                                  0xFFFF_FFFF; any write clears
+0x014  ``CNT_UNC``      RW           0            uncorrected events, as ``CNT_CORR``
+0x018  ``CNT_FATAL``    RW           0            fatal events, as ``CNT_CORR``
+0x01C  ``CNT_OVF``      RW           0            [15:0] LOG_OVF: events not stored, log full;
+                                                  [31:16] QUEUE_DROP: events lost at a full
+                                                  input register; each saturating; any write
+                                                  clears both
+0x020  ``LOG_INFO``     RO           0            oldest entry: [31] VALID (log not empty),
+                                                  [29:28] CLASS (1 corrected, 2 uncorrected,
+                                                  3 fatal), [27:24] SRC (``ib_err_src_e``),
+                                                  [22:16] SYNDROME, [15:12] ID, [11:8] BE,
+                                                  [5:4] WAY, [0] MASTER; all 0 when empty
+0x024  ``LOG_ADDR``     RO           0            oldest entry's address (0 when empty)
+0x028  ``LOG_TIME``     RO           0            oldest entry's timestamp (0 when empty)
+0x02C  ``LOG_CTRL``     WO           --           [0] POP the oldest entry (no effect when
+                                                  empty), [1] CLEAR the log
+0x030  ``TIME``         RO           0            cycles since the core reset, wrapping
+0x040  ``AXI_TMO_I``    RW     L     0x0000_0400  [15:0] instruction-master limit, cycles, 0 off
+0x044  ``AXI_TMO_D``    RW     L     0x0000_0400  [15:0] data-master limit, cycles, 0 off
+0x048  ``PP_TMO``       RW     L     0x0000_0100  [15:0] peripheral limit, cycles, 0 off
+0x04C  ``RWDT_LIMIT``   RW     L     0            [23:0] retire-watchdog limit, cycles, 0 off
+0x050  ``WDT_CTRL``     RW     L     0            [0] EN
+0x054  ``WDT_TIMEOUT``  RW     L     0x0000_C350  [23:0] timeout, ``wdt_clk_i`` cycles (1 ms)
+0x058  ``WDT_WINDOW``   RW     L     0            [23:0] window opens, ``wdt_clk_i`` cycles
+0x05C  ``WDT_REFRESH``  WO           --           key sequence 0x5555_AAAA, 0xAAAA_5555
+0x060  ``WDT_STATUS``   RO           0            [0] ENABLED (as the watchdog domain has it),
+                                                  [1] FIRST (first-fault state), [2] CFG_BUSY
+0x070  ``INJ_AXI``      RW     L     0            [1:0] instruction master, [5:4] data master:
+                                                  0 none, 1 SLVERR, 2 DECERR, 3 missing
+                                                  response; clears when taken
+0x074  ``INJ_PP``       RW     L     0            [1:0] 0 none, 1 error, 2 timeout (3 as 0);
+                                                  clears when taken
+0x078  ``INJ_MEM_CTRL`` RW     L     0            [31] ARM (clears on ``done``), [8] TWO,
+                                                  [4] ON_WRITE, [2:0] TARGET
+0x07C  ``INJ_MEM_ADDR`` RW     L     0            byte address of the word
+0x080  ``INJ_MEM_BITS`` RW     L     0            [13:8] BIT1, [5:0] BIT0 (codeword bits)
+0x084  ``SCRUB_INTVL``  RW     L     1024         [15:0] cycles between TCM scrub reads, 0 off
+====== ================ ====== ===== ============ =============================================
+
+Fields not listed read 0 and ignore writes. A register write takes effect in the cycle after
+the request (with the response); an event arriving in the cycle a counter is cleared is lost
+from that counter. ``INJ_AXI`` and ``INJ_PP`` written while a field is armed replace it. A
+read of ``WDT_STATUS`` shows the watchdog domain two to three cycles late.
+
+Software
+--------
+
+``sw/include/ib_fault.h`` gives the offsets and fields; ``sw/ib_drv.c`` has
+``ib_fault_log_pop``, ``ib_fault_wdt_refresh``, ``ib_fault_wdt_start`` and
+``ib_fault_lock``.
+
+What was run
+------------
+
+See the end of this page once the unit bench runs (``dv/tb_fault``).
