@@ -19,3 +19,7 @@ lint_off -rule PINCONNECTEMPTY
 // D-cache, interrupt controller, debug module, fault collector; doc/known-issues.rst) and the
 // debug and watchdog domain resets that only those units use are not read yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ib_top.sv"
+
+// The fault collector's package holds its whole register map and encodings; each module of
+// rtl/fault uses a few of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_pkg.sv"

@@ -212,6 +212,7 @@ module ib_top #(
   ib_periph_rsp_t   periph_rsp;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
+  logic             fault_nmi;
 
   ib_core #(
     .Cfg(Cfg)
@@ -249,22 +250,42 @@ module ib_top #(
     .irq_m_ext_i           (1'b0),
     .irq_m_timer_i         (1'b0),
     .irq_m_soft_i          (1'b0),
-    .nmi_i                 (nmi_i),
+    .nmi_i                 (nmi_i || fault_nmi),
     .core_sleep_o          (core_sleep),
     .retire_o              (retire)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Peripheral port
+  // Peripheral port: the peripheral timeout unit sits between the core and the pins
   // ---------------------------------------------------------------------------------------------
-  assign pp_rd_o = periph_req.rd;
-  assign pp_wr_o = periph_req.wr;
-  assign pp_addr_o = periph_req.addr;
-  assign pp_be_o = periph_req.be;
-  assign pp_wdata_o = periph_req.wdata;
-  assign periph_rsp.rdata = pp_rdata_i;
-  assign periph_rsp.ready = pp_ready_i;
-  assign periph_rsp.err = pp_err_i;
+  ib_periph_req_t pp_req;
+  ib_periph_rsp_t pp_rsp;
+  logic [ib_fault_pkg::TmoBits-1:0] pp_tmo_limit;
+  ib_fault_pkg::pp_inj_e pp_inj_mode;
+  logic             pp_inj_taken;
+  ib_err_event_t    periph_err_event;
+
+  ib_periph_timeout u_periph_timeout (
+    .clk_i      (clk_i),
+    .rst_ni     (core_rst_n),
+    .core_req_i (periph_req),
+    .core_rsp_o (periph_rsp),
+    .pin_req_o  (pp_req),
+    .pin_rsp_i  (pp_rsp),
+    .limit_i    (pp_tmo_limit),
+    .inj_mode_i (pp_inj_mode),
+    .inj_taken_o(pp_inj_taken),
+    .event_o    (periph_err_event)
+  );
+
+  assign pp_rd_o = pp_req.rd;
+  assign pp_wr_o = pp_req.wr;
+  assign pp_addr_o = pp_req.addr;
+  assign pp_be_o = pp_req.be;
+  assign pp_wdata_o = pp_req.wdata;
+  assign pp_rsp.rdata = pp_rdata_i;
+  assign pp_rsp.ready = pp_ready_i;
+  assign pp_rsp.err = pp_err_i;
 
   // ---------------------------------------------------------------------------------------------
   // TCMs and the AXI slave into them
@@ -427,46 +448,137 @@ module ib_top #(
   assign icache_rsp = '{data: '0, ecc_err: '0, bus_err: 1'b1};
 
   // ---------------------------------------------------------------------------------------------
-  // AXI instruction and data masters: idle until the caches are built
+  // AXI instruction and data masters: each cache's master reaches its port through an AXI
+  // timeout unit
   // ---------------------------------------------------------------------------------------------
-  assign iaxi_arid_o = '0;
-  assign iaxi_araddr_o = '0;
-  assign iaxi_arlen_o = '0;
-  assign iaxi_arsize_o = '0;
-  assign iaxi_arburst_o = AXI_BURST_INCR;
-  assign iaxi_arlock_o = 1'b0;
-  assign iaxi_arcache_o = '0;
-  assign iaxi_arprot_o = '0;
-  assign iaxi_arqos_o = '0;
-  assign iaxi_arvalid_o = 1'b0;
-  assign iaxi_rready_o = 1'b1;
+  axi_req_t      icache_axi_req;
+  axi_rsp_t      icache_axi_rsp;
+  axi_req_t      dcache_axi_req;
+  axi_rsp_t      dcache_axi_rsp;
+  axi_req_t      iaxi_req;
+  axi_rsp_t      iaxi_rsp;
+  axi_req_t      daxi_req;
+  axi_rsp_t      daxi_rsp;
+  logic [ib_fault_pkg::TmoBits-1:0] iaxi_tmo_limit;
+  logic [ib_fault_pkg::TmoBits-1:0] daxi_tmo_limit;
+  ib_fault_pkg::axi_inj_e iaxi_inj_mode;
+  ib_fault_pkg::axi_inj_e daxi_inj_mode;
+  logic          iaxi_inj_taken;
+  logic          daxi_inj_taken;
+  ib_err_event_t iaxi_err_event;
+  ib_err_event_t daxi_err_event;
 
-  assign daxi_awid_o = '0;
-  assign daxi_awaddr_o = '0;
-  assign daxi_awlen_o = '0;
-  assign daxi_awsize_o = '0;
-  assign daxi_awburst_o = AXI_BURST_INCR;
-  assign daxi_awlock_o = 1'b0;
-  assign daxi_awcache_o = '0;
-  assign daxi_awprot_o = '0;
-  assign daxi_awqos_o = '0;
-  assign daxi_awvalid_o = 1'b0;
-  assign daxi_wdata_o = '0;
-  assign daxi_wstrb_o = '0;
-  assign daxi_wlast_o = 1'b0;
-  assign daxi_wvalid_o = 1'b0;
-  assign daxi_bready_o = 1'b1;
-  assign daxi_arid_o = '0;
-  assign daxi_araddr_o = '0;
-  assign daxi_arlen_o = '0;
-  assign daxi_arsize_o = '0;
-  assign daxi_arburst_o = AXI_BURST_INCR;
-  assign daxi_arlock_o = 1'b0;
-  assign daxi_arcache_o = '0;
-  assign daxi_arprot_o = '0;
-  assign daxi_arqos_o = '0;
-  assign daxi_arvalid_o = 1'b0;
-  assign daxi_rready_o = 1'b1;
+  // Until the I-cache is built: its master is idle.
+  assign icache_axi_req = '{ar: '{burst: AXI_BURST_INCR, default: '0}, r_ready: 1'b1,
+                            b_ready: 1'b1, default: '0};
+
+  // Until the D-cache is built: its master is idle.
+  assign dcache_axi_req = '{ar: '{burst: AXI_BURST_INCR, default: '0},
+                            aw: '{burst: AXI_BURST_INCR, default: '0}, r_ready: 1'b1,
+                            b_ready: 1'b1, default: '0};
+
+  ib_axi_timeout #(
+    .Cfg     (Cfg),
+    .req_t   (axi_req_t),
+    .rsp_t   (axi_rsp_t),
+    .ax_t    (axi_ax_t),
+    .w_t     (axi_w_t),
+    .HasWrite(1'b0),
+    .Master  (1'b1)
+  ) u_iaxi_timeout (
+    .clk_i      (clk_i),
+    .rst_ni     (core_rst_n),
+    .slv_req_i  (icache_axi_req),
+    .slv_rsp_o  (icache_axi_rsp),
+    .mst_req_o  (iaxi_req),
+    .mst_rsp_i  (iaxi_rsp),
+    .limit_i    (iaxi_tmo_limit),
+    .inj_mode_i (iaxi_inj_mode),
+    .inj_taken_o(iaxi_inj_taken),
+    .event_o    (iaxi_err_event)
+  );
+
+  ib_axi_timeout #(
+    .Cfg     (Cfg),
+    .req_t   (axi_req_t),
+    .rsp_t   (axi_rsp_t),
+    .ax_t    (axi_ax_t),
+    .w_t     (axi_w_t),
+    .HasWrite(1'b1),
+    .Master  (1'b0)
+  ) u_daxi_timeout (
+    .clk_i      (clk_i),
+    .rst_ni     (core_rst_n),
+    .slv_req_i  (dcache_axi_req),
+    .slv_rsp_o  (dcache_axi_rsp),
+    .mst_req_o  (daxi_req),
+    .mst_rsp_i  (daxi_rsp),
+    .limit_i    (daxi_tmo_limit),
+    .inj_mode_i (daxi_inj_mode),
+    .inj_taken_o(daxi_inj_taken),
+    .event_o    (daxi_err_event)
+  );
+
+  // Instruction master: flat ports <-> bundle (read channels only)
+  assign iaxi_arid_o = iaxi_req.ar.id;
+  assign iaxi_araddr_o = iaxi_req.ar.addr;
+  assign iaxi_arlen_o = iaxi_req.ar.len;
+  assign iaxi_arsize_o = iaxi_req.ar.size;
+  assign iaxi_arburst_o = iaxi_req.ar.burst;
+  assign iaxi_arlock_o = iaxi_req.ar.lock;
+  assign iaxi_arcache_o = iaxi_req.ar.cache;
+  assign iaxi_arprot_o = iaxi_req.ar.prot;
+  assign iaxi_arqos_o = iaxi_req.ar.qos;
+  assign iaxi_arvalid_o = iaxi_req.ar_valid;
+  assign iaxi_rready_o = iaxi_req.r_ready;
+  always_comb begin
+    iaxi_rsp = '0;
+    iaxi_rsp.ar_ready = iaxi_arready_i;
+    iaxi_rsp.r.id = iaxi_rid_i;
+    iaxi_rsp.r.data = iaxi_rdata_i;
+    iaxi_rsp.r.resp = iaxi_rresp_i;
+    iaxi_rsp.r.last = iaxi_rlast_i;
+    iaxi_rsp.r_valid = iaxi_rvalid_i;
+  end
+
+  // Data master: flat ports <-> bundle
+  assign daxi_awid_o = daxi_req.aw.id;
+  assign daxi_awaddr_o = daxi_req.aw.addr;
+  assign daxi_awlen_o = daxi_req.aw.len;
+  assign daxi_awsize_o = daxi_req.aw.size;
+  assign daxi_awburst_o = daxi_req.aw.burst;
+  assign daxi_awlock_o = daxi_req.aw.lock;
+  assign daxi_awcache_o = daxi_req.aw.cache;
+  assign daxi_awprot_o = daxi_req.aw.prot;
+  assign daxi_awqos_o = daxi_req.aw.qos;
+  assign daxi_awvalid_o = daxi_req.aw_valid;
+  assign daxi_wdata_o = daxi_req.w.data;
+  assign daxi_wstrb_o = daxi_req.w.strb;
+  assign daxi_wlast_o = daxi_req.w.last;
+  assign daxi_wvalid_o = daxi_req.w_valid;
+  assign daxi_bready_o = daxi_req.b_ready;
+  assign daxi_arid_o = daxi_req.ar.id;
+  assign daxi_araddr_o = daxi_req.ar.addr;
+  assign daxi_arlen_o = daxi_req.ar.len;
+  assign daxi_arsize_o = daxi_req.ar.size;
+  assign daxi_arburst_o = daxi_req.ar.burst;
+  assign daxi_arlock_o = daxi_req.ar.lock;
+  assign daxi_arcache_o = daxi_req.ar.cache;
+  assign daxi_arprot_o = daxi_req.ar.prot;
+  assign daxi_arqos_o = daxi_req.ar.qos;
+  assign daxi_arvalid_o = daxi_req.ar_valid;
+  assign daxi_rready_o = daxi_req.r_ready;
+  assign daxi_rsp.aw_ready = daxi_awready_i;
+  assign daxi_rsp.w_ready = daxi_wready_i;
+  assign daxi_rsp.b.id = daxi_bid_i;
+  assign daxi_rsp.b.resp = daxi_bresp_i;
+  assign daxi_rsp.b_valid = daxi_bvalid_i;
+  assign daxi_rsp.ar_ready = daxi_arready_i;
+  assign daxi_rsp.r.id = daxi_rid_i;
+  assign daxi_rsp.r.data = daxi_rdata_i;
+  assign daxi_rsp.r.resp = daxi_rresp_i;
+  assign daxi_rsp.r.last = daxi_rlast_i;
+  assign daxi_rsp.r_valid = daxi_rvalid_i;
 
   // ---------------------------------------------------------------------------------------------
   // APB4 debug port: the debug module is not built; every access completes at once with
@@ -477,10 +589,93 @@ module ib_top #(
   assign dbg_pslverr_o = dbg_psel_i && dbg_penable_i;
 
   // ---------------------------------------------------------------------------------------------
-  // Fault outputs: the fault collector is not built
+  // Fault collector
   // ---------------------------------------------------------------------------------------------
-  assign fault_o = 1'b0;
-  assign fault_fatal_o = 1'b0;
-  assign safe_state_o = 1'b0;
+  logic            fault_sysreg_req_valid;
+  ib_sysreg_req_t  sysreg_blk_req;
+  ib_sysreg_rsp_t  fault_sysreg_rsp;
+  ib_err_event_t   icache_err_event;
+  ib_err_event_t   dcache_err_event;
+  ib_err_event_t   lsu_err_event;
+  ib_err_inject_t  itcm_inject;
+  ib_err_inject_t  dtcm_inject;
+  ib_err_inject_t  icache_inject_data;
+  ib_err_inject_t  icache_inject_tag;
+  ib_err_inject_t  dcache_inject_data;
+  ib_err_inject_t  dcache_inject_tag;
+  logic            itcm_inject_done;
+  logic            dtcm_inject_done;
+  logic            icache_inject_data_done;
+  logic            icache_inject_tag_done;
+  logic            dcache_inject_data_done;
+  logic            dcache_inject_tag_done;
+  logic [ib_fault_pkg::ScrubBits-1:0] scrub_interval;
+  ib_err_event_t [ib_fault_pkg::SrcRetireWdt-1:0] fault_events;
+
+  // Until ib_sysreg_bus is built: no request reaches the fault collector's registers.
+  assign fault_sysreg_req_valid = 1'b0;
+  assign sysreg_blk_req = '0;
+
+  // Until the I-cache, the D-cache and the load-store unit's error output are built: no events.
+  assign icache_err_event = '0;
+  assign dcache_err_event = '0;
+  assign lsu_err_event = '0;
+
+  // Until the TCMs and caches take error injection: no injection completes.
+  assign itcm_inject_done = 1'b0;
+  assign dtcm_inject_done = 1'b0;
+  assign icache_inject_data_done = 1'b0;
+  assign icache_inject_tag_done = 1'b0;
+  assign dcache_inject_data_done = 1'b0;
+  assign dcache_inject_tag_done = 1'b0;
+
+  // Event inputs in the order of doc/fault.rst, "Event sources".
+  assign fault_events = {periph_err_event, daxi_err_event, iaxi_err_event, lsu_err_event,
+                         dcache_err_event, icache_err_event, dtcm_err_event, itcm_err_event};
+
+  // scrub_interval goes to the TCMs' scrubbers once they take it as an input; until then
+  // they scrub at Cfg.TcmScrubInterval, the register's reset value.
+  ib_fault #(
+    .Cfg(Cfg)
+  ) u_fault (
+    .clk_i                    (clk_i),
+    .rst_ni                   (core_rst_n),
+    .wdt_clk_i                (wdt_clk_i),
+    .wdt_rst_ni               (wdt_rst_n),
+    .sysreg_req_valid_i       (fault_sysreg_req_valid),
+    .sysreg_req_i             (sysreg_blk_req),
+    .sysreg_rsp_o             (fault_sysreg_rsp),
+    .event_i                  (fault_events),
+    .retire_i                 (retire),
+    .fetch_enable_i           (fetch_enable_i),
+    .core_sleep_i             (core_sleep),
+    .dbg_halted_i             (1'b0),
+    .axi_tmo_i_o              (iaxi_tmo_limit),
+    .axi_tmo_d_o              (daxi_tmo_limit),
+    .pp_tmo_o                 (pp_tmo_limit),
+    .inj_axi_i_o              (iaxi_inj_mode),
+    .inj_axi_i_taken_i        (iaxi_inj_taken),
+    .inj_axi_d_o              (daxi_inj_mode),
+    .inj_axi_d_taken_i        (daxi_inj_taken),
+    .inj_pp_o                 (pp_inj_mode),
+    .inj_pp_taken_i           (pp_inj_taken),
+    .itcm_inject_o            (itcm_inject),
+    .itcm_inject_done_i       (itcm_inject_done),
+    .dtcm_inject_o            (dtcm_inject),
+    .dtcm_inject_done_i       (dtcm_inject_done),
+    .icache_inject_data_o     (icache_inject_data),
+    .icache_inject_data_done_i(icache_inject_data_done),
+    .icache_inject_tag_o      (icache_inject_tag),
+    .icache_inject_tag_done_i (icache_inject_tag_done),
+    .dcache_inject_data_o     (dcache_inject_data),
+    .dcache_inject_data_done_i(dcache_inject_data_done),
+    .dcache_inject_tag_o      (dcache_inject_tag),
+    .dcache_inject_tag_done_i (dcache_inject_tag_done),
+    .scrub_interval_o         (scrub_interval),
+    .fault_nmi_o              (fault_nmi),
+    .fault_o                  (fault_o),
+    .fault_fatal_o            (fault_fatal_o),
+    .safe_state_o             (safe_state_o)
+  );
 
 endmodule

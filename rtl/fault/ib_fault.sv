@@ -1,0 +1,330 @@
+// ib_fault: fault collector of the core complex (system-register block 2).
+//
+// Takes the error events of the TCMs, caches, load-store unit, AXI and peripheral timeout
+// units and of its own retire and windowed watchdogs; queues and logs them (ib_fault_log),
+// raises the NMI, fault_fatal_o and safe_state_o on their arrival, and holds the registers
+// (ib_fault_regs) that configure the timeout units, the watchdogs and the error injection
+// (doc/fault.rst). The windowed watchdog counts wdt_clk_i.
+// Latency: fault_nmi_o, fault_fatal_o and safe_state_o one cycle after an event arrives;
+// register responses one cycle after the request. Handshakes: events are one cycle each, no
+// ready; the system-register target answers in the next cycle and never waits.
+module ib_fault #(
+  parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
+  parameter type             sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
+  parameter type             sysreg_rsp_t = ib_if_pkg::ib_sysreg_rsp_t,
+  parameter type             event_t = ib_if_pkg::ib_err_event_t,
+  parameter type             inject_t = ib_if_pkg::ib_err_inject_t,
+  parameter type             retire_t = ib_if_pkg::ib_retire_t,
+  localparam int unsigned    ExtSources = ib_fault_pkg::SrcRetireWdt,
+  localparam int unsigned    TmoW = ib_fault_pkg::TmoBits
+) (
+  // ---------------------------------------------------------------- clocks and resets
+  input  logic                    clk_i,              // core clock
+  input  logic                    rst_ni,             // core reset, synchronized
+  input  logic                    wdt_clk_i,          // watchdog clock, 50 MHz
+  input  logic                    wdt_rst_ni,         // watchdog reset, synchronized
+  // ---------------------------------------------------------------- system-register target
+  input  logic                    sysreg_req_valid_i,
+  input  sysreg_req_t             sysreg_req_i,
+  output sysreg_rsp_t             sysreg_rsp_o,
+  // ---------------------------------------------------------------- error events
+  input  event_t [ExtSources-1:0] event_i,            // inputs 0..13 (doc/fault.rst)
+  // ---------------------------------------------------------------- core status
+  input  retire_t [1:0]           retire_i,
+  input  logic                    fetch_enable_i,
+  input  logic                    core_sleep_i,       // waiting in wfi
+  input  logic                    dbg_halted_i,       // halted by debug
+  // ---------------------------------------------------------------- timeout units
+  output logic [TmoW-1:0]         axi_tmo_i_o,        // instruction-master limit
+  output logic [TmoW-1:0]         axi_tmo_d_o,        // data-master limit
+  output logic [TmoW-1:0]         pp_tmo_o,           // peripheral limit
+  output ib_fault_pkg::axi_inj_e  inj_axi_i_o,
+  input  logic                    inj_axi_i_taken_i,
+  output ib_fault_pkg::axi_inj_e  inj_axi_d_o,
+  input  logic                    inj_axi_d_taken_i,
+  output ib_fault_pkg::pp_inj_e   inj_pp_o,
+  input  logic                    inj_pp_taken_i,
+  // ---------------------------------------------------------------- memory error injection
+  output inject_t                 itcm_inject_o,
+  input  logic                    itcm_inject_done_i,
+  output inject_t                 dtcm_inject_o,
+  input  logic                    dtcm_inject_done_i,
+  output inject_t                 icache_inject_data_o,
+  input  logic                    icache_inject_data_done_i,
+  output inject_t                 icache_inject_tag_o,
+  input  logic                    icache_inject_tag_done_i,
+  output inject_t                 dcache_inject_data_o,
+  input  logic                    dcache_inject_data_done_i,
+  output inject_t                 dcache_inject_tag_o,
+  input  logic                    dcache_inject_tag_done_i,
+  output logic [ib_fault_pkg::ScrubBits-1:0] scrub_interval_o,  // cycles between scrub reads
+  // ---------------------------------------------------------------- fault outputs
+  output logic                    fault_nmi_o,        // rising edge per NMI request
+  output logic                    fault_o,            // the log holds an entry
+  output logic                    fault_fatal_o,      // a fatal event arrived (until reset)
+  output logic                    safe_state_o        // safe state requested (until reset)
+);
+  import ib_if_pkg::*;
+  import ib_fault_pkg::*;
+
+  localparam int unsigned Sources = FaultSources;
+  localparam int unsigned Entries = Cfg.FaultLogEntries;
+  localparam int unsigned CountW = $clog2(Entries + 1);
+
+  if (Entries < 1 || Entries > 255) begin : g_bad_entries
+    $fatal(1, "ib_fault: ib_cfg_t.FaultLogEntries must be 1 to 255, is %0d", Entries);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  logic [3:0]           nmi_en;
+  logic [2:0]           safe_en;
+  logic                 safe_force;
+  logic                 log_pop;
+  logic                 log_clear;
+  logic                 cnt_corr_clear;
+  logic                 cnt_unc_clear;
+  logic                 cnt_fatal_clear;
+  logic                 cnt_ovf_clear;
+  logic [RwdtBits-1:0]  rwdt_limit;
+  wdt_cfg_t             wdt_cfg;
+  logic                 wdt_cfg_write;
+  logic                 wdt_refresh;
+  logic                 wdt_bad_key;
+  logic                 wdt_enabled;
+  logic                 wdt_first;
+  logic                 wdt_cfg_busy;
+  log_entry_t           log_head;
+  logic [CountW-1:0]    log_count;
+  logic [31:0]          cnt_corr;
+  logic [31:0]          cnt_unc;
+  logic [31:0]          cnt_fatal;
+  logic [15:0]          cnt_log_ovf;
+  logic [15:0]          cnt_drop;
+  logic [31:0]          time_q;
+  logic                 nmi_pending_q;
+  inject_t [InjTargets-1:0] inj_mem;
+  logic [InjTargets-1:0]    inj_mem_done;
+
+  assign inj_mem_done = {dcache_inject_tag_done_i, dcache_inject_data_done_i,
+                         icache_inject_tag_done_i, icache_inject_data_done_i,
+                         dtcm_inject_done_i, itcm_inject_done_i};
+  assign itcm_inject_o = inj_mem[InjItcm];
+  assign dtcm_inject_o = inj_mem[InjDtcm];
+  assign icache_inject_data_o = inj_mem[InjIcacheData];
+  assign icache_inject_tag_o = inj_mem[InjIcacheTag];
+  assign dcache_inject_data_o = inj_mem[InjDcacheData];
+  assign dcache_inject_tag_o = inj_mem[InjDcacheTag];
+
+  ib_fault_regs #(
+    .Cfg         (Cfg),
+    .sysreg_req_t(sysreg_req_t),
+    .sysreg_rsp_t(sysreg_rsp_t),
+    .inject_t    (inject_t),
+    .entry_t     (log_entry_t)
+  ) u_regs (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .sysreg_req_valid_i(sysreg_req_valid_i),
+    .sysreg_req_i      (sysreg_req_i),
+    .sysreg_rsp_o      (sysreg_rsp_o),
+    .fault_i           (fault_o),
+    .fatal_i           (fault_fatal_o),
+    .safe_i            (safe_state_o),
+    .nmi_pending_i     (nmi_pending_q),
+    .log_head_i        (log_head),
+    .log_count_i       (log_count),
+    .cnt_corr_i        (cnt_corr),
+    .cnt_unc_i         (cnt_unc),
+    .cnt_fatal_i       (cnt_fatal),
+    .cnt_log_ovf_i     (cnt_log_ovf),
+    .cnt_drop_i        (cnt_drop),
+    .time_i            (time_q),
+    .wdt_enabled_i     (wdt_enabled),
+    .wdt_first_i       (wdt_first),
+    .wdt_cfg_busy_i    (wdt_cfg_busy),
+    .lock_o            (),
+    .nmi_en_o          (nmi_en),
+    .safe_en_o         (safe_en),
+    .safe_force_o      (safe_force),
+    .log_pop_o         (log_pop),
+    .log_clear_o       (log_clear),
+    .cnt_corr_clear_o  (cnt_corr_clear),
+    .cnt_unc_clear_o   (cnt_unc_clear),
+    .cnt_fatal_clear_o (cnt_fatal_clear),
+    .cnt_ovf_clear_o   (cnt_ovf_clear),
+    .axi_tmo_i_o       (axi_tmo_i_o),
+    .axi_tmo_d_o       (axi_tmo_d_o),
+    .pp_tmo_o          (pp_tmo_o),
+    .rwdt_limit_o      (rwdt_limit),
+    .wdt_cfg_o         (wdt_cfg),
+    .wdt_cfg_write_o   (wdt_cfg_write),
+    .wdt_refresh_o     (wdt_refresh),
+    .wdt_bad_key_o     (wdt_bad_key),
+    .scrub_interval_o  (scrub_interval_o),
+    .inj_axi_i_o       (inj_axi_i_o),
+    .inj_axi_i_taken_i (inj_axi_i_taken_i),
+    .inj_axi_d_o       (inj_axi_d_o),
+    .inj_axi_d_taken_i (inj_axi_d_taken_i),
+    .inj_pp_o          (inj_pp_o),
+    .inj_pp_taken_i    (inj_pp_taken_i),
+    .inj_mem_o         (inj_mem),
+    .inj_mem_done_i    (inj_mem_done)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Watchdogs
+  // ---------------------------------------------------------------------------------------------
+  event_t rwdt_event;
+  event_t wwdt_event;
+
+  ib_retire_wdt #(
+    .retire_t(retire_t)
+  ) u_retire_wdt (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .retire_i      (retire_i),
+    .fetch_enable_i(fetch_enable_i),
+    .sleep_i       (core_sleep_i),
+    .halted_i      (dbg_halted_i),
+    .limit_i       (rwdt_limit),
+    .event_o       (rwdt_event)
+  );
+
+  ib_window_wdt u_window_wdt (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cfg_i      (wdt_cfg),
+    .cfg_write_i(wdt_cfg_write),
+    .refresh_i  (wdt_refresh),
+    .bad_key_i  (wdt_bad_key),
+    .enabled_o  (wdt_enabled),
+    .first_o    (wdt_first),
+    .cfg_busy_o (wdt_cfg_busy),
+    .event_o    (wwdt_event),
+    .wdt_clk_i  (wdt_clk_i),
+    .wdt_rst_ni (wdt_rst_ni)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // All sources
+  // ---------------------------------------------------------------------------------------------
+  event_t events[Sources];
+
+  always_comb begin
+    for (int unsigned i = 0; i < ExtSources; i++) begin
+      events[i] = event_i[i];
+    end
+    events[SrcRetireWdt] = rwdt_event;
+    events[SrcWindowWdt] = wwdt_event;
+  end
+
+  ib_fault_log #(
+    .Entries(Entries),
+    .Sources(Sources),
+    .event_t(event_t),
+    .entry_t(log_entry_t)
+  ) u_log (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .event_i          (events),
+    .time_i           (time_q),
+    .pop_i            (log_pop),
+    .clear_i          (log_clear),
+    .cnt_corr_clear_i (cnt_corr_clear),
+    .cnt_unc_clear_i  (cnt_unc_clear),
+    .cnt_fatal_clear_i(cnt_fatal_clear),
+    .cnt_ovf_clear_i  (cnt_ovf_clear),
+    .head_o           (log_head),
+    .count_o          (log_count),
+    .cnt_corr_o       (cnt_corr),
+    .cnt_unc_o        (cnt_unc),
+    .cnt_fatal_o      (cnt_fatal),
+    .cnt_log_ovf_o    (cnt_log_ovf),
+    .cnt_drop_o       (cnt_drop)
+  );
+
+  assign fault_o = (log_count != '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // Arrival effects: NMI request, fatal flag and safe state, from the events as they arrive
+  // ---------------------------------------------------------------------------------------------
+  logic nmi_req;
+  logic fatal_arrival;
+  logic safe_req;
+
+  always_comb begin
+    nmi_req = 1'b0;
+    fatal_arrival = 1'b0;
+    safe_req = safe_force;
+    for (int unsigned i = 0; i < Sources; i++) begin
+      unique case (event_class(
+        events[i].fatal, events[i].uncorrected, events[i].corrected
+      ))
+        CLASS_CORRECTED: begin
+          nmi_req = nmi_req || nmi_en[EnCorr];
+          safe_req = safe_req || safe_en[EnCorr];
+        end
+        CLASS_UNCORRECTED: begin
+          nmi_req = nmi_req || nmi_en[EnUnc];
+          safe_req = safe_req || safe_en[EnUnc];
+        end
+        CLASS_FATAL: begin
+          nmi_req = nmi_req || nmi_en[EnFatal];
+          safe_req = safe_req || safe_en[EnFatal];
+          fatal_arrival = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    // The windowed watchdog: its first fault has an NMI enable of its own, its second fault
+    // asserts the safe state whatever SAFE_EN.
+    if (wwdt_event.uncorrected && !wwdt_event.fatal && nmi_en[EnWdt]) begin
+      nmi_req = 1'b1;
+    end
+    if (wwdt_event.fatal) begin
+      safe_req = 1'b1;
+    end
+  end
+
+  logic nmi_fire;
+
+  assign nmi_fire = (nmi_req || nmi_pending_q) && !fault_nmi_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_nmi_o <= 1'b0;
+      nmi_pending_q <= 1'b0;
+      fault_fatal_o <= 1'b0;
+      safe_state_o <= 1'b0;
+    end else begin
+      fault_nmi_o <= nmi_fire;
+      nmi_pending_q <= (nmi_pending_q || nmi_req) && !nmi_fire;
+      if (fatal_arrival) fault_fatal_o <= 1'b1;
+      if (safe_req) safe_state_o <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 32'd1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // verilog_format: off  (keeps the assertions laid out by hand)
+  // The sticky outputs never fall before reset.
+  a_fatal_sticky : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                    fault_fatal_o |=> fault_fatal_o);
+  a_safe_sticky : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   safe_state_o |=> safe_state_o);
+  // Every NMI pulse is one cycle long, so each request gives a rising edge.
+  a_nmi_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                 fault_nmi_o |=> !fault_nmi_o);
+  // verilog_format: on
+`endif
+
+endmodule

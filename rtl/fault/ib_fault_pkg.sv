@@ -1,0 +1,170 @@
+// ib_fault_pkg: register map, encodings and internal structs of the fault collector.
+//
+// Offsets are byte offsets inside system-register block 2 (doc/fault.rst, "Register map").
+package ib_fault_pkg;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register offsets (bits [11:0] of the system-register address)
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [11:0] RegStatus = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegNmiEn = 12'h008;
+  localparam logic [11:0] RegSafeEn = 12'h00C;
+  localparam logic [11:0] RegCntCorr = 12'h010;
+  localparam logic [11:0] RegCntUnc = 12'h014;
+  localparam logic [11:0] RegCntFatal = 12'h018;
+  localparam logic [11:0] RegCntOvf = 12'h01C;
+  localparam logic [11:0] RegLogInfo = 12'h020;
+  localparam logic [11:0] RegLogAddr = 12'h024;
+  localparam logic [11:0] RegLogTime = 12'h028;
+  localparam logic [11:0] RegLogCtrl = 12'h02C;
+  localparam logic [11:0] RegTime = 12'h030;
+  localparam logic [11:0] RegAxiTmoI = 12'h040;
+  localparam logic [11:0] RegAxiTmoD = 12'h044;
+  localparam logic [11:0] RegPpTmo = 12'h048;
+  localparam logic [11:0] RegRwdtLimit = 12'h04C;
+  localparam logic [11:0] RegWdtCtrl = 12'h050;
+  localparam logic [11:0] RegWdtTimeout = 12'h054;
+  localparam logic [11:0] RegWdtWindow = 12'h058;
+  localparam logic [11:0] RegWdtRefresh = 12'h05C;
+  localparam logic [11:0] RegWdtStatus = 12'h060;
+  localparam logic [11:0] RegInjAxi = 12'h070;
+  localparam logic [11:0] RegInjPp = 12'h074;
+  localparam logic [11:0] RegInjMemCtrl = 12'h078;
+  localparam logic [11:0] RegInjMemAddr = 12'h07C;
+  localparam logic [11:0] RegInjMemBits = 12'h080;
+  localparam logic [11:0] RegScrubIntvl = 12'h084;
+
+  // Reset values
+  localparam logic [3:0] NmiEnReset = 4'b1110;  // UNC, FATAL, WDT
+  localparam logic [2:0] SafeEnReset = 3'b100;  // FATAL
+  localparam logic [15:0] AxiTmoReset = 16'd1024;
+  localparam logic [15:0] PpTmoReset = 16'd256;
+  localparam logic [23:0] WdtTimeoutReset = 24'd50_000;  // 1 ms of the 50 MHz watchdog clock
+
+  // Enable bits of NMI_EN and SAFE_EN
+  localparam int unsigned EnCorr = 0;
+  localparam int unsigned EnUnc = 1;
+  localparam int unsigned EnFatal = 2;
+  localparam int unsigned EnWdt = 3;
+
+  // Watchdog refresh keys, written in this order
+  localparam logic [31:0] WdtKey1 = 32'h5555_AAAA;
+  localparam logic [31:0] WdtKey2 = 32'hAAAA_5555;
+
+  // ---------------------------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned TmoBits = 16;  // AXI and peripheral limits
+  localparam int unsigned RwdtBits = 24;  // retire-watchdog limit
+  localparam int unsigned WdtBits = 24;  // windowed-watchdog counter
+  localparam int unsigned ScrubBits = 16;  // scrubber interval
+  localparam int unsigned FaultSources = 16;  // event inputs of the collector
+
+  // Event inputs of the collector (doc/fault.rst, "Event sources")
+  localparam int unsigned SrcItcm = 0;  // 0..3: fetch, core, AXI, scrubber
+  localparam int unsigned SrcDtcm = 4;  // 4..7
+  localparam int unsigned SrcIcache = 8;
+  localparam int unsigned SrcDcache = 9;
+  localparam int unsigned SrcLsu = 10;
+  localparam int unsigned SrcAxiI = 11;
+  localparam int unsigned SrcAxiD = 12;
+  localparam int unsigned SrcPeriph = 13;
+  localparam int unsigned SrcRetireWdt = 14;
+  localparam int unsigned SrcWindowWdt = 15;
+
+  // ---------------------------------------------------------------------------------------------
+  // Encodings
+  // ---------------------------------------------------------------------------------------------
+  // INJ_AXI field per master
+  typedef enum logic [1:0] {
+    AXI_INJ_NONE   = 2'd0,
+    AXI_INJ_SLVERR = 2'd1,
+    AXI_INJ_DECERR = 2'd2,
+    AXI_INJ_DROP   = 2'd3   // missing response: the address never reaches the port
+  } axi_inj_e;
+
+  // INJ_PP
+  typedef enum logic [1:0] {
+    PP_INJ_NONE    = 2'd0,
+    PP_INJ_ERROR   = 2'd1,
+    PP_INJ_TIMEOUT = 2'd2,
+    PP_INJ_RSVD    = 2'd3   // as none
+  } pp_inj_e;
+
+  // Log entry class
+  typedef enum logic [1:0] {
+    CLASS_NONE        = 2'd0,
+    CLASS_CORRECTED   = 2'd1,
+    CLASS_UNCORRECTED = 2'd2,
+    CLASS_FATAL       = 2'd3
+  } fault_class_e;
+
+  // AXI event syndrome bits
+  localparam int unsigned AxiSynInjected = 2;
+  localparam int unsigned AxiSynStray = 3;
+  localparam int unsigned AxiSynNoAddr = 4;
+
+  // Peripheral event syndrome
+  localparam logic [1:0] PpSynTimeout = 2'd1;
+  localparam logic [1:0] PpSynError = 2'd2;
+  localparam int unsigned PpSynInjected = 2;
+  localparam int unsigned PpSynWrite = 3;
+
+  // Windowed-watchdog fault syndrome
+  localparam int unsigned WdtSynExpired = 0;
+  localparam int unsigned WdtSynEarly = 1;
+  localparam int unsigned WdtSynBadKey = 2;
+  localparam int unsigned WdtSynSecond = 3;
+
+  // Memory injection targets (INJ_MEM_CTRL.TARGET)
+  localparam int unsigned InjTargets = 6;
+  localparam logic [2:0] InjItcm = 3'd0;
+  localparam logic [2:0] InjDtcm = 3'd1;
+  localparam logic [2:0] InjIcacheData = 3'd2;
+  localparam logic [2:0] InjIcacheTag = 3'd3;
+  localparam logic [2:0] InjDcacheData = 3'd4;
+  localparam logic [2:0] InjDcacheTag = 3'd5;
+
+  // ---------------------------------------------------------------------------------------------
+  // Internal structs
+  // ---------------------------------------------------------------------------------------------
+  // Windowed-watchdog configuration, sent whole into the watchdog domain.
+  typedef struct packed {
+    logic               en;
+    logic [WdtBits-1:0] timeout;
+    logic [WdtBits-1:0] window;
+  } wdt_cfg_t;
+
+  // One refresh into the watchdog domain.
+  typedef struct packed {
+    logic bad_key;  // wrong key: a fault
+  } wdt_refresh_t;
+
+  // One fault out of the watchdog domain.
+  typedef struct packed {
+    logic [3:0] syndrome;  // WdtSyn* bits
+  } wdt_fault_t;
+
+  // One stored log entry.
+  typedef struct packed {
+    fault_class_e           cls;
+    ib_if_pkg::ib_err_src_e src;
+    logic [31:0]            addr;
+    logic [6:0]             syndrome;
+    logic [1:0]             way;
+    logic [3:0]             id;
+    logic [3:0]             be;
+    logic                   master;
+    logic [31:0]            time_stamp;
+  } log_entry_t;
+
+  // Class of an event: the highest flag set.
+  function automatic fault_class_e event_class(logic fatal, logic uncorrected, logic corrected);
+    if (fatal) return CLASS_FATAL;
+    if (uncorrected) return CLASS_UNCORRECTED;
+    if (corrected) return CLASS_CORRECTED;
+    return CLASS_NONE;
+  endfunction
+
+endpackage
