@@ -1,0 +1,46 @@
+# Unit tests of the fault collector (rtl/fault). From the repository root:
+#   make -f dv/tb_fault/tb_fault.mk build/test/fault/<name>.result
+# Each test builds with Verilator into $(BUILD)/test/fault/<name>/, runs from random initial
+# state on a fixed seed with assertions on, and writes its last "PASS <name>" or "FAIL <name>"
+# line to the .result file; a failed build, a crash, a failed assertion or a log without a
+# verdict gives a FAIL line.
+TESTS_FAULT := tb_fault_axi
+
+BUILD ?= build
+VERILATOR ?= verilator
+TB_FAULT_SEED ?= 1
+TB_FAULT_OUT := $(BUILD)/test/fault
+
+# -Wno-SYNCASYNCNET: the RTL's assertions use `disable iff (!rst_ni)` on the asynchronous reset.
+# -Wno-UNUSEDPARAM: the packages' constants that a test does not use.
+# -Wno-PINCONNECTEMPTY: outputs left open on purpose (as in lint/verilator.vlt).
+# -Wno-MULTIDRIVEN -Wno-BLKSEQ: the benches drive their stimulus at the falling edge and clear
+#   a taken offer at the rising edge, in procedural blocks with blocking model updates.
+# -Wno-UNUSEDSIGNAL -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC: bench bookkeeping in int arithmetic.
+TB_FAULT_VFLAGS := --binary --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM \
+  -Wno-PINCONNECTEMPTY -Wno-MULTIDRIVEN -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-WIDTHEXPAND \
+  -Wno-WIDTHTRUNC \
+  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2
+TB_FAULT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_FAULT_SEED)
+TB_FAULT_FILES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/fault/fault.f
+
+TEST_RESULTS_UNITS += $(TESTS_FAULT:%=$(TB_FAULT_OUT)/%.result)
+
+.PHONY: test-fault
+test-fault: $(TESTS_FAULT:%=$(TB_FAULT_OUT)/%.result)
+	@cat $^
+
+$(TB_FAULT_OUT)/%.result: FORCE
+	@mkdir -p $(TB_FAULT_OUT)/$*
+	@d=$(TB_FAULT_OUT)/$*; \
+	if $(VERILATOR) $(TB_FAULT_VFLAGS) $(TB_FAULT_FILES) dv/tb_fault/$*.sv \
+	    --top-module $* --Mdir $$d -o $* > $$d/build.log 2>&1; then \
+	  $$d/$* $(TB_FAULT_RUN_FLAGS) > $$d/sim.log 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $$d/sim.log | tail -n 1 > $@; \
+	  [ -s $@ ] || echo "FAIL $* (no verdict, see $$d/sim.log)" > $@; \
+	else \
+	  echo "FAIL $* (build failed, see $$d/build.log)" > $@; \
+	fi; \
+	cat $@
+
+FORCE:
