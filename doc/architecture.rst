@@ -146,7 +146,7 @@ PMP            TOR and NAPOT, fetch and memory stages (later)    ``rtl/csr``
 Interrupt ctrl prioritized vectored nesting, machine timer       ``rtl/irq``
                (later)
 Debug          run control over APB4 (later)                     ``rtl/debug``
-Fault coll.    timeouts, watchdogs, error logs (later)           ``rtl/fault``
+Fault coll.    timeouts, watchdogs, error logs, injection        ``rtl/fault``
 ============== ================================================= ===========================
 
 Interfaces between units

@@ -90,13 +90,15 @@ Event queue and log
 **Input registers.** Each source input has one holding register. An event on input *i* is
 taken into it when it is empty or when its content moves on in the same cycle; otherwise the
 event is dropped and ``CNT_OVF.QUEUE_DROP`` counts it. A round-robin arbiter (``ib_arb_rr``)
-picks one full holding register a cycle; its event leaves the queue in that cycle. An event
-therefore waits at most 16 cycles in the queue, and a source that sends one event in each of
-two consecutive cycles loses none of them while no other source is busy.
+picks one full holding register a cycle; its event leaves the queue in that cycle and reaches
+the log through a pipeline register in the next. An event therefore waits at most 16 cycles
+in the queue, and a source that sends one event in each of two consecutive cycles loses none
+of them while no other source is busy.
 
 **Log.** The log is a FIFO of ``Cfg.FaultLogEntries`` entries (8 in ftl, 4 in channel). The
 event that leaves the queue is counted in the counter of its class (``CNT_CORR``, ``CNT_UNC``,
-``CNT_FATAL``) and written at the tail of the log with the timestamp ``TIME`` of that cycle.
+``CNT_FATAL``) and written at the tail of the log, one cycle after it left the queue, with the
+timestamp ``TIME`` of the cycle it left the queue.
 When the log is full the event is not stored and ``CNT_OVF.LOG_OVF`` counts it (it is still
 counted in its class counter). Software reads the oldest entry at ``LOG_INFO``, ``LOG_ADDR``,
 ``LOG_TIME`` and removes it by writing ``LOG_CTRL.POP``; ``LOG_CTRL.CLEAR`` empties the log.
@@ -143,18 +145,22 @@ never give it). Rules:
    port from there until the port accepts it; the register takes the next request in the
    cycle the port accepts the current one. The address therefore reaches the port one cycle
    after the cache offered it.
-3. **Write data.** W beats pass in the order of the taken AWs. A W beat passes to the port
+3. **Write data.** W beats pass in the order of the taken AWs, through a two-entry skid
+   buffer (one cycle of latency, one beat a cycle). The unit takes a W beat from the cache
    only once its AW was taken (one cycle after the AW handshake at the cache side at the
-   earliest); AWVALID at the port does not wait for WVALID and the reverse.
+   earliest); AWVALID at the port does not wait for WVALID and the reverse, and W beats may
+   reach the port before their AW (padding, rule 6).
 4. **Counter.** Each slot counts cycles from the cycle after its address was taken. The
    counter restarts (value 1 in the next cycle) on every cycle of progress of the slot: the
    address accepted by the port, an R beat of the slot taken by the cache (reads), a W beat
-   of the slot accepted by the port or a B of the slot taken by the cache (writes). While the port
-   offers a response beat (R or B) of the slot that the cache has not taken yet, the counter
-   holds. The limit is ``AXI_TMO_I`` or ``AXI_TMO_D`` (cycles, 16 bits); 0 disables the
+   of the slot taken from the cache into the skid buffer or a B of the slot taken by the cache
+   (writes; the dropped W beats of an expired or absorbed write are no progress). While the
+   port offers a response beat (R or B) of the slot that the cache has not taken yet, the
+   counter holds. The limit is ``AXI_TMO_I`` or ``AXI_TMO_D`` (cycles, 16 bits); 0 disables the
    timeout.
-5. **Expiry.** A slot expires in a cycle when its counter equals the limit, its response is
-   not complete, and the port does not offer a response beat of its ID in that cycle. The
+5. **Expiry.** A slot expires in a cycle when its counter is at or above the limit, the cache
+   has not had its last response beat, and the port does not offer a response beat of its ID
+   in that cycle (a limit lowered below a running counter expires the slot at once). The
    counter is at the limit ``limit`` cycles after the last progress, so the expiry comes at
    most ``limit`` cycles after the address was taken or the last beat moved. **Same-cycle
    rule: a response beat the port offers in the cycle the limit is reached wins**: it is
@@ -189,8 +195,8 @@ never give it). Rules:
     report bit; the slot is not reused before its reports have been sent. One report a cycle
     leaves the unit on its event output, from a register loaded in the cycle after the report
     bit was set at the earliest. Order: timeout reports first (read slots, then write slots,
-    lowest first), then error reports (same order), then the stray reports (read, write). A
-    stray response while the stray report of that channel is still waiting is not reported.
+    lowest first), then the read channel's error reports (lowest slot first) and its stray
+    report, then the write channel's. A stray response while the stray report of that channel is still waiting is not reported.
     A timeout is therefore on the collector's input at most 1 + (number of slots) cycles
     after the expiry (9 with ``Cfg.AxiMaxReads`` = 4 on the data master), and ``fault_nmi``
     rises in the cycle after that: with the limit *N* the NMI of a response that never comes
@@ -234,20 +240,23 @@ while the pins answer in time: the pins see the request, the load-store unit see
    Every timeout is logged (syndrome 1). The event leaves the unit from a register, in the
    cycle after the completion; ``fault_nmi`` rises one cycle later. A late answer after a
    timeout is not logged.
-5. **Injection** (``INJ_PP``: 0 none, 1 error, 2 timeout). The next request that starts takes
-   the armed mode (the field reads 0 from the next cycle) and does not reach the pins. With
+5. **Injection** (``INJ_PP``: 0 none, 1 error, 2 timeout; 3 is not taken and acts as 0).
+   The next request that starts takes the armed mode (the field reads 0 from the next cycle)
+   and does not reach the pins. With
    error it completes one cycle after its start with ``err``; with timeout it completes at its
    limit with ``err`` (with the limit 0: never). Both are logged with syndrome bit 2.
 
 Retire watchdog
 ~~~~~~~~~~~~~~~
 
-The counter counts cycles in which no instruction retires (no ``valid`` record on the retire
-port) while the core is awake: not waiting in ``wfi`` (``core_sleep``), not halted by debug
-(input tied to 0 until the debug module exists) and with ``fetch_enable_i`` high. A
-retirement, sleep, halt or ``fetch_enable_i`` low resets it to 0. When it reaches
-``RWDT_LIMIT`` (24 bits, 0 disables; reset value 0) the watchdog sends one fatal event with
-the PC of the last retired instruction and then stays silent until the next retirement.
+The counter counts cycles in which no instruction retires (no ``valid`` record, trap records
+included, on the retire port) while the core is awake: not waiting in ``wfi``
+(``core_sleep``), not halted by debug (input tied to 0 until the debug module exists) and with
+``fetch_enable_i`` high. A retirement, sleep, halt or ``fetch_enable_i`` low resets it to 0.
+After ``RWDT_LIMIT`` such cycles in a row (24 bits, 0 disables; reset value 0) the next one
+fires: the watchdog sends one fatal event with the PC of the last retired instruction (0 if
+none since reset), on its output one cycle later, and then stays silent until the next
+retirement. The reset value 0 keeps the watchdog off while the host loads the TCMs.
 
 Windowed watchdog
 ~~~~~~~~~~~~~~~~~
@@ -266,10 +275,10 @@ among them wins). Faults come back through a third one. Both domains must be res
   counter.
 * **Refresh.** Software writes ``WDT_REFRESH`` = 0x5555_AAAA and then 0xAAAA_5555 (other
   registers may be written in between). The second key sends a refresh. A write of any other
-  value, or of the second key without the first, sends a wrong-key refresh. While disabled,
-  refreshes are ignored.
-* **Window.** A refresh with the counter at or above ``WDT_WINDOW`` and below
-  ``WDT_TIMEOUT`` is valid: the counter restarts at 0 and the first-fault state clears. A
+  value, of the second key without the first, or of the first key twice, sends a wrong-key
+  refresh. While disabled, refreshes are ignored.
+* **Window.** ``WDT_WINDOW`` must be below ``WDT_TIMEOUT``; a timeout of 0 faults at once. A
+  refresh with the counter at or above ``WDT_WINDOW`` and below ``WDT_TIMEOUT`` is valid: the counter restarts at 0 and the first-fault state clears. A
   refresh with the counter below ``WDT_WINDOW`` (early) or with a wrong key is a fault; so is
   the counter reaching ``WDT_TIMEOUT`` (no refresh in time). After every fault the counter
   restarts at 0.
@@ -312,8 +321,8 @@ Offset Name             Access Lock  Reset        Fields
                                                   pending, [15:8] LOG_COUNT (entries held)
 0x004  ``CTRL``         RW           0            [0] LOCK: write 1 sets, stays until reset;
                                                   [1] SAFE_FORCE: write 1 sets
-                                                  ``safe_state_o``; reads 0. Allowed while
-                                                  locked
+                                                  ``safe_state_o``. Reads 0 (the lock shows in
+                                                  ``STATUS.LOCKED``). Allowed while locked
 0x008  ``NMI_EN``       RW     L     0x0000_000E  [0] CORR, [1] UNC, [2] FATAL, [3] WDT
 0x00C  ``SAFE_EN``      RW     L     0x0000_0004  [0] CORR, [1] UNC, [2] FATAL
 0x010  ``CNT_CORR``     RW           0            corrected events, saturating at
@@ -364,11 +373,60 @@ read of ``WDT_STATUS`` shows the watchdog domain two to three cycles late.
 Software
 --------
 
-``sw/include/ib_fault.h`` gives the offsets and fields; ``sw/ib_drv.c`` has
-``ib_fault_log_pop``, ``ib_fault_wdt_refresh``, ``ib_fault_wdt_start`` and
-``ib_fault_lock``.
+``sw/include/ib_fault.h`` gives the offsets and fields and the driver calls
+``ib_fault_log_pop``, ``ib_fault_wdt_start``, ``ib_fault_wdt_refresh`` and ``ib_fault_lock``
+(inline functions).
+
+Integration in this state
+-------------------------
+
+In ``ib_top`` the timeout units sit between the caches' AXI masters and the ``iaxi_`` and
+``daxi_`` ports, and between the core's peripheral port and the ``pp_`` pins; the collector
+drives ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` and the core's NMI (``nmi_i ||
+fault_nmi``). Until the units they connect to are built, these are tied off in ``ib_top``
+(``doc/known-issues.rst``): the caches' masters are idle, the system-register bus does not
+reach the registers (every register keeps its reset value: AXI timeouts 1024 cycles, the
+peripheral timeout 256 cycles, both watchdogs off), the cache and load-store unit events are
+zero, no memory takes an injection, and ``scrub_interval`` is not connected (the TCMs scrub
+at ``Cfg.TcmScrubInterval``). The TCMs' error events are logged.
 
 What was run
 ------------
 
-See the end of this page once the unit bench runs (``dv/tb_fault``).
+``make -f dv/tb_fault/tb_fault.mk build/test/fault/<test>.result`` (also part of ``make
+test``), Verilator with assertions on, random initial state, seed 1:
+
+* ``tb_fault_axi``: the data-master unit (ftl configuration, four read and four write slots)
+  against a model written from the rules above. Random reads and writes on eight IDs with
+  bursts of one to eight beats, random backpressure on both sides, responder gaps early, one
+  cycle before the limit, at the limit, one cycle after it and much later, 3 % error
+  responses; a reset in the middle of the traffic; limits 12, 3 and 0; then directed SLVERR,
+  DECERR and missing-response injection, stray R and B beats, and a late response that keeps
+  its ID quarantined. Checked: every beat passed unchanged or completed with SLVERR by the
+  model's expiry, RLAST, no interleaving at the cache, the B only after the last W, W beats at
+  the port equal to the cache's or padded with WSTRB = 0 after an expiry, no second
+  transaction of an ID, and every event with its deadline (a timeout on the event output at
+  most 1 + 2 x ``AxiMaxReads`` cycles after the expiry). The last run counted 7678
+  transactions, 5165 timeouts, 187 beats offered exactly at the limit and 7750 padded beats.
+  The instruction-master variant (``HasWrite`` = 0) is elaborated by ``make lint`` and ``make
+  elab`` only.
+* ``tb_fault_log``: ``ib_fault`` through its register port: reset values, access errors, the
+  configuration outputs, one event (NMI one cycle after it, ``fault_o``, pop), an event on
+  all 14 inputs in one cycle (the log holds ``FaultLogEntries`` of them, the rest count as log
+  overflow, every entry matches a sent event), a 40-cycle flood (counted + dropped = sent),
+  two consecutive events of one source, fatal events and the sticky outputs, reset,
+  ``SAFE_EN`` and ``NMI_EN``, the memory, AXI and peripheral injection registers, the lock,
+  and the retire watchdog (no event with retirements, none while asleep or with fetch
+  disabled, one fatal event with the last PC after a stall).
+* ``tb_fault_wdt``: the windowed watchdog at 50 MHz beside a 425 MHz core clock: refreshes
+  in the window, first and second fault without refresh (the first within 8 watchdog cycles
+  of the timeout), early refresh, a valid refresh clearing the first-fault state, a wrong
+  key, the first key twice, ``SAFE_EN`` = 0 with the second fault, ``NMI_EN.WDT``, disable
+  and lock.
+* ``tb_fault_pp``: the peripheral unit: answers after 1, 6, 9, 10 (the limit) and 11 cycles,
+  error answers, a pins answer that never comes with a request waiting behind it, the late
+  answer releasing the waiting request, injected error and timeout, and limit 0.
+
+Not run: a top-level test of the collector (the system-register bus and the caches are not in
+this tree), the NMI bound at the top level (``make bench`` has no ``axi_timeout_nmi_cycles``
+yet), formal proofs and coverage.

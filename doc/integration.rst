@@ -106,8 +106,10 @@ and ``nmi_i``, both in the core clock domain: synchronize asynchronous sources b
 Faults
 ~~~~~~
 
-``fault_o`` (a fault was logged), ``fault_fatal_o`` (an uncorrectable fault was logged) and
-``safe_state_o`` (the complex requests the safe state), in the core clock domain.
+``fault_o`` (high while the fault collector's log holds an entry), ``fault_fatal_o`` (a
+fatal event arrived: lost data or a watchdog; set until reset) and ``safe_state_o`` (the
+complex requests the safe state; set until reset), in the core clock domain
+(``doc/fault.rst``).
 
 Clocking and reset sequence
 ---------------------------
@@ -154,8 +156,8 @@ AXI data master                  ``awvalid_o`` = ``wvalid_o`` = ``arvalid_o`` = 
                                  = ``rready_o`` = 1, other outputs 0
 APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o`` = 1 in the
                                  access phase: every access completes at once with an error
-Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0
-Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` goes straight to the core
+Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` reaches the core ORed with
+                                 the fault collector's NMI
 Fetch outside ITCM               instruction access fault
 Data access outside the TCMs and access fault
 the peripheral window

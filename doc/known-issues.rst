@@ -19,9 +19,14 @@ Features not yet built
   no machine external, timer or software interrupt. The NMI input reaches the core.
 * Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
   halt request to end its wait yet.
-* Fault collector (timeouts, retire watchdog, windowed watchdog, error logs, error injection,
-  safe state): not built; ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` stay low and the
-  TCMs' error events are not logged anywhere at the top level.
+* Fault collector, connections not yet made (``doc/fault.rst``, "Integration in this
+  state"): its registers are not reachable by software until the system-register bus
+  (``ib_sysreg_bus``) exists, so every register keeps its reset value (AXI timeouts 1024
+  cycles, peripheral timeout 256 cycles, both watchdogs off, no injection); the I-cache,
+  D-cache and load-store unit events are tied to zero; no TCM or cache takes the injection
+  outputs; ``scrub_interval`` is not connected; the debug-halt input of the retire watchdog is
+  tied to 0. No top-level test of the fault collector exists yet, and ``make bench`` does not
+  measure ``axi_timeout_nmi_cycles`` (the AXI masters are idle in this tree).
 
 * Peripheral wait states and errors: ``pp_ready_i`` and ``pp_err_i`` are ports of ``ib_top``,
   but the load-store unit still completes every access in one cycle and ignores both.
@@ -30,11 +35,14 @@ Data loss and hangs that these leave open
 -----------------------------------------
 
 * A byte or halfword store whose read-modify-write finds a double-bit error in its TCM word
-  writes nothing (the store has retired, so it cannot trap) and is reported only on the TCM's
-  error-event interface (``doc/tcm.rst``). Until the fault collector logs that event, the lost
-  store is silent at the top level.
-* No AXI or peripheral timeout and no retire watchdog exist yet (fault collector), so nothing
-  bounds a hang of the core in time.
+  writes nothing (the store has retired, so it cannot trap). The fault collector logs the
+  TCM's fatal event and raises ``fault_fatal_o``, ``safe_state_o`` and the NMI, but software
+  cannot read the log entry until the system-register bus exists.
+* The peripheral timeout unit completes a request waiting past its limit with ``err``, but the
+  load-store unit still completes every peripheral access in one cycle and ignores ``ready``
+  and ``err`` (above), so a peripheral that stalls is not yet turned into an access fault.
+  The retire watchdog is off at reset and cannot be turned on until the system-register bus
+  exists, so no hang of the core is bounded in time yet in this tree.
 
 Failing tests
 -------------
@@ -51,6 +59,18 @@ Missed targets
 
 Weaknesses found by tests, probes or reading
 --------------------------------------------
+
+* AXI timeout units (``doc/fault.rst``): one outstanding transaction per ID and direction (a
+  cache that reuses one ID for several outstanding reads is held to one at a time); AR and AW
+  take one cycle more on the way to the port; the completion of an expired read waits while
+  another read burst is open at the cache, up to one more limit; a late response that never
+  comes keeps its slot and ID blocked until reset (there is no register to release it).
+* The collector's NMI reaches the core as ``nmi_i || fault_nmi`` and the core takes an NMI on
+  a rising edge, so fault NMIs are not seen while ``nmi_i`` is held high.
+* Under a flood from many sources at once the collector's one holding register per source
+  drops events; they are counted in ``CNT_OVF.QUEUE_DROP`` but not logged or classed.
+* The windowed watchdog's crossings assume that ``rst_ni`` and ``wdt_rst_ni`` are asserted
+  together; a reset of one domain alone can lose or repeat a configuration or a fault.
 
 * A load fully covered by a buffered byte or halfword store into a word with a double-bit error
   takes the buffered bytes without a fault in the RTL, while the reference model faults; the

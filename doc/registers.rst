@@ -98,3 +98,9 @@ Behaviour
   instruction, 3 breakpoint (``mtval`` = pc), 4/6 load/store address misaligned, 5/7
   load/store access fault (``mtval`` = the address), 8 ``ecall`` from U-mode, 11 ``ecall``
   from M-mode.
+
+Core-local registers
+--------------------
+
+The registers of the system-register window at 0x5000_0000 are given with their units: the
+fault collector's (block 2) in ``doc/fault.rst``, "Register map".

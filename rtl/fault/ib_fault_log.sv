@@ -1,12 +1,13 @@
 // ib_fault_log: event queue, severity counters and error log of the fault collector.
 //
 // Each of the Sources inputs has one holding register; a round-robin arbiter moves one held
-// event a cycle into the log, a FIFO of Entries entries with the timestamp of that cycle. An
+// event a cycle, through a pipeline register, into the log, a FIFO of Entries entries, with
+// the timestamp of the cycle it left its holding register. An
 // event that finds its holding register full is dropped and counted; an event that finds the
 // log full is counted as log overflow. Class counters count every event that leaves the
 // queue (doc/fault.rst, "Event queue and log").
-// Latency: an event is in its holding register the cycle after it arrives and in the log one
-// to Sources cycles later. Handshakes: none; pop_i and clear_i are one-cycle commands (clear
+// Latency: an event is in its holding register the cycle after it arrives and in the log two
+// to Sources + 1 cycles later. Handshakes: none; pop_i and clear_i are one-cycle commands (clear
 // wins over pop and over the write of the same cycle).
 module ib_fault_log #(
   parameter int unsigned  Entries = 8,
@@ -102,6 +103,26 @@ module ib_fault_log #(
 
   assign sel_valid = (hold_valid_q != '0);
 
+  // Pipeline register between the arbiter and the log: the selected event and its timestamp.
+  logic   pipe_valid_q;
+  event_t pipe_event_q;
+  logic [31:0] pipe_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= 1'b0;
+    end else begin
+      pipe_valid_q <= sel_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sel_valid) begin
+      pipe_event_q <= sel_event;
+      pipe_time_q <= time_i;
+    end
+  end
+
   always_comb begin
     sel_event = '0;
     for (int unsigned i = 0; i < Sources; i++) begin
@@ -112,6 +133,12 @@ module ib_fault_log #(
   // ---------------------------------------------------------------------------------------------
   // Log FIFO
   // ---------------------------------------------------------------------------------------------
+  fault_class_e pipe_class;
+
+  assign pipe_class = event_class(
+    pipe_event_q.fatal, pipe_event_q.uncorrected, pipe_event_q.corrected
+  );
+
   entry_t mem_q[Entries];
   ptr_t   wr_ptr_q;
   ptr_t   rd_ptr_q;
@@ -126,20 +153,20 @@ module ib_fault_log #(
   assign full = (count_q == count_t'(Entries));
   assign empty = (count_q == '0);
   assign do_pop = pop_i && !empty && !clear_i;
-  assign do_write = sel_valid && (!full || do_pop) && !clear_i;
-  assign overflow = sel_valid && full && !do_pop && !clear_i;
+  assign do_write = pipe_valid_q && (!full || do_pop) && !clear_i;
+  assign overflow = pipe_valid_q && full && !do_pop && !clear_i;
 
   always_comb begin
     new_entry = '0;
-    new_entry.cls = event_class(sel_event.fatal, sel_event.uncorrected, sel_event.corrected);
-    new_entry.src = sel_event.src;
-    new_entry.addr = sel_event.addr;
-    new_entry.syndrome = sel_event.syndrome;
-    new_entry.way = sel_event.way;
-    new_entry.id = sel_event.id;
-    new_entry.be = sel_event.be;
-    new_entry.master = sel_event.master;
-    new_entry.time_stamp = time_i;
+    new_entry.cls = pipe_class;
+    new_entry.src = pipe_event_q.src;
+    new_entry.addr = pipe_event_q.addr;
+    new_entry.syndrome = pipe_event_q.syndrome;
+    new_entry.way = pipe_event_q.way;
+    new_entry.id = pipe_event_q.id;
+    new_entry.be = pipe_event_q.be;
+    new_entry.master = pipe_event_q.master;
+    new_entry.time_stamp = pipe_time_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,10 +197,7 @@ module ib_fault_log #(
   // ---------------------------------------------------------------------------------------------
   // Counters (saturating; a clear wins over an increment of the same cycle)
   // ---------------------------------------------------------------------------------------------
-  fault_class_e     sel_class;
   logic [DropW-1:0] drops;
-
-  assign sel_class = event_class(sel_event.fatal, sel_event.uncorrected, sel_event.corrected);
 
   always_comb begin
     drops = '0;
@@ -190,17 +214,17 @@ module ib_fault_log #(
     end else begin
       if (cnt_corr_clear_i) begin
         cnt_corr_o <= '0;
-      end else if (sel_valid && (sel_class == CLASS_CORRECTED) && (cnt_corr_o != '1)) begin
+      end else if (pipe_valid_q && (pipe_class == CLASS_CORRECTED) && (cnt_corr_o != '1)) begin
         cnt_corr_o <= cnt_corr_o + 32'd1;
       end
       if (cnt_unc_clear_i) begin
         cnt_unc_o <= '0;
-      end else if (sel_valid && (sel_class == CLASS_UNCORRECTED) && (cnt_unc_o != '1)) begin
+      end else if (pipe_valid_q && (pipe_class == CLASS_UNCORRECTED) && (cnt_unc_o != '1)) begin
         cnt_unc_o <= cnt_unc_o + 32'd1;
       end
       if (cnt_fatal_clear_i) begin
         cnt_fatal_o <= '0;
-      end else if (sel_valid && (sel_class == CLASS_FATAL) && (cnt_fatal_o != '1)) begin
+      end else if (pipe_valid_q && (pipe_class == CLASS_FATAL) && (cnt_fatal_o != '1)) begin
         cnt_fatal_o <= cnt_fatal_o + 32'd1;
       end
     end

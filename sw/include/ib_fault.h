@@ -1,0 +1,160 @@
+// ib_fault.h: registers of the fault collector (system-register block 2) and driver calls.
+//
+// Offsets, fields and rules are those of doc/fault.rst, "Register map". Every access is a
+// 32-bit word access in M-mode; others raise an access fault.
+#ifndef IB_FAULT_H
+#define IB_FAULT_H
+
+#include <stdint.h>
+
+#define IB_FAULT_BASE 0x50002000u
+
+// Register offsets
+#define IB_FAULT_STATUS 0x000u
+#define IB_FAULT_CTRL 0x004u
+#define IB_FAULT_NMI_EN 0x008u
+#define IB_FAULT_SAFE_EN 0x00Cu
+#define IB_FAULT_CNT_CORR 0x010u
+#define IB_FAULT_CNT_UNC 0x014u
+#define IB_FAULT_CNT_FATAL 0x018u
+#define IB_FAULT_CNT_OVF 0x01Cu
+#define IB_FAULT_LOG_INFO 0x020u
+#define IB_FAULT_LOG_ADDR 0x024u
+#define IB_FAULT_LOG_TIME 0x028u
+#define IB_FAULT_LOG_CTRL 0x02Cu
+#define IB_FAULT_TIME 0x030u
+#define IB_FAULT_AXI_TMO_I 0x040u
+#define IB_FAULT_AXI_TMO_D 0x044u
+#define IB_FAULT_PP_TMO 0x048u
+#define IB_FAULT_RWDT_LIMIT 0x04Cu
+#define IB_FAULT_WDT_CTRL 0x050u
+#define IB_FAULT_WDT_TIMEOUT 0x054u
+#define IB_FAULT_WDT_WINDOW 0x058u
+#define IB_FAULT_WDT_REFRESH 0x05Cu
+#define IB_FAULT_WDT_STATUS 0x060u
+#define IB_FAULT_INJ_AXI 0x070u
+#define IB_FAULT_INJ_PP 0x074u
+#define IB_FAULT_INJ_MEM_CTRL 0x078u
+#define IB_FAULT_INJ_MEM_ADDR 0x07Cu
+#define IB_FAULT_INJ_MEM_BITS 0x080u
+#define IB_FAULT_SCRUB_INTVL 0x084u
+
+// STATUS
+#define IB_FAULT_STATUS_FAULT (1u << 0)
+#define IB_FAULT_STATUS_FATAL (1u << 1)
+#define IB_FAULT_STATUS_SAFE (1u << 2)
+#define IB_FAULT_STATUS_LOCKED (1u << 3)
+#define IB_FAULT_STATUS_NMI_PENDING (1u << 4)
+#define IB_FAULT_STATUS_LOG_COUNT(v) (((v) >> 8) & 0xFFu)
+
+// CTRL
+#define IB_FAULT_CTRL_LOCK (1u << 0)
+#define IB_FAULT_CTRL_SAFE_FORCE (1u << 1)
+
+// NMI_EN and SAFE_EN
+#define IB_FAULT_EN_CORR (1u << 0)
+#define IB_FAULT_EN_UNC (1u << 1)
+#define IB_FAULT_EN_FATAL (1u << 2)
+#define IB_FAULT_EN_WDT (1u << 3)  // NMI_EN only
+
+// LOG_INFO
+#define IB_FAULT_LOG_VALID (1u << 31)
+#define IB_FAULT_LOG_CLASS(v) (((v) >> 28) & 0x3u)  // 1 corrected, 2 uncorrected, 3 fatal
+#define IB_FAULT_LOG_SRC(v) (((v) >> 24) & 0xFu)
+#define IB_FAULT_LOG_SYNDROME(v) (((v) >> 16) & 0x7Fu)
+#define IB_FAULT_LOG_ID(v) (((v) >> 12) & 0xFu)
+#define IB_FAULT_LOG_BE(v) (((v) >> 8) & 0xFu)
+#define IB_FAULT_LOG_WAY(v) (((v) >> 4) & 0x3u)
+#define IB_FAULT_LOG_MASTER(v) ((v) & 0x1u)
+
+// Event sources (LOG_INFO.SRC)
+#define IB_FAULT_SRC_ITCM_FETCH 0u
+#define IB_FAULT_SRC_ITCM_CORE 1u
+#define IB_FAULT_SRC_ITCM_AXI 2u
+#define IB_FAULT_SRC_ITCM_SCRUB 3u
+#define IB_FAULT_SRC_DTCM_CORE 4u
+#define IB_FAULT_SRC_DTCM_AXI 5u
+#define IB_FAULT_SRC_DTCM_SCRUB 6u
+#define IB_FAULT_SRC_ICACHE 7u
+#define IB_FAULT_SRC_DCACHE 8u
+#define IB_FAULT_SRC_AXI_TIMEOUT 9u
+#define IB_FAULT_SRC_PERIPH 10u
+#define IB_FAULT_SRC_RETIRE_WDT 11u
+#define IB_FAULT_SRC_WINDOW_WDT 12u
+#define IB_FAULT_SRC_AXI_WRITE 13u
+#define IB_FAULT_SRC_TCM_RMW 14u
+#define IB_FAULT_SRC_AXI_READ 15u
+
+// LOG_CTRL
+#define IB_FAULT_LOG_POP (1u << 0)
+#define IB_FAULT_LOG_CLEAR (1u << 1)
+
+// WDT_STATUS
+#define IB_FAULT_WDT_ENABLED (1u << 0)
+#define IB_FAULT_WDT_FIRST (1u << 1)
+#define IB_FAULT_WDT_CFG_BUSY (1u << 2)
+#define IB_FAULT_WDT_KEY1 0x5555AAAAu
+#define IB_FAULT_WDT_KEY2 0xAAAA5555u
+
+// INJ_AXI fields (instruction master in [1:0], data master in [5:4]) and INJ_PP
+#define IB_FAULT_INJ_AXI_SLVERR 1u
+#define IB_FAULT_INJ_AXI_DECERR 2u
+#define IB_FAULT_INJ_AXI_NO_RESPONSE 3u
+#define IB_FAULT_INJ_AXI_I(mode) ((mode) << 0)
+#define IB_FAULT_INJ_AXI_D(mode) ((mode) << 4)
+#define IB_FAULT_INJ_PP_ERROR 1u
+#define IB_FAULT_INJ_PP_TIMEOUT 2u
+
+// INJ_MEM_CTRL
+#define IB_FAULT_INJ_MEM_ARM (1u << 31)
+#define IB_FAULT_INJ_MEM_TWO (1u << 8)
+#define IB_FAULT_INJ_MEM_ON_WRITE (1u << 4)
+#define IB_FAULT_INJ_ITCM 0u
+#define IB_FAULT_INJ_DTCM 1u
+#define IB_FAULT_INJ_ICACHE_DATA 2u
+#define IB_FAULT_INJ_ICACHE_TAG 3u
+#define IB_FAULT_INJ_DCACHE_DATA 4u
+#define IB_FAULT_INJ_DCACHE_TAG 5u
+
+// One logged event.
+typedef struct {
+  uint32_t info;  // LOG_INFO; 0 when the log was empty
+  uint32_t addr;
+  uint32_t time;
+} ib_fault_entry_t;
+
+static inline uint32_t ib_fault_read(uint32_t offset) {
+  return *(volatile uint32_t *)(uintptr_t)(IB_FAULT_BASE + offset);
+}
+
+static inline void ib_fault_write(uint32_t offset, uint32_t value) {
+  *(volatile uint32_t *)(uintptr_t)(IB_FAULT_BASE + offset) = value;
+}
+
+// Reads and removes the oldest log entry; returns 0 when the log was empty.
+static inline int ib_fault_log_pop(ib_fault_entry_t *entry) {
+  entry->info = ib_fault_read(IB_FAULT_LOG_INFO);
+  if ((entry->info & IB_FAULT_LOG_VALID) == 0) return 0;
+  entry->addr = ib_fault_read(IB_FAULT_LOG_ADDR);
+  entry->time = ib_fault_read(IB_FAULT_LOG_TIME);
+  ib_fault_write(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+  return 1;
+}
+
+// Starts the windowed watchdog: timeout and window in watchdog-clock cycles.
+static inline void ib_fault_wdt_start(uint32_t timeout, uint32_t window) {
+  ib_fault_write(IB_FAULT_WDT_TIMEOUT, timeout);
+  ib_fault_write(IB_FAULT_WDT_WINDOW, window);
+  ib_fault_write(IB_FAULT_WDT_CTRL, 1u);
+}
+
+// Refreshes the windowed watchdog with the two-key sequence.
+static inline void ib_fault_wdt_refresh(void) {
+  ib_fault_write(IB_FAULT_WDT_REFRESH, IB_FAULT_WDT_KEY1);
+  ib_fault_write(IB_FAULT_WDT_REFRESH, IB_FAULT_WDT_KEY2);
+}
+
+// Freezes the lockable registers until reset.
+static inline void ib_fault_lock(void) { ib_fault_write(IB_FAULT_CTRL, IB_FAULT_CTRL_LOCK); }
+
+#endif  // IB_FAULT_H

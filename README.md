@@ -17,8 +17,9 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
             |   | SECDED,RMW |        +--------------+          | SECDED,RMW   |     |
             |   +------------+                                  +--------------+     |
  pp_* <-----|   peripheral port (32-bit, single cycle)                               |
- iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, debug, fault collector: |
- dbg APB <->|   not built yet (doc/known-issues.rst)                                 |
+ iaxi,daxi<-|   AXI and peripheral timeouts, watchdogs, error log: fault collector   |
+ dbg APB <->|   I-cache, D-cache, PMP, interrupt controller, debug:                  |
+            |   not built yet (doc/known-issues.rst)                                 |
             +-------------------------------------------------------------------------+
 ```
 
@@ -47,6 +48,11 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   core, AXI slave and scrubber with starvation counters.
 - AXI4 slave into both TCMs (INCR and WRAP bursts, 4-bit IDs, strobes, narrow beats, several
   outstanding transactions, SLVERR and DECERR).
+- Fault collector (`doc/fault.rst`) in `ib_top`: AXI timeout units on both masters, a
+  peripheral timeout unit, retire and windowed watchdogs, a severity-classed error log that
+  takes the TCMs' events, error-injection registers, the NMI and the safe state; checked by
+  its unit benches (`dv/tb_fault`). Software cannot reach its registers until the
+  system-register bus exists (`doc/known-issues.rst`).
 - Verification: a C++ reference model over DPI checks every retirement of both slots;
   directed, constrained-random and ECC-injection programs on both configurations; Spike
   commit-log comparison; unit benches for the common cells, the execute units, the frontend
