@@ -120,7 +120,12 @@ dropped event has them too):
 the core reset. ``fault_o`` is high while the log holds at least one entry.
 
 **NMI.** ``fault_nmi`` goes to the core as ``nmi_i || fault_nmi``; the core takes an NMI on a
-rising edge. An NMI request sets a pending bit; ``fault_nmi`` is high for one cycle when the
+rising edge. At reset only fatal events and the windowed watchdog's first fault request the
+NMI (``NMI_EN`` = FATAL | WDT): they have no trap of their own. An uncorrected error of a load
+or a fetch, and an AXI error or timeout of a load, already give a precise access fault, and an
+NMI on top of it would overwrite that trap's ``mepc`` and ``mcause`` (the NMI has no state of
+its own, ``doc/backend.rst``); software that wants the NMI for uncorrected events (for
+example for AXI timeouts of write-backs and stores) sets ``NMI_EN.UNC``. An NMI request sets a pending bit; ``fault_nmi`` is high for one cycle when the
 pending bit is set and ``fault_nmi`` was low in the previous cycle, which clears the pending
 bit (unless a new request arrives in that cycle). ``fault_nmi`` is therefore high one cycle
 after the arrival of the event, and requests in consecutive cycles give one pulse every two
@@ -199,9 +204,9 @@ never give it). Rules:
     report, then the write channel's. A stray response while the stray report of that channel is still waiting is not reported.
     A timeout is therefore on the collector's input at most 1 + (number of slots) cycles
     after the expiry (9 with ``Cfg.AxiMaxReads`` = 4 on the data master), and ``fault_nmi``
-    rises in the cycle after that: with the limit *N* the NMI of a response that never comes
-    rises at most *N* + 10 cycles after the last progress of its transaction, within the
-    specification's bound of the timeout plus 16 cycles.
+    rises in the cycle after that: with the limit *N* and ``NMI_EN.UNC`` set, the NMI of a
+    response that never comes rises at most *N* + 10 cycles after the last progress of its
+    transaction, within the specification's bound of the timeout plus 16 cycles.
 11. **Injection** (``INJ_AXI``, one 2-bit field per master: 0 none, 1 SLVERR, 2 DECERR, 3
     missing response). An armed field is taken by the next transaction whose address the
     cache hands to the unit (on the data master an AR wins over an AW of the same cycle), and
@@ -323,7 +328,7 @@ Offset Name             Access Lock  Reset        Fields
                                                   [1] SAFE_FORCE: write 1 sets
                                                   ``safe_state_o``. Reads 0 (the lock shows in
                                                   ``STATUS.LOCKED``). Allowed while locked
-0x008  ``NMI_EN``       RW     L     0x0000_000E  [0] CORR, [1] UNC, [2] FATAL, [3] WDT
+0x008  ``NMI_EN``       RW     L     0x0000_000C  [0] CORR, [1] UNC, [2] FATAL, [3] WDT
 0x00C  ``SAFE_EN``      RW     L     0x0000_0004  [0] CORR, [1] UNC, [2] FATAL
 0x010  ``CNT_CORR``     RW           0            corrected events, saturating at
                                                   0xFFFF_FFFF; any write clears

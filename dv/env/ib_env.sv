@@ -75,15 +75,27 @@ class ib_env;
   endtask
 
   // At each core clock edge: the retire port, the DTCM request, the fault outputs. The fault
-  // collector is not built: the fault and safe-state outputs must stay low.
+  // collector logs the TCMs' error events (doc/fault.rst): fault_o may rise only after a TCM
+  // has reported one; no TCM event is fatal and SAFE_EN resets to fatal events only, so the
+  // fatal and safe-state outputs must stay low.
   task probe_thread();
+    bit tcm_event_seen;
+    tcm_event_seen = 1'b0;
     forever begin
       @(probe.cb);
       retire_mon.sample();
       dtcm_mon.sample();
       nmi_mon.sample();
+      if (!probe.cb.core_rst_n) tcm_event_seen = 1'b0;
+      for (int p = 0; p < 4; p++) begin
+        if (probe.cb.itcm_err_event[p].corrected || probe.cb.itcm_err_event[p].uncorrected ||
+            probe.cb.dtcm_err_event[p].corrected || probe.cb.dtcm_err_event[p].uncorrected) begin
+          tcm_event_seen = 1'b1;
+        end
+      end
       if (probe.cb.core_rst_n && fault_error == "" &&
-          (probe.cb.fault || probe.cb.fault_fatal || probe.cb.safe_state)) begin
+          ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
+           probe.cb.safe_state)) begin
         fault_error = $sformatf(
           "fault output raised (fault %0d, fatal %0d, safe state %0d)",
           probe.cb.fault,

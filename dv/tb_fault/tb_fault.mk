@@ -4,7 +4,7 @@
 # state on a fixed seed with assertions on, and writes its last "PASS <name>" or "FAIL <name>"
 # line to the .result file; a failed build, a crash, a failed assertion or a log without a
 # verdict gives a FAIL line.
-TESTS_FAULT := tb_fault_axi tb_fault_log tb_fault_wdt tb_fault_pp
+TESTS_FAULT := tb_fault_axi tb_fault_axi_i tb_fault_log tb_fault_wdt tb_fault_pp
 
 BUILD ?= build
 VERILATOR ?= verilator
@@ -23,6 +23,8 @@ TB_FAULT_VFLAGS := --binary --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-UNUSE
   --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2
 TB_FAULT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_FAULT_SEED)
 TB_FAULT_FILES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/fault/fault.f
+# Extra bench files per test (the instruction-master variant instantiates tb_fault_axi).
+TB_FAULT_EXTRA_tb_fault_axi_i := dv/tb_fault/tb_fault_axi.sv
 
 TEST_RESULTS_UNITS += $(TESTS_FAULT:%=$(TB_FAULT_OUT)/%.result)
 
@@ -33,7 +35,7 @@ test-fault: $(TESTS_FAULT:%=$(TB_FAULT_OUT)/%.result)
 $(TB_FAULT_OUT)/%.result: FORCE
 	@mkdir -p $(TB_FAULT_OUT)/$*
 	@d=$(TB_FAULT_OUT)/$*; \
-	if $(VERILATOR) $(TB_FAULT_VFLAGS) $(TB_FAULT_FILES) dv/tb_fault/$*.sv \
+	if $(VERILATOR) $(TB_FAULT_VFLAGS) $(TB_FAULT_FILES) $(TB_FAULT_EXTRA_$*) dv/tb_fault/$*.sv \
 	    --top-module $* --Mdir $$d -o $* > $$d/build.log 2>&1; then \
 	  $$d/$* $(TB_FAULT_RUN_FLAGS) > $$d/sim.log 2>&1; \
 	  grep -E '^(PASS|FAIL) ' $$d/sim.log | tail -n 1 > $@; \

@@ -7,8 +7,12 @@
 // timeout unit"): the counter, the expiry, the completion beats, the quarantine, the W
 // padding and the events with their deadline. Directed phases follow: limit 0, injection of
 // SLVERR, DECERR and a missing response, stray responses and a late response that holds its
-// ID. Prints PASS tb_fault_axi or FAIL tb_fault_axi as its last line.
-module tb_fault_axi;
+// ID. With HasWrite = 0 (tb_fault_axi_i) the same on the instruction master's read channels.
+// Prints PASS <Name> or FAIL <Name> as its last line.
+module tb_fault_axi #(
+  parameter bit    HasWrite = 1'b1,
+  parameter string Name = "tb_fault_axi"
+);
   import "DPI-C" function void exit(int code);
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -52,8 +56,8 @@ module tb_fault_axi;
     .rsp_t   (axi_rsp_t),
     .ax_t    (axi_ax_t),
     .w_t     (axi_w_t),
-    .HasWrite(1'b1),
-    .Master  (1'b0)
+    .HasWrite(HasWrite),
+    .Master  (!HasWrite)
   ) u_dut (
     .clk_i      (clk),
     .rst_ni     (rst_n),
@@ -144,7 +148,7 @@ module tb_fault_axi;
         if (aw_directed.size() != 0) begin
           slv_req.aw <= aw_directed.pop_front();
           slv_req.aw_valid <= 1'b1;
-        end else if (gen_writes && ($urandom_range(99) < 25)) begin
+        end else if (HasWrite && gen_writes && ($urandom_range(99) < 25)) begin
           slv_req.aw <= random_ax();
           slv_req.aw_valid <= 1'b1;
         end
@@ -703,7 +707,7 @@ module tb_fault_axi;
                  ));
           exp_events.delete(found);
         end
-        if (!ev.uncorrected || ev.fatal || ev.corrected || ev.master != 1'b0)
+        if (!ev.uncorrected || ev.fatal || ev.corrected || ev.master != !HasWrite)
           fail("event class or master wrong");
       end
       foreach (exp_events[j]) begin
@@ -863,21 +867,33 @@ module tb_fault_axi;
     @(negedge clk);
     inj_mode = AXI_INJ_NONE;
     drain("inject SLVERR");
-    @(negedge clk);
-    inj_mode = AXI_INJ_DECERR;
-    aw_directed.push_back(make_ax(4'd10, 32'h8000_2000, 8'd1));
-    wait (inj_taken);
-    @(negedge clk);
-    inj_mode = AXI_INJ_NONE;
-    drain("inject DECERR");
+    if (HasWrite) begin
+      @(negedge clk);
+      inj_mode = AXI_INJ_DECERR;
+      aw_directed.push_back(make_ax(4'd10, 32'h8000_2000, 8'd1));
+      wait (inj_taken);
+      @(negedge clk);
+      inj_mode = AXI_INJ_NONE;
+      drain("inject DECERR");
+    end else begin
+      @(negedge clk);
+      inj_mode = AXI_INJ_DECERR;
+      ar_directed.push_back(make_ax(4'd10, 32'h8000_2000, 8'd1));
+      wait (inj_taken);
+      @(negedge clk);
+      inj_mode = AXI_INJ_NONE;
+      drain("inject DECERR");
+    end
     @(negedge clk);
     inj_mode = AXI_INJ_DROP;
     ar_directed.push_back(make_ax(4'd11, 32'h8000_3000, 8'd2));
     wait (inj_taken);
-    @(negedge clk);
-    inj_mode = AXI_INJ_DROP;
-    aw_directed.push_back(make_ax(4'd12, 32'h8000_4000, 8'd2));
-    wait (inj_taken);
+    if (HasWrite) begin
+      @(negedge clk);
+      inj_mode = AXI_INJ_DROP;
+      aw_directed.push_back(make_ax(4'd12, 32'h8000_4000, 8'd2));
+      wait (inj_taken);
+    end
     @(negedge clk);
     inj_mode = AXI_INJ_NONE;
     drain("inject missing response");
@@ -891,7 +907,7 @@ module tb_fault_axi;
       s = '{default: 0};
       s.id = 4'd13;
       stray_r.push_back(s);
-      stray_b.push_back(s);
+      if (HasWrite) stray_b.push_back(s);
     end
     wait_cycles(50);
     drain("stray");
@@ -909,12 +925,12 @@ module tb_fault_axi;
 
     $display("reads %0d writes %0d timeouts %0d boundary beats %0d pad beats %0d", n_reads,
              n_writes, n_timeouts, n_boundary, n_pads);
-    if (n_timeouts < 50 || n_boundary < 20 || n_pads < 1)
+    if (n_timeouts < 50 || n_boundary < 20 || (HasWrite && n_pads < 1))
       fail("too few timeouts, boundary beats or pads");
     if (errors == 0) begin
-      $display("PASS tb_fault_axi");
+      $display("PASS %s", Name);
     end else begin
-      $display("FAIL tb_fault_axi (%0d errors)", errors);
+      $display("FAIL %s (%0d errors)", Name, errors);
     end
     $finish;
   end
@@ -922,7 +938,7 @@ module tb_fault_axi;
   // The whole run is bounded.
   initial begin
     #(10 * 400000);
-    $display("FAIL tb_fault_axi (time-out)");
+    $display("FAIL %s (time-out)", Name);
     $finish;
   end
 

@@ -240,7 +240,7 @@ module tb_fault_log;
     // ------------------------------------------------------------ reset values
     rd_check(RegStatus, 32'h0, "STATUS");
     rd_check(RegCtrl, 32'h0, "CTRL");
-    rd_check(RegNmiEn, 32'hE, "NMI_EN");
+    rd_check(RegNmiEn, 32'hC, "NMI_EN");
     rd_check(RegSafeEn, 32'h4, "SAFE_EN");
     rd_check(RegCntCorr, 32'h0, "CNT_CORR");
     rd_check(RegCntOvf, 32'h0, "CNT_OVF");
@@ -275,7 +275,7 @@ module tb_fault_log;
     if (!err) fail("partial write answers no err");
     wr(RegStatus, 32'h1, 1);
     wr(RegLogInfo, 32'h1, 1);
-    rd_check(RegNmiEn, 32'hE, "NMI_EN after refused writes");
+    rd_check(RegNmiEn, 32'hC, "NMI_EN after refused writes");
 
     // ------------------------------------------------------------ configuration outputs
     wr(RegAxiTmoI, 32'h0001_0123);
@@ -288,6 +288,14 @@ module tb_fault_log;
 
     // ------------------------------------------------------------ one event, NMI and fault_o
     for (int i = 0; i < Ext; i++) ev[i] = make_event(i, 2, 32'h1000_0000 + 32'(i * 4));
+    // No NMI for an uncorrected event at reset (NMI_EN.UNC clear)
+    nmi_pulses = 0;
+    send(ev, 14'h0010);
+    repeat (3) @(negedge clk);
+    if (nmi_pulses != 0) fail("NMI for an uncorrected event with NMI_EN.UNC clear");
+    wr(RegLogCtrl, 32'h2);
+    wr(RegCntUnc, 32'h0);
+    wr(RegNmiEn, 32'hE);
     nmi_pulses = 0;
     @(negedge clk);
     events[3] = ev[3];

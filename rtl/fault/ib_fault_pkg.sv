@@ -36,7 +36,9 @@ package ib_fault_pkg;
   localparam logic [11:0] RegScrubIntvl = 12'h084;
 
   // Reset values
-  localparam logic [3:0] NmiEnReset = 4'b1110;  // UNC, FATAL, WDT
+  // FATAL and WDT: events with no precise trap of their own. Uncorrected errors of a load or
+  // fetch and AXI errors of a load already trap precisely; software enables their NMI.
+  localparam logic [3:0] NmiEnReset = 4'b1100;
   localparam logic [2:0] SafeEnReset = 3'b100;  // FATAL
   localparam logic [15:0] AxiTmoReset = 16'd1024;
   localparam logic [15:0] PpTmoReset = 16'd256;
