@@ -413,8 +413,10 @@ test``), Verilator with assertions on, random initial state, seed 1:
   transaction of an ID, and every event with its deadline (a timeout on the event output at
   most 1 + 2 x ``AxiMaxReads`` cycles after the expiry). The last run counted 7678
   transactions, 5165 timeouts, 187 beats offered exactly at the limit and 7750 padded beats.
-  The instruction-master variant (``HasWrite`` = 0) is elaborated by ``make lint`` and ``make
-  elab`` only.
+  ``tb_fault_axi_i`` runs the same bench on the instruction-master variant (``HasWrite`` = 0,
+  read channels only, read injections): 2010 reads, 1701 timeouts, 182 beats at the limit.
+  Both run with 64-bit data (ftl); the 32-bit variant of channel is elaborated by ``make
+  lint`` and ``make elab`` only.
 * ``tb_fault_log``: ``ib_fault`` through its register port: reset values, access errors, the
   configuration outputs, one event (NMI one cycle after it, ``fault_o``, pop), an event on
   all 14 inputs in one cycle (the log holds ``FaultLogEntries`` of them, the rest count as log

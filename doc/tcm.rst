@@ -205,7 +205,8 @@ event (double error) with the requester that read it. ``err_event_o[0..3]`` carr
 of the fetch port, core port, AXI side and scrubber, one a cycle each, registered: an event
 appears two cycles after the grant of the access that found it (later if queued). The event
 address is the byte address of the word (``Base`` included), the syndrome is the raw 7-bit
-syndrome, and ``src`` is ``ERR_SRC_ITCM_*`` or ``ERR_SRC_DTCM_*`` (``IsItcm``).
+syndrome, and ``src`` is ``ERR_SRC_ITCM_*`` or ``ERR_SRC_DTCM_*`` (``IsItcm``). The other
+fields (``fatal``, ``way``, ``id``, ``be``, ``master``) are zero.
 
 * A single error is reported once: a second read of the same row while its correction is in
   the correction register is not reported again, and after the write-back the word is clean.

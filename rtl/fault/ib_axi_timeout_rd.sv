@@ -474,6 +474,13 @@ module ib_axi_timeout_rd #(
   a_ar_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=>
                                mst_req_o.ar_valid && $stable(mst_req_o.ar));
+  // The cache holds its AR and the port its R beat, stable, until taken.
+  a_slv_ar_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   slv_req_i.ar_valid && !slv_rsp_o.ar_ready |=>
+                                   slv_req_i.ar_valid && $stable(slv_req_i.ar));
+  a_mst_r_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  mst_rsp_i.r_valid && !mst_req_o.r_ready |=>
+                                  mst_rsp_i.r_valid && $stable(mst_rsp_i.r));
   // At most one slot per ID, so a beat finds at most one slot.
   a_hit_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit_vec));
   // A slot is never completed twice toward the cache.

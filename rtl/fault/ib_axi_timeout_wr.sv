@@ -531,6 +531,16 @@ module ib_axi_timeout_wr #(
   a_w_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
                               mst_req_o.w_valid && !mst_rsp_i.w_ready |=>
                               mst_req_o.w_valid && $stable(mst_req_o.w));
+  // The cache holds its AW and W and the port its B, stable, until taken.
+  a_slv_aw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   slv_req_i.aw_valid && !slv_rsp_o.aw_ready |=>
+                                   slv_req_i.aw_valid && $stable(slv_req_i.aw));
+  a_slv_w_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  slv_req_i.w_valid && !slv_rsp_o.w_ready |=>
+                                  slv_req_i.w_valid && $stable(slv_req_i.w));
+  a_mst_b_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  mst_rsp_i.b_valid && !mst_req_o.b_ready |=>
+                                  mst_rsp_i.b_valid && $stable(mst_rsp_i.b));
   // The order FIFO has a place for every slot.
   a_order_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                   take_o |-> order_in_ready);

@@ -347,6 +347,8 @@ module ib_tcm #(
 `endif
 
     always_comb begin
+      // Fields a TCM does not have (fatal, way, AXI ID, byte enables, master) are zero.
+      bank_event[b] = '0;
       bank_event[b].corrected = bank_ev_corrected[b];
       bank_event[b].uncorrected = bank_ev_uncorrected[b];
       bank_event[b].src = err_src(tcm_tag_e'(bank_tag[b]));
