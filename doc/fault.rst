@@ -44,23 +44,26 @@ Every source presents at most one ``ib_err_event_t`` a cycle (``doc/architecture
 ``uncorrected``, ``fatal`` is set. Its class is the highest flag set: fatal, then
 uncorrected, then corrected. The collector has 16 source inputs, numbered:
 
-====== ==================================== ========================================== =======
-Input  Source                               Events (``src``)                           Class
-====== ==================================== ========================================== =======
-0-3    ITCM fetch, core, AXI, scrubber      ``ERR_SRC_ITCM_*``, ``ERR_SRC_TCM_RMW``    as sent
-4-7    DTCM (fetch, unused), core, AXI,     ``ERR_SRC_DTCM_*``, ``ERR_SRC_TCM_RMW``    as sent
+====== ==================================== ============================================ =======
+Input  Source                               Events (``src``)                             Class
+====== ==================================== ============================================ =======
+0-3    ITCM fetch, core, AXI, scrubber      ``ERR_SRC_ITCM_*``                           as sent
+4-7    DTCM (fetch, unused), core, AXI,     ``ERR_SRC_DTCM_*``                           as sent
        scrubber
-8      I-cache                              ``ERR_SRC_ICACHE``                         as sent
-9      D-cache                              ``ERR_SRC_DCACHE``                         as sent
-10     load-store unit (``lsu_err_event``)  as sent (a failed imprecise store)         as sent
-11     instruction AXI timeout unit         ``ERR_SRC_AXI_TIMEOUT``, ``ERR_SRC_AXI_READ`` unc.
-12     data AXI timeout unit                ``ERR_SRC_AXI_TIMEOUT``, ``ERR_SRC_AXI_READ``, unc.
-                                            ``ERR_SRC_AXI_WRITE``
-13     peripheral timeout unit              ``ERR_SRC_PERIPH_TIMEOUT``                 unc.
-14     retire watchdog                      ``ERR_SRC_RETIRE_WDT``                     fatal
-15     windowed watchdog                    ``ERR_SRC_WINDOW_WDT``                     unc. first,
-                                                                                       fatal second
-====== ==================================== ========================================== =======
+8      I-cache                              ``ERR_SRC_ICACHE``                           as sent
+9      D-cache                              ``ERR_SRC_DCACHE``                           as sent
+10     load-store unit (``lsu_err_event``)  as sent (a failed imprecise store)           as sent
+11     instruction AXI timeout unit         ``ERR_SRC_AXI_TIMEOUT``,                     unc.
+                                            ``ERR_SRC_AXI_READ``
+12     data AXI timeout unit                ``ERR_SRC_AXI_TIMEOUT``,                     unc.
+                                            ``ERR_SRC_AXI_READ``, ``ERR_SRC_AXI_WRITE``
+13     peripheral timeout unit              ``ERR_SRC_PERIPH_TIMEOUT``                   unc.
+14     retire watchdog                      ``ERR_SRC_RETIRE_WDT``                       fatal
+15     windowed watchdog                    ``ERR_SRC_WINDOW_WDT``                       unc.
+                                                                                         first,
+                                                                                         fatal
+                                                                                         second
+====== ==================================== ============================================ =======
 
 The AXI timeout units are the source of every AXI error event: a SLVERR or DECERR read or
 write response is logged by them (with the transaction's address), so the caches do not
@@ -433,6 +436,12 @@ test``), Verilator with assertions on, random initial state, seed 1:
 * ``tb_fault_pp``: the peripheral unit: answers after 1, 6, 9, 10 (the limit) and 11 cycles,
   error answers, a pins answer that never comes with a request waiting behind it, the late
   answer releasing the waiting request, injected error and timeout, and limit 0.
+
+At the top level every existing test of ``make test`` runs with the collector and its
+timeout units in ``ib_top``; the environment checks that ``fault_o`` rises only after a TCM
+has reported an error event and that ``fault_fatal_o`` and ``safe_state_o`` stay low (no TCM
+event is fatal; ``SAFE_EN`` resets to fatal events only). The ECC tests thus drive the TCMs'
+events into the collector, but nothing reads the log back at the top level.
 
 Not run: a top-level test of the collector (the system-register bus and the caches are not in
 this tree), the NMI bound at the top level (``make bench`` has no ``axi_timeout_nmi_cycles``

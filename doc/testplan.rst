@@ -17,8 +17,8 @@ port at full rate by definition), and under a cycle watchdog (``+timeout``; the 
 bounds its first phase by its random run length, the drains of DMA and APB by their own
 limits). A test
 passes only when the program writes tohost with code 0, the model agrees with every
-retirement, no agent reports a protocol or data error, the fault outputs stay low, and the
-model's and the test bench's retirement counts agree.
+retirement, no agent reports a protocol or data error, the fault outputs keep the rule of the
+check ``idle`` below, and the model's and the test bench's retirement counts agree.
 
 Checks
 ------
@@ -38,7 +38,8 @@ axi        slave-port responses: BRESP/RRESP as the specification requires (OKAY
 periph     peripheral-port protocol: no read and write in one cycle, word-aligned addresses in
            the window, byte enables on writes; read data sampled in the cycle after the request
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
-idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
+idle       the AXI masters issue no request (no cache is built); ``fault_o`` rises only after
+           a TCM error event, ``fault_fatal_o`` and ``safe_state_o`` stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
 sva        the concurrent assertions of the RTL (``--assert``)
@@ -229,6 +230,14 @@ throughput, backpressure, ecc, ecc_random, outside, icache, predictor, predictor
 rewrite on ftl and channel, predictor_nested on ftl only (its four control-transfer sites need
 four BTB ways); what each checks is in the header of ``dv/tb_frontend/fe_test_<name>.svh``.
 
+The fault collector has its own benches (``dv/tb_fault``, ``make test-fault``):
+``tb_fault_axi`` and ``tb_fault_axi_i`` (AXI timeout unit of the data and instruction
+masters against a model of ``doc/fault.rst``, responses early, at the limit, past it and
+never, injection, stray responses, quarantine), ``tb_fault_log`` (registers, event queue and
+log, counters, NMI, sticky outputs, lock, injection registers, retire watchdog),
+``tb_fault_wdt`` (windowed watchdog on two clocks) and ``tb_fault_pp`` (peripheral timeout);
+``doc/fault.rst``, "What was run", lists what each checks.
+
 Cover points
 ------------
 
@@ -271,9 +280,10 @@ The first list below is the plan the covergroups were written from.
   pair a faulting instruction with a store, so the store follows it one issue cycle behind),
   with the maskable interrupts once the interrupt controller lands. A DMA write to a reserved
   DTCM block between LR and SC: ``lrsc_dma``. A double-bit error on a wrong-path fetch, which
-  must not trap: ``ecc_fetch``. Planned with their units: a dirty eviction racing a
-  clean-by-address operation (D-cache); a late AXI response in the cycle its timeout fires
-  (fault collector).
+  must not trap: ``ecc_fetch``. A late AXI response in the cycle its timeout fires: in the
+  unit bench ``tb_fault_axi`` (beats offered exactly at the limit win; the top-level test
+  waits for the caches). Planned with its unit: a dirty eviction racing a clean-by-address
+  operation (D-cache).
 
 What CI runs
 ------------
