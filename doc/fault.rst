@@ -128,11 +128,14 @@ NMI (``NMI_EN`` = FATAL | WDT): they have no trap of their own. An uncorrected e
 or a fetch, and an AXI error or timeout of a load, already give a precise access fault, and an
 NMI on top of it would overwrite that trap's ``mepc`` and ``mcause`` (the NMI has no state of
 its own, ``doc/backend.rst``); software that wants the NMI for uncorrected events (for
-example for AXI timeouts of write-backs and stores) sets ``NMI_EN.UNC``. An NMI request sets a pending bit; ``fault_nmi`` is high for one cycle when the
-pending bit is set and ``fault_nmi`` was low in the previous cycle, which clears the pending
-bit (unless a new request arrives in that cycle). ``fault_nmi`` is therefore high one cycle
-after the arrival of the event, and requests in consecutive cycles give one pulse every two
-cycles, each a rising edge. Several requests between two pulses give one pulse.
+example for AXI timeouts of write-backs and stores) sets ``NMI_EN.UNC``.
+
+An NMI request in a cycle in which ``fault_nmi`` is low makes ``fault_nmi`` high for the next
+cycle; a request in a cycle in which ``fault_nmi`` is high sets a pending bit, which makes
+``fault_nmi`` high again one cycle after it fell (and clears). ``fault_nmi`` is therefore high
+one cycle after the arrival of the event, every pulse is one cycle long and a rising edge,
+requests in consecutive cycles give one pulse every two cycles, and several requests while a
+pulse is pending give one pulse.
 
 Timeouts
 --------
@@ -204,7 +207,8 @@ never give it). Rules:
     leaves the unit on its event output, from a register loaded in the cycle after the report
     bit was set at the earliest. Order: timeout reports first (read slots, then write slots,
     lowest first), then the read channel's error reports (lowest slot first) and its stray
-    report, then the write channel's. A stray response while the stray report of that channel is still waiting is not reported.
+    report, then the write channel's. A stray response while the stray report of that
+    channel is still waiting is not reported.
     A timeout is therefore on the collector's input at most 1 + (number of slots) cycles
     after the expiry (9 with ``Cfg.AxiMaxReads`` = 4 on the data master), and ``fault_nmi``
     rises in the cycle after that: with the limit *N* and ``NMI_EN.UNC`` set, the NMI of a
@@ -286,10 +290,10 @@ among them wins). Faults come back through a third one. Both domains must be res
   value, of the second key without the first, or of the first key twice, sends a wrong-key
   refresh. While disabled, refreshes are ignored.
 * **Window.** ``WDT_WINDOW`` must be below ``WDT_TIMEOUT``; a timeout of 0 faults at once. A
-  refresh with the counter at or above ``WDT_WINDOW`` and below ``WDT_TIMEOUT`` is valid: the counter restarts at 0 and the first-fault state clears. A
-  refresh with the counter below ``WDT_WINDOW`` (early) or with a wrong key is a fault; so is
-  the counter reaching ``WDT_TIMEOUT`` (no refresh in time). After every fault the counter
-  restarts at 0.
+  refresh with the counter at or above ``WDT_WINDOW`` and below ``WDT_TIMEOUT`` is valid: the
+  counter restarts at 0 and the first-fault state clears. A refresh with the counter below
+  ``WDT_WINDOW`` (early) or with a wrong key is a fault; so is the counter reaching
+  ``WDT_TIMEOUT`` (no refresh in time). After every fault the counter restarts at 0.
 * **First and second fault.** A fault with the first-fault state clear sets it and sends an
   uncorrected event (NMI by ``NMI_EN.WDT`` or ``NMI_EN.UNC``). A fault with it set sends a
   fatal event with syndrome bit 3, which asserts ``safe_state_o`` whatever ``SAFE_EN``.
