@@ -429,7 +429,8 @@ test``), Verilator with assertions on, random initial state, seed 1:
   all 14 inputs in one cycle (the log holds ``FaultLogEntries`` of them, the rest count as log
   overflow, every entry matches a sent event), a 40-cycle flood (counted + dropped = sent),
   two consecutive events of one source, fatal events and the sticky outputs, reset,
-  ``SAFE_EN`` and ``NMI_EN``, the memory, AXI and peripheral injection registers, the lock,
+  ``SAFE_EN`` and ``NMI_EN`` (the pulse count of events in consecutive cycles), the memory,
+  AXI and peripheral injection registers, the lock,
   and the retire watchdog (no event with retirements, none while asleep or with fetch
   disabled, one fatal event with the last PC after a stall).
 * ``tb_fault_wdt``: the windowed watchdog at 50 MHz beside a 425 MHz core clock: refreshes
@@ -440,6 +441,12 @@ test``), Verilator with assertions on, random initial state, seed 1:
 * ``tb_fault_pp``: the peripheral unit: answers after 1, 6, 9, 10 (the limit) and 11 cycles,
   error answers, a pins answer that never comes with a request waiting behind it, the late
   answer releasing the waiting request, injected error and timeout, and limit 0.
+
+Six one-line faults planted by hand in copies of the RTL were each caught by its bench: the
+same-cycle rule of the peripheral unit, the early-refresh check of the windowed watchdog, the
+reuse of a holding register in the cycle it is emptied, WSTRB of the padding beats, the NMI
+pending bit (caught once ``tb_fault_log`` counted the pulses exactly) and the ID check of the
+read slots. They are not part of ``make test``.
 
 At the top level every existing test of ``make test`` runs with the collector and its
 timeout units in ``ib_top``; the environment checks that ``fault_o`` rises only after a TCM

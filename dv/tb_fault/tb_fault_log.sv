@@ -451,8 +451,18 @@ module tb_fault_log;
     end
     events = '0;
     repeat (6) @(negedge clk);
-    if (nmi_pulses < 2 || nmi_pulses > 4)
-      fail($sformatf("%0d NMI pulses for 4 events in 4 cycles", nmi_pulses));
+    // Pulses one cycle after the first, third and (from the pending bit) fifth arrival cycle
+    if (nmi_pulses != 3) fail($sformatf("%0d NMI pulses for 4 events in 4 cycles", nmi_pulses));
+    // Two events in consecutive cycles: the second is pending and gives a second pulse
+    nmi_pulses = 0;
+    @(negedge clk);
+    for (int c = 0; c < 2; c++) begin
+      events[2] = make_event(2, 2, 32'h5000_3000 + 32'(c * 4));
+      @(negedge clk);
+    end
+    events = '0;
+    repeat (6) @(negedge clk);
+    if (nmi_pulses != 2) fail($sformatf("%0d NMI pulses for 2 events in 2 cycles", nmi_pulses));
     wr(RegLogCtrl, 32'h2);
 
     // ------------------------------------------------------------ injection registers
