@@ -14,6 +14,7 @@ Ibadan-CPU
    lsu
    tcm
    dcache
+   fault
    registers
    model
    verification

@@ -99,13 +99,6 @@ Behaviour
   load/store access fault (``mtval`` = the address), 8 ``ecall`` from U-mode, 11 ``ecall``
   from M-mode.
 
-Cache-control registers
------------------------
-
-System-register block 3, at 0x5000_3000 (``ib_cache_ctrl``, ``doc/dcache.rst``). Responses
-come in the cycle after the request; ``err`` is a precise load or store access fault.
-
-====== ========== ====== ===== ===========================================================
 Offset Name       Access Reset Fields
 ====== ========== ====== ===== ===========================================================
 0x000  DC_CMD     W      0     a write with byte 0 enabled starts a whole D-cache
@@ -121,3 +114,17 @@ Offset Name       Access Reset Fields
 A command written while an operation or a ``fence.i`` sequence runs, a write to STATUS, any
 other offset and any U-mode access answer ``err``. Software writes a command and polls STATUS
 until bits [2:0] read 0.
+=======
+Core-local registers
+--------------------
+
+The registers of the system-register window at 0x5000_0000 are given with their units: the
+fault collector's (block 2) in ``doc/fault.rst``, "Register map".
+
+Cache-control registers
+-----------------------
+
+System-register block 3, at 0x5000_3000 (``ib_cache_ctrl``, ``doc/dcache.rst``). Responses
+come in the cycle after the request; ``err`` is a precise load or store access fault.
+
+====== ========== ====== ===== ====================================================

@@ -7,5 +7,6 @@
 -f rtl/lsu/lsu.f
 -f rtl/tcm/tcm.f
 -f rtl/dcache/dcache.f
+-f rtl/fault/fault.f
 -f rtl/core/core.f
 -f rtl/top/top.f

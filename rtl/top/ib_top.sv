@@ -225,6 +225,7 @@ module ib_top #(
   ib_err_event_t    lsu_err_event;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
+  logic             fault_nmi;
 
   // Boot inputs come from the SoC with most of a cycle spent outside the complex: register
   // them once, so that no path runs from a pin through the fetch request into the ITCM macros.
@@ -290,22 +291,42 @@ module ib_top #(
     .irq_m_ext_i           (1'b0),
     .irq_m_timer_i         (1'b0),
     .irq_m_soft_i          (1'b0),
-    .nmi_i                 (nmi_i),
+    .nmi_i                 (nmi_i || fault_nmi),
     .core_sleep_o          (core_sleep),
     .retire_o              (retire)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Peripheral port
+  // Peripheral port: the peripheral timeout unit sits between the core and the pins
   // ---------------------------------------------------------------------------------------------
-  assign pp_rd_o = periph_req.rd;
-  assign pp_wr_o = periph_req.wr;
-  assign pp_addr_o = periph_req.addr;
-  assign pp_be_o = periph_req.be;
-  assign pp_wdata_o = periph_req.wdata;
-  assign periph_rsp.rdata = pp_rdata_i;
-  assign periph_rsp.ready = pp_ready_i;
-  assign periph_rsp.err = pp_err_i;
+  ib_periph_req_t pp_req;
+  ib_periph_rsp_t pp_rsp;
+  logic [ib_fault_pkg::TmoBits-1:0] pp_tmo_limit;
+  ib_fault_pkg::pp_inj_e pp_inj_mode;
+  logic             pp_inj_taken;
+  ib_err_event_t    periph_err_event;
+
+  ib_periph_timeout u_periph_timeout (
+    .clk_i      (clk_i),
+    .rst_ni     (core_rst_n),
+    .core_req_i (periph_req),
+    .core_rsp_o (periph_rsp),
+    .pin_req_o  (pp_req),
+    .pin_rsp_i  (pp_rsp),
+    .limit_i    (pp_tmo_limit),
+    .inj_mode_i (pp_inj_mode),
+    .inj_taken_o(pp_inj_taken),
+    .event_o    (periph_err_event)
+  );
+
+  assign pp_rd_o = pp_req.rd;
+  assign pp_wr_o = pp_req.wr;
+  assign pp_addr_o = pp_req.addr;
+  assign pp_be_o = pp_req.be;
+  assign pp_wdata_o = pp_req.wdata;
+  assign pp_rsp.rdata = pp_rdata_i;
+  assign pp_rsp.ready = pp_ready_i;
+  assign pp_rsp.err = pp_err_i;
 
   // ---------------------------------------------------------------------------------------------
   // TCMs and the AXI slave into them
@@ -328,10 +349,7 @@ module ib_top #(
   logic             dtcm_init_done;
   logic             itcm_snoop_valid;
   logic [31:0]      itcm_snoop_addr;
-  logic [31:0]      scrub_interval;
-
-  // Until the fault collector is built: the scrubbers run at the configured interval.
-  assign scrub_interval = Cfg.TcmScrubInterval;
+  logic [31:0]      scrub_interval;    // from the fault collector's register (16 bits)
 
   ib_tcm #(
     .Cfg         (Cfg),
@@ -481,25 +499,109 @@ module ib_top #(
   assign sysreg_rsp = '{rdata: '0, err: 1'b1};
 
   // ---------------------------------------------------------------------------------------------
-  // AXI instruction master: idle until the I-cache is built
+  // AXI instruction and data masters: each cache's master reaches its port through an AXI
+  // timeout unit
   // ---------------------------------------------------------------------------------------------
-  assign iaxi_arid_o = '0;
-  assign iaxi_araddr_o = '0;
-  assign iaxi_arlen_o = '0;
-  assign iaxi_arsize_o = '0;
-  assign iaxi_arburst_o = AXI_BURST_INCR;
-  assign iaxi_arlock_o = 1'b0;
-  assign iaxi_arcache_o = '0;
-  assign iaxi_arprot_o = '0;
-  assign iaxi_arqos_o = '0;
-  assign iaxi_arvalid_o = 1'b0;
-  assign iaxi_rready_o = 1'b1;
+  axi_req_t      icache_axi_req;
+  axi_rsp_t      icache_axi_rsp;
+  axi_req_t      dcache_axi_req;
+  axi_rsp_t      dcache_axi_rsp;
+  axi_req_t      iaxi_req;
+  axi_rsp_t      iaxi_rsp;
+  axi_req_t      daxi_req;
+  axi_rsp_t      daxi_rsp;
+  logic [ib_fault_pkg::TmoBits-1:0] iaxi_tmo_limit;
+  logic [ib_fault_pkg::TmoBits-1:0] daxi_tmo_limit;
+  ib_fault_pkg::axi_inj_e iaxi_inj_mode;
+  ib_fault_pkg::axi_inj_e daxi_inj_mode;
+  logic          iaxi_inj_taken;
+  logic          daxi_inj_taken;
+  ib_err_event_t iaxi_err_event;
+  ib_err_event_t daxi_err_event;
 
+  // Until the I-cache is built: its master is idle.
+  assign icache_axi_req = '{
+      ar: '{burst: AXI_BURST_INCR, default: '0},
+      r_ready: 1'b1,
+      b_ready: 1'b1,
+      default: '0
+    };
+
+  ib_axi_timeout #(
+    .Cfg     (Cfg),
+    .req_t   (axi_req_t),
+    .rsp_t   (axi_rsp_t),
+    .ax_t    (axi_ax_t),
+    .w_t     (axi_w_t),
+    .HasWrite(1'b0),
+    .Master  (1'b1)
+  ) u_iaxi_timeout (
+    .clk_i      (clk_i),
+    .rst_ni     (core_rst_n),
+    .slv_req_i  (icache_axi_req),
+    .slv_rsp_o  (icache_axi_rsp),
+    .mst_req_o  (iaxi_req),
+    .mst_rsp_i  (iaxi_rsp),
+    .limit_i    (iaxi_tmo_limit),
+    .inj_mode_i (iaxi_inj_mode),
+    .inj_taken_o(iaxi_inj_taken),
+    .event_o    (iaxi_err_event)
+  );
+
+  ib_axi_timeout #(
+    .Cfg     (Cfg),
+    .req_t   (axi_req_t),
+    .rsp_t   (axi_rsp_t),
+    .ax_t    (axi_ax_t),
+    .w_t     (axi_w_t),
+    .HasWrite(1'b1),
+    .Master  (1'b0)
+  ) u_daxi_timeout (
+    .clk_i      (clk_i),
+    .rst_ni     (core_rst_n),
+    .slv_req_i  (dcache_axi_req),
+    .slv_rsp_o  (dcache_axi_rsp),
+    .mst_req_o  (daxi_req),
+    .mst_rsp_i  (daxi_rsp),
+    .limit_i    (daxi_tmo_limit),
+    .inj_mode_i (daxi_inj_mode),
+    .inj_taken_o(daxi_inj_taken),
+    .event_o    (daxi_err_event)
+  );
+
+  // Instruction master: flat ports <-> bundle (read channels only)
+  assign iaxi_arid_o = iaxi_req.ar.id;
+  assign iaxi_araddr_o = iaxi_req.ar.addr;
+  assign iaxi_arlen_o = iaxi_req.ar.len;
+  assign iaxi_arsize_o = iaxi_req.ar.size;
+  assign iaxi_arburst_o = iaxi_req.ar.burst;
+  assign iaxi_arlock_o = iaxi_req.ar.lock;
+  assign iaxi_arcache_o = iaxi_req.ar.cache;
+  assign iaxi_arprot_o = iaxi_req.ar.prot;
+  assign iaxi_arqos_o = iaxi_req.ar.qos;
+  assign iaxi_arvalid_o = iaxi_req.ar_valid;
+  assign iaxi_rready_o = iaxi_req.r_ready;
+  always_comb begin
+    iaxi_rsp = '0;
+    iaxi_rsp.ar_ready = iaxi_arready_i;
+    iaxi_rsp.r.id = iaxi_rid_i;
+    iaxi_rsp.r.data = iaxi_rdata_i;
+    iaxi_rsp.r.resp = iaxi_rresp_i;
+    iaxi_rsp.r.last = iaxi_rlast_i;
+    iaxi_rsp.r_valid = iaxi_rvalid_i;
+  end
+
+  // Data master: flat ports <-> bundle
   // ---------------------------------------------------------------------------------------------
   // D-cache and cache-control registers
   // ---------------------------------------------------------------------------------------------
   logic           cache_sysreg_req_valid;
   ib_sysreg_req_t sysreg_blk_req;
+  ib_err_event_t  dcache_err_event;
+  ib_err_inject_t dcache_inject_data;
+  ib_err_inject_t dcache_inject_tag;
+  logic           dcache_inject_data_done;
+  logic           dcache_inject_tag_done;
   ib_sysreg_rsp_t cache_sysreg_rsp;
   logic           dcache_maint_valid;
   ib_maint_req_t  dcache_maint_req;
@@ -510,23 +612,8 @@ module ib_top #(
   ib_maint_req_t  icache_maint_req;
   logic           icache_maint_ready;
   logic           icache_maint_done;
-  axi_req_t       dcache_axi_req;
-  axi_rsp_t       dcache_axi_rsp;
-  axi_req_t       daxi_req;
-  axi_rsp_t       daxi_rsp;
-  ib_err_event_t  dcache_err_event;
-  ib_err_inject_t dcache_inject_data;
-  ib_err_inject_t dcache_inject_tag;
-  logic           dcache_inject_data_done;
-  logic           dcache_inject_tag_done;
 
-  // Until the system-register bus is built:
-  assign cache_sysreg_req_valid = 1'b0;
-  assign sysreg_blk_req = '0;
 
-  // Until the fault collector is built:
-  assign dcache_inject_data = '0;
-  assign dcache_inject_tag = '0;
 
   ib_dcache #(
     .Cfg        (Cfg),
@@ -597,10 +684,6 @@ module ib_top #(
   assign icache_maint_ready = 1'b1;
   assign icache_maint_done = icache_maint_done_q;
 
-  // AXI data master: bundle <-> flat ports
-  assign daxi_req = dcache_axi_req;
-  assign dcache_axi_rsp = daxi_rsp;
-
   assign daxi_awid_o = daxi_req.aw.id;
   assign daxi_awaddr_o = daxi_req.aw.addr;
   assign daxi_awlen_o = daxi_req.aw.len;
@@ -648,10 +731,84 @@ module ib_top #(
   assign dbg_pslverr_o = dbg_psel_i && dbg_penable_i;
 
   // ---------------------------------------------------------------------------------------------
-  // Fault outputs: the fault collector is not built
+  // Fault collector
   // ---------------------------------------------------------------------------------------------
-  assign fault_o = 1'b0;
-  assign fault_fatal_o = 1'b0;
-  assign safe_state_o = 1'b0;
+  logic            fault_sysreg_req_valid;
+  ib_sysreg_rsp_t  fault_sysreg_rsp;
+  ib_err_event_t   icache_err_event;
+  ib_err_inject_t  itcm_inject;
+  ib_err_inject_t  dtcm_inject;
+  ib_err_inject_t  icache_inject_data;
+  ib_err_inject_t  icache_inject_tag;
+  logic            itcm_inject_done;
+  logic            dtcm_inject_done;
+  logic            icache_inject_data_done;
+  logic            icache_inject_tag_done;
+  logic [ib_fault_pkg::ScrubBits-1:0] fault_scrub_interval;
+  ib_err_event_t [ib_fault_pkg::SrcRetireWdt-1:0] fault_events;
+
+  // Until ib_sysreg_bus is built: no request reaches the fault collector's or the cache
+  // controller's registers.
+  assign fault_sysreg_req_valid = 1'b0;
+  assign cache_sysreg_req_valid = 1'b0;
+  assign sysreg_blk_req = '0;
+
+  // Until the I-cache is built: no events.
+  assign icache_err_event = '0;
+
+  // Until the TCMs and the I-cache take error injection: no injection completes.
+  assign itcm_inject_done = 1'b0;
+  assign dtcm_inject_done = 1'b0;
+  assign icache_inject_data_done = 1'b0;
+  assign icache_inject_tag_done = 1'b0;
+
+  // Event inputs in the order of doc/fault.rst, "Event sources".
+  assign fault_events = {periph_err_event, daxi_err_event, iaxi_err_event, lsu_err_event,
+                         dcache_err_event, icache_err_event, dtcm_err_event, itcm_err_event};
+
+  // The scrubbers of both TCMs run at the interval of the fault collector's register.
+  assign scrub_interval = 32'(fault_scrub_interval);
+  ib_fault #(
+    .Cfg(Cfg)
+  ) u_fault (
+    .clk_i                    (clk_i),
+    .rst_ni                   (core_rst_n),
+    .wdt_clk_i                (wdt_clk_i),
+    .wdt_rst_ni               (wdt_rst_n),
+    .sysreg_req_valid_i       (fault_sysreg_req_valid),
+    .sysreg_req_i             (sysreg_blk_req),
+    .sysreg_rsp_o             (fault_sysreg_rsp),
+    .event_i                  (fault_events),
+    .retire_i                 (retire),
+    .fetch_enable_i           (fetch_enable_i),
+    .core_sleep_i             (core_sleep),
+    .dbg_halted_i             (1'b0),
+    .axi_tmo_i_o              (iaxi_tmo_limit),
+    .axi_tmo_d_o              (daxi_tmo_limit),
+    .pp_tmo_o                 (pp_tmo_limit),
+    .inj_axi_i_o              (iaxi_inj_mode),
+    .inj_axi_i_taken_i        (iaxi_inj_taken),
+    .inj_axi_d_o              (daxi_inj_mode),
+    .inj_axi_d_taken_i        (daxi_inj_taken),
+    .inj_pp_o                 (pp_inj_mode),
+    .inj_pp_taken_i           (pp_inj_taken),
+    .itcm_inject_o            (itcm_inject),
+    .itcm_inject_done_i       (itcm_inject_done),
+    .dtcm_inject_o            (dtcm_inject),
+    .dtcm_inject_done_i       (dtcm_inject_done),
+    .icache_inject_data_o     (icache_inject_data),
+    .icache_inject_data_done_i(icache_inject_data_done),
+    .icache_inject_tag_o      (icache_inject_tag),
+    .icache_inject_tag_done_i (icache_inject_tag_done),
+    .dcache_inject_data_o     (dcache_inject_data),
+    .dcache_inject_data_done_i(dcache_inject_data_done),
+    .dcache_inject_tag_o      (dcache_inject_tag),
+    .dcache_inject_tag_done_i (dcache_inject_tag_done),
+    .scrub_interval_o         (fault_scrub_interval),
+    .fault_nmi_o              (fault_nmi),
+    .fault_o                  (fault_o),
+    .fault_fatal_o            (fault_fatal_o),
+    .safe_state_o             (safe_state_o)
+  );
 
 endmodule
