@@ -14,6 +14,7 @@ Ibadan-CPU
    lsu
    tcm
    registers
+   irq
    model
    verification
    testplan

@@ -1,0 +1,330 @@
+Interrupt controller, machine timer and system-register bus
+============================================================
+
+This page is the specification of three units and of the core's side of interrupt entry:
+
+* ``ib_sysreg_bus`` (``rtl/sysreg``): the fabric of the core-local register window at
+  0x5000_0000;
+* ``ib_irq_ctrl`` (``rtl/irq``): ``Cfg.IrqSources`` prioritized, vectored interrupt sources
+  with level or edge trigger and hardware nesting (block 0 of the window);
+* ``ib_mtimer`` (``rtl/irq``): the 64-bit machine timer ``mtime``/``mtimecmp`` and the
+  machine software interrupt ``msip`` (block 1);
+* the interrupt entry, ``mret`` and the nesting stack as the core sees them (``ib_wb_stage``,
+  ``ib_csr``).
+
+The controller's register model follows the interrupt controller of the reference document
+*VSRV1 and VSRV2 RISC-V Cores: Architecture, Design and Implementation*, section "IRQ
+Registers" (status, pending, enable, acknowledge, set and clear enable, vector and
+master-enable registers), widened to 64 sources in two words and extended with trigger
+modes, software set of pending, priorities, per-source handler addresses, a threshold, a
+current level and a nesting stack. Every rule below is normative: the reference model and the
+tests are written from it.
+
+Notation: ``N`` = ``Cfg.IrqSources`` (64 in ftl, 16 in channel), ``P`` = ``Cfg.IrqPrioBits``
+(3), ``L`` = 2^P - 1 (7), the highest priority level. Source ``i`` is bit ``i mod 32`` of word
+``i / 32`` of a bitmap register pair. "Cycle" is a core clock cycle.
+
+System-register bus
+-------------------
+
+The load-store unit reaches the window 0x5000_0000 .. 0x5000_FFFF over ``ib_sysreg_req_t`` /
+``ib_sysreg_rsp_t`` (``doc/architecture.rst``, "System-register bus").
+
+* A request is one cycle of ``valid`` with ``we``, ``addr`` (byte offset in the window, word
+  aligned), ``be``, ``wdata`` and ``user`` (U-mode access). The response (``rdata``, ``err``)
+  is valid in the next cycle, always: the bus never waits and has at most one access in flight.
+* ``ib_sysreg_bus`` decodes ``addr[15:12]`` into blocks 0 (``SysRegBlkIrq``, controller), 1
+  (``SysRegBlkTimer``, timer), 2 (``SysRegBlkFault``, fault collector) and 3
+  (``SysRegBlkCache``, cache control). It forwards the request to exactly one target port
+  (``<blk>_sysreg_req_valid``, shared payload ``sysreg_blk_req``) and returns that target's
+  response in the next cycle. Blocks 4 to 15 answer ``err`` = 1 and ``rdata`` = 0 from the
+  fabric itself. A block whose unit is not built answers the same way.
+* A target answers ``err`` = 1 for: a U-mode access (``user`` = 1); an offset with no register;
+  a write to a read-only register; a write with ``be`` other than 1111. On ``err`` a write has
+  no effect and ``rdata`` is 0. Reads have no side effect in blocks 0 and 1.
+* The load-store unit performs a system-register access in the memory stage only when
+  ``lsu_nonspec`` is given and the store buffer is empty; loads and stores of any size are
+  sent as a word request (a load extracts and extends its bytes from ``rdata``; a sub-word
+  store sends its lane byte enables and therefore gets ``err``). ``err`` is a precise load or
+  store access fault (mcause 5 or 7, mtval = the address). Stores to the window do not enter
+  the store buffer: a store is performed in the memory stage, before it retires, so that its
+  error is precise. An LR, SC or AMO to the window is an access fault without a bus request
+  (``doc/architecture.rst``, "Memory map").
+* The access completes in the cycle after the request, so a system-register load costs two
+  cycles in the memory stage after the store buffer has drained.
+
+Interrupt controller registers (block 0, base 0x5000_0000)
+-----------------------------------------------------------
+
+All registers are 32 bits; reset values in the last column. Bitmap pairs hold sources 0..31
+in the first word and 32..63 in the second; bits of sources ``>= N`` read 0 and ignore
+writes (in channel the second word of every pair reads 0). ``W1S`` sets the bits written as 1,
+``W1C`` clears them; bits written as 0 are unchanged. ``RO`` registers answer ``err`` to a
+write. ``WO`` registers read 0.
+
+============ ============ ====== ====== ===================================================
+Offset       Name         Access Reset  Function
+============ ============ ====== ====== ===================================================
+0x000, 0x004 ``ISR0/1``   RO     0      status: the registered input ``irq_i`` of each
+                                        source, unmasked (reference: ``IRQ_ISR``)
+0x008, 0x00C ``IPR0/1``   RO     0      pending bits ``ip`` (reference: ``IRQ_IPR``); the
+                                        masked view is ``IPR & IER``
+0x010, 0x014 ``IER0/1``   RW     0      enable bits ``ie`` (reference: ``IRQ_IER``)
+0x018, 0x01C ``IAR0/1``   W1C,WO -      acknowledge: clear pending (reference: ``IRQ_IAR``)
+0x020, 0x024 ``SIE0/1``   W1S,WO -      set enable bits (reference: ``IRQ_SIE``)
+0x028, 0x02C ``CIE0/1``   W1C,WO -      clear enable bits (reference: ``IRQ_CIE``)
+0x030, 0x034 ``ISP0/1``   W1S,WO -      set pending (software interrupt request)
+0x038, 0x03C ``TRIG0/1``  RW     0      trigger: 1 edge (rising), 0 level (high)
+0x040, 0x044 ``ACT0/1``   RO     0      in-service bits ``act``: sources whose handler was
+                                        entered and has not returned
+0x048        ``IVR``      RO     see    vector register (reference: ``IRQ_IVR``): [5:0] the
+                                        source being serviced (the top of the nesting),
+                                        [31] 1 when no handler is in service (then [5:0] = 0);
+                                        reset 0x8000_0000
+0x04C        ``MER``      RW     0      [0] ``ME`` master enable, [1] ``HIE`` hardware
+                                        interrupt enable (reference: ``IRQ_MER``)
+0x050        ``LEVEL``    RO     0      [3:0] current priority level (0: no handler in
+                                        service), [11:8] nesting depth (0..L)
+0x054        ``THRESH``   RW     0      [P-1:0] threshold: only priorities above it interrupt
+0x058        ``WIN``      RO     0      registered winner of the priority tree: [5:0]
+                                        source, [11:8] its priority, [31] valid
+0x080-0x09C  ``PRIO0-7``  RW     0      priority of source ``i`` in ``PRIO(i/8)``,
+                                        bits [4*(i mod 8)+P-1 : 4*(i mod 8)]; the other bits
+                                        read 0; channel has ``PRIO0-1`` only
+0x100-0x1FC  ``VEC0-63``  RW     0      handler address of source ``i`` at 0x100 + 4*i,
+                                        bits [31:1] (bit 0 reads 0); channel has
+                                        ``VEC0-15`` only
+============ ============ ====== ====== ===================================================
+
+Every other offset of block 0, including ``PRIO`` and ``VEC`` words of sources ``>= N``,
+answers ``err``. Field writes of ``MER``, ``THRESH`` and ``PRIO`` ignore the bits that read 0.
+
+Sources: trigger, pending, in service
+-------------------------------------
+
+``line[i]`` is ``irq_i[i]`` registered once (``irq_i`` is in the core clock domain; a source
+of another domain is synchronized outside the complex). Every update below happens at the
+clock edge; when several apply to one bit in one cycle, the order of precedence is the order
+of the list (the first one that applies wins).
+
+Edge source (``TRIG`` bit 1), pending bit ``ip[i]``:
+
+1. cleared by an ``IAR`` write of 1 to bit ``i``;
+2. set by an ``ISP`` write of 1 to bit ``i``;
+3. cleared when the core enters the handler of source ``i`` (acknowledge, below);
+4. set when ``irq_i[i]`` = 1 and ``line[i]`` = 0 (a rising edge: an input that was low for at
+   least one sampled cycle and is now high);
+5. else unchanged.
+
+A rising edge in the same cycle as the acknowledge of the same source keeps the pending bit
+set (rule 4 follows rule 3 in time: the new edge is a new request). A pulse of one cycle is
+enough. Edges that arrive while ``ip[i]`` is already set are merged.
+
+Level source (``TRIG`` bit 0), pending bit ``ip[i]``:
+
+1. cleared by an ``IAR`` write of 1 to bit ``i``;
+2. set by an ``ISP`` write of 1 to bit ``i`` (a software request, held until step 1 or 3);
+3. cleared when the core enters the handler of source ``i``;
+4. set when ``irq_i[i]`` = 1 and ``act[i]`` = 0;
+5. cleared when ``irq_i[i]`` = 0 and the bit was not set by software (the pending bit of a
+   level source follows the line while the source is not in service);
+6. else unchanged.
+
+The controller keeps one bit per source that records whether the pending bit was set by
+``ISP`` (cleared with the pending bit); it is not a register. While a level source is in
+service (``act[i]`` = 1) its line does not set ``ip[i]``: a device that keeps its line high
+does not re-enter its own handler. When the handler returns (``act[i]`` cleared, below) and the
+line is still high, the source is pending again one cycle later and is taken again.
+
+Changing ``TRIG[i]`` does not change ``ip[i]``; the new rules apply from the next cycle.
+
+In service, ``act[i]``: set when the core enters the handler of source ``i``; cleared by the
+``mret`` that returns from that handler (the pop of its stack entry). Software cannot write
+it.
+
+Selection
+---------
+
+``eligible[i]`` = ``ip[i]`` and ``ie[i]`` and ``prio[i]`` > ``THRESH`` and ``act[i]`` = 0.
+A priority of 0 never interrupts (0 is never above the threshold).
+
+The winner is the eligible source with the highest priority; among equal priorities, the
+lowest source number. The search is a registered tree: groups of eight sources are reduced to
+one candidate each in the first stage (register), the candidates to one winner in the second
+stage (register ``WIN``), and the handler address of the winner is read from ``VEC`` in the
+third stage (register: the offer to the core). A change of ``ip``, ``ie``, ``prio``,
+``THRESH`` or ``act`` is therefore visible in ``WIN`` two cycles later and in the offer three
+cycles later.
+
+Offer to the core (``irq_req_valid_o`` with ``irq_req_o`` = {id, level, vector}), registered:
+valid when ``MER.ME`` = 1, ``MER.HIE`` = 1, the winner is valid and its priority is above the
+current level ``LEVEL[3:0]``, and the controller is not settling. The controller settles for
+three cycles after an acknowledge, after a pop and after any write to block 0: during those
+cycles the offer is not valid, so that the core never takes a winner computed from state that
+has since changed (a source just acknowledged, a source just disabled or cleared).
+
+With ``MER.HIE`` = 0 (polled mode) the controller never interrupts the core: software reads
+``WIN`` and ``IPR``, serves the source and clears its pending bit with ``IAR``; ``LEVEL``,
+``ACT`` and the stack do not change. With ``MER.ME`` = 0 nothing is offered and ``WIN`` still
+shows the winner.
+
+The offer appears in ``mip.MEIP`` (bit 11, read only). The core uses it as the machine
+external interrupt, enabled by ``mie.MEIE``.
+
+Interrupt entry through the controller
+--------------------------------------
+
+The core takes the offer in writeback between instructions, after the instructions retiring
+in that cycle (``doc/architecture.rst``, "Commit point, traps and side effects"), when
+``mie.MEIE`` = 1 and (``mstatus.MIE`` = 1 or the privilege is U), and no NMI is pending. In the
+cycle it takes it, the core pulses ``irq_ack_o`` with ``irq_ack_ctx_o`` = {``mepc``,
+``mcause``, ``mstatus.MPIE``, ``mstatus.MPP``}: the values of these CSRs before the entry. In
+that cycle the controller
+
+* pushes {``irq_ack_ctx_o``, current level, source in service} onto its nesting stack;
+* sets the current level to the offered priority and the source in service (``IVR``) to the
+  offered source;
+* sets ``act[id]`` and clears ``ip[id]`` (pending rules above);
+* starts settling.
+
+And the core (same edge)
+
+* ``mepc`` = the address of the oldest instruction that did not retire;
+* ``mcause`` = 0x8000_000B (machine external interrupt; the source is in ``IVR``);
+* ``mtval`` = 0;
+* ``mstatus.MPIE`` = ``mstatus.MIE``, ``mstatus.MPP`` = the privilege, privilege = M;
+* ``mstatus.MIE`` = 1: **a handler entered through the controller runs with interrupts
+  enabled**, so that a source of higher priority preempts it with no instruction of the
+  handler. Same and lower priorities are held off by the current level, the machine timer and
+  software interrupts by the rule below. A handler that needs a critical section clears
+  ``mstatus.MIE`` as usual;
+* fetches the handler's first instruction at ``irq_req_o.vector`` directly: ``mtvec`` is not
+  used, there is no table load.
+
+The stack has ``L`` entries: the current level rises with every entry, so at most ``L``
+handlers are nested. An entry never happens with a full stack.
+
+Return: ``mret``
+----------------
+
+An ``mret`` that retires while the stack is not empty (``irq_ctx_top_valid_i``) and while
+``mcause`` = 0x8000_000B returns from a controller handler. In the cycle it retires:
+
+* the core does what every ``mret`` does (pc = ``mepc``, privilege = ``MPP``, ``MIE`` =
+  ``MPIE``) and then restores ``mepc``, ``mcause``, ``mstatus.MPIE`` and ``mstatus.MPP`` from
+  ``irq_ctx_top_i`` (instead of ``MPIE`` = 1 and ``MPP`` = U), and pulses ``irq_mret_o``;
+* the controller pops the stack: ``act`` of the source in service is cleared, and the current
+  level and the source in service become the popped values; it starts settling.
+
+Any other ``mret`` (the stack is empty, or ``mcause`` is not 0x8000_000B: the return of an
+exception, timer, software or NMI handler) is the ordinary ``mret`` and leaves the stack
+alone. Consequences that software relies on:
+
+* An exception inside a controller handler overwrites ``mepc`` and ``mcause`` (as any trap
+  does); a handler that returns from such an exception saves and restores ``mepc`` and
+  ``mcause`` around it, as on any RISC-V hart. The exception handler's ``mret`` does not pop.
+* A handler leaves only through ``mret``; a handler that switches to another context instead
+  leaves its stack entry and its source in service.
+
+Tail-chaining: when the pop lowers the level and a pending source above the new level wins,
+the offer becomes valid after the settling (three cycles). Issue stops while an interrupt is
+offered, so the next handler is entered before any instruction of the interrupted context
+retires; ``mepc`` of that entry is the restored ``mepc``, and the context pushed is the one
+just restored.
+
+Ranking against the other interrupts and traps
+----------------------------------------------
+
+In order of precedence, at an instruction boundary in writeback:
+
+1. the NMI (``mcause`` 0x8000_0000, ``mtvec`` base, ``MIE`` = 0; it neither pushes nor pops);
+2. the controller's offer (machine external interrupt, cause 11);
+3. the machine software interrupt (``mip.MSIP``, cause 3);
+4. the machine timer interrupt (``mip.MTIP``, cause 7);
+5. a synchronous exception of the oldest instruction in writeback.
+
+An interrupt taken at a boundary has precedence over an exception in writeback: the
+excepting instruction does not retire, ``mepc`` is its address, and it traps again when it is
+executed after the handler. When the older instruction of a pair faults and the younger one
+is a store, the store is flushed with it and never reaches memory.
+
+The timer and software interrupts use the ordinary RISC-V entry (``mtvec``, ``MIE`` = 0, no
+push) and are taken only while the stack is empty (no controller handler in service): they
+rank below every controller source. Inside a timer or software handler ``MIE`` is 0, so
+nothing but the NMI preempts it; if that handler sets ``MIE``, a controller source preempts it
+and is pushed like any entry (its ``mret`` pops; the timer handler's own ``mret`` does not,
+because ``mcause`` is then 7 or 3).
+
+``wfi`` wakes when ``mip & mie`` is non-zero (``MEIP`` is the offer) or an NMI is pending.
+
+Core interface
+--------------
+
+============================ ==== =========================================================
+Signal                       Dir  Meaning (ib_core port)
+============================ ==== =========================================================
+``irq_req_valid_i``          in   the controller's offer is valid (registered)
+``irq_req_i``                in   ``ib_irq_req_t``: source, priority, handler address
+``irq_ack_o``                out  pulse: the offer is taken in this cycle
+``irq_ack_ctx_o``            out  ``ib_irq_ctx_t``: ``mepc``, ``mcause``, ``MPIE``, ``MPP``
+                                  before the entry
+``irq_mret_o``               out  pulse: an ``mret`` that pops retires in this cycle
+``irq_ctx_top_valid_i``      in   the stack is not empty
+``irq_ctx_top_i``            in   ``ib_irq_ctx_t`` of the top entry
+``mtime_i``                  in   64-bit ``mtime`` for the ``time``/``timeh`` CSRs
+``irq_m_timer_i``            in   ``mip.MTIP`` from the timer
+``irq_m_soft_i``             in   ``mip.MSIP`` from the timer block
+============================ ==== =========================================================
+
+``irq_ack_o`` is only asserted with ``irq_req_valid_i``; ``irq_mret_o`` only with
+``irq_ctx_top_valid_i``; never both in one cycle.
+
+Machine timer and software interrupt (block 1, base 0x5000_1000)
+-----------------------------------------------------------------
+
+============ ============= ====== ============ ===========================================
+Offset       Name          Access Reset        Function
+============ ============= ====== ============ ===========================================
+0x000        ``MTIME``     RW     0            ``mtime[31:0]``
+0x004        ``MTIMEH``    RW     0            ``mtime[63:32]``
+0x008        ``MTIMECMP``  RW     0xFFFF_FFFF  ``mtimecmp[31:0]``
+0x00C        ``MTIMECMPH`` RW     0xFFFF_FFFF  ``mtimecmp[63:32]``
+0x010        ``MSIP``      RW     0            [0] machine software interrupt pending
+============ ============= ====== ============ ===========================================
+
+Other offsets of block 1 answer ``err``.
+
+* ``mtime`` is a wall-clock counter: it increments by one every core cycle from reset, also
+  while the core sleeps in ``wfi``; ``mcountinhibit`` does not stop it (it stops ``mcycle``
+  and ``minstret`` only, as before). A write to one half replaces that half in that cycle (the increment of that
+  cycle is lost); the other half keeps counting: a carry out of the low half into the high
+  half is applied in the cycle after the low half wraps.
+* ``mip.MTIP`` = ``mtime >= mtimecmp`` (unsigned 64-bit), evaluated in two registered steps:
+  it follows a change of either register two cycles later. A 64-bit compare value is written
+  high half first with the low half at 0xFFFF_FFFF, as on other RISC-V timers, to avoid a
+  spurious interrupt.
+* ``mip.MSIP`` = ``MSIP[0]``.
+* The ``time``/``timeh`` CSRs (0xC01, 0xC81) read ``mtime`` as the core sees it one cycle
+  late; in U-mode they need ``mcounteren.TM`` (bit 1).
+
+Software
+--------
+
+``sw/include/ib_regs.h`` has every offset and field of both blocks; ``sw/ib_drv.h`` has the
+calls ``ib_irq_setup`` (trigger, priority, vector and enable of one source), ``ib_irq_enable``,
+``ib_irq_set_pending``, ``ib_irq_clear_pending``, ``ib_irq_set_threshold``,
+``ib_irq_master_enable`` and ``ib_timer_*``.
+
+Latency
+-------
+
+From a rising ``irq_i`` sampled at a clock edge to the offer: the input register and pending
+bit (1), tree stage 1 (2), ``WIN`` (3), the offer (4). The core takes it in writeback in the
+cycle after the offer is registered unless an instruction there blocks it (a CSR write,
+``mret``, both slots retiring, a memory operation that has started a side effect); then the
+handler's first instruction passes fetch, decode, issue, execute and memory. The figures
+measured by ``make bench`` are ``irq_latency_cycles`` (source assertion to the retirement of
+the handler's first instruction, handler in ITCM) and ``irq_preempt_latency_cycles`` (the
+same for a higher-priority source asserted while a handler runs), each the worst over the
+bring-up program ``irq_latency``; both targets are 20 cycles (use case 3 of the
+specification).
