@@ -111,9 +111,11 @@ Commit point, traps and side effects
   A trap in slot 0 kills slot 1; a trap in slot 1 lets slot 0 retire.
 * An instruction that reaches WB without an exception retires; stores become committed in the
   store buffer in that cycle (``lsu_commit``); CSR writes take effect in that cycle.
-* A side effect that cannot be undone (a peripheral-port or device access) starts in MEM only
-  when ``lsu_nonspec`` is set: WB holds no instruction with an exception and no trap or
-  interrupt is being taken in this cycle. Such an instruction then always retires.
+* A side effect that cannot be undone (a peripheral-port, system-register or device access, an
+  SC or AMO write) starts in MEM only when ``lsu_nonspec`` is set: WB holds no instruction with
+  an exception and no trap or interrupt is being taken in this cycle. Such an instruction then
+  always retires: interrupts wait while it is in flight (``lsu_side_effect``). An operation
+  that only waits in MEM does not hold interrupts off; it is flushed and executed again.
 * Interrupts are taken in WB between instructions: the instructions in WB retire, and the
   interrupt's ``mepc`` is the address of the oldest instruction that did not retire (the next
   PC of the architectural state). The decision uses registered pending and enable state.
@@ -143,8 +145,8 @@ ib_axi_slave   AXI4 slave into both TCMs                         ``rtl/tcm``
 I-cache        4-way, 32-byte lines, parity (later)              ``rtl/icache``
 D-cache        4-way write-back, SECDED, two MSHRs (later)       ``rtl/dcache``
 PMP            TOR and NAPOT, fetch and memory stages (later)    ``rtl/csr``
-Interrupt ctrl prioritized vectored nesting, machine timer       ``rtl/irq``
-               (later)
+Interrupt ctrl prioritized vectored nesting, machine timer,      ``rtl/irq``,
+               system-register bus                               ``rtl/sysreg``
 Debug          run control over APB4 (later)                     ``rtl/debug``
 Fault coll.    timeouts, watchdogs, error logs (later)           ``rtl/fault``
 ============== ================================================= ===========================
@@ -170,7 +172,9 @@ ready travel beside the struct.
 ``ib_redirect_t`` (backend to frontend)
    A new PC and the reason: mispredict (from EX), trap entry or ``mret`` (from WB), refetch
    after ``fence.i`` (from WB). The frontend flushes F1, F2, the realignment buffer and the
-   instruction queue and fetches from the new PC in the next cycle.
+   instruction queue and fetches from the new PC in the next cycle. ``bp_flush`` (a ``fence.i``
+   retired) also flushes the BTB; it is its own bit because an interrupt taken in the cycle a
+   ``fence.i`` retires redirects as a trap entry and must still flush.
 
 ``ib_bp_update_t`` (backend to frontend)
    One resolved control-transfer instruction a cycle from EX: PC, kind, direction, target,

@@ -252,9 +252,13 @@ PC, ``mcause`` = its cause, ``mtval`` = its value, ``mstatus.MPIE`` = ``MIE``, `
 ``mtvec`` base. Every younger instruction in writeback, memory, execute, issue, decode and the
 frontend is flushed; ``lsu_flush_o`` kills the memory operation and every uncommitted store.
 
-Interrupts. The decision uses registered state: ``mip`` (the three inputs, registered), ``mie``,
-``mstatus.MIE`` (ignored below M-mode) and the NMI pending bit. Priority: NMI, external (11),
-software (3), timer (7). An interrupt is taken between instructions, after the instructions
+Interrupts. The decision uses registered state: ``mip`` (timer and software inputs registered;
+the external bit is the interrupt controller's registered offer), ``mie``, ``mstatus.MIE``
+(ignored below M-mode) and the NMI pending bit. Priority: NMI, external (11), software (3),
+timer (7); timer and software wait while the controller's nesting stack is not empty. An
+external entry goes to the controller's handler address, acknowledges the controller with the
+interrupted context and sets ``mstatus.MIE``; an ``mret`` that pops the controller's stack
+restores ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` from it (``doc/irq.rst``). An interrupt is taken between instructions, after the instructions
 that retire in this cycle; its record follows them on the retire port and ``mepc`` is the
 oldest instruction that did not retire: the excepting slot 0 (the interrupt replaces its
 exception, which recurs on return), else the architectural next PC. It is not taken in a cycle
@@ -263,11 +267,15 @@ exception, which recurs on return), else the architectural next PC. It is not ta
   pipeline drains within a few cycles);
 * where a retiring CSR write or ``mret`` changes the interrupt state (it is taken in the next
   cycle with the new state);
-* while memory holds an operation that has already been given ``lsu_nonspec_o`` (a peripheral
-  access or an SC/AMO write may have started; such an operation always retires);
+* while memory holds an operation whose side effect has started (``lsu_side_effect``: a
+  peripheral or system-register access issued, an SC/AMO write granted; such an operation
+  always retires). An operation that only waits in memory (for a TCM grant, store-buffer room
+  or an empty store buffer) is flushed and executed again after the handler;
 * before the first instruction has entered decode after reset (no architectural PC yet).
 
-Vectored ``mtvec`` sends interrupts to ``base + 4 * cause``; exceptions always go to the base.
+Vectored ``mtvec`` sends timer and software interrupts to ``base + 4 * cause``; exceptions
+always go to the base. A ``fence.i`` that retires in the cycle an interrupt is taken after it
+still flushes the BTB: the redirect carries the flush as its own bit (``bp_flush``).
 
 NMI. ``nmi_i`` is a level in the core clock domain and edge-triggered: the CSR unit registers
 it, and a rising edge (high now, low in the previous cycle) sets a pending bit, which the NMI's
@@ -406,9 +414,13 @@ CSR timing
 
 A CSR instruction reads in execute and writes when it retires in writeback; it issues into a
 drained pipeline and nothing issues behind it until it retires, so no instruction observes a
-stale value. A CSR write takes effect for the instruction after it; an interrupt enabled by
+stale value. Reads of ``mepc``, ``mcause`` and ``mscratch`` (``csrrs``/``csrrc`` with rs1 =
+x0 or a zero immediate) are the exception: they issue like an ALU instruction but alone (the
+CSR unit serves slot 0 only), without waiting for a drained pipeline, because every write of these three comes from a serializing
+instruction, a trap entry or an ``mret``, which flush or hold everything behind them. A CSR write takes effect for the instruction after it; an interrupt enabled by
 it is taken at the next instruction boundary (earliest the cycle after the write). Counter
-writes replace that cycle's increment. ``mip`` shows the interrupt inputs one cycle late.
+writes replace that cycle's increment. ``mip`` shows the timer and software inputs one cycle late and the controller's offer as it
+is.
 
 Performance notes
 -----------------

@@ -155,8 +155,12 @@ AXI data master                  ``awvalid_o`` = ``wvalid_o`` = ``arvalid_o`` = 
 APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o`` = 1 in the
                                  access phase: every access completes at once with an error
 Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0
-Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` goes straight to the core
+Interrupt inputs                 ``irq_i`` goes to the interrupt controller (``doc/irq.rst``);
+                                 ``nmi_i`` goes straight to the core
+System-register blocks 2 and 3   every access answers ``err`` (fault collector and cache
+                                 control not built): a precise access fault
 Fetch outside ITCM               instruction access fault
-Data access outside the TCMs and access fault
-the peripheral window
+Data access outside the TCMs,   access fault
+the peripheral and the
+system-register windows
 ================================ ==============================================================

@@ -42,6 +42,8 @@ The load-store unit reaches the window 0x5000_0000 .. 0x5000_FFFF over ``ib_sysr
 * A target answers ``err`` = 1 for: a U-mode access (``user`` = 1); an offset with no register;
   a write to a read-only register; a write with ``be`` other than 1111. On ``err`` a write has
   no effect and ``rdata`` is 0. Reads have no side effect in blocks 0 and 1.
+* The ``user`` bit is the load-store unit's ``lsu_user_i`` (the effective privilege of data
+  accesses); see ``doc/known-issues.rst`` for its state.
 * The load-store unit performs a system-register access in the memory stage only when
   ``lsu_nonspec`` is given and the store buffer is empty; loads and stores of any size are
   sent as a word request (a load extracts and extends its bytes from ``rdata``; a sub-word
@@ -51,7 +53,12 @@ The load-store unit reaches the window 0x5000_0000 .. 0x5000_FFFF over ``ib_sysr
   error is precise. An LR, SC or AMO to the window is an access fault without a bus request
   (``doc/architecture.rst``, "Memory map").
 * The access completes in the cycle after the request, so a system-register load costs two
-  cycles in the memory stage after the store buffer has drained.
+  cycles in the memory stage after the store buffer has drained (request from a register in
+  the cycle after the decision, response in the cycle after the request).
+* An interrupt or NMI is not taken while such an access has started and not answered
+  (``lsu_side_effect``): the access always completes and retires. An access that is only
+  waiting for the store buffer or for ``lsu_nonspec`` does not hold interrupts off; it is
+  flushed and executed again after the handler.
 
 Interrupt controller registers (block 0, base 0x5000_0000)
 -----------------------------------------------------------
@@ -111,14 +118,14 @@ Edge source (``TRIG`` bit 1), pending bit ``ip[i]``:
 
 1. cleared by an ``IAR`` write of 1 to bit ``i``;
 2. set by an ``ISP`` write of 1 to bit ``i``;
-3. cleared when the core enters the handler of source ``i`` (acknowledge, below);
-4. set when ``irq_i[i]`` = 1 and ``line[i]`` = 0 (a rising edge: an input that was low for at
+3. set when ``irq_i[i]`` = 1 and ``line[i]`` = 0 (a rising edge: an input that was low for at
    least one sampled cycle and is now high);
+4. cleared when the core enters the handler of source ``i`` (acknowledge, below);
 5. else unchanged.
 
 A rising edge in the same cycle as the acknowledge of the same source keeps the pending bit
-set (rule 4 follows rule 3 in time: the new edge is a new request). A pulse of one cycle is
-enough. Edges that arrive while ``ip[i]`` is already set are merged.
+set (the new edge is a new request). A pulse of one cycle is enough. Edges that arrive while
+``ip[i]`` is already set are merged.
 
 Level source (``TRIG`` bit 0), pending bit ``ip[i]``:
 
@@ -296,9 +303,9 @@ Other offsets of block 1 answer ``err``.
 
 * ``mtime`` is a wall-clock counter: it increments by one every core cycle from reset, also
   while the core sleeps in ``wfi``; ``mcountinhibit`` does not stop it (it stops ``mcycle``
-  and ``minstret`` only, as before). A write to one half replaces that half in that cycle (the increment of that
-  cycle is lost); the other half keeps counting: a carry out of the low half into the high
-  half is applied in the cycle after the low half wraps.
+  and ``minstret`` only, as before). A write to one half replaces that half in
+  that cycle (the increment of that half in that cycle is lost); the other half counts on,
+  with the carry of the low half applied in the same cycle.
 * ``mip.MTIP`` = ``mtime >= mtimecmp`` (unsigned 64-bit), evaluated in two registered steps:
   it follows a change of either register two cycles later. A 64-bit compare value is written
   high half first with the low half at 0xFFFF_FFFF, as on other RISC-V timers, to avoid a

@@ -15,8 +15,11 @@ Features not yet built
   DTCM only.
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
   writes.
-* Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
-  no machine external, timer or software interrupt. The NMI input reaches the core.
+* System-register blocks 2 (fault collector) and 3 (cache control): not built; every access
+  answers ``err``, a precise access fault.
+* U-mode accesses to the system-register window are not refused: the load-store unit's
+  ``lsu_user_i`` (effective data privilege) is tied to 0 until the PMP unit drives it, so the
+  interrupt controller and the timer see every access as an M-mode access.
 * Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
   halt request to end its wait yet.
 * Fault collector (timeouts, retire watchdog, windowed watchdog, error logs, error injection,
@@ -68,6 +71,30 @@ Weaknesses found by tests, probes or reading
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
   record only; synthesis keeps it while the backend's hierarchy is kept.
+* The reference model does not model the interrupt controller, the machine timer or the
+  ``time``/``timeh`` CSRs (``doc/irq.rst`` is its specification). It treats blocks 0 and
+  1 of the system-register window like the peripheral window (loads take the RTL's value,
+  stores are kept; their ``err`` answers are not modelled) and the other blocks as unmapped, and enters every interrupt at ``mtvec`` with
+  ``mstatus.MIE`` = 0 and no nesting stack. The bring-up program ``irq_latency`` therefore
+  gives every source the ``mtvec`` address as its handler, sets ``MIE`` in software and saves
+  and restores ``mepc`` and ``mstatus`` in software; the checker checks every retirement and
+  that each interrupt record is enabled in the model, but not the choice of handler address
+  among sources, the hardware's ``MIE`` = 1 on entry, the restore from the nesting stack on
+  ``mret``, the register fields of the controller and the timer, nor the ``err`` cases. The
+  program checks counts, order (tail-chaining), the threshold and the end state itself.
+* No test runs ``time``/``timeh`` (the reference model has no such CSRs), the polled mode
+  (``MER.HIE`` = 0), software set of pending (``ISP``), a level source set by software, the
+  ``err`` answers of blocks 0 and 1, or U-mode entries through the controller; they are linted
+  and elaborated only. ``timer_irq`` runs the timer and software interrupts.
+* A level source that drops its line by itself can still be offered for up to four cycles
+  (the line register and the two tree stages): its handler may find no request in the device.
+  A handler of a level source lowers the line before its ``mret`` (a read-back of the device
+  after the clearing store orders them); otherwise the source is entered again.
+* The offer is held invalid for three cycles after every write to block 0, also a write that
+  changes nothing; a polling loop that writes the controller delays entries.
+* An interrupt that arrives while an exception handler runs with ``mstatus.MIE`` = 0 waits for
+  its ``mret`` (as the privileged specification has it); ``irq_latency`` measures entries from
+  the main line and from a running controller handler only.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

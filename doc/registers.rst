@@ -25,12 +25,14 @@ Address   Name                  Access Reset      Fields
 0x301     ``misa``              RW     MISA_VALUE ``ib_riscv_pkg::MISA_VALUE``: MXL = 1 (32-bit),
                                                   A, B (Zba, Zbb and Zbs), C, I, M, U; writes are
                                                   ignored
-0x304     ``mie``               RW     0          MSIE [3], MTIE [7], MEIE [11]; other bits 0
+0x304     ``mie``               RW     0          MSIE [3], MTIE [7], MEIE [11] (enables the
+                                                  interrupt controller's entries); other bits 0
 0x305     ``mtvec``             RW     0          MODE [1:0] (WARL: bit 1 reads 0; 0 direct, 1
                                                   vectored: interrupts to BASE + 4 * cause), BASE
                                                   [31:2]
-0x306     ``mcounteren``        RW     0          CY [0], IR [2]: U-mode access to ``cycle[h]``,
-                                                  ``instret[h]``; other bits 0
+0x306     ``mcounteren``        RW     0          CY [0], TM [1], IR [2]: U-mode access to
+                                                  ``cycle[h]``, ``time[h]``, ``instret[h]``;
+                                                  other bits 0
 0x30A     ``menvcfg``           RW     0          reads 0, writes ignored (no field applies: no
                                                   S-mode, no cache-block or pointer-masking
                                                   extension)
@@ -43,10 +45,11 @@ Address   Name                  Access Reset      Fields
 0x342     ``mcause``            RW     0          32 bits as written; traps write bit 31
                                                   (interrupt) and the cause
 0x343     ``mtval``             RW     0          32 bits as written; traps write the value
-0x344     ``mip``               RW     0          MSIP [3], MTIP [7], MEIP [11]: the
-                                                  ``irq_m_soft_i``, ``irq_m_timer_i``,
-                                                  ``irq_m_ext_i`` inputs, registered (one cycle
-                                                  late); writes ignored
+0x344     ``mip``               RW     0          MSIP [3], MTIP [7]: the machine timer block's
+                                                  ``msip`` and ``mtime >= mtimecmp``, registered
+                                                  (one cycle late); MEIP [11]: the interrupt
+                                                  controller's offer (``doc/irq.rst``); writes
+                                                  ignored
 0x3A0-3AF ``pmpcfg0-15``        RW     0          read 0, writes ignored: the PMP unit is not built
                                                   yet (``doc/known-issues.rst``); it will implement
                                                   ``pmpcfg0-3`` (ftl) or ``pmpcfg0`` (channel), the
@@ -62,12 +65,16 @@ Address   Name                  Access Reset      Fields
 0xB83-B9F ``mhpmcounter3h-31h`` RW     0          read 0, writes ignored
 0xC00     ``cycle``             RO, U  0          ``mcycle``; in U-mode needs ``mcounteren.CY``
 0xC02     ``instret``           RO, U  0          ``minstret``; in U-mode needs ``mcounteren.IR``
+0xC01     ``time``              RO, U  0          ``mtime[31:0]`` of the machine timer
+                                                  (``doc/irq.rst``); in U-mode needs
+                                                  ``mcounteren.TM``
 0xC80     ``cycleh``            RO, U  0          ``mcycleh``; in U-mode needs ``mcounteren.CY``
+0xC81     ``timeh``             RO, U  0          ``mtime[63:32]``; in U-mode needs
+                                                  ``mcounteren.TM``
 0xC82     ``instreth``          RO, U  0          ``minstreth``; in U-mode needs ``mcounteren.IR``
 ========= ===================== ====== ========== =================================================
 
-Not implemented (illegal-instruction exception in both modes): ``time``/``timeh`` (0xC01,
-0xC81; the machine timer is not built yet), ``hpmcounter3-31``/``hpmcounter3h-31h``
+Not implemented (illegal-instruction exception in both modes): ``hpmcounter3-31``/``hpmcounter3h-31h``
 (0xC03-0xC1F, 0xC83-0xC9F: the ISA has Zicntr but not Zihpm; the machine-mode
 ``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), ``mseccfg`` (0x747), the debug and
 trigger CSRs (0x7A0-0x7BF).
@@ -81,14 +88,18 @@ Behaviour
   other half keeps its value.
 * Trap entry: ``mepc`` = the trapping or interrupted PC, ``mcause``, ``mtval`` (0 for
   interrupts, ``ecall`` and the NMI), ``mstatus.MPIE`` = ``MIE``, ``MIE`` = 0, ``MPP`` = the
-  privilege, privilege = M.
+  privilege, privilege = M. An entry through the interrupt controller (``mcause``
+  0x8000_000B) sets ``MIE`` = 1 instead and pushes the previous ``mepc``, ``mcause``,
+  ``MPIE`` and ``MPP`` onto the controller's nesting stack (``doc/irq.rst``).
 * ``mret``: privilege = ``MPP``, ``MIE`` = ``MPIE``, ``MPIE`` = 1, ``MPP`` = U, ``MPRV`` = 0 when
-  the new privilege is U. ``MPRV`` is stored; it has no effect on data accesses until the PMP
+  the new privilege is U. With the controller's stack not empty and ``mcause`` = 0x8000_000B,
+  ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` are restored from the stack instead. ``MPRV`` is stored; it has no effect on data accesses until the PMP
   unit is built.
 * ``mstatus.TW`` = 1 makes ``wfi`` in U-mode an illegal instruction; with TW = 0 ``wfi`` is
   allowed in both modes.
-* Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external, priority
-  11, 3, 7; the NMI (``nmi_i`` rising edge) has ``mcause`` 0x8000_0000, priority over the
+* Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external (the
+  interrupt controller), priority 11, 3, 7; 3 and 7 only while no controller handler is in
+  service; the NMI (``nmi_i`` rising edge) has ``mcause`` 0x8000_0000, priority over the
   three, is masked by neither ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in
   both modes, in vectored mode too; ``mepc`` = the next instruction, ``mtval`` = 0
   (``doc/backend.rst``, "Interrupts" and "NMI").

@@ -41,6 +41,8 @@ apb        every debug-port access completes within 16 cycles with PSLVERR, read
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
+irq        every interrupt request of the program gives exactly one controller entry on the
+           retire port, unless it asks for none (``dv/env/ib_test_irq.sv``)
 sva        the concurrent assertions of the RTL (``--assert``)
 ========== ===================================================================================
 
@@ -110,6 +112,20 @@ misaligned load, store access,                                taken; one NMI per
 illegal, ecall, and a faulting
 load with an (ALU, store) pair
 behind it), 16 NMI offsets each
+Interrupt controller bring-up: edge ``irq_latency``             model (every retirement; each
+and level sources from the main                               interrupt record enabled in the
+line at 24 and 8 offsets, a higher                            model), self (counts, B inside A,
+priority preempting a running                                 entry order B then A, no entry
+handler at 16 offsets, a pair whose                           under the threshold, LEVEL 0 and
+older instruction faults with a                               IVR none at the end), irq (one
+store behind it at 12 offsets,                                entry per request, latency); what
+tail-chaining, threshold and IAR                              the model cannot check:
+                                                              ``doc/known-issues.rst``
+Machine timer and software          ``timer_irq``             model, self (mcause, mtime past
+interrupt: mtime counts, four                                 the compare value in the handler,
+timer interrupts from wfi, msip,                              counts, MSIP cleared, read-back,
+MTIMECMPH read-back, a store to                               mtval of the fault)
+block 2 faults
 TCM single-bit errors corrected in  ``ecc_load``,             model, self, ecc, axi
 line, written back and reported     ``ecc_fetch``,
 once (core load, fetch, slave read, ``ecc_axi``,
@@ -217,6 +233,14 @@ Figure                              Program                 Definition
                                                             nmi_i high to the retirement of the
                                                             NMI handler's first instruction
                                                             (handler in ITCM, core in wfi)
+``irq_latency_cycles`` (<= 20)      ``irq_latency``         largest number of cycles from the
+                                                            clock edge at which the DUT samples
+                                                            irq_i high to the retirement of the
+                                                            handler's first instruction, entries
+                                                            from the main line (handler in
+                                                            ITCM)
+``irq_preempt_latency_cycles``      ``irq_latency``         the same for a higher-priority
+(<= 20)                                                     source raised while a handler runs
 =================================== ======================= ====================================
 
 The check ``ecc`` (``dv/env/ib_err_monitor.sv``): every error event of both TCMs names an

@@ -44,7 +44,7 @@ $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
 # ------------------------------------------------------------------------------------------------
 TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls store_buffer \
   periph_regs periph_counter align_traps illegal_instr ecall tcm_access dtcm_stress \
-  alu_pair_ipc branch_taken_loop branch_mispredict \
+  alu_pair_ipc branch_taken_loop branch_mispredict timer_irq \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
@@ -54,7 +54,7 @@ TESTS_RANDOM := random_alu_1 random_alu_2 random_branchy_1 random_branchy_2 rand
   random_mem_2 random_memdma_1 random_memdma_2 random_muldiv_1 random_muldiv_2 random_traps_1 \
   random_traps_2 random_any_1 random_any_2
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  nmi_wfi nmi_fault_store \
+  nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
@@ -63,8 +63,10 @@ tests_top = $(if $(filter channel,$(1)),$(filter-out $(TESTS_FTL_ONLY),$(TESTS_T
 tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 # Not compared with Spike: the test bench's counter has no counterpart there, and programs that
 # read mcycle or minstret see Spike's counts (mcycle counts instructions, minstret includes the
-# five instructions of Spike's boot ROM).
-TESTS_SPIKE := $(filter-out periph_counter alu_pair_ipc ftl_bench isa/csr isa/traps,$(TESTS_PROG)) \
+# five instructions of Spike's boot ROM); Spike has no machine timer in the system-register
+# window (timer_irq).
+TESTS_SPIKE := $(filter-out periph_counter alu_pair_ipc ftl_bench isa/csr isa/traps timer_irq,\
+  $(TESTS_PROG)) \
   $(TESTS_RANDOM)
 TB_TEST_dma_poll := dma
 TB_TEST_dma_stress := dma
@@ -79,6 +81,10 @@ TB_ELF_apb_idle := alu_pairs
 TB_TEST_nmi_wfi := nmi
 TB_ARGS_nmi_wfi := +nmi_latency
 TB_TEST_nmi_fault_store := nmi
+# Interrupt requests driven by the test bench (ib_test_irq); irq_latency measures the interrupt
+# controller's entry and preemption latency.
+TB_TEST_irq_latency := irq
+TB_ARGS_irq_latency := +irq_latency
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc
@@ -200,11 +206,12 @@ run: $(call tb_bin,$(CFG)) $(RUN_ELF)
 # ------------------------------------------------------------------------------------------------
 BENCH_DIR := $(BUILD)/test/bench
 BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_mispredict_cycles \
-  dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles
+  dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles irq_latency_cycles \
+  irq_preempt_latency_cycles
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
   branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
-  nmi_latency_cycles:nmi:nmi_wfi
+  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9
 BENCH_TARGET_branch_taken_predicted_bubbles := <= 1
@@ -212,7 +219,10 @@ BENCH_TARGET_branch_mispredict_cycles := <= 4
 BENCH_TARGET_dma_write_beats_per_cycle := >= 0.9
 BENCH_TARGET_dtcm_core_wait_max_cycles := <= 4
 BENCH_TARGET_nmi_latency_cycles := <= 20
+BENCH_TARGET_irq_latency_cycles := <= 20
+BENCH_TARGET_irq_preempt_latency_cycles := <= 20
 TB_ARGS_bench_nmi_latency_cycles := +nmi_latency
+TB_ARGS_bench_irq_latency_cycles := +irq_latency
 # The DTCM wait is measured in the worst case: every core access on one bank, a third of the
 # DMA beats partial (read-modify-write in the TCM, which outranks the core).
 TB_ARGS_bench_dma := +dma_partial_pct=30

@@ -7,4 +7,6 @@
 -f rtl/lsu/lsu.f
 -f rtl/tcm/tcm.f
 -f rtl/core/core.f
+-f rtl/irq/irq.f
+-f rtl/sysreg/sysreg.f
 -f rtl/top/top.f

@@ -50,6 +50,27 @@ uint32_t ib_instr_length(uint32_t addr);
 void ib_bench_begin(void);
 void ib_bench_end(void);
 
+// Interrupt controller (doc/irq.rst). Sources are 0..IrqSources-1; a handler entered through
+// the controller runs with mstatus.MIE set and returns with mret, which pops the controller's
+// nesting stack. ib_irq_setup programs one source (trigger, priority, handler address) without
+// enabling it.
+void ib_irq_setup(uint32_t source, int edge, uint32_t priority, void (*handler)(void));
+void ib_irq_enable(uint32_t source);
+void ib_irq_disable(uint32_t source);
+void ib_irq_set_pending(uint32_t source);
+void ib_irq_clear_pending(uint32_t source);
+void ib_irq_set_threshold(uint32_t threshold);
+// ME and HIE of MER; with hardware = 0 the controller is polled (no entries).
+void ib_irq_master_enable(int enable, int hardware);
+// The source in service, or -1 when no handler is in service.
+int32_t ib_irq_current(void);
+
+// Machine timer: 64-bit mtime (read high, low, high), mtimecmp (written so that no spurious
+// compare happens between the halves), msip.
+uint64_t ib_timer_read(void);
+void ib_timer_set_compare(uint64_t compare);
+void ib_timer_set_soft(int pending);
+
 // Ends the test with code (0 = pass); never returns.
 void ib_exit(uint32_t code) __attribute__((noreturn));
 

@@ -12,6 +12,8 @@ class ib_checker;
   localparam bit [31:0] BenchCyclesAddr = 32'h4000_0F04;
   localparam bit [31:0] BenchInstretAddr = 32'h4000_0F08;
   localparam bit [31:0] NmiArmAddr = 32'h4000_0F10;
+  localparam bit [31:0] IrqArmAddr = 32'h4000_0F14;
+  localparam bit [31:0] IrqClrAddr = 32'h4000_0F18;
   localparam bit [31:0] BenchStart = 32'd1;
   localparam bit [31:0] BenchStop = 32'd2;
 
@@ -47,6 +49,11 @@ class ib_checker;
   // NMI requests of the program (stores to NmiArmAddr), oldest first
   longint unsigned nmi_arm_cycle[$];
   int unsigned     nmi_arm_delay[$];
+  // Interrupt requests (stores to IrqArmAddr) and line clears (IrqClrAddr), oldest first
+  longint unsigned irq_arm_cycle[$];
+  bit [31:0]       irq_arm_value[$];
+  longint unsigned irq_clr_cycle[$];
+  bit [31:0]       irq_clr_value[$];
 
   function new(ib_tb_cfg cfg);
     this.cfg = cfg;
@@ -78,6 +85,10 @@ class ib_checker;
     prog_instret = '0;
     nmi_arm_cycle.delete();
     nmi_arm_delay.delete();
+    irq_arm_cycle.delete();
+    irq_arm_value.delete();
+    irq_clr_cycle.delete();
+    irq_clr_value.delete();
   endfunction
 
   function void open_trace();
@@ -183,6 +194,12 @@ class ib_checker;
     end else if (word_addr == NmiArmAddr) begin
       nmi_arm_cycle.push_back(cycle);
       nmi_arm_delay.push_back(r.mem_wdata);
+    end else if (word_addr == IrqArmAddr) begin
+      irq_arm_cycle.push_back(cycle);
+      irq_arm_value.push_back(r.mem_wdata);
+    end else if (word_addr == IrqClrAddr) begin
+      irq_clr_cycle.push_back(cycle);
+      irq_clr_value.push_back(r.mem_wdata);
     end
   endfunction
 

@@ -158,12 +158,14 @@ class ib_cov_issue;
   endfunction
 
   // First split reason of a decision whose slot 1 is valid and did not issue.
+  // csr1: slot 1 is a CSR instruction (the CSR unit serves slot 0 only; a read of mepc, mcause
+  // or mscratch is not serializing but is never the younger of a pair either).
   static function outcome_e split_reason(logic [1:0] serial, logic [1:0] solo, logic [1:0] mem,
                                          logic [1:0] muldiv, logic [1:0] cfi, bit pair_raw,
-                                         bit pair_waw, bit busy1);
+                                         bit pair_waw, bit busy1, bit csr1);
     if (serial[0]) return SplitSerial0;
     if (solo[0]) return SplitSolo0;
-    if (serial[1]) return SplitSerial1;
+    if (serial[1] || csr1) return SplitSerial1;
     if (mem[0] && mem[1]) return SplitMem;
     if (muldiv[0] && muldiv[1]) return SplitMulDiv;
     if (cfi[0] && cfi[1]) return SplitCfi;
@@ -202,7 +204,8 @@ class ib_cov_issue;
         vif.cb.is_cfi,
         vif.cb.is_pair_raw,
         vif.cb.is_pair_waw,
-        vif.cb.is_busy[1]
+        vif.cb.is_busy[1],
+        cls1 == ib_cov_retire::ClsCsr
       );
       if (outcome == SplitOther) unexplained++;
       else cg_issue_split.sample();

@@ -29,6 +29,7 @@ package ib_env_pkg;
   `include "ib_test_reset.sv"
   `include "ib_test_apb_idle.sv"
   `include "ib_test_nmi.sv"
+  `include "ib_test_irq.sv"
   `include "ib_test_random.sv"
   `include "ib_ecc_injector.sv"
   `include "ib_err_monitor.sv"

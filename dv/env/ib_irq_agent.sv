@@ -1,6 +1,6 @@
 // ib_irq_agent: drives the interrupt sources and the NMI; set_irq() and set_nmi() change a level
-// at the next edge. The interrupt controller is not built, so the sources stay low; the NMI
-// test (ib_test_nmi) pulses the NMI.
+// at the next edge. The interrupt test (ib_test_irq) drives the sources, the NMI test
+// (ib_test_nmi) pulses the NMI.
 class ib_irq_agent extends ib_agent_base;
   virtual ib_irq_if vif;
   bit [63:0]        irq_level;

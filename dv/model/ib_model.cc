@@ -174,6 +174,7 @@ IbModel::Region IbModel::RegionOf(uint32_t addr) const {
   if (addr - cfg_.itcm_base < cfg_.itcm_bytes) return Region::kItcm;
   if (addr - cfg_.dtcm_base < cfg_.dtcm_bytes) return Region::kDtcm;
   if (addr - cfg_.periph_base < cfg_.periph_bytes) return Region::kPeriph;
+  if (addr - cfg_.sysreg_base < cfg_.sysreg_bytes) return Region::kPeriph;
   return Region::kNone;
 }
 

@@ -45,6 +45,11 @@ struct ModelConfig {
   uint32_t dtcm_bytes = 128u * 1024u;
   uint32_t periph_base = 0x40000000u;
   uint32_t periph_bytes = 16u * 1024u * 1024u;
+  // Blocks 0 and 1 of the core-local register window (interrupt controller, machine timer):
+  // modelled like the peripheral window, loads take the RTL's value (doc/irq.rst is not
+  // modelled yet). The other blocks have no target: every access there is an access fault.
+  uint32_t sysreg_base = 0x50000000u;
+  uint32_t sysreg_bytes = 8u * 1024u;
   uint32_t hart_id = 0;
   // misa: MXL=1 (32-bit), A, B (Zba+Zbb+Zbs), C, I, M, U.
   uint32_t misa = 0x40000000u | (1u << 0) | (1u << 1) | (1u << 2) | (1u << 8) | (1u << 12) |

@@ -99,6 +99,7 @@ class fe_redirect_driver;
     next_redirect_valid = 1'b1;
     next_redirect.kind = kind;
     next_redirect.pc = target;
+    next_redirect.bp_flush = (kind == REDIRECT_FENCE_I);
     pipe.delete();
   endfunction
 

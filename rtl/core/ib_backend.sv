@@ -9,8 +9,11 @@
 // Load-store unit: lsu_req_valid_o as the memory operation moves from EX to MEM (only into a
 // free MEM); MEM holds until lsu_rsp_valid_i and takes the response in that cycle;
 // lsu_nonspec_o, lsu_commit_o and lsu_flush_o from WB (doc/backend.rst, "Load-store unit").
-// Interrupts: irq_m_*_i through mip, mie and mstatus.MIE; nmi_i (rising edge) to the mtvec
-// base with mcause 0x8000_0000. core_sleep_o while wfi waits in WB.
+// Interrupts: the interrupt controller's offer (irq_req_valid_i, the machine external
+// interrupt), irq_m_timer_i and irq_m_soft_i through mip, mie and mstatus.MIE; a controller
+// entry goes to the offered handler and pulses irq_ack_o with the interrupted context, an mret
+// that pops the controller's stack pulses irq_mret_o (doc/irq.rst); nmi_i (rising edge) to the
+// mtvec base with mcause 0x8000_0000. core_sleep_o while wfi waits in WB.
 // Retire port: one record per retired or trapped instruction and per interrupt, slot 0 first.
 // Latency: decode to writeback four cycles without stalls.
 module ib_backend #(
@@ -39,8 +42,18 @@ module ib_backend #(
   output logic                          lsu_nonspec_o,
   output logic                          lsu_commit_o,
   output logic                          lsu_flush_o,
+  input  logic                          lsu_side_effect_i,  // started in MEM, cannot be undone
+  // Interrupt controller (doc/irq.rst)
+  input  logic                          irq_req_valid_i,
+  input  ib_if_pkg::ib_irq_req_t        irq_req_i,
+  output logic                          irq_ack_o,
+  output ib_if_pkg::ib_irq_ctx_t        irq_ack_ctx_o,
+  output logic                          irq_mret_o,
+  input  logic                          irq_ctx_top_valid_i,
+  input  ib_if_pkg::ib_irq_ctx_t        irq_ctx_top_i,
+  // Machine timer
+  input  logic [63:0]                   mtime_i,
   // Interrupt requests (levels, core domain) and NMI
-  input  logic                          irq_m_ext_i,
   input  logic                          irq_m_timer_i,
   input  logic                          irq_m_soft_i,
   input  logic                          nmi_i,
@@ -91,7 +104,6 @@ module ib_backend #(
   logic                mem_advance;
   logic                mem_free;
   logic                mem_serial;
-  logic                mem_lsu_wait;
   ib_prod_t [1:0]      mem_prod;
   logic [1:0]          mem_late;
   logic [1:0][31:0]    mem_fwd;
@@ -133,6 +145,7 @@ module ib_backend #(
   logic [4:0]          irq_cause;
   logic                irq_wake;
   logic                nmi_pending;
+  logic                mret_pop;
 
   // ---------------------------------------------------------------------------------------------
   // Pipeline control
@@ -154,6 +167,7 @@ module ib_backend #(
     end else begin
       redirect_o.kind = REDIRECT_MISPREDICT;
       redirect_o.pc = ex_redirect_pc;
+      redirect_o.bp_flush = 1'b0;
     end
   end
 
@@ -275,7 +289,7 @@ module ib_backend #(
     .mem_advance_o  (mem_advance),
     .mem_free_o     (mem_free),
     .mem_serial_o   (mem_serial),
-    .mem_lsu_wait_o (mem_lsu_wait),
+    .mem_lsu_wait_o (),
     .mem_prod_o     (mem_prod),
     .mem_late_o     (mem_late),
     .mem_fwd_o      (mem_fwd),
@@ -296,8 +310,7 @@ module ib_backend #(
     .mem_slot_i      (mem_wb_slot),
     .mem_rec_i       (mem_wb_rec),
     .mem_csr_rec_i   (mem_wb_csr_rec),
-    .mem_lsu_wait_i  (mem_lsu_wait),
-    .lsu_rsp_valid_i (lsu_rsp_valid_i),
+    .lsu_side_effect_i(lsu_side_effect_i),
     .first_valid_i   (fe_valid_i[0] && de_ready_o[0]),
     .first_pc_i      (fe_instr_i[0].pc),
     .irq_enabled_i   (irq_enabled),
@@ -306,6 +319,8 @@ module ib_backend #(
     .nmi_pending_i   (nmi_pending),
     .mtvec_i         (mtvec),
     .mepc_i          (mepc),
+    .irq_vector_i    (irq_req_i.vector),
+    .mret_pop_i      (mret_pop),
     .wb_valid_o      (wb_valid),
     .wb_hold_o       (wb_hold),
     .wb_flush_o      (wb_flush),
@@ -325,6 +340,8 @@ module ib_backend #(
     .trap_tval_o     (trap_tval),
     .mret_o          (mret),
     .nmi_taken_o     (nmi_taken),
+    .irq_ack_o       (irq_ack_o),
+    .irq_mret_o      (irq_mret_o),
     .retire_count_o  (retire_count),
     .redirect_valid_o(wb_redirect_valid),
     .redirect_o      (wb_redirect),
@@ -341,10 +358,15 @@ module ib_backend #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .hart_id_i     (hart_id_i),
-    .irq_m_ext_i   (irq_m_ext_i),
+    .irq_m_ext_i   (irq_req_valid_i),
     .irq_m_timer_i (irq_m_timer_i),
     .irq_m_soft_i  (irq_m_soft_i),
     .nmi_i         (nmi_i),
+    .mtime_i       (mtime_i),
+    .irq_nested_i  (irq_ctx_top_valid_i),
+    .irq_ctx_top_i (irq_ctx_top_i),
+    .irq_ctx_o     (irq_ack_ctx_o),
+    .mret_pop_o    (mret_pop),
     .rd_addr_i     (csr_raddr),
     .rd_write_i    (csr_rwrite),
     .rd_data_o     (csr_rdata),
@@ -353,6 +375,7 @@ module ib_backend #(
     .wr_addr_i     (csr_waddr),
     .wr_data_i     (csr_wdata),
     .trap_i        (trap),
+    .trap_irq_ctrl_i(irq_ack_o),
     .trap_cause_i  (trap_cause),
     .trap_epc_i    (trap_epc),
     .trap_tval_i   (trap_tval),
@@ -371,6 +394,9 @@ module ib_backend #(
 
   logic unused_wb_valid;
   assign unused_wb_valid = wb_valid;
+  // The controller's source and level are its own bookkeeping; the core needs the address.
+  logic unused_irq_fields;
+  assign unused_irq_fields = ^{irq_req_i.id, irq_req_i.level};
 
 `ifndef SYNTHESIS
   // Redirect priority and handshake rules at the unit boundary.

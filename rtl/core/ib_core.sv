@@ -3,8 +3,11 @@
 // Seven stages: F1, F2 (ib_frontend), decode, issue with register read, execute, memory and
 // writeback (ib_backend); the load-store unit (ib_lsu) serves the memory slot in execute and
 // memory. Memories sit outside: the ITCM and DTCM controllers, the I-cache (fetch port) and
-// the peripheral port. Fetch and data requests are valid/ready; TCM responses follow one cycle
-// after the grant. The retire port reports every retirement for the reference-model checker.
+// the peripheral port, the system-register bus and the interrupt controller. Fetch and data
+// requests are valid/ready; TCM responses follow one cycle after the grant; the
+// system-register response follows one cycle after its one-cycle request. Interrupt
+// controller: offer in, acknowledge with the interrupted context and the popping mret out
+// (doc/irq.rst). The retire port reports every retirement for the reference-model checker.
 module ib_core #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
@@ -53,8 +56,21 @@ module ib_core #(
   // Peripheral port (single cycle, read data in the next cycle)
   output periph_req_t         periph_req_o,
   input  periph_rsp_t         periph_rsp_i,
+  // System-register bus (one-cycle request, response in the next cycle)
+  output logic                sysreg_req_valid_o,
+  output ib_if_pkg::ib_sysreg_req_t sysreg_req_o,
+  input  ib_if_pkg::ib_sysreg_rsp_t sysreg_rsp_i,
+  // Interrupt controller: offer, acknowledge, popping mret, top of the nesting stack
+  input  logic                irq_req_valid_i,
+  input  ib_if_pkg::ib_irq_req_t irq_req_i,
+  output logic                irq_ack_o,
+  output ib_if_pkg::ib_irq_ctx_t irq_ack_ctx_o,
+  output logic                irq_mret_o,
+  input  logic                irq_ctx_top_valid_i,
+  input  ib_if_pkg::ib_irq_ctx_t irq_ctx_top_i,
+  // Machine timer value (time, timeh)
+  input  logic [63:0]         mtime_i,
   // Interrupt requests (levels, core domain)
-  input  logic                irq_m_ext_i,
   input  logic                irq_m_timer_i,
   input  logic                irq_m_soft_i,
   input  logic                nmi_i,
@@ -82,6 +98,7 @@ module ib_core #(
   logic               lsu_nonspec;
   logic               lsu_commit;
   logic               lsu_flush;
+  logic               lsu_side_effect;
 
   ib_frontend #(
     .Cfg        (Cfg),
@@ -133,7 +150,15 @@ module ib_core #(
     .lsu_nonspec_o    (lsu_nonspec),
     .lsu_commit_o     (lsu_commit),
     .lsu_flush_o      (lsu_flush),
-    .irq_m_ext_i      (irq_m_ext_i),
+    .lsu_side_effect_i(lsu_side_effect),
+    .irq_req_valid_i  (irq_req_valid_i),
+    .irq_req_i        (irq_req_i),
+    .irq_ack_o        (irq_ack_o),
+    .irq_ack_ctx_o    (irq_ack_ctx_o),
+    .irq_mret_o       (irq_mret_o),
+    .irq_ctx_top_valid_i(irq_ctx_top_valid_i),
+    .irq_ctx_top_i    (irq_ctx_top_i),
+    .mtime_i          (mtime_i),
     .irq_m_timer_i    (irq_m_timer_i),
     .irq_m_soft_i     (irq_m_soft_i),
     .nmi_i            (nmi_i),
@@ -157,6 +182,8 @@ module ib_core #(
     .lsu_nonspec_i    (lsu_nonspec),
     .lsu_commit_i     (lsu_commit),
     .lsu_flush_i      (lsu_flush),
+    .lsu_side_effect_o(lsu_side_effect),
+    .lsu_user_i       (1'b0),
     .itcm_req_valid_o (itcm_data_req_valid_o),
     .itcm_req_o       (itcm_data_req_o),
     .itcm_req_ready_i (itcm_data_req_ready_i),
@@ -170,7 +197,10 @@ module ib_core #(
     .dtcm_snoop_valid_i(dtcm_snoop_valid_i),
     .dtcm_snoop_addr_i(dtcm_snoop_addr_i),
     .periph_req_o     (periph_req_o),
-    .periph_rsp_i     (periph_rsp_i)
+    .periph_rsp_i     (periph_rsp_i),
+    .sysreg_req_valid_o(sysreg_req_valid_o),
+    .sysreg_req_o     (sysreg_req_o),
+    .sysreg_rsp_i     (sysreg_rsp_i)
   );
 
 endmodule

@@ -8,8 +8,13 @@
 // Write port (writeback): performed when the CSR instruction retires; the write replaces the
 // counter increment of that cycle.
 // Trap entry and mret (writeback): mepc, mcause, mtval, mstatus.MPIE/MIE/MPP and the privilege.
-// Interrupts: mip is the registered view of the three inputs; the pending-and-enabled
-// decision and the cause (external, software, timer) come from registered state. The NMI is
+// Interrupts: mip.MTIP and MSIP are the registered timer and software inputs; mip.MEIP is the
+// interrupt controller's offer, itself a register, used live so that the entry acknowledges
+// the offer of its own cycle. The pending-and-enabled decision and the cause (external,
+// software, timer) come from registered state; timer and software interrupts wait while the
+// controller's nesting stack is not empty (doc/irq.rst). An entry through the controller sets
+// mstatus.MIE (preemption by higher priorities); an mret that pops the stack restores mepc,
+// mcause, MPIE and MPP from its top entry. The NMI is
 // taken once per rising edge of nmi_i: the edge sets a pending bit that trap entry clears.
 // Counters: mcycle counts every cycle, minstret the instructions retired in both slots; each
 // stops while its mcountinhibit bit is set. Field list and reset values: doc/registers.rst.
@@ -27,6 +32,12 @@ module ib_csr #(
   input  logic                 irq_m_timer_i,
   input  logic                 irq_m_soft_i,
   input  logic                 nmi_i,
+  input  logic [63:0]          mtime_i,         // machine timer, for time and timeh
+  // Interrupt controller nesting (doc/irq.rst)
+  input  logic                 irq_nested_i,    // the nesting stack is not empty
+  input  ib_if_pkg::ib_irq_ctx_t irq_ctx_top_i, // its top entry, restored by a popping mret
+  output ib_if_pkg::ib_irq_ctx_t irq_ctx_o,     // mepc, mcause, MPIE, MPP now: pushed on entry
+  output logic                 mret_pop_o,      // an mret now returns from a controller handler
   // Read port (execute)
   input  logic [11:0]          rd_addr_i,
   input  logic                 rd_write_i,      // the instruction also writes the CSR
@@ -38,6 +49,7 @@ module ib_csr #(
   input  logic [31:0]          wr_data_i,
   // Trap entry, return and retirement (writeback)
   input  logic                 trap_i,
+  input  logic                 trap_irq_ctrl_i, // the trap is an entry through the controller
   input  logic [31:0]          trap_cause_i,
   input  logic [31:0]          trap_epc_i,
   input  logic [31:0]          trap_tval_i,
@@ -77,7 +89,13 @@ module ib_csr #(
   localparam logic [7:0] PmpAddrLastBlock = 8'h3E;
   // Counter enable and inhibit bits
   localparam int unsigned CntCy = 0;
+  localparam int unsigned CntTm = 1;
   localparam int unsigned CntIr = 2;
+  // time and timeh: the machine timer's mtime, read only
+  localparam logic [11:0] CsrTime = 12'hC01;
+  localparam logic [11:0] CsrTimeh = 12'hC81;
+  // mcause of an entry through the interrupt controller: machine external interrupt
+  localparam logic [31:0] IrqCtrlCause = 32'h8000_000B;
   localparam int unsigned MstatusTwBit = 21;
 
   // ---------------------------------------------------------------------------------------------
@@ -92,7 +110,6 @@ module ib_csr #(
   logic        mie_ext_q;
   logic        mie_timer_q;
   logic        mie_soft_q;
-  logic        mip_ext_q;
   logic        mip_timer_q;
   logic        mip_soft_q;
   logic [31:2] mtvec_base_q;
@@ -102,6 +119,7 @@ module ib_csr #(
   logic [31:0] mcause_q;
   logic [31:0] mtval_q;
   logic        mcounteren_cy_q;
+  logic        mcounteren_tm_q;
   logic        mcounteren_ir_q;
   logic        inhibit_cy_q;
   logic        inhibit_ir_q;
@@ -133,7 +151,7 @@ module ib_csr #(
     mie_val[IRQ_M_TIMER_BIT] = mie_timer_q;
     mie_val[IRQ_M_SOFT_BIT] = mie_soft_q;
     mip_val = '0;
-    mip_val[IRQ_M_EXT_BIT] = mip_ext_q;
+    mip_val[IRQ_M_EXT_BIT] = irq_m_ext_i;
     mip_val[IRQ_M_TIMER_BIT] = mip_timer_q;
     mip_val[IRQ_M_SOFT_BIT] = mip_soft_q;
   end
@@ -157,6 +175,7 @@ module ib_csr #(
       CSR_MTVEC: rd_data_o = {mtvec_base_q, 1'b0, mtvec_mode_q};
       CSR_MCOUNTEREN: begin
         rd_data_o[CntCy] = mcounteren_cy_q;
+        rd_data_o[CntTm] = mcounteren_tm_q;
         rd_data_o[CntIr] = mcounteren_ir_q;
       end
       CSR_MCOUNTINHIBIT: begin
@@ -188,6 +207,14 @@ module ib_csr #(
         rd_data_o = minstret_q[63:32];
         rd_counter_ok = mcounteren_ir_q;
       end
+      CsrTime: begin
+        rd_data_o = mtime_i[31:0];
+        rd_counter_ok = mcounteren_tm_q;
+      end
+      CsrTimeh: begin
+        rd_data_o = mtime_i[63:32];
+        rd_counter_ok = mcounteren_tm_q;
+      end
       CsrMenvcfg, CsrMenvcfgh: rd_data_o = '0;
       default: begin
         // Hardwired-zero CSRs found by address range: performance counters 3..31 and their
@@ -212,11 +239,12 @@ module ib_csr #(
   logic pend_timer;
   logic pend_soft;
 
-  assign pend_ext = mip_ext_q && mie_ext_q;
-  assign pend_timer = mip_timer_q && mie_timer_q;
-  assign pend_soft = mip_soft_q && mie_soft_q;
-  assign irq_wake_o = pend_ext || pend_timer || pend_soft;
-  assign irq_enabled_o = irq_wake_o && ((priv_q == PRIV_U) || mstatus_mie_q);
+  assign pend_ext = irq_m_ext_i && mie_ext_q;
+  assign pend_timer = mip_timer_q && mie_timer_q && !irq_nested_i;
+  assign pend_soft = mip_soft_q && mie_soft_q && !irq_nested_i;
+  assign irq_wake_o = pend_ext || (mip_timer_q && mie_timer_q) || (mip_soft_q && mie_soft_q);
+  assign irq_enabled_o = (pend_ext || pend_timer || pend_soft) &&
+                         ((priv_q == PRIV_U) || mstatus_mie_q);
   // Priority of the privileged specification: external, software, timer.
   assign irq_cause_o = pend_ext ? IRQ_CAUSE_M_EXT :
                        (pend_soft ? IRQ_CAUSE_M_SOFT : IRQ_CAUSE_M_TIMER);
@@ -226,6 +254,13 @@ module ib_csr #(
   assign tw_o = mstatus_tw_q;
   assign mtvec_o = {mtvec_base_q, 1'b0, mtvec_mode_q};
   assign mepc_o = {mepc_q, 1'b0};
+
+  // Nesting: the context an entry pushes, and whether an mret now pops it.
+  assign irq_ctx_o.mepc = {mepc_q, 1'b0};
+  assign irq_ctx_o.mcause = mcause_q;
+  assign irq_ctx_o.mpie = mstatus_mpie_q;
+  assign irq_ctx_o.mpp = mstatus_mpp_q;
+  assign mret_pop_o = irq_nested_i && (mcause_q == IrqCtrlCause);
 
   // ---------------------------------------------------------------------------------------------
   // Trap, return and CSR writes
@@ -274,13 +309,13 @@ module ib_csr #(
     end else if (trap_i) begin
       priv_q <= PRIV_M;
       mstatus_mpie_q <= mstatus_mie_q;
-      mstatus_mie_q <= 1'b0;
+      mstatus_mie_q <= trap_irq_ctrl_i;
       mstatus_mpp_q <= priv_q;
     end else if (mret_i) begin
       priv_q <= mstatus_mpp_q;
       mstatus_mie_q <= mstatus_mpie_q;
-      mstatus_mpie_q <= 1'b1;
-      mstatus_mpp_q <= PRIV_U;
+      mstatus_mpie_q <= mret_pop_o ? irq_ctx_top_i.mpie : 1'b1;
+      mstatus_mpp_q <= mret_pop_o ? legal_priv(irq_ctx_top_i.mpp) : PRIV_U;
       if (mstatus_mpp_q != PRIV_M) begin
         mstatus_mprv_q <= 1'b0;
       end
@@ -303,6 +338,9 @@ module ib_csr #(
       mepc_q <= trap_epc_i[31:1];
       mcause_q <= trap_cause_i;
       mtval_q <= trap_tval_i;
+    end else if (mret_i && mret_pop_o) begin
+      mepc_q <= irq_ctx_top_i.mepc[31:1];
+      mcause_q <= irq_ctx_top_i.mcause;
     end else begin
       if (wr_mepc) begin
         mepc_q <= wr_data_i[31:1];
@@ -326,6 +364,7 @@ module ib_csr #(
       mtvec_mode_q <= 1'b0;
       mscratch_q <= '0;
       mcounteren_cy_q <= 1'b0;
+      mcounteren_tm_q <= 1'b0;
       mcounteren_ir_q <= 1'b0;
       inhibit_cy_q <= 1'b0;
       inhibit_ir_q <= 1'b0;
@@ -344,6 +383,7 @@ module ib_csr #(
       end
       if (wr_mcounteren) begin
         mcounteren_cy_q <= wr_data_i[CntCy];
+        mcounteren_tm_q <= wr_data_i[CntTm];
         mcounteren_ir_q <= wr_data_i[CntIr];
       end
       if (wr_inhibit) begin
@@ -410,13 +450,11 @@ module ib_csr #(
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mip_ext_q <= 1'b0;
       mip_timer_q <= 1'b0;
       mip_soft_q <= 1'b0;
       nmi_q <= 1'b0;
       nmi_pending_q <= 1'b0;
     end else begin
-      mip_ext_q <= irq_m_ext_i;
       mip_timer_q <= irq_m_timer_i;
       mip_soft_q <= irq_m_soft_i;
       nmi_q <= nmi_i;
@@ -430,7 +468,7 @@ module ib_csr #(
 
   // mepc holds a halfword-aligned address: bit 0 of the trap PC is always zero.
   logic unused_epc_bit0;
-  assign unused_epc_bit0 = trap_epc_i[0];
+  assign unused_epc_bit0 = trap_epc_i[0] ^ irq_ctx_top_i.mepc[0];
 
 `ifndef SYNTHESIS
   a_trap_not_write :
@@ -443,6 +481,9 @@ module ib_csr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (mstatus_mpp_q == PRIV_M) || (mstatus_mpp_q == PRIV_U))
   else $error("ib_csr: illegal mstatus.MPP");
+  a_ctrl_entry_is_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_irq_ctrl_i |-> trap_i)
+  else $error("ib_csr: controller entry outside a trap entry");
   a_nmi_taken_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) nmi_taken_i |-> nmi_pending_q)
   else $error("ib_csr: NMI taken while none pending");

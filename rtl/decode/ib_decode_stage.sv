@@ -42,6 +42,12 @@ module ib_decode_stage #(
     $fatal(1, "ib_decode_stage: the queue must present two entries, IqDepth is %0d", Cfg.IqDepth);
   end
 
+  // CSR reads that need no serialization (see the serial class below)
+  function automatic logic csr_fast_read(ib_csr_op_e op, logic [4:0] rs1, logic [11:0] addr);
+    return (op != CSR_OP_RW) && (rs1 == 5'd0) &&
+           ((addr == CSR_MEPC) || (addr == CSR_MCAUSE) || (addr == CSR_MSCRATCH));
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Decoders and decode records
   // ---------------------------------------------------------------------------------------------
@@ -85,14 +91,22 @@ module ib_decode_stage #(
       dec[s].is_mem = !dec[s].exc && (uop[s].fu == FU_LSU);
       dec[s].is_muldiv = !dec[s].exc && ((uop[s].fu == FU_MUL) || (uop[s].fu == FU_DIV));
       dec[s].is_cfi = !dec[s].exc && ((uop[s].fu == FU_BRANCH) || fe.bp.taken);
-      dec[s].serial = dec[s].exc || (uop[s].fu == FU_CSR) || (uop[s].fu == FU_SYS) ||
+      // A read of mepc, mcause or mscratch (csrrs/csrrc with rs1 = x0 or a zero immediate) does
+      // not serialize: every write of these CSRs comes from a serializing instruction, a trap
+      // or a popping mret, each of which flushes or holds everything behind it, so a handler's
+      // prologue reads them at the pace of ALU instructions.
+      dec[s].serial = dec[s].exc || ((uop[s].fu == FU_CSR) && !csr_fast_read(
+                          uop[s].csr_op, uop[s].rs1, uop[s].csr_addr)) ||
+                      (uop[s].fu == FU_SYS) ||
                       ((uop[s].fu == FU_LSU) &&
                        ((uop[s].lsu_op == LSU_FENCE) || (uop[s].lsu_op == LSU_FENCE_I)));
       // jalr resolves its target with an add in execute: it never shares execute with a
       // younger instruction, so its mispredict does not have to cancel one. A predicted-taken
       // instruction that is no control transfer (a BTB alias) always mispredicts: same rule.
+      // A CSR read that does not serialize issues alone too: the CSR unit serves slot 0 only.
       dec[s].solo = !dec[s].exc && (((uop[s].fu == FU_BRANCH) && (uop[s].br_op == BR_JALR)) ||
-                                    ((uop[s].fu != FU_BRANCH) && fe.bp.taken));
+                                    ((uop[s].fu != FU_BRANCH) && fe.bp.taken) ||
+                                    (uop[s].fu == FU_CSR));
       dec[s].late = !dec[s].exc && uop[s].rd_we && ((uop[s].fu == FU_MUL) || (uop[s].fu == FU_LSU));
     end
   end

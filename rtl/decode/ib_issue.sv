@@ -6,8 +6,8 @@
 // also needs a drained pipeline. Slot 1 issues with it when the pair obeys the pairing rules of
 // doc/architecture.rst: one memory operation, one multiply or divide, one control transfer, no
 // memory operation behind a slot-0 control transfer (its load-store request would wait for the
-// branch compare), no serializing or solo instruction, no RAW or WAW dependence on slot 0,
-// sources forwardable.
+// branch compare), no serializing or solo instruction, no CSR read (the CSR unit is slot 0's),
+// no RAW or WAW dependence on slot 0, sources forwardable.
 // Otherwise slot 1 stays and becomes the older of the next pair: never the younger first.
 // Register read: four ports; a register written by writeback in this cycle is bypassed from the
 // write port. Beside the read, one adder per slot forms pc + imm (branch and jal target), one
@@ -95,7 +95,9 @@ module ib_issue #(
                     ((e1.uop.rs1_re && (e1.uop.rs1 == e0.uop.rd)) ||
                      (e1.uop.rs2_re && (e1.uop.rs2 == e0.uop.rd)));
   assign pair_waw = e0.uop.rd_we && e1.uop.rd_we && (e1.uop.rd == e0.uop.rd);
-  assign pair_class_ok = !e0.serial && !e0.solo && !e1.serial &&
+  // The CSR unit serves slot 0 only: a CSR read that does not serialize is never the younger
+  // (as the older it is solo).
+  assign pair_class_ok = !e0.serial && !e0.solo && !e1.serial && (e1.uop.fu != FU_CSR) &&
                          !(e0.is_mem && e1.is_mem) &&
                          !(e0.is_muldiv && e1.is_muldiv) &&
                          !(e0.is_cfi && e1.is_cfi) &&

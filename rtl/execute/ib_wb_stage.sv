@@ -9,10 +9,16 @@
 // did not retire: the excepting slot 0, else the architectural next PC. An interrupt is not
 // taken in a cycle where both slots retire (no record slot left; issue stops while an
 // interrupt waits, so the pipeline drains), where a retiring CSR write or mret changes the
-// interrupt state, or while the memory stage holds an operation that was allowed to start a
-// side effect (lsu_nonspec_o was given to it): such an operation always retires.
+// interrupt state, or while the memory stage holds an operation whose side effect has started
+// (lsu_side_effect_i): such an operation always retires. An operation that is only waiting in
+// the memory stage is flushed and executed again after the handler.
+// Interrupt controller (doc/irq.rst): its offer is the external interrupt; its entry goes to
+// the offered handler address and pulses irq_ack_o; an mret that pops the nesting stack
+// (mret_pop_i) pulses irq_mret_o.
 // Redirect: trap vector (base, or base + 4 * cause for vectored interrupts; the NMI goes to
-// base), mepc after mret, pc + 4 after fence.i; the frontend and every younger stage flush.
+// base; the controller's handler address), mepc after mret, pc + 4 after fence.i; the frontend
+// and every younger stage flush. bp_flush (the predictor flush of fence.i) is set whenever a
+// fence.i retires, also when an interrupt is taken after it in the same cycle.
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
 // Latency: one cycle, more while wfi waits.
@@ -29,8 +35,7 @@ module ib_wb_stage #(
   input  ib_backend_pkg::ib_pipe_slot_t [1:0] mem_slot_i,
   input  ib_backend_pkg::ib_mem_rec_t         mem_rec_i,
   input  ib_backend_pkg::ib_csr_rec_t         mem_csr_rec_i,
-  input  logic                                mem_lsu_wait_i,  // memory operation in flight
-  input  logic                                lsu_rsp_valid_i,
+  input  logic                                lsu_side_effect_i, // started, cannot be undone
   // First instruction accepted after reset: initial architectural next PC
   input  logic                                first_valid_i,
   input  logic [31:0]                         first_pc_i,
@@ -41,6 +46,8 @@ module ib_wb_stage #(
   input  logic                                nmi_pending_i,
   input  logic [31:0]                         mtvec_i,
   input  logic [31:0]                         mepc_i,
+  input  logic [31:0]                         irq_vector_i,    // controller's handler address
+  input  logic                                mret_pop_i,      // an mret now pops the stack
   // Stage state
   output logic                                wb_valid_o,
   output logic                                wb_hold_o,
@@ -63,6 +70,8 @@ module ib_wb_stage #(
   output logic [31:0]                         trap_tval_o,
   output logic                                mret_o,
   output logic                                nmi_taken_o,
+  output logic                                irq_ack_o,       // controller entry
+  output logic                                irq_mret_o,      // popping mret retires
   output logic [1:0]                          retire_count_o,
   // Redirect to the frontend
   output logic                                redirect_valid_o,
@@ -94,7 +103,6 @@ module ib_wb_stage #(
   ib_csr_rec_t         csr_rec_q;
   logic [31:0]         npc_q;         // architectural next PC
   logic                npc_valid_q;
-  logic                nonspec_q;     // memory operation in flight was allowed side effects
 
   // ---------------------------------------------------------------------------------------------
   // Retire, trap and interrupt decision
@@ -122,7 +130,7 @@ module ib_wb_stage #(
   assign wake = irq_wake_i || nmi_pending_i;
   assign wfi_wait = ok0 && wb_q[0].wfi && !wake;
   assign irq_req = irq_enabled_i || nmi_pending_i;
-  assign take_irq = irq_req && npc_valid_q && !nonspec_q &&
+  assign take_irq = irq_req && npc_valid_q && !lsu_side_effect_i &&
                     !(ok0 && (wb_q[0].csr_we || wb_q[0].mret)) && !(ok0 && ok1);
   assign ret0 = ok0 && !wfi_wait;
   assign ret1 = ret0 && ok1 && !take_irq;
@@ -150,12 +158,23 @@ module ib_wb_stage #(
   assign irq_epc = !wb_valid_q[0] ? npc_q : (wb_q[0].exc ? wb_q[0].pc : wb_q[0].npc);
   assign irq_mcause = nmi_pending_i ? NmiCause : {1'b1, 26'd0, irq_cause_i};
   assign tvec_base = {mtvec_i[31:2], 2'b00};
-  assign irq_vector = ((mtvec_i[1:0] == MTVEC_VECTORED) && !nmi_pending_i) ?
-                      (tvec_base + {25'd0, irq_cause_i, 2'b00}) : tvec_base;
+  always_comb begin
+    if (nmi_pending_i) begin
+      irq_vector = tvec_base;
+    end else if (irq_cause_i == IRQ_CAUSE_M_EXT) begin
+      irq_vector = irq_vector_i;
+    end else if (mtvec_i[1:0] == MTVEC_VECTORED) begin
+      irq_vector = tvec_base + {25'd0, irq_cause_i, 2'b00};
+    end else begin
+      irq_vector = tvec_base;
+    end
+  end
 
   assign trap_o = take_irq || exc_trap;
   assign nmi_taken_o = take_irq && nmi_pending_i;
+  assign irq_ack_o = take_irq && !nmi_pending_i && (irq_cause_i == IRQ_CAUSE_M_EXT);
   assign mret_o = mret_ret;
+  assign irq_mret_o = mret_ret && mret_pop_i;
 
   always_comb begin
     if (take_irq) begin
@@ -175,6 +194,7 @@ module ib_wb_stage #(
 
   always_comb begin
     redirect_valid_o = wb_flush_o;
+    redirect_o.bp_flush = fencei_ret;
     if (take_irq) begin
       redirect_o.kind = REDIRECT_TRAP;
       redirect_o.pc = irq_vector;
@@ -312,7 +332,6 @@ module ib_wb_stage #(
   logic [1:0]  wb_valid_d;
   logic [31:0] npc_d;
   logic        npc_valid_d;
-  logic        nonspec_d;
 
   always_comb begin
     if (wb_flush_o) begin
@@ -343,21 +362,15 @@ module ib_wb_stage #(
     end
   end
 
-  // Set when the operation waiting in memory has seen lsu_nonspec_o; cleared when it leaves.
-  assign nonspec_d = mem_lsu_wait_i && !lsu_rsp_valid_i && (nonspec_q || lsu_nonspec_o) &&
-                     !wb_flush_o;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 2'b00;
       npc_q <= '0;
       npc_valid_q <= 1'b0;
-      nonspec_q <= 1'b0;
     end else begin
       wb_valid_q <= wb_valid_d;
       npc_q <= npc_d;
       npc_valid_q <= npc_valid_d;
-      nonspec_q <= nonspec_d;
     end
   end
 
@@ -380,9 +393,13 @@ module ib_wb_stage #(
   a_retire_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o[1].valid |-> retire_o[0].valid)
   else $error("ib_wb_stage: retire record in slot 1 without slot 0");
-  a_nonspec_no_irq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nonspec_q |-> !take_irq && !exc_trap)
-  else $error("ib_wb_stage: trap while a non-speculative memory operation is in flight");
+  a_side_effect_no_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_side_effect_i |-> !take_irq && !exc_trap)
+  else $error("ib_wb_stage: trap while a started side effect is in the memory stage");
+  a_ack_not_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(irq_ack_o && irq_mret_o))
+  else $error("ib_wb_stage: controller entry and popping mret in one cycle");
   a_hold_no_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wfi_wait |-> !wb_flush_o && !mem_valid_i[0])

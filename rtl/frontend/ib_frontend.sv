@@ -143,7 +143,7 @@ module ib_frontend #(
     .block_o          (fetch_block),
     .next_pc_o        (next_pc),
     .redirect_valid_i (redirect_valid_i),
-    .redirect_fence_i (redirect_i.kind == REDIRECT_FENCE_I),
+    .redirect_fence_i (redirect_i.bp_flush),
     .refetch_valid_i  (refetch_valid),
     .refetch_ghr_i    (refetch_ghr),
     .refetch_ras_ptr_i(refetch_ras_ptr),
@@ -207,6 +207,11 @@ module ib_frontend #(
     .fe_instr_o  (fe_instr_o),
     .de_ready_i  (de_ready_i)
   );
+
+  // The redirect's kind is for the backend's bookkeeping; the frontend flushes on every
+  // redirect and flushes the BTB on bp_flush.
+  logic unused_redirect_kind;
+  assign unused_redirect_kind = ^redirect_i.kind;
 
 `ifndef SYNTHESIS
   // A redirect in cycle T empties the frontend: the new path's first block is requested in

@@ -10,7 +10,13 @@
 // and drain in order in cycles without a load on their port, or before execute-stage loads
 // once the head has waited 4 x (TcmStarveLimit + 1) cycles. Peripheral loads and stores wait
 // for an empty store buffer and lsu_nonspec_i, then use the port: request one cycle later
-// from a register, read data one cycle after. fence and fence.i wait for an empty buffer.
+// from a register, read data one cycle after. System-register loads and stores (the window at
+// ib_pkg::SysRegBase) wait the same way and send one request from a register; the response
+// (read data, err) comes one cycle later and err is a precise access fault, so stores there
+// are performed in the memory stage and never enter the store buffer (doc/irq.rst).
+// lsu_side_effect_o: the memory-stage operation has started an access that cannot be undone
+// (peripheral or system-register access, SC or AMO write) and will answer; interrupts wait.
+// fence and fence.i wait for an empty buffer.
 // LR/SC and AMOs work on DTCM only; SC and AMO writes bypass the buffer after it drains.
 // Latency: a TCM load hit answers in the cycle after execute; a store in that cycle when the
 // buffer has room. Handshakes: TCM ports valid/ready, response one cycle after the grant; a
@@ -39,6 +45,8 @@ module ib_lsu #(
   // ---------------------------------------------------------------- backend: writeback
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
+  output logic        lsu_side_effect_o,   // memory-stage access started, cannot be undone
+  input  logic        lsu_user_i,          // data accesses have U-mode privilege
   // ---------------------------------------------------------------- ITCM data port
   output logic        itcm_req_valid_o,
   output tcm_req_t    itcm_req_o,
@@ -56,7 +64,11 @@ module ib_lsu #(
   input  logic [31:0] dtcm_snoop_addr_i,   // 8-byte aligned address of that write
   // ---------------------------------------------------------------- peripheral port
   output periph_req_t periph_req_o,        // one-cycle rd or wr, from a register
-  input  periph_rsp_t periph_rsp_i         // read data, one cycle after rd
+  input  periph_rsp_t periph_rsp_i,        // read data, one cycle after rd
+  // ---------------------------------------------------------------- system-register bus
+  output logic        sysreg_req_valid_o,  // one cycle, from a register
+  output ib_if_pkg::ib_sysreg_req_t sysreg_req_o,
+  input  ib_if_pkg::ib_sysreg_rsp_t sysreg_rsp_i  // valid in the cycle after the request
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -113,6 +125,7 @@ module ib_lsu #(
   ib_size_e    ex_size;
   logic        ex_misaligned;
   logic        ex_in_periph;
+  logic        ex_in_sysreg;
   logic        ex_nibble_itcm;  // fast region decode of the TCM request
   logic        ex_nibble_dtcm;
   logic        ex_exc;
@@ -129,6 +142,7 @@ module ib_lsu #(
     .size_o       (ex_size),
     .misaligned_o (ex_misaligned),
     .in_periph_o  (ex_in_periph),
+    .in_sysreg_o  (ex_in_sysreg),
     .nibble_itcm_o(ex_nibble_itcm),
     .nibble_dtcm_o(ex_nibble_dtcm),
     .exc_o        (ex_exc),
@@ -155,6 +169,7 @@ module ib_lsu #(
   logic [31:0] mem_lane_data_q;  // lane-replicated store data
   logic [3:0]  mem_be_q;
   logic        mem_port_dtcm_q;  // TCM port of the access: DTCM, else ITCM
+  logic        mem_sysreg_q;     // the access is to the system-register window
   logic        exc_q;            // answer of MEM_RESPOND
   logic        exc_d;
   exc_cause_e  cause_q;
@@ -377,6 +392,10 @@ module ib_lsu #(
   logic [3:0]  periph_be_q;
   logic [31:0] periph_wdata_q;
 
+  logic        sysreg_valid_q;
+  logic        sysreg_user_q;
+
+  // One decision for both windows; mem_sysreg_q picks the bus.
   assign periph_issue = (mem_state_q == MEM_PERIPH_WAIT) && sb_empty && lsu_nonspec_i &&
                         !lsu_flush_i;
 
@@ -384,9 +403,11 @@ module ib_lsu #(
     if (!rst_ni) begin
       periph_rd_q <= 1'b0;
       periph_wr_q <= 1'b0;
+      sysreg_valid_q <= 1'b0;
     end else begin
-      periph_rd_q <= periph_issue && (mem_op_q != LSU_STORE);
-      periph_wr_q <= periph_issue && (mem_op_q == LSU_STORE);
+      periph_rd_q <= periph_issue && !mem_sysreg_q && (mem_op_q != LSU_STORE);
+      periph_wr_q <= periph_issue && !mem_sysreg_q && (mem_op_q == LSU_STORE);
+      sysreg_valid_q <= periph_issue && mem_sysreg_q;
     end
   end
 
@@ -395,8 +416,35 @@ module ib_lsu #(
       periph_addr_q <= {mem_addr_q[31:2], 2'b00};
       periph_be_q <= mem_be_q;
       periph_wdata_q <= mem_lane_data_q;
+      sysreg_user_q <= lsu_user_i;
     end
   end
+
+  assign sysreg_req_valid_o = sysreg_valid_q;
+  always_comb begin
+    sysreg_req_o = '0;
+    sysreg_req_o.we = (mem_op_q == LSU_STORE);
+    sysreg_req_o.addr = periph_addr_q[15:0];
+    sysreg_req_o.be = periph_be_q;
+    sysreg_req_o.wdata = periph_wdata_q;
+    sysreg_req_o.user = sysreg_user_q;
+  end
+
+  // Side effect started: from the issue of a peripheral or system-register access, or the
+  // grant of an SC or AMO write, until the operation answers.
+  logic side_effect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_effect_q <= 1'b0;
+    end else if (lsu_flush_i || mem_fire) begin
+      side_effect_q <= 1'b0;
+    end else if (periph_issue || (mem_granted && mem_write_state)) begin
+      side_effect_q <= 1'b1;
+    end
+  end
+
+  assign lsu_side_effect_o = side_effect_q;
 
   always_comb begin
     periph_req_o = '0;
@@ -443,7 +491,9 @@ module ib_lsu #(
   endfunction
 
   always_comb begin
-    if (mem_state_q == MEM_PERIPH_RSP) begin
+    if ((mem_state_q == MEM_PERIPH_RSP) && mem_sysreg_q) begin
+      load_word = sysreg_rsp_i.rdata;
+    end else if (mem_state_q == MEM_PERIPH_RSP) begin
       load_word = periph_rsp_i.rdata;
     end else if (sb_fwd_full) begin
       load_word = sb_fwd_data;
@@ -458,8 +508,9 @@ module ib_lsu #(
     if ((mem_state_q == MEM_LOAD_RSP) || (mem_state_q == MEM_PERIPH_RSP)) begin
       lsu_rsp_o.rdata = load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
       // A double-bit error faults only when the load uses the TCM word.
-      lsu_rsp_o.exc = (mem_state_q == MEM_LOAD_RSP) && mem_rsp.ecc_err && !sb_fwd_full;
-      lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
+      lsu_rsp_o.exc = ((mem_state_q == MEM_LOAD_RSP) && mem_rsp.ecc_err && !sb_fwd_full) ||
+                      ((mem_state_q == MEM_PERIPH_RSP) && mem_sysreg_q && sysreg_rsp_i.err);
+      lsu_rsp_o.exc_cause = (mem_op_q == LSU_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     end else begin
       lsu_rsp_o.rdata = result_q;
       lsu_rsp_o.exc = exc_q && (mem_state_q == MEM_RESPOND);
@@ -478,7 +529,7 @@ module ib_lsu #(
           // A faulting load whose request went out is held until granted (requests stay
           // stable), then answers with its exception.
           ex_state = (ex_presented && !ex_granted) ? MEM_LOAD_REQ : MEM_RESPOND;
-        end else if (ex_in_periph) begin
+        end else if (ex_in_periph || ex_in_sysreg) begin
           ex_state = MEM_PERIPH_WAIT;
         end else begin
           ex_state = ex_granted ? MEM_LOAD_RSP : MEM_LOAD_REQ;
@@ -487,7 +538,7 @@ module ib_lsu #(
       LSU_STORE: begin
         if (ex_exc) begin
           ex_state = MEM_RESPOND;
-        end else if (ex_in_periph) begin
+        end else if (ex_in_periph || ex_in_sysreg) begin
           ex_state = MEM_PERIPH_WAIT;
         end else begin
           ex_state = MEM_STORE;
@@ -520,7 +571,8 @@ module ib_lsu #(
       end
       MEM_PERIPH_WAIT: begin
         if (periph_issue) begin
-          mem_state_d = (mem_op_q == LSU_STORE) ? MEM_RESPOND : MEM_PERIPH_REQ;
+          // A peripheral store is posted; a system-register store waits for its response.
+          mem_state_d = ((mem_op_q == LSU_STORE) && !mem_sysreg_q) ? MEM_RESPOND : MEM_PERIPH_REQ;
         end
       end
       MEM_PERIPH_REQ: mem_state_d = MEM_PERIPH_RSP;
@@ -642,6 +694,7 @@ module ib_lsu #(
       mem_lane_data_q <= ex_lane_data;
       mem_be_q <= ex_be;
       mem_port_dtcm_q <= ex_nibble_dtcm;
+      mem_sysreg_q <= ex_in_sysreg;
     end
   end
 
@@ -724,6 +777,12 @@ module ib_lsu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mem_granted && mem_write_state |-> lsu_nonspec_i);
   // A store-buffer entry is committed only for a buffered store in writeback.
+  // A system-register request leaves only with an empty store buffer, one cycle at a time.
+  a_sysreg_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sysreg_req_valid_o |-> sb_empty);
+  a_sysreg_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sysreg_req_valid_o |=> (mem_state_q == MEM_PERIPH_RSP) && mem_sysreg_q);
   a_commit_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_commit |-> !sb_empty);
 `endif

@@ -7,8 +7,8 @@
 // data replicated to every lane (the byte enables pick the lane, so no shifter follows the
 // adder). Exceptions: address misaligned takes priority over access fault; LR is a load
 // (causes 4 and 5), SC and AMOs are stores (6 and 7); LR, SC and AMOs reach DTCM only; an
-// address outside ITCM, DTCM and the peripheral window faults (the units behind the other
-// regions are not built). Purely combinational: only the fast decode and the alignment feed
+// address outside ITCM, DTCM, the peripheral window and the system-register window faults (the
+// units behind the other regions are not built). Purely combinational: only the fast decode and the alignment feed
 // the TCM request in the same cycle; the rest lands in memory-stage registers.
 // Latency: none. Handshakes: none.
 module ib_lsu_decode #(
@@ -22,6 +22,7 @@ module ib_lsu_decode #(
   output ib_if_pkg::ib_size_e       size_o,         // access size
   output logic                      misaligned_o,
   output logic                      in_periph_o,    // peripheral window (full decode)
+  output logic                      in_sysreg_o,    // system-register window (full decode)
   output logic                      nibble_itcm_o,  // address bits [31:28] of ITCM
   output logic                      nibble_dtcm_o,  // address bits [31:28] of DTCM
   output logic                      exc_o,          // the access raises an exception
@@ -49,7 +50,8 @@ module ib_lsu_decode #(
   assign itcm_hit = in_itcm(Cfg, req_i.addr);
   assign dtcm_hit = in_dtcm(Cfg, req_i.addr);
   assign in_periph_o = in_periph(req_i.addr);
-  assign in_any = itcm_hit || dtcm_hit || in_periph_o;
+  assign in_sysreg_o = in_sysreg(req_i.addr);
+  assign in_any = itcm_hit || dtcm_hit || in_periph_o || in_sysreg_o;
 
   // The PC, AMO kind and extension are not needed to decode the access.
   logic unused_fields;

@@ -67,6 +67,7 @@ package ib_if_pkg;
   typedef struct packed {
     ib_redirect_kind_e kind;
     logic [31:0]       pc;            // first instruction of the correct path
+    logic              bp_flush;      // a fence.i retired: flush the BTB (also under a trap)
   } ib_redirect_t;
 
   typedef enum logic [2:0] {

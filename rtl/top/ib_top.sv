@@ -212,6 +212,19 @@ module ib_top #(
   ib_periph_rsp_t   periph_rsp;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
+  logic             sysreg_req_valid;
+  ib_sysreg_req_t   sysreg_req;
+  ib_sysreg_rsp_t   sysreg_rsp;
+  logic             irq_req_valid;
+  ib_irq_req_t      irq_req;
+  logic             irq_ack;
+  ib_irq_ctx_t      irq_ack_ctx;
+  logic             irq_mret;
+  logic             irq_ctx_top_valid;
+  ib_irq_ctx_t      irq_ctx_top;
+  logic [63:0]      mtime;
+  logic             irq_m_timer;
+  logic             irq_m_soft;
 
   ib_core #(
     .Cfg(Cfg)
@@ -246,12 +259,100 @@ module ib_top #(
     .dtcm_snoop_addr_i     (dtcm_snoop_addr),
     .periph_req_o          (periph_req),
     .periph_rsp_i          (periph_rsp),
-    .irq_m_ext_i           (1'b0),
-    .irq_m_timer_i         (1'b0),
-    .irq_m_soft_i          (1'b0),
+    .sysreg_req_valid_o    (sysreg_req_valid),
+    .sysreg_req_o          (sysreg_req),
+    .sysreg_rsp_i          (sysreg_rsp),
+    .irq_req_valid_i       (irq_req_valid),
+    .irq_req_i             (irq_req),
+    .irq_ack_o             (irq_ack),
+    .irq_ack_ctx_o         (irq_ack_ctx),
+    .irq_mret_o            (irq_mret),
+    .irq_ctx_top_valid_i   (irq_ctx_top_valid),
+    .irq_ctx_top_i         (irq_ctx_top),
+    .mtime_i               (mtime),
+    .irq_m_timer_i         (irq_m_timer),
+    .irq_m_soft_i          (irq_m_soft),
     .nmi_i                 (nmi_i),
     .core_sleep_o          (core_sleep),
     .retire_o              (retire)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // System-register bus (doc/irq.rst): interrupt controller, machine timer, fault collector and
+  // cache control, one target port per block
+  // ---------------------------------------------------------------------------------------------
+  logic           irq_sysreg_req_valid;
+  logic           timer_sysreg_req_valid;
+  logic           fault_sysreg_req_valid;
+  logic           cache_sysreg_req_valid;
+  ib_sysreg_req_t sysreg_blk_req;
+  ib_sysreg_rsp_t irq_sysreg_rsp;
+  ib_sysreg_rsp_t timer_sysreg_rsp;
+  ib_sysreg_rsp_t fault_sysreg_rsp;
+  ib_sysreg_rsp_t cache_sysreg_rsp;
+
+  ib_sysreg_bus #(
+    .Cfg(Cfg)
+  ) u_sysreg_bus (
+    .clk_i            (clk_i),
+    .rst_ni           (core_rst_n),
+    .req_valid_i      (sysreg_req_valid),
+    .req_i            (sysreg_req),
+    .rsp_o            (sysreg_rsp),
+    .irq_req_valid_o  (irq_sysreg_req_valid),
+    .timer_req_valid_o(timer_sysreg_req_valid),
+    .fault_req_valid_o(fault_sysreg_req_valid),
+    .cache_req_valid_o(cache_sysreg_req_valid),
+    .blk_req_o        (sysreg_blk_req),
+    .irq_rsp_i        (irq_sysreg_rsp),
+    .timer_rsp_i      (timer_sysreg_rsp),
+    .fault_rsp_i      (fault_sysreg_rsp),
+    .cache_rsp_i      (cache_sysreg_rsp)
+  );
+
+  ib_irq_ctrl #(
+    .Cfg(Cfg)
+  ) u_irq_ctrl (
+    .clk_i              (clk_i),
+    .rst_ni             (core_rst_n),
+    .irq_i              (irq_i),
+    .sysreg_req_valid_i (irq_sysreg_req_valid),
+    .sysreg_req_i       (sysreg_blk_req),
+    .sysreg_rsp_o       (irq_sysreg_rsp),
+    .irq_req_valid_o    (irq_req_valid),
+    .irq_req_o          (irq_req),
+    .irq_ack_i          (irq_ack),
+    .irq_ack_ctx_i      (irq_ack_ctx),
+    .irq_mret_i         (irq_mret),
+    .irq_ctx_top_valid_o(irq_ctx_top_valid),
+    .irq_ctx_top_o      (irq_ctx_top)
+  );
+
+  ib_mtimer u_mtimer (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .sysreg_req_valid_i(timer_sysreg_req_valid),
+    .sysreg_req_i      (sysreg_blk_req),
+    .sysreg_rsp_o      (timer_sysreg_rsp),
+    .mtime_o           (mtime),
+    .irq_timer_o       (irq_m_timer),
+    .irq_soft_o        (irq_m_soft)
+  );
+
+  // Until the fault collector is built: block 2 answers every access with err.
+  ib_sysreg_err_target u_fault_sysreg_stub (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .sysreg_req_valid_i(fault_sysreg_req_valid),
+    .sysreg_rsp_o      (fault_sysreg_rsp)
+  );
+
+  // Until the cache control is built: block 3 answers every access with err.
+  ib_sysreg_err_target u_cache_sysreg_stub (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .sysreg_req_valid_i(cache_sysreg_req_valid),
+    .sysreg_rsp_o      (cache_sysreg_rsp)
   );
 
   // ---------------------------------------------------------------------------------------------

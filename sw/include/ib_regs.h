@@ -51,8 +51,21 @@
 #define IB_BENCH_INSTRET (IB_PERIPH_BASE + 0xF08) // W: minstret delta of the window
 #define IB_TB_NMI_ARM (IB_PERIPH_BASE + 0xF10)    // W: d; the NMI test bench pulses nmi_i
                                                   // d cycles after this store retires
+#define IB_TB_IRQ_ARM (IB_PERIPH_BASE + 0xF14)    // W: IB_TB_IRQ_ARM_VALUE(...); the
+                                                  // interrupt test bench raises irq_i[source]
+                                                  // d cycles after this store retires
+#define IB_TB_IRQ_CLR (IB_PERIPH_BASE + 0xF18)    // W: source; lowers a level source's line
 #define IB_BENCH_START 1
 #define IB_BENCH_STOP 2
+// IB_TB_IRQ_ARM value: delay [15:0], source [21:16], level (held until IB_TB_IRQ_CLR) [24],
+// measured as a preemption [25], measured as an entry from the main line [26], no entry
+// expected [27]; an edge
+// request is a pulse of two cycles.
+#define IB_TB_IRQ_LEVEL (1 << 24)
+#define IB_TB_IRQ_PREEMPT (1 << 25)
+#define IB_TB_IRQ_MEASURE (1 << 26)
+#define IB_TB_IRQ_NOENTRY (1 << 27)  // no entry is expected for this request
+#define IB_TB_IRQ_ARM_VALUE(source, delay) (((source) << 16) | (delay))
 
 // ------------------------------------------------------------------------------------------------
 // End of test: write (code << 1) | 1 to the 64-bit word tohost (high word first, then low word).
@@ -96,6 +109,46 @@
 #define IB_MSTATUS_MIE (1 << 3)
 #define IB_MSTATUS_MPIE (1 << 7)
 #define IB_MSTATUS_MPP_M (3 << 11)
+
+// ------------------------------------------------------------------------------------------------
+// System-register window (doc/irq.rst): block 0 interrupt controller, block 1 machine timer
+// ------------------------------------------------------------------------------------------------
+#define IB_IRQC_BASE (IB_SYSREG_BASE + 0x0000)
+#define IB_IRQC_ISR(w) (IB_IRQC_BASE + 0x000 + 4 * (w))   // RO status: registered irq_i
+#define IB_IRQC_IPR(w) (IB_IRQC_BASE + 0x008 + 4 * (w))   // RO pending
+#define IB_IRQC_IER(w) (IB_IRQC_BASE + 0x010 + 4 * (w))   // RW enable
+#define IB_IRQC_IAR(w) (IB_IRQC_BASE + 0x018 + 4 * (w))   // W1C pending (acknowledge)
+#define IB_IRQC_SIE(w) (IB_IRQC_BASE + 0x020 + 4 * (w))   // W1S enable
+#define IB_IRQC_CIE(w) (IB_IRQC_BASE + 0x028 + 4 * (w))   // W1C enable
+#define IB_IRQC_ISP(w) (IB_IRQC_BASE + 0x030 + 4 * (w))   // W1S pending (software request)
+#define IB_IRQC_TRIG(w) (IB_IRQC_BASE + 0x038 + 4 * (w))  // RW 1 edge, 0 level
+#define IB_IRQC_ACT(w) (IB_IRQC_BASE + 0x040 + 4 * (w))   // RO in service
+#define IB_IRQC_IVR (IB_IRQC_BASE + 0x048)                // RO source in service, [31] none
+#define IB_IRQC_MER (IB_IRQC_BASE + 0x04C)                // RW [0] ME, [1] HIE
+#define IB_IRQC_LEVEL (IB_IRQC_BASE + 0x050)              // RO [3:0] level, [11:8] depth
+#define IB_IRQC_THRESH (IB_IRQC_BASE + 0x054)             // RW threshold
+#define IB_IRQC_WIN (IB_IRQC_BASE + 0x058)                // RO winner [5:0], prio [11:8], [31]
+#define IB_IRQC_PRIO(n) (IB_IRQC_BASE + 0x080 + 4 * ((n) / 8))  // 4-bit field per source
+#define IB_IRQC_PRIO_SHIFT(n) (4 * ((n) % 8))
+#define IB_IRQC_VEC(n) (IB_IRQC_BASE + 0x100 + 4 * (n))   // RW handler address
+#define IB_IRQC_MER_ME (1 << 0)
+#define IB_IRQC_MER_HIE (1 << 1)
+#define IB_IRQC_IVR_NONE (1 << 31)
+#define IB_IRQC_WIN_VALID (1 << 31)
+// Entries through the controller: mcause of the machine external interrupt.
+#define IB_MCAUSE_IRQC 0x8000000B
+
+#define IB_MTIMER_BASE (IB_SYSREG_BASE + 0x1000)
+#define IB_MTIME (IB_MTIMER_BASE + 0x000)
+#define IB_MTIMEH (IB_MTIMER_BASE + 0x004)
+#define IB_MTIMECMP (IB_MTIMER_BASE + 0x008)
+#define IB_MTIMECMPH (IB_MTIMER_BASE + 0x00C)
+#define IB_MSIP (IB_MTIMER_BASE + 0x010)
+
+// mie and mip bits
+#define IB_MIE_MSIE (1 << 3)
+#define IB_MIE_MTIE (1 << 7)
+#define IB_MIE_MEIE (1 << 11)
 
 // ------------------------------------------------------------------------------------------------
 // mcause values

@@ -1,0 +1,223 @@
+// ib_test_irq: runs a program (+elf) whose stores to IB_TB_IRQ_ARM ask for interrupt requests
+// on irq_i, and measures the interrupt controller's entry latency (doc/irq.rst). Every
+// retirement and every interrupt record is checked by the reference model (ib_checker).
+// An arm value holds the delay d [15:0], the source [21:16], level [24], preempt [25],
+// measure [26] and no-entry [27]: d cycles after the store retires the source's line goes
+// high, for two cycles (edge) or until a store of the source number to IB_TB_IRQ_CLR retires
+// (level). At every core clock edge the test samples the lines as the DUT captures them and
+// the retire port; each controller entry (an interrupt record with mcause 0x8000_000B) is
+// matched with the oldest request whose line has been captured high, and the cycles from that
+// capture to the retirement of the next record (the handler's first instruction) are that
+// request's latency. End checks: one entry per request without no-entry, a latency for every
+// measured request. With +irq_latency the worst latency of the measured requests is reported
+// as irq_latency_cycles (measure) and irq_preempt_latency_cycles (preempt) against the
+// specification's 20 cycles (handler in ITCM); a miss fails the test.
+class ib_test_irq extends ib_test_base;
+  localparam int unsigned LatencyTarget = 20;
+  localparam int unsigned EdgeHighCycles = 2;
+  localparam bit [31:0] IrqCtrlCause = 32'h8000_000B;
+
+  typedef struct {
+    int unsigned     source;
+    bit              level;
+    bit              preempt;
+    bit              measure;
+    bit              no_entry;
+    longint unsigned due;        // cycle at which the line goes high
+    longint unsigned captured;   // cycle whose edge captured the line high (0: not yet)
+    bit              entered;
+    int              latency;    // -1 until measured
+  } req_t;
+
+  bit              report_latency;
+  bit              stop;
+  longint unsigned now;
+  req_t            reqs[$];
+  int unsigned     entries;
+  int unsigned     entries_unmatched;
+  int              waiting;      // request whose handler's first instruction is awaited, or -1
+  int unsigned     high_left[64];
+
+  function new(ib_env env);
+    super.new(env);
+    report_latency = $test$plusargs("irq_latency");
+    stop = 1'b0;
+    now = 0;
+    entries = 0;
+    entries_unmatched = 0;
+    waiting = -1;
+    foreach (high_left[i]) high_left[i] = 0;
+  endfunction
+
+  virtual task run();
+    bit ok;
+    start_program(ok);
+    if (ok) begin
+      fork
+        drive_and_watch();
+      join_none
+      wait_end();
+      stop = 1'b1;
+      @(env.ctrl.cb);
+    end
+    check_end();
+    if (ok) check_irq();
+    report();
+  endtask
+
+  // One pass per core clock edge: new requests, line changes, captures, retire records.
+  task drive_and_watch();
+    while (!stop) begin
+      bit [63:0] lines;
+      ib_if_pkg::ib_retire_t [1:0] r;
+      @(env.probe.cb);
+      now++;
+      lines = env.irq.vif.mon_cb.irq;
+      r = env.probe.cb.retire;
+      take_requests();
+      foreach (reqs[i]) begin
+        if (reqs[i].due != 0 && reqs[i].captured == 0 && lines[reqs[i].source]) begin
+          reqs[i].captured = now;
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (r[s].valid) watch_record(r[s]);
+      end
+      drive_lines();
+    end
+  endtask
+
+  function void take_requests();
+    while (env.scoreboard.irq_arm_cycle.size() > 0) begin
+      req_t q;
+      bit [31:0] v;
+      void'(env.scoreboard.irq_arm_cycle.pop_front());
+      v = env.scoreboard.irq_arm_value.pop_front();
+      q.source = 32'(v[21:16]);
+      q.level = v[24];
+      q.preempt = v[25];
+      q.measure = v[26];
+      q.no_entry = v[27];
+      q.due = now + longint'(v[15:0]);
+      q.captured = 0;
+      q.entered = 1'b0;
+      q.latency = -1;
+      if (q.source >= cfg.irq_sources) begin
+        fail($sformatf("interrupt request for source %0d of %0d", q.source, cfg.irq_sources));
+      end
+      reqs.push_back(q);
+    end
+    while (env.scoreboard.irq_clr_cycle.size() > 0) begin
+      bit [31:0] v;
+      void'(env.scoreboard.irq_clr_cycle.pop_front());
+      v = env.scoreboard.irq_clr_value.pop_front();
+      if (v < 64) env.irq.set_irq(v, 1'b0);
+    end
+  endfunction
+
+  // Raises the lines of requests that are due; ends edge pulses.
+  function void drive_lines();
+    for (int unsigned s = 0; s < 64; s++) begin
+      if (high_left[s] > 0) begin
+        high_left[s]--;
+        if (high_left[s] == 0) env.irq.set_irq(s, 1'b0);
+      end
+    end
+    foreach (reqs[i]) begin
+      if (reqs[i].due == now) begin
+        env.irq.set_irq(reqs[i].source, 1'b1);
+        if (!reqs[i].level) high_left[reqs[i].source] = EdgeHighCycles;
+      end
+    end
+  endfunction
+
+  function void watch_record(ib_if_pkg::ib_retire_t r);
+    if (r.irq) begin
+      int match;
+      if (r.cause != IrqCtrlCause) return;
+      entries++;
+      match = -1;
+      foreach (reqs[i]) begin
+        if (match < 0 && !reqs[i].entered && !reqs[i].no_entry && reqs[i].captured != 0) begin
+          match = i;
+        end
+      end
+      if (match < 0) begin
+        entries_unmatched++;
+        waiting = -1;
+        return;
+      end
+      reqs[match].entered = 1'b1;
+      waiting = match;
+    end else if (waiting >= 0) begin
+      reqs[waiting].latency = int'(now - reqs[waiting].captured);
+      if (cfg.verbose) begin
+        $display("ib_tb: irq source %0d entered, handler at 0x%08x, latency %0d",
+                 reqs[waiting].source, r.pc, reqs[waiting].latency);
+      end
+      waiting = -1;
+    end
+  endfunction
+
+  function void check_irq();
+    int unsigned expected;
+    int worst_main;
+    int worst_preempt;
+    int unsigned n_main;
+    int unsigned n_preempt;
+    expected = 0;
+    worst_main = -1;
+    worst_preempt = -1;
+    n_main = 0;
+    n_preempt = 0;
+    foreach (reqs[i]) begin
+      if (!reqs[i].no_entry) expected++;
+      if (reqs[i].no_entry && reqs[i].entered) begin
+        fail($sformatf("request %0d (source %0d) was entered", i, reqs[i].source));
+      end
+      if (!reqs[i].no_entry && !reqs[i].entered) begin
+        fail($sformatf("request %0d (source %0d) was never entered", i, reqs[i].source));
+      end
+      if ((reqs[i].measure || reqs[i].preempt) && reqs[i].latency < 0) begin
+        fail($sformatf("request %0d (source %0d) has no latency", i, reqs[i].source));
+      end
+      if (reqs[i].measure && reqs[i].latency >= 0) begin
+        n_main++;
+        if (reqs[i].latency > worst_main) worst_main = reqs[i].latency;
+      end
+      if (reqs[i].preempt && reqs[i].latency >= 0) begin
+        n_preempt++;
+        if (reqs[i].latency > worst_preempt) worst_preempt = reqs[i].latency;
+      end
+    end
+    $display("ib_tb: interrupt requests %0d, controller entries %0d (%0d unmatched)", reqs.size(),
+             entries, entries_unmatched);
+    $display("ib_tb: latency over %0d entries: max %0d; preemption over %0d: max %0d", n_main,
+             worst_main, n_preempt, worst_preempt);
+    if (entries != expected || entries_unmatched != 0) begin
+      fail($sformatf(
+           "%0d controller entries for %0d requests that expect one (%0d unmatched)",
+           entries,
+           expected,
+           entries_unmatched
+           ));
+    end
+    if (!report_latency) return;
+    report_metric("irq_latency_cycles", worst_main, n_main);
+    report_metric("irq_preempt_latency_cycles", worst_preempt, n_preempt);
+  endfunction
+
+  function void report_metric(string name, int worst, int unsigned samples);
+    string target;
+    target = $sformatf("<= %0d", LatencyTarget);
+    if (failed || samples == 0) begin
+      ib_bench_stats::metric_line(name, "not measured", target, 1'b0);
+      fail($sformatf("%s not measured", name));
+      return;
+    end
+    ib_bench_stats::metric_line(name, $sformatf("%0d", worst), target, worst <= LatencyTarget);
+    if (worst > LatencyTarget) begin
+      fail($sformatf("%s: %0d cycles exceeds the target of %0d", name, worst, LatencyTarget));
+    end
+  endfunction
+endclass

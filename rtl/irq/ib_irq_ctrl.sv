@@ -1,0 +1,512 @@
+// ib_irq_ctrl: prioritized, vectored interrupt controller with level and edge sources and a
+// hardware nesting stack; block 0 of the system-register window (doc/irq.rst).
+//
+// Sources: irq_i is registered once (line); the pending bit of an edge source is set by a
+// rising edge, of a level source it follows the line while the source is not in service; both
+// take software set (ISP) and clear (IAR) and are cleared by the acknowledge. Selection: a
+// registered two-stage tree (ib_irq_prio_tree) picks the eligible source of highest priority,
+// lowest number among equals; a third register stage reads its handler address and forms the
+// offer to the core (valid when master-enabled, hardware-enabled and above the current level).
+// Ack (irq_ack_i, only while the offer is valid): the interrupted context, the current level and
+// the source in service are pushed (ib_irq_stack), the offer becomes the current level and
+// source. Pop (irq_mret_i, only with a non-empty stack): the source in service completes and the
+// popped level and source return. After an ack, a pop or a register write the offer is held
+// invalid for three cycles, until the tree has seen the new state.
+// Latency: irq_i to the offer four cycles. Register port: one-cycle request, response
+// registered in the next cycle; err for a U-mode access, an unmapped offset, a write to a
+// read-only register or a write with partial byte enables (the write then has no effect).
+module ib_irq_ctrl #(
+  parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
+  parameter type sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
+  parameter type sysreg_rsp_t = ib_if_pkg::ib_sysreg_rsp_t,
+  parameter type irq_req_t = ib_if_pkg::ib_irq_req_t,
+  parameter type irq_ctx_t = ib_if_pkg::ib_irq_ctx_t
+) (
+  // Clock and reset
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  // Interrupt sources (core clock domain)
+  input  logic [Cfg.IrqSources-1:0] irq_i,
+  // System-register target port (block 0)
+  input  logic                      sysreg_req_valid_i,
+  input  sysreg_req_t               sysreg_req_i,
+  output sysreg_rsp_t               sysreg_rsp_o,
+  // Core: offer, acknowledge with the interrupted context, mret and the top of the stack
+  output logic                      irq_req_valid_o,
+  output irq_req_t                  irq_req_o,
+  input  logic                      irq_ack_i,
+  input  irq_ctx_t                  irq_ack_ctx_i,
+  input  logic                      irq_mret_i,
+  output logic                      irq_ctx_top_valid_o,
+  output irq_ctx_t                  irq_ctx_top_o
+);
+  import ib_if_pkg::IrqIdBits;
+  import ib_if_pkg::IrqPrioMaxBits;
+
+  localparam int unsigned N = Cfg.IrqSources;
+  localparam int unsigned P = Cfg.IrqPrioBits;
+  localparam int unsigned Levels = (1 << P) - 1;
+  localparam int unsigned LvlW = IrqPrioMaxBits;
+  localparam int unsigned IdW = IrqIdBits;
+  localparam int unsigned PrioWords = (N + 7) / 8;
+  localparam int unsigned DepthW = $clog2(Levels + 1);
+  localparam int unsigned SettleCycles = 2;  // cycles after the event cycle (three in all)
+
+  if (N < 1 || N > 64) begin : g_bad_sources
+    $fatal(1, "ib_irq_ctrl: ib_cfg_t.IrqSources must be 1..64, is %0d", N);
+  end
+  if (P < 1 || P > LvlW) begin : g_bad_prio
+    $fatal(1, "ib_irq_ctrl: ib_cfg_t.IrqPrioBits must be 1..%0d, is %0d", LvlW, P);
+  end
+
+  // Register word index (address bits [11:2]). Bitmap pairs: the low word has sources 0..31.
+  localparam logic [9:0] RegIsr = 10'h000;
+  localparam logic [9:0] RegIpr = 10'h002;
+  localparam logic [9:0] RegIer = 10'h004;
+  localparam logic [9:0] RegIar = 10'h006;
+  localparam logic [9:0] RegSie = 10'h008;
+  localparam logic [9:0] RegCie = 10'h00A;
+  localparam logic [9:0] RegIsp = 10'h00C;
+  localparam logic [9:0] RegTrig = 10'h00E;
+  localparam logic [9:0] RegAct = 10'h010;
+  localparam logic [9:0] RegIvr = 10'h012;
+  localparam logic [9:0] RegMer = 10'h013;
+  localparam logic [9:0] RegLevel = 10'h014;
+  localparam logic [9:0] RegThresh = 10'h015;
+  localparam logic [9:0] RegWin = 10'h016;
+  localparam logic [9:0] RegPrio = 10'h020;
+  localparam logic [9:0] RegVec = 10'h040;
+  localparam int unsigned MerMe = 0;
+  localparam int unsigned MerHie = 1;
+  localparam int unsigned IvrIdle = 31;
+  localparam int unsigned WinValid = 31;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register request decode
+  // ---------------------------------------------------------------------------------------------
+  logic [9:0]  word;
+  logic [9:0]  pair;         // word index with the half bit cleared
+  logic        pair_reg;     // one of the bitmap pairs
+  logic        prio_reg;
+  logic        vec_reg;
+  logic        known;
+  logic        writable;
+  logic        access_ok;
+  logic        wr;
+  logic [63:0] wbits;        // write data placed at the sources of the addressed half
+  logic [5:0]  vec_index;
+  logic [2:0]  prio_index;
+
+  assign word = sysreg_req_i.addr[11:2];
+  assign pair = {word[9:1], 1'b0};
+  assign pair_reg = (word < RegIvr);
+  assign prio_reg = (word >= RegPrio) && (word < RegPrio + 10'(PrioWords));
+  assign vec_reg = (word >= RegVec) && (word < RegVec + 10'(N));
+  assign vec_index = 6'(word - RegVec);
+  assign prio_index = 3'(word - RegPrio);
+  assign known = pair_reg || prio_reg || vec_reg || ((word >= RegIvr) && (word <= RegWin));
+  always_comb begin
+    writable = 1'b1;
+    if ((pair_reg && ((pair == RegIsr) || (pair == RegIpr) || (pair == RegAct))) ||
+        (word == RegIvr) || (word == RegLevel) || (word == RegWin)) begin
+      writable = 1'b0;
+    end
+  end
+  assign access_ok = sysreg_req_valid_i && known && !sysreg_req_i.user &&
+                     (!sysreg_req_i.we || (writable && (sysreg_req_i.be == 4'b1111)));
+  assign wr = access_ok && sysreg_req_i.we;
+  assign wbits = word[0] ? {sysreg_req_i.wdata, 32'd0} : {32'd0, sysreg_req_i.wdata};
+
+  logic wr_ier;
+  logic wr_iar;
+  logic wr_sie;
+  logic wr_cie;
+  logic wr_isp;
+  logic wr_trig;
+  logic wr_mer;
+  logic wr_thresh;
+  logic wr_prio;
+  logic wr_vec;
+
+  assign wr_ier = wr && pair_reg && (pair == RegIer);
+  assign wr_iar = wr && pair_reg && (pair == RegIar);
+  assign wr_sie = wr && pair_reg && (pair == RegSie);
+  assign wr_cie = wr && pair_reg && (pair == RegCie);
+  assign wr_isp = wr && pair_reg && (pair == RegIsp);
+  assign wr_trig = wr && pair_reg && (pair == RegTrig);
+  assign wr_mer = wr && (word == RegMer);
+  assign wr_thresh = wr && (word == RegThresh);
+  assign wr_prio = wr && prio_reg;
+  assign wr_vec = wr && vec_reg;
+
+  // ---------------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0]          line_q;      // irq_i registered
+  logic [N-1:0]          ip_q;        // pending
+  logic [N-1:0]          sw_q;        // level source: pending set by software
+  logic [N-1:0]          ie_q;        // enable
+  logic [N-1:0]          trig_q;      // 1: edge, 0: level
+  logic [N-1:0]          act_q;       // in service
+  logic [N-1:0][P-1:0]   prio_q;
+  logic [N-1:0][31:1]    vec_q;
+  logic                  me_q;
+  logic                  hie_q;
+  logic [P-1:0]          thresh_q;
+  logic [LvlW-1:0]       cur_level_q; // level of the handler in service, 0 at base
+  logic [IdW-1:0]        cur_id_q;    // source in service
+  logic                  cur_valid_q; // a handler is in service
+  logic [1:0]            settle_q;
+
+  // Offer register
+  logic                  offer_valid_q;
+  irq_req_t              offer_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Sources: pending, software marker, in service
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0] ack_hit;
+  logic [N-1:0] done_hit;     // the handler of this source returns (pop)
+  logic [N-1:0] ip_d;
+  logic [N-1:0] sw_d;
+
+  for (genvar i = 0; i < N; i++) begin : g_src
+    assign ack_hit[i] = irq_ack_i && (offer_q.id == IdW'(i));
+    assign done_hit[i] = irq_mret_i && cur_valid_q && (cur_id_q == IdW'(i));
+
+    always_comb begin
+      ip_d[i] = ip_q[i];
+      sw_d[i] = 1'b0;
+      if (trig_q[i]) begin
+        // Edge: precedence IAR, ISP, rising edge, acknowledge.
+        if (wr_iar && wbits[i]) begin
+          ip_d[i] = 1'b0;
+        end else if (wr_isp && wbits[i]) begin
+          ip_d[i] = 1'b1;
+        end else if (irq_i[i] && !line_q[i]) begin
+          ip_d[i] = 1'b1;
+        end else if (ack_hit[i]) begin
+          ip_d[i] = 1'b0;
+        end
+      end else begin
+        // Level: precedence IAR, ISP, acknowledge, line high and not in service, line low.
+        sw_d[i] = sw_q[i];
+        if (wr_iar && wbits[i]) begin
+          ip_d[i] = 1'b0;
+          sw_d[i] = 1'b0;
+        end else if (wr_isp && wbits[i]) begin
+          ip_d[i] = 1'b1;
+          sw_d[i] = 1'b1;
+        end else if (ack_hit[i]) begin
+          ip_d[i] = 1'b0;
+          sw_d[i] = 1'b0;
+        end else if (irq_i[i] && !act_q[i]) begin
+          ip_d[i] = 1'b1;
+        end else if (!irq_i[i] && !sw_q[i]) begin
+          ip_d[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+      ip_q <= '0;
+      sw_q <= '0;
+      act_q <= '0;
+    end else begin
+      line_q <= irq_i;
+      ip_q <= ip_d;
+      sw_q <= sw_d;
+      act_q <= (act_q | ack_hit) & ~done_hit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ie_q <= '0;
+      trig_q <= '0;
+      me_q <= 1'b0;
+      hie_q <= 1'b0;
+      thresh_q <= '0;
+      prio_q <= '0;
+    end else begin
+      if (wr_ier) begin
+        ie_q <= wbits[N-1:0];
+      end else if (wr_sie) begin
+        ie_q <= ie_q | wbits[N-1:0];
+      end else if (wr_cie) begin
+        ie_q <= ie_q & ~wbits[N-1:0];
+      end
+      if (wr_trig) begin
+        trig_q <= wbits[N-1:0];
+      end
+      if (wr_mer) begin
+        me_q <= sysreg_req_i.wdata[MerMe];
+        hie_q <= sysreg_req_i.wdata[MerHie];
+      end
+      if (wr_thresh) begin
+        thresh_q <= sysreg_req_i.wdata[P-1:0];
+      end
+      for (int unsigned i = 0; i < N; i++) begin
+        if (wr_prio && (prio_index == 3'(i / 8))) begin
+          prio_q[i] <= sysreg_req_i.wdata[4*(i%8)+:P];
+        end
+      end
+    end
+  end
+
+  // Handler addresses: datapath registers, written by software only
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < N; i++) begin
+      if (wr_vec && (vec_index == 6'(i))) begin
+        vec_q[i] <= sysreg_req_i.wdata[31:1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Nesting stack and the level in service
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    irq_ctx_t        ctx;
+    logic [LvlW-1:0] level;
+    logic [IdW-1:0]  id;
+    logic            in_service;
+  } stack_entry_t;
+
+  stack_entry_t      push_entry;
+  stack_entry_t      top;
+  logic              top_valid;
+  logic [DepthW-1:0] depth;
+
+  assign push_entry.ctx = irq_ack_ctx_i;
+  assign push_entry.level = cur_level_q;
+  assign push_entry.id = cur_id_q;
+  assign push_entry.in_service = cur_valid_q;
+
+  ib_irq_stack #(
+    .Depth  (Levels),
+    .entry_t(stack_entry_t)
+  ) u_stack (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (irq_ack_i),
+    .push_entry_i(push_entry),
+    .pop_i       (irq_mret_i),
+    .top_valid_o (top_valid),
+    .top_o       (top),
+    .depth_o     (depth)
+  );
+
+  assign irq_ctx_top_valid_o = top_valid;
+  assign irq_ctx_top_o = top.ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_level_q <= '0;
+      cur_id_q <= '0;
+      cur_valid_q <= 1'b0;
+    end else if (irq_ack_i) begin
+      cur_level_q <= offer_q.level;
+      cur_id_q <= offer_q.id;
+      cur_valid_q <= 1'b1;
+    end else if (irq_mret_i) begin
+      cur_level_q <= top.level;
+      cur_id_q <= top.id;
+      cur_valid_q <= top.in_service;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Selection: eligible keys, registered tree, offer stage
+  // ---------------------------------------------------------------------------------------------
+  logic [N-1:0][P-1:0] key;
+  logic                win_valid;
+  logic [IdW-1:0]      win_id;
+  logic [P-1:0]        win_key;
+
+  for (genvar i = 0; i < N; i++) begin : g_key
+    assign key[i] = (ip_q[i] && ie_q[i] && !act_q[i] && (prio_q[i] > thresh_q)) ? prio_q[i] : '0;
+  end
+
+  ib_irq_prio_tree #(
+    .Sources  (N),
+    .KeyBits  (P),
+    .IdBits   (IdW),
+    .GroupSize(8)
+  ) u_tree (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .key_i      (key),
+    .win_valid_o(win_valid),
+    .win_id_o   (win_id),
+    .win_key_o  (win_key)
+  );
+
+  // Settling: the tree sees a change of its inputs two register stages later; the offer is
+  // held invalid in the cycle of an ack, a pop or a register write and in the next
+  // SettleCycles cycles, so a winner computed from the old state is never offered.
+  logic settle_event;
+  logic settling;
+  logic offer_ok;
+  logic [63:0][31:1] vec_pad;
+
+  assign settle_event = irq_ack_i || irq_mret_i || (sysreg_req_valid_i && sysreg_req_i.we);
+  assign settling = settle_event || (settle_q != 2'd0);
+  assign offer_ok = me_q && hie_q && win_valid && (LvlW'(win_key) > cur_level_q) && !settling;
+
+  for (genvar i = 0; i < 64; i++) begin : g_vec_pad
+    if (i < N) begin : g_vec
+      assign vec_pad[i] = vec_q[i];
+    end else begin : g_none
+      assign vec_pad[i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= 2'd0;
+      offer_valid_q <= 1'b0;
+    end else begin
+      if (settle_event) begin
+        settle_q <= 2'(SettleCycles);
+      end else if (settle_q != 2'd0) begin
+        settle_q <= settle_q - 2'd1;
+      end
+      offer_valid_q <= offer_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (offer_ok) begin
+      offer_q.id <= win_id;
+      offer_q.level <= LvlW'(win_key);
+      offer_q.vector <= {vec_pad[win_id], 1'b0};
+    end
+  end
+
+  assign irq_req_valid_o = offer_valid_q;
+  assign irq_req_o = offer_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register read, response registered
+  // ---------------------------------------------------------------------------------------------
+  logic [63:0] line64;
+  logic [63:0] ip64;
+  logic [63:0] ie64;
+  logic [63:0] trig64;
+  logic [63:0] act64;
+  logic [31:0] rdata;
+  logic [7:0][3:0] prio_word;
+
+  assign line64 = 64'(line_q);
+  assign ip64 = 64'(ip_q);
+  assign ie64 = 64'(ie_q);
+  assign trig64 = 64'(trig_q);
+  assign act64 = 64'(act_q);
+
+  always_comb begin
+    prio_word = '0;
+    for (int unsigned j = 0; j < 8; j++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if ((i % 8 == j) && (prio_index == 3'(i / 8))) begin
+          prio_word[j] = 4'(prio_q[i]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
+    if (pair_reg) begin
+      unique case (pair)
+        RegIsr: rdata = word[0] ? line64[63:32] : line64[31:0];
+        RegIpr: rdata = word[0] ? ip64[63:32] : ip64[31:0];
+        RegIer: rdata = word[0] ? ie64[63:32] : ie64[31:0];
+        RegTrig: rdata = word[0] ? trig64[63:32] : trig64[31:0];
+        RegAct: rdata = word[0] ? act64[63:32] : act64[31:0];
+        default: rdata = '0;  // write-only registers
+      endcase
+    end else if (prio_reg) begin
+      rdata = prio_word;
+    end else if (vec_reg) begin
+      rdata = {vec_pad[vec_index], 1'b0};
+    end else begin
+      unique case (word)
+        RegIvr: begin
+          rdata[IvrIdle] = !cur_valid_q;
+          rdata[IdW-1:0] = cur_id_q;
+        end
+        RegMer: begin
+          rdata[MerMe] = me_q;
+          rdata[MerHie] = hie_q;
+        end
+        RegLevel: begin
+          rdata[LvlW-1:0] = cur_level_q;
+          rdata[8+:DepthW] = depth;
+        end
+        RegThresh: rdata[P-1:0] = thresh_q;
+        RegWin: begin
+          rdata[WinValid] = win_valid;
+          rdata[IdW-1:0] = win_valid ? win_id : '0;
+          rdata[8+:P] = win_key;
+        end
+        default: rdata = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sysreg_rsp_o <= '0;
+    end else begin
+      sysreg_rsp_o <= '0;
+      if (sysreg_req_valid_i) begin
+        sysreg_rsp_o.err <= !access_ok;
+        if (access_ok && !sysreg_req_i.we) begin
+          sysreg_rsp_o.rdata <= rdata;
+        end
+      end
+    end
+  end
+
+  // Write-data bits of sources at or above IrqSources are ignored.
+  logic unused_wbits;
+  assign unused_wbits = ^wbits;
+  // Offset bits below the word and above the block are not decoded here.
+  logic unused_addr;
+  assign unused_addr = ^{sysreg_req_i.addr[15:12], sysreg_req_i.addr[1:0]};
+
+`ifndef SYNTHESIS
+  a_ack_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i |-> irq_req_valid_o)
+  else $error("ib_irq_ctrl: acknowledge without an offer");
+  a_mret_nested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_mret_i |-> top_valid)
+  else $error("ib_irq_ctrl: mret pop with an empty stack");
+  a_ack_not_mret :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(irq_ack_i && irq_mret_i))
+  else $error("ib_irq_ctrl: acknowledge and pop in one cycle");
+  a_offer_above_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    irq_req_valid_o |-> (irq_req_o.level > cur_level_q) && (32'(irq_req_o.id) < N))
+  else $error("ib_irq_ctrl: offer at or below the current level");
+  a_in_service_matches_stack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_valid_q == top_valid)
+  else $error("ib_irq_ctrl: in-service state and nesting stack disagree");
+  a_ack_settles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i |=> !irq_req_valid_o [* 3])
+  else $error("ib_irq_ctrl: offer valid while settling after an acknowledge");
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sysreg_req_valid_i |-> !$isunknown(
+    sysreg_req_i
+  ))
+  else $error("ib_irq_ctrl: register request with unknown payload");
+`endif
+
+endmodule

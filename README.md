@@ -17,7 +17,8 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
             |   | SECDED,RMW |        +--------------+          | SECDED,RMW   |     |
             |   +------------+                                  +--------------+     |
  pp_* <-----|   peripheral port (32-bit, single cycle)                               |
- iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, debug, fault collector: |
+ irq_i ---->|   interrupt controller, machine timer on the system-register bus       |
+ iaxi,daxi<-|   I-cache, D-cache, PMP, debug, fault collector:                       |
  dbg APB <->|   not built yet (doc/known-issues.rst)                                 |
             +-------------------------------------------------------------------------+
 ```
@@ -38,6 +39,12 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   early-out divider.
 - Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the NMI input,
   `wfi`, the machine-mode CSRs and counters (`doc/registers.rst`).
+- Interrupt controller (`doc/irq.rst`): 64 sources in ftl, 16 in channel, each level or edge
+  with enable, pending, software set and clear, a 3-bit priority and its own handler address;
+  a registered priority tree; vectored entry straight to the handler; hardware nesting with a
+  stack of one entry per level (mepc, mcause, MPIE, MPP restored on `mret`) and
+  tail-chaining. Machine timer (`mtime`, `mtimecmp`, `msip`, `time` CSRs) and the
+  system-register bus at 0x5000_0000.
 - Load-store unit with alignment checks, a store buffer (4 entries in ftl, 2 in channel) with
   load forwarding, LR/SC and AMOs in DTCM, fences and `fence.i`, and the 32-bit single-cycle
   peripheral port.
