@@ -317,10 +317,13 @@ Other offsets of block 1 answer ``err``.
 Software
 --------
 
-``sw/include/ib_regs.h`` has every offset and field of both blocks; ``sw/ib_drv.h`` has the
-calls ``ib_irq_setup`` (trigger, priority, vector and enable of one source), ``ib_irq_enable``,
-``ib_irq_set_pending``, ``ib_irq_clear_pending``, ``ib_irq_set_threshold``,
-``ib_irq_master_enable`` and ``ib_timer_*``.
+``sw/include/ib_regs.h`` has every offset and field of both blocks; ``sw/ib_drv.h`` declares
+the calls (``sw/ib_irq_drv.c``): ``ib_irq_setup`` (trigger, priority and handler address of
+one source, not its enable), ``ib_irq_enable``, ``ib_irq_disable``, ``ib_irq_set_pending``,
+``ib_irq_clear_pending``, ``ib_irq_set_threshold``, ``ib_irq_master_enable``,
+``ib_irq_current`` (``IVR``), ``ib_timer_read``, ``ib_timer_set_compare`` and
+``ib_timer_set_soft``. A write of ``IER`` or ``TRIG`` replaces the bits of the addressed word
+only.
 
 Latency
 -------

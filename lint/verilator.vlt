@@ -16,6 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ib_pkg.sv"
 lint_off -rule PINCONNECTEMPTY
 
 // The top level has its final ports. The inputs of the units that are not built yet (I-cache,
-// D-cache, interrupt controller, debug module, fault collector; doc/known-issues.rst) and the
+// D-cache, debug module, fault collector; doc/known-issues.rst) and the
 // debug and watchdog domain resets that only those units use are not read yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ib_top.sv"

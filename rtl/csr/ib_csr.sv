@@ -8,13 +8,10 @@
 // Write port (writeback): performed when the CSR instruction retires; the write replaces the
 // counter increment of that cycle.
 // Trap entry and mret (writeback): mepc, mcause, mtval, mstatus.MPIE/MIE/MPP and the privilege.
-// Interrupts: mip.MTIP and MSIP are the registered timer and software inputs; mip.MEIP is the
-// interrupt controller's offer, itself a register, used live so that the entry acknowledges
-// the offer of its own cycle. The pending-and-enabled decision and the cause (external,
-// software, timer) come from registered state; timer and software interrupts wait while the
-// controller's nesting stack is not empty (doc/irq.rst). An entry through the controller sets
-// mstatus.MIE (preemption by higher priorities); an mret that pops the stack restores mepc,
-// mcause, MPIE and MPP from its top entry. The NMI is
+// Interrupts: mip.MTIP/MSIP are the registered timer and software inputs, mip.MEIP the
+// controller's registered offer used live (the entry acknowledges its own cycle's offer);
+// timer and software wait while the controller's stack is not empty. A controller entry sets
+// mstatus.MIE; a popping mret restores mepc, mcause, MPIE and MPP (doc/irq.rst). The NMI is
 // taken once per rising edge of nmi_i: the edge sets a pending bit that trap entry clears.
 // Counters: mcycle counts every cycle, minstret the instructions retired in both slots; each
 // stops while its mcountinhibit bit is set. Field list and reset values: doc/registers.rst.

@@ -10,15 +10,11 @@
 // taken in a cycle where both slots retire (no record slot left; issue stops while an
 // interrupt waits, so the pipeline drains), where a retiring CSR write or mret changes the
 // interrupt state, or while the memory stage holds an operation whose side effect has started
-// (lsu_side_effect_i): such an operation always retires. An operation that is only waiting in
-// the memory stage is flushed and executed again after the handler.
-// Interrupt controller (doc/irq.rst): its offer is the external interrupt; its entry goes to
-// the offered handler address and pulses irq_ack_o; an mret that pops the nesting stack
-// (mret_pop_i) pulses irq_mret_o.
-// Redirect: trap vector (base, or base + 4 * cause for vectored interrupts; the NMI goes to
-// base; the controller's handler address), mepc after mret, pc + 4 after fence.i; the frontend
-// and every younger stage flush. bp_flush (the predictor flush of fence.i) is set whenever a
-// fence.i retires, also when an interrupt is taken after it in the same cycle.
+// (lsu_side_effect_i): such an operation always retires; one only waiting there is flushed.
+// Interrupt controller (doc/irq.rst): its entry pulses irq_ack_o, a popping mret irq_mret_o.
+// Redirect: trap vector (base, or base + 4 * cause for vectored interrupts; the NMI to base;
+// the controller's handler address), mepc after mret, pc + 4 after fence.i; every younger
+// stage flushes. bp_flush: a fence.i retired (also under an interrupt taken after it).
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
 // Latency: one cycle, more while wfi waits.

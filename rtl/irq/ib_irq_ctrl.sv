@@ -94,6 +94,7 @@ module ib_irq_ctrl #(
   logic        access_ok;
   logic        wr;
   logic [63:0] wbits;        // write data placed at the sources of the addressed half
+  logic [63:0] whalf;        // the sources of the addressed half
   logic [5:0]  vec_index;
   logic [2:0]  prio_index;
 
@@ -116,6 +117,8 @@ module ib_irq_ctrl #(
                      (!sysreg_req_i.we || (writable && (sysreg_req_i.be == 4'b1111)));
   assign wr = access_ok && sysreg_req_i.we;
   assign wbits = word[0] ? {sysreg_req_i.wdata, 32'd0} : {32'd0, sysreg_req_i.wdata};
+  // The sources of the addressed half: a write of IER or TRIG leaves the other half alone.
+  assign whalf = word[0] ? {32'hFFFF_FFFF, 32'd0} : {32'd0, 32'hFFFF_FFFF};
 
   logic wr_ier;
   logic wr_iar;
@@ -236,14 +239,14 @@ module ib_irq_ctrl #(
       prio_q <= '0;
     end else begin
       if (wr_ier) begin
-        ie_q <= wbits[N-1:0];
+        ie_q <= (ie_q & ~whalf[N-1:0]) | wbits[N-1:0];
       end else if (wr_sie) begin
         ie_q <= ie_q | wbits[N-1:0];
       end else if (wr_cie) begin
         ie_q <= ie_q & ~wbits[N-1:0];
       end
       if (wr_trig) begin
-        trig_q <= wbits[N-1:0];
+        trig_q <= (trig_q & ~whalf[N-1:0]) | wbits[N-1:0];
       end
       if (wr_mer) begin
         me_q <= sysreg_req_i.wdata[MerMe];
@@ -477,7 +480,7 @@ module ib_irq_ctrl #(
 
   // Write-data bits of sources at or above IrqSources are ignored.
   logic unused_wbits;
-  assign unused_wbits = ^wbits;
+  assign unused_wbits = ^{wbits, whalf};
   // Offset bits below the word and above the block are not decoded here.
   logic unused_addr;
   assign unused_addr = ^{sysreg_req_i.addr[15:12], sysreg_req_i.addr[1:0]};

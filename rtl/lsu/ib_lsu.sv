@@ -8,21 +8,16 @@
 // youngest buffered store that covers them; a partial overlap waits for that store to drain.
 // Stores enter the store buffer (they wait while it is full), are committed by lsu_commit_i
 // and drain in order in cycles without a load on their port, or before execute-stage loads
-// once the head has waited 4 x (TcmStarveLimit + 1) cycles. Peripheral loads and stores wait
-// for an empty store buffer and lsu_nonspec_i, then use the port: request one cycle later
-// from a register, read data one cycle after. System-register loads and stores (the window at
-// ib_pkg::SysRegBase) wait the same way and send one request from a register; the response
-// (read data, err) comes one cycle later and err is a precise access fault, so stores there
-// are performed in the memory stage and never enter the store buffer (doc/irq.rst).
-// lsu_side_effect_o: the memory-stage operation has started an access that cannot be undone
-// (peripheral or system-register access, SC or AMO write) and will answer; interrupts wait.
-// fence and fence.i wait for an empty buffer.
-// LR/SC and AMOs work on DTCM only; SC and AMO writes bypass the buffer after it drains.
-// Latency: a TCM load hit answers in the cycle after execute; a store in that cycle when the
-// buffer has room. Handshakes: TCM ports valid/ready, response one cycle after the grant; a
+// once the head has waited 4 x (TcmStarveLimit + 1) cycles. Peripheral and system-register
+// accesses wait for an empty store buffer and lsu_nonspec_i, then send a request from a
+// register one cycle later, read data (or err, a precise fault for the system registers,
+// whose stores bypass the buffer) one cycle after. lsu_side_effect_o: an access that cannot
+// be undone has started. fence and fence.i wait for an empty buffer. LR/SC and AMOs work on
+// DTCM only; SC and AMO writes bypass the buffer. Latency: a TCM load hit answers in the cycle
+// after execute; a store in that cycle when the buffer has room. Handshakes: TCM ports valid/ready, response one cycle after the grant; a
 // request not granted is held, except a drain (a load may take its port) and an SC or AMO
-// write (withdrawn when it may not happen).
-// lsu_flush_i kills the memory-stage operation and every uncommitted store-buffer entry.
+// write (withdrawn when it may not happen). lsu_flush_i kills the memory-stage operation and
+// every uncommitted store-buffer entry.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,

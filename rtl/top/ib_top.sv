@@ -1,6 +1,7 @@
 // ib_top: Ibadan-CPU core complex, the top level handed to SoC integration.
 //
-// Instantiates the core, the ITCM and DTCM controllers and the AXI4 slave into both TCMs, and
+// Instantiates the core, the ITCM and DTCM controllers, the AXI4 slave into both TCMs, the
+// system-register bus with the interrupt controller and the machine timer (doc/irq.rst), and
 // synchronizes the three reset inputs. Ports are flat and grouped by interface
 // (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
 // The peripheral port is single cycle: read data is sampled one cycle after pp_rd_o.

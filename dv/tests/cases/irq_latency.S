@@ -61,6 +61,12 @@ main:
   sw t1, 0x100 + 4 * SRC_L(s0)
   li t0, (1 << SRC_A) | (1 << SRC_B) | (1 << SRC_L)
   sw t0, 0x020(s0)                      // SIE0
+  sw zero, 0x014(s0)                    // IER1 = 0 leaves IER0 alone
+  sw zero, 0x03C(s0)                    // TRIG1 = 0 leaves TRIG0 alone
+  lw t1, 0x010(s0)
+  CHECK_REGS(t1, t0, 14)
+  lw t1, 0x038(s0)
+  CHECK_EQ(t1, (1 << SRC_A) | (1 << SRC_B), 15)
   li t0, IB_IRQC_MER_ME | IB_IRQC_MER_HIE
   sw t0, 0x04C(s0)
   lw t0, 0x04C(s0)

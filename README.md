@@ -98,11 +98,13 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `nmi_latency_cycles` (NMI to the handler's first instruction, ITCM) | 8 | <= 20 |
+| `irq_latency_cycles` (interrupt-controller source to the handler's first instruction, ITCM) | 13 | <= 20 |
+| `irq_preempt_latency_cycles` (higher-priority source during a handler to its first instruction) | 11 | <= 20 |
 
 `make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
 ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
 125,209 um2 (of which 107,338 um2 are the 32 TCM macros); channel +103 ps. `make pnr` is not
 reached (`doc/known-issues.rst`).
 
-Not measured yet: the interrupt-controller latency and preemption, D-cache and timeout
-recovery (their units are not built; `doc/known-issues.rst`).
+Not measured yet: D-cache and timeout recovery (their units are not built;
+`doc/known-issues.rst`).
