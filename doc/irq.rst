@@ -230,6 +230,8 @@ alone. Consequences that software relies on:
 * An exception inside a controller handler overwrites ``mepc`` and ``mcause`` (as any trap
   does); a handler that returns from such an exception saves and restores ``mepc`` and
   ``mcause`` around it, as on any RISC-V hart. The exception handler's ``mret`` does not pop.
+* The same holds for an NMI taken inside a controller handler: an NMI handler that returns
+  restores ``mepc`` and ``mcause``, else the controller handler's ``mret`` does not pop.
 * A handler leaves only through ``mret``; a handler that switches to another context instead
   leaves its stack entry and its source in service.
 

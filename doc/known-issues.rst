@@ -92,6 +92,10 @@ Weaknesses found by tests, probes or reading
   after the clearing store orders them); otherwise the source is entered again.
 * The offer is held invalid for three cycles after every write to block 0, also a write that
   changes nothing; a polling loop that writes the controller delays entries.
+* An NMI taken inside a controller handler overwrites ``mepc`` and ``mcause``; if its handler
+  returns, the controller handler's ``mret`` no longer sees ``mcause`` = 0x8000_000B and does
+  not pop, so the controller keeps that level in service and holds lower sources off. An NMI
+  handler that returns restores both CSRs (the NMI has no state of its own).
 * An interrupt that arrives while an exception handler runs with ``mstatus.MIE`` = 0 waits for
   its ``mret`` (as the privileged specification has it); ``irq_latency`` measures entries from
   the main line and from a running controller handler only.

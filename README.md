@@ -99,7 +99,7 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `nmi_latency_cycles` (NMI to the handler's first instruction, ITCM) | 8 | <= 20 |
 | `irq_latency_cycles` (interrupt-controller source to the handler's first instruction, ITCM) | 13 | <= 20 |
-| `irq_preempt_latency_cycles` (higher-priority source during a handler to its first instruction) | 11 | <= 20 |
+| `irq_preempt_latency_cycles` (higher-priority source during a handler to its first instruction) | 12 | <= 20 |
 
 `make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
 ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
