@@ -82,10 +82,10 @@ Weaknesses found by tests, probes or reading
   among sources, the hardware's ``MIE`` = 1 on entry, the restore from the nesting stack on
   ``mret``, the register fields of the controller and the timer, nor the ``err`` cases. The
   program checks counts, order (tail-chaining), the threshold and the end state itself.
-* No test runs ``time``/``timeh`` (the reference model has no such CSRs), the polled mode
-  (``MER.HIE`` = 0), software set of pending (``ISP``), a level source set by software, the
-  ``err`` answers of blocks 0 and 1, or U-mode entries through the controller; they are linted
-  and elaborated only. ``timer_irq`` runs the timer and software interrupts.
+* No test runs ``time``/``timeh`` (the reference model has no such CSRs), the ``err`` answers
+  of blocks 0 and 1, the ``SIE``/``CIE`` clear path, priorities above 5, nesting deeper than
+  two levels, sources 32..63, or U-mode entries through the controller; they are linted and
+  elaborated only. ``timer_irq`` runs the timer and software interrupts.
 * A level source that drops its line by itself can still be offered for up to four cycles
   (the line register and the two tree stages): its handler may find no request in the device.
   A handler of a level source lowers the line before its ``mret`` (a read-back of the device

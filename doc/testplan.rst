@@ -119,8 +119,9 @@ priority preempting a running                                 entry order B then
 handler at 16 offsets, a pair whose                           under the threshold, LEVEL 0 and
 older instruction faults with a                               IVR none at the end), irq (one
 store behind it at 12 offsets,                                entry per request, latency); what
-tail-chaining, threshold and IAR                              the model cannot check:
-                                                              ``doc/known-issues.rst``
+tail-chaining, threshold and IAR,                             the model cannot check:
+polled mode, software requests                                ``doc/known-issues.rst``
+(ISP) of a level and an edge source
 Machine timer and software          ``timer_irq``             model, self (mcause, mtime past
 interrupt: mtime counts, four                                 the compare value in the handler,
 timer interrupts from wfi, msip,                              counts, MSIP cleared, read-back,

@@ -2,9 +2,10 @@
 // on irq_i, and measures the interrupt controller's entry latency (doc/irq.rst). Every
 // retirement and every interrupt record is checked by the reference model (ib_checker).
 // An arm value holds the delay d [15:0], the source [21:16], level [24], preempt [25],
-// measure [26] and no-entry [27]: d cycles after the store retires the source's line goes
-// high, for two cycles (edge) or until a store of the source number to IB_TB_IRQ_CLR retires
-// (level). At every core clock edge the test samples the lines as the DUT captures them and
+// measure [26], no-entry [27] and software [28]: d cycles after the store retires the
+// source's line goes high, for two cycles (edge) or until a store of the source number to
+// IB_TB_IRQ_CLR retires (level); a software request drives no line (the program sets the
+// pending bit through ISP) and may be matched from the cycle it is seen. At every core clock edge the test samples the lines as the DUT captures them and
 // the retire port; each controller entry (an interrupt record with mcause 0x8000_000B) is
 // matched with the oldest request whose line has been captured high, and the cycles from that
 // capture to the retirement of the next record (the handler's first instruction) are that
@@ -23,6 +24,7 @@ class ib_test_irq extends ib_test_base;
     bit              preempt;
     bit              measure;
     bit              no_entry;
+    bit              software;
     longint unsigned due;        // cycle at which the line goes high
     longint unsigned captured;   // cycle whose edge captured the line high (0: not yet)
     bit              entered;
@@ -98,8 +100,9 @@ class ib_test_irq extends ib_test_base;
       q.preempt = v[25];
       q.measure = v[26];
       q.no_entry = v[27];
-      q.due = now + longint'(v[15:0]);
-      q.captured = 0;
+      q.software = v[28];
+      q.due = q.software ? 0 : now + longint'(v[15:0]);
+      q.captured = q.software ? now : 0;
       q.entered = 1'b0;
       q.latency = -1;
       if (q.source >= cfg.irq_sources) begin
@@ -124,7 +127,7 @@ class ib_test_irq extends ib_test_base;
       end
     end
     foreach (reqs[i]) begin
-      if (reqs[i].due == now) begin
+      if (reqs[i].due == now && !reqs[i].software) begin
         env.irq.set_irq(reqs[i].source, 1'b1);
         if (!reqs[i].level) high_left[reqs[i].source] = EdgeHighCycles;
       end

@@ -9,8 +9,9 @@
 // (3) preemption: A's handler asks for B and waits for it, B preempts A (delays 0..15);
 // (4) the older instruction of a pair faults (illegal) and the younger one is a store while A
 // arrives; (5) tail-chaining: A and B pending together with mstatus.MIE = 0, B first, then A
-// on B's mret; (6) the threshold holds A off; IAR clears it. The end checks every count,
-// LEVEL = 0 and IVR = none.
+// on B's mret; (6) the threshold holds A off; IAR clears it; (7) polled mode: A pends and
+// wins in WIN without an entry; (8) software requests (ISP) of L with its line low and of B.
+// The end checks every count, LEVEL = 0 and IVR = none.
 // The handler's prologue saves mepc and mstatus and sets mstatus.MIE (the controller's entry
 // already did), and its epilogue restores mepc and mstatus, which the controller's stack
 // restores anyway: the reference model does not model the controller's entry and nesting yet,
@@ -231,10 +232,62 @@ sweep_fault:
   CHECK_EQ(t0, 0, 9)
   sw zero, 0x054(s0)
 
+  // (7) Polled mode (MER.HIE = 0): A pends and wins in WIN but is not entered; IAR clears it
+  li t0, IB_IRQC_MER_ME
+  sw t0, 0x04C(s0)
+  li t0, IB_TB_IRQ_NOENTRY | IB_TB_IRQ_ARM_VALUE(SRC_A, 0)
+  sw t0, 0(s1)
+  li s4, SPIN_LIMIT
+1:
+  addi s4, s4, -1
+  beqz s4, timeout
+  lw t0, 0x008(s0)
+  andi t0, t0, 1 << SRC_A
+  beqz t0, 1b
+  li t1, 60
+2:
+  addi t1, t1, -1
+  bnez t1, 2b
+  lw t0, 0x058(s0)
+  CHECK_EQ(t0, IB_IRQC_WIN_VALID | (PRIO_A << 8) | SRC_A, 16)
+  lw t3, 0(s6)
+  CHECK_REGS(t3, s3, 17)                // not entered
+  li t0, 1 << SRC_A
+  sw t0, 0x018(s0)
+  li t0, IB_IRQC_MER_ME | IB_IRQC_MER_HIE
+  sw t0, 0x04C(s0)
+
+  // (8) Software requests through ISP: the level source L with its line low, then B (edge)
+  li t0, IB_TB_IRQ_SOFTWARE | IB_TB_IRQ_ARM_VALUE(SRC_L, 0)
+  sw t0, 0(s1)
+  li t0, 1 << SRC_L
+  sw t0, 0x030(s0)                      // ISP0
+  li s4, SPIN_LIMIT
+  la t2, count_l
+1:
+  addi s4, s4, -1
+  beqz s4, timeout
+  lw t3, 0(t2)
+  li t0, SWEEP_LEVEL + 1
+  bne t3, t0, 1b
+  lw t0, 0x008(s0)
+  CHECK_EQ(t0, 0, 18)                   // the entry cleared the software request
+  li t0, IB_TB_IRQ_SOFTWARE | IB_TB_IRQ_ARM_VALUE(SRC_B, 0)
+  sw t0, 0(s1)
+  li t0, 1 << SRC_B
+  sw t0, 0x030(s0)
+  addi s8, s8, 1
+  li s4, SPIN_LIMIT
+1:
+  addi s4, s4, -1
+  beqz s4, timeout
+  lw t3, 0(s7)
+  bne t3, s8, 1b
+
   // End: counts, nothing in service
   la t3, count_l
   lw t3, 0(t3)
-  CHECK_EQ(t3, SWEEP_LEVEL, 10)
+  CHECK_EQ(t3, SWEEP_LEVEL + 1, 10)
   lw t3, 0(s9)
   li t0, SWEEP_FAULT
   bge t3, t0, 1f                        // at least one illegal-instruction trap per round
