@@ -16,6 +16,7 @@ Ibadan-CPU
    dcache
    fault
    registers
+   irq
    model
    verification
    testplan

@@ -165,10 +165,7 @@ Interface                        Value
 AXI instruction master           ``arvalid_o`` = 0, ``rready_o`` = 1, other outputs 0
 APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o`` = 1 in the
                                  access phase: every access completes at once with an error
-Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` reaches the core ORed with
-                                 the fault collector's NMI
+Interrupt inputs                 ``irq_i`` goes to the interrupt controller (``doc/irq.rst``);
+                                 ``nmi_i`` reaches the core ORed with the fault collector's NMI
 Fetch outside ITCM               instruction access fault
-Data access outside the TCMs,    access fault (loads, LR, SC, AMOs and cbo of Memory,
-the peripheral window and the    Uncached and Device through the D-cache port's bus error,
-core-local register window       stores there in execute)
 ================================ ==============================================================

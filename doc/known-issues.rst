@@ -21,8 +21,9 @@ Features not yet built
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
   writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
   ``ib_core``, so its handling of a denied operation has not been exercised by any test.
-* Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
-  no machine external, timer or software interrupt. The NMI input reaches the core.
+* U-mode accesses to the system-register window are not refused: the load-store unit's
+  ``lsu_user_i`` (effective data privilege) is tied to 0 until the PMP unit drives it, so the
+  interrupt controller and the timer see every access as an M-mode access.
 * Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
   halt request to end its wait yet.
 * Fault collector, connections not yet made (``doc/fault.rst``, "Integration in this
@@ -110,6 +111,34 @@ Weaknesses found by tests, probes or reading
   in one cycle (``doc/implementation.rst``). ``make synth`` was not run on the D-cache port,
   the peripheral and system-register ports or the TCM lock; the D-cache request of an
   execute-stage load leaves from the same address adder.
+* The reference model does not model the interrupt controller, the machine timer or the
+  ``time``/``timeh`` CSRs (``doc/irq.rst`` is its specification). It treats blocks 0 and
+  1 of the system-register window like the peripheral window (loads take the RTL's value,
+  stores are kept; their ``err`` answers are not modelled) and the other blocks as unmapped, and enters every interrupt at ``mtvec`` with
+  ``mstatus.MIE`` = 0 and no nesting stack. The bring-up program ``irq_latency`` therefore
+  gives every source the ``mtvec`` address as its handler, sets ``MIE`` in software and saves
+  and restores ``mepc`` and ``mstatus`` in software; the checker checks every retirement and
+  that each interrupt record is enabled in the model, but not the choice of handler address
+  among sources, the hardware's ``MIE`` = 1 on entry, the restore from the nesting stack on
+  ``mret``, the register fields of the controller and the timer, nor the ``err`` cases. The
+  program checks counts, order (tail-chaining), the threshold and the end state itself.
+* No test runs ``time``/``timeh`` (the reference model has no such CSRs), the ``err`` answers
+  of blocks 0 and 1, the ``SIE``/``CIE`` clear path, priorities above 5, nesting deeper than
+  two levels, sources 32..63, or U-mode entries through the controller; they are linted and
+  elaborated only. ``timer_irq`` runs the timer and software interrupts.
+* A level source that drops its line by itself can still be offered for up to four cycles
+  (the line register and the two tree stages): its handler may find no request in the device.
+  A handler of a level source lowers the line before its ``mret`` (a read-back of the device
+  after the clearing store orders them); otherwise the source is entered again.
+* The offer is held invalid for three cycles after every write to block 0, also a write that
+  changes nothing; a polling loop that writes the controller delays entries.
+* An NMI taken inside a controller handler overwrites ``mepc`` and ``mcause``; if its handler
+  returns, the controller handler's ``mret`` no longer sees ``mcause`` = 0x8000_000B and does
+  not pop, so the controller keeps that level in service and holds lower sources off. An NMI
+  handler that returns restores both CSRs (the NMI has no state of its own).
+* An interrupt that arrives while an exception handler runs with ``mstatus.MIE`` = 0 waits for
+  its ``mret`` (as the privileged specification has it); ``irq_latency`` measures entries from
+  the main line and from a running controller handler only.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

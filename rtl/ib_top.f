@@ -9,4 +9,6 @@
 -f rtl/dcache/dcache.f
 -f rtl/fault/fault.f
 -f rtl/core/core.f
+-f rtl/irq/irq.f
+-f rtl/sysreg/sysreg.f
 -f rtl/top/top.f

@@ -18,6 +18,7 @@
 // an SC write in DTCM (withdrawn when it may not happen).
 // lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
 // every uncommitted store-buffer entry; pmp_deny_i makes it an access fault without access.
+// lsu_side_effect_o: the memory-stage access has started and cannot be undone.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter bit DcachePresent = 1'b1,  // 0: stores to the D-cache regions fault at decode
@@ -48,6 +49,7 @@ module ib_lsu #(
   // ---------------------------------------------------------------- backend: writeback
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
+  output logic        lsu_side_effect_o,   // memory-stage access started, cannot be undone
   // ---------------------------------------------------------------- ITCM data port
   output logic        itcm_req_valid_o,
   output tcm_req_t    itcm_req_o,
@@ -625,6 +627,26 @@ module ib_lsu #(
   end
 
   assign mem_fire = lsu_rsp_valid_o;
+
+  // Side effect started: from the issue of a peripheral or system-register access, the grant
+  // of a memory-stage D-cache request (device load, LR, SC, AMO, cbo) or of a DTCM SC or AMO
+  // write, and during the fence.i cache sequence, until the operation answers. The backend
+  // takes no interrupt or NMI while it is set, so such an operation always retires. Each of
+  // these starts only with lsu_nonspec_i, which is low in a cycle that takes a trap, so the
+  // registered flag is never late.
+  logic side_effect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_effect_q <= 1'b0;
+    end else if (lsu_flush_i || mem_fire) begin
+      side_effect_q <= 1'b0;
+    end else if (io_issue || dc_mem_granted || (mem_granted && mem_write_state)) begin
+      side_effect_q <= 1'b1;
+    end
+  end
+
+  assign lsu_side_effect_o = side_effect_q || (mem_state_q == MEM_FENCEI);
 
   function automatic logic [31:0] load_extend(logic [31:0] word, logic [1:0] offset, ib_size_e size,
                                               logic zero_extend);

@@ -1,6 +1,7 @@
 // ib_top: Ibadan-CPU core complex, the top level handed to SoC integration.
 //
-// Instantiates the core, the ITCM and DTCM controllers and the AXI4 slave into both TCMs, and
+// Instantiates the core, the ITCM and DTCM controllers, the AXI4 slave into both TCMs, the
+// system-register bus with the interrupt controller and the machine timer (doc/irq.rst), and
 // synchronizes the three reset inputs. Ports are flat and grouped by interface
 // (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
 // The peripheral port holds a request until pp_ready_i (high in the cycle after the request:
@@ -225,6 +226,16 @@ module ib_top #(
   ib_err_event_t    lsu_err_event;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
+  logic             irq_req_valid;
+  ib_irq_req_t      irq_req;
+  logic             irq_ack;
+  ib_irq_ctx_t      irq_ack_ctx;
+  logic             irq_mret;
+  logic             irq_ctx_top_valid;
+  ib_irq_ctx_t      irq_ctx_top;
+  logic [63:0]      mtime;
+  logic             irq_m_timer;
+  logic             irq_m_soft;
   logic             fault_nmi;
 
   // Boot inputs come from the SoC with most of a cycle spent outside the complex: register
@@ -288,12 +299,81 @@ module ib_top #(
     .sysreg_req_o          (sysreg_req),
     .sysreg_rsp_i          (sysreg_rsp),
     .lsu_err_event_o       (lsu_err_event),
-    .irq_m_ext_i           (1'b0),
-    .irq_m_timer_i         (1'b0),
-    .irq_m_soft_i          (1'b0),
+    .irq_req_valid_i       (irq_req_valid),
+    .irq_req_i             (irq_req),
+    .irq_ack_o             (irq_ack),
+    .irq_ack_ctx_o         (irq_ack_ctx),
+    .irq_mret_o            (irq_mret),
+    .irq_ctx_top_valid_i   (irq_ctx_top_valid),
+    .irq_ctx_top_i         (irq_ctx_top),
+    .mtime_i               (mtime),
+    .irq_m_timer_i         (irq_m_timer),
+    .irq_m_soft_i          (irq_m_soft),
     .nmi_i                 (nmi_i || fault_nmi),
     .core_sleep_o          (core_sleep),
     .retire_o              (retire)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // System-register bus (doc/irq.rst): interrupt controller, machine timer, fault collector and
+  // cache control, one target port per block
+  // ---------------------------------------------------------------------------------------------
+  logic           irq_sysreg_req_valid;
+  logic           timer_sysreg_req_valid;
+  logic           fault_sysreg_req_valid;
+  logic           cache_sysreg_req_valid;
+  ib_sysreg_req_t sysreg_blk_req;
+  ib_sysreg_rsp_t irq_sysreg_rsp;
+  ib_sysreg_rsp_t timer_sysreg_rsp;
+  ib_sysreg_rsp_t fault_sysreg_rsp;
+  ib_sysreg_rsp_t cache_sysreg_rsp;
+
+  ib_sysreg_bus #(
+    .Cfg(Cfg)
+  ) u_sysreg_bus (
+    .clk_i            (clk_i),
+    .rst_ni           (core_rst_n),
+    .req_valid_i      (sysreg_req_valid),
+    .req_i            (sysreg_req),
+    .rsp_o            (sysreg_rsp),
+    .irq_req_valid_o  (irq_sysreg_req_valid),
+    .timer_req_valid_o(timer_sysreg_req_valid),
+    .fault_req_valid_o(fault_sysreg_req_valid),
+    .cache_req_valid_o(cache_sysreg_req_valid),
+    .blk_req_o        (sysreg_blk_req),
+    .irq_rsp_i        (irq_sysreg_rsp),
+    .timer_rsp_i      (timer_sysreg_rsp),
+    .fault_rsp_i      (fault_sysreg_rsp),
+    .cache_rsp_i      (cache_sysreg_rsp)
+  );
+
+  ib_irq_ctrl #(
+    .Cfg(Cfg)
+  ) u_irq_ctrl (
+    .clk_i              (clk_i),
+    .rst_ni             (core_rst_n),
+    .irq_i              (irq_i),
+    .sysreg_req_valid_i (irq_sysreg_req_valid),
+    .sysreg_req_i       (sysreg_blk_req),
+    .sysreg_rsp_o       (irq_sysreg_rsp),
+    .irq_req_valid_o    (irq_req_valid),
+    .irq_req_o          (irq_req),
+    .irq_ack_i          (irq_ack),
+    .irq_ack_ctx_i      (irq_ack_ctx),
+    .irq_mret_i         (irq_mret),
+    .irq_ctx_top_valid_o(irq_ctx_top_valid),
+    .irq_ctx_top_o      (irq_ctx_top)
+  );
+
+  ib_mtimer u_mtimer (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .sysreg_req_valid_i(timer_sysreg_req_valid),
+    .sysreg_req_i      (sysreg_blk_req),
+    .sysreg_rsp_o      (timer_sysreg_rsp),
+    .mtime_o           (mtime),
+    .irq_timer_o       (irq_m_timer),
+    .irq_soft_o        (irq_m_soft)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -493,12 +573,6 @@ module ib_top #(
 
   // ---------------------------------------------------------------------------------------------
   // ---------------------------------------------------------------------------------------------
-  // Until the system-register bus is built: every access to the core-local register window
-  // is answered with err (a precise access fault) in the cycle after its request.
-  // ---------------------------------------------------------------------------------------------
-  assign sysreg_rsp = '{rdata: '0, err: 1'b1};
-
-  // ---------------------------------------------------------------------------------------------
   // AXI instruction and data masters: each cache's master reaches its port through an AXI
   // timeout unit
   // ---------------------------------------------------------------------------------------------
@@ -595,14 +669,11 @@ module ib_top #(
   // ---------------------------------------------------------------------------------------------
   // D-cache and cache-control registers
   // ---------------------------------------------------------------------------------------------
-  logic           cache_sysreg_req_valid;
-  ib_sysreg_req_t sysreg_blk_req;
   ib_err_event_t  dcache_err_event;
   ib_err_inject_t dcache_inject_data;
   ib_err_inject_t dcache_inject_tag;
   logic           dcache_inject_data_done;
   logic           dcache_inject_tag_done;
-  ib_sysreg_rsp_t cache_sysreg_rsp;
   logic           dcache_maint_valid;
   ib_maint_req_t  dcache_maint_req;
   logic           dcache_maint_ready;
@@ -733,8 +804,6 @@ module ib_top #(
   // ---------------------------------------------------------------------------------------------
   // Fault collector
   // ---------------------------------------------------------------------------------------------
-  logic            fault_sysreg_req_valid;
-  ib_sysreg_rsp_t  fault_sysreg_rsp;
   ib_err_event_t   icache_err_event;
   ib_err_inject_t  itcm_inject;
   ib_err_inject_t  dtcm_inject;
@@ -746,12 +815,6 @@ module ib_top #(
   logic            icache_inject_tag_done;
   logic [ib_fault_pkg::ScrubBits-1:0] fault_scrub_interval;
   ib_err_event_t [ib_fault_pkg::SrcRetireWdt-1:0] fault_events;
-
-  // Until ib_sysreg_bus is built: no request reaches the fault collector's or the cache
-  // controller's registers.
-  assign fault_sysreg_req_valid = 1'b0;
-  assign cache_sysreg_req_valid = 1'b0;
-  assign sysreg_blk_req = '0;
 
   // Until the I-cache is built: no events.
   assign icache_err_event = '0;

@@ -17,9 +17,9 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
             |   | SECDED,RMW |        +--------------+          | SECDED,RMW   |     |
             |   +------------+                                  +--------------+     |
  pp_* <-----|   peripheral port (32-bit, single cycle)                               |
+ irq_i ---->|   interrupt controller, machine timer on the system-register bus       |
  iaxi,daxi<-|   D-cache behind the LSU; AXI and peripheral timeouts, watchdogs,      |
- dbg APB <->|   error log: fault collector; I-cache, PMP, interrupt controller,      |
-            |   debug: not built yet (doc/known-issues.rst)                          |
+ dbg APB <->|   error log: fault collector; I-cache, PMP, debug: not built yet       |
             +-------------------------------------------------------------------------+
 ```
 
@@ -39,6 +39,12 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   early-out divider.
 - Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the NMI input,
   `wfi`, the machine-mode CSRs and counters (`doc/registers.rst`).
+- Interrupt controller (`doc/irq.rst`): 64 sources in ftl, 16 in channel, each level or edge
+  with enable, pending, software set and clear, a 3-bit priority and its own handler address;
+  a registered priority tree; vectored entry straight to the handler; hardware nesting with a
+  stack of one entry per level (mepc, mcause, MPIE, MPP restored on `mret`) and
+  tail-chaining. Machine timer (`mtime`, `mtimecmp`, `msip`, `time` CSRs) and the
+  system-register bus at 0x5000_0000.
 - Load-store unit with alignment checks, a store buffer (4 entries in ftl, 2 in channel) with
   load forwarding, LR/SC and AMOs in DTCM, fences and `fence.i`, and the 32-bit single-cycle
   peripheral port.
@@ -98,6 +104,8 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `nmi_latency_cycles` (NMI to the handler's first instruction, ITCM) | 8 | <= 20 |
+| `irq_latency_cycles` (interrupt-controller source to the handler's first instruction, ITCM) | 13 | <= 20 |
+| `irq_preempt_latency_cycles` (higher-priority source during a handler to its first instruction) | 12 | <= 20 |
 
 `make synth` now times ftl after the stock place stage with placement parasitics and the SDC's
 clock uncertainty (`doc/implementation.rst`). The last figures of the earlier flow were from
@@ -110,5 +118,4 @@ D-cache on its bring-up bench (`make build/test/dcache/perf_ftl.result`, zero-wa
 load hit answered 1 cycle after the grant, miss to first use 4 cycles, streaming loads 1.523
 bytes per cycle (`doc/dcache.rst`); not yet measured at the top level.
 
-Not measured yet: the interrupt-controller latency and preemption, the D-cache at the top
-level, and timeout recovery (`doc/known-issues.rst`).
+Not measured yet: the D-cache at the top level and timeout recovery (`doc/known-issues.rst`).
