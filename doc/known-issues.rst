@@ -68,6 +68,12 @@ Weaknesses found by tests, probes or reading
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
   record only; synthesis keeps it while the backend's hierarchy is kept.
+* The reference model's Memory, Uncached memory, Device and core-local register regions,
+  Zicbom, PMP, Smrnmi, ``time`` and ``mseccfg`` are checked by the model's self-test only: the
+  RTL has none of them yet, so every top-level run keeps them off in the model
+  (``doc/testplan.rst``). The model's core-local registers take the RTL's value on every
+  load, and it has no cache state, so a ``cbo.inval`` that drops dirty data is not modelled
+  (``doc/model.rst``).
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

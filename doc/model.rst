@@ -2,8 +2,8 @@ Reference model
 ===============
 
 ``dv/model/`` holds the project's transaction-level reference model: one hart of RV32IMAC
-with Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb and Zicond, machine and user mode, the machine-mode
-CSRs and the memory map of ``doc/architecture.rst``. It is written in C++17 with no library
+with Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb, Zicond and Zicbom, machine and user mode, the
+machine-mode CSRs, PMP, Smrnmi and the memory map of ``doc/architecture.rst``. It is written in C++17 with no library
 beyond the standard one, from the RISC-V unprivileged and privileged specifications and this
 project's architecture document, not from the RTL.
 
@@ -35,27 +35,91 @@ What the model implements
   ``mtval``.
 * ``ecall`` (cause 8 from U, 11 from M), ``ebreak`` and ``c.ebreak`` (cause 3, ``mtval`` =
   PC), ``mret`` (illegal in U), ``wfi`` (retires at once).
-* Memory map: ITCM and DTCM of the configured sizes, the 16 MiB peripheral window; anything
-  else faults (load 5, store and AMO 7, fetch 1). Fetch only from ITCM. LR, SC and AMOs only
-  in DTCM (else cause 5 for LR, 7 for SC and AMOs). Misaligned loads trap with 4 (LR
-  included), misaligned stores, SC and AMOs with 6; the alignment check comes before the
-  access check; ``mtval`` is the address.
+* Memory map (``doc/architecture.rst``, Memory map): ITCM and DTCM of the configured sizes,
+  the 16 MiB peripheral window, and the regions of units that may not be built yet, each
+  present only when ``ModelConfig`` says its unit is built (``sysreg_built``,
+  ``device_built``, ``mem_built``, ``uncached_built``; ``ib_model_configure``): the
+  core-local registers (64 KiB at 0x5000_0000), Device (512 MiB at 0x6000_0000), Memory
+  (1 GiB at 0x8000_0000) and Uncached memory (1 GiB at 0xC000_0000). Anything else, and a
+  region that is not built, faults (load 5, store and AMO 7, fetch 1).
+
+  ======================= =====================================================================
+  Region                  Model
+  ======================= =====================================================================
+  ITCM, DTCM              plain memory
+  Peripheral window       volatile: a load takes the value from outside (under DPI the RTL's,
+                          which the peripheral agent answered)
+  Core-local registers    volatile: a load takes the RTL's value until the interrupt
+                          controller, timer and fault collector are modelled; a U-mode access
+                          (the effective privilege of data accesses) and an access to a 4 KiB
+                          block without a target (blocks 4 to 15) fault
+  Device                  volatile: a load takes the value of the test bench's device model;
+                          no fetch, LR, SC or AMO
+  Memory                  plain memory (the caches are transparent); fetch, LR, SC and AMOs;
+                          the only region of ``cbo.*``
+  Uncached memory         plain memory; no fetch, LR, SC or AMO
+  ======================= =====================================================================
+
+  Fetch only from ITCM and Memory. LR, SC and AMOs only in DTCM and Memory (else cause 5 for
+  LR, 7 for SC and AMOs). Misaligned loads trap with 4 (LR included), misaligned stores, SC
+  and AMOs with 6; the alignment check comes before the access checks (memory map, then PMP,
+  then an uncorrectable error); ``mtval`` is the address. The ELF loader fills every region,
+  built or not (``WriteMemory``).
+* Zicbom (``ModelConfig::zicbom``): ``cbo.clean``, ``cbo.flush`` and ``cbo.inval`` (MISC-MEM,
+  funct3 2, immediate 1, 2 and 0, rd = 0; any other immediate, ``cbo.zero`` included, and
+  rd != 0 are illegal) act on the 32-byte block (``cbo_block_bytes``, the D-cache line)
+  that holds ``rs1``. The model's memory is always coherent, so they have no effect on it;
+  the one architectural difference, a ``cbo.inval`` that drops dirty data, is not modelled
+  and tests do not invalidate blocks they wrote. In U-mode ``menvcfg.CBCFE`` = 0 makes
+  ``cbo.clean`` and ``cbo.flush`` illegal and ``menvcfg.CBIE`` = 00 ``cbo.inval`` (01: it is
+  performed as a flush, 11: as an invalidate). A block outside Memory, or one that the PMP
+  lets neither a load nor a store access as a whole, is a store/AMO access fault (7) with
+  ``mtval`` = ``rs1``. The record has no memory access; an RTL record that shows the
+  operation as a read of its address is accepted.
+* PMP (``pmp_regions`` entries, granularity ``pmp_granularity`` = G; 0 entries and G = 0 by
+  default): OFF, TOR (entry 0 from address 0), NA4 and NAPOT; the lowest-numbered entry that
+  matches any byte of an access decides, and the access fails unless that entry holds every
+  byte and, for U-mode or a locked entry, grants R (loads, LR), W (stores, SC), R and W
+  (AMOs) or X (each fetched halfword, with the fetch's own privilege); no match: M-mode
+  passes, U-mode fails once an entry is implemented. Data accesses use ``mstatus.MPP`` as
+  their privilege while ``mstatus.MPRV`` is set (and, with Smrnmi, ``mnstatus.NMIE`` is set).
+  ``pmpcfg``: bits 6:5 read 0; R = 0 with W = 1 is written with W = 0; with G >= 1 NA4 is
+  written as OFF; a locked entry ignores writes to its ``pmpcfg`` byte and ``pmpaddr``, and a
+  locked TOR entry also writes to the ``pmpaddr`` below it. ``pmpaddr`` bits below G are not
+  stored: they read 0 for OFF and TOR and, for G >= 2, bits G-2..0 read 1 for NAPOT.
+  ``pmpcfg`` bytes and ``pmpaddr`` registers beyond the implemented entries read 0.
+* Smrnmi (``ModelConfig::smrnmi``): ``mnscratch``, ``mnepc`` (bit 0 zero), ``mncause``,
+  ``mnstatus`` (NMIE [3], which resets to 0 and can be set but not cleared by a write; MNPP
+  [12:11], WARL over U and M). The NMI is taken only while NMIE is set; it writes ``mnepc``
+  = the next PC, ``mncause`` = 0x8000_0000, MNPP = the privilege, clears NMIE and enters
+  M-mode at ``rnmi_handler`` (the ``mtvec`` base by default); ``mepc``, ``mcause``, ``mtval``
+  and ``mstatus`` keep their values. While NMIE is clear every interrupt is masked and
+  ``mstatus.MPRV`` counts as clear; an exception in M-mode then enters at
+  ``rnmi_exc_handler`` (the ``mtvec`` base by default) with ``mepc``, ``mcause`` and
+  ``mtval`` written as usual. ``mnret`` (M-mode only, else illegal; illegal without Smrnmi)
+  returns to ``mnepc`` in MNPP, sets NMIE, clears ``mstatus.MPRV`` when MNPP is U and clears
+  the reservation as ``mret`` does.
 * CSRs: ``mstatus`` (MIE, MPIE, MPP, MPRV, TW), ``mstatush`` (0), ``misa`` (read-only:
   RV32 with A, B, C, I, M, U), ``mie`` (MSIE, MTIE, MEIE), ``mip`` (supplied from outside),
   ``mtvec`` (direct or vectored), ``mscratch``, ``mepc`` (bit 0 zero), ``mcause``, ``mtval``,
-  ``mcounteren`` and ``mcountinhibit`` (CY, IR), ``mcycle[h]``, ``minstret[h]`` (counts
-  retired instructions; a write replaces the increment of the writing instruction),
-  ``cycle[h]`` and ``instret[h]`` (in U only with the ``mcounteren`` bit), ``mvendorid``,
-  ``marchid``, ``mimpid`` and ``mconfigptr`` (0), ``mhartid``. Read-only zero, writes ignored:
-  ``menvcfg[h]``, ``mhpmcounter3..31[h]``, ``mhpmevent3..31`` and, until the PMP lands,
-  ``pmpcfg0..15`` and ``pmpaddr0..63``. Any other CSR, a write to a read-only CSR
-  (``csr[11:10] = 3``) and an access from U to a machine CSR are illegal.
+  ``mcounteren`` (CY, IR, and TM with ``time``) and ``mcountinhibit`` (CY, IR),
+  ``mcycle[h]``, ``minstret[h]`` (counts retired instructions; a write replaces the increment
+  of the writing instruction), ``cycle[h]``, ``instret[h]`` and, with
+  ``ModelConfig::time_csr``, ``time[h]`` (the machine timer's value, taken from outside; in U
+  only with the ``mcounteren`` bit), ``mvendorid``, ``marchid``, ``mimpid`` and
+  ``mconfigptr`` (0), ``mhartid``, ``menvcfg`` (CBIE and CBCFE with Zicbom, CBZE reads 0;
+  reads 0 without Zicbom), ``pmpcfg0..15`` and ``pmpaddr0..63`` (PMP above), the Smrnmi CSRs
+  with Smrnmi. Read-only zero, writes ignored: ``menvcfgh``, ``mhpmcounter3..31[h]``,
+  ``mhpmevent3..31`` and, with ``ModelConfig::mseccfg``, ``mseccfg[h]`` (no Smepmp). Any
+  other CSR, a write to a read-only CSR (``csr[11:10] = 3``) and an access from U to a
+  machine CSR are illegal.
 * Traps: ``mepc``, ``mcause``, ``mtval``; MPIE = MIE, MIE = 0, MPP = the privilege, M-mode;
   PC = ``mtvec`` base, or base + 4 x code for an interrupt in vectored mode.
-* NMI (``mcause`` 0x8000_0000, ``doc/registers.rst``): taken in either mode whatever
-  ``mstatus.MIE`` and ``mie`` hold; ``mepc`` = the next PC, ``mtval`` = 0, MPIE = MIE,
-  MIE = 0, MPP = the privilege, M-mode, PC = the ``mtvec`` base in direct and vectored mode.
-  There is no separate NMI state: ``mret`` from the NMI handler restores as from any trap.
+* NMI without Smrnmi (``mcause`` 0x8000_0000, ``doc/registers.rst``): taken in either mode
+  whatever ``mstatus.MIE`` and ``mie`` hold; ``mepc`` = the next PC, ``mtval`` = 0, MPIE =
+  MIE, MIE = 0, MPP = the privilege, M-mode, PC = the ``mtvec`` base in direct and vectored
+  mode. There is no separate NMI state: ``mret`` from the NMI handler restores as from any
+  trap. With Smrnmi see above.
 * ``wfi`` retires as a no-op; an interrupt (or the NMI) that wakes it is taken before the
   next instruction, so its ``mepc`` is the address after the ``wfi``.
 
@@ -112,7 +176,14 @@ Reservation set                          the aligned word (``reservation_bytes``
                                          whatever its strobes, as the LSU's snoop compares the
                                          beat's 8-byte address); kept across a store of the
                                          same hart and trap entry
-A failing SC outside DTCM                access fault (checked before the reservation)
+A failing SC outside DTCM and Memory     access fault (checked before the reservation)
+``mtval`` of a faulting ``cbo.*``        ``rs1`` (the effective address)
+PMP: R = 0, W = 1 written                W is cleared
+PMP: NA4 written with G >= 1             written as OFF
+Smrnmi handler addresses                 the ``mtvec`` base for both unless
+                                         ``rnmi_handler``, ``rnmi_exc_handler`` say otherwise
+``mnret`` and the reservation            cleared, as by ``mret``
+``mnret`` and MNPP                       MNPP keeps its value
 ======================================== ======================================================
 
 DPI checker: comparison rules
@@ -135,7 +206,15 @@ interrupts are enabled (``mstatus.MIE`` in M-mode, always in U-mode); the NMI (c
 clears a reservation in the same 8-byte block; ``be`` = 0 only clears the reservation (a
 beat whose strobes miss this word). ``ib_model_poison`` sets or clears the mark of an
 uncorrectable error on a TCM word (see above).
-``ib_model_init`` returns 0 on success.
+``ib_model_init`` returns 0 on success. ``ib_model_configure(key, value)``, called before
+``ib_model_init``, sets one field of ``ModelConfig`` for the following runs: ``sysreg``,
+``device``, ``mem``, ``uncached`` (the region's unit is built), ``zicbom``, ``pmp_regions``,
+``pmp_granularity``, ``smrnmi``, ``rnmi_handler``, ``rnmi_exc_handler`` (0xFFFF_FFFF: the
+``mtvec`` base), ``time``, ``mseccfg``; an unknown key returns 1. The test bench passes every
+key with the default of ``ib_tb_cfg`` (the RTL of this tree: every one off, so accesses to
+the new regions, ``cbo.*``, ``time``, ``mseccfg`` and ``mnret`` fault as in the RTL, the PMP
+CSRs read 0 and the NMI enters as without Smrnmi), and ``+model_<key>=<hex>`` overrides it
+for a run.
 
 Running the model standalone
 ----------------------------
@@ -160,12 +239,19 @@ specifications) and the FTL benchmark kernel on Spike and on the model, and comp
 traces with ``dv/scripts/spike_compare.py --priv``: PC, privilege, instruction bits, register
 write and every store's address and data, up to the store to ``tohost``; CSR fields and load
 addresses are ignored. A program passes when both exit with 0 and the traces match. Spike
-runs with ``--isa=rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond --priv=mu``, the
-ftl memory map and the platform tree ``dv/tests/cases/spike/ftl.dts`` with that ISA string
+runs with ``--isa=rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
+--priv=mu``, the ftl memory map and the platform tree ``dv/tests/cases/spike/ftl.dts`` with that ISA string
 (Spike takes the ISA from the tree). ``make model-check`` also runs ``ib_model_selftest``:
 replays of programs through the DPI checker (all must match; a changed PC, instruction,
 register value, store data, trap flag or cause must be reported), the platform checks below,
-and the cases Spike has no counterpart for: every row of the uncorrectable-error table, the
+and the cases Spike has no counterpart for: the regions of the memory map built and not
+built (plain, volatile, fetch, LR/SC and AMO rules, the core-local registers in U-mode and
+their blocks without a target), ``cbo.*`` in and outside Memory and under ``menvcfg`` in
+U-mode, the PMP (U without a match, TOR, NA4 before NAPOT, the ends of a region, a block
+covered in part, locks on M-mode and on the entry below a locked TOR, MPRV with MPP, X on
+fetch, the WARL fields, G = 2), Smrnmi (NMIE at reset and its write rule, entry from
+U-mode, every interrupt masked, ``mnret``, the RNMI exception handler, MPRV ignored),
+``time`` with ``mcounteren.TM``, ``mseccfg``, every row of the uncorrectable-error table, the
 8-byte block of a slave write (at the reserved word, at the other word of its block with and
 without strobes, and at the next block), and the NMI with ``mstatus.MIE`` clear after a
 ``wfi``, entering at the ``mtvec`` base in vectored mode.

@@ -161,6 +161,13 @@ AXI masters idle (caches not built) every test                idle
 Fault outputs idle (not built)      every test                idle
 =================================== ========================= ================================
 
+Not in the suite yet: top-level tests of the Memory, Uncached memory, Device and core-local
+register regions, of ``cbo.*``, the PMP, Smrnmi, ``time`` and ``mseccfg``. The RTL of this
+tree has none of them (an access to those regions faults, ``doc/known-issues.rst``), so the
+test bench runs the model with all of them off (``ib_tb_cfg``, ``ib_model_configure``) and a
+test that used them would only show the faults. The model's rules for them are checked by
+``ib_model_selftest`` (``doc/model.rst``); the tests join the suite with their units.
+
 Measurements (``make bench``)
 -----------------------------
 

@@ -3,7 +3,7 @@
 SW_CC ?= riscv64-unknown-elf-gcc
 SW_OBJDUMP ?= riscv64-unknown-elf-objdump
 SW_NM ?= riscv64-unknown-elf-nm
-SW_ARCH := rv32imac_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond
+SW_ARCH := rv32imac_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
 SW_CFLAGS := -march=$(SW_ARCH) -mabi=ilp32 -O2 -g -Wall -Wextra -ffreestanding -fno-common \
   -Isw/include -Isw --specs=picolibc.specs
 # ITCM holds code and writable data (.itcm_data) in one segment, hence no RWX warning.

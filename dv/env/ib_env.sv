@@ -128,6 +128,12 @@ class ib_env;
       load_error = "no program (+elf=<file>)";
       return;
     end
+    foreach (cfg.model_setting[key]) begin
+      if (ib_model_configure(key, cfg.model_setting[key]) != 0) begin
+        load_error = $sformatf("the reference model has no setting %s", key);
+        return;
+      end
+    end
     if (ib_model_init(
         cfg.elf, cfg.boot_addr, cfg.hart_id, cfg.itcm_bytes, cfg.dtcm_bytes
       ) != 0) begin

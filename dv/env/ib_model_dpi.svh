@@ -3,6 +3,14 @@
 `ifndef IB_MODEL_DPI_SVH
 `define IB_MODEL_DPI_SVH
 
+// One setting of the model's configuration, applied by the next ib_model_init: the regions of
+// the memory map whose unit is built (sysreg, device, mem, uncached) and what the RTL
+// implements (zicbom, pmp_regions, pmp_granularity, smrnmi, rnmi_handler, rnmi_exc_handler
+// with 'hffff_ffff for the mtvec base, time, mseccfg). 0 on success, 1 for an unknown key.
+import "DPI-C" function int ib_model_configure(
+  input string key,
+  input int unsigned value
+);
 // Loads the ELF into the model's memory and resets the architectural state at boot_addr.
 import "DPI-C" function int ib_model_init(
   input string elf_path,

@@ -9,6 +9,9 @@
 // +dma_base=<hex> +dma_bytes=<n>   DMA window (default: the top 1 KiB of DTCM, sw/link_common.ld)
 // +no_backpressure   ready signals of the test bench always high
 // +verbose           every completed slave-port burst is printed
+// +model_<key>=<hex> a setting of the reference model (ModelKeys): which regions of the memory
+//                    map are built and which extensions the RTL has; the defaults describe the
+//                    RTL of this tree
 class ib_tb_cfg;
   // DUT configuration
   string       cfg_name;
@@ -31,10 +34,44 @@ class ib_tb_cfg;
   int unsigned dma_bytes;
   bit          backpressure;
   bit          verbose;
+  // Reference-model settings (ib_model_configure), one value per key of ModelKeys
+  int unsigned model_setting[string];
 
   localparam bit [31:0] ItcmBase = 32'h1000_0000;
   localparam bit [31:0] DtcmBase = 32'h2000_0000;
   localparam int unsigned DmaBufferBytes = 1024;
+  // Reference-model settings and their defaults, which describe the RTL of this tree: the
+  // regions of the AXI data master and the system-register bus are not built (an access to
+  // them faults), nor are Zicbom, the PMP, Smrnmi, time and mseccfg (doc/known-issues.rst).
+  localparam int unsigned ModelKeyCount = 12;
+  localparam string ModelKeys[ModelKeyCount] = '{
+    "sysreg",
+    "device",
+    "mem",
+    "uncached",
+    "zicbom",
+    "pmp_regions",
+    "pmp_granularity",
+    "smrnmi",
+    "rnmi_handler",
+    "rnmi_exc_handler",
+    "time",
+    "mseccfg"
+  };
+  localparam int unsigned ModelDefaults[ModelKeyCount] = '{
+    0,
+    0,
+    0,
+    0,
+    0,
+    0,
+    0,
+    0,
+    32'hffff_ffff,
+    32'hffff_ffff,
+    0,
+    0
+  };
 
   function new(string cfg_name, int unsigned itcm_bytes, int unsigned dtcm_bytes,
                int unsigned axi_data_bytes, int unsigned irq_sources);
@@ -57,6 +94,7 @@ class ib_tb_cfg;
     dma_bytes = DmaBufferBytes;
     backpressure = 1'b1;
     verbose = 1'b0;
+    foreach (ModelKeys[i]) model_setting[ModelKeys[i]] = ModelDefaults[i];
   endfunction
 
   function void read_plusargs();
@@ -73,6 +111,11 @@ class ib_tb_cfg;
     if ($value$plusargs("dma_bytes=%d", number)) dma_bytes = number[31:0];
     if ($test$plusargs("no_backpressure")) backpressure = 1'b0;
     if ($test$plusargs("verbose")) verbose = 1'b1;
+    foreach (ModelKeys[i]) begin
+      if ($value$plusargs({"model_", ModelKeys[i], "=%h"}, number)) begin
+        model_setting[ModelKeys[i]] = int'(number);
+      end
+    end
     if ($value$plusargs("name=%s", text)) run_name = text;
     else run_name = test_name;
   endfunction

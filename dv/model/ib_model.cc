@@ -2,10 +2,10 @@
 //
 // Decoding follows the instruction listings of the RISC-V unprivileged specification: the
 // base opcode map and RV32I, the M, A (Zaamo, Zalrsc), Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb
-// and Zicond chapters, and the RVC chapter, whose 16-bit instructions are executed directly
-// from their own fields. Every encoding not listed there raises an illegal-instruction
-// exception with the instruction bits in mtval. Traps follow the machine-level chapter of the
-// privileged specification.
+// and Zicond chapters, the CMO chapter (Zicbom), and the RVC chapter, whose 16-bit instructions
+// are executed directly from their own fields. Every encoding not listed there raises an
+// illegal-instruction exception with the instruction bits in mtval. Traps, PMP and Smrnmi
+// follow the machine-level chapter of the privileged specification.
 #include "ib_model.h"
 
 #include <cstdio>
@@ -23,7 +23,25 @@ constexpr uint32_t kMstatusWritable =
     kMstatusMie | kMstatusMpie | kMstatusMpp | kMstatusMprv | kMstatusTw;
 
 constexpr uint32_t kCounterCy = 1u << 0;
+constexpr uint32_t kCounterTm = 1u << 1;
 constexpr uint32_t kCounterIr = 1u << 2;
+
+// mnstatus (Smrnmi)
+constexpr uint32_t kMnstatusNmie = 1u << 3;
+constexpr uint32_t kMnstatusMnppShift = 11;
+constexpr uint32_t kMnstatusMnpp = 3u << kMnstatusMnppShift;
+
+// pmpcfg entry fields
+constexpr uint32_t kPmpR = 1u << 0;
+constexpr uint32_t kPmpW = 1u << 1;
+constexpr uint32_t kPmpX = 1u << 2;
+constexpr uint32_t kPmpAShift = 3;
+constexpr uint32_t kPmpA = 3u << kPmpAShift;
+constexpr uint32_t kPmpL = 1u << 7;
+constexpr uint32_t kPmpOff = 0;
+constexpr uint32_t kPmpTor = 1;
+constexpr uint32_t kPmpNa4 = 2;
+constexpr uint32_t kPmpNapot = 3;
 
 // CSR numbers
 constexpr uint32_t kCsrMvendorid = 0xF11;
@@ -37,6 +55,8 @@ constexpr uint32_t kCsrMie = 0x304;
 constexpr uint32_t kCsrMtvec = 0x305;
 constexpr uint32_t kCsrMcounteren = 0x306;
 constexpr uint32_t kCsrMenvcfg = 0x30A;
+constexpr uint32_t kMenvcfgCbie = 3u << 4;   // cbo.inval in U: 00 illegal, 01 flush, 11 inval
+constexpr uint32_t kMenvcfgCbcfe = 1u << 6;  // cbo.clean and cbo.flush allowed in U
 constexpr uint32_t kCsrMstatush = 0x310;
 constexpr uint32_t kCsrMenvcfgh = 0x31A;
 constexpr uint32_t kCsrMcountinhibit = 0x320;
@@ -49,6 +69,16 @@ constexpr uint32_t kCsrMcycle = 0xB00;
 constexpr uint32_t kCsrMinstret = 0xB02;
 constexpr uint32_t kCsrMcycleh = 0xB80;
 constexpr uint32_t kCsrMinstreth = 0xB82;
+constexpr uint32_t kCsrMnscratch = 0x740;
+constexpr uint32_t kCsrMnepc = 0x741;
+constexpr uint32_t kCsrMncause = 0x742;
+constexpr uint32_t kCsrMnstatus = 0x744;
+constexpr uint32_t kCsrMseccfg = 0x747;
+constexpr uint32_t kCsrMseccfgh = 0x757;
+constexpr uint32_t kCsrPmpcfg0 = 0x3A0;
+constexpr uint32_t kCsrPmpaddr0 = 0x3B0;
+constexpr uint32_t kCsrTime = 0xC01;
+constexpr uint32_t kCsrTimeh = 0xC81;
 constexpr uint32_t kCsrCycle = 0xC00;
 constexpr uint32_t kCsrInstret = 0xC02;
 constexpr uint32_t kCsrCycleh = 0xC80;
@@ -160,6 +190,13 @@ void IbModel::Reset(uint32_t boot_addr) {
   mtval_ = 0;
   mcounteren_ = 0;
   mcountinhibit_ = 0;
+  menvcfg_ = 0;
+  for (uint8_t& c : pmpcfg_) c = 0;  // A = OFF and L = 0 at reset (privileged specification)
+  for (uint32_t& a : pmpaddr_) a = 0;
+  mnscratch_ = 0;
+  mnepc_ = 0;
+  mncause_ = 0;
+  mnstatus_ = 0;  // NMIE = 0: RNMIs are masked out of reset
   mcycle_ = 0;
   minstret_ = 0;
   reservation_valid_ = false;
@@ -170,21 +207,159 @@ void IbModel::Reset(uint32_t boot_addr) {
 // ------------------------------------------------------------------------------------------------
 // Memory
 // ------------------------------------------------------------------------------------------------
-IbModel::Region IbModel::RegionOf(uint32_t addr) const {
+IbModel::Region IbModel::RegionOf(uint32_t addr, bool built_only) const {
   if (addr - cfg_.itcm_base < cfg_.itcm_bytes) return Region::kItcm;
   if (addr - cfg_.dtcm_base < cfg_.dtcm_bytes) return Region::kDtcm;
   if (addr - cfg_.periph_base < cfg_.periph_bytes) return Region::kPeriph;
+  if (addr - cfg_.sysreg_base < cfg_.sysreg_bytes && (cfg_.sysreg_built || !built_only)) {
+    return Region::kSysreg;
+  }
+  if (addr - cfg_.device_base < cfg_.device_bytes && (cfg_.device_built || !built_only)) {
+    return Region::kDevice;
+  }
+  if (addr - cfg_.mem_base < cfg_.mem_bytes && (cfg_.mem_built || !built_only)) {
+    return Region::kMem;
+  }
+  if (addr - cfg_.uncached_base < cfg_.uncached_bytes && (cfg_.uncached_built || !built_only)) {
+    return Region::kUncached;
+  }
   return Region::kNone;
 }
 
+// Privilege of data accesses: mstatus.MPP while mstatus.MPRV is set, else the current one. With
+// Smrnmi, MPRV counts as clear while mnstatus.NMIE is clear.
+Priv IbModel::DataPriv() const {
+  const bool nmi_handler = cfg_.smrnmi && !(mnstatus_ & kMnstatusNmie);
+  if ((mstatus_ & kMstatusMprv) && !nmi_handler) {
+    return Bits(mstatus_, 12, 11) == 3 ? Priv::kMachine : Priv::kUser;
+  }
+  return priv_;
+}
+
+// A cache-block operation may touch its block when a load or a store could access the whole
+// block; otherwise a store/AMO access fault with mtval = rs1.
+void IbModel::CheckCboPmp(uint32_t block, uint32_t addr) const {
+  const Priv p = DataPriv();
+  if (!PmpAllows(block, cfg_.cbo_block_bytes, p, kPmpR) &&
+      !PmpAllows(block, cfg_.cbo_block_bytes, p, kPmpW)) {
+    throw TrapSignal{kExcStoreAccess, addr};
+  }
+}
+
+// ------------------------------------------------------------------------------------------------
+// PMP (privileged specification, Physical Memory Protection)
+// ------------------------------------------------------------------------------------------------
+// pmpaddr as read: with G >= 2 a NAPOT entry reads ones in bits [G-2:0]; with G >= 1 an OFF or
+// TOR entry reads zeros in bits [G-1:0] (those bits are not stored).
+uint32_t IbModel::PmpAddrRead(uint32_t entry) const {
+  const uint32_t g = cfg_.pmp_granularity;
+  const uint32_t a = pmpaddr_[entry];
+  const uint32_t mode = (pmpcfg_[entry] & kPmpA) >> kPmpAShift;
+  if (mode == kPmpNapot && g >= 2) return a | ((1u << (g - 1)) - 1u);
+  return a;
+}
+
+// Whether entry covers any byte of [lo, hi) (and in *all whether it covers every byte).
+bool IbModel::PmpMatch(uint32_t entry, uint64_t lo, uint64_t hi, bool* all) const {
+  const uint32_t mode = (pmpcfg_[entry] & kPmpA) >> kPmpAShift;
+  const uint64_t a = PmpAddrRead(entry);
+  uint64_t base = 0;
+  uint64_t top = 0;
+  switch (mode) {
+    case kPmpTor:
+      base = entry == 0 ? 0 : static_cast<uint64_t>(PmpAddrRead(entry - 1)) << 2;
+      top = a << 2;
+      break;
+    case kPmpNa4:
+      base = a << 2;
+      top = base + 4;
+      break;
+    case kPmpNapot: {
+      uint32_t ones = 0;
+      while (ones < 32 && ((a >> ones) & 1u)) ++ones;
+      const uint64_t bytes = 8ull << ones;  // 2^(ones + 3); all ones: the 2^35-byte space
+      base = (a << 2) & ~(bytes - 1);
+      top = base + bytes;
+      break;
+    }
+    default:
+      return false;
+  }
+  *all = lo >= base && hi <= top;
+  return lo < top && hi > base;  // empty when base >= top (TOR with pmpaddr[i-1] >= pmpaddr[i])
+}
+
+// The lowest-numbered entry that matches any byte decides: the access fails unless it matches
+// every byte and, for a U-mode access or a locked entry, grants the permission. No match:
+// M-mode succeeds, U-mode fails once any entry is implemented.
+bool IbModel::PmpAllows(uint32_t addr, uint32_t size, Priv priv, uint32_t perm) const {
+  const uint64_t lo = addr;
+  const uint64_t hi = lo + size;
+  for (uint32_t i = 0; i < cfg_.pmp_regions; ++i) {
+    bool all = false;
+    if (!PmpMatch(i, lo, hi, &all)) continue;
+    if (!all) return false;
+    const uint32_t c = pmpcfg_[i];
+    if (priv == Priv::kMachine && !(c & kPmpL)) return true;
+    return (c & perm) == perm;
+  }
+  return priv == Priv::kMachine || cfg_.pmp_regions == 0;
+}
+
+void IbModel::CheckPmp(uint32_t addr, uint32_t size, uint32_t perm, uint32_t cause) const {
+  if (!PmpAllows(addr, size, perm == kPmpX ? priv_ : DataPriv(), perm)) {
+    throw TrapSignal{cause, addr};
+  }
+}
+
+// One byte per entry; a locked entry ignores writes. WARL: bits 6:5 read 0; the reserved
+// R = 0, W = 1 is written with W = 0; with G >= 1 NA4 cannot be selected and is written as OFF.
+void IbModel::PmpCfgWrite(uint32_t index, uint32_t value) {
+  for (uint32_t k = 0; k < 4; ++k) {
+    const uint32_t entry = 4 * index + k;
+    if (entry >= cfg_.pmp_regions || (pmpcfg_[entry] & kPmpL)) continue;
+    uint32_t b = (value >> (8 * k)) & (kPmpL | kPmpA | kPmpX | kPmpW | kPmpR);
+    if ((b & kPmpW) && !(b & kPmpR)) b &= ~kPmpW;
+    if (cfg_.pmp_granularity >= 1 && ((b & kPmpA) >> kPmpAShift) == kPmpNa4) b &= ~kPmpA;
+    pmpcfg_[entry] = static_cast<uint8_t>(b);
+  }
+}
+
+// pmpaddr holds address bits [33:2]; bits below G are not stored. Ignored when the entry is
+// locked, or when the next entry is a locked TOR entry (its lower bound).
+void IbModel::PmpAddrWrite(uint32_t entry, uint32_t value) {
+  if (entry >= cfg_.pmp_regions || (pmpcfg_[entry] & kPmpL)) return;
+  if (entry + 1 < cfg_.pmp_regions && (pmpcfg_[entry + 1] & kPmpL) &&
+      ((pmpcfg_[entry + 1] & kPmpA) >> kPmpAShift) == kPmpTor) {
+    return;
+  }
+  const uint32_t g = cfg_.pmp_granularity;
+  pmpaddr_[entry] = g == 0 ? value : value & ~((g >= 32 ? 0u : (1u << g)) - 1u);
+}
+
+bool IbModel::IsPlainMemory(uint32_t addr) const {
+  const Region r = RegionOf(addr, false);
+  return r == Region::kItcm || r == Region::kDtcm || r == Region::kMem || r == Region::kUncached;
+}
+
+// Storage of every region, built or not (the ELF loader and the test bench's memory images
+// fill Memory and Uncached memory before their units exist).
 uint8_t* IbModel::BytePtr(uint32_t addr) {
-  switch (RegionOf(addr)) {
+  switch (RegionOf(addr, false)) {
     case Region::kItcm:
       return &itcm_[addr - cfg_.itcm_base];
     case Region::kDtcm:
       return &dtcm_[addr - cfg_.dtcm_base];
     case Region::kPeriph:
+    case Region::kSysreg:
+    case Region::kDevice:
       return &periph_[addr];
+    case Region::kMem:
+    case Region::kUncached: {
+      std::vector<uint8_t>& page = pages_[addr / kPageBytes];
+      if (page.empty()) page.assign(kPageBytes, 0);
+      return &page[addr % kPageBytes];
+    }
     default:
       return nullptr;
   }
@@ -200,16 +375,24 @@ bool IbModel::WriteMemory(uint32_t addr, const uint8_t* data, size_t bytes) {
 }
 
 bool IbModel::ReadMemoryByte(uint32_t addr, uint8_t* value) const {
-  switch (RegionOf(addr)) {
+  switch (RegionOf(addr, false)) {
     case Region::kItcm:
       *value = itcm_[addr - cfg_.itcm_base];
       return true;
     case Region::kDtcm:
       *value = dtcm_[addr - cfg_.dtcm_base];
       return true;
-    case Region::kPeriph: {
+    case Region::kPeriph:
+    case Region::kSysreg:
+    case Region::kDevice: {
       auto it = periph_.find(addr);
       *value = it == periph_.end() ? 0 : it->second;
+      return true;
+    }
+    case Region::kMem:
+    case Region::kUncached: {
+      auto it = pages_.find(addr / kPageBytes);
+      *value = it == pages_.end() ? 0 : it->second[addr % kPageBytes];
       return true;
     }
     default:
@@ -260,28 +443,42 @@ bool IbModel::IsVolatile(uint32_t addr) const {
   return false;
 }
 
-// Instruction fetch: ITCM only (the I-cache path is not built; doc/architecture.rst).
+// Instruction fetch: ITCM and, once the I-cache is built, Memory (doc/architecture.rst).
 uint16_t IbModel::FetchHalf(uint32_t addr) const {
-  if (RegionOf(addr) != Region::kItcm || IsPoisoned(addr)) {
+  const Region region = RegionOf(addr);
+  if ((region != Region::kItcm && region != Region::kMem) || IsPoisoned(addr)) {
     throw TrapSignal{kExcInstrAccess, addr};
   }
-  const uint32_t off = addr - cfg_.itcm_base;
-  return static_cast<uint16_t>(itcm_[off] | (itcm_[off + 1] << 8));
+  CheckPmp(addr, 2, kPmpX, kExcInstrAccess);
+  uint8_t lo = 0;
+  uint8_t hi = 0;
+  ReadMemoryByte(addr, &lo);
+  ReadMemoryByte(addr + 1, &hi);
+  return static_cast<uint16_t>(lo | (hi << 8));
 }
 
 // Alignment first (misaligned accesses always trap), then the memory map. LR, SC and AMOs are
-// supported in DTCM only.
+// supported in DTCM and Memory only. The core-local registers answer an error to a U-mode
+// access and to a block without a target (doc/architecture.rst, System-register bus).
 void IbModel::CheckData(uint32_t addr, uint32_t size, Access kind) const {
   const bool load = kind == Access::kLoad;
   if ((addr & (size - 1u)) != 0) {
     throw TrapSignal{load ? kExcLoadMisaligned : kExcStoreMisaligned, addr};
   }
   const Region region = RegionOf(addr);
+  const TrapSignal fault{load ? kExcLoadAccess : kExcStoreAccess, addr};
   if (kind == Access::kAtomic) {
-    if (region != Region::kDtcm) throw TrapSignal{kExcStoreAccess, addr};
+    if (region != Region::kDtcm && region != Region::kMem) throw fault;
   } else if (region == Region::kNone) {
-    throw TrapSignal{load ? kExcLoadAccess : kExcStoreAccess, addr};
+    throw fault;
   }
+  if (region == Region::kSysreg) {
+    const uint32_t block = (addr - cfg_.sysreg_base) >> 12;
+    if (DataPriv() == Priv::kUser || block >= cfg_.sysreg_blocks) throw fault;
+  }
+  const uint32_t perm = kind == Access::kLoad ? kPmpR : kind == Access::kStore ? kPmpW
+                                                                                : kPmpR | kPmpW;
+  CheckPmp(addr, size, perm, fault.cause);
   // An uncorrectable error in the word: a load faults with cause 5, an AMO (a store for the
   // exception cause) with cause 7 and writes nothing. A store does not read the word.
   if (kind != Access::kStore && IsPoisoned(addr)) {
@@ -291,7 +488,10 @@ void IbModel::CheckData(uint32_t addr, uint32_t size, Access kind) const {
 
 uint32_t IbModel::LoadRaw(uint32_t addr, uint32_t size, bool* external) {
   *external = false;
-  if (external_ != nullptr && (RegionOf(addr) == Region::kPeriph || IsVolatile(addr))) {
+  const Region region = RegionOf(addr);
+  const bool region_volatile =
+      region == Region::kPeriph || region == Region::kDevice || region == Region::kSysreg;
+  if (external_ != nullptr && (region_volatile || IsVolatile(addr))) {
     *external = true;
     return *external_;
   }
@@ -432,9 +632,16 @@ void IbModel::EnterTrap(uint32_t cause, uint32_t tval, uint32_t epc) {
   const uint32_t mie = Bit(mstatus_, 3);
   mstatus_ &= ~(kMstatusMie | kMstatusMpie | kMstatusMpp);
   mstatus_ |= (mie << 7) | (static_cast<uint32_t>(priv_) << kMstatusMppShift);
+  const bool in_nmi_handler =
+      cfg_.smrnmi && !(mnstatus_ & kMnstatusNmie) && priv_ == Priv::kMachine;
   priv_ = Priv::kMachine;
   const uint32_t base = mtvec_ & ~3u;
   const bool vectored = (mtvec_ & 3u) == 1u;
+  // Smrnmi: an exception in M-mode while NMIE is clear goes to the RNMI exception handler.
+  if (in_nmi_handler && !(cause & kCauseInterrupt)) {
+    pc_ = cfg_.rnmi_exc_handler == kMtvecBase ? base : cfg_.rnmi_exc_handler;
+    return;
+  }
   // Vectored mode offsets an interrupt by 4 x its code; the NMI (code 0) goes to the base.
   const bool offset = (cause & kCauseInterrupt) && vectored && cause != kCauseNmi;
   pc_ = offset ? base + 4u * (cause & 0x7fffffffu) : base;
@@ -444,6 +651,11 @@ bool IbModel::InterruptEnabled(uint32_t cause, std::string* reason) const {
   char buf[160];
   if (!(cause & kCauseInterrupt)) {
     std::snprintf(buf, sizeof buf, "mcause 0x%08x is not an interrupt cause", cause);
+    *reason = buf;
+    return false;
+  }
+  if (cfg_.smrnmi && !(mnstatus_ & kMnstatusNmie)) {
+    std::snprintf(buf, sizeof buf, "mnstatus.NMIE is clear (mnstatus 0x%08x)", mnstatus_);
     *reason = buf;
     return false;
   }
@@ -467,7 +679,21 @@ bool IbModel::InterruptEnabled(uint32_t cause, std::string* reason) const {
   return true;
 }
 
-void IbModel::TakeInterrupt(uint32_t cause) { EnterTrap(cause, 0, pc_); }
+// Smrnmi: the NMI saves the PC, cause and privilege in mnepc, mncause and mnstatus.MNPP,
+// clears NMIE and enters M-mode at the RNMI handler; mstatus, mepc, mcause and mtval keep their
+// values.
+void IbModel::TakeInterrupt(uint32_t cause) {
+  if (cfg_.smrnmi && cause == kCauseNmi) {
+    mnepc_ = pc_ & ~1u;
+    mncause_ = cause;
+    mnstatus_ = (mnstatus_ & ~(kMnstatusMnpp | kMnstatusNmie)) |
+                (static_cast<uint32_t>(priv_) << kMnstatusMnppShift);
+    priv_ = Priv::kMachine;
+    pc_ = cfg_.rnmi_handler == kMtvecBase ? (mtvec_ & ~3u) : cfg_.rnmi_handler;
+    return;
+  }
+  EnterTrap(cause, 0, pc_);
+}
 
 // ------------------------------------------------------------------------------------------------
 // 32-bit instructions
@@ -537,6 +763,10 @@ void IbModel::Exec32(uint32_t in) {
       ExecOp(in);
       return;
     case 0x0f:  // MISC-MEM: FENCE (any fm, pred, succ, rs1, rd) and FENCE.I are no-ops here.
+      if (f3 == 2) {
+        ExecCbo(in);
+        return;
+      }
       if (f3 > 1) Illegal();
       return;
     case 0x73:
@@ -723,9 +953,12 @@ void IbModel::ExecAtomic(uint32_t in) {
     case 0x02: {  // LR.W: load-type exceptions (misaligned, access fault outside DTCM)
       if (rs2 != 0) Illegal();
       if ((addr & 3u) != 0) throw TrapSignal{kExcLoadMisaligned, addr};
-      if (RegionOf(addr) != Region::kDtcm || IsPoisoned(addr)) {
+      const Region region = RegionOf(addr);
+      if (region != Region::kDtcm && region != Region::kMem) {
         throw TrapSignal{kExcLoadAccess, addr};
       }
+      CheckPmp(addr, 4, kPmpR, kExcLoadAccess);
+      if (IsPoisoned(addr)) throw TrapSignal{kExcLoadAccess, addr};
       bool external = false;
       const uint32_t v = LoadRaw(addr, 4, &external);
       reservation_valid_ = true;
@@ -740,7 +973,11 @@ void IbModel::ExecAtomic(uint32_t in) {
     case 0x03: {  // SC.W: the exception checks come before the reservation check
       // SC writes a full word without reading it, so a poisoned word does not fault.
       if ((addr & 3u) != 0) throw TrapSignal{kExcStoreMisaligned, addr};
-      if (RegionOf(addr) != Region::kDtcm) throw TrapSignal{kExcStoreAccess, addr};
+      const Region region = RegionOf(addr);
+      if (region != Region::kDtcm && region != Region::kMem) {
+        throw TrapSignal{kExcStoreAccess, addr};
+      }
+      CheckPmp(addr, 4, kPmpW, kExcStoreAccess);
       const bool ok = reservation_valid_ && (addr & granule) == reservation_addr_;
       reservation_valid_ = false;
       if (ok) {
@@ -790,6 +1027,31 @@ void IbModel::ExecAtomic(uint32_t in) {
 }
 
 // ------------------------------------------------------------------------------------------------
+// Zicbom: cbo.inval (imm 0), cbo.clean (1), cbo.flush (2); rd = 0, MISC-MEM with funct3 = 2
+// ------------------------------------------------------------------------------------------------
+// The model's memory is always coherent, so a cache-block operation has no architectural
+// effect here (a cbo.inval that drops dirty data in the D-cache is the one difference; tests
+// do not invalidate blocks they wrote). In U-mode menvcfg.CBCFE gates cbo.clean and cbo.flush
+// and menvcfg.CBIE cbo.inval (00 illegal, 01 performed as a flush, 11 as an invalidate). The
+// block must lie in Memory (doc/architecture.rst) and be permitted to a load or a store by the
+// PMP; otherwise a store/AMO access fault with mtval = rs1 (the CMO chapter of the
+// unprivileged specification).
+void IbModel::ExecCbo(uint32_t in) {
+  const uint32_t op = Bits(in, 31, 20);
+  if (!cfg_.zicbom || Bits(in, 11, 7) != 0 || op > 2) Illegal();
+  if (priv_ == Priv::kUser) {
+    if (op == 0 && (menvcfg_ & kMenvcfgCbie) == 0) Illegal();
+    if (op != 0 && !(menvcfg_ & kMenvcfgCbcfe)) Illegal();
+  }
+  const uint32_t addr = x_[Bits(in, 19, 15)];
+  const uint32_t block = addr & ~(cfg_.cbo_block_bytes - 1u);
+  if (RegionOf(block) != Region::kMem) throw TrapSignal{kExcStoreAccess, addr};
+  CheckCboPmp(block, addr);
+  cur_.cbo = true;
+  cur_.mem_addr = addr;
+}
+
+// ------------------------------------------------------------------------------------------------
 // SYSTEM: ecall, ebreak, mret, wfi and the Zicsr instructions
 // ------------------------------------------------------------------------------------------------
 void IbModel::ExecSystem(uint32_t in) {
@@ -816,6 +1078,17 @@ void IbModel::ExecSystem(uint32_t in) {
         next_pc_ = mepc_;
         return;
       }
+      case 0x70200073: {  // MNRET (Smrnmi): back to mnepc in MNPP, NMIE set
+        if (!cfg_.smrnmi || priv_ != Priv::kMachine) Illegal();
+        const Priv target =
+            Bits(mnstatus_, 12, 11) == 3 ? Priv::kMachine : Priv::kUser;
+        mnstatus_ |= kMnstatusNmie;
+        if (target != Priv::kMachine) mstatus_ &= ~kMstatusMprv;
+        priv_ = target;
+        reservation_valid_ = false;  // as mret
+        next_pc_ = mnepc_;
+        return;
+      }
       case 0x10500073:  // WFI: retires at once; illegal in U-mode when mstatus.TW is set
         if (priv_ == Priv::kUser && (mstatus_ & kMstatusTw)) Illegal();
         return;
@@ -835,6 +1108,7 @@ void IbModel::ExecSystem(uint32_t in) {
   if (priv_ == Priv::kUser) {
     if ((csr == kCsrCycle || csr == kCsrCycleh) && !(mcounteren_ & kCounterCy)) Illegal();
     if ((csr == kCsrInstret || csr == kCsrInstreth) && !(mcounteren_ & kCounterIr)) Illegal();
+    if ((csr == kCsrTime || csr == kCsrTimeh) && !(mcounteren_ & kCounterTm)) Illegal();
   }
   bool external = false;
   const uint32_t old = reads ? CsrRead(csr, &external) : 0;
@@ -862,6 +1136,12 @@ bool IbModel::CsrExists(uint32_t csr) const {
     default:
       break;
   }
+  if ((csr == kCsrTime || csr == kCsrTimeh) && cfg_.time_csr) return true;
+  if ((csr == kCsrMseccfg || csr == kCsrMseccfgh) && cfg_.mseccfg) return true;
+  if ((csr == kCsrMnscratch || csr == kCsrMnepc || csr == kCsrMncause || csr == kCsrMnstatus) &&
+      cfg_.smrnmi) {
+    return true;
+  }
   // mhpmcounter3..31, mhpmcounter3h..31h and mhpmevent3..31: read-only zero counters and
   // events (the privileged specification lets all of them be hardwired to zero).
   if (csr >= 0xB03 && csr <= 0xB1F) return true;
@@ -887,6 +1167,17 @@ uint32_t IbModel::CsrRead(uint32_t csr, bool* external) const {
     case kCsrMtvec: return mtvec_;
     case kCsrMcounteren: return mcounteren_;
     case kCsrMcountinhibit: return mcountinhibit_;
+    case kCsrMenvcfg: return menvcfg_;
+    case kCsrMnscratch: return mnscratch_;
+    case kCsrMnepc: return mnepc_;
+    case kCsrMncause: return mncause_;
+    case kCsrMnstatus: return mnstatus_;
+    case kCsrTime: case kCsrTimeh:
+      if (external_ != nullptr) {
+        *external = true;
+        return *external_;
+      }
+      return 0;
     case kCsrMscratch: return mscratch_;
     case kCsrMepc: return mepc_;
     case kCsrMcause: return mcause_;
@@ -904,8 +1195,21 @@ uint32_t IbModel::CsrRead(uint32_t csr, bool* external) const {
       if (csr == kCsrMcycle || csr == kCsrCycle) return static_cast<uint32_t>(mcycle_);
       return static_cast<uint32_t>(mcycle_ >> 32);
     default:
-      return 0;  // mstatush, menvcfg[h], hpm counters and events, PMP
+      break;
   }
+  if (csr >= kCsrPmpcfg0 && csr < kCsrPmpcfg0 + 16) {
+    uint32_t v = 0;
+    for (uint32_t k = 0; k < 4; ++k) {
+      const uint32_t entry = 4 * (csr - kCsrPmpcfg0) + k;
+      if (entry < cfg_.pmp_regions) v |= static_cast<uint32_t>(pmpcfg_[entry]) << (8 * k);
+    }
+    return v;
+  }
+  if (csr >= kCsrPmpaddr0 && csr < kCsrPmpaddr0 + 64) {
+    const uint32_t entry = csr - kCsrPmpaddr0;
+    return entry < cfg_.pmp_regions ? PmpAddrRead(entry) : 0;
+  }
+  return 0;  // mstatush, menvcfgh, mseccfg[h], hpm counters and events
 }
 
 void IbModel::CsrWrite(uint32_t csr, uint32_t value) {
@@ -921,8 +1225,28 @@ void IbModel::CsrWrite(uint32_t csr, uint32_t value) {
     case kCsrMie: mie_ = value & cfg_.mie_mask; return;
     // MODE is WARL over {direct, vectored}: bit 1 is read-only zero.
     case kCsrMtvec: mtvec_ = value & ~2u; return;
-    case kCsrMcounteren: mcounteren_ = value & cfg_.counter_mask; return;
+    case kCsrMcounteren:
+      mcounteren_ = value & (cfg_.counter_mask | (cfg_.time_csr ? kCounterTm : 0u));
+      return;
+    case kCsrMnscratch: mnscratch_ = value; return;
+    case kCsrMnepc: mnepc_ = value & ~1u; return;
+    case kCsrMncause: mncause_ = value; return;
+    case kCsrMnstatus: {
+      // MNPP is WARL over {U, M}; NMIE can be set but not cleared.
+      const uint32_t mnpp = Bits(value, 12, 11) == 3 ? kMnstatusMnpp : 0u;
+      mnstatus_ = (mnstatus_ & kMnstatusNmie) | (value & kMnstatusNmie) | mnpp;
+      return;
+    }
     case kCsrMcountinhibit: mcountinhibit_ = value & cfg_.counter_mask; return;
+    case kCsrMenvcfg: {
+      // With Zicbom: CBIE (WARL: the reserved 10 is written as 00) and CBCFE; CBZE reads 0
+      // (no Zicboz). Without Zicbom no field exists.
+      if (!cfg_.zicbom) return;
+      uint32_t v = value & (kMenvcfgCbie | kMenvcfgCbcfe);
+      if ((v & kMenvcfgCbie) == (2u << 4)) v &= ~kMenvcfgCbie;
+      menvcfg_ = v;
+      return;
+    }
     case kCsrMscratch: mscratch_ = value; return;
     case kCsrMepc: mepc_ = value & ~1u; return;  // IALIGN = 16
     case kCsrMcause: mcause_ = value; return;
@@ -945,8 +1269,14 @@ void IbModel::CsrWrite(uint32_t csr, uint32_t value) {
       minstret_written_ = true;
       return;
     default:
-      return;  // misa, mip, mstatush, menvcfg[h], hpm and PMP: writes are ignored
+      break;
   }
+  if (csr >= kCsrPmpcfg0 && csr < kCsrPmpcfg0 + 16) {
+    PmpCfgWrite(csr - kCsrPmpcfg0, value);
+  } else if (csr >= kCsrPmpaddr0 && csr < kCsrPmpaddr0 + 64) {
+    PmpAddrWrite(csr - kCsrPmpaddr0, value);
+  }
+  // misa, mip, mstatush, menvcfgh, mseccfg[h], hpm counters and events: writes are ignored
 }
 
 bool IbModel::PeekCsr(uint32_t csr, uint32_t* value) const {

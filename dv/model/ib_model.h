@@ -1,9 +1,11 @@
 // ib_model.h: instruction-set reference model of the Ibadan-CPU core complex.
 //
-// One hart of RV32IMAC with Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb and Zicond, machine and user
-// mode, the machine-mode CSRs and the memory map of doc/architecture.rst. Written from the
-// RISC-V unprivileged and privileged specifications and the project's architecture document;
-// the choices the specifications leave open are listed in doc/model.rst. Step() executes one
+// One hart of RV32IMAC with Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb, Zicond and Zicbom, machine
+// and user mode, the machine-mode CSRs, PMP, Smrnmi and the memory map of
+// doc/architecture.rst (each region present once its unit is built, ModelConfig). Written
+// from the RISC-V unprivileged and privileged specifications, the Zicbom and Smrnmi
+// specifications and the project's architecture document; the choices the specifications
+// leave open are listed in doc/model.rst. Step() executes one
 // instruction: it either retires it or takes its synchronous exception, and reports what it
 // did in a Retirement record, which the DPI checker (ib_model_dpi.cc) compares with the RTL's
 // and the standalone driver (ib_model_run.cc) prints as a Spike commit-log line.
@@ -11,6 +13,7 @@
 #define IB_MODEL_H
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <unordered_map>
 #include <unordered_set>
@@ -35,6 +38,8 @@ enum ExceptionCode : uint32_t {
 constexpr uint32_t kCauseInterrupt = 0x80000000u;
 // mcause of the non-maskable interrupt (doc/registers.rst).
 constexpr uint32_t kCauseNmi = 0x80000000u;
+// A handler address of ModelConfig that stands for the mtvec base.
+constexpr uint32_t kMtvecBase = 0xffffffffu;
 
 enum class Priv : uint32_t { kUser = 0, kMachine = 3 };
 
@@ -45,6 +50,28 @@ struct ModelConfig {
   uint32_t dtcm_bytes = 128u * 1024u;
   uint32_t periph_base = 0x40000000u;
   uint32_t periph_bytes = 16u * 1024u * 1024u;
+  // The regions of the AXI data master and the system-register bus (doc/architecture.rst,
+  // Memory map). Each is present only when its unit is built (the *_built switches); until
+  // then an access to it faults like one outside the map. Memory and Uncached memory are plain
+  // memory; Device and the core-local registers are volatile: a load takes the value from
+  // outside (the test bench's device model, the RTL's register).
+  uint32_t sysreg_base = 0x50000000u;
+  uint32_t sysreg_bytes = 64u * 1024u;
+  uint32_t sysreg_blocks = 4;  // 4 KiB blocks with a target (interrupt, timer, fault, cache)
+  uint32_t device_base = 0x60000000u;
+  uint32_t device_bytes = 512u * 1024u * 1024u;
+  uint32_t mem_base = 0x80000000u;
+  uint32_t mem_bytes = 1024u * 1024u * 1024u;
+  uint32_t uncached_base = 0xC0000000u;
+  uint32_t uncached_bytes = 1024u * 1024u * 1024u;
+  bool sysreg_built = false;
+  bool device_built = false;
+  bool mem_built = false;
+  bool uncached_built = false;
+  // Zicbom: cbo.clean, cbo.flush and cbo.inval on the D-cache's 32-byte blocks (else their
+  // encodings are illegal), with menvcfg.CBIE and CBCFE.
+  bool zicbom = false;
+  uint32_t cbo_block_bytes = 32;
   uint32_t hart_id = 0;
   // misa: MXL=1 (32-bit), A, B (Zba+Zbb+Zbs), C, I, M, U.
   uint32_t misa = 0x40000000u | (1u << 0) | (1u << 1) | (1u << 2) | (1u << 8) | (1u << 12) |
@@ -61,8 +88,24 @@ struct ModelConfig {
   uint32_t external_granule_bytes = 8;
   // EBREAK writes its own address into mtval (else zero); both are legal.
   bool ebreak_tval_pc = true;
-  // Number of PMP entries (0 until the PMP unit lands: pmpcfg*/pmpaddr* read as zero).
+  // Number of PMP entries (0 until the PMP unit lands: pmpcfg*/pmpaddr* read as zero) and the
+  // PMP granularity G (regions of at least 2^(G+2) bytes; 0 until the PMP's page says
+  // otherwise).
   uint32_t pmp_regions = 0;
+  uint32_t pmp_granularity = 0;
+  // Smrnmi: the NMI is resumable (mnepc, mncause, mnstatus, mnscratch, mnret) and writes
+  // neither mepc nor mcause; without it the NMI enters like any trap (doc/registers.rst). The
+  // RNMI handler and the RNMI exception handler (an exception in M-mode while mnstatus.NMIE is
+  // clear) are implementation-defined addresses; kMtvecBase stands for the mtvec base.
+  bool smrnmi = false;
+  uint32_t rnmi_handler = kMtvecBase;
+  uint32_t rnmi_exc_handler = kMtvecBase;
+  // time and timeh (Zicntr) with mcounteren.TM; the value comes from outside (the machine
+  // timer). Without them the two CSRs are illegal.
+  bool time_csr = false;
+  // mseccfg and mseccfgh exist and read zero (no Smepmp, no Zkr); without them they are
+  // illegal.
+  bool mseccfg = false;
   // The standalone driver's mcycle counts retired instructions, as Spike's does. Under DPI the
   // RTL's value is taken for every read of mcycle[h] and cycle[h].
 };
@@ -85,6 +128,7 @@ struct Retirement {
   uint32_t mem_be = 0;       // byte enables of a write, lane-aligned in the 32-bit word
   uint32_t mem_wdata = 0;    // write data, lane-aligned
   uint32_t store_value = 0;  // write data, mem_size bytes, right-aligned (trace)
+  bool cbo = false;          // a cache-block operation (no memory effect in the model)
   bool csr_access = false;
   uint32_t csr = 0;
   bool trap = false;         // took a synchronous exception instead of retiring
@@ -119,17 +163,21 @@ class IbModel {
   bool IsPoisoned(uint32_t addr) const;
   // Loads (and LR, AMO reads) from [base, base + bytes) take the external value.
   void AddVolatile(uint32_t base, uint32_t bytes);
+  // Whether addr is in ITCM, DTCM, Memory or Uncached memory (the regions the model holds as
+  // plain memory, whether or not the region's unit is built).
+  bool IsPlainMemory(uint32_t addr) const;
 
   // Executes one instruction. external_value, when not null, is the value that a read the
   // model cannot know takes: a load from the peripheral window or a volatile range, a CSR read
-  // of mcycle, mcycleh, cycle, cycleh or mip. With null, the model's own value is used
-  // (peripheral window as plain memory, the model's counters and mip).
+  // of mcycle, mcycleh, cycle, cycleh, time, timeh or mip. With null, the model's own value is
+  // used (peripheral window as plain memory, the model's counters and mip, time as zero).
   Retirement Step(const uint32_t* external_value);
 
   // Interrupts: whether an interrupt with this mcause would be taken now (enabled by
-  // mstatus.MIE in M-mode or always in U-mode, and by its mie bit; the NMI, kCauseNmi, always),
-  // with the reason when not; TakeInterrupt enters the trap with mepc = pc() (the NMI at the
-  // mtvec base in either mode).
+  // mstatus.MIE in M-mode or always in U-mode, and by its mie bit; the NMI, kCauseNmi, always,
+  // and with Smrnmi every interrupt only while mnstatus.NMIE is set), with the reason when not;
+  // TakeInterrupt enters the trap with mepc = pc() (the NMI at the mtvec base in either mode;
+  // with Smrnmi at the RNMI handler with mnepc = pc()).
   bool InterruptEnabled(uint32_t cause, std::string* reason) const;
   void TakeInterrupt(uint32_t cause);
 
@@ -143,19 +191,31 @@ class IbModel {
   uint64_t retired() const { return retired_; }
   // CSR value as an M-mode read sees it, without side effects; false if it does not exist.
   bool PeekCsr(uint32_t csr, uint32_t* value) const;
+  // Whether the PMP lets an access of size bytes at addr with permission perm (bit 0 R, 1 W,
+  // 2 X) through in privilege priv (the privileged specification's PMP rules).
+  bool PmpAllows(uint32_t addr, uint32_t size, Priv priv, uint32_t perm) const;
 
  private:
-  enum class Region { kNone, kItcm, kDtcm, kPeriph };
+  enum class Region { kNone, kItcm, kDtcm, kPeriph, kSysreg, kDevice, kMem, kUncached };
+  static constexpr uint32_t kPageBytes = 4096;
   enum class Access { kLoad, kStore, kAtomic };
   struct TrapSignal {
     uint32_t cause;
     uint32_t tval;
   };
 
-  Region RegionOf(uint32_t addr) const;
+  // The region of addr; with built_only, a region whose unit is not built is kNone.
+  Region RegionOf(uint32_t addr, bool built_only = true) const;
   uint8_t* BytePtr(uint32_t addr);
   bool IsVolatile(uint32_t addr) const;
 
+  Priv DataPriv() const;
+  bool PmpMatch(uint32_t entry, uint64_t lo, uint64_t hi, bool* all) const;
+  uint32_t PmpAddrRead(uint32_t entry) const;
+  void PmpCfgWrite(uint32_t index, uint32_t value);
+  void PmpAddrWrite(uint32_t entry, uint32_t value);
+  void CheckPmp(uint32_t addr, uint32_t size, uint32_t perm, uint32_t cause) const;
+  void CheckCboPmp(uint32_t block, uint32_t addr) const;
   uint16_t FetchHalf(uint32_t addr) const;
   void CheckData(uint32_t addr, uint32_t size, Access kind) const;
   uint32_t LoadRaw(uint32_t addr, uint32_t size, bool* external);
@@ -167,6 +227,7 @@ class IbModel {
   void ExecOp(uint32_t in);
   void ExecSystem(uint32_t in);
   void ExecAtomic(uint32_t in);
+  void ExecCbo(uint32_t in);
 
   // Helpers that record their effect in cur_.
   void WriteRd(uint32_t rd, uint32_t value);
@@ -185,7 +246,8 @@ class IbModel {
   ModelConfig cfg_;
   std::vector<uint8_t> itcm_;
   std::vector<uint8_t> dtcm_;
-  std::unordered_map<uint32_t, uint8_t> periph_;
+  std::unordered_map<uint32_t, uint8_t> periph_;  // peripheral, device, core-local registers
+  std::map<uint32_t, std::vector<uint8_t>> pages_;  // Memory and Uncached memory, by 4 KiB page
   std::vector<std::pair<uint32_t, uint32_t>> volatile_;  // base, bytes
   std::unordered_set<uint32_t> poisoned_;                // word addresses
 
@@ -203,6 +265,13 @@ class IbModel {
   uint32_t mtval_ = 0;
   uint32_t mcounteren_ = 0;
   uint32_t mcountinhibit_ = 0;
+  uint32_t menvcfg_ = 0;
+  uint8_t pmpcfg_[64] = {};
+  uint32_t pmpaddr_[64] = {};
+  uint32_t mnscratch_ = 0;
+  uint32_t mnepc_ = 0;
+  uint32_t mncause_ = 0;
+  uint32_t mnstatus_ = 0;
   uint64_t mcycle_ = 0;
   uint64_t minstret_ = 0;
   bool reservation_valid_ = false;

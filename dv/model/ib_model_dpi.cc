@@ -28,6 +28,7 @@ typedef unsigned char svBit;
 namespace {
 
 std::unique_ptr<ib::IbModel> g_model;
+ib::ModelConfig g_config;  // the settings of ib_model_configure, applied by ib_model_init
 ib::ElfImage g_image;
 uint64_t g_records = 0;
 
@@ -88,9 +89,47 @@ const char* PrivName(ib::Priv p) { return p == ib::Priv::kMachine ? "M" : "U"; }
 
 }  // namespace
 
+// One setting of the model's configuration for the next ib_model_init: which regions of the
+// memory map are built (sysreg, device, mem, uncached) and what the RTL implements (zicbom,
+// pmp_regions, pmp_granularity, smrnmi, rnmi_handler and rnmi_exc_handler with 0xffffffff for
+// the mtvec base, time, mseccfg). Returns 0, or 1 for an unknown key (after printing it).
+extern "C" int ib_model_configure(const char* key, unsigned int value) {
+  const std::string k = key;
+  const bool on = value != 0;
+  if (k == "sysreg") {
+    g_config.sysreg_built = on;
+  } else if (k == "device") {
+    g_config.device_built = on;
+  } else if (k == "mem") {
+    g_config.mem_built = on;
+  } else if (k == "uncached") {
+    g_config.uncached_built = on;
+  } else if (k == "zicbom") {
+    g_config.zicbom = on;
+  } else if (k == "pmp_regions") {
+    g_config.pmp_regions = value;
+  } else if (k == "pmp_granularity") {
+    g_config.pmp_granularity = value;
+  } else if (k == "smrnmi") {
+    g_config.smrnmi = on;
+  } else if (k == "rnmi_handler") {
+    g_config.rnmi_handler = value;
+  } else if (k == "rnmi_exc_handler") {
+    g_config.rnmi_exc_handler = value;
+  } else if (k == "time") {
+    g_config.time_csr = on;
+  } else if (k == "mseccfg") {
+    g_config.mseccfg = on;
+  } else {
+    std::fprintf(stderr, "ib_model: ib_model_configure: unknown key %s\n", key);
+    return 1;
+  }
+  return 0;
+}
+
 extern "C" int ib_model_init(const char* elf_path, unsigned int boot_addr, unsigned int hart_id,
                              unsigned int itcm_bytes, unsigned int dtcm_bytes) {
-  ib::ModelConfig cfg;
+  ib::ModelConfig cfg = g_config;
   cfg.itcm_bytes = itcm_bytes;
   cfg.dtcm_bytes = dtcm_bytes;
   cfg.hart_id = hart_id;
@@ -105,8 +144,7 @@ extern "C" int ib_model_init(const char* elf_path, unsigned int boot_addr, unsig
   for (const ib::ElfSegment& seg : g_image.segments) {
     if (!g_model->WriteMemory(seg.paddr, seg.data.data(), seg.data.size())) {
       std::fprintf(stderr,
-                   "ib_model: %s: segment at 0x%08x (%zu bytes) lies outside ITCM, DTCM and the "
-                   "peripheral window\n",
+                   "ib_model: %s: segment at 0x%08x (%zu bytes) lies outside the memory map\n",
                    elf_path, seg.paddr, seg.data.size());
       return 1;
     }
@@ -187,15 +225,17 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
               !(rtl.rd_we && m.rd_we && rtl.rd_wdata == m.rd_wdata));
     }
     const bool m_valid = m.mem_read || m.mem_write;
-    // A failed SC has no memory effect; an RTL that flags its access as a read is accepted.
+    // A failed SC has no memory effect; an RTL that flags its access as a read is accepted,
+    // and so is a cache-block operation flagged as a read of its address.
     const bool sc_fail = !m_valid && (m.raw & 0xf800707fu) == 0x1800202fu;
+    const bool no_data_ok = sc_fail || m.cbo;
     const bool valid_ok =
-        rtl.mem_valid == m_valid || (sc_fail && rtl.mem_valid && !rtl.mem_we);
+        rtl.mem_valid == m_valid || (no_data_ok && rtl.mem_valid && !rtl.mem_we);
     rep.Row("mem_valid", Dec(rtl.mem_valid), Dec(m_valid), !valid_ok);
     if (rtl.mem_valid || m_valid) {
       rep.Row("mem_we", Dec(rtl.mem_we), Dec(m.mem_write), rtl.mem_we != m.mem_write);
       // A load's byte address; a write's word address (its byte lanes are in mem_be).
-      if (m_valid) {
+      if (m_valid || (m.cbo && rtl.mem_valid)) {
         const uint32_t mask = m.mem_write ? ~3u : ~0u;
         rep.Row("mem_addr", Hex(rtl.mem_addr), Hex(m.mem_addr),
                 (rtl.mem_addr & mask) != (m.mem_addr & mask));

@@ -10,7 +10,9 @@
 //    RTL's value for peripheral loads and mcycle reads; a DMA write between LR and SC; the
 //    interrupt check and vectored entry; U-mode wfi with mstatus.TW; uncorrectable-error
 //    marks (ib_model_poison) on loads, LR, AMO, SC, stores, slave writes and fetch; the 8-byte
-//    block of a slave write that clears the reservation; the NMI.
+//    block of a slave write that clears the reservation; the NMI; the regions of the memory
+//    map built and not built, Zicbom and menvcfg; the PMP; Smrnmi; time and mcounteren.TM;
+//    mseccfg.
 // Usage: ib_model_selftest SCRATCH.elf PROGRAM.elf... (SCRATCH.elf is written: the program of
 // the checks of part 3). Prints one line per failed check, then "PASS model_selftest" or
 // "FAIL model_selftest".
@@ -57,6 +59,7 @@ uint32_t EncI(int32_t imm, uint32_t rs1, uint32_t f3, uint32_t rd, uint32_t op) 
 }
 uint32_t EncU(uint32_t imm20, uint32_t rd, uint32_t op) { return (imm20 << 12) | (rd << 7) | op; }
 uint32_t Lui(uint32_t rd, uint32_t imm20) { return EncU(imm20, rd, 0x37); }
+uint32_t Sext12(uint32_t v) { return (v & 0x800u) ? (v | 0xfffff000u) : v; }
 uint32_t Addi(uint32_t rd, uint32_t rs1, int32_t imm) { return EncI(imm, rs1, 0, rd, 0x13); }
 uint32_t Lw(uint32_t rd, uint32_t rs1, int32_t imm) { return EncI(imm, rs1, 2, rd, 0x03); }
 uint32_t Csrrw(uint32_t rd, uint32_t csr, uint32_t rs1) { return EncI(csr, rs1, 1, rd, 0x73); }
@@ -74,13 +77,15 @@ uint32_t Sb(uint32_t rs2, uint32_t rs1, int32_t imm) { return EncS(imm, rs2, rs1
 uint32_t Lb(uint32_t rd, uint32_t rs1, int32_t imm) { return EncI(imm, rs1, 0, rd, 0x03); }
 uint32_t AmoAdd(uint32_t rd, uint32_t rs2, uint32_t rs1) { return EncR(0, rs2, rs1, 2, rd, 0x2f); }
 constexpr uint32_t kMret = 0x30200073;
+using ib::kMtvecBase;
 constexpr uint32_t kWfi = 0x10500073;
 constexpr uint32_t kItcm = 0x10000000;
 constexpr uint32_t kDtcm = 0x20000000;
 
 // A model with the program at the ITCM base, reset there.
-ib::IbModel Program(const std::vector<uint32_t>& words) {
-  ib::IbModel m{ib::ModelConfig()};
+ib::IbModel Program(const std::vector<uint32_t>& words,
+                    const ib::ModelConfig& cfg = ib::ModelConfig()) {
+  ib::IbModel m{cfg};
   std::vector<uint8_t> bytes;
   for (uint32_t w : words) {
     for (int i = 0; i < 4; ++i) bytes.push_back(static_cast<uint8_t>(w >> (8 * i)));
@@ -228,6 +233,472 @@ void CheckPlatform() {
     ib::Retirement r = StepN(m, 7);
     Expect(r.pc == kItcm + 0x18 && r.priv == ib::Priv::kUser && r.trap == (tw == 1),
            tw ? "wfi in U with mstatus.TW is illegal" : "wfi in U without mstatus.TW retires");
+  }
+}
+
+// Zicbom encodings (MISC-MEM, funct3 = 2; imm 0 inval, 1 clean, 2 flush).
+uint32_t Cbo(uint32_t op, uint32_t rs1) { return EncI(static_cast<int32_t>(op), rs1, 2, 0, 0x0f); }
+constexpr uint32_t kCboInval = 0;
+constexpr uint32_t kCboClean = 1;
+constexpr uint32_t kCboFlush = 2;
+constexpr uint32_t kMem = 0x80000000u;
+constexpr uint32_t kUncached = 0xC0000000u;
+constexpr uint32_t kDevice = 0x60000000u;
+constexpr uint32_t kSysreg = 0x50000000u;
+
+// The prologue that enters U-mode at ITCM word `at` (mstatus.MPP = U, mepc, mret): 5 words.
+std::vector<uint32_t> EnterUser(uint32_t at) {
+  return {Csrrw(0, 0x300, 0), Lui(6, kItcm >> 12), Addi(6, 6, static_cast<int32_t>(4 * at)),
+          Csrrw(0, 0x341, 6), kMret};
+}
+
+ib::ModelConfig AllRegions() {
+  ib::ModelConfig c;
+  c.sysreg_built = c.device_built = c.mem_built = c.uncached_built = true;
+  c.zicbom = true;
+  return c;
+}
+
+// Memory regions of the AXI data master and the system-register bus, and Zicbom.
+void CheckRegions() {
+  // Regions whose unit is not built fault; cbo.* is illegal without Zicbom
+  for (uint32_t base : {kMem, kUncached, kDevice, kSysreg}) {
+    ib::IbModel m = Program({Lui(10, base >> 12), Lw(11, 10, 8), Sw(11, 10, 8)});
+    ib::Retirement r = StepN(m, 2);
+    Expect(r.trap && r.cause == ib::kExcLoadAccess && r.tval == base + 8,
+           "a load from an unbuilt region faults (5)");
+    m = Program({Lui(10, base >> 12), Sw(11, 10, 8)});
+    r = StepN(m, 2);
+    Expect(r.trap && r.cause == ib::kExcStoreAccess, "a store to an unbuilt region faults (7)");
+  }
+  {
+    ib::IbModel m = Program({Lui(10, kMem >> 12), EncI(0, 10, 0, 0, 0x67)});
+    ib::Retirement r = StepN(m, 3);
+    Expect(r.trap && r.cause == ib::kExcInstrAccess && r.pc == kMem,
+           "fetch from Memory faults while the I-cache is not built");
+    m = Program({Lui(10, kMem >> 12), Cbo(kCboClean, 10)});
+    r = StepN(m, 2);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "cbo.clean is illegal without Zicbom");
+  }
+  const ib::ModelConfig all = AllRegions();
+  // Memory and Uncached memory are plain memory; LR/SC and AMOs in Memory only
+  for (uint32_t base : {kMem, kUncached}) {
+    ib::IbModel m = Program({Lui(10, base >> 12), Addi(11, 0, 0x123), Sw(11, 10, 16),
+                             Lw(12, 10, 16), LrW(13, 10), AmoAdd(14, 11, 10)},
+                            all);
+    ib::Retirement r = StepN(m, 4);
+    Expect(!r.trap && m.xreg(12) == 0x123 && !r.external_value,
+           "a load from Memory or Uncached memory reads the stored word");
+    r = StepN(m, 1);
+    if (base == kMem) {
+      Expect(!r.trap && r.mem_read, "LR in Memory retires");
+      r = StepN(m, 1);
+      Expect(!r.trap && r.mem_write, "an AMO in Memory retires");
+    } else {
+      Expect(r.trap && r.cause == ib::kExcLoadAccess && r.tval == base,
+             "LR in Uncached memory faults (5)");
+      m = Program({Lui(10, base >> 12), AmoAdd(14, 11, 10)}, all);
+      r = StepN(m, 2);
+      Expect(r.trap && r.cause == ib::kExcStoreAccess, "an AMO in Uncached memory faults (7)");
+    }
+  }
+  {
+    // Fetch from Memory once built; never from Uncached memory or Device
+    ib::IbModel m = Program({Lui(10, kMem >> 12), EncI(0, 10, 0, 0, 0x67)}, all);
+    const uint32_t nop = Addi(0, 0, 0);
+    const uint8_t bytes[4] = {static_cast<uint8_t>(nop), static_cast<uint8_t>(nop >> 8),
+                              static_cast<uint8_t>(nop >> 16), static_cast<uint8_t>(nop >> 24)};
+    Expect(m.WriteMemory(kMem, bytes, 4), "WriteMemory into Memory");
+    ib::Retirement r = StepN(m, 3);
+    Expect(!r.trap && r.pc == kMem && r.raw == nop, "fetch from Memory");
+    m = Program({Lui(10, kUncached >> 12), EncI(0, 10, 0, 0, 0x67)}, all);
+    r = StepN(m, 3);
+    Expect(r.trap && r.cause == ib::kExcInstrAccess && r.pc == kUncached,
+           "no fetch from Uncached memory");
+  }
+  {
+    // Device: a load takes the value from outside; no AMO
+    ib::IbModel m = Program({Lui(10, kDevice >> 12), Lw(11, 10, 4), AmoAdd(12, 0, 10)}, all);
+    StepN(m, 1);
+    const uint32_t device_value = 0xcafe0001u;
+    ib::Retirement r = m.Step(&device_value);
+    Expect(!r.trap && r.external_value && m.xreg(11) == device_value,
+           "a Device load takes the device model's value");
+    r = StepN(m, 1);
+    Expect(r.trap && r.cause == ib::kExcStoreAccess, "an AMO on Device faults (7)");
+  }
+  {
+    // Core-local registers: the RTL's value in M-mode; U-mode and unmapped blocks fault
+    std::vector<uint32_t> p = EnterUser(8);
+    p.insert(p.begin(), {Lui(10, kSysreg >> 12), Lw(11, 10, 0x10), Lui(12, (kSysreg >> 12) + 4)});
+    p.push_back(Lw(14, 10, 0));  // word 8, in U-mode
+    ib::IbModel m = Program(p, all);
+    StepN(m, 1);
+    const uint32_t reg_value = 0x0000abcdu;
+    ib::Retirement r = m.Step(&reg_value);
+    Expect(!r.trap && r.external_value && m.xreg(11) == reg_value,
+           "a core-local register load takes the RTL's value in M-mode");
+    m = Program({Lui(12, (kSysreg >> 12) + 4), Lw(13, 12, 0)}, all);
+    r = StepN(m, 2);
+    Expect(r.trap && r.cause == ib::kExcLoadAccess, "a block without a target faults (5)");
+    m = Program(p, all);
+    r = StepN(m, 9);
+    Expect(r.priv == ib::Priv::kUser && r.trap && r.cause == ib::kExcLoadAccess,
+           "a U-mode access to the core-local registers faults (5)");
+  }
+  {
+    // cbo.* in M-mode: in Memory it retires; elsewhere a store/AMO access fault, tval = rs1
+    ib::IbModel m = Program({Lui(10, kMem >> 12), Addi(10, 10, 0x45), Cbo(kCboClean, 10),
+                             Cbo(kCboFlush, 10), Cbo(kCboInval, 10), Lui(11, kDtcm >> 12),
+                             Addi(11, 11, 3), Cbo(kCboFlush, 11)},
+                            all);
+    ib::Retirement r = StepN(m, 3);
+    Expect(!r.trap && r.cbo && !r.mem_write, "cbo.clean in Memory retires");
+    r = StepN(m, 2);
+    Expect(!r.trap && r.cbo, "cbo.inval in M-mode retires");
+    r = StepN(m, 3);
+    Expect(r.trap && r.cause == ib::kExcStoreAccess && r.tval == kDtcm + 3,
+           "cbo.flush in DTCM: store/AMO access fault, mtval = rs1");
+    m = Program({Lui(10, kMem >> 12), EncI(kCboClean, 10, 2, 5, 0x0f), EncI(4, 10, 2, 0, 0x0f)},
+                all);
+    r = StepN(m, 2);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "a cbo with rd != 0 is illegal");
+    m = Program({Lui(10, kMem >> 12), EncI(4, 10, 2, 0, 0x0f)}, all);
+    r = StepN(m, 2);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "cbo.zero is illegal (no Zicboz)");
+  }
+  // menvcfg: CBIE (10 is written as 00), CBCFE; CBZE reads 0; the gates in U-mode
+  {
+    ib::IbModel m = Program({Addi(5, 0, 0xf0), Csrrw(0, 0x30A, 5), Csrrs(6, 0x30A, 0),
+                             Addi(5, 0, 0x20), Csrrw(0, 0x30A, 5), Csrrs(7, 0x30A, 0)},
+                            all);
+    StepN(m, 6);
+    Expect(m.xreg(6) == 0x70 && m.xreg(7) == 0, "menvcfg: CBIE and CBCFE, CBZE reads 0");
+    ib::IbModel n = Program({Addi(5, 0, 0xf0), Csrrw(0, 0x30A, 5), Csrrs(6, 0x30A, 0)});
+    StepN(n, 3);
+    Expect(n.xreg(6) == 0, "menvcfg reads 0 without Zicbom");
+  }
+  for (uint32_t envcfg : {0x00u, 0x40u, 0x10u, 0x30u}) {
+    std::vector<uint32_t> p = {Addi(5, 0, static_cast<int32_t>(envcfg)), Csrrw(0, 0x30A, 5),
+                               Lui(10, kMem >> 12)};
+    const std::vector<uint32_t> u = EnterUser(10);
+    p.insert(p.end(), u.begin(), u.end());
+    p.push_back(Addi(0, 0, 0));
+    p.push_back(Addi(0, 0, 0));
+    p.push_back(Cbo(kCboClean, 10));  // word 10
+    p.push_back(Cbo(kCboInval, 10));
+    ib::IbModel m = Program(p, all);
+    ib::Retirement r = StepN(m, 9);
+    Expect(r.priv == ib::Priv::kUser && r.trap == ((envcfg & 0x40u) == 0),
+           "U-mode cbo.clean follows menvcfg.CBCFE (menvcfg " + std::to_string(envcfg) + ")");
+  }
+  for (uint32_t envcfg : {0x00u, 0x10u, 0x30u}) {
+    std::vector<uint32_t> p = {Addi(5, 0, static_cast<int32_t>(envcfg)), Csrrw(0, 0x30A, 5),
+                               Lui(10, kMem >> 12)};
+    const std::vector<uint32_t> u = EnterUser(8);
+    p.insert(p.end(), u.begin(), u.end());
+    p.push_back(Cbo(kCboInval, 10));  // word 8
+    ib::IbModel m = Program(p, all);
+    ib::Retirement r = StepN(m, 9);
+    Expect(r.priv == ib::Priv::kUser && r.trap == (envcfg == 0) &&
+               (!r.trap || r.cause == ib::kExcIllegalInstr),
+           "U-mode cbo.inval follows menvcfg.CBIE (menvcfg " + std::to_string(envcfg) + ")");
+  }
+}
+
+// Words that set x5 to v and write it to csr (lui + addi + csrrw: 3 words).
+std::vector<uint32_t> SetCsr(uint32_t csr, uint32_t v) {
+  const uint32_t lo = v & 0xfffu;
+  const uint32_t hi = (v + ((lo & 0x800u) << 1)) >> 12;
+  return {Lui(5, hi & 0xfffffu), Addi(5, 5, static_cast<int32_t>(Sext12(lo))), Csrrw(0, csr, 5)};
+}
+
+// A model of cfg with the words at the ITCM base; each group of words is appended in order.
+ib::IbModel Build(const ib::ModelConfig& cfg, std::initializer_list<std::vector<uint32_t>> parts) {
+  std::vector<uint32_t> words;
+  for (const auto& p : parts) words.insert(words.end(), p.begin(), p.end());
+  return Program(words, cfg);
+}
+
+ib::ModelConfig PmpConfig(uint32_t regions, uint32_t g) {
+  ib::ModelConfig c = AllRegions();
+  c.pmp_regions = regions;
+  c.pmp_granularity = g;
+  return c;
+}
+
+// NAPOT pmpaddr of the naturally aligned region [base, base + bytes), bytes >= 8.
+uint32_t Napot(uint32_t base, uint32_t bytes) { return (base >> 2) | ((bytes >> 3) - 1u); }
+
+// PMP entry 15: ITCM readable and executable, so that U-mode can run there (6 words).
+std::vector<uint32_t> ItcmExec() {
+  std::vector<uint32_t> w = SetCsr(0x3BF, Napot(kItcm, 0x20000));
+  const std::vector<uint32_t> c = SetCsr(0x3A3, 0x1du << 24);
+  w.insert(w.end(), c.begin(), c.end());
+  return w;
+}
+
+// PMP: OFF, TOR, NA4, NAPOT, locks, lowest match, whole access, U without a match, MPRV/MPP,
+// the WARL fields and the granularity.
+void CheckPmp() {
+  const ib::ModelConfig c16 = PmpConfig(16, 0);
+  const uint32_t d = kDtcm;
+  // U-mode with entries implemented and none matching fails; M-mode succeeds
+  {
+    const std::vector<uint32_t> body = {Lui(10, d >> 12), Lw(11, 10, 0x80)};
+    ib::IbModel m = Build(c16, {{Lui(10, d >> 12), Lw(11, 10, 0x80)}});
+    ib::Retirement r = StepN(m, 2);
+    Expect(!r.trap, "M-mode load without a PMP match succeeds");
+    m = Build(c16, {ItcmExec(), EnterUser(11), body});
+    r = StepN(m, 13);
+    Expect(r.priv == ib::Priv::kUser && r.trap && r.cause == ib::kExcLoadAccess &&
+               r.tval == d + 0x80,
+           "U-mode load without a PMP match faults (5)");
+    ib::IbModel n = Build(ib::ModelConfig(), {EnterUser(5), body});
+    r = StepN(n, 7);
+    Expect(r.priv == ib::Priv::kUser && !r.trap, "without PMP entries U-mode loads succeed");
+  }
+  // TOR from 0 to DTCM + 0x100 with R and X: loads inside, no store, nothing above
+  {
+    const std::vector<uint32_t> setup1 = SetCsr(0x3B0, (d + 0x100) >> 2);
+    const std::vector<uint32_t> setup2 = SetCsr(0x3A0, 0x0d);  // TOR, X, R
+    const std::vector<uint32_t> u = EnterUser(11);
+    auto run = [&](uint32_t insn, int steps) {
+      ib::IbModel m = Build(c16, {setup1, setup2, u, {Lui(10, d >> 12), insn}});
+      return StepN(m, steps);
+    };
+    ib::Retirement r = run(Lw(11, 10, 0xfc), 13);
+    Expect(r.priv == ib::Priv::kUser && !r.trap, "TOR: a U load inside the region succeeds");
+    r = run(Sw(11, 10, 0x80), 13);
+    Expect(r.trap && r.cause == ib::kExcStoreAccess && r.tval == d + 0x80,
+           "TOR: a U store without W faults (7)");
+    r = run(Lw(11, 10, 0x100), 13);
+    Expect(r.trap && r.cause == ib::kExcLoadAccess && r.tval == d + 0x100,
+           "TOR: the top address is outside the region");
+    r = run(AmoAdd(11, 0, 10), 13);
+    Expect(r.trap && r.cause == ib::kExcStoreAccess, "TOR: an AMO needs R and W (7)");
+  }
+  // Lowest match wins: NA4 without permissions in front of a NAPOT RWX region
+  {
+    const std::vector<uint32_t> s0 = SetCsr(0x3B0, (d + 0x40) >> 2);
+    const std::vector<uint32_t> s1 = SetCsr(0x3B1, Napot(d, 0x1000));
+    const std::vector<uint32_t> s2 = SetCsr(0x3A0, 0x1f00u | 0x10u);  // 0: NA4; 1: NAPOT RWX
+    const std::vector<uint32_t> u = EnterUser(20);
+    auto run = [&](uint32_t insn) {
+      ib::IbModel m = Build(c16, {ItcmExec(), s0, s1, s2, u, {Lui(10, d >> 12), insn}});
+      return StepN(m, 22);
+    };
+    ib::Retirement r = run(Lw(11, 10, 0x40));
+    Expect(r.trap && r.cause == ib::kExcLoadAccess, "the lowest matching entry (NA4) decides");
+    r = run(Lw(11, 10, 0x44));
+    Expect(!r.trap, "NAPOT RWX grants the next word");
+    r = run(Sw(11, 10, 0x7fc));
+    Expect(!r.trap, "NAPOT covers its last word");
+    ib::IbModel m =
+        Build(c16, {ItcmExec(), s0, s1, s2, u, {Lui(10, (d >> 12) + 1), Sw(11, 10, 0)}});
+    r = StepN(m, 22);
+    Expect(r.trap && r.cause == ib::kExcStoreAccess, "NAPOT ends at its size");
+  }
+  {
+    // cbo in U-mode over a block that an NA4 entry covers in part (Memory)
+    const std::vector<uint32_t> s0 = SetCsr(0x3B0, (kMem + 8) >> 2);
+    const std::vector<uint32_t> s1 = SetCsr(0x3B1, Napot(kMem, 0x1000));
+    const std::vector<uint32_t> s2 = SetCsr(0x3A0, 0x1f00u | 0x10u | 0x03u);
+    const std::vector<uint32_t> env = SetCsr(0x30A, 0x40);
+    const std::vector<uint32_t> u = EnterUser(23);
+    ib::IbModel m = Build(c16, {ItcmExec(), s0, s1, s2, env, u,
+                                {Lui(10, kMem >> 12), Cbo(kCboFlush, 10)}});
+    ib::Retirement r = StepN(m, 25);
+    Expect(r.priv == ib::Priv::kUser && r.trap && r.cause == ib::kExcStoreAccess &&
+               r.tval == kMem,
+           "a cbo whose block one entry covers in part faults (7)");
+    m = Build(c16, {ItcmExec(), s0, s1, s2, env, u,
+                    {Lui(10, kMem >> 12), Addi(10, 10, 0x20), Cbo(kCboFlush, 10)}});
+    r = StepN(m, 26);
+    Expect(!r.trap && r.cbo, "a cbo on a block inside one permitted entry retires");
+  }
+  // Lock: a locked entry binds M-mode and ignores writes; a locked TOR entry locks its base
+  {
+    const std::vector<uint32_t> s0 = SetCsr(0x3B0, Napot(d, 0x100));
+    const std::vector<uint32_t> s1 = SetCsr(0x3A0, 0x99);  // L, NAPOT, R
+    ib::IbModel m = Build(c16, {s0, s1, {Lui(10, d >> 12), Lw(11, 10, 0), Sw(11, 10, 0)}});
+    ib::Retirement r = StepN(m, 8);
+    Expect(!r.trap, "a locked R entry lets M-mode load");
+    r = StepN(m, 1);
+    Expect(r.trap && r.cause == ib::kExcStoreAccess, "a locked R entry stops an M-mode store");
+    m = Build(c16, {s0, s1, SetCsr(0x3A0, 0x1f), SetCsr(0x3B0, 0), {Csrrs(12, 0x3A0, 0),
+                                                                    Csrrs(13, 0x3B0, 0)}});
+    StepN(m, 14);
+    Expect(m.xreg(12) == 0x99 && m.xreg(13) == Napot(d, 0x100),
+           "a locked entry ignores pmpcfg and pmpaddr writes");
+    m = Build(c16, {SetCsr(0x3B1, 0x1234), SetCsr(0x3A0, 0x8900), SetCsr(0x3B0, 0x55),
+                    {Csrrs(13, 0x3B0, 0)}});
+    StepN(m, 10);
+    Expect(m.xreg(13) == 0, "a locked TOR entry ignores writes of the pmpaddr below it");
+  }
+  // MPRV = 1 with MPP = U: M-mode loads are checked as U-mode ones; fetch is not
+  {
+    ib::IbModel m = Build(c16, {SetCsr(0x300, 1u << 17), {Lui(10, d >> 12), Lw(11, 10, 0)}});
+    ib::Retirement r = StepN(m, 5);
+    Expect(r.priv == ib::Priv::kMachine && r.trap && r.cause == ib::kExcLoadAccess,
+           "MPRV with MPP = U: an M-mode load is checked as U (5)");
+    m = Build(c16, {SetCsr(0x300, (1u << 17) | (3u << 11)), {Lui(10, d >> 12), Lw(11, 10, 0)}});
+    r = StepN(m, 5);
+    Expect(!r.trap, "MPRV with MPP = M: M-mode rules");
+  }
+  // U-mode fetch needs X
+  {
+    const std::vector<uint32_t> s0 = SetCsr(0x3B0, Napot(kItcm, 0x1000));
+    const std::vector<uint32_t> s1 = SetCsr(0x3A0, 0x1b);  // NAPOT, R, W
+    ib::IbModel m = Build(c16, {s0, s1, EnterUser(11), {Addi(0, 0, 0)}});
+    ib::Retirement r = StepN(m, 12);
+    Expect(r.priv == ib::Priv::kUser && r.trap && r.cause == ib::kExcInstrAccess &&
+               r.tval == kItcm + 44,
+           "a U-mode fetch without X faults (1), mtval = the PC");
+  }
+  // WARL: R = 0 with W = 1, bits 6:5, entries beyond the implemented ones
+  {
+    const ib::ModelConfig c4 = PmpConfig(4, 0);
+    ib::IbModel m = Build(c4, {SetCsr(0x3A0, 0x6a020e02u), SetCsr(0x3A1, 0x0f), SetCsr(0x3B4, 7),
+                               {Csrrs(12, 0x3A0, 0), Csrrs(13, 0x3A1, 0), Csrrs(14, 0x3B4, 0)}});
+    StepN(m, 12);
+    Expect(m.xreg(12) == 0x08000c00u, "pmpcfg WARL: W without R and bits 6:5 read 0");
+    Expect(m.xreg(13) == 0 && m.xreg(14) == 0, "entries beyond PmpRegions read 0");
+  }
+  // Granularity G = 2: low pmpaddr bits read 0 (OFF, TOR) or 1 (NAPOT); no NA4 with G >= 1
+  {
+    const ib::ModelConfig g2 = PmpConfig(16, 2);
+    ib::IbModel m = Build(g2, {SetCsr(0x3B0, 0xffffffffu), {Csrrs(12, 0x3B0, 0)},
+                               SetCsr(0x3A0, 0x18), {Csrrs(13, 0x3B0, 0)}, SetCsr(0x3A0, 0x10),
+                               {Csrrs(14, 0x3A0, 0)}});
+    StepN(m, 12);
+    Expect(m.xreg(12) == 0xfffffffcu, "G = 2: an OFF entry reads pmpaddr[1:0] as 0");
+    Expect(m.xreg(13) == 0xfffffffdu, "G = 2: a NAPOT entry reads pmpaddr[0] as 1");
+    Expect(m.xreg(14) == 0, "G >= 1: NA4 is written as OFF");
+  }
+}
+
+// Smrnmi, time, mcounteren.TM and mseccfg.
+void CheckSmrnmiAndCounters() {
+  ib::ModelConfig c;
+  c.smrnmi = true;
+  {
+    ib::IbModel m = Program({Addi(0, 0, 0), Addi(5, 0, 8), Csrrw(0, 0x744, 5), Csrrw(0, 0x744, 0),
+                             Csrrs(10, 0x744, 0)},
+                            c);
+    std::string reason;
+    Expect(!m.InterruptEnabled(ib::kCauseNmi, &reason), "NMIE is clear after reset");
+    StepN(m, 5);
+    Expect(m.xreg(10) == 8, "NMIE can be set and not cleared");
+    Expect(m.InterruptEnabled(ib::kCauseNmi, &reason), "the NMI is taken once NMIE is set");
+  }
+  {
+    // The NMI from U-mode: mnepc, mncause, MNPP; mepc, mcause and mstatus unchanged; mnret
+    std::vector<uint32_t> p = {Addi(5, 0, 8), Csrrw(0, 0x744, 5), Addi(5, 0, 0x77),
+                               Csrrw(0, 0x341, 5)};
+    // mepc = 0x76 for the check; then into U-mode at word 12
+    p.push_back(Csrrw(0, 0x300, 0));
+    p.push_back(Lui(6, kItcm >> 12));
+    p.push_back(Addi(6, 6, 48));
+    p.push_back(Csrrw(0, 0x341, 6));
+    p.push_back(kMret);
+    while (p.size() < 12) p.push_back(Addi(0, 0, 0));
+    p.push_back(Addi(7, 0, 1));   // word 12, U-mode
+    p.push_back(Addi(7, 0, 2));   // word 13
+    ib::IbModel m = Program(p, c);
+    StepN(m, 10);
+    Expect(m.priv() == ib::Priv::kUser && m.pc() == kItcm + 52, "in U-mode before the NMI");
+    uint32_t mepc_before = 0;
+    m.PeekCsr(0x341, &mepc_before);
+    m.TakeInterrupt(ib::kCauseNmi);
+    uint32_t mnepc = 0, mncause = 0, mnstatus = 1, mepc = 0, mcause = 1;
+    m.PeekCsr(0x741, &mnepc);
+    m.PeekCsr(0x742, &mncause);
+    m.PeekCsr(0x744, &mnstatus);
+    m.PeekCsr(0x341, &mepc);
+    m.PeekCsr(0x342, &mcause);
+    Expect(m.priv() == ib::Priv::kMachine && m.pc() == 0 && mnepc == kItcm + 52 &&
+               mncause == ib::kCauseNmi && mnstatus == 0 && mepc == mepc_before && mcause == 0,
+           "Smrnmi NMI entry: mnepc, mncause, MNPP = U, NMIE = 0; mepc and mcause kept");
+    std::string reason;
+    Expect(!m.InterruptEnabled(0x80000007u, &reason) && !m.InterruptEnabled(ib::kCauseNmi, &reason),
+           "every interrupt is masked while NMIE is clear");
+  }
+  {
+    // mnret back to U-mode sets NMIE; mnret in U-mode is illegal
+    ib::IbModel m = Program({Lui(6, kItcm >> 12), Addi(6, 6, 16), Csrrw(0, 0x741, 6),
+                             0x70200073u, 0x70200073u},
+                            c);
+    ib::Retirement r = StepN(m, 4);
+    uint32_t mnstatus = 0;
+    m.PeekCsr(0x744, &mnstatus);
+    Expect(!r.trap && m.priv() == ib::Priv::kUser && m.pc() == kItcm + 16 && mnstatus == 8,
+           "mnret: pc = mnepc, privilege = MNPP, NMIE = 1");
+    r = StepN(m, 1);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "mnret in U-mode is illegal");
+    ib::IbModel n = Program({0x70200073u});
+    r = StepN(n, 1);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "mnret without Smrnmi is illegal");
+    n = Program({Csrrs(10, 0x741, 0)});
+    r = StepN(n, 1);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "mnepc does not exist without Smrnmi");
+  }
+  {
+    // An exception in M-mode with NMIE clear goes to the RNMI exception handler
+    ib::ModelConfig e = c;
+    e.rnmi_exc_handler = kItcm + 0x200;
+    ib::IbModel m = Program({0x00000073u}, e);
+    ib::Retirement r = StepN(m, 1);
+    uint32_t mepc = 1, mcause = 0;
+    m.PeekCsr(0x341, &mepc);
+    m.PeekCsr(0x342, &mcause);
+    Expect(r.trap && m.pc() == kItcm + 0x200 && mepc == kItcm && mcause == ib::kExcEcallM,
+           "an exception with NMIE clear enters the RNMI exception handler");
+    // MPRV counts as clear while NMIE is clear
+    ib::ModelConfig pc = PmpConfig(16, 0);
+    pc.smrnmi = true;
+    m = Build(pc, {SetCsr(0x300, 1u << 17), {Lui(10, kDtcm >> 12), Lw(11, 10, 0)}});
+    r = StepN(m, 5);
+    Expect(!r.trap, "MPRV has no effect while NMIE is clear");
+  }
+  // time and timeh: illegal without the timer; with it the value from outside, TM in U-mode
+  {
+    ib::IbModel m = Program({Csrrs(10, 0xC01, 0)});
+    ib::Retirement r = StepN(m, 1);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "time is illegal without the timer");
+    ib::ModelConfig t;
+    t.time_csr = true;
+    m = Program({Csrrs(10, 0xC01, 0), Csrrs(11, 0xC81, 0)}, t);
+    const uint32_t now = 1234;
+    r = m.Step(&now);
+    Expect(!r.trap && r.external_value && m.xreg(10) == 1234, "time takes the timer's value");
+    std::vector<uint32_t> p = {Addi(5, 0, 7), Csrrw(0, 0x306, 5), Csrrs(12, 0x306, 0),
+                               Csrrw(0, 0x320, 5), Csrrs(13, 0x320, 0)};
+    const std::vector<uint32_t> u = EnterUser(10);
+    p.insert(p.end(), u.begin(), u.end());
+    p.push_back(Csrrs(14, 0xC81, 0));  // word 10
+    m = Program(p, t);
+    r = StepN(m, 11);
+    Expect(m.xreg(12) == 7 && m.xreg(13) == 5, "mcounteren has TM, mcountinhibit has not");
+    Expect(r.priv == ib::Priv::kUser && !r.trap, "timeh in U-mode with mcounteren.TM");
+    p[0] = Addi(5, 0, 5);
+    m = Program(p, t);
+    r = StepN(m, 11);
+    Expect(r.priv == ib::Priv::kUser && r.trap && r.cause == ib::kExcIllegalInstr,
+           "timeh in U-mode without mcounteren.TM is illegal");
+  }
+  // mseccfg: reads zero with writes ignored, or does not exist
+  {
+    ib::ModelConfig s;
+    s.mseccfg = true;
+    ib::IbModel m = Program({Addi(5, 0, 7), Csrrw(0, 0x747, 5), Csrrs(10, 0x747, 0),
+                             Csrrs(11, 0x757, 0)},
+                            s);
+    ib::Retirement r = StepN(m, 4);
+    Expect(!r.trap && m.xreg(10) == 0 && m.xreg(11) == 0, "mseccfg and mseccfgh read zero");
+    m = Program({Csrrs(10, 0x747, 0)});
+    r = StepN(m, 1);
+    Expect(r.trap && r.cause == ib::kExcIllegalInstr, "mseccfg does not exist by default");
   }
 }
 
@@ -522,6 +993,9 @@ int main(int argc, char** argv) {
     Expect(Replay(elfs[0], f) >= 0, std::string("a changed ") + names[f] + " is reported");
   }
   CheckPlatform();
+  CheckRegions();
+  CheckPmp();
+  CheckSmrnmiAndCounters();
   CheckPoisonAndNmi();
   CheckDpiExternal(scratch);
   std::printf("%s model_selftest\n", g_failures == 0 ? "PASS" : "FAIL");
