@@ -206,6 +206,14 @@ interrupts are enabled (``mstatus.MIE`` in M-mode, always in U-mode); the NMI (c
 clears a reservation in the same 8-byte block; ``be`` = 0 only clears the reservation (a
 beat whose strobes miss this word). ``ib_model_poison`` sets or clears the mark of an
 uncorrectable error on a TCM word (see above).
+``ib_model_retire_ext``, called before ``ib_model_retire``, hands over the fields that
+``ib_retire_t`` carries only in trees with the privilege and CSR-write fields: with
+``has_priv`` the privilege the instruction ran in is compared with the model's; with
+``has_csr`` the CSR write: whether there is one (``csrrw`` always, ``csrrs``/``csrrc`` and
+their immediate forms with a non-zero ``rs1`` field; a trapped instruction writes none), its
+address, and its value, which may be the value written or the value the CSR holds after its
+WARL rules (the field's definition is not fixed yet; either is accepted). The fields apply to
+the next record only; ``ib_model_init`` drops fields not yet used.
 ``ib_model_init`` returns 0 on success. ``ib_model_configure(key, value)``, called before
 ``ib_model_init``, sets one field of ``ModelConfig`` for the following runs: ``sysreg``,
 ``device``, ``mem``, ``uncached`` (the region's unit is built), ``zicbom``, ``pmp_regions``,

@@ -27,7 +27,8 @@ Checks
 Check      What it compares
 ========== ===================================================================================
 model      each retirement (PC, instruction, destination and value, memory effect, trap cause
-           and mtval) against the reference model; the first mismatch ends the test
+           and mtval; privilege and CSR write where the record carries them, not in this
+           tree) against the reference model; the first mismatch ends the test
 self       the program's own checks; a failed check ends the test with its code
 spike      the RTL retire trace (``+trace``) against Spike's ``--log-commits`` trace of the same
            ELF (``dv/scripts/spike_compare.py``: PC, instruction, register write, store address
@@ -37,6 +38,9 @@ axi        slave-port responses: BRESP/RRESP as the specification requires (OKAY
            the program load read back
 periph     peripheral-port protocol: no read and write in one cycle, word-aligned addresses in
            the window, byte enables on writes; read data sampled in the cycle after the request
+store      every write of the core into ITCM and DTCM (the LSU's TCM data ports) against the
+           retired stores, SCs and AMO writes: word address, byte enables, data, program order
+           (``dv/env/ib_store_monitor.sv``); every top-level test
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,

@@ -66,9 +66,22 @@ Classes
    Interrupt and NMI levels; APB4 transfers with a bounded wait for PREADY.
 ``ib_retire_monitor``, ``ib_checker``
    The monitor samples both retire slots every cycle; the checker (scoreboard) calls
-   ``ib_model_retire`` or ``ib_model_interrupt`` per record and stops at the first mismatch,
+   ``ib_model_retire`` or ``ib_model_interrupt`` per record and stops at the first mismatch;
+   built with ``TB_RETIRE_PRIV_CSR=1`` (``+define+IB_RETIRE_PRIV_CSR``, for a tree whose
+   ``ib_retire_t`` has the fields ``priv``, ``csr_we``, ``csr_addr`` and ``csr_wdata``) it
+   hands them to ``ib_model_retire_ext`` first, so that the privilege and the CSR write of every
+   record are compared too, and the trace shows the record's privilege; in this tree the
+   record has no such fields and the build leaves the define out,
    writes the Spike-format trace, ends the test at the tohost store, and records the
    measurement window (stores to 0x4000_0F00..0F08, ``sw/ib_drv.h``).
+``ib_store_monitor``
+   Every write of the core into ITCM or DTCM (the handshakes of the LSU's data port of each
+   TCM) against the retired writes that the checker accepted from the model (stores,
+   successful SCs, AMO writes), in program order per TCM: word address, byte enables and the
+   data in the enabled lanes. A store drains after it retires, an SC or AMO writes just before
+   it does; the two streams are matched in either order. An unexplained or differing write
+   fails the test at once; at the end at most four retired stores (the largest store buffer)
+   may still be missing. A core reset clears both streams.
 ``ib_dtcm_wait_monitor``
    The longest wait of a core DTCM access (request valid, not ready), the longest wait of a
    DTCM load from the cycle it leaves execute to the grant of its word, and how many core

@@ -29,8 +29,11 @@ TB_DEPS := $(TB_SOURCES) $(wildcard dv/env/*.sv dv/env/*.svh) dv/tb/ib_tb.vlt \
 TB_VFLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   --timescale 1ps/1ps --no-sched-zero-delay -O2 -j 2 --top-module ib_tb_top -Idv/env -Idv/tb \
   $(wildcard lint/verilator.vlt) dv/tb/ib_tb.vlt $(if $(filter 1,$(COVERAGE)),--coverage-user)
-TB_DEFINE_ftl :=
-TB_DEFINE_channel := +define+IB_CFG_CHANNEL
+# IB_RETIRE_PRIV_CSR: ib_retire_t carries priv, csr_we, csr_addr and csr_wdata, which the
+# checker then compares (dv/env/ib_checker.sv); set TB_RETIRE_PRIV_CSR=1 once it does.
+TB_RETIRE_PRIV_CSR ?= 0
+TB_DEFINE_ftl := $(if $(filter 1,$(TB_RETIRE_PRIV_CSR)),+define+IB_RETIRE_PRIV_CSR)
+TB_DEFINE_channel := +define+IB_CFG_CHANNEL $(TB_DEFINE_ftl)
 tb_bin = $(BUILD)/tb/$(1)/obj/Vib_tb_top
 
 $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)

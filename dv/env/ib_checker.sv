@@ -16,6 +16,7 @@ class ib_checker;
   localparam bit [31:0] BenchStop = 32'd2;
 
   ib_tb_cfg        cfg;
+  ib_store_monitor store_mon;        // the TCM writes of the retired stores (set by ib_env)
   int              trace_fd;
 
   // End of test
@@ -50,6 +51,7 @@ class ib_checker;
 
   function new(ib_tb_cfg cfg);
     this.cfg = cfg;
+    store_mon = null;
     trace_fd = 0;
     failed = 1'b0;
     fail_msg = "";
@@ -117,6 +119,7 @@ class ib_checker;
              ));
       return;
     end
+    send_retire_ext(r);
     rc = ib_model_retire(
       r.pc,
       r.raw,
@@ -153,7 +156,29 @@ class ib_checker;
       win_len.push_back(r.rvc ? 2 : 4);
       win_cycle.push_back(cycle);
     end
-    if (r.mem_valid && r.mem_we) store_effect(r, cycle);
+    if (r.mem_valid && r.mem_we) begin
+      if (store_mon != null) store_mon.expect_store(r.mem_addr, r.mem_be, r.mem_wdata);
+      store_effect(r, cycle);
+    end
+  endfunction
+
+  // The privilege and the CSR write of the record, once ib_retire_t carries them (fields priv,
+  // csr_we, csr_addr, csr_wdata): the harness defines IB_RETIRE_PRIV_CSR then (dv/dv.mk).
+  function void send_retire_ext(ib_if_pkg::ib_retire_t r);
+`ifdef IB_RETIRE_PRIV_CSR
+    ib_model_retire_ext(1'b1, 32'(r.priv), 1'b1, r.csr_we, 32'(r.csr_addr), r.csr_wdata);
+`else
+    ib_model_retire_ext(1'b0, 0, 1'b0, 1'b0, 0, 0);
+`endif
+  endfunction
+
+  // Privilege printed in the trace: the record's, where it has one.
+  function int unsigned trace_priv(ib_if_pkg::ib_retire_t r);
+`ifdef IB_RETIRE_PRIV_CSR
+    return 32'(r.priv);
+`else
+    return 3;
+`endif
   endfunction
 
   function void store_effect(ib_if_pkg::ib_retire_t r, longint unsigned cycle);
@@ -186,12 +211,14 @@ class ib_checker;
     end
   endfunction
 
-  // One line in Spike's --log-commits format (machine mode).
+  // One line in Spike's --log-commits format (machine mode unless the record has a privilege).
   function void write_trace(ib_if_pkg::ib_retire_t r);
-    string line;
+    string       line;
+    int unsigned priv;
     if (trace_fd == 0) return;
-    if (r.rvc) line = $sformatf("core   0: 3 0x%08x (0x%04x)", r.pc, r.raw[15:0]);
-    else line = $sformatf("core   0: 3 0x%08x (0x%08x)", r.pc, r.raw);
+    priv = trace_priv(r);
+    if (r.rvc) line = $sformatf("core   0: %0d 0x%08x (0x%04x)", priv, r.pc, r.raw[15:0]);
+    else line = $sformatf("core   0: %0d 0x%08x (0x%08x)", priv, r.pc, r.raw);
     if (r.rd_we && r.rd != 5'd0) begin
       if (r.rd < 5'd10) line = {line, $sformatf(" x%0d  0x%08x", r.rd, r.rd_wdata)};
       else line = {line, $sformatf(" x%0d 0x%08x", r.rd, r.rd_wdata)};

@@ -1,5 +1,5 @@
 // ib_env: the test bench environment. Builds the agents on the harness's interfaces, the
-// retire monitor and the scoreboard, the DTCM wait and NMI monitors, and gives the tests the
+// retire monitor and the scoreboard, the DTCM wait, NMI and TCM store monitors, and gives the tests the
 // common steps: reset, program load through the AXI slave port while the core is held, core
 // start, and the collection of errors from every agent and from the fault outputs.
 class ib_env;
@@ -17,6 +17,7 @@ class ib_env;
   ib_retire_monitor    retire_mon;
   ib_dtcm_wait_monitor dtcm_mon;
   ib_nmi_monitor       nmi_mon;
+  ib_store_monitor     store_mon;
   virtual ib_probe_if  probe;
   longint unsigned     start_cycle;
   string               load_error;
@@ -38,6 +39,8 @@ class ib_env;
     retire_mon = new(probe, scoreboard);
     dtcm_mon = new(probe);
     nmi_mon = new(probe);
+    store_mon = new(probe, cfg);
+    scoreboard.store_mon = store_mon;
     start_cycle = 0;
     load_error = "";
     fault_error = "";
@@ -80,6 +83,7 @@ class ib_env;
     forever begin
       @(probe.cb);
       retire_mon.sample();
+      store_mon.sample();
       dtcm_mon.sample();
       nmi_mon.sample();
       if (probe.cb.core_rst_n && fault_error == "" &&
@@ -230,6 +234,7 @@ class ib_env;
     if (periph.errors != 0) return periph.first_error;
     if (apb.errors != 0) return apb.first_error;
     if (fault_error != "") return fault_error;
+    if (store_mon.failed) return store_mon.fail_msg;
     return "";
   endfunction
 endclass

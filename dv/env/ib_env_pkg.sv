@@ -17,6 +17,7 @@ package ib_env_pkg;
   `include "ib_instr_gen_enc.sv"
   `include "ib_instr_gen_cfg.sv"
   `include "ib_instr_gen.sv"
+  `include "ib_store_monitor.sv"
   `include "ib_checker.sv"
   `include "ib_retire_monitor.sv"
   `include "ib_dtcm_wait_monitor.sv"

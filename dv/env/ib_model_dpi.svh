@@ -45,6 +45,17 @@ import "DPI-C" function int ib_model_retire(
   input int unsigned cause,
   input int unsigned tval
 );
+// The fields of the next ib_model_retire record that the retire port carries only once the
+// privilege and CSR-write fields exist: the privilege the instruction ran in (has_priv) and its
+// CSR write (has_csr: csr_we, the CSR address and the value written).
+import "DPI-C" function void ib_model_retire_ext(
+  input bit has_priv,
+  input int unsigned priv,
+  input bit has_csr,
+  input bit csr_we,
+  input int unsigned csr_addr,
+  input int unsigned csr_wdata
+);
 // An interrupt taken by the RTL before the instruction at mepc; 0 if the model agrees. The NMI
 // (cause 0x8000_0000) is accepted in either mode whatever mstatus.MIE and mie hold.
 import "DPI-C" function int ib_model_interrupt(

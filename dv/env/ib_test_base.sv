@@ -76,6 +76,8 @@ class ib_test_base;
            env.scoreboard.exit_value[31:1]
            ));
     end
+    agent_msg = env.store_mon.end_error();
+    if (agent_msg != "") fail(agent_msg);
     if (ib_model_retired() != env.scoreboard.retired) begin
       fail($sformatf(
            "retired count: test bench %0d, reference model %0d",

@@ -1117,6 +1117,13 @@ void IbModel::ExecSystem(uint32_t in) {
     if (op == 2) v = old | src;
     if (op == 3) v = old & ~src;
     CsrWrite(csr, v);
+    cur_.csr_write = true;
+    cur_.csr_wdata = v;
+    bool ignored = false;
+    const uint32_t* saved = external_;
+    external_ = nullptr;  // the value held, not a volatile read
+    cur_.csr_value = CsrRead(csr, &ignored);
+    external_ = saved;
   }
   cur_.csr_access = true;
   cur_.csr = csr;

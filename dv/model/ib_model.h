@@ -131,6 +131,9 @@ struct Retirement {
   bool cbo = false;          // a cache-block operation (no memory effect in the model)
   bool csr_access = false;
   uint32_t csr = 0;
+  bool csr_write = false;    // the instruction wrote the CSR (csrrw, or rs1/uimm != 0)
+  uint32_t csr_wdata = 0;    // the value written, before the CSR's WARL rules
+  uint32_t csr_value = 0;    // the value the CSR holds after the write
   bool trap = false;         // took a synchronous exception instead of retiring
   uint32_t cause = 0;
   uint32_t tval = 0;

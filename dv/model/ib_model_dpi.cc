@@ -3,7 +3,8 @@
 // The test bench hands every retirement record of the RTL, in program order, to
 // ib_model_retire. The model steps one instruction and compares PC, instruction bits,
 // destination register and value, memory effect (a load's address; a write's word address,
-// byte enables and the data in the enabled lanes), and trap with cause and mtval. A mismatch
+// byte enables and the data in the enabled lanes), and trap with cause and mtval; where the
+// record carries them (ib_model_retire_ext), the privilege and the CSR write. A mismatch
 // prints both sides field by field and returns nonzero. Reads the model cannot know take the
 // RTL's value: loads from the peripheral window or a volatile range (ib_model_add_volatile),
 // and CSR reads of mcycle, mcycleh, cycle, cycleh and mip.
@@ -28,6 +29,16 @@ typedef unsigned char svBit;
 namespace {
 
 std::unique_ptr<ib::IbModel> g_model;
+// The optional fields of the next record (ib_model_retire_ext), consumed by ib_model_retire.
+struct RtlRecordExt {
+  bool has_priv = false;
+  uint32_t priv = 0;
+  bool has_csr = false;
+  bool csr_we = false;
+  uint32_t csr_addr = 0;
+  uint32_t csr_wdata = 0;
+};
+RtlRecordExt g_ext;
 ib::ModelConfig g_config;  // the settings of ib_model_configure, applied by ib_model_init
 ib::ElfImage g_image;
 uint64_t g_records = 0;
@@ -135,6 +146,7 @@ extern "C" int ib_model_init(const char* elf_path, unsigned int boot_addr, unsig
   cfg.hart_id = hart_id;
   g_model.reset(new ib::IbModel(cfg));
   g_records = 0;
+  g_ext = RtlRecordExt();
   std::string error;
   if (!ib::LoadElf32(elf_path, &g_image, &error)) {
     std::fprintf(stderr, "ib_model: %s\n", error.c_str());
@@ -198,9 +210,15 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
   const uint64_t index = g_records++;
   const uint32_t external = rd_wdata;
   const ib::Retirement m = g_model->Step(&external);
+  const RtlRecordExt ext = g_ext;
+  g_ext = RtlRecordExt();
 
   Report rep;
   rep.Row("pc", Hex(rtl.pc), Hex(m.pc), rtl.pc != m.pc);
+  if (ext.has_priv) {
+    const uint32_t mp = static_cast<uint32_t>(m.priv);
+    rep.Row("priv", Dec(ext.priv), Dec(mp), ext.priv != mp);
+  }
   rep.Row("trap", Dec(rtl.trap), Dec(m.trap), rtl.trap != m.trap);
   // The instruction bits are compared unless the fetch itself faulted in the model.
   if (m.fetched) {
@@ -215,6 +233,17 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
             !(rtl.trap && m.trap && rtl.cause == m.cause));
     rep.Row("tval", Hex(rtl.tval), m.trap ? Hex(m.tval) : "-",
             !(rtl.trap && m.trap && rtl.tval == m.tval));
+  }
+  // A CSR write: the address and the value, either as written or as the CSR holds it (the
+  // record's field may carry either); a trapped instruction writes none.
+  if (ext.has_csr && (ext.csr_we || (m.csr_write && !m.trap))) {
+    const bool m_we = m.csr_write && !m.trap;
+    rep.Row("csr_we", Dec(ext.csr_we), Dec(m_we), ext.csr_we != m_we);
+    if (ext.csr_we && m_we) {
+      rep.Row("csr_addr", Hex(ext.csr_addr), Hex(m.csr), (ext.csr_addr & 0xfffu) != m.csr);
+      const bool value_ok = ext.csr_wdata == m.csr_value || ext.csr_wdata == m.csr_wdata;
+      rep.Row("csr_wdata", Hex(ext.csr_wdata), Hex(m.csr_value), !value_ok);
+    }
   }
   if (!rtl.trap && !m.trap) {
     rep.Row("rd", Reg(rtl.rd_we, rtl.rd), Reg(m.rd_we, m.rd),
@@ -257,6 +286,19 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
                PrivName(priv), "field", "rtl", "model", rep.text().c_str());
   std::fprintf(stderr, "    (* = value taken from the RTL)\n");
   return 1;
+}
+
+// The fields of the next record that the retire port carries only in some trees: the privilege
+// the instruction ran in (has_priv) and its CSR write (has_csr: csr_we, address, value).
+extern "C" void ib_model_retire_ext(svBit has_priv, unsigned int priv, svBit has_csr,
+                                    svBit csr_we, unsigned int csr_addr,
+                                    unsigned int csr_wdata) {
+  g_ext.has_priv = has_priv != 0;
+  g_ext.priv = priv & 3u;
+  g_ext.has_csr = has_csr != 0;
+  g_ext.csr_we = csr_we != 0;
+  g_ext.csr_addr = csr_addr;
+  g_ext.csr_wdata = csr_wdata;
 }
 
 extern "C" int ib_model_interrupt(unsigned int cause, unsigned int mepc) {

@@ -33,6 +33,8 @@ int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svBit rd_we, u
                     unsigned int mem_be, unsigned int mem_wdata, svBit trap, unsigned int cause,
                     unsigned int tval);
 int ib_model_interrupt(unsigned int cause, unsigned int mepc);
+void ib_model_retire_ext(svBit has_priv, unsigned int priv, svBit has_csr, svBit csr_we,
+                         unsigned int csr_addr, unsigned int csr_wdata);
 void ib_model_mem_write(unsigned int addr, unsigned int data, unsigned int be);
 void ib_model_add_volatile(unsigned int base, unsigned int bytes);
 void ib_model_poison(unsigned int addr, svBit poisoned);
@@ -976,6 +978,55 @@ void CheckDpiExternal(const std::string& elf) {
          "the NMI enters at the mtvec base (0 after reset, where the fetch faults)");
 }
 
+// The optional privilege and CSR-write fields of the retire record (ib_model_retire_ext).
+void CheckRetireExt(const std::string& elf) {
+  const std::vector<uint32_t> prog = {Addi(5, 0, 0x55), Csrrw(0, 0x340, 5), Csrrs(6, 0x300, 0),
+                                      Csrrw(0, 0x300, 5), 0x00000073u};
+  if (!WriteElf(elf, prog)) {
+    Expect(false, "write " + elf);
+    return;
+  }
+  auto pc = [](int i) { return kItcm + 4u * static_cast<uint32_t>(i); };
+  auto init = [&elf]() { return ib_model_init(elf.c_str(), kItcm, 0, 0x20000, 0x20000) == 0; };
+  // Everything right; the mstatus write as the CSR holds it (0) and as written (0x55)
+  for (uint32_t held : {0u, 0x55u}) {
+    Expect(init(), "init " + elf);
+    ib_model_retire_ext(1, 3, 1, 0, 0, 0);
+    Expect(Rec(pc(0), prog[0], 5, 0x55) == 0, "ext: no CSR write");
+    ib_model_retire_ext(1, 3, 1, 1, 0x340, 0x55);
+    Expect(Rec(pc(1), prog[1], 0, 0) == 0, "ext: the mscratch write");
+    ib_model_retire_ext(1, 3, 1, 0, 0x300, 0);
+    Expect(Rec(pc(2), prog[2], 6, 0) == 0, "ext: a CSR read writes nothing");
+    ib_model_retire_ext(1, 3, 1, 1, 0x300, held);
+    Expect(Rec(pc(3), prog[3], 0, 0) == 0, "ext: the mstatus write, held or written value");
+    ib_model_retire_ext(1, 3, 1, 0, 0, 0);
+    Expect(ib_model_retire(pc(4), prog[4], 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, ib::kExcEcallM, 0) == 0,
+           "ext: a trap writes no CSR");
+  }
+  // Each changed field is reported
+  Expect(init(), "init " + elf);
+  ib_model_retire_ext(1, 0, 1, 0, 0, 0);
+  Expect(Rec(pc(0), prog[0], 5, 0x55) != 0, "ext: a wrong privilege is reported");
+  Expect(init(), "init " + elf);
+  Expect(Rec(pc(0), prog[0], 5, 0x55) == 0, "ext: a record without the fields");
+  ib_model_retire_ext(1, 3, 1, 0, 0, 0);
+  Expect(Rec(pc(1), prog[1], 0, 0) != 0, "ext: a missing CSR write is reported");
+  Expect(init(), "init " + elf);
+  Expect(Rec(pc(0), prog[0], 5, 0x55) == 0, "ext: a record without the fields");
+  ib_model_retire_ext(1, 3, 1, 1, 0x341, 0x55);
+  Expect(Rec(pc(1), prog[1], 0, 0) != 0, "ext: a wrong CSR address is reported");
+  Expect(init(), "init " + elf);
+  Expect(Rec(pc(0), prog[0], 5, 0x55) == 0, "ext: a record without the fields");
+  ib_model_retire_ext(1, 3, 1, 1, 0x340, 0x54);
+  Expect(Rec(pc(1), prog[1], 0, 0) != 0, "ext: a wrong CSR value is reported");
+  ib_model_retire_ext(1, 0, 1, 1, 0x340, 0x55);
+  Expect(init(), "init " + elf);
+  Expect(Rec(pc(0), prog[0], 5, 0x55) == 0, "ext: ib_model_init drops fields not yet used");
+  Expect(init(), "init " + elf);
+  ib_model_retire_ext(1, 3, 1, 1, 0x300, 0);
+  Expect(Rec(pc(0), prog[0], 5, 0x55) != 0, "ext: a CSR write the model did not make");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -998,6 +1049,7 @@ int main(int argc, char** argv) {
   CheckSmrnmiAndCounters();
   CheckPoisonAndNmi();
   CheckDpiExternal(scratch);
+  CheckRetireExt(scratch);
   std::printf("%s model_selftest\n", g_failures == 0 ? "PASS" : "FAIL");
   return g_failures == 0 ? 0 : 1;
 }

@@ -1,6 +1,7 @@
 // ib_probe_if: signals of the DUT that the test bench watches through hierarchical paths:
 // the retire port of the core (both slots), the issue stage's pairing decision and the execute
-// stage's operand selects (coverage), the core's and the AXI side's DTCM requests and the
+// stage's operand selects (coverage), the core's ITCM and DTCM data requests, the AXI side's
+// DTCM requests and the
 // synchronized core reset, the NMI input, the core's wfi sleep, the fault outputs and the
 // error events of both TCMs (fetch, core, AXI side, scrubber). Sampled just before the core
 // clock edge. It also carries the backdoor of the TCM SRAM models (ib_ecc_injector): the
@@ -22,6 +23,14 @@ interface ib_probe_if (
   logic                        nmi;             // nmi_i as the DUT samples it
   logic [31:0]                 dtcm_req_addr;   // core DTCM request address
   logic                        dtcm_req_we;
+  logic [3:0]                  dtcm_req_be;
+  logic [31:0]                 dtcm_req_wdata;
+  logic                        itcm_req_valid;  // core ITCM data request
+  logic                        itcm_req_ready;
+  logic [31:0]                 itcm_req_addr;
+  logic                        itcm_req_we;
+  logic [3:0]                  itcm_req_be;
+  logic [31:0]                 itcm_req_wdata;
   logic                        lsu_load_start;  // a load or LR moves from execute to memory
   logic [31:0]                 lsu_load_addr;   // its address
   logic                        lsu_flush;       // the memory stage is killed (trap, interrupt)
@@ -88,6 +97,8 @@ interface ib_probe_if (
     input nmi, core_sleep;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;
+    input dtcm_req_be, dtcm_req_wdata;
+    input itcm_req_valid, itcm_req_ready, itcm_req_addr, itcm_req_we, itcm_req_be, itcm_req_wdata;
     input is_valid, is_issue, is_raw, is_rvc, is_serial, is_solo, is_mem, is_muldiv, is_cfi;
     input is_busy, is_pair_raw, is_pair_waw, is_taken0;
     input ex_valid, ex_accept, ex_raw, ex_rvc, ex_rs1_re, ex_rs2_re, ex_rs1, ex_rs2;

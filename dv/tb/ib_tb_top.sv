@@ -269,6 +269,14 @@ module ib_tb_top;
   assign u_probe.core_sleep = dut.core_sleep;
   assign u_probe.dtcm_req_addr = dut.dtcm_data_req.addr;
   assign u_probe.dtcm_req_we = dut.dtcm_data_req.we;
+  assign u_probe.dtcm_req_be = dut.dtcm_data_req.be;
+  assign u_probe.dtcm_req_wdata = dut.dtcm_data_req.wdata;
+  assign u_probe.itcm_req_valid = dut.itcm_data_req_valid;
+  assign u_probe.itcm_req_ready = dut.itcm_data_req_ready;
+  assign u_probe.itcm_req_addr = dut.itcm_data_req.addr;
+  assign u_probe.itcm_req_we = dut.itcm_data_req.we;
+  assign u_probe.itcm_req_be = dut.itcm_data_req.be;
+  assign u_probe.itcm_req_wdata = dut.itcm_data_req.wdata;
   assign u_probe.lsu_load_start = dut.u_core.u_lsu.lsu_req_valid_i &&
       !dut.u_core.u_lsu.lsu_flush_i &&
       (dut.u_core.u_lsu.lsu_req_i.op inside {ib_if_pkg::LSU_LOAD, ib_if_pkg::LSU_LR});

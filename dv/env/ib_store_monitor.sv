@@ -1,0 +1,169 @@
+// ib_store_monitor: the writes of the load-store unit into the TCMs against the stores that
+// retired. Every retired write into ITCM or DTCM (a store, a successful SC, the write of an
+// AMO), as the checker accepted it from the model, is expected on the core's data port of its
+// TCM with the same word address, byte enables and data in the enabled lanes, in program order
+// per TCM. A store drains after it retires; an SC or AMO writes before its record reaches the
+// retire port, so the two streams are matched in whichever order they come. A write that no
+// retired store explains, or one that differs, fails the test; so does a retired store still
+// missing at the end beyond the ones the store buffer may still hold. A core reset clears both
+// streams.
+class ib_store_monitor;
+  // Retired stores that may still wait in the store buffer when the test ends (the largest
+  // StoreBufDepth of the shipped configurations).
+  localparam int unsigned MaxBuffered = 4;
+
+  virtual ib_probe_if vif;
+  ib_tb_cfg           cfg;
+  bit                 failed;
+  string              fail_msg;
+  longint unsigned    matched;
+
+  // Per TCM (0 ITCM, 1 DTCM): retired writes not yet seen on the port, and port writes whose
+  // record has not retired yet. Each entry: word address, byte enables, data.
+  bit [31:0]          exp_addr[2][$];
+  bit [3:0]           exp_be[2][$];
+  bit [31:0]          exp_data[2][$];
+  bit [31:0]          obs_addr[2][$];
+  bit [3:0]           obs_be[2][$];
+  bit [31:0]          obs_data[2][$];
+
+  function new(virtual ib_probe_if vif, ib_tb_cfg cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+    failed = 1'b0;
+    fail_msg = "";
+    matched = 0;
+  endfunction
+
+  function void clear();
+    for (int t = 0; t < 2; t++) begin
+      exp_addr[t].delete();
+      exp_be[t].delete();
+      exp_data[t].delete();
+      obs_addr[t].delete();
+      obs_be[t].delete();
+      obs_data[t].delete();
+    end
+  endfunction
+
+  function void fail(string msg);
+    if (!failed) begin
+      failed = 1'b1;
+      fail_msg = msg;
+      $display("[%0t] store monitor: ERROR %s", $time, msg);
+    end
+  endfunction
+
+  function bit [31:0] lane_mask(bit [3:0] be);
+    bit [31:0] m;
+    for (int b = 0; b < 4; b++) m[8*b+:8] = {8{be[b]}};
+    return m;
+  endfunction
+
+  // Matches the heads of both streams of TCM t while both have one.
+  function void match(int t);
+    while (exp_addr[t].size() > 0 && obs_addr[t].size() > 0) begin
+      bit [31:0] ea;
+      bit [3:0] eb;
+      bit [31:0] ed;
+      bit [31:0] oa;
+      bit [3:0] ob;
+      bit [31:0] od;
+      ea = exp_addr[t].pop_front();
+      eb = exp_be[t].pop_front();
+      ed = exp_data[t].pop_front();
+      oa = obs_addr[t].pop_front();
+      ob = obs_be[t].pop_front();
+      od = obs_data[t].pop_front();
+      if (ea != oa || eb != ob || (ed & lane_mask(eb)) != (od & lane_mask(ob))) begin
+        fail($sformatf(
+             "%s write 0x%08x be 0x%0x data 0x%08x, retired store 0x%08x be 0x%0x data 0x%08x",
+             t == 0 ? "ITCM" : "DTCM",
+             oa,
+             ob,
+             od & lane_mask(
+               ob
+             ),
+             ea,
+             eb,
+             ed & lane_mask(
+               eb
+             )
+             ));
+      end
+      matched++;
+    end
+  endfunction
+
+  // A retired write (the checker's record after the model agreed with it).
+  function void expect_store(bit [31:0] addr, bit [3:0] be, bit [31:0] data);
+    int t;
+    if (cfg.in_itcm(addr)) t = 0;
+    else if (cfg.in_dtcm(addr)) t = 1;
+    else return;
+    exp_addr[t].push_back({addr[31:2], 2'b00});
+    exp_be[t].push_back(be);
+    exp_data[t].push_back(data);
+    match(t);
+  endfunction
+
+  // Called by the environment at every core clock edge: the write handshakes of both ports.
+  function void sample ();
+    if (!vif.cb.core_rst_n) begin
+      clear();
+      return;
+    end
+    if (vif.cb.itcm_req_valid && vif.cb.itcm_req_ready && vif.cb.itcm_req_we) begin
+      obs_addr[0].push_back({vif.cb.itcm_req_addr[31:2], 2'b00});
+      obs_be[0].push_back(vif.cb.itcm_req_be);
+      obs_data[0].push_back(vif.cb.itcm_req_wdata);
+      match(0);
+    end
+    if (vif.cb.dtcm_req_valid && vif.cb.dtcm_req_ready && vif.cb.dtcm_req_we) begin
+      obs_addr[1].push_back({vif.cb.dtcm_req_addr[31:2], 2'b00});
+      obs_be[1].push_back(vif.cb.dtcm_req_be);
+      obs_data[1].push_back(vif.cb.dtcm_req_wdata);
+      match(1);
+    end
+    // An SC or AMO writes at most a few cycles before it retires; more port writes ahead of
+    // the retired stores than the pipeline holds is a write that no store explains.
+    for (int t = 0; t < 2; t++) begin
+      if (obs_addr[t].size() > 2) begin
+        fail($sformatf(
+             "%s write 0x%08x be 0x%0x with no retired store",
+             t == 0 ? "ITCM" : "DTCM",
+             obs_addr[t][0],
+             obs_be[t][0]
+             ));
+        obs_addr[t].delete();
+        obs_be[t].delete();
+        obs_data[t].delete();
+      end
+    end
+  endfunction
+
+  // The end of the test: nothing unexplained written, at most MaxBuffered stores not drained.
+  function string end_error();
+    if (failed) return fail_msg;
+    for (int t = 0; t < 2; t++) begin
+      if (obs_addr[t].size() != 0) begin
+        return $sformatf(
+          "%s write 0x%08x be 0x%0x with no retired store at the end of the test",
+          t == 0 ? "ITCM" : "DTCM",
+          obs_addr[t][0],
+          obs_be[t][0]
+        );
+      end
+      if (exp_addr[t].size() > MaxBuffered) begin
+        return $sformatf(
+          "%0d retired %s stores never written (first 0x%08x be 0x%0x)",
+          exp_addr[t].size(),
+          t == 0 ? "ITCM" : "DTCM",
+          exp_addr[t][0],
+          exp_be[t][0]
+        );
+      end
+    end
+    return "";
+  endfunction
+endclass
