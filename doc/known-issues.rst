@@ -74,6 +74,12 @@ Weaknesses found by tests, probes or reading
   (``doc/testplan.rst``). The model's core-local registers take the RTL's value on every
   load, and it has no cache state, so a ``cbo.inval`` that drops dirty data is not modelled
   (``doc/model.rst``).
+* The AXI memory agents of both masters, their error injection (SLVERR, DECERR, a missing or
+  late response) and the AXI4 protocol checker have run on idle ports only: no cache is built,
+  so no test drives traffic through them yet. A Device load takes the RTL's value in the
+  model; the data agent's register space is not yet the expected-value source.
+* A host read is compared with the model only for words that no host write and no core store
+  may have changed while it was in flight; the raced words are skipped, not checked.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

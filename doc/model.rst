@@ -206,6 +206,10 @@ interrupts are enabled (``mstatus.MIE`` in M-mode, always in U-mode); the NMI (c
 clears a reservation in the same 8-byte block; ``be`` = 0 only clears the reservation (a
 beat whose strobes miss this word). ``ib_model_poison`` sets or clears the mark of an
 uncorrectable error on a TCM word (see above).
+``ib_model_read_word`` returns the model's current word in ITCM, DTCM, Memory or Uncached
+memory, ``ib_model_is_poisoned`` its uncorrectable-error mark and ``ib_model_page`` the
+4 KiB pages of Memory and Uncached memory it holds: the test bench's end-of-test memory
+comparison and its check of host reads use them.
 ``ib_model_retire_ext``, called before ``ib_model_retire``, hands over the fields that
 ``ib_retire_t`` carries only in trees with the privilege and CSR-write fields: with
 ``has_priv`` the privilege the instruction ran in is compared with the model's; with

@@ -42,6 +42,12 @@ store      every write of the core into ITCM and DTCM (the LSU's TCM data ports)
            retired stores, SCs and AMO writes: word address, byte enables, data, program order
            (``dv/env/ib_store_monitor.sv``); every top-level test
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
+memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of the AXI
+           memory image against the model's memory; host DMA reads against the model's memory
+           where no write or store raced them (``dv/env/ib_mem_compare.sv``,
+           ``ib_axi_master_agent``); every top-level test (``reset_traffic``: the image only)
+axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, every cycle
+           (idle ports in this tree)
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)

@@ -52,12 +52,43 @@ Classes
    The host on the slave port: one thread steps the five channels each cycle with random valid
    gaps and random BREADY/RREADY; W data may lead its address. Responses are matched by ID in
    issue order and checked; completed writes are passed to the model
-   (``ib_model_mem_write``). A DMA generator keeps random bursts in flight in a window; a
+   (``ib_model_mem_write``); the DMA generator's reads are compared with the model's memory,
+   except for words that a write of the host or a store of the core may have changed while
+   the read was in flight. A DMA generator keeps random bursts in flight in a window; a
    measurement counts W beats per cycle. At a reset every burst in flight is dropped.
+``ib_mem_image``
+   The memory behind both AXI masters: Memory (0x8000_0000) and Uncached memory
+   (0xC000_0000) as one sparse byte image, shared by the instruction and the data master's
+   agents. ``ib_env`` fills it from the program's segments in those regions (segments in the
+   TCMs go through the slave port as before).
 ``ib_axi_mem_agent``
-   An AXI4 memory behind a DUT master: sparse memory, random ready and latency, responses
-   reordered across IDs and in order per ID, SLVERR by probability and DECERR by window. While
-   no cache is built, any request is an error.
+   An AXI4 memory behind a DUT master over ``ib_mem_image`` (the Device region is the data
+   agent's own register space, which reads back what was written): random ready and latency,
+   responses reordered across IDs and in order per ID, INCR, WRAP and FIXED beats at the AXI4
+   beat addresses, SLVERR by probability and DECERR by window; ``inject(base, bytes, kind,
+   count, latency)`` makes the next ``count`` bursts that touch a window answer SLVERR or
+   DECERR, never answer (that burst and every later one of its ID wait forever, for the fault
+   collector's timeout) or answer after exactly ``latency`` cycles. A burst that answers an
+   error writes nothing. Traffic is expected only once the unit behind the master is built
+   (the model's ``mem``, ``uncached`` and ``device`` settings); before that any request is an
+   error. In this tree the caches are not built, so both agents see no traffic: their burst
+   handling, the injection and the checker below have run on idle ports only.
+``ib_axi_checker``
+   The AXI4 rules visible on the DUT's side of a master port, every cycle: no VALID in reset
+   and none unknown, VALID held with a stable payload until READY on AR, AW and W, AxBURST not
+   reserved, AxSIZE within the bus, INCR inside a 4 KiB page, WRAP of 2, 4, 8 or 16 beats at an
+   aligned address, FIXED of at most 16 beats, at most ``AxiMaxReads`` reads outstanding; the
+   agent adds WLAST on the last beat of each burst and WSTRB inside the active lanes.
+``ib_mem_compare``
+   At the end of every top-level test (``ib_test_base::memory_check``, 64 cycles after the
+   end so that the store buffer drains, and after the test's DMA has drained): every word of
+   both TCMs, read through the SRAM backdoor and corrected for a single-bit error, against the
+   model's memory (a word the model marks as uncorrectable is skipped; any other bad codeword
+   fails); and the memory image against the model over every word either holds in Memory
+   and Uncached memory (Memory only when the program ends with its final cache flush:
+   ``+no_compare_cached`` leaves Memory out for a program that does not). A lost store or
+   write-back, or a DMA write at the wrong place, fails the test. ``reset_traffic`` compares
+   the image only: bursts cut by its reset wrote TCM bytes that the model never hears of.
 ``ib_periph_agent``
    The sequencer registers: the first 4 KiB of the window read back what was written (as on
    Spike), the console at 0x4000_0000 prints lines, a free-running counter at 0x4000_0200;

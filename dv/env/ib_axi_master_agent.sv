@@ -7,8 +7,11 @@
 // the last beat only, and read data where the test knows it. A write that completes OKAY with
 // notify_model set is passed word by word to the reference model (ib_model_mem_write). The DMA
 // generator keeps up to dma_outstanding random bursts in flight inside a window. W beats and
-// cycles are counted while a measurement is on. At the first edge in reset every burst in
-// flight is dropped and every valid drops.
+// cycles are counted while a measurement is on. The DMA generator's reads are compared with
+// the reference model's memory (ib_model_read_word) byte by byte, except for words that a
+// write of this agent or a store of the core may have changed while the read was in flight
+// (ib_store_monitor). At the first edge in reset every burst in flight is dropped and every
+// valid drops.
 class ib_axi_master_agent extends ib_agent_base;
   virtual ib_axi_if vif;
   int unsigned      data_bytes;
@@ -36,6 +39,12 @@ class ib_axi_master_agent extends ib_agent_base;
 
   // Number of resets seen
   int unsigned epoch;
+
+  // Read data against the model: the core's stores (set by ib_env), when each word was last
+  // written by this agent, and the count of words compared
+  ib_store_monitor store_mon;
+  realtime         wr_done_time[bit [31:0]];
+  longint unsigned model_words_checked;
 
   // Statistics and measurement
   longint unsigned cycle;
@@ -76,6 +85,8 @@ class ib_axi_master_agent extends ib_agent_base;
     dma_error_pct = 0;
     dma_partial_pct = 0;
     epoch = 0;
+    store_mon = null;
+    model_words_checked = 0;
     cycle = 0;
     writes_done = 0;
     reads_done = 0;
@@ -132,6 +143,7 @@ class ib_axi_master_agent extends ib_agent_base;
   function void queue(ib_axi_txn t);
     t.done = 1'b0;
     t.issue_cycle = cycle;
+    t.queue_time = $realtime;
     t.resp.delete();
     if (t.write) begin
       if (t.data.size() != t.beats() || t.strb.size() != t.beats()) t.fill_write(0);
@@ -318,6 +330,11 @@ class ib_axi_master_agent extends ib_agent_base;
     end
     t.done = 1'b1;
     t.done_cycle = cycle;
+    for (int unsigned n = 0; n < t.beats(); n++) begin
+      bit [31:0] beat_base;
+      beat_base = t.beat_addr(n) & ~(data_bytes - 1);
+      for (int unsigned w = 0; w < data_bytes / 4; w++) wr_done_time[beat_base+4*w] = $realtime;
+    end
     writes_done++;
     if (cfg.verbose) $display("[%0t] %s: %s resp %0d", $time, name, t.sprint(), resp);
   endfunction
@@ -404,6 +421,7 @@ class ib_axi_master_agent extends ib_agent_base;
               ));
       end
     end
+    if (t.check_model && resp == ib_axi_txn::RespOkay) check_with_model(t, n, rdata);
     if (n == t.beats() - 1 || last) begin
       r_wait.delete(found);
       t.done = 1'b1;
@@ -411,6 +429,49 @@ class ib_axi_master_agent extends ib_agent_base;
       reads_done++;
       if (cfg.verbose) begin
         $display("[%0t] %s: %s resp %0d data[0] 0x%016x", $time, name, t.sprint(), resp, t.data[0]);
+      end
+    end
+  endfunction
+
+  // Whether a write of this agent covers the word: one in flight, or one completed since the
+  // read was queued.
+  function bit written_since(bit [31:0] word, realtime since);
+    if (wr_done_time.exists(word) && wr_done_time[word] >= since) return 1'b1;
+    foreach (b_wait[i]) begin
+      for (int unsigned n = 0; n < b_wait[i].beats(); n++) begin
+        if ((b_wait[i].beat_addr(n) & ~(data_bytes - 1)) == (word & ~(data_bytes - 1))) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Beat n of read t against the model's memory, in the beat's active lanes.
+  function void check_with_model(ib_axi_txn t, int unsigned n, bit [63:0] rdata);
+    bit [31:0] beat_base;
+    bit [7:0] lanes;
+    beat_base = t.beat_addr(n) & ~(data_bytes - 1);
+    lanes = t.beat_lanes(n);
+    for (int unsigned w = 0; w < data_bytes / 4; w++) begin
+      bit [31:0] word;
+      bit [31:0] model;
+      bit [31:0] mask;
+      word = beat_base + 4 * w;
+      if (lanes[4*w+:4] == 4'b0) continue;
+      if (written_since(word, t.queue_time)) continue;
+      if (store_mon != null && store_mon.touched_since(word, t.queue_time)) continue;
+      if (ib_model_read_word(word, model) == 0 || ib_model_is_poisoned(word) != 0) continue;
+      for (int unsigned b = 0; b < 4; b++) mask[8*b+:8] = {8{lanes[4*w+b]}};
+      model_words_checked++;
+      if ((rdata[32*w+:32] & mask) != (model & mask)) begin
+        error($sformatf(
+              "%s: beat %0d word 0x%08x read 0x%08x, the model holds 0x%08x (lanes 0x%0x)",
+              t.sprint(),
+              n,
+              word,
+              rdata[32*w+:32] & mask,
+              model & mask,
+              lanes[4*w+:4]
+              ));
       end
     end
   endfunction
@@ -440,6 +501,7 @@ class ib_axi_master_agent extends ib_agent_base;
     end
     t.expected_resp = expected_resp_of(t);
     t.notify_model = t.write;
+    t.check_model = !t.write;
     queue(t);
   endfunction
 endclass

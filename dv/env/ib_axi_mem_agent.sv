@@ -1,11 +1,18 @@
 // ib_axi_mem_agent: AXI4 memory model behind one of the DUT's masters (instruction or data).
 //
-// Sparse byte memory. Read and write addresses are accepted with random ready; each burst gets
-// a random latency; among the bursts whose latency has passed, one is picked at random, so
-// responses of different IDs are reordered while one ID stays in order. A burst inside an
-// error window, or drawn with error_pct, answers SLVERR (DECERR inside decerr windows) and does
-// not write. While traffic_allowed is clear (no cache is built) any request is flagged as an
-// error. read_only marks the instruction master, which has no write channels.
+// Memory and Uncached memory are the shared image (ib_mem_image) that both masters' agents
+// use; the Device region is this agent's own sparse register space, which reads back what was
+// written. Read and write addresses are accepted with random ready; each burst gets a random
+// latency; among the bursts whose latency has passed, one is picked at random, so responses of
+// different IDs are reordered while one ID stays in order. INCR, WRAP and FIXED bursts are
+// served beat by beat at the AXI4 specification's beat addresses. Errors: a burst drawn with
+// error_pct answers SLVERR, one inside a decerr window DECERR; a test injects more with
+// inject(): SLVERR, DECERR, no response at all (the burst and every later one of its ID wait
+// forever) or a late response (a fixed latency), for the next count bursts that touch a
+// window. A burst that answers an error writes nothing. ib_axi_checker checks the DUT's side
+// of the port every cycle. While traffic_allowed is clear (the unit behind the port is not
+// built) any request is flagged as an error. read_only marks the instruction master, which
+// has no write channels.
 class ib_axi_mem_agent extends ib_agent_base;
   virtual ib_axi_if vif;
   int unsigned      data_bytes;
@@ -20,7 +27,22 @@ class ib_axi_mem_agent extends ib_agent_base;
   bit [31:0]   decerr_base;
   bit [31:0]   decerr_bytes;
 
-  bit [7:0] mem[bit [31:0]];
+  // Error injection (inject()): windows, each for its next count bursts (0: every burst)
+  localparam int unsigned InjSlvErr = 0;
+  localparam int unsigned InjDecErr = 1;
+  localparam int unsigned InjNoResponse = 2;
+  localparam int unsigned InjLate = 3;
+  bit [31:0]   inj_base[$];
+  bit [31:0]   inj_bytes[$];
+  int unsigned inj_kind[$];
+  int unsigned inj_count[$];
+  int unsigned inj_latency[$];
+  longint unsigned injected;
+
+  ib_mem_image   image;
+  bit [7:0]      dev_mem[bit [31:0]];  // Device region registers
+  ib_axi_checker chk;
+  int unsigned   chk_reported;
 
   // Accepted bursts waiting to be answered
   ib_axi_txn       rd_pending[$];
@@ -42,10 +64,15 @@ class ib_axi_mem_agent extends ib_agent_base;
   ib_axi_txn   b_cur;
   bit          b_valid_now;
 
-  function new(string name, virtual ib_axi_if vif, ib_tb_cfg cfg, bit read_only);
+  function new(string name, virtual ib_axi_if vif, ib_tb_cfg cfg, bit read_only,
+               ib_mem_image image);
     super.new(name, cfg);
     this.vif = vif;
     this.read_only = read_only;
+    this.image = image;
+    chk = new(name, cfg.axi_data_bytes, cfg.axi_max_reads, read_only);
+    chk_reported = 0;
+    injected = 0;
     data_bytes = cfg.axi_data_bytes;
     traffic_allowed = 1'b0;
     ready_pct = 70;
@@ -76,12 +103,84 @@ class ib_axi_mem_agent extends ib_agent_base;
     return $urandom_range(max_latency, min_latency);
   endfunction
 
+  // A test's error injection: the next count bursts (0: every burst until clear_injections)
+  // with a beat in [base, base + bytes) answer SLVERR or DECERR (InjSlvErr, InjDecErr), never
+  // answer (InjNoResponse), or answer after exactly latency cycles (InjLate).
+  function void inject(bit [31:0] base, bit [31:0] bytes, int unsigned kind, int unsigned count,
+                       int unsigned latency = 0);
+    inj_base.push_back(base);
+    inj_bytes.push_back(bytes);
+    inj_kind.push_back(kind);
+    inj_count.push_back(count);
+    inj_latency.push_back(latency);
+  endfunction
+
+  function void clear_injections();
+    inj_base.delete();
+    inj_bytes.delete();
+    inj_kind.delete();
+    inj_count.delete();
+    inj_latency.delete();
+  endfunction
+
+  // The first injection window the burst touches, or -1; its count is used up by the burst.
+  function int injection_of(ib_axi_txn t);
+    foreach (inj_base[i]) begin
+      for (int unsigned n = 0; n < t.beats(); n++) begin
+        if (t.beat_addr(n) - inj_base[i] < inj_bytes[i]) begin
+          int k;
+          k = i;
+          return k;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
   function bit [1:0] resp_of(ib_axi_txn t);
+    int i;
+    i = injection_of(t);
+    if (i >= 0) begin
+      injected++;
+      case (inj_kind[i])
+        InjSlvErr: t.expected_resp = ib_axi_txn::RespSlvErr;
+        InjDecErr: t.expected_resp = ib_axi_txn::RespDecErr;
+        InjNoResponse: t.no_response = 1'b1;
+        InjLate: t.fixed_latency = inj_latency[i];
+        default: ;
+      endcase
+      if (inj_count[i] == 1) begin
+        inj_base.delete(i);
+        inj_bytes.delete(i);
+        inj_kind.delete(i);
+        inj_count.delete(i);
+        inj_latency.delete(i);
+      end else if (inj_count[i] > 1) begin
+        inj_count[i]--;
+      end
+      if (t.expected_resp != ib_axi_txn::RespOkay) return t.expected_resp;
+    end
     for (int unsigned n = 0; n < t.beats(); n++) begin
       if (t.beat_addr(n) - decerr_base < decerr_bytes) return ib_axi_txn::RespDecErr;
     end
     if ($urandom_range(99) < error_pct) return ib_axi_txn::RespSlvErr;
     return ib_axi_txn::RespOkay;
+  endfunction
+
+  // Cycle at which the burst may be answered.
+  function longint unsigned due_of(ib_axi_txn t);
+    if (t.fixed_latency != 0) return cycle + 64'(t.fixed_latency);
+    return cycle + 64'(latency_draw());
+  endfunction
+
+  function bit [7:0] mem_read(bit [31:0] addr);
+    if (image.backs(addr)) return image.read_byte(addr);
+    return dev_mem.exists(addr) ? dev_mem[addr] : 8'h00;
+  endfunction
+
+  function void mem_write(bit [31:0] addr, bit [7:0] value);
+    if (image.backs(addr)) image.write_byte(addr, value);
+    else dev_mem[addr] = value;
   endfunction
 
   // The burst of an address handshake (AR or AW) of this cycle, with the response it gets.
@@ -105,9 +204,7 @@ class ib_axi_mem_agent extends ib_agent_base;
     bit [63:0] value;
     beat_base = t.beat_addr(n) & ~(data_bytes - 1);
     value = '0;
-    for (int unsigned b = 0; b < data_bytes; b++) begin
-      if (mem.exists(beat_base + b)) value[8*b+:8] = mem[beat_base+b];
-    end
+    for (int unsigned b = 0; b < data_bytes; b++) value[8*b+:8] = mem_read(beat_base + b);
     return value;
   endfunction
 
@@ -115,7 +212,7 @@ class ib_axi_mem_agent extends ib_agent_base;
     bit [31:0] beat_base;
     beat_base = t.beat_addr(n) & ~(data_bytes - 1);
     for (int unsigned b = 0; b < data_bytes; b++) begin
-      if (t.strb[n][b]) mem[beat_base+b] = t.data[n][8*b+:8];
+      if (t.strb[n][b]) mem_write(beat_base + b, t.data[n][8*b+:8]);
     end
   endfunction
 
@@ -128,7 +225,7 @@ class ib_axi_mem_agent extends ib_agent_base;
       for (int j = 0; j < i; j++) begin
         if (q[j].id == q[i].id) older_same_id = 1'b1;
       end
-      if (!older_same_id && due[i] <= cycle) candidates.push_back(i);
+      if (!older_same_id && due[i] <= cycle && !q[i].no_response) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1, 0)];
@@ -146,6 +243,11 @@ class ib_axi_mem_agent extends ib_agent_base;
     forever begin
       @(vif.mon_cb);
       cycle++;
+      chk.sample(vif);
+      if (chk.errors != 0 && chk_reported == 0) begin
+        error(chk.first_error);
+        chk_reported = 1;
+      end
       if (!vif.mon_cb.rst_ni) begin
         idle_channels();
         continue;
@@ -200,7 +302,7 @@ class ib_axi_mem_agent extends ib_agent_base;
         vif.mon_cb.arburst
       );
       rd_pending.push_back(t);
-      rd_due.push_back(cycle + 64'(latency_draw()));
+      rd_due.push_back(due_of(t));
     end
     ready_next = ready_draw();
     if (ready_next != ar_ready_now) vif.arready <= ready_next;
@@ -286,7 +388,7 @@ class ib_axi_mem_agent extends ib_agent_base;
       if (n == t.beats() - 1) begin
         void'(wr_addr_q.pop_front());
         wr_pending.push_back(t);
-        wr_due.push_back(cycle + 64'(latency_draw()));
+        wr_due.push_back(due_of(t));
       end
     end
     ready_next = (wr_addr_q.size() > 0) && ready_draw();

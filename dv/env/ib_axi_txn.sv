@@ -25,8 +25,12 @@ class ib_axi_txn;
   bit              check_data;       // read: compare the active lanes with expected[]
   bit [63:0]       expected[$];
   bit              notify_model;     // write: tell the reference model when it completes
+  bit              no_response;      // memory agent: never answer this burst (injected)
+  int unsigned     fixed_latency;    // memory agent: answer after this many cycles (0: random)
   bit              done;
   longint unsigned issue_cycle;
+  realtime         queue_time;       // when the burst was queued (time base across classes)
+  bit              check_model;      // read: compare the data with the reference model
   longint unsigned done_cycle;
   int unsigned     data_bytes;       // width of the port
 
@@ -41,8 +45,12 @@ class ib_axi_txn;
     expected_resp = RespOkay;
     check_data = 1'b0;
     notify_model = 1'b0;
+    no_response = 1'b0;
+    fixed_latency = 0;
     done = 1'b0;
     issue_cycle = 0;
+    queue_time = 0;
+    check_model = 1'b0;
     done_cycle = 0;
   endfunction
 

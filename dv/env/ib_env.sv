@@ -10,6 +10,8 @@ class ib_env;
   ib_axi_master_agent  host;
   ib_axi_mem_agent     imem;
   ib_axi_mem_agent     dmem;
+  ib_mem_image         image;
+  ib_mem_compare       mem_cmp;
   ib_periph_agent      periph;
   ib_irq_agent         irq;
   ib_apb_agent         apb;
@@ -30,8 +32,15 @@ class ib_env;
     this.ctrl = ctrl;
     this.probe = probe;
     host = new("saxi host", saxi, cfg);
-    imem = new("iaxi memory", iaxi, cfg, 1'b1);
-    dmem = new("daxi memory", daxi, cfg, 1'b0);
+    image = new();
+    imem = new("iaxi memory", iaxi, cfg, 1'b1, image);
+    dmem = new("daxi memory", daxi, cfg, 1'b0, image);
+    // Traffic is expected once the unit behind a master is built: the I-cache (Memory) behind
+    // the instruction master, the D-cache and its uncached and device paths behind the data
+    // master (the model's region settings say which are).
+    imem.traffic_allowed = cfg.model_setting["mem"] != 0;
+    dmem.traffic_allowed = cfg.model_setting["mem"] != 0 || cfg.model_setting["uncached"] != 0 ||
+        cfg.model_setting["device"] != 0;
     periph = new("peripheral", pp, cfg);
     irq = new("irq", irq_vif, cfg);
     apb = new("apb", apb_vif, cfg);
@@ -40,7 +49,10 @@ class ib_env;
     dtcm_mon = new(probe);
     nmi_mon = new(probe);
     store_mon = new(probe, cfg);
+    mem_cmp = new(probe, cfg, image);
+    if ($test$plusargs("no_compare_cached")) mem_cmp.compare_cached = 1'b0;
     scoreboard.store_mon = store_mon;
+    host.store_mon = store_mon;
     start_cycle = 0;
     load_error = "";
     fault_error = "";
@@ -155,8 +167,24 @@ class ib_env;
         segment++;
         continue;
       end
+      // Segments in Memory and Uncached memory go into the AXI masters' memory image.
+      if (image.backs(base) && image.backs(base + bytes - 1)) begin
+        for (int unsigned a = 0; a < bytes; a += 4) begin
+          bit [31:0] word;
+          word = ib_model_image_read(base + a);
+          for (int unsigned b = 0; b < 4 && a + b < bytes; b++) begin
+            image.write_byte(base + a + b, word[8*b+:8]);
+          end
+        end
+        segment++;
+        continue;
+      end
       if (!cfg.in_tcm(base) || !cfg.in_tcm(base + bytes - 1)) begin
-        load_error = $sformatf("segment at 0x%08x (%0d bytes) is outside the TCMs", base, bytes);
+        load_error = $sformatf(
+          "segment at 0x%08x (%0d bytes) is outside the TCMs, Memory and Uncached memory",
+          base,
+          bytes
+        );
         return;
       end
       addr = base & ~(cfg.axi_data_bytes - 1);

@@ -84,6 +84,18 @@ import "DPI-C" function void ib_model_add_volatile(
   input int unsigned base,
   input int unsigned bytes
 );
+// The model's current word at addr in ITCM, DTCM, Memory or Uncached memory; 0 elsewhere.
+import "DPI-C" function int ib_model_read_word(
+  input int unsigned addr,
+  output int unsigned value
+);
+// Whether the model marks the TCM word at addr as holding an uncorrectable error.
+import "DPI-C" function int ib_model_is_poisoned(input int unsigned addr);
+// Base of the idx-th 4 KiB page of Memory and Uncached memory the model holds; 0 past the last.
+import "DPI-C" function int ib_model_page(
+  input int unsigned idx,
+  output int unsigned base
+);
 // Number of instructions the model has retired.
 import "DPI-C" function longint unsigned ib_model_retired();
 

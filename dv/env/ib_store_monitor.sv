@@ -26,6 +26,8 @@ class ib_store_monitor;
   bit [31:0]          obs_addr[2][$];
   bit [3:0]           obs_be[2][$];
   bit [31:0]          obs_data[2][$];
+  // When each TCM word was last written by a retired store (for the host's read checks)
+  realtime            last_store_time[bit [31:0]];
 
   function new(virtual ib_probe_if vif, ib_tb_cfg cfg);
     this.vif = vif;
@@ -104,7 +106,20 @@ class ib_store_monitor;
     exp_addr[t].push_back({addr[31:2], 2'b00});
     exp_be[t].push_back(be);
     exp_data[t].push_back(data);
+    last_store_time[{addr[31:2], 2'b00}] = $realtime;
     match(t);
+  endfunction
+
+  // Whether the core may have changed the TCM word, or the model's view of it, since `since`:
+  // a store to it retired then, or one is still waiting to drain, or an SC or AMO wrote it
+  // before its record retired.
+  function bit touched_since(bit [31:0] word, realtime since);
+    if (last_store_time.exists(word) && last_store_time[word] >= since) return 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      foreach (exp_addr[t][i]) if (exp_addr[t][i] == word) return 1'b1;
+      foreach (obs_addr[t][i]) if (obs_addr[t][i] == word) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Called by the environment at every core clock edge: the write handshakes of both ports.

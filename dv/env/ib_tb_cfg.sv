@@ -18,6 +18,7 @@ class ib_tb_cfg;
   int unsigned itcm_bytes;
   int unsigned dtcm_bytes;
   int unsigned axi_data_bytes;
+  int unsigned axi_max_reads;  // outstanding reads a master may have (AxiMaxReads)
   int unsigned irq_sources;
   // Run settings
   string       test_name;
@@ -79,6 +80,7 @@ class ib_tb_cfg;
     this.itcm_bytes = itcm_bytes;
     this.dtcm_bytes = dtcm_bytes;
     this.axi_data_bytes = axi_data_bytes;
+    axi_max_reads = 4;
     this.irq_sources = irq_sources;
     test_name = "prog";
     run_name = "";

@@ -57,6 +57,7 @@ class ib_test_apb_idle extends ib_test_base;
       while (!apb_done && env.cycle() < limit) @(env.ctrl.cb);
       if (!apb_done) fail("APB sequence did not finish");
     end
+    memory_check();
     check_end();
     $display("ib_tb: APB transfers %0d", env.apb.transfers);
     report();

@@ -56,6 +56,19 @@ class ib_test_base;
     end
   endtask
 
+  // The end-of-test comparison of the TCMs and the AXI memory image with the model, after
+  // DrainCycles in which the store buffer and the scrubber finish (ib_mem_compare). Called by
+  // every test before check_end, once the test's own traffic has drained.
+  localparam int unsigned DrainCycles = 64;
+  task memory_check();
+    string err;
+    if (failed || env.scoreboard.failed || !env.scoreboard.done) return;
+    repeat (DrainCycles) @(env.ctrl.cb);
+    env.mem_cmp.compare(err);
+    if (err != "") fail(err);
+    $display("ib_tb: host reads compared with the model: %0d words", env.host.model_words_checked);
+  endtask
+
   // Checks of the end of test: the scoreboard, the exit code, the model's count.
   function void check_end();
     string agent_msg;

@@ -57,6 +57,7 @@ class ib_test_dma extends ib_test_base;
     env.host.dma_on = 1'b0;
     env.dtcm_mon.enabled = 1'b0;
     drain();
+    memory_check();
     check_end();
     dma_report();
     report();

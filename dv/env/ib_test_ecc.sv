@@ -108,6 +108,7 @@ class ib_test_ecc extends ib_test_base;
       wait_end();
       mailbox_stop = 1'b1;
     end
+    memory_check();
     check_end();
     // The test's own end checks once the program has passed (else its code is the reason).
     if (ok && !failed) end_checks();

@@ -68,6 +68,7 @@ class ib_test_ecc_random extends ib_test_ecc;
       inject_stop = 1'b1;
       env.host.dma_on = 1'b0;
     end
+    memory_check();
     check_end();
     if (ok && !failed) end_checks();
     ecc_report();

@@ -33,6 +33,7 @@ class ib_test_lrsc_dma extends ib_test_ecc;
       env.host.dma_on = 1'b0;
       mailbox_stop = 1'b1;
     end
+    memory_check();
     check_end();
     // The test's own end checks once the program has passed (else its code is the reason).
     if (ok && !failed) end_checks();

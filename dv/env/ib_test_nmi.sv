@@ -45,6 +45,7 @@ class ib_test_nmi extends ib_test_base;
       @(env.ctrl.cb);
       env.irq.set_nmi(1'b0);
     end
+    memory_check();
     check_end();
     if (ok) check_nmi();
     report();

@@ -12,6 +12,7 @@ class ib_test_prog extends ib_test_base;
     bit ok;
     start_program(ok);
     if (ok) wait_end();
+    memory_check();
     check_end();
     if (cfg.bench != "") bench_report();
     report();

@@ -343,6 +343,7 @@ class ib_test_random extends ib_test_base;
         env.host.dma_on = 1'b0;
         drain_dma();
       end
+      memory_check();
       check_end();
       if (cov_issue.unexplained != 0) begin
         fail($sformatf(

@@ -61,6 +61,11 @@ class ib_test_reset extends ib_test_base;
       wait_end();
     end
     env.host.dma_on = 1'b0;
+    // Bursts cut by the reset wrote bytes the model never heard of, and the rerun's model
+    // starts from the program image again: the TCMs are not compared with it, only the AXI
+    // memory image is.
+    env.mem_cmp.compare_tcm = 1'b0;
+    memory_check();
     check_end();
     if (ok && env.host.writes_done == dma_before) fail("no DMA write completed after the reset");
     $display("ib_tb: DMA writes completed after the reset: %0d", env.host.writes_done - dma_before);

@@ -337,6 +337,12 @@ void IbModel::PmpAddrWrite(uint32_t entry, uint32_t value) {
   pmpaddr_[entry] = g == 0 ? value : value & ~((g >= 32 ? 0u : (1u << g)) - 1u);
 }
 
+std::vector<uint32_t> IbModel::PageBases() const {
+  std::vector<uint32_t> bases;
+  for (const auto& page : pages_) bases.push_back(page.first * kPageBytes);
+  return bases;
+}
+
 bool IbModel::IsPlainMemory(uint32_t addr) const {
   const Region r = RegionOf(addr, false);
   return r == Region::kItcm || r == Region::kDtcm || r == Region::kMem || r == Region::kUncached;

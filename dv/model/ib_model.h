@@ -169,6 +169,9 @@ class IbModel {
   // Whether addr is in ITCM, DTCM, Memory or Uncached memory (the regions the model holds as
   // plain memory, whether or not the region's unit is built).
   bool IsPlainMemory(uint32_t addr) const;
+  // Base addresses of the 4 KiB pages of Memory and Uncached memory that the model holds
+  // (written by the loader, the program or another agent), in ascending order.
+  std::vector<uint32_t> PageBases() const;
 
   // Executes one instruction. external_value, when not null, is the value that a read the
   // model cannot know takes: a load from the peripheral window or a volatile range, a CSR read

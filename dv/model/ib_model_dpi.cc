@@ -344,6 +344,35 @@ extern "C" void ib_model_add_volatile(unsigned int base, unsigned int bytes) {
   if (g_model) g_model->AddVolatile(base, bytes);
 }
 
+// The model's current word at addr (plain memory: ITCM, DTCM, Memory, Uncached memory);
+// returns 0 outside them.
+extern "C" int ib_model_read_word(unsigned int addr, unsigned int* value) {
+  *value = 0;
+  if (!g_model || !g_model->IsPlainMemory(addr) || !g_model->IsPlainMemory(addr + 3)) return 0;
+  uint32_t v = 0;
+  for (uint32_t i = 0; i < 4; ++i) {
+    uint8_t b = 0;
+    g_model->ReadMemoryByte(addr + i, &b);
+    v |= static_cast<uint32_t>(b) << (8 * i);
+  }
+  *value = v;
+  return 1;
+}
+
+extern "C" int ib_model_is_poisoned(unsigned int addr) {
+  return g_model && g_model->IsPoisoned(addr) ? 1 : 0;
+}
+
+// The base of the idx-th 4 KiB page of Memory and Uncached memory that the model holds; 0 when
+// idx is past the last one.
+extern "C" int ib_model_page(unsigned int idx, unsigned int* base) {
+  if (!g_model) return 0;
+  const std::vector<uint32_t> bases = g_model->PageBases();
+  if (idx >= bases.size()) return 0;
+  *base = bases[idx];
+  return 1;
+}
+
 extern "C" unsigned long long ib_model_retired() {
   return g_model ? static_cast<unsigned long long>(g_model->retired()) : 0ull;
 }
