@@ -51,6 +51,9 @@ axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, 
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
+slot       a directed trap test's premise: every instruction the program names with a symbol
+           ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
+           (``ib_checker::trap_slot_error``)
 sva        the concurrent assertions of the RTL (``--assert``)
 ========== ===================================================================================
 
@@ -86,12 +89,16 @@ partial overlap), ordering, fence,
 ITCM data writes
 Peripheral port reads and writes,   ``periph_regs``,          model, self, periph, spike
 byte enables, program order         ``periph_counter``        (not periph_counter)
-Misaligned load/store traps in      ``align_traps``           model, self, spike
-either slot, compressed, precise
-Illegal instructions (16 and 32     ``illegal_instr``         model, self, spike
-bit), mtval = instruction
-ecall, ebreak, c.ebreak, mepc,      ``ecall``                 model, self, spike
-mcause, mscratch
+Misaligned load/store traps in      ``align_traps``           model, self, spike, slot (a load
+either slot, compressed, precise                              in slot 1 and in slot 0, a store
+                                                              in slot 1)
+Illegal instructions (16 and 32     ``illegal_instr``         model, self, spike, slot (slot
+bit), mtval = instruction; an                                 0: an instruction with a decode
+illegal instruction behind an ALU                             exception is serializing)
+one
+ecall, ebreak, c.ebreak, mepc,      ``ecall``                 model, self, spike, slot (slot
+mcause, mscratch; ecall behind an                             0: ecall is serializing)
+ALU instruction
 DTCM and ITCM data accesses, bank   ``tcm_access``            model, self, spike
 conflicts, access faults outside
 the TCMs and in unbuilt regions

@@ -102,7 +102,11 @@ Classes
    ``ib_retire_t`` has the fields ``priv``, ``csr_we``, ``csr_addr`` and ``csr_wdata``) it
    hands them to ``ib_model_retire_ext`` first, so that the privilege and the CSR write of every
    record are compared too, and the trace shows the record's privilege; in this tree the
-   record has no such fields and the build leaves the define out,
+   record has no such fields and the build leaves the define out; it notes the retire slot
+   of every trap, and at the end every instruction that the program names with a symbol
+   ``ib_trap_slot<s>_<name>`` must have trapped in slot ``s`` at least once (the premise of
+   a directed trap test: a test that says an instruction faults in the younger slot checks
+   that it did),
    writes the Spike-format trace, ends the test at the tohost store, and records the
    measurement window (stores to 0x4000_0F00..0F08, ``sw/ib_drv.h``).
 ``ib_store_monitor``

@@ -45,6 +45,9 @@ class ib_checker;
   bit [31:0]       prog_cycles;
   bit [31:0]       prog_instret;
 
+  // Retire slots (bit 0: slot 0, bit 1: slot 1) in which the instruction at each PC trapped
+  bit [1:0]        trap_slots[bit [31:0]];
+
   // NMI requests of the program (stores to NmiArmAddr), oldest first
   longint unsigned nmi_arm_cycle[$];
   int unsigned     nmi_arm_delay[$];
@@ -80,6 +83,36 @@ class ib_checker;
     prog_instret = '0;
     nmi_arm_cycle.delete();
     nmi_arm_delay.delete();
+    trap_slots.delete();
+  endfunction
+
+  // The premise of a directed trap test: each instruction that the program names with a
+  // symbol ib_trap_slot<s>_<name> must have trapped at least once in retire slot s. Returns
+  // the first one that did not, or "".
+  function string trap_slot_error();
+    for (int unsigned s = 0; s < 2; s++) begin
+      int unsigned idx;
+      bit [31:0] pc;
+      idx = 0;
+      while (ib_model_symbol_prefix(
+        $sformatf("ib_trap_slot%0d_", s), idx, pc
+      ) != 0) begin
+        if (!trap_slots.exists(pc) || !trap_slots[pc][s]) begin
+          return $sformatf(
+            "the instruction at 0x%08x was to trap in slot %0d (%s)",
+            pc,
+            s,
+            trap_slots.exists(
+              pc
+            ) ? $sformatf(
+              "it trapped in slot %0d", trap_slots[pc][0] ? 0 : 1
+            ) : "it never trapped"
+          );
+        end
+        idx++;
+      end
+    end
+    return "";
   endfunction
 
   function void open_trace();
@@ -102,7 +135,7 @@ class ib_checker;
     end
   endfunction
 
-  function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle);
+  function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle, int unsigned slot);
     int rc;
     if (done || failed) return;
     records++;
@@ -147,6 +180,8 @@ class ib_checker;
     end
     if (r.trap) begin
       traps++;
+      trap_slots[r.pc] = trap_slots.exists(r.pc) ? (trap_slots[r.pc] | 2'(1 << slot)) :
+        2'(1 << slot);
       return;
     end
     retired++;

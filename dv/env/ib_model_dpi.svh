@@ -96,6 +96,13 @@ import "DPI-C" function int ib_model_page(
   input int unsigned idx,
   output int unsigned base
 );
+// Address of the idx-th program symbol (in name order) whose name starts with prefix; 0 past
+// the last one.
+import "DPI-C" function int ib_model_symbol_prefix(
+  input string prefix,
+  input int unsigned idx,
+  output int unsigned addr
+);
 // Number of instructions the model has retired.
 import "DPI-C" function longint unsigned ib_model_retired();
 

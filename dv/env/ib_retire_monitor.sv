@@ -22,8 +22,8 @@ class ib_retire_monitor;
     cycle++;
     if (!vif.cb.core_rst_n) return;
     r = vif.cb.retire;
-    if (r[0].valid) scoreboard.record(r[0], cycle);
-    if (r[1].valid) scoreboard.record(r[1], cycle);
+    if (r[0].valid) scoreboard.record(r[0], cycle, 0);
+    if (r[1].valid) scoreboard.record(r[1], cycle, 1);
     if (r[0].valid) cov.sample(r[0], r[1], r[1].valid);
   endfunction
 endclass

@@ -91,6 +91,8 @@ class ib_test_base;
     end
     agent_msg = env.store_mon.end_error();
     if (agent_msg != "") fail(agent_msg);
+    agent_msg = env.scoreboard.trap_slot_error();
+    if (agent_msg != "") fail(agent_msg);
     if (ib_model_retired() != env.scoreboard.retired) begin
       fail($sformatf(
            "retired count: test bench %0d, reference model %0d",

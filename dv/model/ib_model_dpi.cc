@@ -373,6 +373,22 @@ extern "C" int ib_model_page(unsigned int idx, unsigned int* base) {
   return 1;
 }
 
+// The address of the idx-th symbol of the program (in name order) whose name starts with
+// prefix; 0 when idx is past the last one. Programs name with such symbols the instructions
+// whose retire slot a test checks.
+extern "C" int ib_model_symbol_prefix(const char* prefix, unsigned int idx, unsigned int* addr) {
+  const std::string p = prefix;
+  unsigned int n = 0;
+  for (const auto& sym : g_image.symbols) {
+    if (sym.first.compare(0, p.size(), p) != 0) continue;
+    if (n++ == idx) {
+      *addr = sym.second;
+      return 1;
+    }
+  }
+  return 0;
+}
+
 extern "C" unsigned long long ib_model_retired() {
   return g_model ? static_cast<unsigned long long>(g_model->retired()) : 0ull;
 }

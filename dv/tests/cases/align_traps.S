@@ -2,7 +2,10 @@
 // and the trap hook skips the instruction. Word loads at +1, +2, +3, halfword loads at +1, +3,
 // word and halfword stores at every misaligned offset, a compressed misaligned load (the hook
 // skips 2 bytes), a misaligned load in the younger slot (the older instruction retires) and in
-// the older slot (the younger runs after the return). A trapping load leaves its destination
+// the older slot (the younger runs after the return), and a misaligned store in the younger
+// slot. A fence before each younger-slot pair issues alone, so that the two instructions
+// after it form a pair; the symbols ib_trap_slot<s>_* make the test bench check that each of
+// these instructions trapped in the slot it names. A trapping load leaves its destination
 // unchanged and a trapping store leaves memory unchanged. The hook checks cause and address
 // (codes 100, 101); the test checks the trap count and the values (code = check number).
 #include "ib_test.h"
@@ -83,17 +86,34 @@ main:
   EXPECT(IB_EXC_LOAD_MISALIGNED, s1, 1)
   li a4, 0
   li a6, 0
+  fence                     // issues alone: the next two instructions form a pair
   addi a4, zero, 5
+ib_trap_slot1_align_load:
   lw a6, 1(s1)
   CHECK_EQ(a4, 5, 35)
   CHECK_EQ(a6, 0, 36)
   // Misaligned load in the older slot: the younger runs after the return
   EXPECT(IB_EXC_LOAD_MISALIGNED, s1, 3)
   li a4, 0
+  fence
+ib_trap_slot0_align_load:
   lw a6, 3(s1)
   addi a4, zero, 6
   CHECK_EQ(a4, 6, 37)
   COUNT_IS(15, 38)
+
+  // Misaligned store in the younger slot: the older instruction retires, memory is unchanged
+  EXPECT(IB_EXC_STORE_MISALIGNED, s1, 2)
+  li a4, 0
+  li a5, -1
+  fence                     // issues alone: the next two instructions form a pair
+  addi a4, zero, 7
+ib_trap_slot1_align_store:
+  sw a5, 2(s1)
+  lw a6, 0(s1)
+  CHECK_EQ(a4, 7, 40)
+  CHECK_EQ(a6, 0x03020100, 41)
+  COUNT_IS(16, 42)
 
   // Misaligned store in a loop
   li s2, 5
@@ -102,7 +122,7 @@ main:
   sw s2, 6(s1)
   addi s2, s2, -1
   bnez s2, 1b
-  COUNT_IS(20, 39)
+  COUNT_IS(21, 39)
   TEST_PASS
 
 // Trap hook: checks cause and address, counts, resumes after the instruction (its length read

@@ -1,7 +1,9 @@
 // ecall: environment calls and breakpoints from machine mode. ecall traps with cause 11 and
 // mtval 0, ebreak and c.ebreak with cause 3; mepc is the instruction's address; the hook
 // resumes after it (the start-up code's trap entry writes the resume address to mepc). An
-// ecall in the younger slot lets the older instruction retire; mcause and mepc are read back
+// ecall right behind an ALU instruction lets the older instruction retire (ecall is
+// serializing, so it issues alone and traps in slot 0, which the test bench checks through the
+// symbol ib_trap_slot0_ecall); mcause and mepc are read back
 // after the return; mscratch is read and written. The hook checks cause and mepc
 // (codes 100, 101, 102); the test checks counts and values (code = check number).
 #include "ib_test.h"
@@ -45,10 +47,11 @@ at_cebreak:
   c.ebreak
   COUNT_IS(3, 5)
 
-  // ecall in the younger slot
+  // ecall behind an ALU instruction
   EXPECT_AT(IB_EXC_ECALL_M, at_ecall2)
   li a4, 0
   addi a4, zero, 3
+ib_trap_slot0_ecall:
 at_ecall2:
   ecall
   CHECK_EQ(a4, 3, 6)

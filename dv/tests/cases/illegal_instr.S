@@ -2,8 +2,11 @@
 // (cause 2) with the instruction bits in mtval; the hook skips the instruction. Encodings: a
 // zero halfword, a reserved compressed encoding (c.lwsp to x0), a custom-3 opcode, a
 // floating-point load (no F extension), a write to the read-only mhartid, an unimplemented CSR,
-// and an illegal instruction in the younger slot (the older retires). The hook checks cause and
-// mtval (codes 100, 101); the test checks the count (code = check number).
+// and an illegal instruction right behind an ALU instruction: an instruction with a decode
+// exception is serializing (doc/backend.rst, pairing classes), so it issues alone and traps in
+// slot 0 after the older one retired; the symbol ib_trap_slot0_illegal makes the test bench
+// check that it did. The hook checks cause and mtval (codes 100, 101); the test checks the
+// count (code = check number).
 #include "ib_test.h"
 
   .section .bss
@@ -49,10 +52,11 @@ main:
   csrr a0, 0x7ff            // no such CSR
   COUNT_IS(6, 6)
 
-  // In the younger slot: the older instruction retires
+  // Behind an ALU instruction: the older instruction retires, the illegal one traps alone
   EXPECT_BITS(0x0000007b)
   li a4, 0
   addi a4, zero, 9
+ib_trap_slot0_illegal:
   .word 0x0000007b
   CHECK_EQ(a4, 9, 7)
   COUNT_IS(7, 8)
