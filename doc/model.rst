@@ -195,9 +195,18 @@ fault); for a trap, cause and ``mtval``; otherwise the destination register and 
 write of x0 counts as no write), and the memory effect: a load's byte address, a write's word
 address, byte enables and data in the enabled lanes (a failed SC has none; an RTL that marks
 it as a read is accepted). On a mismatch it prints a table of both sides, marks each
-differing field, and returns 1. The model takes the RTL's value for loads (and LR, AMO reads)
-from the peripheral window or a range given to ``ib_model_add_volatile``, and for reads of
-``mcycle``, ``mcycleh``, ``cycle``, ``cycleh`` and ``mip``; these are marked ``*``. Every
+differing field, and returns 1. A load from the peripheral window takes its bytes from the word that the test bench's
+peripheral agent answered for it (``ib_model_bus_word``, the agent's register model), and the
+model extracts and extends them itself, so the RTL's load path is checked too. The model
+takes the RTL's value for loads (and LR, AMO reads) from a range given to
+``ib_model_add_volatile``, from Device and from the core-local registers, and for reads of
+``mcycle``, ``mcycleh``, ``cycle``, ``cycleh``, ``time``, ``timeh`` and ``mip``; these are
+marked ``*``. The counter reads are bounded (``ib_model_cycle`` gives the record's cycle): a
+read of the cycle counter or of ``time`` must not fall below the previous read (or the value
+an ``mcycle``/``mcycleh`` write set) and may grow by at most the cycles between the two
+records plus 64 (the read happens in execute, the record comes at retirement); the first read
+may not exceed the cycle count since time zero plus 64; a low half is not bounded across a
+carry into the high half. ``mip`` is not bounded. Every
 other CSR value is the model's own. ``ib_model_interrupt`` accepts an interrupt when
 ``mepc`` is the model's next PC, the code has an enable bit in ``mie`` that is set, and
 interrupts are enabled (``mstatus.MIE`` in M-mode, always in U-mode); the NMI (cause

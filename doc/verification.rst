@@ -92,7 +92,10 @@ Classes
 ``ib_periph_agent``
    The sequencer registers: the first 4 KiB of the window read back what was written (as on
    Spike), the console at 0x4000_0000 prints lines, a free-running counter at 0x4000_0200;
-   read data in the cycle after the request and random otherwise; protocol checks.
+   read data in the cycle after the request and random otherwise; protocol checks. Each read
+   it answers is queued; the checker hands the word to the model as the expected value of the
+   load that retires with that address (a retired peripheral load with no read on the port
+   fails the test).
 ``ib_irq_agent``, ``ib_apb_agent``
    Interrupt and NMI levels; APB4 transfers with a bounded wait for PREADY.
 ``ib_retire_monitor``, ``ib_checker``

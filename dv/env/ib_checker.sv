@@ -17,6 +17,7 @@ class ib_checker;
 
   ib_tb_cfg        cfg;
   ib_store_monitor store_mon;        // the TCM writes of the retired stores (set by ib_env)
+  ib_periph_agent  periph;           // the expected value of peripheral loads (set by ib_env)
   int              trace_fd;
 
   // End of test
@@ -55,6 +56,7 @@ class ib_checker;
   function new(ib_tb_cfg cfg);
     this.cfg = cfg;
     store_mon = null;
+    periph = null;
     trace_fd = 0;
     failed = 1'b0;
     fail_msg = "";
@@ -153,6 +155,8 @@ class ib_checker;
       return;
     end
     send_retire_ext(r);
+    ib_model_cycle(cycle);
+    if (!send_periph_value(r)) return;
     rc = ib_model_retire(
       r.pc,
       r.raw,
@@ -195,6 +199,23 @@ class ib_checker;
       if (store_mon != null) store_mon.expect_store(r.mem_addr, r.mem_be, r.mem_wdata);
       store_effect(r, cycle);
     end
+  endfunction
+
+  // A retired load from the peripheral window: the agent's answer is the expected value. A
+  // load that retired with no read on the port fails the test. Returns 0 then.
+  function bit send_periph_value(ib_if_pkg::ib_retire_t r);
+    bit [31:0] data;
+    if (periph == null || r.trap || !r.mem_valid || r.mem_we) return 1'b1;
+    if (r.mem_addr - ib_periph_agent::WindowBase >= ib_periph_agent::WindowBytes) return 1'b1;
+    if (!periph.take_read(r.mem_addr, data)) begin
+      fail(
+        $sformatf(
+        "peripheral load at 0x%08x (pc 0x%08x) retired with no read on the port", r.mem_addr, r.pc
+        ));
+      return 1'b0;
+    end
+    ib_model_bus_word(data);
+    return 1'b1;
   endfunction
 
   // The privilege and the CSR write of the record, once ib_retire_t carries them (fields priv,

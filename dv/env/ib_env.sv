@@ -53,6 +53,7 @@ class ib_env;
     if ($test$plusargs("no_compare_cached")) mem_cmp.compare_cached = 1'b0;
     scoreboard.store_mon = store_mon;
     host.store_mon = store_mon;
+    scoreboard.periph = periph;
     start_cycle = 0;
     load_error = "";
     fault_error = "";

@@ -56,6 +56,12 @@ import "DPI-C" function void ib_model_retire_ext(
   input int unsigned csr_addr,
   input int unsigned csr_wdata
 );
+// The word the peripheral port returned for the load of the next ib_model_retire record (the
+// peripheral agent's register model): the model takes the load's bytes from it.
+import "DPI-C" function void ib_model_bus_word(input int unsigned word);
+// The core clock cycle of the next record: reads of mcycle, cycle and time take the RTL's value
+// but must stay within the bounds the cycles allow.
+import "DPI-C" function void ib_model_cycle(input longint unsigned cycle);
 // An interrupt taken by the RTL before the instruction at mepc; 0 if the model agrees. The NMI
 // (cause 0x8000_0000) is accepted in either mode whatever mstatus.MIE and mie hold.
 import "DPI-C" function int ib_model_interrupt(

@@ -6,7 +6,9 @@
 // 0x4000_0200 reads the number of core cycles since reset. Read data is driven in the cycle
 // after the request and replaced by a random value in the cycle after, so a DUT that samples it
 // in the wrong cycle fails. Checked each cycle: no request during reset, no read and write
-// together, a word-aligned address inside the window, a write with byte enables.
+// together, a word-aligned address inside the window, a write with byte enables. Each read
+// answered is queued (address, data) for the checker, which gives the data to the reference
+// model as the expected value of the load that retires with that address.
 class ib_periph_agent extends ib_agent_base;
   localparam bit [31:0] WindowBase = 32'h4000_0000;
   localparam bit [31:0] WindowBytes = 32'h0100_0000;
@@ -22,6 +24,9 @@ class ib_periph_agent extends ib_agent_base;
   int unsigned     reset_cycles;    // consecutive edges in reset
   longint unsigned reads;
   longint unsigned writes;
+  // Reads answered and not yet claimed by a retired load (take_read)
+  bit [31:0]       read_addr_q[$];
+  bit [31:0]       read_data_q[$];
 
   function new(string name, virtual ib_periph_if vif, ib_tb_cfg cfg);
     super.new(name, cfg);
@@ -69,6 +74,24 @@ class ib_periph_agent extends ib_agent_base;
     console_line = "";
   endfunction
 
+  // The data of the oldest answered read of the word at addr; reads before it that no load
+  // claimed (a load killed after its access) are dropped. Returns 0 if there is none.
+  function bit take_read(bit [31:0] addr, output bit [31:0] data);
+    int found;
+    found = -1;
+    foreach (read_addr_q[i]) begin
+      if (found < 0 && read_addr_q[i] == {addr[31:2], 2'b00}) found = i;
+    end
+    data = '0;
+    if (found < 0) return 1'b0;
+    data = read_data_q[found];
+    for (int i = 0; i <= found; i++) begin
+      void'(read_addr_q.pop_front());
+      void'(read_data_q.pop_front());
+    end
+    return 1'b1;
+  endfunction
+
   task run();
     fork
       port_thread();
@@ -92,6 +115,8 @@ class ib_periph_agent extends ib_agent_base;
         reset_cycles++;
         counter = 0;
         regs.delete();
+        read_addr_q.delete();
+        read_data_q.delete();
         vif.cb.rdata <= $urandom;
         continue;
       end
@@ -105,8 +130,12 @@ class ib_periph_agent extends ib_agent_base;
       if (wr && vif.cb.be == 4'b0000)
         error($sformatf("write without byte enables at 0x%08x", addr));
       if (rd) begin
+        bit [31:0] value;
         reads++;
-        vif.cb.rdata <= read_word(addr);
+        value = read_word(addr);
+        vif.cb.rdata <= value;
+        read_addr_q.push_back(addr);
+        read_data_q.push_back(value);
         data_driven = 1'b1;
       end else if (data_driven) begin
         vif.cb.rdata <= $urandom;

@@ -497,6 +497,13 @@ uint32_t IbModel::LoadRaw(uint32_t addr, uint32_t size, bool* external) {
   const Region region = RegionOf(addr);
   const bool region_volatile =
       region == Region::kPeriph || region == Region::kDevice || region == Region::kSysreg;
+  if (bus_word_ != nullptr && region == Region::kPeriph) {
+    // The port's word: the bytes of the access, extended by the caller.
+    const uint32_t mask = size == 4 ? 0xffffffffu : ((1u << (8 * size)) - 1u);
+    *external = true;
+    bus_word_used_ = true;
+    return (*bus_word_ >> (8 * (addr & 3u))) & mask;
+  }
   if (external_ != nullptr && (region_volatile || IsVolatile(addr))) {
     *external = true;
     return *external_;
@@ -547,7 +554,7 @@ void IbModel::Load(uint32_t rd, uint32_t addr, uint32_t size, bool sign) {
   CheckData(addr, size, Access::kLoad);
   bool external = false;
   uint32_t v = LoadRaw(addr, size, &external);
-  if (!external && size < 4) v = sign ? Sext(v, static_cast<int>(8 * size)) : v;
+  if ((!external || bus_word_used_) && size < 4) v = sign ? Sext(v, static_cast<int>(8 * size)) : v;
   cur_.mem_read = true;
   cur_.mem_addr = addr;
   cur_.mem_size = size;
@@ -573,11 +580,13 @@ void IbModel::Illegal() const { throw TrapSignal{kExcIllegalInstr, cur_.raw}; }
 // ------------------------------------------------------------------------------------------------
 // Step
 // ------------------------------------------------------------------------------------------------
-Retirement IbModel::Step(const uint32_t* external_value) {
+Retirement IbModel::Step(const uint32_t* external_value, const uint32_t* bus_word) {
   cur_ = Retirement();
   cur_.pc = pc_;
   cur_.priv = priv_;
   external_ = external_value;
+  bus_word_ = bus_word;
+  bus_word_used_ = false;
   mcycle_written_ = false;
   minstret_written_ = false;
   try {
@@ -612,12 +621,14 @@ Retirement IbModel::Step(const uint32_t* external_value) {
     cur_.tval = t.tval;
     EnterTrap(t.cause, t.tval, pc_);
     external_ = nullptr;
+    bus_word_ = nullptr;
     return cur_;
   }
   pc_ = next_pc_;
   RetireCounters();
   ++retired_;
   external_ = nullptr;
+  bus_word_ = nullptr;
   return cur_;
 }
 

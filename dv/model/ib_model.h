@@ -177,7 +177,10 @@ class IbModel {
   // model cannot know takes: a load from the peripheral window or a volatile range, a CSR read
   // of mcycle, mcycleh, cycle, cycleh, time, timeh or mip. With null, the model's own value is
   // used (peripheral window as plain memory, the model's counters and mip, time as zero).
-  Retirement Step(const uint32_t* external_value);
+  // bus_word, when not null, is the 32-bit word the peripheral port returned for a load from
+  // the peripheral window (the test bench's peripheral model): the model then takes the
+  // load's bytes from it and extends them itself, and compares the result with the RTL's.
+  Retirement Step(const uint32_t* external_value, const uint32_t* bus_word = nullptr);
 
   // Interrupts: whether an interrupt with this mcause would be taken now (enabled by
   // mstatus.MIE in M-mode or always in U-mode, and by its mie bit; the NMI, kCauseNmi, always,
@@ -287,6 +290,8 @@ class IbModel {
   Retirement cur_;
   uint32_t next_pc_ = 0;
   const uint32_t* external_ = nullptr;
+  const uint32_t* bus_word_ = nullptr;
+  bool bus_word_used_ = false;
   bool mcycle_written_ = false;
   bool minstret_written_ = false;
   uint64_t retired_ = 0;

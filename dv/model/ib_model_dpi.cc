@@ -5,9 +5,12 @@
 // destination register and value, memory effect (a load's address; a write's word address,
 // byte enables and the data in the enabled lanes), and trap with cause and mtval; where the
 // record carries them (ib_model_retire_ext), the privilege and the CSR write. A mismatch
-// prints both sides field by field and returns nonzero. Reads the model cannot know take the
-// RTL's value: loads from the peripheral window or a volatile range (ib_model_add_volatile),
-// and CSR reads of mcycle, mcycleh, cycle, cycleh and mip.
+// prints both sides field by field and returns nonzero. A peripheral load takes its bytes from
+// the word the test bench's peripheral agent answered (ib_model_bus_word). Other reads the
+// model cannot know take the RTL's value: loads from a volatile range (ib_model_add_volatile),
+// Device and the core-local registers, and CSR reads of mcycle, mcycleh, cycle, cycleh, time,
+// timeh and mip; the counter reads must stay within the bounds of the cycles that passed
+// (ib_model_cycle).
 #include <cstdint>
 #include <cstdio>
 #include <memory>
@@ -39,6 +42,65 @@ struct RtlRecordExt {
   uint32_t csr_wdata = 0;
 };
 RtlRecordExt g_ext;
+
+// The peripheral port's word for the next record (ib_model_bus_word).
+bool g_has_bus_word = false;
+uint32_t g_bus_word = 0;
+
+// The cycle of the next record (ib_model_cycle), and the bounds of the counters whose reads
+// the model cannot know: a read of the cycle counter (mcycle, cycle and their high halves) or
+// of time must not fall below the previous value and may grow by at most the cycles between
+// the two records plus kCounterSlack (the read happens in execute, the record comes at
+// retirement); the first read is at most the cycle count since time zero plus the slack. A
+// write of mcycle or mcycleh sets the counter's known value.
+constexpr uint64_t kCounterSlack = 64;
+uint64_t g_cycle = 0;
+bool g_have_cycle = false;
+struct CounterBound {
+  bool have = false;
+  uint64_t value = 0;
+  uint64_t cycle = 0;
+};
+CounterBound g_cycle_bound;
+CounterBound g_time_bound;
+
+// Checks one read of a bounded counter; returns "" or the reason it is out of bounds.
+std::string CheckCounterRead(CounterBound* b, bool high, uint32_t v) {
+  char buf[200];
+  if (!b->have) {
+    if (!high && static_cast<uint64_t>(v) > g_cycle + kCounterSlack) {
+      std::snprintf(buf, sizeof buf, "first read 0x%08x exceeds the cycle count %llu", v,
+                    static_cast<unsigned long long>(g_cycle));
+      return buf;
+    }
+    if (!high) {
+      b->have = true;
+      b->value = v;
+      b->cycle = g_cycle;
+    }
+    return "";
+  }
+  const uint64_t lo = b->value;
+  const uint64_t hi = b->value + (g_cycle - b->cycle) + kCounterSlack;
+  if (high) {
+    if (v < (lo >> 32) || v > (hi >> 32)) {
+      std::snprintf(buf, sizeof buf, "high half 0x%08x outside 0x%08x..0x%08x", v,
+                    static_cast<uint32_t>(lo >> 32), static_cast<uint32_t>(hi >> 32));
+      return buf;
+    }
+    return "";
+  }
+  if ((lo >> 32) != (hi >> 32)) return "";  // the low half may wrap: no bound
+  if (v < static_cast<uint32_t>(lo) || v > static_cast<uint32_t>(hi)) {
+    std::snprintf(buf, sizeof buf,
+                  "0x%08x outside 0x%08x..0x%08x (previous read %llu cycles earlier)", v, static_cast<uint32_t>(lo), static_cast<uint32_t>(hi),
+                  static_cast<unsigned long long>(g_cycle - b->cycle));
+    return buf;
+  }
+  b->value = (b->value & 0xffffffff00000000ull) | v;
+  b->cycle = g_cycle;
+  return "";
+}
 ib::ModelConfig g_config;  // the settings of ib_model_configure, applied by ib_model_init
 ib::ElfImage g_image;
 uint64_t g_records = 0;
@@ -147,6 +209,10 @@ extern "C" int ib_model_init(const char* elf_path, unsigned int boot_addr, unsig
   g_model.reset(new ib::IbModel(cfg));
   g_records = 0;
   g_ext = RtlRecordExt();
+  g_has_bus_word = false;
+  g_have_cycle = false;
+  g_cycle_bound = CounterBound();
+  g_time_bound = CounterBound();
   std::string error;
   if (!ib::LoadElf32(elf_path, &g_image, &error)) {
     std::fprintf(stderr, "ib_model: %s\n", error.c_str());
@@ -209,9 +275,10 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
   const ib::Priv priv = g_model->priv();
   const uint64_t index = g_records++;
   const uint32_t external = rd_wdata;
-  const ib::Retirement m = g_model->Step(&external);
+  const ib::Retirement m = g_model->Step(&external, g_has_bus_word ? &g_bus_word : nullptr);
   const RtlRecordExt ext = g_ext;
   g_ext = RtlRecordExt();
+  g_has_bus_word = false;
 
   Report rep;
   rep.Row("pc", Hex(rtl.pc), Hex(m.pc), rtl.pc != m.pc);
@@ -243,6 +310,25 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
       rep.Row("csr_addr", Hex(ext.csr_addr), Hex(m.csr), (ext.csr_addr & 0xfffu) != m.csr);
       const bool value_ok = ext.csr_wdata == m.csr_value || ext.csr_wdata == m.csr_wdata;
       rep.Row("csr_wdata", Hex(ext.csr_wdata), Hex(m.csr_value), !value_ok);
+    }
+  }
+  // Counter reads that take the RTL's value: within their bounds.
+  if (!m.trap && m.csr_access && g_have_cycle) {
+    const uint32_t csr = m.csr;
+    const bool cycle_csr = csr == 0xB00 || csr == 0xC00 || csr == 0xB80 || csr == 0xC80;
+    const bool time_csr = csr == 0xC01 || csr == 0xC81;
+    const bool high = csr == 0xB80 || csr == 0xC80 || csr == 0xC81;
+    if ((cycle_csr || time_csr) && m.rd_we && m.external_value) {
+      const std::string why =
+          CheckCounterRead(cycle_csr ? &g_cycle_bound : &g_time_bound, high, m.rd_wdata);
+      rep.Row("counter", Hex(m.rd_wdata), why.empty() ? "in bounds" : why, !why.empty());
+    }
+    if (m.csr_write && (csr == 0xB00 || csr == 0xB80)) {
+      const uint64_t v = m.csr_value;
+      g_cycle_bound.value = csr == 0xB00 ? (g_cycle_bound.value & 0xffffffff00000000ull) | v
+                                         : (g_cycle_bound.value & 0xffffffffull) | (v << 32);
+      g_cycle_bound.have = true;
+      g_cycle_bound.cycle = g_cycle;
     }
   }
   if (!rtl.trap && !m.trap) {
@@ -284,7 +370,7 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
                static_cast<unsigned long long>(index),
                static_cast<unsigned long long>(g_model->retired() - (m.trap ? 0 : 1)),
                PrivName(priv), "field", "rtl", "model", rep.text().c_str());
-  std::fprintf(stderr, "    (* = value taken from the RTL)\n");
+  std::fprintf(stderr, "    (* = value from outside the model: the RTL or the peripheral agent)\n");
   return 1;
 }
 
@@ -299,6 +385,19 @@ extern "C" void ib_model_retire_ext(svBit has_priv, unsigned int priv, svBit has
   g_ext.csr_we = csr_we != 0;
   g_ext.csr_addr = csr_addr;
   g_ext.csr_wdata = csr_wdata;
+}
+
+// The word the peripheral port returned for the load of the next record, from the test bench's
+// peripheral model: the model takes the load's bytes from it instead of the RTL's result.
+extern "C" void ib_model_bus_word(unsigned int word) {
+  g_has_bus_word = true;
+  g_bus_word = word;
+}
+
+// The core clock cycle of the next record, for the bounds of the counter reads.
+extern "C" void ib_model_cycle(unsigned long long cycle) {
+  g_cycle = cycle;
+  g_have_cycle = true;
 }
 
 extern "C" int ib_model_interrupt(unsigned int cause, unsigned int mepc) {

@@ -33,6 +33,8 @@ int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svBit rd_we, u
                     unsigned int mem_be, unsigned int mem_wdata, svBit trap, unsigned int cause,
                     unsigned int tval);
 int ib_model_interrupt(unsigned int cause, unsigned int mepc);
+void ib_model_bus_word(unsigned int word);
+void ib_model_cycle(unsigned long long cycle);
 void ib_model_retire_ext(svBit has_priv, unsigned int priv, svBit has_csr, svBit csr_we,
                          unsigned int csr_addr, unsigned int csr_wdata);
 void ib_model_mem_write(unsigned int addr, unsigned int data, unsigned int be);
@@ -1027,6 +1029,73 @@ void CheckRetireExt(const std::string& elf) {
   Expect(Rec(pc(0), prog[0], 5, 0x55) != 0, "ext: a CSR write the model did not make");
 }
 
+// The peripheral agent's word for a peripheral load, and the bounds of counter reads.
+void CheckBusWordAndCounters(const std::string& elf) {
+  const std::vector<uint32_t> prog = {Lui(10, 0x40000), Lb(11, 10, 1), Csrrs(12, 0xB00, 0),
+                                      Csrrs(13, 0xB00, 0), Csrrs(14, 0xB80, 0),
+                                      Csrrs(15, 0xB00, 0)};
+  if (!WriteElf(elf, prog)) {
+    Expect(false, "write " + elf);
+    return;
+  }
+  auto pc = [](int i) { return kItcm + 4u * static_cast<uint32_t>(i); };
+  auto init = [&elf]() { return ib_model_init(elf.c_str(), kItcm, 0, 0x20000, 0x20000) == 0; };
+  // lb from the window: byte 1 of the port's word, sign-extended by the model
+  for (uint32_t rd_value : {0xffffff80u, 0x00000080u}) {
+    Expect(init(), "init " + elf);
+    Expect(Rec(pc(0), prog[0], 10, 0x40000000) == 0, "lui");
+    ib_model_bus_word(0x00008000u);
+    const int rc = Rec(pc(1), prog[1], 11, rd_value, true, false, 0x40000001);
+    Expect(rd_value == 0xffffff80u ? rc == 0 : rc != 0,
+           rd_value == 0xffffff80u ? "a peripheral lb takes its byte from the port's word"
+                                   : "a peripheral lb that the RTL did not extend is reported");
+  }
+  // Counter reads: first at most the cycle count, then monotonic and bounded by the cycles
+  struct Case {
+    uint64_t cycle;
+    uint32_t value;
+    bool ok;
+    const char* what;
+  };
+  const Case cases[] = {
+      {100, 1000, false, "a first mcycle read above the cycle count is reported"},
+      {100, 90, true, "a first mcycle read within the cycle count"},
+  };
+  for (const Case& k : cases) {
+    Expect(init(), "init " + elf);
+    Rec(pc(0), prog[0], 10, 0x40000000);
+    ib_model_bus_word(0x00008000u);
+    Rec(pc(1), prog[1], 11, 0xffffff80u, true, false, 0x40000001);
+    ib_model_cycle(k.cycle);
+    Expect((Rec(pc(2), prog[2], 12, k.value) == 0) == k.ok, k.what);
+  }
+  const Case second[] = {
+      {110, 95, true, "a second mcycle read within the cycles since the first"},
+      {110, 80, false, "an mcycle read below the previous one is reported"},
+      {110, 300, false, "an mcycle read beyond the cycles since the previous one is reported"},
+  };
+  for (const Case& k : second) {
+    Expect(init(), "init " + elf);
+    Rec(pc(0), prog[0], 10, 0x40000000);
+    ib_model_bus_word(0x00008000u);
+    Rec(pc(1), prog[1], 11, 0xffffff80u, true, false, 0x40000001);
+    ib_model_cycle(100);
+    Rec(pc(2), prog[2], 12, 90);
+    ib_model_cycle(k.cycle);
+    Expect((Rec(pc(3), prog[3], 13, k.value) == 0) == k.ok, k.what);
+  }
+  Expect(init(), "init " + elf);
+  Rec(pc(0), prog[0], 10, 0x40000000);
+  ib_model_bus_word(0x00008000u);
+  Rec(pc(1), prog[1], 11, 0xffffff80u, true, false, 0x40000001);
+  ib_model_cycle(100);
+  Rec(pc(2), prog[2], 12, 90);
+  ib_model_cycle(105);
+  Rec(pc(3), prog[3], 13, 95);
+  ib_model_cycle(106);
+  Expect(Rec(pc(4), prog[4], 14, 1) != 0, "an mcycleh read above the bound is reported");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1050,6 +1119,7 @@ int main(int argc, char** argv) {
   CheckPoisonAndNmi();
   CheckDpiExternal(scratch);
   CheckRetireExt(scratch);
+  CheckBusWordAndCounters(scratch);
   std::printf("%s model_selftest\n", g_failures == 0 ? "PASS" : "FAIL");
   return g_failures == 0 ? 0 : 1;
 }
