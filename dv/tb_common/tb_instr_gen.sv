@@ -18,6 +18,9 @@ module tb_instr_gen;
 
   `include "ib_instr_gen_enc.sv"
   `include "ib_instr_gen_cfg.sv"
+  `include "ib_instr_gen_base.sv"
+  `include "ib_instr_gen_ops.sv"
+  `include "ib_instr_gen_flow.sv"
   `include "ib_instr_gen.sv"
   `include "ib_cov_retire.sv"
 
