@@ -164,15 +164,21 @@ other blocks) under DMA
 Random instruction streams of both  ``random_<mix>_<seed>``:  model, spike, self, sva; the
 slots: alu (short hazard distances) alu, branchy, mem,        test also fails on a split that
 branchy (25-30 % control transfers, memdma, muldiv, traps,    no pairing rule explains, a pair
-70-100 % compressed), mem (loads,   any; seeds 1 and 2        the rules forbid, or an operand
-stores, AMOs, LR/SC aliasing, ITCM                            select that is not one-hot
-loads, peripheral accesses), memdma
-(mem with host DMA), muldiv (zero
-divisors, INT_MIN / -1), traps
-(misaligned, illegal, ecall,
+70-100 % compressed), mem (loads,   any; seeds 1 to 4 (memdma the rules forbid, or an operand
+stores, AMOs, LR/SC aliasing, a     offsets its seed, so it   select that is not one-hot
+base register set in the item with  runs programs of its own)
+loads overlapping a store through
+x8 and through it, ITCM loads,
+peripheral accesses and loads of
+peripheral words just written),
+memdma (mem with host DMA), muldiv
+(zero divisors, INT_MIN / -1),
+traps (misaligned, illegal, ecall,
 ebreak, access faults, fences,
 code written at run time and
-fence.i), any (every knob drawn)
+fence.i), any (every knob drawn);
+bounded loops close with a backward
+branch in every mix
 Debug port idle (module not built)  ``apb_idle``              apb, model, self
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle (not built)      every test                idle
@@ -183,7 +189,10 @@ register regions, of ``cbo.*``, the PMP, Smrnmi, ``time`` and ``mseccfg``. The R
 tree has none of them (an access to those regions faults, ``doc/known-issues.rst``), so the
 test bench runs the model with all of them off (``ib_tb_cfg``, ``ib_model_configure``) and a
 test that used them would only show the faults. The model's rules for them are checked by
-``ib_model_selftest`` (``doc/model.rst``); the tests join the suite with their units.
+``ib_model_selftest`` (``doc/model.rst``); the tests join the suite with their units. The
+random generator's accesses to Memory and Uncached memory (knob ``w_axi_mem``,
+``+knob_w_axi_mem=<n>``) stay off in every mix until the D-cache and its uncached path are
+built: until then each of them is an access fault.
 
 Measurements (``make bench``)
 -----------------------------

@@ -130,6 +130,12 @@ Classes
 ``ib_bench_stats``
    The figures of ``make bench`` from the window's retire timestamps (definitions in
    ``doc/testplan.rst``).
+``ib_instr_gen_cfg``, ``ib_instr_gen_base``, ``ib_instr_gen_ops``, ``ib_instr_gen_flow``, ``ib_instr_gen``
+   The random instruction-stream generator of ``ib_test_random``: the knobs (one
+   ``randomize()`` per program), then a class hierarchy of one file each: state and
+   emission, the instruction classes, the control transfers, and the program (prologue,
+   body of items and bounded loops, epilogue, trap handler, layout, ELF and assembler
+   output).
 ``ib_env``
    Builds the agents, resets the DUT (each reset released at a random point of the period),
    loads the program into the model and through the slave port while the core is held, reads

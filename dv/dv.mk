@@ -52,10 +52,10 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
 # <mix> (alu, branchy, mem, memdma: mem with host DMA, muldiv, traps, any) on a fixed generator
-# seed.
-TESTS_RANDOM := random_alu_1 random_alu_2 random_branchy_1 random_branchy_2 random_mem_1 \
-  random_mem_2 random_memdma_1 random_memdma_2 random_muldiv_1 random_muldiv_2 random_traps_1 \
-  random_traps_2 random_any_1 random_any_2
+# seed (memdma's programs differ from mem's: ib_test_random offsets its seed).
+RANDOM_MIXES := alu branchy mem memdma muldiv traps any
+RANDOM_SEEDS := 1 2 3 4
+TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   nmi_wfi nmi_fault_store \
   $(TESTS_RANDOM) \

@@ -11,10 +11,14 @@
 // jump, a short body that leaves x1 alone, jalr x0 0(x1)). A forward transfer never lands
 // inside a loop it is not part of. Loads and stores use base x8 inside the scratch region,
 // aligned except a few deliberate misaligned ones that trap; items of several instructions add
-// atomics and LR/SC there, ITCM loads, peripheral-port accesses, traps (illegal encodings,
-// ecall, ebreak, access faults), fences and code written at run time (cfg weights). Reserved
-// registers: x8 (base), x9 (loop counter), x30 and x31 (trap handler and epilogue); nothing
-// else writes them.
+// accesses through a base register set in the item with loads that overlap a store (address
+// hazards between memory operations), atomics and LR/SC there, ITCM loads, peripheral-port
+// accesses (a load of a word just written among them), accesses to Memory and Uncached memory
+// (off by default), traps (illegal encodings, ecall, ebreak, access faults), fences and code
+// written at run time (cfg weights). Reserved registers: x8 (base), x9 (loop counter), x30 and
+// x31 (trap handler and epilogue); nothing else writes them. The class hierarchy, one file
+// each: ib_instr_gen_base (state, helpers, emission), ib_instr_gen_ops (instruction classes),
+// ib_instr_gen_flow (control transfers), ib_instr_gen (program structure, layout, output).
 // Results: halfwords (the program), get_words(), write_hex(), write_asm() (".insn" lines for
 // the GNU assembler) and the expected mnemonic of each instruction (check_disassembly()).
 class ib_instr_gen extends ib_instr_gen_flow;
@@ -92,14 +96,14 @@ class ib_instr_gen extends ib_instr_gen_flow;
 
   protected function void gen_body();
     int unsigned ctrl_w[2];
-    int unsigned cls_w[14];
+    int unsigned cls_w[16];
     int unsigned loop_left = 0;
     int          loop_body_first = 0;
     int unsigned n_start;
     ctrl_w = '{cfg.w_branch, cfg.w_jump};
     cls_w = '{cfg.w_alu, cfg.w_bitmanip, cfg.w_zicond, cfg.w_mul, cfg.w_div, cfg.w_load,
               cfg.w_store, cfg.w_csr, cfg.w_trap, cfg.w_fence, cfg.w_amo, cfg.w_itcm_load,
-              cfg.w_periph, cfg.w_smc};
+              cfg.w_periph, cfg.w_smc, cfg.w_mem_hazard, cfg.w_axi_mem};
     n_start = instrs.size();
     cur_region = -1;
     // The last loop is closed even when the instruction count is reached inside it.
@@ -141,7 +145,9 @@ class ib_instr_gen extends ib_instr_gen_flow;
           10: gen_amo();
           11: gen_itcm_load();
           12: gen_periph();
-          default: gen_smc();
+          13: gen_smc();
+          14: gen_mem_hazard();
+          default: gen_axi_mem();
         endcase
       end
       if (loop_left != 0) begin

@@ -11,8 +11,12 @@
 // with randomize() with { ... } or set it after randomize(). Six weights are not drawn and
 // default to zero (set them after randomize()): w_trap (illegal encodings, ecall, ebreak, all
 // taken by the program's trap handler), w_fence (fence, fence.i), w_amo (AMOs, LR/SC),
-// w_itcm_load (loads from the ITCM), w_periph (peripheral-port loads and stores) and w_smc
-// (an instruction written into the ITCM, fence.i, then executed).
+// w_itcm_load (loads from the ITCM), w_periph (peripheral-port loads and stores, a load of a
+// word just written among them), w_smc (an instruction written into the ITCM, fence.i, then
+// executed), w_mem_hazard (a base register set in the item, a store through it and loads of
+// the same bytes through x8 and through it) and w_axi_mem (loads and stores in Memory and
+// Uncached memory over the AXI data master; keep it at 0 until the D-cache and its uncached
+// path are built: the accesses fault until then).
 class ib_instr_gen_cfg;
   // ---------------------------------------------------------------- instruction mix
   rand int unsigned w_alu;             // relative weights of the non-control classes
@@ -29,6 +33,8 @@ class ib_instr_gen_cfg;
   int unsigned      w_itcm_load;       // loads from the ITCM (not drawn)
   int unsigned      w_periph;          // peripheral-port loads and stores (not drawn)
   int unsigned      w_smc;             // code written at run time (not drawn)
+  int unsigned      w_mem_hazard;      // store and loads of the same bytes, two bases (not drawn)
+  int unsigned      w_axi_mem;         // Memory and Uncached memory accesses (not drawn, off)
   rand int unsigned branch_density_pct;  // instructions that transfer control, %
   rand int unsigned w_branch;          // of those: conditional branches
   rand int unsigned w_jump;            // of those: jal, jalr, calls with returns
@@ -111,6 +117,8 @@ class ib_instr_gen_cfg;
     w_itcm_load = 0;
     w_periph = 0;
     w_smc = 0;
+    w_mem_hazard = 0;
+    w_axi_mem = 0;
     tohost_offset = tohost - dtcm_base_addr;
     mem_base = dtcm_base + 32'h100;
   endfunction
@@ -127,7 +135,8 @@ class ib_instr_gen_cfg;
     return $sformatf(
       {
         "mix alu %0d bitmanip %0d zicond %0d mul %0d div %0d load %0d store %0d",
-        " csr %0d trap %0d fence %0d amo %0d itcm load %0d periph %0d smc %0d;",
+        " csr %0d trap %0d fence %0d amo %0d itcm load %0d periph %0d smc %0d",
+        " mem hazard %0d axi mem %0d;",
         " control %0d%% (branch %0d jump %0d, skip <= %0d); hazards",
         " %0d%% (%0d/%0d/%0d/%0d); rvc %0d%%; region 0x%08h +%0d stride %0d,",
         " misaligned %0d%%; div special %0d%%; loops %0d%% x%0d; %0d instrs"
@@ -146,6 +155,8 @@ class ib_instr_gen_cfg;
       w_itcm_load,
       w_periph,
       w_smc,
+      w_mem_hazard,
+      w_axi_mem,
       branch_density_pct,
       w_branch,
       w_jump,

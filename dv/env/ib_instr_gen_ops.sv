@@ -349,8 +349,78 @@ class ib_instr_gen_ops extends ib_instr_gen_base;
     emit32(ib_instr_gen_enc::i_type(12'(off), rt, f3s[k], rd, ib_riscv_pkg::OPC_LOAD), mn[k], rd);
   endfunction
 
+  // Two accesses through different base registers to overlapping bytes of the scratch region:
+  // the item sets a base register rb = x8 + an aligned offset, stores through rb, then loads
+  // bytes that overlap the store (all of them or part) through x8 and through rb, with up to
+  // one spacer between (it does not write rb). Aligned, so nothing traps.
+  protected function void gen_mem_hazard();
+    automatic string smn[3] = '{"sb", "sh", "sw"};
+    automatic string lmn[5] = '{"lb", "lh", "lw", "lbu", "lhu"};
+    automatic logic [2:0] lf3s[5] = '{3'b000, 3'b001, 3'b010, 3'b100, 3'b101};
+    automatic int unsigned lsizes[5] = '{1, 2, 4, 1, 2};
+    reg_t rb;
+    reg_t rd;
+    int unsigned base_off;
+    int unsigned ss;
+    int unsigned soff;
+    int unsigned k;
+    int unsigned loff;
+    if (cfg.mem_region_bytes < 8) return;
+    rb = pick_dest(1'b0);
+    base_off = ($urandom % (cfg.mem_region_bytes - 4)) & ~32'h3;
+    emit_op_imm(12'(base_off), ib_riscv_pkg::F3_ADD, "addi", rb, RegBase);
+    ss = $urandom % 3;
+    soff = ($urandom % 4) & ~((1 << ss) - 1);
+    emit32(ib_instr_gen_enc::s_type(12'(soff), pick_src(1'b0), rb, 3'(ss), ib_riscv_pkg::OPC_STORE),
+           smn[ss], 5'd0);
+    forbid_rd = rb;
+    if ($urandom % 2 == 0) gen_spacer();
+    // A load through x8 that overlaps the stored bytes (the same word, any size and lane).
+    k = $urandom % 5;
+    loff = base_off + (($urandom % 4) & ~(lsizes[k] - 1));
+    rd = pick_dest(1'b0);
+    emit32(ib_instr_gen_enc::i_type(12'(loff), RegBase, lf3s[k], rd, ib_riscv_pkg::OPC_LOAD),
+           lmn[k], rd);
+    // And one through rb, which may be the last use of rb.
+    forbid_rd = 5'd0;
+    k = $urandom % 5;
+    loff = ($urandom % 4) & ~(lsizes[k] - 1);
+    rd = pick_dest(1'b0);
+    emit32(ib_instr_gen_enc::i_type(12'(loff), rb, lf3s[k], rd, ib_riscv_pkg::OPC_LOAD), lmn[k],
+           rd);
+  endfunction
+
+  // A load or store in Memory or Uncached memory over the AXI data master, inside the first
+  // AxiScratchBytes of the region (lui of the region base into the item's own register first).
+  protected function void gen_axi_mem();
+    automatic string lmn[5] = '{"lb", "lh", "lw", "lbu", "lhu"};
+    automatic logic [2:0] lf3s[5] = '{3'b000, 3'b001, 3'b010, 3'b100, 3'b101};
+    automatic int unsigned lsizes[5] = '{1, 2, 4, 1, 2};
+    automatic string smn[3] = '{"sb", "sh", "sw"};
+    reg_t rt = pick_dest(1'b0);
+    reg_t rd;
+    int unsigned k;
+    int unsigned off;
+    bit [31:0] region;
+    region = ($urandom % 2 == 0) ? MemBase : UncachedBase;
+    emit32(ib_instr_gen_enc::u_type(region[31:12], rt, ib_riscv_pkg::OPC_LUI), "lui", rt);
+    if ($urandom % 2 == 0) begin
+      k = $urandom % 5;
+      off = ($urandom % AxiScratchBytes) & ~(lsizes[k] - 1);
+      do rd = pick_dest(1'b0); while (rd == rt);
+      emit32(ib_instr_gen_enc::i_type(12'(off), rt, lf3s[k], rd, ib_riscv_pkg::OPC_LOAD), lmn[k],
+             rd);
+    end else begin
+      k = $urandom % 3;
+      off = ($urandom % AxiScratchBytes) & ~((1 << k) - 1);
+      emit32(ib_instr_gen_enc::s_type(12'(off), pick_src(1'b0), rt, 3'(k), ib_riscv_pkg::OPC_STORE),
+             smn[k], 5'd0);
+    end
+  endfunction
+
   // A load or store on the peripheral port, in the read-back words at PeriphScratch (lui of
-  // the window base into the item's own address register first).
+  // the window base into the item's own address register first); one in three is a store
+  // followed by a load of the word it wrote, which the peripheral agent reads back.
   protected function void gen_periph();
     automatic string lmn[5] = '{"lb", "lh", "lw", "lbu", "lhu"};
     automatic logic [2:0] lf3s[5] = '{3'b000, 3'b001, 3'b010, 3'b100, 3'b101};
@@ -361,7 +431,17 @@ class ib_instr_gen_ops extends ib_instr_gen_base;
     int unsigned k;
     int unsigned off;
     emit32(ib_instr_gen_enc::u_type(PeriphBase[31:12], rt, ib_riscv_pkg::OPC_LUI), "lui", rt);
-    if ($urandom % 2 == 0) begin
+    pick = $urandom % 3;
+    if (pick == 2) begin
+      k = $urandom % 3;
+      off = PeriphScratch + (($urandom % PeriphScratchBytes) & ~32'h3);
+      emit32(ib_instr_gen_enc::s_type(12'(off), pick_src(1'b0), rt, 3'(k), ib_riscv_pkg::OPC_STORE),
+             smn[k], 5'd0);
+      k = $urandom % 5;
+      do rd = pick_dest(1'b0); while (rd == rt);
+      emit32(ib_instr_gen_enc::i_type(12'(off), rt, lf3s[k], rd, ib_riscv_pkg::OPC_LOAD), lmn[k],
+             rd);
+    end else if (pick == 0) begin
       k = $urandom % 5;
       off = PeriphScratch + (($urandom % PeriphScratchBytes) & ~(lsizes[k] - 1));
       do rd = pick_dest(1'b0); while (rd == rt);

@@ -3,7 +3,8 @@
 //
 // Plusargs: +mix=<alu|branchy|mem|memdma|muldiv|traps|any> (knob set, default any; memdma is
 // mem with DMA), +dma (continuous host DMA into the DMA window at the top of DTCM), +seed=<n>
-// (generator seed, default 1), +instrs=<n> (static body size, default 3000, 1400 for an ITCM
+// (generator seed, default 1; memdma adds 1000 so that it does not repeat mem's program),
+// +instrs=<n> (static body size, default 3000, 1400 for an ITCM
 // below 32 KiB), +knob_<name>=<n> (sets one knob of ib_instr_gen_cfg after the mix is drawn,
 // e.g. +knob_rvc_pct=100), +random_out=<prefix> (<prefix>.elf: the image the model and the
 // loader read; <prefix>.S: the same program as ".insn" lines with a .tohost section for the GNU
@@ -42,10 +43,17 @@ class ib_test_random extends ib_test_base;
   // ---------------------------------------------------------------------------------------------
   // Knobs
   // ---------------------------------------------------------------------------------------------
+  // The generator seed: +seed, made distinct for memdma, whose knobs are those of mem, so that
+  // random_memdma_N and random_mem_N run different programs.
+  localparam int unsigned MemdmaSeedOffset = 1000;
+  function int unsigned gen_seed();
+    return (mix == "memdma") ? seed + MemdmaSeedOffset : seed;
+  endfunction
+
   // Draws the knob set of the mix; returns 0 for an unknown mix or a failed randomize().
   function bit draw_knobs();
     int ok;
-    gen_cfg.srandom(seed);
+    gen_cfg.srandom(gen_seed());
     case (mix)
       "alu": begin  // ALU-heavy, short hazard distances, few branches
         ok = gen_cfg.randomize() with {
@@ -96,6 +104,7 @@ class ib_test_random extends ib_test_base;
         gen_cfg.w_amo = 10;
         gen_cfg.w_itcm_load = 5;
         gen_cfg.w_periph = 5;
+        gen_cfg.w_mem_hazard = 10;
       end
       "muldiv": begin  // multiply and divide with dependent operands and special divisions
         ok = gen_cfg.randomize() with {
@@ -130,6 +139,7 @@ class ib_test_random extends ib_test_base;
         gen_cfg.w_itcm_load = $urandom % 6;
         gen_cfg.w_periph = $urandom % 6;
         gen_cfg.w_smc = $urandom % 3;
+        gen_cfg.w_mem_hazard = $urandom % 6;
       end
       default: begin
         fail($sformatf("unknown mix +mix=%s (alu, branchy, mem, memdma, muldiv, traps, any)", mix));
@@ -160,6 +170,8 @@ class ib_test_random extends ib_test_base;
     if ($value$plusargs("knob_w_itcm_load=%d", v)) gen_cfg.w_itcm_load = v;
     if ($value$plusargs("knob_w_periph=%d", v)) gen_cfg.w_periph = v;
     if ($value$plusargs("knob_w_smc=%d", v)) gen_cfg.w_smc = v;
+    if ($value$plusargs("knob_w_mem_hazard=%d", v)) gen_cfg.w_mem_hazard = v;
+    if ($value$plusargs("knob_w_axi_mem=%d", v)) gen_cfg.w_axi_mem = v;
     if ($value$plusargs("knob_branch_density_pct=%d", v)) gen_cfg.branch_density_pct = v;
     if ($value$plusargs("knob_w_branch=%d", v)) gen_cfg.w_branch = v;
     if ($value$plusargs("knob_w_jump=%d", v)) gen_cfg.w_jump = v;
@@ -254,7 +266,7 @@ class ib_test_random extends ib_test_base;
     gen_cfg = new(ib_tb_cfg::DtcmBase, cfg.dma_base - ib_tb_cfg::DtcmBase, cfg.tohost_addr, instrs);
     // The knobs (randomize() and $urandom) and the stream ($urandom) come from the generator
     // seed alone.
-    void'($urandom(seed));
+    void'($urandom(gen_seed()));
     if (!draw_knobs()) return 1'b0;
     gen = new(gen_cfg, cfg.boot_addr);
     gen.build();
