@@ -75,9 +75,11 @@ Weaknesses found by tests, probes or reading
   load, and it has no cache state, so a ``cbo.inval`` that drops dirty data is not modelled
   (``doc/model.rst``).
 * The AXI memory agents of both masters, their error injection (SLVERR, DECERR, a missing or
-  late response) and the AXI4 protocol checker have run on idle ports only: no cache is built,
-  so no test drives traffic through them yet. A Device load takes the RTL's value in the
-  model; the data agent's register space is not yet the expected-value source.
+  late response) and the AXI4 protocol checker see idle ports in every top-level test: no
+  cache is built. Their own bench (``tb_axi_mem``) drives them from a small master; the
+  WRAP and FIXED write paths, the instruction agent's read-only mode and a 32-bit port are not
+  covered there. A Device load takes the RTL's value in the model; the data agent's register
+  space is not yet the expected-value source.
 * A host read is compared with the model only for words that no host write and no core store
   may have changed while it was in flight; the raced words are skipped, not checked.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM

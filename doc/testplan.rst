@@ -47,7 +47,8 @@ memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of
            where no write or store raced them (``dv/env/ib_mem_compare.sv``,
            ``ib_axi_master_agent``); every top-level test (``reset_traffic``: the image only)
 axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, every cycle
-           (idle ports in this tree)
+           (idle ports in this tree); the agent and the checker themselves are tested by
+           ``tb_axi_mem`` (``dv/tb_env``), planted violations included
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)

@@ -71,8 +71,11 @@ Classes
    collector's timeout) or answer after exactly ``latency`` cycles. A burst that answers an
    error writes nothing. Traffic is expected only once the unit behind the master is built
    (the model's ``mem``, ``uncached`` and ``device`` settings); before that any request is an
-   error. In this tree the caches are not built, so both agents see no traffic: their burst
-   handling, the injection and the checker below have run on idle ports only.
+   error. In this tree the caches are not built, so both agents see no traffic at the top
+   level; ``dv/tb_env/tb_axi_mem.sv`` (``build/test/env/tb_axi_mem.result``, part of ``make
+   test``) drives one agent from a small master: INCR and WRAP read data, RLAST, reordering
+   across IDs with order kept per ID, a write with strobes, each injected error, no error on
+   legal traffic, and four planted rule violations that the checker must report.
 ``ib_axi_checker``
    The AXI4 rules visible on the DUT's side of a master port, every cycle: no VALID in reset
    and none unknown, VALID held with a stable payload until READY on AR, AW and W, AxBURST not
@@ -182,10 +185,15 @@ Command                                           Does
 ``make bench``                                    the seven measured figures with pass or miss
 ``COVERAGE=1``                                    builds with ``--coverage-user`` and writes a
                                                   coverage file per run
+``TB_RETIRE_PRIV_CSR=1``                          builds the checker for a retire record with
+                                                  ``priv``, ``csr_we``, ``csr_addr`` and
+                                                  ``csr_wdata`` (not this tree's)
 ================================================= ============================================
 
 Plusargs: ``+test=`` (prog, dma, reset, apb_idle, nmi, ecc, lrsc_dma, random), ``+elf=``,
 ``+tohost=``, ``+trace=``, ``+timeout=``, ``+bench=``, ``+bench_pc=``, ``+dma_base=``,
 ``+dma_bytes=``, ``+dma_partial_pct=``, ``+nmi_latency``, ``+nmi_wake_max=``,
-``+no_backpressure``, ``+verbose``, ``+name=``; Verilator's ``+verilator+seed+N`` and
+``+no_backpressure``, ``+verbose``, ``+name=``, ``+model_<key>=<hex>`` (a reference-model
+setting, ``doc/model.rst``), ``+no_compare_cached`` (the end-of-test comparison leaves Memory
+out); Verilator's ``+verilator+seed+N`` and
 ``+verilator+rand+reset+2``.

@@ -15,6 +15,8 @@ SPIKE ?= $(BUILD)/venv/bin/spike
 DTC ?= dtc
 PYTHON ?= python3
 
+-include dv/tb_env/tb_env.mk
+
 # ------------------------------------------------------------------------------------------------
 # Harness: one Verilator build per configuration, each in its own folder
 # ------------------------------------------------------------------------------------------------

@@ -16,6 +16,7 @@ class ib_axi_checker;
   int unsigned     errors;
   string           first_error;
   longint unsigned bursts_checked;
+  string           messages[$];  // every rule broken, in order
 
   // Request channels: valid without ready in the previous cycle, and the payload then
   bit              ar_pending;
@@ -55,6 +56,7 @@ class ib_axi_checker;
   endfunction
 
   function void error(string msg);
+    messages.push_back(msg);
     errors++;
     if (errors == 1) first_error = $sformatf("%s: AXI4 rule: %s", name, msg);
     $display("[%0t] %s: ERROR AXI4 rule: %s", $time, name, msg);
