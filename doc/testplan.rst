@@ -38,8 +38,9 @@ axi        slave-port responses: BRESP/RRESP as the specification requires (OKAY
            the program load read back
 periph     peripheral-port protocol: no read and write in one cycle, word-aligned addresses in
            the window, byte enables on writes; read data sampled in the cycle after the request
-store      every write of the core into ITCM and DTCM (the LSU's TCM data ports) against the
-           retired stores, SCs and AMO writes: word address, byte enables, data, program order
+store      every write of the core into ITCM and DTCM (the LSU's TCM data ports) and onto the
+           peripheral port against the retired stores, SCs and AMO writes: word address, byte
+           enables, data, program order
            (``dv/env/ib_store_monitor.sv``); every top-level test
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
 memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of the AXI

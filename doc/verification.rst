@@ -117,8 +117,9 @@ Classes
    measurement window (stores to 0x4000_0F00..0F08, ``sw/ib_drv.h``).
 ``ib_store_monitor``
    Every write of the core into ITCM or DTCM (the handshakes of the LSU's data port of each
-   TCM) against the retired writes that the checker accepted from the model (stores,
-   successful SCs, AMO writes), in program order per TCM: word address, byte enables and the
+   TCM) and onto the peripheral port (as the peripheral agent took it) against the retired
+   writes that the checker accepted from the model (stores, successful SCs, AMO writes), in
+   program order per port: word address, byte enables and the
    data in the enabled lanes. A store drains after it retires, an SC or AMO writes just before
    it does; the two streams are matched in either order. An unexplained or differing write
    fails the test at once; at the end at most four retired stores (the largest store buffer)

@@ -54,6 +54,7 @@ class ib_env;
     scoreboard.store_mon = store_mon;
     host.store_mon = store_mon;
     scoreboard.periph = periph;
+    periph.store_mon = store_mon;
     start_cycle = 0;
     load_error = "";
     fault_error = "";

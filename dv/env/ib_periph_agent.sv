@@ -24,6 +24,7 @@ class ib_periph_agent extends ib_agent_base;
   int unsigned     reset_cycles;    // consecutive edges in reset
   longint unsigned reads;
   longint unsigned writes;
+  ib_store_monitor store_mon;       // gets every write (set by ib_env)
   // Reads answered and not yet claimed by a retired load (take_read)
   bit [31:0]       read_addr_q[$];
   bit [31:0]       read_data_q[$];
@@ -37,6 +38,7 @@ class ib_periph_agent extends ib_agent_base;
     console_line = "";
     reads = 0;
     writes = 0;
+    store_mon = null;
   endfunction
 
   function bit [31:0] read_word(bit [31:0] addr);
@@ -144,6 +146,7 @@ class ib_periph_agent extends ib_agent_base;
       if (wr) begin
         writes++;
         write_word(addr, vif.cb.be, vif.cb.wdata);
+        if (store_mon != null) store_mon.observe_periph(addr, vif.cb.be, vif.cb.wdata);
       end
     end
   endtask

@@ -1,8 +1,9 @@
-// ib_store_monitor: the writes of the load-store unit into the TCMs against the stores that
-// retired. Every retired write into ITCM or DTCM (a store, a successful SC, the write of an
-// AMO), as the checker accepted it from the model, is expected on the core's data port of its
-// TCM with the same word address, byte enables and data in the enabled lanes, in program order
-// per TCM. A store drains after it retires; an SC or AMO writes before its record reaches the
+// ib_store_monitor: the writes of the load-store unit into the TCMs and onto the peripheral
+// port against the stores that retired. Every retired write into ITCM or DTCM (a store, a
+// successful SC, the write of an AMO) or into the peripheral window, as the checker accepted
+// it from the model, is expected on the core's data port of its TCM, or as a write of the
+// peripheral port (reported by the peripheral agent), with the same word address, byte
+// enables and data in the enabled lanes, in program order per port. A store drains after it retires; an SC or AMO writes before its record reaches the
 // retire port, so the two streams are matched in whichever order they come. A write that no
 // retired store explains, or one that differs, fails the test; so does a retired store still
 // missing at the end beyond the ones the store buffer may still hold. A core reset clears both
@@ -18,14 +19,17 @@ class ib_store_monitor;
   string              fail_msg;
   longint unsigned    matched;
 
-  // Per TCM (0 ITCM, 1 DTCM): retired writes not yet seen on the port, and port writes whose
-  // record has not retired yet. Each entry: word address, byte enables, data.
-  bit [31:0]          exp_addr[2][$];
-  bit [3:0]           exp_be[2][$];
-  bit [31:0]          exp_data[2][$];
-  bit [31:0]          obs_addr[2][$];
-  bit [3:0]           obs_be[2][$];
-  bit [31:0]          obs_data[2][$];
+  // Per port (0 ITCM, 1 DTCM, 2 peripheral): retired writes not yet seen on the port, and port
+  // writes whose record has not retired yet. Each entry: word address, byte enables, data.
+  localparam int unsigned Ports = 3;
+  localparam bit [31:0] PeriphBase = 32'h4000_0000;
+  localparam bit [31:0] PeriphBytes = 32'h0100_0000;
+  bit [31:0]          exp_addr[Ports][$];
+  bit [3:0]           exp_be[Ports][$];
+  bit [31:0]          exp_data[Ports][$];
+  bit [31:0]          obs_addr[Ports][$];
+  bit [3:0]           obs_be[Ports][$];
+  bit [31:0]          obs_data[Ports][$];
   // When each TCM word was last written by a retired store (for the host's read checks)
   realtime            last_store_time[bit [31:0]];
 
@@ -38,7 +42,7 @@ class ib_store_monitor;
   endfunction
 
   function void clear();
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < Ports; t++) begin
       exp_addr[t].delete();
       exp_be[t].delete();
       exp_data[t].delete();
@@ -54,6 +58,10 @@ class ib_store_monitor;
       fail_msg = msg;
       $display("[%0t] store monitor: ERROR %s", $time, msg);
     end
+  endfunction
+
+  function string port_name(int t);
+    return t == 0 ? "ITCM" : t == 1 ? "DTCM" : "peripheral";
   endfunction
 
   function bit [31:0] lane_mask(bit [3:0] be);
@@ -80,7 +88,9 @@ class ib_store_monitor;
       if (ea != oa || eb != ob || (ed & lane_mask(eb)) != (od & lane_mask(ob))) begin
         fail($sformatf(
              "%s write 0x%08x be 0x%0x data 0x%08x, retired store 0x%08x be 0x%0x data 0x%08x",
-             t == 0 ? "ITCM" : "DTCM",
+             port_name(
+               t
+             ),
              oa,
              ob,
              od & lane_mask(
@@ -102,6 +112,7 @@ class ib_store_monitor;
     int t;
     if (cfg.in_itcm(addr)) t = 0;
     else if (cfg.in_dtcm(addr)) t = 1;
+    else if (addr - PeriphBase < PeriphBytes) t = 2;
     else return;
     exp_addr[t].push_back({addr[31:2], 2'b00});
     exp_be[t].push_back(be);
@@ -115,14 +126,23 @@ class ib_store_monitor;
   // before its record retired.
   function bit touched_since(bit [31:0] word, realtime since);
     if (last_store_time.exists(word) && last_store_time[word] >= since) return 1'b1;
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < Ports; t++) begin
       foreach (exp_addr[t][i]) if (exp_addr[t][i] == word) return 1'b1;
       foreach (obs_addr[t][i]) if (obs_addr[t][i] == word) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  // Called by the environment at every core clock edge: the write handshakes of both ports.
+  // A write the peripheral agent took from the peripheral port.
+  function void observe_periph(bit [31:0] addr, bit [3:0] be, bit [31:0] data);
+    obs_addr[2].push_back({addr[31:2], 2'b00});
+    obs_be[2].push_back(be);
+    obs_data[2].push_back(data);
+    match(2);
+  endfunction
+
+  // Called by the environment at every core clock edge: the write handshakes of both TCM
+  // ports.
   function void sample ();
     if (!vif.cb.core_rst_n) begin
       clear();
@@ -142,11 +162,13 @@ class ib_store_monitor;
     end
     // An SC or AMO writes at most a few cycles before it retires; more port writes ahead of
     // the retired stores than the pipeline holds is a write that no store explains.
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < Ports; t++) begin
       if (obs_addr[t].size() > 2) begin
         fail($sformatf(
              "%s write 0x%08x be 0x%0x with no retired store",
-             t == 0 ? "ITCM" : "DTCM",
+             port_name(
+               t
+             ),
              obs_addr[t][0],
              obs_be[t][0]
              ));
@@ -160,11 +182,13 @@ class ib_store_monitor;
   // The end of the test: nothing unexplained written, at most MaxBuffered stores not drained.
   function string end_error();
     if (failed) return fail_msg;
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < Ports; t++) begin
       if (obs_addr[t].size() != 0) begin
         return $sformatf(
           "%s write 0x%08x be 0x%0x with no retired store at the end of the test",
-          t == 0 ? "ITCM" : "DTCM",
+          port_name(
+            t
+          ),
           obs_addr[t][0],
           obs_be[t][0]
         );
@@ -173,7 +197,9 @@ class ib_store_monitor;
         return $sformatf(
           "%0d retired %s stores never written (first 0x%08x be 0x%0x)",
           exp_addr[t].size(),
-          t == 0 ? "ITCM" : "DTCM",
+          port_name(
+            t
+          ),
           exp_addr[t][0],
           exp_be[t][0]
         );
