@@ -139,6 +139,20 @@ Weaknesses found by tests, probes or reading
 * An interrupt that arrives while an exception handler runs with ``mstatus.MIE`` = 0 waits for
   its ``mret`` (as the privileged specification has it); ``irq_latency`` measures entries from
   the main line and from a running controller handler only.
+* The reference model's Memory, Uncached memory, Device and core-local register regions,
+  Zicbom, PMP, Smrnmi, ``time`` and ``mseccfg`` are checked by the model's self-test only: the
+  RTL has none of them yet, so every top-level run keeps them off in the model
+  (``doc/testplan.rst``). The model's core-local registers take the RTL's value on every
+  load, and it has no cache state, so a ``cbo.inval`` that drops dirty data is not modelled
+  (``doc/model.rst``).
+* The AXI memory agents of both masters, their error injection (SLVERR, DECERR, a missing or
+  late response) and the AXI4 protocol checker see idle ports in every top-level test: no
+  cache is built. Their own bench (``tb_axi_mem``) drives them from a small master; the
+  WRAP and FIXED write paths, the instruction agent's read-only mode and a 32-bit port are not
+  covered there. A Device load takes the RTL's value in the model; the data agent's register
+  space is not yet the expected-value source.
+* A host read is compared with the model only for words that no host write and no core store
+  may have changed while it was in flight; the raced words are skipped, not checked.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

@@ -27,7 +27,8 @@ Checks
 Check      What it compares
 ========== ===================================================================================
 model      each retirement (PC, instruction, destination and value, memory effect, trap cause
-           and mtval) against the reference model; the first mismatch ends the test
+           and mtval; privilege and CSR write where the record carries them, not in this
+           tree) against the reference model; the first mismatch ends the test
 self       the program's own checks; a failed check ends the test with its code
 spike      the RTL retire trace (``+trace``) against Spike's ``--log-commits`` trace of the same
            ELF (``dv/scripts/spike_compare.py``: PC, instruction, register write, store address
@@ -39,13 +40,27 @@ periph     peripheral-port protocol: no read and write in one cycle, word-aligne
            the window, byte enables on writes; read data sampled in the cycle ``ready`` is
            high; a request held unchanged through its wait states and gone in its answer
            cycle; one load-store error event for each store answered with ``err``, none else
+store      every write of the core into ITCM and DTCM (the LSU's TCM data ports) and onto the
+           peripheral port against the retired stores, SCs and AMO writes: word address, byte
+           enables, data, program order
+           (``dv/env/ib_store_monitor.sv``); every top-level test
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
-idle       the AXI masters issue no request (no cache is built); ``fault_o`` rises only after
-           a TCM error event, ``fault_fatal_o`` and ``safe_state_o`` stay low
+memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of the AXI
+           memory image against the model's memory; host DMA reads against the model's memory
+           where no write or store raced them (``dv/env/ib_mem_compare.sv``,
+           ``ib_axi_master_agent``); every top-level test (``reset_traffic``: the image only)
+axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, every cycle;
+           the agent and the checker themselves are tested by ``tb_axi_mem`` (``dv/tb_env``),
+           planted violations included
+idle       ``fault_o`` rises only after a TCM error event, ``fault_fatal_o`` and
+           ``safe_state_o`` stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
 irq        every interrupt request of the program gives exactly one controller entry on the
            retire port, unless it asks for none (``dv/env/ib_test_irq.sv``)
+slot       a directed trap test's premise: every instruction the program names with a symbol
+           ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
+           (``ib_checker::trap_slot_error``)
 sva        the concurrent assertions of the RTL (``--assert``)
 ========== ===================================================================================
 
@@ -81,12 +96,16 @@ partial overlap), ordering, fence,
 ITCM data writes
 Peripheral port reads and writes,   ``periph_regs``,          model, self, periph, spike
 byte enables, program order         ``periph_counter``        (not periph_counter)
-Misaligned load/store traps in      ``align_traps``           model, self, spike
-either slot, compressed, precise
-Illegal instructions (16 and 32     ``illegal_instr``         model, self, spike
-bit), mtval = instruction
-ecall, ebreak, c.ebreak, mepc,      ``ecall``                 model, self, spike
-mcause, mscratch
+Misaligned load/store traps in      ``align_traps``           model, self, spike, slot (a load
+either slot, compressed, precise                              in slot 1 and in slot 0, a store
+                                                              in slot 1)
+Illegal instructions (16 and 32     ``illegal_instr``         model, self, spike, slot (slot
+bit), mtval = instruction; an                                 0: an instruction with a decode
+illegal instruction behind an ALU                             exception is serializing)
+one
+ecall, ebreak, c.ebreak, mepc,      ``ecall``                 model, self, spike, slot (slot
+mcause, mscratch; ecall behind an                             0: ecall is serializing)
+ALU instruction
 DTCM and ITCM data accesses, bank   ``tcm_access``            model, self, spike
 conflicts, access faults outside
 the TCMs and in unbuilt regions
@@ -176,19 +195,35 @@ other blocks) under DMA
 Random instruction streams of both  ``random_<mix>_<seed>``:  model, spike, self, sva; the
 slots: alu (short hazard distances) alu, branchy, mem,        test also fails on a split that
 branchy (25-30 % control transfers, memdma, muldiv, traps,    no pairing rule explains, a pair
-70-100 % compressed), mem (loads,   any; seeds 1 and 2        the rules forbid, or an operand
-stores, AMOs, LR/SC aliasing, ITCM                            select that is not one-hot
-loads, peripheral accesses), memdma
-(mem with host DMA), muldiv (zero
-divisors, INT_MIN / -1), traps
-(misaligned, illegal, ecall,
+70-100 % compressed), mem (loads,   any; seeds 1 to 4 (memdma the rules forbid, or an operand
+stores, AMOs, LR/SC aliasing, a     offsets its seed, so it   select that is not one-hot
+base register set in the item with  runs programs of its own)
+loads overlapping a store through
+x8 and through it, ITCM loads,
+peripheral accesses and loads of
+peripheral words just written),
+memdma (mem with host DMA), muldiv
+(zero divisors, INT_MIN / -1),
+traps (misaligned, illegal, ecall,
 ebreak, access faults, fences,
 code written at run time and
-fence.i), any (every knob drawn)
+fence.i), any (every knob drawn);
+bounded loops close with a backward
+branch in every mix
 Debug port idle (module not built)  ``apb_idle``              apb, model, self
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle (not built)      every test                idle
 =================================== ========================= ================================
+
+Not in the suite yet: top-level tests of the Memory, Uncached memory, Device and core-local
+register regions, of ``cbo.*``, the PMP, Smrnmi, ``time`` and ``mseccfg``. The RTL of this
+tree has none of them (an access to those regions faults, ``doc/known-issues.rst``), so the
+test bench runs the model with all of them off (``ib_tb_cfg``, ``ib_model_configure``) and a
+test that used them would only show the faults. The model's rules for them are checked by
+``ib_model_selftest`` (``doc/model.rst``); the tests join the suite with their units. The
+random generator's accesses to Memory and Uncached memory (knob ``w_axi_mem``,
+``+knob_w_axi_mem=<n>``) stay off in every mix until the D-cache and its uncached path are
+built: until then each of them is an access fault.
 
 Measurements (``make bench``)
 -----------------------------

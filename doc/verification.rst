@@ -52,23 +52,78 @@ Classes
    The host on the slave port: one thread steps the five channels each cycle with random valid
    gaps and random BREADY/RREADY; W data may lead its address. Responses are matched by ID in
    issue order and checked; completed writes are passed to the model
-   (``ib_model_mem_write``). A DMA generator keeps random bursts in flight in a window; a
+   (``ib_model_mem_write``); the DMA generator's reads are compared with the model's memory,
+   except for words that a write of the host or a store of the core may have changed while
+   the read was in flight. A DMA generator keeps random bursts in flight in a window; a
    measurement counts W beats per cycle. At a reset every burst in flight is dropped.
+``ib_mem_image``
+   The memory behind both AXI masters: Memory (0x8000_0000) and Uncached memory
+   (0xC000_0000) as one sparse byte image, shared by the instruction and the data master's
+   agents. ``ib_env`` fills it from the program's segments in those regions (segments in the
+   TCMs go through the slave port as before).
 ``ib_axi_mem_agent``
-   An AXI4 memory behind a DUT master: sparse memory, random ready and latency, responses
-   reordered across IDs and in order per ID, SLVERR by probability and DECERR by window. While
-   no cache is built, any request is an error.
+   An AXI4 memory behind a DUT master over ``ib_mem_image`` (the Device region is the data
+   agent's own register space, which reads back what was written): random ready and latency,
+   responses reordered across IDs and in order per ID, INCR, WRAP and FIXED beats at the AXI4
+   beat addresses, SLVERR by probability and DECERR by window; ``inject(base, bytes, kind,
+   count, latency)`` makes the next ``count`` bursts that touch a window answer SLVERR or
+   DECERR, never answer (that burst and every later one of its ID wait forever, for the fault
+   collector's timeout) or answer after exactly ``latency`` cycles. A burst that answers an
+   error writes nothing. Traffic is expected only once the unit behind the master is built
+   (the model's ``mem``, ``uncached`` and ``device`` settings); before that any request is an
+   error. In this tree the caches are not built, so both agents see no traffic at the top
+   level; ``dv/tb_env/tb_axi_mem.sv`` (``build/test/env/tb_axi_mem.result``, part of ``make
+   test``) drives one agent from a small master: INCR and WRAP read data, RLAST, reordering
+   across IDs with order kept per ID, a write with strobes, each injected error, no error on
+   legal traffic, and four planted rule violations that the checker must report.
+``ib_axi_checker``
+   The AXI4 rules visible on the DUT's side of a master port, every cycle: no VALID in reset
+   and none unknown, VALID held with a stable payload until READY on AR, AW and W, AxBURST not
+   reserved, AxSIZE within the bus, INCR inside a 4 KiB page, WRAP of 2, 4, 8 or 16 beats at an
+   aligned address, FIXED of at most 16 beats, at most ``AxiMaxReads`` reads outstanding; the
+   agent adds WLAST on the last beat of each burst and WSTRB inside the active lanes.
+``ib_mem_compare``
+   At the end of every top-level test (``ib_test_base::memory_check``, 64 cycles after the
+   end so that the store buffer drains, and after the test's DMA has drained): every word of
+   both TCMs, read through the SRAM backdoor and corrected for a single-bit error, against the
+   model's memory (a word the model marks as uncorrectable is skipped; any other bad codeword
+   fails); and the memory image against the model over every word either holds in Memory
+   and Uncached memory (Memory only when the program ends with its final cache flush:
+   ``+no_compare_cached`` leaves Memory out for a program that does not). A lost store or
+   write-back, or a DMA write at the wrong place, fails the test. ``reset_traffic`` compares
+   the image only: bursts cut by its reset wrote TCM bytes that the model never hears of.
 ``ib_periph_agent``
    The sequencer registers: the first 4 KiB of the window read back what was written (as on
    Spike), the console at 0x4000_0000 prints lines, a free-running counter at 0x4000_0200;
-   read data in the cycle after the request and random otherwise; protocol checks.
+   read data in the cycle after the request and random otherwise; protocol checks. Each read
+   it answers is queued; the checker hands the word to the model as the expected value of the
+   load that retires with that address (a retired peripheral load with no read on the port
+   fails the test).
 ``ib_irq_agent``, ``ib_apb_agent``
    Interrupt and NMI levels; APB4 transfers with a bounded wait for PREADY.
 ``ib_retire_monitor``, ``ib_checker``
    The monitor samples both retire slots every cycle; the checker (scoreboard) calls
-   ``ib_model_retire`` or ``ib_model_interrupt`` per record and stops at the first mismatch,
+   ``ib_model_retire`` or ``ib_model_interrupt`` per record and stops at the first mismatch;
+   built with ``TB_RETIRE_PRIV_CSR=1`` (``+define+IB_RETIRE_PRIV_CSR``, for a tree whose
+   ``ib_retire_t`` has the fields ``priv``, ``csr_we``, ``csr_addr`` and ``csr_wdata``) it
+   hands them to ``ib_model_retire_ext`` first, so that the privilege and the CSR write of every
+   record are compared too, and the trace shows the record's privilege; in this tree the
+   record has no such fields and the build leaves the define out; it notes the retire slot
+   of every trap, and at the end every instruction that the program names with a symbol
+   ``ib_trap_slot<s>_<name>`` must have trapped in slot ``s`` at least once (the premise of
+   a directed trap test: a test that says an instruction faults in the younger slot checks
+   that it did),
    writes the Spike-format trace, ends the test at the tohost store, and records the
    measurement window (stores to 0x4000_0F00..0F08, ``sw/ib_drv.h``).
+``ib_store_monitor``
+   Every write of the core into ITCM or DTCM (the handshakes of the LSU's data port of each
+   TCM) and onto the peripheral port (as the peripheral agent took it) against the retired
+   writes that the checker accepted from the model (stores, successful SCs, AMO writes), in
+   program order per port: word address, byte enables and the
+   data in the enabled lanes. A store drains after it retires, an SC or AMO writes just before
+   it does; the two streams are matched in either order. An unexplained or differing write
+   fails the test at once; at the end at most four retired stores (the largest store buffer)
+   may still be missing. A core reset clears both streams.
 ``ib_dtcm_wait_monitor``
    The longest wait of a core DTCM access (request valid, not ready), the longest wait of a
    DTCM load from the cycle it leaves execute to the grant of its word, and how many core
@@ -79,6 +134,12 @@ Classes
 ``ib_bench_stats``
    The figures of ``make bench`` from the window's retire timestamps (definitions in
    ``doc/testplan.rst``).
+``ib_instr_gen_cfg``, ``ib_instr_gen_base``, ``ib_instr_gen_ops``, ``ib_instr_gen_flow``, ``ib_instr_gen``
+   The random instruction-stream generator of ``ib_test_random``: the knobs (one
+   ``randomize()`` per program), then a class hierarchy of one file each: state and
+   emission, the instruction classes, the control transfers, and the program (prologue,
+   body of items and bounded loops, epilogue, trap handler, layout, ELF and assembler
+   output).
 ``ib_env``
    Builds the agents, resets the DUT (each reset released at a random point of the period),
    loads the program into the model and through the slave port while the core is held, reads
@@ -127,10 +188,15 @@ Command                                           Does
                                                   of ``make test``
 ``COVERAGE=1``                                    builds with ``--coverage-user`` and writes a
                                                   coverage file per run
+``TB_RETIRE_PRIV_CSR=1``                          builds the checker for a retire record with
+                                                  ``priv``, ``csr_we``, ``csr_addr`` and
+                                                  ``csr_wdata`` (not this tree's)
 ================================================= ============================================
 
 Plusargs: ``+test=`` (prog, dma, reset, apb_idle, nmi, ecc, lrsc_dma, random), ``+elf=``,
 ``+tohost=``, ``+trace=``, ``+timeout=``, ``+bench=``, ``+bench_pc=``, ``+dma_base=``,
 ``+dma_bytes=``, ``+dma_partial_pct=``, ``+nmi_latency``, ``+nmi_wake_max=``,
-``+no_backpressure``, ``+verbose``, ``+name=``; Verilator's ``+verilator+seed+N`` and
+``+no_backpressure``, ``+verbose``, ``+name=``, ``+model_<key>=<hex>`` (a reference-model
+setting, ``doc/model.rst``), ``+no_compare_cached`` (the end-of-test comparison leaves Memory
+out); Verilator's ``+verilator+seed+N`` and
 ``+verilator+rand+reset+2``.

@@ -15,6 +15,8 @@ SPIKE ?= $(BUILD)/venv/bin/spike
 DTC ?= dtc
 PYTHON ?= python3
 
+-include dv/tb_env/tb_env.mk
+
 # ------------------------------------------------------------------------------------------------
 # Harness: one Verilator build per configuration, each in its own folder
 # ------------------------------------------------------------------------------------------------
@@ -29,8 +31,11 @@ TB_DEPS := $(TB_SOURCES) $(wildcard dv/env/*.sv dv/env/*.svh) dv/tb/ib_tb.vlt \
 TB_VFLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   --timescale 1ps/1ps --no-sched-zero-delay -O2 -j 2 --top-module ib_tb_top -Idv/env -Idv/tb \
   $(wildcard lint/verilator.vlt) dv/tb/ib_tb.vlt $(if $(filter 1,$(COVERAGE)),--coverage-user)
-TB_DEFINE_ftl :=
-TB_DEFINE_channel := +define+IB_CFG_CHANNEL
+# IB_RETIRE_PRIV_CSR: ib_retire_t carries priv, csr_we, csr_addr and csr_wdata, which the
+# checker then compares (dv/env/ib_checker.sv); set TB_RETIRE_PRIV_CSR=1 once it does.
+TB_RETIRE_PRIV_CSR ?= 0
+TB_DEFINE_ftl := $(if $(filter 1,$(TB_RETIRE_PRIV_CSR)),+define+IB_RETIRE_PRIV_CSR)
+TB_DEFINE_channel := +define+IB_CFG_CHANNEL $(TB_DEFINE_ftl)
 tb_bin = $(BUILD)/tb/$(1)/obj/Vib_tb_top
 
 $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
@@ -50,10 +55,10 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
 # <mix> (alu, branchy, mem, memdma: mem with host DMA, muldiv, traps, any) on a fixed generator
-# seed.
-TESTS_RANDOM := random_alu_1 random_alu_2 random_branchy_1 random_branchy_2 random_mem_1 \
-  random_mem_2 random_memdma_1 random_memdma_2 random_muldiv_1 random_muldiv_2 random_traps_1 \
-  random_traps_2 random_any_1 random_any_2 random_mem_3 random_any_3
+# seed (memdma's programs differ from mem's: ib_test_random offsets its seed).
+RANDOM_MIXES := alu branchy mem memdma muldiv traps any
+RANDOM_SEEDS := 1 2 3 4
+TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait \
   nmi_wfi nmi_fault_store irq_latency \
@@ -189,7 +194,7 @@ coverage-report:
 # ------------------------------------------------------------------------------------------------
 SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000
 SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000
-SPIKE_ISA ?= rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond
+SPIKE_ISA ?= rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
 spike_cmd = timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) \
   --priv=mu --pc=0x10000000 $(SPIKE_MEM_$(1)) --dtb=$(BUILD)/test/spike/$(1).dtb --log-commits \
   $(2) 2> $(3)

@@ -18,6 +18,8 @@ class ib_checker;
   localparam bit [31:0] BenchStop = 32'd2;
 
   ib_tb_cfg        cfg;
+  ib_store_monitor store_mon;        // the TCM writes of the retired stores (set by ib_env)
+  ib_periph_agent  periph;           // the expected value of peripheral loads (set by ib_env)
   int              trace_fd;
 
   // End of test
@@ -46,6 +48,9 @@ class ib_checker;
   bit [31:0]       prog_cycles;
   bit [31:0]       prog_instret;
 
+  // Retire slots (bit 0: slot 0, bit 1: slot 1) in which the instruction at each PC trapped
+  bit [1:0]        trap_slots[bit [31:0]];
+
   // NMI requests of the program (stores to NmiArmAddr), oldest first
   longint unsigned nmi_arm_cycle[$];
   int unsigned     nmi_arm_delay[$];
@@ -57,6 +62,8 @@ class ib_checker;
 
   function new(ib_tb_cfg cfg);
     this.cfg = cfg;
+    store_mon = null;
+    periph = null;
     trace_fd = 0;
     failed = 1'b0;
     fail_msg = "";
@@ -89,6 +96,36 @@ class ib_checker;
     irq_arm_value.delete();
     irq_clr_cycle.delete();
     irq_clr_value.delete();
+    trap_slots.delete();
+  endfunction
+
+  // The premise of a directed trap test: each instruction that the program names with a
+  // symbol ib_trap_slot<s>_<name> must have trapped at least once in retire slot s. Returns
+  // the first one that did not, or "".
+  function string trap_slot_error();
+    for (int unsigned s = 0; s < 2; s++) begin
+      int unsigned idx;
+      bit [31:0] pc;
+      idx = 0;
+      while (ib_model_symbol_prefix(
+        $sformatf("ib_trap_slot%0d_", s), idx, pc
+      ) != 0) begin
+        if (!trap_slots.exists(pc) || !trap_slots[pc][s]) begin
+          return $sformatf(
+            "the instruction at 0x%08x was to trap in slot %0d (%s)",
+            pc,
+            s,
+            trap_slots.exists(
+              pc
+            ) ? $sformatf(
+              "it trapped in slot %0d", trap_slots[pc][0] ? 0 : 1
+            ) : "it never trapped"
+          );
+        end
+        idx++;
+      end
+    end
+    return "";
   endfunction
 
   function void open_trace();
@@ -111,7 +148,7 @@ class ib_checker;
     end
   endfunction
 
-  function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle);
+  function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle, int unsigned slot);
     int rc;
     if (done || failed) return;
     records++;
@@ -128,6 +165,9 @@ class ib_checker;
              ));
       return;
     end
+    send_retire_ext(r);
+    ib_model_cycle(cycle);
+    if (!send_periph_value(r)) return;
     rc = ib_model_retire(
       r.pc,
       r.raw,
@@ -155,6 +195,8 @@ class ib_checker;
     end
     if (r.trap) begin
       traps++;
+      trap_slots[r.pc] = trap_slots.exists(r.pc) ? (trap_slots[r.pc] | 2'(1 << slot)) :
+        2'(1 << slot);
       return;
     end
     retired++;
@@ -164,7 +206,46 @@ class ib_checker;
       win_len.push_back(r.rvc ? 2 : 4);
       win_cycle.push_back(cycle);
     end
-    if (r.mem_valid && r.mem_we) store_effect(r, cycle);
+    if (r.mem_valid && r.mem_we) begin
+      if (store_mon != null) store_mon.expect_store(r.mem_addr, r.mem_be, r.mem_wdata);
+      store_effect(r, cycle);
+    end
+  endfunction
+
+  // A retired load from the peripheral window: the agent's answer is the expected value. A
+  // load that retired with no read on the port fails the test. Returns 0 then.
+  function bit send_periph_value(ib_if_pkg::ib_retire_t r);
+    bit [31:0] data;
+    if (periph == null || r.trap || !r.mem_valid || r.mem_we) return 1'b1;
+    if (r.mem_addr - ib_periph_agent::WindowBase >= ib_periph_agent::WindowBytes) return 1'b1;
+    if (!periph.take_read(r.mem_addr, data)) begin
+      fail(
+        $sformatf(
+        "peripheral load at 0x%08x (pc 0x%08x) retired with no read on the port", r.mem_addr, r.pc
+        ));
+      return 1'b0;
+    end
+    ib_model_bus_word(data);
+    return 1'b1;
+  endfunction
+
+  // The privilege and the CSR write of the record, once ib_retire_t carries them (fields priv,
+  // csr_we, csr_addr, csr_wdata): the harness defines IB_RETIRE_PRIV_CSR then (dv/dv.mk).
+  function void send_retire_ext(ib_if_pkg::ib_retire_t r);
+`ifdef IB_RETIRE_PRIV_CSR
+    ib_model_retire_ext(1'b1, 32'(r.priv), 1'b1, r.csr_we, 32'(r.csr_addr), r.csr_wdata);
+`else
+    ib_model_retire_ext(1'b0, 0, 1'b0, 1'b0, 0, 0);
+`endif
+  endfunction
+
+  // Privilege printed in the trace: the record's, where it has one.
+  function int unsigned trace_priv(ib_if_pkg::ib_retire_t r);
+`ifdef IB_RETIRE_PRIV_CSR
+    return 32'(r.priv);
+`else
+    return 3;
+`endif
   endfunction
 
   function void store_effect(ib_if_pkg::ib_retire_t r, longint unsigned cycle);
@@ -203,12 +284,14 @@ class ib_checker;
     end
   endfunction
 
-  // One line in Spike's --log-commits format (machine mode).
+  // One line in Spike's --log-commits format (machine mode unless the record has a privilege).
   function void write_trace(ib_if_pkg::ib_retire_t r);
-    string line;
+    string       line;
+    int unsigned priv;
     if (trace_fd == 0) return;
-    if (r.rvc) line = $sformatf("core   0: 3 0x%08x (0x%04x)", r.pc, r.raw[15:0]);
-    else line = $sformatf("core   0: 3 0x%08x (0x%08x)", r.pc, r.raw);
+    priv = trace_priv(r);
+    if (r.rvc) line = $sformatf("core   0: %0d 0x%08x (0x%04x)", priv, r.pc, r.raw[15:0]);
+    else line = $sformatf("core   0: %0d 0x%08x (0x%08x)", priv, r.pc, r.raw);
     if (r.rd_we && r.rd != 5'd0) begin
       if (r.rd < 5'd10) line = {line, $sformatf(" x%0d  0x%08x", r.rd, r.rd_wdata)};
       else line = {line, $sformatf(" x%0d 0x%08x", r.rd, r.rd_wdata)};

@@ -3,6 +3,14 @@
 `ifndef IB_MODEL_DPI_SVH
 `define IB_MODEL_DPI_SVH
 
+// One setting of the model's configuration, applied by the next ib_model_init: the regions of
+// the memory map whose unit is built (sysreg, device, mem, uncached) and what the RTL
+// implements (zicbom, pmp_regions, pmp_granularity, smrnmi, rnmi_handler, rnmi_exc_handler
+// with 'hffff_ffff for the mtvec base, time, mseccfg). 0 on success, 1 for an unknown key.
+import "DPI-C" function int ib_model_configure(
+  input string key,
+  input int unsigned value
+);
 // Loads the ELF into the model's memory and resets the architectural state at boot_addr.
 import "DPI-C" function int ib_model_init(
   input string elf_path,
@@ -37,6 +45,23 @@ import "DPI-C" function int ib_model_retire(
   input int unsigned cause,
   input int unsigned tval
 );
+// The fields of the next ib_model_retire record that the retire port carries only once the
+// privilege and CSR-write fields exist: the privilege the instruction ran in (has_priv) and its
+// CSR write (has_csr: csr_we, the CSR address and the value written).
+import "DPI-C" function void ib_model_retire_ext(
+  input bit has_priv,
+  input int unsigned priv,
+  input bit has_csr,
+  input bit csr_we,
+  input int unsigned csr_addr,
+  input int unsigned csr_wdata
+);
+// The word the peripheral port returned for the load of the next ib_model_retire record (the
+// peripheral agent's register model): the model takes the load's bytes from it.
+import "DPI-C" function void ib_model_bus_word(input int unsigned word);
+// The core clock cycle of the next record: reads of mcycle, cycle and time take the RTL's value
+// but must stay within the bounds the cycles allow.
+import "DPI-C" function void ib_model_cycle(input longint unsigned cycle);
 // An interrupt taken by the RTL before the instruction at mepc; 0 if the model agrees. The NMI
 // (cause 0x8000_0000) is accepted in either mode whatever mstatus.MIE and mie hold.
 import "DPI-C" function int ib_model_interrupt(
@@ -64,6 +89,25 @@ import "DPI-C" function void ib_model_poison(
 import "DPI-C" function void ib_model_add_volatile(
   input int unsigned base,
   input int unsigned bytes
+);
+// The model's current word at addr in ITCM, DTCM, Memory or Uncached memory; 0 elsewhere.
+import "DPI-C" function int ib_model_read_word(
+  input int unsigned addr,
+  output int unsigned value
+);
+// Whether the model marks the TCM word at addr as holding an uncorrectable error.
+import "DPI-C" function int ib_model_is_poisoned(input int unsigned addr);
+// Base of the idx-th 4 KiB page of Memory and Uncached memory the model holds; 0 past the last.
+import "DPI-C" function int ib_model_page(
+  input int unsigned idx,
+  output int unsigned base
+);
+// Address of the idx-th program symbol (in name order) whose name starts with prefix; 0 past
+// the last one.
+import "DPI-C" function int ib_model_symbol_prefix(
+  input string prefix,
+  input int unsigned idx,
+  output int unsigned addr
 );
 // Number of instructions the model has retired.
 import "DPI-C" function longint unsigned ib_model_retired();

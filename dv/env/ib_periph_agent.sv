@@ -13,7 +13,10 @@
 // samples it in the wrong cycle fails. Checked each cycle: no request during reset, no read and
 // write together, a word-aligned address inside the window, a write with byte enables, a held
 // request, and one load-store error event (ERR_SRC_PERIPH_TIMEOUT, address, byte enables) in
-// the cycle after each write answered with err, and none otherwise.
+// the cycle after each write answered with err, and none otherwise. Each read answered is
+// queued (address, data) for the checker, which gives the data to the reference model as the
+// expected value of the load that retires with that address; every write goes to the store
+// monitor.
 class ib_periph_agent extends ib_agent_base;
   localparam bit [31:0] WindowBase = 32'h4000_0000;
   localparam bit [31:0] WindowBytes = 32'h0100_0000;
@@ -49,6 +52,10 @@ class ib_periph_agent extends ib_agent_base;
   bit              check_due;       // its event is due in the cycle just ended
   bit [31:0]       check_addr;
   bit [3:0]        check_be;
+  ib_store_monitor store_mon;       // gets every write (set by ib_env)
+  // Reads answered and not yet claimed by a retired load (take_read)
+  bit [31:0]       read_addr_q[$];
+  bit [31:0]       read_data_q[$];
 
   function new(string name, virtual ib_periph_if vif, virtual ib_probe_if probe, ib_tb_cfg cfg);
     super.new(name, cfg);
@@ -66,6 +73,7 @@ class ib_periph_agent extends ib_agent_base;
     done_last = 1'b0;
     event_due = 1'b0;
     check_due = 1'b0;
+    store_mon = null;
   endfunction
 
   function bit is_err_word(bit [31:0] addr);
@@ -91,6 +99,24 @@ class ib_periph_agent extends ib_agent_base;
       if (be[b]) value[8*b+:8] = wdata[8*b+:8];
     end
     regs[addr] = value;
+  endfunction
+
+  // The data of the oldest answered read of the word at addr; reads before it that no load
+  // claimed (a load killed after its access) are dropped. Returns 0 if there is none.
+  function bit take_read(bit [31:0] addr, output bit [31:0] data);
+    int found;
+    found = -1;
+    foreach (read_addr_q[i]) begin
+      if (found < 0 && read_addr_q[i] == {addr[31:2], 2'b00}) found = i;
+    end
+    data = '0;
+    if (found < 0) return 1'b0;
+    data = read_data_q[found];
+    for (int i = 0; i <= found; i++) begin
+      void'(read_addr_q.pop_front());
+      void'(read_data_q.pop_front());
+    end
+    return 1'b1;
   endfunction
 
   function void console_char(bit [7:0] c);
@@ -149,6 +175,7 @@ class ib_periph_agent extends ib_agent_base;
     if (req_wr) begin
       writes++;
       if (!err) write_word(req_addr, req_be, req_wdata);
+      if (store_mon != null) store_mon.observe_periph(req_addr, req_be, req_wdata);
       if (data_driven) begin
         vif.cb.rdata <= $urandom;
         data_driven = 1'b0;
@@ -157,8 +184,14 @@ class ib_periph_agent extends ib_agent_base;
       event_addr = req_addr;
       event_be = req_be;
     end else begin
+      bit [31:0] value;
       reads++;
-      vif.cb.rdata <= err ? $urandom : read_word(req_addr);
+      value = err ? $urandom : read_word(req_addr);
+      vif.cb.rdata <= value;
+      if (!err) begin
+        read_addr_q.push_back(req_addr);
+        read_data_q.push_back(value);
+      end
       data_driven = 1'b1;
     end
     busy = 1'b0;
@@ -212,6 +245,8 @@ class ib_periph_agent extends ib_agent_base;
         reset_cycles++;
         counter = 0;
         regs.delete();
+        read_addr_q.delete();
+        read_data_q.delete();
         busy = 1'b0;
         vif.cb.ready <= 1'b1;
         vif.cb.err <= 1'b0;

@@ -10,12 +10,16 @@
 // +no_backpressure   ready signals of the test bench always high
 // +periph_wait=<n>   the peripheral model inserts 0..n wait states (random) into every access
 // +verbose           every completed slave-port burst is printed
+// +model_<key>=<hex> a setting of the reference model (ModelKeys): which regions of the memory
+//                    map are built and which extensions the RTL has; the defaults describe the
+//                    RTL of this tree
 class ib_tb_cfg;
   // DUT configuration
   string       cfg_name;
   int unsigned itcm_bytes;
   int unsigned dtcm_bytes;
   int unsigned axi_data_bytes;
+  int unsigned axi_max_reads;  // outstanding reads a master may have (AxiMaxReads)
   int unsigned irq_sources;
   // Run settings
   string       test_name;
@@ -33,10 +37,45 @@ class ib_tb_cfg;
   bit          backpressure;
   int unsigned periph_wait_max;
   bit          verbose;
+  // Reference-model settings (ib_model_configure), one value per key of ModelKeys
+  int unsigned model_setting[string];
 
   localparam bit [31:0] ItcmBase = 32'h1000_0000;
   localparam bit [31:0] DtcmBase = 32'h2000_0000;
   localparam int unsigned DmaBufferBytes = 1024;
+  // Reference-model settings and their defaults, which describe the RTL of this tree: the
+  // system-register bus with its four blocks, the Device, Memory and Uncached regions behind
+  // the D-cache, and Zicbom are built; the PMP, Smrnmi, time and mseccfg are not
+  // (doc/known-issues.rst).
+  localparam int unsigned ModelKeyCount = 12;
+  localparam string ModelKeys[ModelKeyCount] = '{
+    "sysreg",
+    "device",
+    "mem",
+    "uncached",
+    "zicbom",
+    "pmp_regions",
+    "pmp_granularity",
+    "smrnmi",
+    "rnmi_handler",
+    "rnmi_exc_handler",
+    "time",
+    "mseccfg"
+  };
+  localparam int unsigned ModelDefaults[ModelKeyCount] = '{
+    1,
+    1,
+    1,
+    1,
+    1,
+    0,
+    0,
+    0,
+    32'hffff_ffff,
+    32'hffff_ffff,
+    0,
+    0
+  };
 
   function new(string cfg_name, int unsigned itcm_bytes, int unsigned dtcm_bytes,
                int unsigned axi_data_bytes, int unsigned irq_sources);
@@ -44,6 +83,7 @@ class ib_tb_cfg;
     this.itcm_bytes = itcm_bytes;
     this.dtcm_bytes = dtcm_bytes;
     this.axi_data_bytes = axi_data_bytes;
+    axi_max_reads = 4;
     this.irq_sources = irq_sources;
     test_name = "prog";
     run_name = "";
@@ -60,6 +100,7 @@ class ib_tb_cfg;
     backpressure = 1'b1;
     periph_wait_max = 0;
     verbose = 1'b0;
+    foreach (ModelKeys[i]) model_setting[ModelKeys[i]] = ModelDefaults[i];
   endfunction
 
   function void read_plusargs();
@@ -77,6 +118,11 @@ class ib_tb_cfg;
     if ($test$plusargs("no_backpressure")) backpressure = 1'b0;
     if ($value$plusargs("periph_wait=%d", number)) periph_wait_max = number[31:0];
     if ($test$plusargs("verbose")) verbose = 1'b1;
+    foreach (ModelKeys[i]) begin
+      if ($value$plusargs({"model_", ModelKeys[i], "=%h"}, number)) begin
+        model_setting[ModelKeys[i]] = int'(number);
+      end
+    end
     if ($value$plusargs("name=%s", text)) run_name = text;
     else run_name = test_name;
   endfunction

@@ -56,6 +56,19 @@ class ib_test_base;
     end
   endtask
 
+  // The end-of-test comparison of the TCMs and the AXI memory image with the model, after
+  // DrainCycles in which the store buffer and the scrubber finish (ib_mem_compare). Called by
+  // every test before check_end, once the test's own traffic has drained.
+  localparam int unsigned DrainCycles = 64;
+  task memory_check();
+    string err;
+    if (failed || env.scoreboard.failed || !env.scoreboard.done) return;
+    repeat (DrainCycles) @(env.ctrl.cb);
+    env.mem_cmp.compare(err);
+    if (err != "") fail(err);
+    $display("ib_tb: host reads compared with the model: %0d words", env.host.model_words_checked);
+  endtask
+
   // Checks of the end of test: the scoreboard, the exit code, the model's count.
   function void check_end();
     string agent_msg;
@@ -76,6 +89,10 @@ class ib_test_base;
            env.scoreboard.exit_value[31:1]
            ));
     end
+    agent_msg = env.store_mon.end_error();
+    if (agent_msg != "") fail(agent_msg);
+    agent_msg = env.scoreboard.trap_slot_error();
+    if (agent_msg != "") fail(agent_msg);
     if (ib_model_retired() != env.scoreboard.retired) begin
       fail($sformatf(
            "retired count: test bench %0d, reference model %0d",

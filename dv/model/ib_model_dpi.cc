@@ -3,10 +3,14 @@
 // The test bench hands every retirement record of the RTL, in program order, to
 // ib_model_retire. The model steps one instruction and compares PC, instruction bits,
 // destination register and value, memory effect (a load's address; a write's word address,
-// byte enables and the data in the enabled lanes), and trap with cause and mtval. A mismatch
-// prints both sides field by field and returns nonzero. Reads the model cannot know take the
-// RTL's value: loads from the peripheral window or a volatile range (ib_model_add_volatile),
-// and CSR reads of mcycle, mcycleh, cycle, cycleh and mip.
+// byte enables and the data in the enabled lanes), and trap with cause and mtval; where the
+// record carries them (ib_model_retire_ext), the privilege and the CSR write. A mismatch
+// prints both sides field by field and returns nonzero. A peripheral load takes its bytes from
+// the word the test bench's peripheral agent answered (ib_model_bus_word). Other reads the
+// model cannot know take the RTL's value: loads from a volatile range (ib_model_add_volatile),
+// Device and the core-local registers, and CSR reads of mcycle, mcycleh, cycle, cycleh, time,
+// timeh and mip; the counter reads must stay within the bounds of the cycles that passed
+// (ib_model_cycle).
 #include <cstdint>
 #include <cstdio>
 #include <memory>
@@ -28,6 +32,76 @@ typedef unsigned char svBit;
 namespace {
 
 std::unique_ptr<ib::IbModel> g_model;
+// The optional fields of the next record (ib_model_retire_ext), consumed by ib_model_retire.
+struct RtlRecordExt {
+  bool has_priv = false;
+  uint32_t priv = 0;
+  bool has_csr = false;
+  bool csr_we = false;
+  uint32_t csr_addr = 0;
+  uint32_t csr_wdata = 0;
+};
+RtlRecordExt g_ext;
+
+// The peripheral port's word for the next record (ib_model_bus_word).
+bool g_has_bus_word = false;
+uint32_t g_bus_word = 0;
+
+// The cycle of the next record (ib_model_cycle), and the bounds of the counters whose reads
+// the model cannot know: a read of the cycle counter (mcycle, cycle and their high halves) or
+// of time must not fall below the previous value and may grow by at most the cycles between
+// the two records plus kCounterSlack (the read happens in execute, the record comes at
+// retirement); the first read is at most the cycle count since time zero plus the slack. A
+// write of mcycle or mcycleh sets the counter's known value.
+constexpr uint64_t kCounterSlack = 64;
+uint64_t g_cycle = 0;
+bool g_have_cycle = false;
+struct CounterBound {
+  bool have = false;
+  uint64_t value = 0;
+  uint64_t cycle = 0;
+};
+CounterBound g_cycle_bound;
+CounterBound g_time_bound;
+
+// Checks one read of a bounded counter; returns "" or the reason it is out of bounds.
+std::string CheckCounterRead(CounterBound* b, bool high, uint32_t v) {
+  char buf[200];
+  if (!b->have) {
+    if (!high && static_cast<uint64_t>(v) > g_cycle + kCounterSlack) {
+      std::snprintf(buf, sizeof buf, "first read 0x%08x exceeds the cycle count %llu", v,
+                    static_cast<unsigned long long>(g_cycle));
+      return buf;
+    }
+    if (!high) {
+      b->have = true;
+      b->value = v;
+      b->cycle = g_cycle;
+    }
+    return "";
+  }
+  const uint64_t lo = b->value;
+  const uint64_t hi = b->value + (g_cycle - b->cycle) + kCounterSlack;
+  if (high) {
+    if (v < (lo >> 32) || v > (hi >> 32)) {
+      std::snprintf(buf, sizeof buf, "high half 0x%08x outside 0x%08x..0x%08x", v,
+                    static_cast<uint32_t>(lo >> 32), static_cast<uint32_t>(hi >> 32));
+      return buf;
+    }
+    return "";
+  }
+  if ((lo >> 32) != (hi >> 32)) return "";  // the low half may wrap: no bound
+  if (v < static_cast<uint32_t>(lo) || v > static_cast<uint32_t>(hi)) {
+    std::snprintf(buf, sizeof buf,
+                  "0x%08x outside 0x%08x..0x%08x (previous read %llu cycles earlier)", v, static_cast<uint32_t>(lo), static_cast<uint32_t>(hi),
+                  static_cast<unsigned long long>(g_cycle - b->cycle));
+    return buf;
+  }
+  b->value = (b->value & 0xffffffff00000000ull) | v;
+  b->cycle = g_cycle;
+  return "";
+}
+ib::ModelConfig g_config;  // the settings of ib_model_configure, applied by ib_model_init
 ib::ElfImage g_image;
 uint64_t g_records = 0;
 
@@ -88,14 +162,57 @@ const char* PrivName(ib::Priv p) { return p == ib::Priv::kMachine ? "M" : "U"; }
 
 }  // namespace
 
+// One setting of the model's configuration for the next ib_model_init: which regions of the
+// memory map are built (sysreg, device, mem, uncached) and what the RTL implements (zicbom,
+// pmp_regions, pmp_granularity, smrnmi, rnmi_handler and rnmi_exc_handler with 0xffffffff for
+// the mtvec base, time, mseccfg). Returns 0, or 1 for an unknown key (after printing it).
+extern "C" int ib_model_configure(const char* key, unsigned int value) {
+  const std::string k = key;
+  const bool on = value != 0;
+  if (k == "sysreg") {
+    g_config.sysreg_built = on;
+  } else if (k == "device") {
+    g_config.device_built = on;
+  } else if (k == "mem") {
+    g_config.mem_built = on;
+  } else if (k == "uncached") {
+    g_config.uncached_built = on;
+  } else if (k == "zicbom") {
+    g_config.zicbom = on;
+  } else if (k == "pmp_regions") {
+    g_config.pmp_regions = value;
+  } else if (k == "pmp_granularity") {
+    g_config.pmp_granularity = value;
+  } else if (k == "smrnmi") {
+    g_config.smrnmi = on;
+  } else if (k == "rnmi_handler") {
+    g_config.rnmi_handler = value;
+  } else if (k == "rnmi_exc_handler") {
+    g_config.rnmi_exc_handler = value;
+  } else if (k == "time") {
+    g_config.time_csr = on;
+  } else if (k == "mseccfg") {
+    g_config.mseccfg = on;
+  } else {
+    std::fprintf(stderr, "ib_model: ib_model_configure: unknown key %s\n", key);
+    return 1;
+  }
+  return 0;
+}
+
 extern "C" int ib_model_init(const char* elf_path, unsigned int boot_addr, unsigned int hart_id,
                              unsigned int itcm_bytes, unsigned int dtcm_bytes) {
-  ib::ModelConfig cfg;
+  ib::ModelConfig cfg = g_config;
   cfg.itcm_bytes = itcm_bytes;
   cfg.dtcm_bytes = dtcm_bytes;
   cfg.hart_id = hart_id;
   g_model.reset(new ib::IbModel(cfg));
   g_records = 0;
+  g_ext = RtlRecordExt();
+  g_has_bus_word = false;
+  g_have_cycle = false;
+  g_cycle_bound = CounterBound();
+  g_time_bound = CounterBound();
   std::string error;
   if (!ib::LoadElf32(elf_path, &g_image, &error)) {
     std::fprintf(stderr, "ib_model: %s\n", error.c_str());
@@ -105,8 +222,7 @@ extern "C" int ib_model_init(const char* elf_path, unsigned int boot_addr, unsig
   for (const ib::ElfSegment& seg : g_image.segments) {
     if (!g_model->WriteMemory(seg.paddr, seg.data.data(), seg.data.size())) {
       std::fprintf(stderr,
-                   "ib_model: %s: segment at 0x%08x (%zu bytes) lies outside ITCM, DTCM and the "
-                   "peripheral window\n",
+                   "ib_model: %s: segment at 0x%08x (%zu bytes) lies outside the memory map\n",
                    elf_path, seg.paddr, seg.data.size());
       return 1;
     }
@@ -159,10 +275,17 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
   const ib::Priv priv = g_model->priv();
   const uint64_t index = g_records++;
   const uint32_t external = rd_wdata;
-  const ib::Retirement m = g_model->Step(&external);
+  const ib::Retirement m = g_model->Step(&external, g_has_bus_word ? &g_bus_word : nullptr);
+  const RtlRecordExt ext = g_ext;
+  g_ext = RtlRecordExt();
+  g_has_bus_word = false;
 
   Report rep;
   rep.Row("pc", Hex(rtl.pc), Hex(m.pc), rtl.pc != m.pc);
+  if (ext.has_priv) {
+    const uint32_t mp = static_cast<uint32_t>(m.priv);
+    rep.Row("priv", Dec(ext.priv), Dec(mp), ext.priv != mp);
+  }
   rep.Row("trap", Dec(rtl.trap), Dec(m.trap), rtl.trap != m.trap);
   // The instruction bits are compared unless the fetch itself faulted in the model.
   if (m.fetched) {
@@ -178,6 +301,36 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
     rep.Row("tval", Hex(rtl.tval), m.trap ? Hex(m.tval) : "-",
             !(rtl.trap && m.trap && rtl.tval == m.tval));
   }
+  // A CSR write: the address and the value, either as written or as the CSR holds it (the
+  // record's field may carry either); a trapped instruction writes none.
+  if (ext.has_csr && (ext.csr_we || (m.csr_write && !m.trap))) {
+    const bool m_we = m.csr_write && !m.trap;
+    rep.Row("csr_we", Dec(ext.csr_we), Dec(m_we), ext.csr_we != m_we);
+    if (ext.csr_we && m_we) {
+      rep.Row("csr_addr", Hex(ext.csr_addr), Hex(m.csr), (ext.csr_addr & 0xfffu) != m.csr);
+      const bool value_ok = ext.csr_wdata == m.csr_value || ext.csr_wdata == m.csr_wdata;
+      rep.Row("csr_wdata", Hex(ext.csr_wdata), Hex(m.csr_value), !value_ok);
+    }
+  }
+  // Counter reads that take the RTL's value: within their bounds.
+  if (!m.trap && m.csr_access && g_have_cycle) {
+    const uint32_t csr = m.csr;
+    const bool cycle_csr = csr == 0xB00 || csr == 0xC00 || csr == 0xB80 || csr == 0xC80;
+    const bool time_csr = csr == 0xC01 || csr == 0xC81;
+    const bool high = csr == 0xB80 || csr == 0xC80 || csr == 0xC81;
+    if ((cycle_csr || time_csr) && m.rd_we && m.external_value) {
+      const std::string why =
+          CheckCounterRead(cycle_csr ? &g_cycle_bound : &g_time_bound, high, m.rd_wdata);
+      rep.Row("counter", Hex(m.rd_wdata), why.empty() ? "in bounds" : why, !why.empty());
+    }
+    if (m.csr_write && (csr == 0xB00 || csr == 0xB80)) {
+      const uint64_t v = m.csr_value;
+      g_cycle_bound.value = csr == 0xB00 ? (g_cycle_bound.value & 0xffffffff00000000ull) | v
+                                         : (g_cycle_bound.value & 0xffffffffull) | (v << 32);
+      g_cycle_bound.have = true;
+      g_cycle_bound.cycle = g_cycle;
+    }
+  }
   if (!rtl.trap && !m.trap) {
     rep.Row("rd", Reg(rtl.rd_we, rtl.rd), Reg(m.rd_we, m.rd),
             rtl.rd_we != m.rd_we || (rtl.rd_we && rtl.rd != m.rd));
@@ -187,15 +340,17 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
               !(rtl.rd_we && m.rd_we && rtl.rd_wdata == m.rd_wdata));
     }
     const bool m_valid = m.mem_read || m.mem_write;
-    // A failed SC has no memory effect; an RTL that flags its access as a read is accepted.
+    // A failed SC has no memory effect; an RTL that flags its access as a read is accepted,
+    // and so is a cache-block operation flagged as a read of its address.
     const bool sc_fail = !m_valid && (m.raw & 0xf800707fu) == 0x1800202fu;
+    const bool no_data_ok = sc_fail || m.cbo;
     const bool valid_ok =
-        rtl.mem_valid == m_valid || (sc_fail && rtl.mem_valid && !rtl.mem_we);
+        rtl.mem_valid == m_valid || (no_data_ok && rtl.mem_valid && !rtl.mem_we);
     rep.Row("mem_valid", Dec(rtl.mem_valid), Dec(m_valid), !valid_ok);
     if (rtl.mem_valid || m_valid) {
       rep.Row("mem_we", Dec(rtl.mem_we), Dec(m.mem_write), rtl.mem_we != m.mem_write);
       // A load's byte address; a write's word address (its byte lanes are in mem_be).
-      if (m_valid) {
+      if (m_valid || (m.cbo && rtl.mem_valid)) {
         const uint32_t mask = m.mem_write ? ~3u : ~0u;
         rep.Row("mem_addr", Hex(rtl.mem_addr), Hex(m.mem_addr),
                 (rtl.mem_addr & mask) != (m.mem_addr & mask));
@@ -215,8 +370,34 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
                static_cast<unsigned long long>(index),
                static_cast<unsigned long long>(g_model->retired() - (m.trap ? 0 : 1)),
                PrivName(priv), "field", "rtl", "model", rep.text().c_str());
-  std::fprintf(stderr, "    (* = value taken from the RTL)\n");
+  std::fprintf(stderr, "    (* = value from outside the model: the RTL or the peripheral agent)\n");
   return 1;
+}
+
+// The fields of the next record that the retire port carries only in some trees: the privilege
+// the instruction ran in (has_priv) and its CSR write (has_csr: csr_we, address, value).
+extern "C" void ib_model_retire_ext(svBit has_priv, unsigned int priv, svBit has_csr,
+                                    svBit csr_we, unsigned int csr_addr,
+                                    unsigned int csr_wdata) {
+  g_ext.has_priv = has_priv != 0;
+  g_ext.priv = priv & 3u;
+  g_ext.has_csr = has_csr != 0;
+  g_ext.csr_we = csr_we != 0;
+  g_ext.csr_addr = csr_addr;
+  g_ext.csr_wdata = csr_wdata;
+}
+
+// The word the peripheral port returned for the load of the next record, from the test bench's
+// peripheral model: the model takes the load's bytes from it instead of the RTL's result.
+extern "C" void ib_model_bus_word(unsigned int word) {
+  g_has_bus_word = true;
+  g_bus_word = word;
+}
+
+// The core clock cycle of the next record, for the bounds of the counter reads.
+extern "C" void ib_model_cycle(unsigned long long cycle) {
+  g_cycle = cycle;
+  g_have_cycle = true;
 }
 
 extern "C" int ib_model_interrupt(unsigned int cause, unsigned int mepc) {
@@ -263,6 +444,51 @@ extern "C" void ib_model_poison(unsigned int addr, svBit poisoned) {
 
 extern "C" void ib_model_add_volatile(unsigned int base, unsigned int bytes) {
   if (g_model) g_model->AddVolatile(base, bytes);
+}
+
+// The model's current word at addr (plain memory: ITCM, DTCM, Memory, Uncached memory);
+// returns 0 outside them.
+extern "C" int ib_model_read_word(unsigned int addr, unsigned int* value) {
+  *value = 0;
+  if (!g_model || !g_model->IsPlainMemory(addr) || !g_model->IsPlainMemory(addr + 3)) return 0;
+  uint32_t v = 0;
+  for (uint32_t i = 0; i < 4; ++i) {
+    uint8_t b = 0;
+    g_model->ReadMemoryByte(addr + i, &b);
+    v |= static_cast<uint32_t>(b) << (8 * i);
+  }
+  *value = v;
+  return 1;
+}
+
+extern "C" int ib_model_is_poisoned(unsigned int addr) {
+  return g_model && g_model->IsPoisoned(addr) ? 1 : 0;
+}
+
+// The base of the idx-th 4 KiB page of Memory and Uncached memory that the model holds; 0 when
+// idx is past the last one.
+extern "C" int ib_model_page(unsigned int idx, unsigned int* base) {
+  if (!g_model) return 0;
+  const std::vector<uint32_t> bases = g_model->PageBases();
+  if (idx >= bases.size()) return 0;
+  *base = bases[idx];
+  return 1;
+}
+
+// The address of the idx-th symbol of the program (in name order) whose name starts with
+// prefix; 0 when idx is past the last one. Programs name with such symbols the instructions
+// whose retire slot a test checks.
+extern "C" int ib_model_symbol_prefix(const char* prefix, unsigned int idx, unsigned int* addr) {
+  const std::string p = prefix;
+  unsigned int n = 0;
+  for (const auto& sym : g_image.symbols) {
+    if (sym.first.compare(0, p.size(), p) != 0) continue;
+    if (n++ == idx) {
+      *addr = sym.second;
+      return 1;
+    }
+  }
+  return 0;
 }
 
 extern "C" unsigned long long ib_model_retired() {
