@@ -153,6 +153,10 @@ Weaknesses found by tests, probes or reading
   space is not yet the expected-value source.
 * A host read is compared with the model only for words that no host write and no core store
   may have changed while it was in flight; the raced words are skipped, not checked.
+* ``rtl/lsu/ib_lsu.sv`` holds about 720 lines of code before its assertions (ports and
+  declarations included), past the coding standard's split point of about 600 lines of logic:
+  the D-cache port selection and the peripheral and system-register ports are modules of their
+  own, but the memory-stage state machine and its response multiplexer are still one module.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 
