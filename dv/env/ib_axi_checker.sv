@@ -36,6 +36,7 @@ class ib_axi_checker;
   bit [7:0]        w_strb;
   bit              w_last;
   int unsigned     reads_outstanding;
+  int unsigned     reset_edges;      // consecutive sampled edges in reset
 
   function new(string name, int unsigned data_bytes, int unsigned max_reads, bit read_only);
     this.name = name;
@@ -96,13 +97,19 @@ class ib_axi_checker;
   // One clock edge of the interface's sampled values.
   function void sample (virtual ib_axi_if vif);
     if (!vif.mon_cb.rst_ni) begin
-      if (vif.mon_cb.arvalid === 1'b1) error("ARVALID high during reset");
-      if (!read_only && (vif.mon_cb.awvalid === 1'b1 || vif.mon_cb.wvalid === 1'b1)) begin
-        error("AWVALID or WVALID high during reset");
+      // From the second edge in reset on: a reset that is low from time zero has no falling
+      // edge, so the DUT's flops take their reset values at the first clock edge only.
+      if (reset_edges >= 1) begin
+        if (vif.mon_cb.arvalid === 1'b1) error("ARVALID high during reset");
+        if (!read_only && (vif.mon_cb.awvalid === 1'b1 || vif.mon_cb.wvalid === 1'b1)) begin
+          error("AWVALID or WVALID high during reset");
+        end
       end
+      reset_edges++;
       reset();
       return;
     end
+    reset_edges = 0;
     if ($isunknown(vif.mon_cb.arvalid)) error("ARVALID unknown");
     // Read address
     if (ar_pending) begin

@@ -92,9 +92,10 @@ class ib_env;
   endtask
 
   // At each core clock edge: the retire port, the DTCM request, the fault outputs. The fault
-  // collector logs the TCMs' error events (doc/fault.rst): fault_o may rise only after a TCM
-  // has reported one; no TCM event is fatal and SAFE_EN resets to fatal events only, so the
-  // fatal and safe-state outputs must stay low.
+  // collector logs every error event (doc/fault.rst): fault_o may rise only after a TCM or the
+  // load-store unit has reported one or the peripheral agent has answered with err; none of
+  // these is fatal and SAFE_EN resets to fatal events only, so the fatal and safe-state
+  // outputs must stay low.
   task probe_thread();
     bit tcm_event_seen;
     tcm_event_seen = 1'b0;
@@ -111,6 +112,7 @@ class ib_env;
           tcm_event_seen = 1'b1;
         end
       end
+      if (probe.cb.lsu_err_event.uncorrected || periph.err_answers != 0) tcm_event_seen = 1'b1;
       if (probe.cb.core_rst_n && fault_error == "" &&
           ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
            probe.cb.safe_state)) begin

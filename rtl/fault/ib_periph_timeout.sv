@@ -123,7 +123,8 @@ module ib_periph_timeout #(
   always_comb begin
     pin_req_o = '0;
     if (orphan_q) begin
-      pin_req_o = orphan_req_q;
+      // Gone in the cycle of the pins' late ready, as a request of the load-store unit is.
+      pin_req_o = pin_rsp_i.ready ? '0 : orphan_req_q;
     end else if (fwd_start || fwd_late || (busy_q && fwd_q)) begin
       pin_req_o = core_req_i;
     end
@@ -173,10 +174,11 @@ module ib_periph_timeout #(
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
-  // A request on the pins stays there, unchanged, until the pins' ready.
+  // A request on the pins stays there, unchanged, while the pins hold ready low; it leaves in
+  // the cycle of their ready (doc/architecture.rst, "Peripheral port").
   a_pins_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                  (busy_q && fwd_q || orphan_q) && !pin_rsp_i.ready |=>
-                                 $stable(pin_req_o));
+                                 pin_rsp_i.ready || $stable(pin_req_o));
   // The load-store unit holds its request until it completes.
   a_core_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                  busy_q && !complete |-> $stable(core_req_i));

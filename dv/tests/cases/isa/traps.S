@@ -228,11 +228,11 @@ t_acc_lb:
   lb a1, 3(a0)
   EXPECT_TRAP(56, 5, t_acc_lb)
   EXPECT_TVAL(57, 0x50004003)
-  li a0, 0x80000000
+  li a0, 0x00001000            // below ITCM: outside the memory map
 t_acc_sh:
   sh a1, 2(a0)
   EXPECT_TRAP(58, 7, t_acc_sh)
-  li a0, 0x60000000
+  li a0, 0x5ff00000            // above the core-local register window: outside the map
 t_acc_lhu:
   lhu a1, 0(a0)
   EXPECT_TRAP(59, 5, t_acc_lhu)
