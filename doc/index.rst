@@ -15,6 +15,7 @@ Ibadan-CPU
    tcm
    registers
    model
+   debug
    verification
    testplan
    known-issues

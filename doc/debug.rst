@@ -1,0 +1,331 @@
+Debug
+=====
+
+Run-control debug of one hart over the APB4 debug port: halt, resume, single-step,
+halt-on-reset, abstract access to every GPR and CSR while halted, system-bus memory access of
+8, 16 and 32 bits through the load-store unit, and four hardware triggers. Where a register of
+the *RISC-V External Debug Support* specification (version 1.0) serves the same function, it
+has that register's name, fields and semantics; its address on the port is the
+specification's DMI register number times four, so that a standard debugger needs only an
+adapter from DMI accesses to APB4 transfers. There is no program buffer and no
+abstract-command memory access: memory is reached through the system-bus registers.
+
+This page is the specification of the debug module (``rtl/debug``) and of debug mode in the
+core (``rtl/csr/ib_csr_debug.sv``, writeback, ``ib_dbg_lsu_mux``). What is not built yet is
+listed in ``doc/known-issues.rst``.
+
+Structure
+---------
+
+::
+
+   dbg_clk_i domain                     |  clk_i domain (core)
+                                        |
+   APB4 --> ib_dbg_apb  (registers) ----+--> ib_dbg_core_if --> ib_core dbg_* ports
+                 |   command / sb access  |   halt_req level, resume pulse, abstract register
+                 |   ib_sync_handshake ---+-> request, system-bus request
+                 |   <--- ib_sync_handshake   response (data, error code)
+                 |   <--- ib_sync_2ff         halted, running, core out of reset
+                 |   <--- ib_sync_pulse       resumed
+                 |   ---> ib_sync_2ff         haltreq, resethaltreq levels
+                 |   ---> ib_sync_pulse       resumereq
+                 +-- ndmreset --> core reset synchronizer (ib_rst_sync of clk_i)
+
+The registers live in the debug clock domain and keep their state through a core reset
+(``rst_ni`` or ``ndmreset``). They are reset by ``dbg_rst_ni`` and by ``dmcontrol.dmactive``
+= 0.
+
+APB4 port
+---------
+
+* 12-bit byte address (``ib_if_pkg::ApbAddrWidth``), 32-bit registers at word addresses.
+  ``PADDR[1:0]`` are ignored.
+* ``PREADY`` is high in the first access cycle for every transfer, except a transfer that
+  starts an operation in the core (an abstract command, a system-bus access; the table says
+  which). Such a transfer waits, with ``PREADY`` low, until the core has answered, at most
+  ``WaitLimit`` = 12 debug-clock cycles of access phase. If the answer has not arrived by then the
+  transfer completes without error and the operation goes on (``abstractcs.busy`` or
+  ``sbcs.sbbusy`` stays 1 until it ends; its result is read later).
+* ``PSLVERR`` is set, and a write then changes nothing unless stated, for:
+
+  - an address not in the register map;
+  - a write with ``PSTRB`` other than ``4'b1111`` (every register is written whole);
+  - a write to ``command`` while ``abstractcs.busy`` is 1 (``cmderr`` becomes 1, busy), or an
+    abstract command that ends with ``cmderr`` other than 0 within the transfer;
+  - a system-bus access that is refused while ``sbcs.sbbusy`` is 1 (``sbbusyerror`` becomes
+    1), or that ends with ``sberror`` other than 0 within the transfer;
+  - any access but a write of ``dmcontrol`` while ``dmcontrol.dmactive`` is 0.
+
+* ``PPROT`` is not used: the port is reached only by the debug probe, so every access is
+  served whatever its protection attributes. Reads ignore ``PSTRB``.
+* A read of ``sbdata0`` returns the value the register held before the transfer; if it starts
+  a read (``sbreadondata``), ``PSLVERR`` reports that new read.
+
+Register map
+------------
+
+Access: RW read-write, RO read-only (writes ignored, no error), W1 write 1 to act (reads 0),
+W1C write 1 to clear. Unlisted bits read 0.
+
+========= =============== ====== ===============================================================
+Address   Name            Reset  Fields
+========= =============== ====== ===============================================================
+0x010     ``data0``       0      RW. Abstract-command data: the value written to a register by a
+                                 write command, the value read by a read command.
+0x014     ``data1``       0      RW. Second data register; no command uses it.
+0x040     ``dmcontrol``   0      see below
+0x044     ``dmstatus``    --     RO, see below
+0x048     ``hartinfo``    0      RO: 0 (no data registers in memory, no dscratch shadows)
+0x058     ``abstractcs``  --     progbufsize [28:24] = 0 RO; busy [12] RO; cmderr [10:8] W1C;
+                                 datacount [3:0] = 2 RO
+0x05C     ``command``     --     W, reads 0. Writing starts an abstract command (waits, see
+                                 "APB4 port"). Ignored while ``cmderr`` is not 0.
+0x0E0     ``sbcs``        see    sbversion [31:29] = 1 RO; sbbusyerror [22] W1C; sbbusy [21] RO;
+                                 sbreadonaddr [20] RW; sbaccess [19:17] RW (reset 2);
+                                 sbautoincrement [16] RW; sbreadondata [15] RW; sberror
+                                 [14:12] W1C; sbasize [11:5] = 32 RO; sbaccess32 [2],
+                                 sbaccess16 [1], sbaccess8 [0] = 1 RO
+0x0E4     ``sbaddress0``  0      RW. Bus address. A write with ``sbreadonaddr`` = 1 starts a read
+                                 (waits).
+0x0F0     ``sbdata0``     0      RW. A write starts a bus write of the low ``sbaccess`` bytes
+                                 (waits). A read returns the register; with
+                                 ``sbreadondata`` = 1 it then starts a read (waits).
+0x100     ``haltsum0``    --     RO: bit 0 = the hart is halted
+========= =============== ====== ===============================================================
+
+``dmcontrol`` (0x040)
+
+========= ================ ====== =============================================================
+Bits      Field            Access Function
+========= ================ ====== =============================================================
+31        haltreq          W      level held by the module (reads 0, as in the specification):
+                                  1 requests a halt, 0 withdraws the request. A write of 1
+                                  while halted has no further effect.
+30        resumereq        W1     resume once if halted and ``haltreq`` is 0 in the same write;
+                                  clears ``allresumeack``/``anyresumeack``
+29        hartreset        RO     0 (not supported; use ``ndmreset``)
+28        ackhavereset     W1     clears ``allhavereset``/``anyhavereset``
+25:16     hartsel          RO     0 (one hart)
+3         setresethaltreq  W1     sets the halt-on-reset request
+2         clrresethaltreq  W1     clears it (set wins if both are 1)
+1         ndmreset         RW     1 holds the core domain in reset (core, TCM controllers, AXI
+                                  slave); the debug domain is not reset
+0         dmactive         RW     0 resets the module's state: ``haltreq``, resume state,
+                                  halt-on-reset request, ``ndmreset``, ``data0/1``,
+                                  ``abstractcs.cmderr``, every ``sbcs`` field and
+                                  ``sbaddress0``/``sbdata0``. While 0 only this bit is written.
+========= ================ ====== =============================================================
+
+``dmstatus`` (0x044), read-only
+
+========= ======================== ===========================================================
+Bits      Field                    Value
+========= ======================== ===========================================================
+22        impebreak                0
+19, 18    allhavereset, anyhavereset 1 from a core reset (either cause) or a debug reset until
+                                   ``ackhavereset``
+17, 16    allresumeack, anyresumeack 0 from a ``resumereq`` write until the core has resumed
+13, 12    allunavail, anyunavail   1 while the core domain is in reset
+11, 10    allrunning, anyrunning   1 while the core is out of reset and not halted
+9, 8      allhalted, anyhalted     1 while the core is in debug mode
+7         authenticated            1
+5         hasresethaltreq          1
+3:0       version                  3 (specification 1.0)
+========= ======================== ===========================================================
+
+The status bits come from the core domain through two-flop synchronizers: they lag the core by
+up to three debug-clock cycles. After a ``resumereq`` write a debugger waits for
+``allresumeack`` before it polls ``allhalted`` (after a single step the core may halt again
+before ``allrunning`` was ever seen).
+
+Run control
+-----------
+
+* Halt. ``haltreq`` = 1 reaches the core as a level. The core stops issue, lets the
+  instructions in writeback retire (both slots, as at an interrupt entry), flushes every younger
+  instruction and enters debug mode. ``dpc`` is the address of the oldest instruction that did
+  not retire; an instruction in writeback with an exception does not retire and its exception is
+  not taken (it recurs after the resume). An operation in the memory stage that was allowed its
+  side effect (peripheral or system-register access) retires first. A halt request ends ``wfi``
+  (``wfi`` retires, ``dpc`` is the next instruction). The halt has priority over interrupts and
+  the NMI (they stay pending). ``dcsr.cause`` = 3.
+* Debug mode. The frontend fetches nothing and nothing issues; interrupts and the NMI are not
+  taken; the privilege is M and ``dcsr.prv`` holds the privilege the core halted in.
+  ``mcycle`` and ``minstret`` stop while ``dcsr.stopcount`` is 1; ``dbg_stoptime`` (core clock
+  domain, from ``ib_core``) is 1 while halted and ``dcsr.stoptime`` is 1, for the machine timer.
+* Resume. ``resumereq`` while halted: the core leaves debug mode at ``dpc`` with privilege
+  ``dcsr.prv``. ``resumereq`` while ``haltreq`` is 1 in the same write, or while not halted, is
+  ignored.
+* Single step. Resume with ``dcsr.step`` = 1 issues exactly one instruction, alone in slot 0.
+  When it retires the core halts with ``dpc`` = the next instruction and ``dcsr.cause`` = 4. If
+  it traps, the trap is taken and the core halts before the handler's first instruction
+  (``dpc`` = the trap vector). While stepping, interrupts are not taken unless ``dcsr.stepie``
+  is 1; the NMI is taken (then the core halts at the NMI handler). ``wfi`` stepped retires at
+  once. ``mret`` and ``fence.i`` stepped halt at their target.
+* ``ebreak``. In M-mode with ``dcsr.ebreakm`` = 1, or U-mode with ``dcsr.ebreaku`` = 1,
+  ``ebreak`` and ``c.ebreak`` enter debug mode instead of the breakpoint exception:
+  ``dpc`` = the ``ebreak``, ``dcsr.cause`` = 1; the instruction does not retire.
+* Halt-on-reset. With the halt-on-reset request set, the core halts after every core reset
+  before its first instruction retires (``dpc`` = ``boot_addr_i``, ``dcsr.cause`` = 5). The
+  request lives in the debug domain and survives the core reset; the core domain starts with a
+  pending halt-on-reset check that the synchronized request confirms or cancels within three
+  core cycles, before the first instruction can reach writeback.
+* Halt causes, highest priority first: trigger (2), ``ebreak`` (1), halt-on-reset (5), halt
+  request (3), step (4).
+
+Debug CSRs
+~~~~~~~~~~
+
+Reached by abstract commands while halted; ``dcsr``, ``dpc``, ``dscratch0/1`` raise an
+illegal-instruction exception when a program accesses them (debug mode runs no instructions).
+
+========= ============= ====== ====== ============================================================
+Address   Name          Access Reset  Fields
+========= ============= ====== ====== ============================================================
+0x7B0     ``dcsr``      RW     see    debugver [31:28] = 4 RO; ebreakm [15]; ebreaku [12];
+                                      stepie [11]; stopcount [10]; stoptime [9]; cause [8:6]
+                                      RO; nmip [3] RO (NMI pending); step [2]; prv [1:0] (WARL:
+                                      3 = M, any other value written reads 0 = U; reset 3).
+                                      Other bits 0. Reset 0x4000_0003, with the core (the
+                                      debug CSRs are core-domain state).
+0x7B1     ``dpc``       RW     0      bit 0 reads 0
+0x7B2     ``dscratch0`` RW     0
+0x7B3     ``dscratch1`` RW     0
+========= ============= ====== ====== ============================================================
+
+Abstract commands
+-----------------
+
+Only Access Register (``cmdtype`` 0). ``command`` fields: cmdtype [31:24], aarsize [22:20],
+aarpostincrement [19], postexec [18], transfer [17], write [16], regno [15:0].
+
+* ``cmderr`` not 0: the write of ``command`` is ignored (no error on the transfer beyond that
+  the command did not run: ``PSLVERR`` is set).
+* ``busy``: a write while busy sets ``cmderr`` = 1 and ``PSLVERR``.
+* cmdtype other than 0, aarsize other than 2 (32 bits), aarpostincrement = 1 or postexec = 1:
+  ``cmderr`` = 2 (not supported); nothing runs.
+* transfer = 0: nothing runs, the command succeeds.
+* regno 0x0000..0x0FFF: the CSR of that number; 0x1000..0x101F: GPR x0..x31 (x0 reads 0,
+  writes are ignored). Any other regno: ``cmderr`` = 3 (exception).
+* The core is not halted: ``cmderr`` = 4 (halt/resume). A CSR that does not exist, or a write to
+  a read-only CSR (address bits [11:10] = 11): ``cmderr`` = 3. A CSR access has the effects of a
+  CSR instruction in M-mode (a write of ``mstatus`` changes ``mstatus``); ``dcsr``, ``dpc``,
+  ``dscratch0/1`` and the trigger CSRs are accessible.
+* write = 1 writes ``data0`` into the register; write = 0 reads the register into ``data0``.
+* ``busy`` is 1 from the write of ``command`` until the core's answer has arrived.
+
+System bus
+----------
+
+Memory access through the load-store unit, reaching what a load or store of the core reaches
+(ITCM, DTCM, the peripheral port, the core-local registers; the AXI regions once the D-cache
+is built), with the core's address decode and access faults. Only while the core is halted.
+
+* Access size: ``sbaccess`` 0, 1, 2 (8, 16, 32 bits); others: ``sberror`` = 4.
+* The address must be aligned to the size, else ``sberror`` = 3 and nothing is accessed.
+* The core is not halted: ``sberror`` = 7 (other) and nothing is accessed.
+* An access fault of the load-store unit (unmapped address, double-bit ECC error, peripheral
+  or system-register error, a load outside what the core may load): ``sberror`` = 2.
+* A read returns the value zero-extended into ``sbdata0``. A write stores the low bytes of
+  ``sbdata0`` and completes when it has left the store buffer (the store is followed by a
+  fence), so a following fetch after resume sees it. A store error that the memory reports
+  only after the store left the buffer (an imprecise error, e.g. a double-bit error in a
+  read-modify-write) is not seen by ``sberror``.
+* With ``sbautoincrement`` = 1, ``sbaddress0`` increases by the access size after each access
+  that succeeded.
+* While ``sberror`` or ``sbbusyerror`` is not 0 no access starts (the transfer that would start
+  one gets ``PSLVERR``).
+* An access that would start while ``sbbusy`` is 1 sets ``sbbusyerror`` and ``PSLVERR``.
+
+Triggers
+--------
+
+``Cfg.DbgTriggers`` (4) triggers of type 6 (``mcontrol6`` of the Sdtrig extension), selected by
+``tselect``. The trigger CSRs are accessible from M-mode programs and from abstract commands.
+
+========= ============ =========================================================================
+Address   Name         Fields
+========= ============ =========================================================================
+0x7A0     ``tselect``  index of the trigger the other CSRs show, 0..DbgTriggers-1; a write of a
+                       larger value leaves it unchanged
+0x7A1     ``tdata1``   ``mcontrol6``: type [31:28] = 6 RO; dmode [27] (writable only in debug
+                       mode; when 1, M-mode writes to this trigger's tdata1..2 are ignored);
+                       hit0 [22] (set when the trigger fires, written by software); select [21];
+                       action [15:12] (0 breakpoint exception, 1 enter debug mode; 1 only with
+                       dmode = 1, else it reads 0; other values read 0); chain [11] (reads 0 in
+                       the last trigger); match [10:7] (0 equal, 1 NAPOT, 2 greater or equal,
+                       3 less than; other values read 0); m [6]; u [3]; execute [2]; store [1];
+                       load [0]. Reset 0x6000_0000. Every other field reads 0.
+0x7A2     ``tdata2``   compare value (reset 0)
+0x7A3     ``tdata3``   reads 0, writes ignored
+0x7A4     ``tinfo``    RO 0x0100_0040: version 1, type 6 only
+========= ============ =========================================================================
+
+Matching, for a trigger with m (M-mode) or u (U-mode) set for the current privilege:
+
+* execute: the address of an instruction (``select`` = 0). With ``select`` = 1 execute does not
+  match.
+* load, store with ``select`` = 0: the byte address of the access.
+* store with ``select`` = 1: the store data, right-aligned as in the register (``sb`` compares
+  the low byte zero-extended). Load data is not compared (load with ``select`` = 1 does not
+  match).
+* match 0: value = ``tdata2``; 2: value >= ``tdata2``; 3: value < ``tdata2`` (unsigned);
+  1 (NAPOT): the trailing ones of ``tdata2`` up to bit 30 give the mask, so ``tdata2`` =
+  base | (size/2 - 1) covers the naturally aligned range base..base+size-1, of at least 2 bytes.
+* chain = 1 on trigger i: trigger i+1 fires only when trigger i matches the same instruction;
+  trigger i does not fire on its own.
+* Timing: every trigger fires before the instruction: it does not retire, has no effect and,
+  for a load or store, makes no access. action 0: breakpoint exception, ``mcause`` = 3,
+  ``mtval`` = the instruction's address (execute) or the access address (load, store).
+  action 1: debug mode, ``dcsr.cause`` = 2, ``dpc`` = the instruction. ``hit0`` of each firing
+  trigger is set. A trigger with action 0 and m = 1 also fires in the trap handler: ``tcontrol``
+  is not implemented, firmware clears m before it returns to such code or uses action 1.
+* Priority: a trigger of the instruction in slot 0 before one of slot 1; triggers before every
+  other exception of the same instruction.
+
+Core interface
+--------------
+
+``ib_core`` ports (core clock domain, ``ib_if_pkg``):
+
+* ``dbg_halt_req_i`` (level), ``dbg_resume_req_i`` (one-cycle pulse, taken only while halted),
+  ``dbg_halted_o``, ``dbg_running_o`` (out of reset and not halted), ``dbg_stoptime_o``.
+* ``dbg_reg_req_valid_i`` (one-cycle pulse) with ``ib_dbg_reg_req_t``; ``dbg_reg_rsp_valid_o``
+  (one-cycle pulse) with ``ib_dbg_reg_rsp_t`` in a later cycle; ``err`` = no such register, a
+  read-only CSR written, or not halted (the core-domain half tells these apart by
+  ``dbg_halted_o``). One request at a time.
+* ``dbg_mem_req_valid_i``/``dbg_mem_req_ready_o`` with ``ib_dbg_mem_req_t``;
+  ``dbg_mem_rsp_valid_o`` with ``ib_dbg_mem_rsp_t``, one response per request, in order.
+  ``ready`` only while halted and no debug memory access is in flight.
+
+Inside the core, ``ib_dbg_lsu_mux`` sits between the backend and the load-store unit. While
+halted it presents a debug access as a memory-slot operation: a load (zero-extending) or a
+store in the execute-to-memory handshake, ``lsu_nonspec`` = 1 while it waits, ``lsu_commit`` in
+the cycle after its response (``lsu_flush`` instead if it faulted), then for a store a
+``fence`` that completes when the store buffer is empty. The backend sees no response of these
+operations.
+
+Clock-domain crossings and resets
+---------------------------------
+
+* ``ib_sync_handshake`` carries a request (kind, register or address, size, write data) from
+  the debug domain to the core domain, and one carries the answer (read data, error code)
+  back. ``ib_sync_2ff`` carries the levels ``haltreq`` and ``resethaltreq`` into the core domain
+  and ``halted``, ``running`` and "core out of reset" into the debug domain; ``ib_sync_pulse``
+  carries ``resumereq`` in and "resumed" out.
+* ``ndmreset`` is a register of the debug domain; it is combined with ``rst_ni`` in front of
+  the core domain's ``ib_rst_sync``, so it asserts the core reset asynchronously and releases
+  it synchronously to ``clk_i``.
+* A core reset while the debug domain runs: the debug domain sees "core out of reset" fall and
+  ends a pending command with ``cmderr`` = 4 and a pending system-bus access with ``sberror``
+  = 7; sets ``allhavereset``.
+* Static timing: each crossing's data register is held stable from request to acknowledge, so
+  its paths to the destination domain carry a ``set_max_delay -datapath_only`` of one
+  destination period in ``syn/ib_top.sdc``.
+
+Figures
+-------
+
+``make bench`` reports ``debug_halt_latency_cycles`` (core cycles from the synchronized halt
+request to ``dbg_halted_o``) and ``debug_abstract_read_dbg_cycles`` (debug-clock cycles of one
+APB4 read command, setup phase to ``PREADY``), once measured.
