@@ -237,7 +237,10 @@ ready travel beside the struct.
 ``ib_dbg_reg_req_t`` / ``ib_dbg_mem_req_t`` (debug module and core)
    Halt request (level), resume request (pulse), halted and running status; abstract GPR and
    CSR access while halted, one request at a time; memory access through the load-store unit's
-   debug port with valid/ready and one response in order (``doc/debug.rst``).
+   debug port with valid/ready and one response in order (``doc/debug.rst``). ``ib_core`` has
+   two debug ports beside these: ``dbg_halt_on_reset_i`` (the halt request is a
+   halt-on-reset, for ``dcsr.cause``) and ``dbg_stoptime_o`` (halted with ``dcsr.stoptime``:
+   the machine timer stops).
 
 ``ib_pmp_region_t`` (CSR file to the PMP checkers)
    One region's ``pmpcfg`` fields and ``pmpaddr`` as the CSR file holds them, for the checkers

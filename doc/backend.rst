@@ -242,9 +242,9 @@ pending, whatever ``mstatus.MIE`` and the privilege, then retires (the privilege
 specification's condition for resuming). When the interrupt is also enabled it is taken in
 the same cycle, after the ``wfi``, with ``mepc`` = the instruction after the ``wfi``; otherwise
 execution continues there. ``wfi`` is not a no-op: with no source that can become pending
-(``mie`` = 0, or an enabled source that never rises) and no NMI it waits for ever. The debug
-module is not built, so there is no halt request yet; when it is, a halt request must end the
-wait as well (``doc/known-issues.rst``).
+(``mie`` = 0, or an enabled source that never rises) and no NMI it waits for ever. A halt
+request of the debug module ends the wait as well: the ``wfi`` retires and the core enters debug
+mode at the next instruction (``doc/debug.rst``).
 
 Traps. A trap (exception) is taken in writeback for the oldest excepting slot: ``mepc`` = its
 PC, ``mcause`` = its cause, ``mtval`` = its value, ``mstatus.MPIE`` = ``MIE``, ``MIE`` = 0,

@@ -12,7 +12,8 @@ abstract-command memory access: memory is reached through the system-bus registe
 
 This page is the specification of the debug module (``rtl/debug``) and of debug mode in the
 core (``rtl/csr/ib_csr_debug.sv``, writeback, ``ib_dbg_lsu_mux``). What is not built yet is
-listed in ``doc/known-issues.rst``.
+listed in ``doc/known-issues.rst``; everything on this page is built, with the deviation of
+the triggers named under "Triggers", and only what "Tests" names has been run.
 
 Structure
 ---------
@@ -282,14 +283,22 @@ Matching, for a trigger with m (M-mode) or u (U-mode) set for the current privil
   is not implemented, firmware clears m before it returns to such code or uses action 1.
 * Priority: a trigger of the instruction in slot 0 before one of slot 1; triggers before every
   other exception of the same instruction.
+* Implementation (``rtl/csr/ib_dbg_triggers.sv``): the compare is made on the pair moving from
+  the memory stage to writeback and registered beside writeback's record; writeback then turns
+  the firing slot into a non-retiring breakpoint exception or a debug-mode entry. A load or
+  store without side effect (TCM loads, buffered stores, which writeback's flush removes) makes
+  no access. Deviation: a peripheral-port or system-register access, an SC or an AMO has
+  already accessed memory in the memory stage when its trigger fires (``doc/known-issues.rst``).
 
 Core interface
 --------------
 
 ``ib_core`` ports (core clock domain, ``ib_if_pkg``):
 
-* ``dbg_halt_req_i`` (level), ``dbg_resume_req_i`` (one-cycle pulse, taken only while halted),
-  ``dbg_halted_o``, ``dbg_running_o`` (out of reset and not halted), ``dbg_stoptime_o``.
+* ``dbg_halt_req_i`` (level), ``dbg_halt_on_reset_i`` (the halt request is a halt-on-reset:
+  ``dcsr.cause`` 5 instead of 3), ``dbg_resume_req_i`` (one-cycle pulse, taken only while
+  halted), ``dbg_halted_o``, ``dbg_running_o`` (out of reset and not halted),
+  ``dbg_stoptime_o``.
 * ``dbg_reg_req_valid_i`` (one-cycle pulse) with ``ib_dbg_reg_req_t``; ``dbg_reg_rsp_valid_o``
   (one-cycle pulse) with ``ib_dbg_reg_rsp_t`` in a later cycle; ``err`` = no such register, a
   read-only CSR written, or not halted (the core-domain half tells these apart by
@@ -323,9 +332,44 @@ Clock-domain crossings and resets
   its paths to the destination domain carry a ``set_max_delay -datapath_only`` of one
   destination period in ``syn/ib_top.sdc``.
 
+Microarchitecture
+-----------------
+
+* ``ib_dbg_apb`` (debug domain): the registers, the APB4 completer and one operation at a time
+  towards the core (request held until the crossing takes it, answer always taken).
+* ``ib_dbg_core_if`` (core domain): turns an operation into an abstract register access or a
+  debug memory access, answers "not halted" at once when the core is not halted, and forms the
+  halt request (``haltreq``, or the halt-on-reset check after a core reset).
+* ``ib_dbg_module``: both halves and the crossings.
+* ``ib_csr_debug`` (backend): debug-mode state (halted, single step), ``dcsr``, ``dpc``,
+  ``dscratch0/1``; its read port wraps the CSR unit's, so the debug CSRs are reached by the
+  same read and write ports as every CSR.
+* ``ib_wb_stage``: the halt decision, taken between instructions as an interrupt is, before
+  interrupts and the NMI; the resume redirect. The frontend's fetch enable is low while halted.
+* ``ib_dbg_reg_access`` (backend): abstract access through register-file ports 0 and the CSR
+  ports, two cycles per access.
+* ``ib_dbg_lsu_mux`` (core): debug memory access as memory-slot operations.
+
+Tests
+-----
+
+``debug_bringup`` (``dv/env/ib_test_debug.sv``, both configurations): halt, register and
+memory access, a missing CSR, an unmapped and a misaligned bus access, one single step,
+triggers with action 1 (execute at ``dpc``, a NAPOT range chained with an execute address, a
+store to ``tohost``; ``tinfo``, ``tdata1`` and ``hit0`` read back) and the resume while
+``alu_pairs`` runs under the reference-model checker. ``apb_idle`` accesses only
+addresses outside the register map. Not run yet: triggers with action 0, on loads, on store
+data, in U-mode and with the greater-or-equal and less-than matches, halt-on-reset, ``ndmreset``, ``ebreak`` into
+debug mode, the step of a trapping instruction, ``stepie``, ``stopcount``, commands while busy,
+``dmactive`` = 0, and resets of one domain during an operation.
+
 Figures
 -------
 
-``make bench`` reports ``debug_halt_latency_cycles`` (core cycles from the synchronized halt
-request to ``dbg_halted_o``) and ``debug_abstract_read_dbg_cycles`` (debug-clock cycles of one
-APB4 read command, setup phase to ``PREADY``), once measured.
+Measured by ``debug_bringup`` (printed in its log; not yet part of ``make bench``), ftl:
+
+* ``debug_halt_latency_cycles`` = 1: core cycles from the halt request at the core
+  (``dbg_halt_req_i``) to ``dbg_halted_o``, for a halt that finds nothing blocking it.
+* ``debug_abstract_read_dbg_cycles`` = 7: access-phase cycles of the APB4 write of ``command``
+  that reads a register, until ``PREADY`` (two more for the setup phase and the read of
+  ``data0``).

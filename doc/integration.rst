@@ -152,8 +152,6 @@ Interface                        Value
 AXI instruction master           ``arvalid_o`` = 0, ``rready_o`` = 1, other outputs 0
 AXI data master                  ``awvalid_o`` = ``wvalid_o`` = ``arvalid_o`` = 0, ``bready_o``
                                  = ``rready_o`` = 1, other outputs 0
-APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o`` = 1 in the
-                                 access phase: every access completes at once with an error
 Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0
 Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` goes straight to the core
 Fetch outside ITCM               instruction access fault

@@ -17,8 +17,8 @@ Features not yet built
   writes.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
   no machine external, timer or software interrupt. The NMI input reaches the core.
-* Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
-  halt request to end its wait yet.
+* Debug, ``dbg_stoptime``: the output exists on ``ib_core`` but the machine timer that it
+  stops is not built, so ``dcsr.stoptime`` has no effect yet.
 * Fault collector (timeouts, retire watchdog, windowed watchdog, error logs, error injection,
   safe state): not built; ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` stay low and the
   TCMs' error events are not logged anywhere at the top level.
@@ -68,12 +68,44 @@ Weaknesses found by tests, probes or reading
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
   record only; synthesis keeps it while the backend's hierarchy is kept.
+* Debug crossings and one-sided resets: ``ib_sync_handshake`` still assumes that both domains
+  are reset together. A core reset (``rst_ni`` or ``ndmreset``) during an abstract command or a
+  system-bus access ends it with ``cmderr`` 4 / ``sberror`` 7, but the request may still cross
+  once the core leaves reset and be answered then; that late answer is dropped only if no new
+  operation has started, so one operation started right after such a reset can receive the
+  answer of the old one. A debug reset alone while an answer crosses is harmless (the answer is
+  dropped). The common cells have not been extended and have no unit test of this case.
+* Debug triggers on loads and stores with a side effect: triggers are matched as the
+  instruction enters writeback, so a peripheral-port or system-register access, an SC and an
+  AMO have already accessed memory when their trigger fires (the instruction still does not
+  retire). ``doc/debug.rst`` specifies that a firing trigger makes no access; TCM loads and
+  buffered stores meet it, these do not.
+* Debug triggers and the reference model: the model has no triggers, so a program whose
+  trigger with action 0 fires (breakpoint exception) makes the checker fail. The tests use
+  action 1 triggers only, set by abstract commands while halted; action 0, U-mode matching,
+  load and store-data matching and the greater-or-equal and less-than matches are not run.
+* Debug, halt while the core is held (``fetch_enable_i`` low before its first fetch): the halt
+  is taken only once the first instruction has reached decode, so ``allhalted`` stays 0 until
+  fetch is enabled.
+* Debug mode and the reference model: the model does not model debug mode. While the core is
+  halted nothing retires, so the checker keeps working; a GPR, CSR or memory write by the
+  debugger that the program later reads would make the model disagree, so the bring-up test
+  restores every register it writes and writes memory only in the DMA buffer, which the
+  program does not use. Single-stepped instructions are checked like any other.
+* Debug, halt-on-reset: the core-domain check assumes the request until the synchronized value
+  arrives (three core cycles after the core reset); it relies on no instruction reaching
+  writeback within those cycles, which holds because fetch needs at least four. Not covered by
+  a test yet, nor are ``ndmreset``, ``ebreak`` into debug mode, the step of a trapping
+  instruction, ``stepie``, ``stopcount`` and a command while busy.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 
 Checks not run
 --------------
 
+* The debug crossings' constraints in ``syn/ib_top.sdc`` (one destination period between
+  ``dbg_clk`` and ``core_clk``) were read by OpenSTA without error, but ``make synth`` has not
+  been run with them.
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of
   ``dv/formal`` and the covergroup report (``make coverage-report``) exist but are not run by

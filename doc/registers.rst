@@ -69,8 +69,11 @@ Address   Name                  Access Reset      Fields
 Not implemented (illegal-instruction exception in both modes): ``time``/``timeh`` (0xC01,
 0xC81; the machine timer is not built yet), ``hpmcounter3-31``/``hpmcounter3h-31h``
 (0xC03-0xC1F, 0xC83-0xC9F: the ISA has Zicntr but not Zihpm; the machine-mode
-``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), ``mseccfg`` (0x747), the debug and
-trigger CSRs (0x7A0-0x7BF).
+``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), ``mseccfg`` (0x747), ``tcontrol``
+and the other addresses of 0x7A0-0x7AF beside the trigger CSRs, and the debug CSRs ``dcsr``,
+``dpc``, ``dscratch0/1`` (0x7B0-0x7B3) outside debug mode. The trigger CSRs ``tselect``,
+``tdata1``, ``tdata2``, ``tdata3`` and ``tinfo`` (0x7A0-0x7A4, M-mode) and the debug CSRs
+(reached by abstract commands in debug mode) are specified in ``doc/debug.rst``.
 
 Behaviour
 ~~~~~~~~~

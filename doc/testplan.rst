@@ -37,7 +37,13 @@ axi        slave-port responses: BRESP/RRESP as the specification requires (OKAY
            the program load read back
 periph     peripheral-port protocol: no read and write in one cycle, word-aligned addresses in
            the window, byte enables on writes; read data sampled in the cycle after the request
-apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
+apb        every debug-port access completes within 16 cycles; accesses outside the debug
+           module's register map get PSLVERR and read 0
+debug      ``ib_test_debug``: halt, dcsr and dpc, every written GPR against the checked records,
+           GPR and dscratch0 write and read back, a missing CSR (cmderr 3), system-bus word,
+           halfword and byte accesses of DTCM, ITCM words against the model's image with
+           auto-increment, an unmapped and a misaligned access (sberror 2, 3), one single step
+           (one record, at dpc; cause 4) and the resume; the program then ends as usual
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
@@ -156,7 +162,8 @@ divisors, INT_MIN / -1), traps
 ebreak, access faults, fences,
 code written at run time and
 fence.i), any (every knob drawn)
-Debug port idle (module not built)  ``apb_idle``              apb, model, self
+Debug port outside the register map ``apb_idle``              apb, model, self
+Debug bring-up (doc/debug.rst)      ``debug_bringup``         debug, apb, model, self
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle (not built)      every test                idle
 =================================== ========================= ================================

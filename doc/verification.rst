@@ -88,7 +88,8 @@ Classes
    the end, print cycles, retired instructions and IPC, then ``PASS <name>`` or
    ``FAIL <name>: <first failure>``. ``ib_test_dma`` adds continuous DMA and the polled flag,
    ``ib_test_reset`` a reset under traffic and a clean rerun, ``ib_test_apb_idle`` debug-port
-   accesses, ``ib_test_nmi`` NMI pulses (when the core sleeps in wfi, after a random delay, and
+   accesses outside the register map, ``ib_test_debug`` the debug bring-up (halt, register and
+   memory access, single step, resume), ``ib_test_nmi`` NMI pulses (when the core sleeps in wfi, after a random delay, and
    when the program asks for one through ``IB_TB_NMI_ARM``, a given number of cycles after
    that store retires), the check that each pulse was taken once and, with
    ``+nmi_latency``, the NMI latency.
@@ -127,7 +128,7 @@ Command                                           Does
                                                   coverage file per run
 ================================================= ============================================
 
-Plusargs: ``+test=`` (prog, dma, reset, apb_idle, nmi, ecc, lrsc_dma, random), ``+elf=``,
+Plusargs: ``+test=`` (prog, dma, reset, apb_idle, debug, nmi, ecc, lrsc_dma, random), ``+elf=``,
 ``+tohost=``, ``+trace=``, ``+timeout=``, ``+bench=``, ``+bench_pc=``, ``+dma_base=``,
 ``+dma_bytes=``, ``+dma_partial_pct=``, ``+nmi_latency``, ``+nmi_wake_max=``,
 ``+no_backpressure``, ``+verbose``, ``+name=``; Verilator's ``+verilator+seed+N`` and

@@ -53,7 +53,8 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
 TESTS_RANDOM := random_alu_1 random_alu_2 random_branchy_1 random_branchy_2 random_mem_1 \
   random_mem_2 random_memdma_1 random_memdma_2 random_muldiv_1 random_muldiv_2 random_traps_1 \
   random_traps_2 random_any_1 random_any_2
-TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
+TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle debug_bringup \
+  dma_bank_stress \
   nmi_wfi nmi_fault_store \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
@@ -75,6 +76,8 @@ TB_TEST_reset_traffic := reset
 TB_ELF_reset_traffic := dtcm_stress
 TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
+TB_TEST_debug_bringup := debug
+TB_ELF_debug_bringup := alu_pairs
 # NMI driven by the test bench (ib_test_nmi); nmi_wfi also measures the NMI latency.
 TB_TEST_nmi_wfi := nmi
 TB_ARGS_nmi_wfi := +nmi_latency
@@ -200,11 +203,12 @@ run: $(call tb_bin,$(CFG)) $(RUN_ELF)
 # ------------------------------------------------------------------------------------------------
 BENCH_DIR := $(BUILD)/test/bench
 BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_mispredict_cycles \
-  dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles
+  dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles \
+  debug_halt_latency_cycles debug_abstract_read_dbg_cycles
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
   branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
-  nmi_latency_cycles:nmi:nmi_wfi
+  nmi_latency_cycles:nmi:nmi_wfi debug:debug:alu_pairs
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9
 BENCH_TARGET_branch_taken_predicted_bubbles := <= 1
@@ -212,6 +216,9 @@ BENCH_TARGET_branch_mispredict_cycles := <= 4
 BENCH_TARGET_dma_write_beats_per_cycle := >= 0.9
 BENCH_TARGET_dtcm_core_wait_max_cycles := <= 4
 BENCH_TARGET_nmi_latency_cycles := <= 20
+# The specification states no target for the debug figures: they are reported, never missed.
+BENCH_TARGET_debug_halt_latency_cycles := none stated
+BENCH_TARGET_debug_abstract_read_dbg_cycles := none stated
 TB_ARGS_bench_nmi_latency_cycles := +nmi_latency
 # The DTCM wait is measured in the worst case: every core access on one bank, a third of the
 # DMA beats partial (read-modify-write in the TCM, which outranks the core).

@@ -19,3 +19,7 @@ lint_off -rule PINCONNECTEMPTY
 // D-cache, interrupt controller, debug module, fault collector; doc/known-issues.rst) and the
 // debug and watchdog domain resets that only those units use are not read yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ib_top.sv"
+
+// The debug package holds the whole debug register map and CSR numbers; each debug module uses
+// a few of them (and the trigger CSRs are used once the trigger unit is built).
+lint_off -rule UNUSEDPARAM -file "*rtl/debug/ib_dbg_pkg.sv"

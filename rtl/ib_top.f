@@ -1,5 +1,6 @@
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
+-f rtl/debug/debug.f
 -f rtl/frontend/frontend.f
 -f rtl/decode/decode.f
 -f rtl/execute/execute.f

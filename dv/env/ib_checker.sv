@@ -7,6 +7,8 @@
 // ends the test with its value; stores to the measurement registers open and close the window
 // whose retirements (PC, length, cycle) the bench measurements read; a store to the NMI arm
 // register queues an NMI request (its retirement cycle and the delay written) for the NMI test.
+// The integer registers as the checked records wrote them (gpr) and the PC of the last checked
+// record (last_pc) are kept for the debug tests' expected values.
 class ib_checker;
   localparam bit [31:0] BenchCtrlAddr = 32'h4000_0F00;
   localparam bit [31:0] BenchCyclesAddr = 32'h4000_0F04;
@@ -44,6 +46,11 @@ class ib_checker;
   bit [31:0]       prog_cycles;
   bit [31:0]       prog_instret;
 
+  // Architectural state of the checked records
+  bit [31:0]       gpr[32];
+  bit              gpr_written[32];
+  bit [31:0]       last_pc;
+
   // NMI requests of the program (stores to NmiArmAddr), oldest first
   longint unsigned nmi_arm_cycle[$];
   int unsigned     nmi_arm_delay[$];
@@ -78,6 +85,9 @@ class ib_checker;
     prog_instret = '0;
     nmi_arm_cycle.delete();
     nmi_arm_delay.delete();
+    foreach (gpr[i]) gpr[i] = '0;
+    foreach (gpr_written[i]) gpr_written[i] = 1'b0;
+    last_pc = '0;
   endfunction
 
   function void open_trace();
@@ -142,11 +152,16 @@ class ib_checker;
            ));
       return;
     end
+    last_pc = r.pc;
     if (r.trap) begin
       traps++;
       return;
     end
     retired++;
+    if (r.rd_we && (r.rd != 5'd0)) begin
+      gpr[r.rd] = r.rd_wdata;
+      gpr_written[r.rd] = 1'b1;
+    end
     write_trace(r);
     if (win_open) begin
       win_pc.push_back(r.pc);

@@ -1,7 +1,7 @@
-// ib_test_apb_idle: while a program runs, random reads and writes on the APB4 debug port.
-// The debug module is not built: every access must complete within the agent's wait limit and
-// with PSLVERR set and a read must return 0 (doc/integration.rst, idle values), and the program
-// must still pass.
+// ib_test_apb_idle: while a program runs, random reads and writes on the APB4 debug port at
+// addresses outside the debug module's register map (doc/debug.rst, 0x200 and above): every
+// access must complete within the agent's wait limit with PSLVERR set, a read must return 0,
+// and the program must still pass undisturbed.
 class ib_test_apb_idle extends ib_test_base;
   localparam int unsigned Transfers = 16;
 
@@ -21,7 +21,7 @@ class ib_test_apb_idle extends ib_test_base;
       bit          timeout;
       int unsigned wait_cycles;
       write = 1'($urandom);
-      addr = {10'($urandom), 2'b00};
+      addr = {10'($urandom_range(1023, 128)), 2'b00};
       env.apb.transfer(write, addr, $urandom, 4'($urandom), rdata, slverr, timeout, wait_cycles);
       if (timeout) begin
         fail($sformatf(

@@ -1,7 +1,8 @@
 // ib_probe_if: signals of the DUT that the test bench watches through hierarchical paths:
 // the retire port of the core (both slots), the issue stage's pairing decision and the execute
 // stage's operand selects (coverage), the core's and the AXI side's DTCM requests and the
-// synchronized core reset, the NMI input, the core's wfi sleep, the fault outputs and the
+// synchronized core reset, the NMI input, the core's wfi sleep and debug halt, the fault
+// outputs and the
 // error events of both TCMs (fetch, core, AXI side, scrubber). Sampled just before the core
 // clock edge. It also carries the backdoor of the TCM SRAM models (ib_ecc_injector): the
 // harness shows the codeword at bd_row of every bank and writes bd_wdata to bank bd_bank of
@@ -31,6 +32,8 @@ interface ib_probe_if (
   logic [7:0]                  dtcm_axi_be;
   int unsigned                 dtcm_banks;      // Cfg.TcmBanks
   logic                        core_sleep;      // the core waits in wfi
+  logic                        dbg_halt_req;    // the debug module's halt request at the core
+  logic                        dbg_halted;      // the core is in debug mode
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
 
@@ -85,7 +88,7 @@ interface ib_probe_if (
     default input #1step;
     input retire, dtcm_req_valid, dtcm_req_ready, core_rst_n, fault, fault_fatal, safe_state;
     input itcm_err_event, dtcm_err_event;
-    input nmi, core_sleep;
+    input nmi, core_sleep, dbg_halt_req, dbg_halted;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;
     input is_valid, is_issue, is_raw, is_rvc, is_serial, is_solo, is_mem, is_muldiv, is_cfi;

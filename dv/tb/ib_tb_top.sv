@@ -267,6 +267,8 @@ module ib_tb_top;
   assign u_probe.core_rst_n = dut.core_rst_n;
   assign u_probe.nmi = u_irq.nmi;
   assign u_probe.core_sleep = dut.core_sleep;
+  assign u_probe.dbg_halt_req = dut.dbg_halt_req;
+  assign u_probe.dbg_halted = dut.dbg_halted;
   assign u_probe.dtcm_req_addr = dut.dtcm_data_req.addr;
   assign u_probe.dtcm_req_we = dut.dtcm_data_req.we;
   assign u_probe.lsu_load_start = dut.u_core.u_lsu.lsu_req_valid_i &&
@@ -358,6 +360,7 @@ module ib_tb_top;
       `IB_TB_TEST("ecc", ib_test_ecc)
       `IB_TB_TEST("lrsc_dma", ib_test_lrsc_dma)
       `IB_TB_TEST("ecc_random", ib_test_ecc_random)
+      `IB_TB_TEST("debug", ib_test_debug)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");

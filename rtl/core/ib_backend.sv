@@ -12,6 +12,9 @@
 // Interrupts: irq_m_*_i through mip, mie and mstatus.MIE; nmi_i (rising edge) to the mtvec
 // base with mcause 0x8000_0000. core_sleep_o while wfi waits in WB.
 // Retire port: one record per retired or trapped instruction and per interrupt, slot 0 first.
+// Debug mode (ib_csr_debug, doc/debug.rst): halt, resume and single step from the debug
+// module's levels and pulses; abstract register access (ib_dbg_reg_access) uses register-file
+// ports 0 and the CSR ports while halted; a single step issues one instruction in slot 0.
 // Latency: decode to writeback four cycles without stalls.
 module ib_backend #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -46,6 +49,17 @@ module ib_backend #(
   input  logic                          nmi_i,
   // Status
   output logic                          core_sleep_o,
+  // Debug run control and abstract register access (core domain)
+  input  logic                          dbg_halt_req_i,
+  input  logic                          dbg_halt_on_reset_i,
+  input  logic                          dbg_resume_req_i,
+  output logic                          dbg_halted_o,
+  output logic                          dbg_running_o,
+  output logic                          dbg_stoptime_o,
+  input  logic                          dbg_reg_req_valid_i,
+  input  ib_if_pkg::ib_dbg_reg_req_t    dbg_reg_req_i,
+  output logic                          dbg_reg_rsp_valid_o,
+  output ib_if_pkg::ib_dbg_reg_rsp_t    dbg_reg_rsp_o,
   // Retire port, slot 0 older than slot 1
   output retire_t [1:0]                 retire_o
 );
@@ -133,6 +147,50 @@ module ib_backend #(
   logic [4:0]          irq_cause;
   logic                irq_wake;
   logic                nmi_pending;
+  // Debug mode
+  logic                dbg_halted;
+  logic                dbg_resume;
+  logic                dbg_enter;
+  ib_dbg_pkg::dbg_cause_e dbg_cause;
+  logic [31:0]         dbg_epc;
+  logic [31:0]         dpc;
+  priv_e               dbg_prv;
+  logic                dbg_step;
+  logic                dbg_step_issued;
+  logic                dbg_stepie;
+  logic                dbg_ebreakm;
+  logic                dbg_ebreaku;
+  logic                dbg_stopcount;
+  logic                dbg_stop_issue;
+  logic [1:0]          is_d_valid;
+  // Register-file and CSR ports as the pipeline drives them, before the abstract-access mux
+  logic [4:0]          pipe_rf_raddr0;
+  logic [1:0]          pipe_rf_we;
+  logic [1:0][4:0]     pipe_rf_waddr;
+  logic [1:0][31:0]    pipe_rf_wdata;
+  logic [11:0]         pipe_csr_raddr;
+  logic                pipe_csr_rwrite;
+  logic                pipe_csr_we;
+  logic [11:0]         pipe_csr_waddr;
+  logic [31:0]         pipe_csr_wdata;
+  logic [31:0]         base_csr_rdata;
+  logic                base_csr_rillegal;
+  logic [31:0]         trig_csr_rdata;
+  logic                trig_csr_rillegal;
+  logic [1:0]          trig_exc;
+  logic [1:0]          trig_dbg;
+  logic [1:0][31:0]    trig_tval;
+  logic [1:0]          trig_taken;
+  logic                dra_active;
+  logic [4:0]          dra_rf_raddr;
+  logic                dra_rf_we;
+  logic [4:0]          dra_rf_waddr;
+  logic [31:0]         dra_rf_wdata;
+  logic [11:0]         dra_csr_raddr;
+  logic                dra_csr_rwrite;
+  logic                dra_csr_we;
+  logic [11:0]         dra_csr_waddr;
+  logic [31:0]         dra_csr_wdata;
 
   // ---------------------------------------------------------------------------------------------
   // Pipeline control
@@ -174,25 +232,29 @@ module ib_backend #(
     .d_entry_o (d_entry)
   );
 
+  // A single step issues one instruction, alone in slot 0, then nothing until it halts.
+  assign is_d_valid = {d_valid[1] && !dbg_step, d_valid[0]};
+  assign dbg_stop_issue = irq_stop || (dbg_step && dbg_step_issued);
+
   ib_issue #(
     .Cfg(Cfg)
   ) u_issue (
-    .d_valid_i    (d_valid),
+    .d_valid_i    (is_d_valid),
     .d_entry_i    (d_entry),
     .ex_accept_i  (ex_accept),
     .drained_i    (drained),
     .serial_busy_i(serial_busy),
-    .irq_stop_i   (irq_stop),
+    .irq_stop_i   (dbg_stop_issue),
     .ex_prod_i    (ex_prod),
     .ex_late_i    (ex_late),
     .mem_prod_i   (mem_prod),
     .mem_late_i   (mem_late),
     .mem_advance_i(mem_advance),
-    .rf_raddr_o   (rf_raddr),
+    .rf_raddr_o   ({rf_raddr[3:1], pipe_rf_raddr0}),
     .rf_rdata_i   (rf_rdata),
-    .rf_we_i      (rf_we),
-    .rf_waddr_i   (rf_waddr),
-    .rf_wdata_i   (rf_wdata),
+    .rf_we_i      (pipe_rf_we),
+    .rf_waddr_i   (pipe_rf_waddr),
+    .rf_wdata_i   (pipe_rf_wdata),
     .issue_o      (issue),
     .is_slot_o    (is_slot),
     .is_rs1_o     (is_rs1),
@@ -232,8 +294,8 @@ module ib_backend #(
     .wb_flush_i       (wb_flush),
     .priv_i           (priv),
     .tw_i             (tw),
-    .csr_raddr_o      (csr_raddr),
-    .csr_rwrite_o     (csr_rwrite),
+    .csr_raddr_o      (pipe_csr_raddr),
+    .csr_rwrite_o     (pipe_csr_rwrite),
     .csr_rdata_i      (csr_rdata),
     .csr_rillegal_i   (csr_rillegal),
     .ex_valid_o       (ex_valid),
@@ -306,6 +368,25 @@ module ib_backend #(
     .nmi_pending_i   (nmi_pending),
     .mtvec_i         (mtvec),
     .mepc_i          (mepc),
+    .priv_i          (priv),
+    .dbg_halt_req_i  (dbg_halt_req_i),
+    .dbg_halt_on_reset_i(dbg_halt_on_reset_i),
+    .dbg_halted_i    (dbg_halted),
+    .dbg_step_i      (dbg_step),
+    .dbg_step_issued_i(dbg_step_issued),
+    .dbg_stepie_i    (dbg_stepie),
+    .dbg_ebreakm_i   (dbg_ebreakm),
+    .dbg_ebreaku_i   (dbg_ebreaku),
+    .dbg_resume_i    (dbg_resume),
+    .dpc_i           (dpc),
+    .pipe_empty_i    (!ex_valid && !mem_valid),
+    .trig_exc_i      (trig_exc),
+    .trig_dbg_i      (trig_dbg),
+    .trig_tval_i     (trig_tval),
+    .trig_taken_o    (trig_taken),
+    .dbg_enter_o     (dbg_enter),
+    .dbg_cause_o     (dbg_cause),
+    .dbg_epc_o       (dbg_epc),
     .wb_valid_o      (wb_valid),
     .wb_hold_o       (wb_hold),
     .wb_flush_o      (wb_flush),
@@ -313,12 +394,12 @@ module ib_backend #(
     .irq_stop_o      (irq_stop),
     .wb_prod_o       (wb_prod),
     .wb_fwd_o        (wb_fwd),
-    .rf_we_o         (rf_we),
-    .rf_waddr_o      (rf_waddr),
-    .rf_wdata_o      (rf_wdata),
-    .csr_we_o        (csr_we),
-    .csr_waddr_o     (csr_waddr),
-    .csr_wdata_o     (csr_wdata),
+    .rf_we_o         (pipe_rf_we),
+    .rf_waddr_o      (pipe_rf_waddr),
+    .rf_wdata_o      (pipe_rf_wdata),
+    .csr_we_o        (pipe_csr_we),
+    .csr_waddr_o     (pipe_csr_waddr),
+    .csr_wdata_o     (pipe_csr_wdata),
     .trap_o          (trap),
     .trap_cause_o    (trap_cause),
     .trap_epc_o      (trap_epc),
@@ -347,8 +428,8 @@ module ib_backend #(
     .nmi_i         (nmi_i),
     .rd_addr_i     (csr_raddr),
     .rd_write_i    (csr_rwrite),
-    .rd_data_o     (csr_rdata),
-    .rd_illegal_o  (csr_rillegal),
+    .rd_data_o     (base_csr_rdata),
+    .rd_illegal_o  (base_csr_rillegal),
     .wr_en_i       (csr_we),
     .wr_addr_i     (csr_waddr),
     .wr_data_i     (csr_wdata),
@@ -366,8 +447,113 @@ module ib_backend #(
     .irq_enabled_o (irq_enabled),
     .irq_cause_o   (irq_cause),
     .irq_wake_o    (irq_wake),
-    .nmi_pending_o (nmi_pending)
+    .nmi_pending_o (nmi_pending),
+    .dbg_enter_i   (dbg_enter),
+    .dbg_resume_i  (dbg_resume),
+    .dbg_resume_priv_i(dbg_prv),
+    .dbg_stopcount_i(dbg_stopcount)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Debug mode and abstract register access
+  // ---------------------------------------------------------------------------------------------
+  ib_csr_debug u_csr_debug (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .resume_req_i  (dbg_resume_req_i),
+    .enter_i       (dbg_enter),
+    .enter_cause_i (dbg_cause),
+    .enter_pc_i    (dbg_epc),
+    .priv_i        (priv),
+    .nmi_pending_i (nmi_pending),
+    .issue0_i      (issue[0]),
+    .trap_i        (trap),
+    .rd_addr_i     (csr_raddr),
+    .base_rdata_i  (trig_csr_rdata),
+    .base_illegal_i(trig_csr_rillegal),
+    .rd_data_o     (csr_rdata),
+    .rd_illegal_o  (csr_rillegal),
+    .wr_en_i       (csr_we),
+    .wr_addr_i     (csr_waddr),
+    .wr_data_i     (csr_wdata),
+    .halted_o      (dbg_halted),
+    .running_o     (dbg_running_o),
+    .resume_o      (dbg_resume),
+    .dpc_o         (dpc),
+    .prv_o         (dbg_prv),
+    .step_o        (dbg_step),
+    .step_issued_o (dbg_step_issued),
+    .stepie_o      (dbg_stepie),
+    .ebreakm_o     (dbg_ebreakm),
+    .ebreaku_o     (dbg_ebreaku),
+    .stopcount_o   (dbg_stopcount),
+    .stoptime_o    (dbg_stoptime_o)
+  );
+
+  assign dbg_halted_o = dbg_halted;
+
+  ib_dbg_triggers #(
+    .Cfg(Cfg)
+  ) u_dbg_triggers (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .halted_i      (dbg_halted),
+    .priv_i        (priv),
+    .capture_i     (mem_advance && !wb_hold),
+    .mem_valid_i   (mem_wb_valid),
+    .mem_pc_i      ({mem_wb_slot[1].pc, mem_wb_slot[0].pc}),
+    .mem_is_lsu_i  ({mem_wb_slot[1].is_lsu, mem_wb_slot[0].is_lsu}),
+    .mem_op_i      (mem_wb_rec.op),
+    .mem_size_i    (mem_wb_rec.size),
+    .mem_addr_i    (mem_wb_rec.addr),
+    .mem_wdata_i   (mem_wb_rec.wdata),
+    .fire_exc_o    (trig_exc),
+    .fire_dbg_o    (trig_dbg),
+    .tval_o        (trig_tval),
+    .taken_i       (trig_taken),
+    .rd_addr_i     (csr_raddr),
+    .base_rdata_i  (base_csr_rdata),
+    .base_illegal_i(base_csr_rillegal),
+    .rd_data_o     (trig_csr_rdata),
+    .rd_illegal_o  (trig_csr_rillegal),
+    .wr_en_i       (csr_we),
+    .wr_addr_i     (csr_waddr),
+    .wr_data_i     (csr_wdata)
+  );
+
+  ib_dbg_reg_access u_dbg_reg_access (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .halted_i      (dbg_halted),
+    .req_valid_i   (dbg_reg_req_valid_i),
+    .req_i         (dbg_reg_req_i),
+    .rsp_valid_o   (dbg_reg_rsp_valid_o),
+    .rsp_o         (dbg_reg_rsp_o),
+    .active_o      (dra_active),
+    .rf_raddr_o    (dra_rf_raddr),
+    .rf_rdata_i    (rf_rdata[0]),
+    .rf_we_o       (dra_rf_we),
+    .rf_waddr_o    (dra_rf_waddr),
+    .rf_wdata_o    (dra_rf_wdata),
+    .csr_raddr_o   (dra_csr_raddr),
+    .csr_rwrite_o  (dra_csr_rwrite),
+    .csr_rdata_i   (csr_rdata),
+    .csr_rillegal_i(csr_rillegal),
+    .csr_we_o      (dra_csr_we),
+    .csr_waddr_o   (dra_csr_waddr),
+    .csr_wdata_o   (dra_csr_wdata)
+  );
+
+  // While an abstract access runs the pipeline is empty (halted): its ports are free.
+  assign rf_raddr[0] = dra_active ? dra_rf_raddr : pipe_rf_raddr0;
+  assign rf_we = {pipe_rf_we[1], pipe_rf_we[0] || dra_rf_we};
+  assign rf_waddr = {pipe_rf_waddr[1], (dra_active ? dra_rf_waddr : pipe_rf_waddr[0])};
+  assign rf_wdata = {pipe_rf_wdata[1], (dra_active ? dra_rf_wdata : pipe_rf_wdata[0])};
+  assign csr_raddr = dra_active ? dra_csr_raddr : pipe_csr_raddr;
+  assign csr_rwrite = dra_active ? dra_csr_rwrite : pipe_csr_rwrite;
+  assign csr_we = pipe_csr_we || dra_csr_we;
+  assign csr_waddr = dra_active ? dra_csr_waddr : pipe_csr_waddr;
+  assign csr_wdata = dra_active ? dra_csr_wdata : pipe_csr_wdata;
 
   logic unused_wb_valid;
   assign unused_wb_valid = wb_valid;

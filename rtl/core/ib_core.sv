@@ -5,6 +5,9 @@
 // memory. Memories sit outside: the ITCM and DTCM controllers, the I-cache (fetch port) and
 // the peripheral port. Fetch and data requests are valid/ready; TCM responses follow one cycle
 // after the grant. The retire port reports every retirement for the reference-model checker.
+// Debug (doc/debug.rst): halt and resume from the debug module, abstract register access in
+// the backend, and memory access through ib_dbg_lsu_mux into the load-store unit while halted;
+// the frontend fetches nothing while halted.
 module ib_core #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
@@ -58,6 +61,22 @@ module ib_core #(
   input  logic                irq_m_timer_i,
   input  logic                irq_m_soft_i,
   input  logic                nmi_i,
+  // Debug module (core-domain half): run control, abstract register and memory access
+  input  logic                dbg_halt_req_i,      // level
+  input  logic                dbg_halt_on_reset_i, // the halt request is a halt-on-reset
+  input  logic                dbg_resume_req_i,    // pulse, taken while halted
+  output logic                dbg_halted_o,
+  output logic                dbg_running_o,
+  output logic                dbg_stoptime_o,      // halted with dcsr.stoptime: stop the timer
+  input  logic                dbg_reg_req_valid_i,
+  input  ib_if_pkg::ib_dbg_reg_req_t dbg_reg_req_i,
+  output logic                dbg_reg_rsp_valid_o,
+  output ib_if_pkg::ib_dbg_reg_rsp_t dbg_reg_rsp_o,
+  input  logic                dbg_mem_req_valid_i,
+  input  ib_if_pkg::ib_dbg_mem_req_t dbg_mem_req_i,
+  output logic                dbg_mem_req_ready_o,
+  output logic                dbg_mem_rsp_valid_o,
+  output ib_if_pkg::ib_dbg_mem_rsp_t dbg_mem_rsp_o,
   // Status
   output logic                core_sleep_o,        // waiting in wfi
   // Retire port, slot 0 older than slot 1
@@ -82,6 +101,14 @@ module ib_core #(
   logic               lsu_nonspec;
   logic               lsu_commit;
   logic               lsu_flush;
+  // Load-store unit side of the debug memory mux
+  logic               mux_req_valid;
+  ib_lsu_req_t        mux_req;
+  logic               mux_rsp_valid;
+  ib_lsu_rsp_t        mux_rsp;
+  logic               mux_nonspec;
+  logic               mux_commit;
+  logic               mux_flush;
 
   ib_frontend #(
     .Cfg        (Cfg),
@@ -90,7 +117,7 @@ module ib_core #(
   ) u_frontend (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .fetch_enable_i    (fetch_enable_i),
+    .fetch_enable_i    (fetch_enable_i && !dbg_halted_o),
     .boot_addr_i       (boot_addr_i),
     .itcm_req_valid_o  (itcm_fetch_req_valid_o),
     .itcm_req_o        (itcm_fetch_req_o),
@@ -138,7 +165,42 @@ module ib_core #(
     .irq_m_soft_i     (irq_m_soft_i),
     .nmi_i            (nmi_i),
     .core_sleep_o     (core_sleep_o),
+    .dbg_halt_req_i   (dbg_halt_req_i),
+    .dbg_halt_on_reset_i(dbg_halt_on_reset_i),
+    .dbg_resume_req_i (dbg_resume_req_i),
+    .dbg_halted_o     (dbg_halted_o),
+    .dbg_running_o    (dbg_running_o),
+    .dbg_stoptime_o   (dbg_stoptime_o),
+    .dbg_reg_req_valid_i(dbg_reg_req_valid_i),
+    .dbg_reg_req_i    (dbg_reg_req_i),
+    .dbg_reg_rsp_valid_o(dbg_reg_rsp_valid_o),
+    .dbg_reg_rsp_o    (dbg_reg_rsp_o),
     .retire_o         (retire_o)
+  );
+
+  ib_dbg_lsu_mux u_dbg_lsu_mux (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .halted_i       (dbg_halted_o),
+    .mem_req_valid_i(dbg_mem_req_valid_i),
+    .mem_req_i      (dbg_mem_req_i),
+    .mem_req_ready_o(dbg_mem_req_ready_o),
+    .mem_rsp_valid_o(dbg_mem_rsp_valid_o),
+    .mem_rsp_o      (dbg_mem_rsp_o),
+    .be_req_valid_i (lsu_req_valid),
+    .be_req_i       (lsu_req),
+    .be_rsp_valid_o (lsu_rsp_valid),
+    .be_rsp_o       (lsu_rsp),
+    .be_nonspec_i   (lsu_nonspec),
+    .be_commit_i    (lsu_commit),
+    .be_flush_i     (lsu_flush),
+    .lsu_req_valid_o(mux_req_valid),
+    .lsu_req_o      (mux_req),
+    .lsu_rsp_valid_i(mux_rsp_valid),
+    .lsu_rsp_i      (mux_rsp),
+    .lsu_nonspec_o  (mux_nonspec),
+    .lsu_commit_o   (mux_commit),
+    .lsu_flush_o    (mux_flush)
   );
 
   ib_lsu #(
@@ -150,13 +212,13 @@ module ib_core #(
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .lsu_req_valid_i  (lsu_req_valid),
-    .lsu_req_i        (lsu_req),
-    .lsu_rsp_valid_o  (lsu_rsp_valid),
-    .lsu_rsp_o        (lsu_rsp),
-    .lsu_nonspec_i    (lsu_nonspec),
-    .lsu_commit_i     (lsu_commit),
-    .lsu_flush_i      (lsu_flush),
+    .lsu_req_valid_i  (mux_req_valid),
+    .lsu_req_i        (mux_req),
+    .lsu_rsp_valid_o  (mux_rsp_valid),
+    .lsu_rsp_o        (mux_rsp),
+    .lsu_nonspec_i    (mux_nonspec),
+    .lsu_commit_i     (mux_commit),
+    .lsu_flush_i      (mux_flush),
     .itcm_req_valid_o (itcm_data_req_valid_o),
     .itcm_req_o       (itcm_data_req_o),
     .itcm_req_ready_i (itcm_data_req_ready_i),

@@ -13,6 +13,8 @@
 // taken once per rising edge of nmi_i: the edge sets a pending bit that trap entry clears.
 // Counters: mcycle counts every cycle, minstret the instructions retired in both slots; each
 // stops while its mcountinhibit bit is set. Field list and reset values: doc/registers.rst.
+// Debug mode (ib_csr_debug): entry sets the privilege to M, a resume restores dcsr.prv; both
+// counters stop while dbg_stopcount_i is high.
 // Latency: reads combinational, writes and trap updates visible in the next cycle.
 module ib_csr #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
@@ -52,7 +54,12 @@ module ib_csr #(
   output logic                 irq_enabled_o,   // an interrupt is pending, enabled, allowed
   output logic [4:0]           irq_cause_o,
   output logic                 irq_wake_o,      // mip & mie != 0 (wfi wake-up)
-  output logic                 nmi_pending_o
+  output logic                 nmi_pending_o,
+  // Debug mode
+  input  logic                 dbg_enter_i,
+  input  logic                 dbg_resume_i,
+  input  ib_riscv_pkg::priv_e  dbg_resume_priv_i,
+  input  logic                 dbg_stopcount_i
 );
   import ib_riscv_pkg::*;
 
@@ -271,6 +278,10 @@ module ib_csr #(
       mstatus_mpp_q <= PRIV_U;
       mstatus_mprv_q <= 1'b0;
       mstatus_tw_q <= 1'b0;
+    end else if (dbg_enter_i) begin
+      priv_q <= PRIV_M;
+    end else if (dbg_resume_i) begin
+      priv_q <= dbg_resume_priv_i;
     end else if (trap_i) begin
       priv_q <= PRIV_M;
       mstatus_mpie_q <= mstatus_mie_q;
@@ -370,12 +381,13 @@ module ib_csr #(
   logic [63:0]         mcycle_d;
   logic [63:0]         minstret_d;
 
-  assign mcycle_lo_sum = {1'b0, mcycle_q[HalfBits-1:0]} + (HalfBits + 1)'(!inhibit_cy_q);
+  assign mcycle_lo_sum = {1'b0, mcycle_q[HalfBits-1:0]} + (HalfBits + 1)'(!inhibit_cy_q && !dbg_stopcount_i);
   assign mcycle_hi_inc = mcycle_q[63:HalfBits] + HalfBits'(1);
   assign mcycle_next = {(mcycle_lo_sum[HalfBits] ? mcycle_hi_inc : mcycle_q[63:HalfBits]),
                         mcycle_lo_sum[HalfBits-1:0]};
   assign minstret_lo_sum = {1'b0, minstret_q[HalfBits-1:0]} +
-                           (inhibit_ir_q ? '0 : (HalfBits + 1)'(retire_count_i));
+                           ((inhibit_ir_q || dbg_stopcount_i) ? '0 :
+                            (HalfBits + 1)'(retire_count_i));
   assign minstret_hi_inc = minstret_q[63:HalfBits] + HalfBits'(1);
   assign minstret_next = {(minstret_lo_sum[HalfBits] ? minstret_hi_inc :
                            minstret_q[63:HalfBits]), minstret_lo_sum[HalfBits-1:0]};

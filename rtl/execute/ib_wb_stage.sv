@@ -15,6 +15,12 @@
 // base), mepc after mret, pc + 4 after fence.i; the frontend and every younger stage flush.
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
+// Debug mode (doc/debug.rst): a halt request is taken like an interrupt but also when both
+// slots retire, before interrupts; ebreak enters debug mode when dcsr asks for it; a single
+// step halts when its instruction retires or after the trap it caused. dbg_enter_o gives the
+// cause and dpc; a resume (dbg_resume_i, only while halted) redirects to dpc_i. A trigger
+// (ib_dbg_triggers, registered beside this stage) makes its instruction not retire: a
+// breakpoint exception, or a debug-mode entry at it, before every other exception.
 // Latency: one cycle, more while wfi waits.
 module ib_wb_stage #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -41,6 +47,26 @@ module ib_wb_stage #(
   input  logic                                nmi_pending_i,
   input  logic [31:0]                         mtvec_i,
   input  logic [31:0]                         mepc_i,
+  // Debug mode
+  input  ib_riscv_pkg::priv_e                 priv_i,
+  input  logic                                dbg_halt_req_i,  // halt request (level)
+  input  logic                                dbg_halt_on_reset_i,
+  input  logic                                dbg_halted_i,
+  input  logic                                dbg_step_i,      // single step in progress
+  input  logic                                dbg_step_issued_i,
+  input  logic                                dbg_stepie_i,
+  input  logic                                dbg_ebreakm_i,
+  input  logic                                dbg_ebreaku_i,
+  input  logic                                dbg_resume_i,    // resume taken (halted)
+  input  logic [31:0]                         dpc_i,
+  input  logic                                pipe_empty_i,    // execute and memory empty
+  input  logic [1:0]                          trig_exc_i,      // a trigger fires: exception
+  input  logic [1:0]                          trig_dbg_i,      // a trigger fires: debug mode
+  input  logic [1:0][31:0]                    trig_tval_i,
+  output logic [1:0]                          trig_taken_o,    // the slot's trigger is taken
+  output logic                                dbg_enter_o,
+  output ib_dbg_pkg::dbg_cause_e              dbg_cause_o,
+  output logic [31:0]                         dbg_epc_o,
   // Stage state
   output logic                                wb_valid_o,
   output logic                                wb_hold_o,
@@ -80,6 +106,8 @@ module ib_wb_stage #(
   import ib_backend_pkg::*;
 
   localparam logic [31:0] NmiCause = 32'h8000_0000;
+  localparam logic [31:0] InstrEbreak = 32'h0010_0073;
+  localparam logic [15:0] InstrCEbreak = 16'h9002;
 
   if (Cfg.IrqSources < 1) begin : g_bad_irq_sources
     $fatal(1, "ib_wb_stage: at least one interrupt source, IrqSources is %0d", Cfg.IrqSources);
@@ -115,28 +143,73 @@ module ib_wb_stage #(
   logic mret_ret;
   logic fencei_ret;
 
-  assign ok0 = wb_valid_q[0] && !wb_q[0].exc;
-  assign ok1 = wb_valid_q[1] && !wb_q[1].exc;
-  assign exc0 = wb_valid_q[0] && wb_q[0].exc;
-  assign exc1 = wb_valid_q[1] && wb_q[1].exc;
-  assign wake = irq_wake_i || nmi_pending_i;
+  // Slot records with the triggers applied: a firing trigger is an exception of its slot.
+  ib_pipe_slot_t [1:0] wb_eff;
+  logic [1:0]          trig_any;
+
+  always_comb begin
+    wb_eff = wb_q;
+    for (int s = 0; s < 2; s++) begin
+      trig_any[s] = trig_exc_i[s] || trig_dbg_i[s];
+      if (trig_any[s]) begin
+        wb_eff[s].exc = 1'b1;
+        wb_eff[s].exc_cause = EXC_BREAKPOINT;
+        wb_eff[s].exc_tval = trig_tval_i[s];
+      end
+    end
+  end
+
+  assign ok0 = wb_valid_q[0] && !wb_eff[0].exc;
+  assign ok1 = wb_valid_q[1] && !wb_eff[1].exc;
+  assign exc0 = wb_valid_q[0] && wb_eff[0].exc;
+  assign exc1 = wb_valid_q[1] && wb_eff[1].exc;
+  logic is_ebreak0;
+  logic ebreak_halt;
+  logic trig_halt0;
+  logic trig_halt1;
+  logic flow_change0;
+  logic req_halt;
+  logic step_halt;
+  logic take_halt;
+  logic irq_step_ok;
+
+  assign wake = irq_wake_i || nmi_pending_i || dbg_halt_req_i || dbg_step_i;
   assign wfi_wait = ok0 && wb_q[0].wfi && !wake;
-  assign irq_req = irq_enabled_i || nmi_pending_i;
-  assign take_irq = irq_req && npc_valid_q && !nonspec_q &&
+  // While stepping, interrupts only with dcsr.stepie; none while a halt waits or in debug mode.
+  assign irq_step_ok = !dbg_step_i || dbg_stepie_i;
+  assign irq_req = ((irq_enabled_i && irq_step_ok) || nmi_pending_i) && !dbg_halt_req_i &&
+                   !dbg_halted_i;
+  assign take_irq = irq_req && npc_valid_q && !nonspec_q && !take_halt &&
                     !(ok0 && (wb_q[0].csr_we || wb_q[0].mret)) && !(ok0 && ok1);
+  // Debug-mode entry. mret and fence.i redirect: a halt waits until their target is the
+  // architectural next PC. The halt leaves no retire record, so both slots may retire.
+  assign is_ebreak0 = (wb_q[0].exc_cause == EXC_BREAKPOINT) &&
+                      (wb_q[0].rvc ? (wb_q[0].raw[15:0] == InstrCEbreak) :
+                       (wb_q[0].raw == InstrEbreak));
+  assign trig_halt0 = wb_valid_q[0] && trig_dbg_i[0];
+  assign trig_halt1 = ok0 && wb_valid_q[1] && trig_dbg_i[1];
+  assign ebreak_halt = exc0 && is_ebreak0 && !trig_any[0] &&
+                       ((priv_i == PRIV_M) ? dbg_ebreakm_i : dbg_ebreaku_i);
+  assign flow_change0 = ok0 && (wb_q[0].mret || wb_q[0].fence_i);
+  assign req_halt = dbg_halt_req_i && npc_valid_q && !nonspec_q && !flow_change0;
+  assign step_halt = dbg_step_i && dbg_step_issued_i && !nonspec_q && !flow_change0 &&
+                     (ok0 || (!wb_valid_q[0] && pipe_empty_i && npc_valid_q));
+  assign take_halt = !dbg_halted_i &&
+                     (trig_halt0 || trig_halt1 || ebreak_halt || req_halt || step_halt);
   assign ret0 = ok0 && !wfi_wait;
   assign ret1 = ret0 && ok1 && !take_irq;
-  assign trap0 = exc0 && !take_irq;
-  assign trap1 = ret0 && exc1 && !take_irq;
+  assign trap0 = exc0 && !take_irq && !take_halt;
+  assign trap1 = ret0 && exc1 && !take_irq && !take_halt;
   assign exc_trap = trap0 || trap1;
   assign mret_ret = ret0 && wb_q[0].mret;
   assign fencei_ret = ret0 && wb_q[0].fence_i;
 
-  assign wb_flush_o = take_irq || exc_trap || mret_ret || fencei_ret;
+  assign wb_flush_o = take_irq || exc_trap || mret_ret || fencei_ret || take_halt ||
+                      dbg_resume_i;
   assign wb_hold_o = wfi_wait;
   assign wb_valid_o = |wb_valid_q;
   assign wb_serial_o = wb_valid_q[0] && wb_q[0].serial;
-  assign irq_stop_o = irq_req;
+  assign irq_stop_o = irq_req || dbg_halt_req_i || dbg_halted_i;
   assign core_sleep_o = wfi_wait;
 
   // ---------------------------------------------------------------------------------------------
@@ -147,13 +220,45 @@ module ib_wb_stage #(
   logic [31:0] tvec_base;
   logic [31:0] irq_vector;
 
-  assign irq_epc = !wb_valid_q[0] ? npc_q : (wb_q[0].exc ? wb_q[0].pc : wb_q[0].npc);
+  assign irq_epc = !wb_valid_q[0] ? npc_q : (wb_eff[0].exc ? wb_q[0].pc : wb_q[0].npc);
   assign irq_mcause = nmi_pending_i ? NmiCause : {1'b1, 26'd0, irq_cause_i};
   assign tvec_base = {mtvec_i[31:2], 2'b00};
   assign irq_vector = ((mtvec_i[1:0] == MTVEC_VECTORED) && !nmi_pending_i) ?
                       (tvec_base + {25'd0, irq_cause_i, 2'b00}) : tvec_base;
 
   assign trap_o = take_irq || exc_trap;
+
+  // dpc: the oldest instruction that did not retire
+  always_comb begin
+    if (ebreak_halt || !wb_valid_q[0]) begin
+      dbg_epc_o = ebreak_halt ? wb_q[0].pc : npc_q;
+    end else if (exc0) begin
+      dbg_epc_o = wb_q[0].pc;
+    end else if (!wb_valid_q[1]) begin
+      dbg_epc_o = wb_q[0].npc;
+    end else if (exc1) begin
+      dbg_epc_o = wb_q[1].pc;
+    end else begin
+      dbg_epc_o = wb_q[1].npc;
+    end
+  end
+
+  assign dbg_enter_o = take_halt;
+  assign trig_taken_o[0] = (trap0 && trig_exc_i[0]) || (take_halt && trig_halt0);
+  assign trig_taken_o[1] = (trap1 && trig_exc_i[1]) || (take_halt && !trig_halt0 && trig_halt1);
+  always_comb begin
+    if (trig_halt0 || trig_halt1) begin
+      dbg_cause_o = ib_dbg_pkg::DBG_CAUSE_TRIGGER;
+    end else if (ebreak_halt) begin
+      dbg_cause_o = ib_dbg_pkg::DBG_CAUSE_EBREAK;
+    end else if (req_halt && dbg_halt_on_reset_i) begin
+      dbg_cause_o = ib_dbg_pkg::DBG_CAUSE_RESETHALTREQ;
+    end else if (req_halt) begin
+      dbg_cause_o = ib_dbg_pkg::DBG_CAUSE_HALTREQ;
+    end else begin
+      dbg_cause_o = ib_dbg_pkg::DBG_CAUSE_STEP;
+    end
+  end
   assign nmi_taken_o = take_irq && nmi_pending_i;
   assign mret_o = mret_ret;
 
@@ -163,19 +268,25 @@ module ib_wb_stage #(
       trap_epc_o = irq_epc;
       trap_tval_o = '0;
     end else if (trap0) begin
-      trap_cause_o = {27'd0, wb_q[0].exc_cause};
+      trap_cause_o = {27'd0, wb_eff[0].exc_cause};
       trap_epc_o = wb_q[0].pc;
-      trap_tval_o = wb_q[0].exc_tval;
+      trap_tval_o = wb_eff[0].exc_tval;
     end else begin
-      trap_cause_o = {27'd0, wb_q[1].exc_cause};
+      trap_cause_o = {27'd0, wb_eff[1].exc_cause};
       trap_epc_o = wb_q[1].pc;
-      trap_tval_o = wb_q[1].exc_tval;
+      trap_tval_o = wb_eff[1].exc_tval;
     end
   end
 
   always_comb begin
     redirect_valid_o = wb_flush_o;
-    if (take_irq) begin
+    if (dbg_resume_i) begin
+      redirect_o.kind = REDIRECT_TRAP;
+      redirect_o.pc = dpc_i;
+    end else if (take_halt) begin
+      redirect_o.kind = REDIRECT_TRAP;
+      redirect_o.pc = dbg_epc_o;
+    end else if (take_irq) begin
       redirect_o.kind = REDIRECT_TRAP;
       redirect_o.pc = irq_vector;
     end else if (exc_trap) begin
@@ -209,9 +320,9 @@ module ib_wb_stage #(
   assign csr_wdata_o = csr_rec_q.wdata;
   assign retire_count_o = {ret0 && ret1, ret0 && !ret1};
 
-  assign lsu_nonspec_o = !exc0 && !exc1 && !take_irq;
+  assign lsu_nonspec_o = !exc0 && !exc1 && !take_irq && !take_halt;
   assign lsu_commit_o = (ret0 && wb_q[0].is_lsu) || (ret1 && wb_q[1].is_lsu);
-  assign lsu_flush_o = take_irq || exc_trap;
+  assign lsu_flush_o = take_irq || exc_trap || take_halt;
 
   // ---------------------------------------------------------------------------------------------
   // Retire port
@@ -295,12 +406,12 @@ module ib_wb_stage #(
   always_comb begin
     retire_o = '0;
     if (ret0 || trap0) begin
-      retire_o[0] = instr_record(wb_q[0], trap0, mem_rec_q, amo_new);
+      retire_o[0] = instr_record(wb_eff[0], trap0, mem_rec_q, amo_new);
     end else if (take_irq) begin
       retire_o[0] = irq_record;
     end
     if (ret1 || trap1) begin
-      retire_o[1] = instr_record(wb_q[1], trap1, mem_rec_q, amo_new);
+      retire_o[1] = instr_record(wb_eff[1], trap1, mem_rec_q, amo_new);
     end else if (take_irq && ok0) begin
       retire_o[1] = irq_record;
     end
@@ -329,7 +440,7 @@ module ib_wb_stage #(
   always_comb begin
     npc_d = npc_q;
     npc_valid_d = npc_valid_q;
-    if (take_irq || exc_trap) begin
+    if (take_irq || exc_trap || take_halt || dbg_resume_i) begin
       npc_d = redirect_o.pc;
     end else if (mret_ret) begin
       npc_d = mepc_i;
@@ -387,6 +498,12 @@ module ib_wb_stage #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wfi_wait |-> !wb_flush_o && !mem_valid_i[0])
   else $error("ib_wb_stage: wfi wait with a flush or a younger instruction");
+  a_nonspec_no_halt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nonspec_q |-> !take_halt)
+  else $error("ib_wb_stage: halt while a non-speculative memory operation is in flight");
+  a_resume_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_resume_i |-> !wb_valid_q[0])
+  else $error("ib_wb_stage: resume with an instruction in writeback");
   a_irq_record_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_irq |-> !(ret0 && ret1))
   else $error("ib_wb_stage: interrupt taken with both slots retiring");

@@ -1,7 +1,8 @@
 // ib_top: Ibadan-CPU core complex, the top level handed to SoC integration.
 //
-// Instantiates the core, the ITCM and DTCM controllers and the AXI4 slave into both TCMs, and
-// synchronizes the three reset inputs. Ports are flat and grouped by interface
+// Instantiates the core, the ITCM and DTCM controllers, the AXI4 slave into both TCMs and the
+// debug module, and synchronizes the three reset inputs (the core's with the debug module's
+// ndmreset). Ports are flat and grouped by interface
 // (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
 // The peripheral port is single cycle: read data is sampled one cycle after pp_rd_o.
 // Units not yet built drive their outputs to idle values (doc/integration.rst, "Idle values").
@@ -163,10 +164,15 @@ module ib_top #(
   logic core_rst_n;
   logic dbg_rst_n;
   logic wdt_rst_n;
+  logic ndmreset;          // debug module: hold the core domain in reset (debug domain flop)
+  logic core_rst_in_n;
+
+  // ndmreset asserts the core reset asynchronously; the synchronizer releases it on clk_i.
+  assign core_rst_in_n = rst_ni && !ndmreset;
 
   ib_rst_sync u_core_rst_sync (
     .clk_i (clk_i),
-    .rst_ni(rst_ni),
+    .rst_ni(core_rst_in_n),
     .rst_no(core_rst_n)
   );
 
@@ -212,6 +218,21 @@ module ib_top #(
   ib_periph_rsp_t   periph_rsp;
   logic             core_sleep;
   ib_retire_t [1:0] retire;
+  logic             dbg_halt_req;
+  logic             dbg_halt_on_reset;
+  logic             dbg_resume_req;
+  logic             dbg_halted;
+  logic             dbg_running;
+  logic             dbg_stoptime;
+  logic             dbg_reg_req_valid;
+  ib_dbg_reg_req_t  dbg_reg_req;
+  logic             dbg_reg_rsp_valid;
+  ib_dbg_reg_rsp_t  dbg_reg_rsp;
+  logic             dbg_mem_req_valid;
+  ib_dbg_mem_req_t  dbg_mem_req;
+  logic             dbg_mem_req_ready;
+  logic             dbg_mem_rsp_valid;
+  ib_dbg_mem_rsp_t  dbg_mem_rsp;
 
   ib_core #(
     .Cfg(Cfg)
@@ -250,6 +271,21 @@ module ib_top #(
     .irq_m_timer_i         (1'b0),
     .irq_m_soft_i          (1'b0),
     .nmi_i                 (nmi_i),
+    .dbg_halt_req_i        (dbg_halt_req),
+    .dbg_halt_on_reset_i   (dbg_halt_on_reset),
+    .dbg_resume_req_i      (dbg_resume_req),
+    .dbg_halted_o          (dbg_halted),
+    .dbg_running_o         (dbg_running),
+    .dbg_stoptime_o        (dbg_stoptime),
+    .dbg_reg_req_valid_i   (dbg_reg_req_valid),
+    .dbg_reg_req_i         (dbg_reg_req),
+    .dbg_reg_rsp_valid_o   (dbg_reg_rsp_valid),
+    .dbg_reg_rsp_o         (dbg_reg_rsp),
+    .dbg_mem_req_valid_i   (dbg_mem_req_valid),
+    .dbg_mem_req_i         (dbg_mem_req),
+    .dbg_mem_req_ready_o   (dbg_mem_req_ready),
+    .dbg_mem_rsp_valid_o   (dbg_mem_rsp_valid),
+    .dbg_mem_rsp_o         (dbg_mem_rsp),
     .core_sleep_o          (core_sleep),
     .retire_o              (retire)
   );
@@ -469,12 +505,45 @@ module ib_top #(
   assign daxi_rready_o = 1'b1;
 
   // ---------------------------------------------------------------------------------------------
-  // APB4 debug port: the debug module is not built; every access completes at once with
-  // PSLVERR so that a debugger never hangs the bus.
+  // Debug module: APB4 registers on dbg_clk_i, core-domain half at the core's debug ports
   // ---------------------------------------------------------------------------------------------
-  assign dbg_pready_o = 1'b1;
-  assign dbg_prdata_o = '0;
-  assign dbg_pslverr_o = dbg_psel_i && dbg_penable_i;
+  ib_apb_req_t dbg_apb_req;
+  ib_apb_rsp_t dbg_apb_rsp;
+
+  assign dbg_apb_req.psel = dbg_psel_i;
+  assign dbg_apb_req.penable = dbg_penable_i;
+  assign dbg_apb_req.pwrite = dbg_pwrite_i;
+  assign dbg_apb_req.paddr = dbg_paddr_i;
+  assign dbg_apb_req.pwdata = dbg_pwdata_i;
+  assign dbg_apb_req.pstrb = dbg_pstrb_i;
+  assign dbg_apb_req.pprot = dbg_pprot_i;
+  assign dbg_pready_o = dbg_apb_rsp.pready;
+  assign dbg_prdata_o = dbg_apb_rsp.prdata;
+  assign dbg_pslverr_o = dbg_apb_rsp.pslverr;
+
+  ib_dbg_module u_dbg_module (
+    .dbg_clk_i      (dbg_clk_i),
+    .dbg_rst_ni     (dbg_rst_n),
+    .apb_req_i      (dbg_apb_req),
+    .apb_rsp_o      (dbg_apb_rsp),
+    .ndmreset_o     (ndmreset),
+    .clk_i          (clk_i),
+    .rst_ni         (core_rst_n),
+    .halt_req_o     (dbg_halt_req),
+    .halt_on_reset_o(dbg_halt_on_reset),
+    .resume_req_o   (dbg_resume_req),
+    .halted_i       (dbg_halted),
+    .running_i      (dbg_running),
+    .reg_req_valid_o(dbg_reg_req_valid),
+    .reg_req_o      (dbg_reg_req),
+    .reg_rsp_valid_i(dbg_reg_rsp_valid),
+    .reg_rsp_i      (dbg_reg_rsp),
+    .mem_req_valid_o(dbg_mem_req_valid),
+    .mem_req_o      (dbg_mem_req),
+    .mem_req_ready_i(dbg_mem_req_ready),
+    .mem_rsp_valid_i(dbg_mem_rsp_valid),
+    .mem_rsp_i      (dbg_mem_rsp)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Fault outputs: the fault collector is not built

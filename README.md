@@ -17,8 +17,9 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
             |   | SECDED,RMW |        +--------------+          | SECDED,RMW   |     |
             |   +------------+                                  +--------------+     |
  pp_* <-----|   peripheral port (32-bit, single cycle)                               |
- iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, debug, fault collector: |
- dbg APB <->|   not built yet (doc/known-issues.rst)                                 |
+ dbg APB <->|   debug module: run control, abstract and system-bus access, triggers  |
+ iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, fault collector:        |
+            |   not built yet (doc/known-issues.rst)                                 |
             +-------------------------------------------------------------------------+
 ```
 
@@ -38,6 +39,11 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   early-out divider.
 - Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the NMI input,
   `wfi`, the machine-mode CSRs and counters (`doc/registers.rst`).
+- Run-control debug over the APB4 port (`doc/debug.rst`): halt, resume, single step,
+  abstract access to GPRs and CSRs while halted and system-bus memory access of 8, 16 and 32
+  bits through the load-store unit, and four triggers (`debug_bringup`). Halt-on-reset,
+  `ebreak` into debug mode and `ndmreset` are built but not yet tested
+  (`doc/known-issues.rst`).
 - Load-store unit with alignment checks, a store buffer (4 entries in ftl, 2 in channel) with
   load forwarding, LR/SC and AMOs in DTCM, fences and `fence.i`, and the 32-bit single-cycle
   peripheral port.
