@@ -8,11 +8,22 @@ create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name dbg_clk -period $dbg_period [get_ports dbg_clk_i]
 create_clock -name wdt_clk -period $wdt_period [get_ports wdt_clk_i]
 
-# No signal crosses between the domains today: each reset input is synchronized by an
-# ib_rst_sync of its own domain, and the units that will cross (debug module, watchdog) are not
-# built. When they are, the data registers behind ib_fifo_async and ib_sync_handshake need a
-# set_max_delay -datapath_only of one destination period instead of this false path.
-set_clock_groups -asynchronous -group core_clk -group dbg_clk -group wdt_clk
+# Debug module crossings between dbg_clk and core_clk (doc/debug.rst): the request and answer
+# words of ib_sync_handshake are held from request to acknowledge, at least two destination
+# cycles, and sampled directly by the destination; ib_sync_2ff carries levels (haltreq,
+# resethaltreq; halted, running, core out of reset) and ib_sync_pulse toggles (resume,
+# resumed); the ndmreset register drives the core reset synchronizer's asynchronous input.
+# Every path between the two clocks is limited to one destination period with clock latency
+# ignored, so a held word has settled before it is sampled and a synchronizer's first flop
+# sees its input change at most once per cycle. Hold does not apply between unrelated clocks.
+set_max_delay -ignore_clock_latency -from [get_clocks dbg_clk] -to [get_clocks core_clk] \
+  $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks dbg_clk] \
+  $dbg_period
+set_false_path -hold -from [get_clocks dbg_clk] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks dbg_clk]
+# Nothing crosses to or from the watchdog clock yet (the fault collector is not built).
+set_clock_groups -asynchronous -group {core_clk dbg_clk} -group wdt_clk
 
 # Ports: 40 % of the period is taken outside the complex on each side.
 # OpenSTA (OpenROAD) has no remove_from_collection; delete_from_list is its command for
