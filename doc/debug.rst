@@ -327,9 +327,12 @@ Clock-domain crossings and resets
   it synchronously to ``clk_i``.
 * A core reset while the debug domain runs: the debug domain sees "core out of reset" fall and
   ends a pending command with ``cmderr`` = 4 and a pending system-bus access with ``sberror``
-  = 7; sets ``allhavereset``.
+  = 7; sets ``allhavereset``. Each operation carries a tag that alternates from one operation
+  to the next and comes back with its answer; an answer whose tag is not the pending
+  operation's is dropped. An operation ended this way may still be carried out once after the
+  core leaves reset (the crossing's source keeps its request until it is taken).
 * Static timing: each crossing's data register is held stable from request to acknowledge, so
-  its paths to the destination domain carry a ``set_max_delay -datapath_only`` of one
+  its paths to the destination domain carry a ``set_max_delay -ignore_clock_latency`` of one
   destination period in ``syn/ib_top.sdc``.
 
 Microarchitecture
@@ -356,11 +359,13 @@ Tests
 ``debug_bringup`` (``dv/env/ib_test_debug.sv``, both configurations): halt, register and
 memory access, a missing CSR, an unmapped and a misaligned bus access, one single step,
 triggers with action 1 (execute at ``dpc``, a NAPOT range chained with an execute address, a
-store to ``tohost``; ``tinfo``, ``tdata1`` and ``hit0`` read back) and the resume while
-``alu_pairs`` runs under the reference-model checker. ``apb_idle`` accesses only
+store to ``tohost``; ``tinfo``, ``tdata1`` and ``hit0`` read back), ``ebreak`` into debug mode
+(written into free ITCM over the system bus, ``dpc`` pointed at it) and the resume while
+``alu_pairs`` runs under the reference-model checker; after the program's end, ``ndmreset``
+with halt-on-reset (cause 5 at the boot address, ``allhavereset`` until ``ackhavereset``). ``apb_idle`` accesses only
 addresses outside the register map. Not run yet: triggers with action 0, on loads, on store
-data, in U-mode and with the greater-or-equal and less-than matches, halt-on-reset, ``ndmreset``, ``ebreak`` into
-debug mode, the step of a trapping instruction, ``stepie``, ``stopcount``, commands while busy,
+data, in U-mode and with the greater-or-equal and less-than matches, halt-on-reset after
+``rst_ni``, the step of a trapping instruction, ``stepie``, ``stopcount``, commands while busy,
 ``dmactive`` = 0, and resets of one domain during an operation.
 
 Figures

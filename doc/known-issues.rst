@@ -71,10 +71,11 @@ Weaknesses found by tests, probes or reading
 * Debug crossings and one-sided resets: ``ib_sync_handshake`` still assumes that both domains
   are reset together. A core reset (``rst_ni`` or ``ndmreset``) during an abstract command or a
   system-bus access ends it with ``cmderr`` 4 / ``sberror`` 7, but the request may still cross
-  once the core leaves reset and be answered then; that late answer is dropped only if no new
-  operation has started, so one operation started right after such a reset can receive the
-  answer of the old one. A debug reset alone while an answer crosses is harmless (the answer is
-  dropped). The common cells have not been extended and have no unit test of this case.
+  once the core leaves reset and be carried out then (its answer is dropped by its tag): a
+  system-bus write ended by a core reset can still happen once after the reset. A debug reset
+  alone while an answer crosses is harmless (the answer is dropped). The common cells have not
+  been extended and have no unit test of one-sided resets; no test resets one domain during an
+  operation.
 * Debug triggers on loads and stores with a side effect: triggers are matched as the
   instruction enters writeback, so a peripheral-port or system-register access, an SC and an
   AMO have already accessed memory when their trigger fires (the instruction still does not
@@ -94,9 +95,9 @@ Weaknesses found by tests, probes or reading
   program does not use. Single-stepped instructions are checked like any other.
 * Debug, halt-on-reset: the core-domain check assumes the request until the synchronized value
   arrives (three core cycles after the core reset); it relies on no instruction reaching
-  writeback within those cycles, which holds because fetch needs at least four. Not covered by
-  a test yet, nor are ``ndmreset``, ``ebreak`` into debug mode, the step of a trapping
-  instruction, ``stepie``, ``stopcount`` and a command while busy.
+  writeback within those cycles, which holds because fetch needs at least four. Tested through
+  ``ndmreset`` only (not after ``rst_ni``); the step of a trapping instruction, ``stepie``,
+  ``stopcount`` and a command while busy are not tested.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

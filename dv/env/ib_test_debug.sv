@@ -4,8 +4,9 @@
 // GPR, accesses memory over the system bus (word, halfword and byte writes and reads of a free
 // DTCM word, ITCM words with auto-increment, an unmapped address that must fail, a misaligned
 // access), single-steps one instruction, halts on triggers (execute at dpc, a NAPOT range
-// chained with an execute address, a store to tohost), and resumes; the program must then end
-// as usual.
+// chained with an execute address, a store to tohost) and on an ebreak written into free
+// ITCM, and resumes; the program must then end as usual. Last, ndmreset with halt-on-reset
+// must halt the core before its first instruction.
 // Expected values: GPRs from the records the reference model checked, ITCM words from the
 // model's image, memory words from what the test wrote, dpc from the PC of the next record.
 // Reported: debug_abstract_read_dbg_cycles (access-phase cycles of one command that reads a
@@ -42,6 +43,13 @@ class ib_test_debug extends ib_test_base;
   localparam bit [31:0] T1M = 32'h0000_0040;
   localparam bit [31:0] T1Store = 32'h0000_0002;
   localparam bit [31:0] T1Execute = 32'h0000_0004;
+  localparam bit [31:0] DmNdmreset = 32'h0000_0002;
+  localparam bit [31:0] DmSetresethaltreq = 32'h0000_0008;
+  localparam bit [31:0] DmClrresethaltreq = 32'h0000_0004;
+  localparam bit [31:0] DmAckhavereset = 32'h1000_0000;
+  localparam bit [31:0] DcsrEbreakm = 32'h0000_8000;
+  localparam bit [31:0] InstrEbreak = 32'h0010_0073;
+  localparam longint unsigned ResetHaltLimit = 200000;
   localparam int unsigned SbReadonaddr = 20;
   localparam int unsigned SbAccessLsb = 17;
   localparam int unsigned SbAutoinc = 16;
@@ -287,12 +295,68 @@ class ib_test_debug extends ib_test_base;
     if (value[8:6] != 3'd4) fail($sformatf("dcsr 0x%08x after a step", value));
     reg_write(RegDcsr, value & ~32'h0000_0004);
     trigger_checks();
+    ebreak_check();
     write_ok(ADmcontrol, DmActive | DmResumereq, "resumereq");
     wait_status(17, "allresumeack");
   endtask
 
-  // Resume and expect a halt by a trigger with no instruction retired (at_once) or later.
-  task resume_to_trigger(bit at_once, string what);
+
+  // ebreak into debug mode: an ebreak written over the system bus into the last ITCM word
+  // (outside the program image), dpc pointed at it, dcsr.ebreakm set; the resume must halt at
+  // once with cause 1 and dpc at the ebreak. dpc and dcsr are then restored.
+  task ebreak_check();
+    bit [31:0] spot;
+    bit [31:0] dpc;
+    bit [31:0] dcsr;
+    bit [31:0] value;
+    spot = ib_tb_cfg::ItcmBase + cfg.itcm_bytes - 4;
+    if (ib_model_image_read(spot) != 0) begin
+      fail($sformatf("ebreak check: 0x%08x is part of the program image", spot));
+      return;
+    end
+    reg_read(RegDpc, dpc);
+    reg_read(RegDcsr, dcsr);
+    sb_write(spot, 2, InstrEbreak);
+    reg_write(RegDpc, spot);
+    reg_write(RegDcsr, dcsr | DcsrEbreakm);
+    resume_to_halt(1'b1, 3'd1, "ebreak");
+    reg_read(RegDpc, value);
+    if (value != spot) fail($sformatf("ebreak: dpc 0x%08x, expected 0x%08x", value, spot));
+    reg_write(RegDpc, dpc);
+    reg_write(RegDcsr, dcsr & ~DcsrEbreakm);
+  endtask
+
+  // Halt-on-reset through ndmreset, after the program has ended: the core domain is reset
+  // with the halt-on-reset request set; the core must halt before its first instruction
+  // (cause 5, dpc = boot address) with allhavereset set until ackhavereset.
+  task reset_halt_check();
+    bit [31:0]       value;
+    longint unsigned limit;
+    write_ok(ADmcontrol, DmActive | DmSetresethaltreq, "setresethaltreq");
+    write_ok(ADmcontrol, DmActive | DmNdmreset, "ndmreset");
+    write_ok(ADmcontrol, DmActive, "ndmreset release");
+    limit = env.cycle() + ResetHaltLimit;
+    do begin
+      read_ok(ADmstatus, value, "dmstatus");
+    end while (!value[9] && env.cycle() < limit);
+    if (!value[9]) begin
+      fail($sformatf("halt-on-reset: not halted %0d cycles after ndmreset", ResetHaltLimit));
+      return;
+    end
+    if (!value[19]) fail($sformatf("halt-on-reset: dmstatus 0x%08x without allhavereset", value));
+    reg_read(RegDcsr, value);
+    if (value[8:6] != 3'd5) fail($sformatf("halt-on-reset: dcsr 0x%08x, expected cause 5", value));
+    reg_read(RegDpc, value);
+    if (value != cfg.boot_addr) begin
+      fail($sformatf("halt-on-reset: dpc 0x%08x, expected 0x%08x", value, cfg.boot_addr));
+    end
+    write_ok(ADmcontrol, DmActive | DmAckhavereset | DmClrresethaltreq, "ackhavereset");
+    read_ok(ADmstatus, value, "dmstatus");
+    if (value[19]) fail("halt-on-reset: allhavereset still set after ackhavereset");
+  endtask
+
+  // Resume and expect a halt with the given cause, with no instruction retired if at_once.
+  task resume_to_halt(bit at_once, bit [2:0] cause, string what);
     longint unsigned records;
     bit [31:0]       value;
     records = env.scoreboard.records;
@@ -300,11 +364,12 @@ class ib_test_debug extends ib_test_base;
     wait_status(17, {"allresumeack, ", what});
     wait_status(9, {"allhalted, ", what});
     if (at_once && env.scoreboard.records != records) begin
-      fail($sformatf(
-           "%s: %0d records before the trigger halt", what, env.scoreboard.records - records));
+      fail($sformatf("%s: %0d records before the halt", what, env.scoreboard.records - records));
     end
     reg_read(RegDcsr, value);
-    if (value[8:6] != 3'd2) fail($sformatf("%s: dcsr 0x%08x, expected cause 2", what, value));
+    if (value[8:6] != cause) begin
+      fail($sformatf("%s: dcsr 0x%08x, expected cause %0d", what, value, cause));
+    end
   endtask
 
   // Triggers with action 1 (debug mode): an execute trigger at dpc, a chain of a NAPOT range
@@ -323,7 +388,7 @@ class ib_test_debug extends ib_test_base;
                                           T1Execute)) begin
       fail($sformatf("tdata1 read 0x%08x", value));
     end
-    resume_to_trigger(1'b1, "execute trigger");
+    resume_to_halt(1'b1, 3'd2, "execute trigger");
     reg_read(RegDpc, value);
     if (value != dpc) fail($sformatf("execute trigger: dpc 0x%08x, expected 0x%08x", value, dpc));
     reg_read(RegTdata1, value);
@@ -334,7 +399,7 @@ class ib_test_debug extends ib_test_base;
     reg_write(RegTselect, 32'd1);
     reg_write(RegTdata1, T1Dmode | T1ActionDbg | T1M | T1Execute);
     reg_write(RegTdata2, dpc);
-    resume_to_trigger(1'b1, "chained trigger");
+    resume_to_halt(1'b1, 3'd2, "chained trigger");
     // Store to tohost: triggers 0 and 1 off, trigger 2 on the tohost store
     reg_write(RegTdata1, 32'd0);
     reg_write(RegTselect, 32'd0);
@@ -342,7 +407,7 @@ class ib_test_debug extends ib_test_base;
     reg_write(RegTselect, 32'd2);
     reg_write(RegTdata1, T1Dmode | T1ActionDbg | T1M | T1Store);
     reg_write(RegTdata2, cfg.tohost_addr);
-    resume_to_trigger(1'b0, "store trigger");
+    resume_to_halt(1'b0, 3'd2, "store trigger");
     if (env.scoreboard.done) fail("store trigger: the tohost store retired");
     reg_write(RegTdata1, 32'd0);
   endtask
@@ -356,6 +421,7 @@ class ib_test_debug extends ib_test_base;
       join_none
       debug_sequence();
       wait_end();
+      if (!failed && env.scoreboard.done && !env.scoreboard.failed) reset_halt_check();
     end
     check_end();
     // The specification states no target for these figures (make bench lists them).

@@ -5,7 +5,9 @@
 // running_i, alive_i, resumed_i); the run-control requests leave as levels (haltreq_o,
 // resethaltreq_o, ndmreset_o) and a pulse (resume_o). An abstract command or a system-bus
 // access is one operation in the core domain: op_valid_o/op_ready_i (held until taken) and
-// one answer rsp_valid_i (always taken). One operation at a time.
+// one answer rsp_valid_i (always taken). One operation at a time; each carries a tag that
+// alternates, and an answer whose tag is not the pending operation's (the late answer of an
+// operation that a core reset ended) is dropped.
 // APB4: PREADY high in the first access cycle, except for a transfer that starts an
 // operation: it waits until the answer, at most WaitLimit access cycles, then completes and
 // the operation stays busy. PSLVERR: unmapped address, partial PSTRB on a write, an access
@@ -79,6 +81,7 @@ module ib_dbg_apb #(
   logic        op_is_sb_q;
   op_req_t     op_q;
   logic        op_fail_q;     // the last operation ended with an error
+  logic        op_tag_q;      // tag of the last operation started
   // APB transfer that waits for an operation
   logic        acc_wait_q;
   logic [7:0]  wait_cnt_q;
@@ -220,11 +223,15 @@ module ib_dbg_apb #(
   op_req_t op_d;
 
   assign op_start = cmd_start || sb_start;
-  assign op_done = op_pending_q && (rsp_valid_i || !alive_i);
-  assign op_ok = rsp_valid_i && alive_i && (rsp_i.result == DBG_RESULT_OK);
+  logic rsp_match;
+
+  assign rsp_match = rsp_valid_i && (rsp_i.tag == op_tag_q);
+  assign op_done = op_pending_q && (rsp_match || !alive_i);
+  assign op_ok = rsp_match && alive_i && (rsp_i.result == DBG_RESULT_OK);
 
   always_comb begin
     op_d = '0;
+    op_d.tag = !op_tag_q;
     if (cmd_start) begin
       op_d.is_mem = 1'b0;
       op_d.we = wdata[16];
@@ -246,8 +253,10 @@ module ib_dbg_apb #(
       op_launch_q <= 1'b0;
       op_is_sb_q <= 1'b0;
       op_fail_q <= 1'b0;
+      op_tag_q <= 1'b0;
     end else begin
       if (op_start) begin
+        op_tag_q <= !op_tag_q;
         op_pending_q <= 1'b1;
         op_launch_q <= 1'b1;
         op_is_sb_q <= sb_start;

@@ -124,6 +124,7 @@ module ib_dbg_core_if #(
         if (op_valid_i) begin
           if (!halted_i) begin
             rsp_load = 1'b1;
+            rsp_d.tag = op_i.tag;
             rsp_d.result = DBG_RESULT_NOT_HALTED;
             state_d = ST_ANSWER;
           end else begin
@@ -134,6 +135,7 @@ module ib_dbg_core_if #(
       ST_REG_WAIT: begin
         if (reg_rsp_valid_i) begin
           rsp_load = 1'b1;
+          rsp_d.tag = op_q.tag;
           rsp_d.rdata = reg_rsp_i.rdata;
           rsp_d.result = !reg_rsp_i.err ? DBG_RESULT_OK :
                          (halted_i ? DBG_RESULT_FAULT : DBG_RESULT_NOT_HALTED);
@@ -145,6 +147,7 @@ module ib_dbg_core_if #(
           state_d = ST_MEM_WAIT;
         end else if (!halted_i) begin
           rsp_load = 1'b1;
+          rsp_d.tag = op_q.tag;
           rsp_d.result = DBG_RESULT_NOT_HALTED;
           state_d = ST_ANSWER;
         end
@@ -152,6 +155,7 @@ module ib_dbg_core_if #(
       ST_MEM_WAIT: begin
         if (mem_rsp_valid_i) begin
           rsp_load = 1'b1;
+          rsp_d.tag = op_q.tag;
           rsp_d.rdata = mem_rsp_i.rdata;
           rsp_d.result = mem_rsp_i.err ? DBG_RESULT_FAULT : DBG_RESULT_OK;
           state_d = ST_ANSWER;

@@ -83,6 +83,7 @@ package ib_dbg_pkg;
   // Crossing words between the debug domain and the core domain
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
+    logic                   tag;      // alternates per operation; the answer carries it back
     logic                   is_mem;   // system-bus access, else abstract register access
     logic                   we;
     logic                   is_csr;   // register access: CSR (addr[11:0]), else GPR (addr[4:0])
@@ -99,6 +100,7 @@ package ib_dbg_pkg;
   } dbg_result_e;
 
   typedef struct packed {
+    logic        tag;                 // the tag of the operation answered
     logic [31:0] rdata;
     dbg_result_e result;
   } dbg_cdc_rsp_t;

@@ -92,6 +92,26 @@
 #define IB_CSR_MIMPID 0xF13
 #define IB_CSR_MHARTID 0xF14
 
+// Trigger CSRs (doc/debug.rst, "Triggers"): tselect, tdata1 (mcontrol6), tdata2, tinfo
+#define IB_CSR_TSELECT 0x7A0
+#define IB_CSR_TDATA1 0x7A1
+#define IB_CSR_TDATA2 0x7A2
+#define IB_CSR_TDATA3 0x7A3
+#define IB_CSR_TINFO 0x7A4
+#define IB_TDATA1_TYPE_MCONTROL6 (6u << 28)
+#define IB_TDATA1_HIT0 (1u << 22)
+#define IB_TDATA1_SELECT_DATA (1u << 21)   // store triggers: compare the store data
+#define IB_TDATA1_CHAIN (1u << 11)
+#define IB_TDATA1_MATCH_EQ (0u << 7)
+#define IB_TDATA1_MATCH_NAPOT (1u << 7)
+#define IB_TDATA1_MATCH_GE (2u << 7)
+#define IB_TDATA1_MATCH_LT (3u << 7)
+#define IB_TDATA1_M (1u << 6)
+#define IB_TDATA1_U (1u << 3)
+#define IB_TDATA1_EXECUTE (1u << 2)
+#define IB_TDATA1_STORE (1u << 1)
+#define IB_TDATA1_LOAD (1u << 0)
+
 // mstatus fields
 #define IB_MSTATUS_MIE (1 << 3)
 #define IB_MSTATUS_MPIE (1 << 7)

@@ -41,9 +41,8 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   `wfi`, the machine-mode CSRs and counters (`doc/registers.rst`).
 - Run-control debug over the APB4 port (`doc/debug.rst`): halt, resume, single step,
   abstract access to GPRs and CSRs while halted and system-bus memory access of 8, 16 and 32
-  bits through the load-store unit, and four triggers (`debug_bringup`). Halt-on-reset,
-  `ebreak` into debug mode and `ndmreset` are built but not yet tested
-  (`doc/known-issues.rst`).
+  bits through the load-store unit, four triggers, `ebreak` into debug mode, `ndmreset` and
+  halt-on-reset (`debug_bringup`; what it does not test: `doc/known-issues.rst`).
 - Load-store unit with alignment checks, a store buffer (4 entries in ftl, 2 in channel) with
   load forwarding, LR/SC and AMOs in DTCM, fences and `fence.i`, and the 32-bit single-cycle
   peripheral port.
