@@ -92,15 +92,25 @@ Clock domain crossings
 ``ib_fifo_async`` and ``ib_sync_handshake`` read data words that were written in the other
 domain and held stable while their pointer or request crosses; the paths from those data
 registers into the reading domain need a maximum-delay constraint of one destination period
-instead of a false path. Both domains of a crossing reset together.
+instead of a false path. Both domains of a crossing reset together, except for
+``ib_sync_handshake`` with ``ResetTolerant`` = 1: either domain may then be reset alone. The
+destination leaves reset unarmed (its request synchronizer shows a request) and takes no word
+until it has seen the request low; the source, which sees the destination's armed state
+through a synchronizer, offers nothing while the destination is unarmed and drops a request in
+flight when the destination is reset. A word thus never arrives twice, nor after a
+destination reset that it crossed; it can be lost, which the source's user learns by other
+means (the debug module watches the core domain's reset). After a source reset a word in
+flight may still arrive once or be withdrawn.
 
 What was run
 ------------
 
 ``make -f dv/tb_common/tb_common.mk build/test/common/<test>.result`` for ``tb_fifo``,
-``tb_arb``, ``tb_credit``, ``tb_secded``, ``tb_cdc``, ``tb_ram`` and ``tb_ram_asap7``
-(Verilator, ``-Wall``, assertions on, random initial state, seed 1): random traffic against
-reference models written from the rules above, a reset in the middle of the traffic, the
+``tb_arb``, ``tb_credit``, ``tb_secded``, ``tb_cdc``, ``tb_cdc_reset``, ``tb_ram`` and
+``tb_ram_asap7`` (Verilator, ``-Wall``, assertions on, random initial state, seed 1): random
+traffic against reference models written from the rules above, a reset in the middle of the
+traffic, 40 one-sided resets of a reset-tolerant ``ib_sync_handshake`` (no word twice, out of
+order, corrupted or after a destination reset it crossed; traffic resumes after each), the
 throughput of ``ib_fifo``, ``ib_skid_buffer`` and ``ib_fifo_async``, every single and double
 bit error of the SECDED code for 306 data words, and the RAM wrappers both as behavioral
 models and as tiled macros (testbench models of the macros in ``dv/tb_common/asap7``).

@@ -329,8 +329,9 @@ Clock-domain crossings and resets
   ends a pending command with ``cmderr`` = 4 and a pending system-bus access with ``sberror``
   = 7; sets ``allhavereset``. Each operation carries a tag that alternates from one operation
   to the next and comes back with its answer; an answer whose tag is not the pending
-  operation's is dropped. An operation ended this way may still be carried out once after the
-  core leaves reset (the crossing's source keeps its request until it is taken).
+  operation's is dropped. Both handshakes are reset tolerant (``doc/common.rst``): an operation
+  in flight when the core domain is reset is dropped, not carried out after the reset; one
+  that had reached the core may or may not have been done.
 * Static timing: each crossing's data register is held stable from request to acknowledge, so
   its paths to the destination domain carry a ``set_max_delay -ignore_clock_latency`` of one
   destination period in ``syn/ib_top.sdc``.

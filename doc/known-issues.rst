@@ -68,14 +68,13 @@ Weaknesses found by tests, probes or reading
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
   record only; synthesis keeps it while the backend's hierarchy is kept.
-* Debug crossings and one-sided resets: ``ib_sync_handshake`` still assumes that both domains
-  are reset together. A core reset (``rst_ni`` or ``ndmreset``) during an abstract command or a
-  system-bus access ends it with ``cmderr`` 4 / ``sberror`` 7, but the request may still cross
-  once the core leaves reset and be carried out then (its answer is dropped by its tag): a
-  system-bus write ended by a core reset can still happen once after the reset. A debug reset
-  alone while an answer crosses is harmless (the answer is dropped). The common cells have not
-  been extended and have no unit test of one-sided resets; no test resets one domain during an
-  operation.
+* Debug crossings and one-sided resets: the two handshakes of the debug module are reset
+  tolerant (``doc/common.rst``) and a core reset during an operation ends it with ``cmderr`` 4
+  / ``sberror`` 7. A system-bus write that had reached the core before the reset may or may not
+  have been done. ``tb_cdc_reset`` tests the cell alone; no top-level test resets one domain
+  during a debug operation, and ``ib_sync_pulse`` (resume, resumed) and ``ib_sync_2ff`` still
+  lose or show stale values across a reset of one side (a resume pulse sent while the core is
+  in reset is lost; the debugger sees ``allresumeack`` stay 0).
 * Debug triggers on loads and stores with a side effect: triggers are matched as the
   instruction enters writeback, so a peripheral-port or system-register access, an SC and an
   AMO have already accessed memory when their trigger fires (the instruction still does not

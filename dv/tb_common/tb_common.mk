@@ -4,7 +4,8 @@
 # state on a fixed seed with assertions on, and writes its last "PASS <name>" or "FAIL <name>"
 # line to the .result file; a failed build, a crash, a failed assertion (the run stops) or a
 # log without a verdict gives a FAIL line.
-TESTS_COMMON := tb_fifo tb_arb tb_credit tb_secded tb_cdc tb_ram tb_ram_asap7 tb_instr_gen
+TESTS_COMMON := tb_fifo tb_arb tb_credit tb_secded tb_cdc tb_cdc_reset tb_ram tb_ram_asap7 \
+  tb_instr_gen
 
 BUILD ?= build
 VERILATOR ?= verilator
@@ -29,6 +30,7 @@ TB_COMMON_FILES_tb_arb := $(TB_COMMON_DIR)/tb_arb_check.sv $(TB_COMMON_DIR)/tb_a
 TB_COMMON_FILES_tb_credit := $(TB_COMMON_DIR)/tb_credit_check.sv $(TB_COMMON_DIR)/tb_credit.sv
 TB_COMMON_FILES_tb_secded := $(TB_COMMON_DIR)/tb_secded.sv
 TB_COMMON_FILES_tb_cdc := $(TB_COMMON_DIR)/tb_cdc_fifo_check.sv $(TB_COMMON_DIR)/tb_cdc.sv
+TB_COMMON_FILES_tb_cdc_reset := $(TB_COMMON_DIR)/tb_cdc_reset.sv
 TB_COMMON_FILES_tb_ram := $(TB_COMMON_DIR)/tb_ram_check.sv $(TB_COMMON_DIR)/tb_ram.sv
 TB_COMMON_FILES_tb_ram_asap7 := +define+IB_ASAP7 $(wildcard $(TB_COMMON_DIR)/asap7/*.sv) \
   $(TB_COMMON_FILES_tb_ram)

@@ -261,13 +261,13 @@ module ib_dbg_apb #(
         op_launch_q <= 1'b1;
         op_is_sb_q <= sb_start;
       end else begin
-        // An operation that the core domain's reset ended still crosses once taken: the
-        // crossing's source keeps an offered word until the destination takes it.
+        // An operation that a core reset ends is withdrawn if it has not crossed yet; the
+        // reset-tolerant crossing drops one that is crossing.
         if (op_done) begin
           op_pending_q <= 1'b0;
+          op_launch_q <= 1'b0;
           op_fail_q <= !op_ok;
-        end
-        if (op_valid_o && op_ready_i) begin
+        end else if (op_valid_o && op_ready_i) begin
           op_launch_q <= 1'b0;
         end
       end
@@ -550,9 +550,9 @@ module ib_dbg_apb #(
 `ifndef SYNTHESIS
   a_op_valid_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    op_valid_o && !op_ready_i |=> op_valid_o && $stable(
+    op_valid_o && !op_ready_i && alive_i |=> !alive_i || (op_valid_o && $stable(
     op_o
-  ))
+  )))
   else $error("ib_dbg_apb: operation withdrawn or changed before it was taken");
   a_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_start |-> !op_busy)

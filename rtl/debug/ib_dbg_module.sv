@@ -95,8 +95,11 @@ module ib_dbg_module #(
   // ---------------------------------------------------------------------------------------------
   // Crossings
   // ---------------------------------------------------------------------------------------------
+  // Both handshakes tolerate a reset of one side: a core reset drops an operation in flight
+  // instead of carrying it out after the reset.
   ib_sync_handshake #(
-    .data_t(dbg_cdc_req_t)
+    .data_t       (dbg_cdc_req_t),
+    .ResetTolerant(1'b1)
   ) u_cdc_op (
     .src_clk_i  (dbg_clk_i),
     .src_rst_ni (dbg_rst_ni),
@@ -111,7 +114,8 @@ module ib_dbg_module #(
   );
 
   ib_sync_handshake #(
-    .data_t(dbg_cdc_rsp_t)
+    .data_t       (dbg_cdc_rsp_t),
+    .ResetTolerant(1'b1)
   ) u_cdc_rsp (
     .src_clk_i  (clk_i),
     .src_rst_ni (rst_ni),
