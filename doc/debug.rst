@@ -362,12 +362,15 @@ memory access, a missing CSR, an unmapped and a misaligned bus access, one singl
 triggers with action 1 (execute at ``dpc``, a NAPOT range chained with an execute address, a
 store to ``tohost``; ``tinfo``, ``tdata1`` and ``hit0`` read back), ``ebreak`` into debug mode
 (written into free ITCM over the system bus, ``dpc`` pointed at it) and the resume while
-``alu_pairs`` runs under the reference-model checker; after the program's end, ``ndmreset``
-with halt-on-reset (cause 5 at the boot address, ``allhavereset`` until ``ackhavereset``). ``apb_idle`` accesses only
-addresses outside the register map. Not run yet: triggers with action 0, on loads, on store
-data, in U-mode and with the greater-or-equal and less-than matches, halt-on-reset after
-``rst_ni``, the step of a trapping instruction, ``stepie``, ``stopcount``, commands while busy,
-``dmactive`` = 0, and resets of one domain during an operation.
+``alu_pairs`` runs under the reference-model checker, with ``mcycle`` read twice in debug
+mode with ``stopcount`` 0 (it counts) and 1 (it stops); after the program's end, ``ndmreset``
+with halt-on-reset (cause 5 at the boot address, ``allhavereset`` until ``ackhavereset``) and
+``dmactive`` = 0 (``data0`` refused, then 0). ``apb_idle`` accesses only addresses outside the
+register map. ``tb_cdc_reset`` resets each side of a reset-tolerant handshake alone. Not run
+yet: triggers with action 0, on loads, on store data, in U-mode and with the
+greater-or-equal and less-than matches, halt-on-reset after ``rst_ni``, the step of a
+trapping instruction, ``stepie``, ``stoptime``, commands while busy, and resets of one
+domain during a debug operation at the top level.
 
 Figures
 -------

@@ -95,8 +95,8 @@ Weaknesses found by tests, probes or reading
 * Debug, halt-on-reset: the core-domain check assumes the request until the synchronized value
   arrives (three core cycles after the core reset); it relies on no instruction reaching
   writeback within those cycles, which holds because fetch needs at least four. Tested through
-  ``ndmreset`` only (not after ``rst_ni``); the step of a trapping instruction, ``stepie``,
-  ``stopcount`` and a command while busy are not tested.
+  ``ndmreset`` only (not after ``rst_ni``); the step of a trapping instruction, ``stepie`` and
+  a command while busy are not tested.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

@@ -6,7 +6,8 @@
 // access), single-steps one instruction, halts on triggers (execute at dpc, a NAPOT range
 // chained with an execute address, a store to tohost) and on an ebreak written into free
 // ITCM, and resumes; the program must then end as usual. Last, ndmreset with halt-on-reset
-// must halt the core before its first instruction.
+// must halt the core before its first instruction, and dmactive = 0 must reset the module.
+// While halted, mcycle must count with dcsr.stopcount 0 and stop with 1.
 // Expected values: GPRs from the records the reference model checked, ITCM words from the
 // model's image, memory words from what the test wrote, dpc from the PC of the next record.
 // Reported: debug_abstract_read_dbg_cycles (access-phase cycles of one command that reads a
@@ -48,6 +49,8 @@ class ib_test_debug extends ib_test_base;
   localparam bit [31:0] DmClrresethaltreq = 32'h0000_0004;
   localparam bit [31:0] DmAckhavereset = 32'h1000_0000;
   localparam bit [31:0] DcsrEbreakm = 32'h0000_8000;
+  localparam bit [31:0] DcsrStopcount = 32'h0000_0400;
+  localparam bit [15:0] RegMcycle = 16'h0B00;
   localparam bit [31:0] InstrEbreak = 32'h0010_0073;
   localparam longint unsigned ResetHaltLimit = 200000;
   localparam int unsigned SbReadonaddr = 20;
@@ -280,6 +283,7 @@ class ib_test_debug extends ib_test_base;
     apb_read(AUnmapped, value, slverr, wait_cycles);
     if (!slverr) fail("read of an unmapped debug register without PSLVERR");
     memory_checks();
+    stopcount_check(dcsr);
     // Single step
     records = env.scoreboard.records;
     reg_write(RegDcsr, dcsr | 32'h0000_0004);
@@ -300,6 +304,39 @@ class ib_test_debug extends ib_test_base;
     wait_status(17, "allresumeack");
   endtask
 
+
+  // mcycle counts in debug mode unless dcsr.stopcount is set.
+  task stopcount_check(bit [31:0] dcsr);
+    bit [31:0] first;
+    bit [31:0] second;
+    reg_read(RegMcycle, first);
+    repeat (100) @(env.ctrl.cb);
+    reg_read(RegMcycle, second);
+    if (second == first) fail("mcycle stopped in debug mode with stopcount 0");
+    reg_write(RegDcsr, dcsr | DcsrStopcount);
+    reg_read(RegMcycle, first);
+    repeat (100) @(env.ctrl.cb);
+    reg_read(RegMcycle, second);
+    if (second != first) begin
+      fail($sformatf("mcycle moved from 0x%08x to 0x%08x with stopcount 1", first, second));
+    end
+    reg_write(RegDcsr, dcsr);
+  endtask
+
+  // dmactive = 0 resets the module: registers other than dmcontrol are refused until it is 1
+  // again, and data0 reads 0 then.
+  task dmactive_check();
+    bit [31:0]   value;
+    bit          slverr;
+    int unsigned wait_cycles;
+    write_ok(AData0, 32'h1234_5678, "data0");
+    write_ok(ADmcontrol, 32'd0, "dmactive 0");
+    apb_read(AData0, value, slverr, wait_cycles);
+    if (!slverr) fail("data0 read with dmactive 0 without PSLVERR");
+    write_ok(ADmcontrol, DmActive, "dmactive 1");
+    read_ok(AData0, value, "data0");
+    if (value != 0) fail($sformatf("data0 0x%08x after dmactive 0", value));
+  endtask
 
   // ebreak into debug mode: an ebreak written over the system bus into the last ITCM word
   // (outside the program image), dpc pointed at it, dcsr.ebreakm set; the resume must halt at
@@ -421,7 +458,10 @@ class ib_test_debug extends ib_test_base;
       join_none
       debug_sequence();
       wait_end();
-      if (!failed && env.scoreboard.done && !env.scoreboard.failed) reset_halt_check();
+      if (!failed && env.scoreboard.done && !env.scoreboard.failed) begin
+        reset_halt_check();
+        dmactive_check();
+      end
     end
     check_end();
     // The specification states no target for these figures (make bench lists them).
