@@ -103,9 +103,10 @@ Weaknesses found by tests, probes or reading
 Checks not run
 --------------
 
-* The debug crossings' constraints in ``syn/ib_top.sdc`` (one destination period between
-  ``dbg_clk`` and ``core_clk``) were read by OpenSTA without error, but ``make synth`` has not
-  been run with them.
+* ``make synth`` has not been run since the debug module and the triggers were added: the
+  synthesis figures in ``README.md`` do not include them, and the debug crossings'
+  constraints in ``syn/ib_top.sdc`` (one destination period between ``dbg_clk`` and
+  ``core_clk``) were only read by OpenSTA without error.
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of
   ``dv/formal`` and the covergroup report (``make coverage-report``) exist but are not run by

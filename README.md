@@ -96,6 +96,8 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `nmi_latency_cycles` (NMI to the handler's first instruction, ITCM) | 8 | <= 20 |
+| `debug_halt_latency_cycles` (halt request at the core to halted) | 1 | none stated |
+| `debug_abstract_read_dbg_cycles` (APB4 command reading a register, debug cycles) | 7 | none stated |
 
 `make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
 ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
