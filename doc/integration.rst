@@ -117,6 +117,9 @@ synchronously inside the complex by an ``ib_rst_sync`` (two flops) of its domain
 active edge after release is the third edge of that clock. After the core reset is released the
 TCM initializers write a valid codeword to every word (``TcmBytes / 4 / TcmBanks`` cycles: 8192
 cycles in ftl, 1024 in channel); requests from the core and the AXI slave wait until then.
+The debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``) asserts the core domain's reset
+as ``rst_ni`` does (core, TCM controllers and their initializers, AXI slave); the debug domain
+keeps its state through any core reset, and ``dbg_rst_ni`` resets the debug domain alone.
 
 Boot flow
 ---------
