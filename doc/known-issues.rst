@@ -103,10 +103,10 @@ Weaknesses found by tests, probes or reading
 Checks not run
 --------------
 
-* ``make synth`` has not been run since the debug module and the triggers were added: the
-  synthesis figures in ``README.md`` do not include them, and the debug crossings'
-  constraints in ``syn/ib_top.sdc`` (one destination period between ``dbg_clk`` and
-  ``core_clk``) were only read by OpenSTA without error.
+* ``make synth`` of ftl has not been run since the debug module and the triggers were added
+  (its figures in ``README.md`` do not include them); channel was synthesized with them
+  (``make synth SYN_CFG=channel``: no setup or hold violation at the floorplan stage, with the
+  debug crossings' constraints of ``syn/ib_top.sdc`` applied).
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of
   ``dv/formal`` and the covergroup report (``make coverage-report``) exist but are not run by

@@ -101,8 +101,10 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 
 `make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
 ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
-125,209 um2 (of which 107,338 um2 are the 32 TCM macros); channel +103 ps. `make pnr` is not
-reached (`doc/known-issues.rst`).
+125,209 um2 (of which 107,338 um2 are the 32 TCM macros), measured before the debug module was
+added. `make synth SYN_CFG=channel` with the debug module and triggers: +338 ps worst setup
+slack at the slow corner, 98,895 cells, 25,985 um2. `make pnr` is not reached
+(`doc/known-issues.rst`).
 
 Not measured yet: the interrupt-controller latency and preemption, D-cache and timeout
 recovery (their units are not built; `doc/known-issues.rst`).
