@@ -75,7 +75,8 @@ TEST_RESULTS := $(BUILD)/test/lint/bad_cfg.result $(TEST_RESULTS_UNITS) $(TEST_R
 # The programs are built first, so that the bench's own make call does not build them again
 # beside the test runs.
 BENCH_LOG := $(BUILD)/test/bench.log
-BENCH_RESULTS := $(BENCH_METRICS:%=$(BUILD)/test/bench/%.result)
+BENCH_RESULTS := $(foreach m,$(BENCH_METRICS),$(if $(filter none,$(firstword \
+  $(BENCH_TARGET_$(m)))),,$(BUILD)/test/bench/$(m).result))
 $(BENCH_LOG): $(call tb_bin,ftl) $(foreach r,$(BENCH_RUNS),$(call bench_elf,$(subst :, ,$(r)))) \
     FORCE
 	@mkdir -p $(@D)

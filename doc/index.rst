@@ -18,6 +18,7 @@ Ibadan-CPU
    registers
    irq
    model
+   debug
    verification
    testplan
    known-issues

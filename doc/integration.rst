@@ -128,6 +128,9 @@ synchronously inside the complex by an ``ib_rst_sync`` (two flops) of its domain
 active edge after release is the third edge of that clock. After the core reset is released the
 TCM initializers write a valid codeword to every word (``TcmBytes / 4 / TcmBanks`` cycles: 8192
 cycles in ftl, 1024 in channel); requests from the core and the AXI slave wait until then.
+The debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``) asserts the core domain's reset
+as ``rst_ni`` does (core, TCM controllers and their initializers, AXI slave); the debug domain
+keeps its state through any core reset, and ``dbg_rst_ni`` resets the debug domain alone.
 
 Boot flow
 ---------
@@ -167,5 +170,9 @@ APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o
                                  access phase: every access completes at once with an error
 Interrupt inputs                 ``irq_i`` goes to the interrupt controller (``doc/irq.rst``);
                                  ``nmi_i`` reaches the core ORed with the fault collector's NMI
+AXI data master                  ``awvalid_o`` = ``wvalid_o`` = ``arvalid_o`` = 0, ``bready_o``
+                                 = ``rready_o`` = 1, other outputs 0
+Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0
+Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` goes straight to the core
 Fetch outside ITCM               instruction access fault
 ================================ ==============================================================

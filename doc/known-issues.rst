@@ -34,6 +34,14 @@ Features not yet built
   outputs; ``scrub_interval`` is not connected; the debug-halt input of the retire watchdog is
   tied to 0. No top-level test of the fault collector exists yet, and ``make bench`` does not
   measure ``axi_timeout_nmi_cycles`` (the AXI masters are idle in this tree).
+  writes.
+* Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
+  no machine external, timer or software interrupt. The NMI input reaches the core.
+* Debug, ``dbg_stoptime``: the output exists on ``ib_core`` but the machine timer that it
+  stops is not built, so ``dcsr.stoptime`` has no effect yet.
+* Fault collector (timeouts, retire watchdog, windowed watchdog, error logs, error injection,
+  safe state): not built; ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` stay low and the
+  TCMs' error events are not logged anywhere at the top level.
 
 * System-register bus: the load-store unit's port to the core-local registers exists, but no
   fabric or target is behind it: ``ib_top`` answers every access with ``err`` (a precise access
@@ -160,6 +168,36 @@ Weaknesses found by tests, probes or reading
   declarations included), past the coding standard's split point of about 600 lines of logic:
   the D-cache port selection and the peripheral and system-register ports are modules of their
   own, but the memory-stage state machine and its response multiplexer are still one module.
+  record only; synthesis keeps it while the backend's hierarchy is kept.
+* Debug crossings and one-sided resets: the two handshakes of the debug module are reset
+  tolerant (``doc/common.rst``) and a core reset during an operation ends it with ``cmderr`` 4
+  / ``sberror`` 7. A system-bus write that had reached the core before the reset may or may not
+  have been done. ``tb_cdc_reset`` tests the cell alone; no top-level test resets one domain
+  during a debug operation, and ``ib_sync_pulse`` (resume, resumed) and ``ib_sync_2ff`` still
+  lose or show stale values across a reset of one side (a resume pulse sent while the core is
+  in reset is lost; the debugger sees ``allresumeack`` stay 0).
+* Debug triggers on loads and stores with a side effect: triggers are matched as the
+  instruction enters writeback, so a peripheral-port or system-register access, an SC and an
+  AMO have already accessed memory when their trigger fires (the instruction still does not
+  retire). ``doc/debug.rst`` specifies that a firing trigger makes no access; TCM loads and
+  buffered stores meet it, these do not.
+* Debug triggers and the reference model: the model has no triggers, so a program whose
+  trigger with action 0 fires (breakpoint exception) makes the checker fail. The tests use
+  action 1 triggers only, set by abstract commands while halted; action 0, U-mode matching,
+  load and store-data matching and the greater-or-equal and less-than matches are not run.
+* Debug, halt while the core is held (``fetch_enable_i`` low before its first fetch): the halt
+  is taken only once the first instruction has reached decode, so ``allhalted`` stays 0 until
+  fetch is enabled.
+* Debug mode and the reference model: the model does not model debug mode. While the core is
+  halted nothing retires, so the checker keeps working; a GPR, CSR or memory write by the
+  debugger that the program later reads would make the model disagree, so the bring-up test
+  restores every register it writes and writes memory only in the DMA buffer, which the
+  program does not use. Single-stepped instructions are checked like any other.
+* Debug, halt-on-reset: the core-domain check assumes the request until the synchronized value
+  arrives (three core cycles after the core reset); it relies on no instruction reaching
+  writeback within those cycles, which holds because fetch needs at least four. Tested through
+  ``ndmreset`` only (not after ``rst_ni``); the step of a trapping instruction, ``stepie`` and
+  a command while busy are not tested.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 
@@ -184,6 +222,10 @@ Weaknesses found by tests, probes or reading
 Checks not run
 --------------
 
+* ``make synth`` of ftl has not been run since the debug module and the triggers were added
+  (its figures in ``README.md`` do not include them); channel was synthesized with them
+  (``make synth SYN_CFG=channel``: no setup or hold violation at the floorplan stage, with the
+  debug crossings' constraints of ``syn/ib_top.sdc`` applied).
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of
   ``dv/formal`` and the covergroup report (``make coverage-report``) exist but are not run by

@@ -60,7 +60,7 @@ RANDOM_MIXES := alu branchy mem memdma muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  periph_regs_wait \
+  periph_regs_wait debug_bringup \
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
@@ -85,6 +85,8 @@ TB_TEST_reset_traffic := reset
 TB_ELF_reset_traffic := dtcm_stress
 TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
+TB_TEST_debug_bringup := debug
+TB_ELF_debug_bringup := alu_pairs
 # NMI driven by the test bench (ib_test_nmi); nmi_wfi also measures the NMI latency.
 TB_TEST_nmi_wfi := nmi
 TB_ARGS_nmi_wfi := +nmi_latency
@@ -222,11 +224,11 @@ run: $(call tb_bin,$(CFG)) $(RUN_ELF)
 BENCH_DIR := $(BUILD)/test/bench
 BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_mispredict_cycles \
   dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles irq_latency_cycles \
-  irq_preempt_latency_cycles
+  irq_preempt_latency_cycles debug_halt_latency_cycles debug_abstract_read_dbg_cycles
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
   branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
-  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency
+  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency debug:debug:alu_pairs
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9
 BENCH_TARGET_branch_taken_predicted_bubbles := <= 1
@@ -236,6 +238,9 @@ BENCH_TARGET_dtcm_core_wait_max_cycles := <= 4
 BENCH_TARGET_nmi_latency_cycles := <= 20
 BENCH_TARGET_irq_latency_cycles := <= 20
 BENCH_TARGET_irq_preempt_latency_cycles := <= 20
+# The specification states no target for the debug figures: they are reported, never missed.
+BENCH_TARGET_debug_halt_latency_cycles := none stated
+BENCH_TARGET_debug_abstract_read_dbg_cycles := none stated
 TB_ARGS_bench_nmi_latency_cycles := +nmi_latency
 TB_ARGS_bench_irq_latency_cycles := +irq_latency
 # The DTCM wait is measured in the worst case: every core access on one bank, a third of the

@@ -23,3 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ib_top.sv"
 // The fault collector's package holds its whole register map and encodings; each module of
 // rtl/fault uses a few of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/fault/ib_fault_pkg.sv"
+
+// The debug package holds the whole debug register map and CSR numbers; each debug module uses
+// a few of them (and the trigger CSRs are used once the trigger unit is built).
+lint_off -rule UNUSEDPARAM -file "*rtl/debug/ib_dbg_pkg.sv"

@@ -7,6 +7,8 @@
 // ends the test with its value; stores to the measurement registers open and close the window
 // whose retirements (PC, length, cycle) the bench measurements read; a store to the NMI arm
 // register queues an NMI request (its retirement cycle and the delay written) for the NMI test.
+// The integer registers as the checked records wrote them (gpr) and the PC of the last checked
+// record (last_pc) are kept for the debug tests' expected values.
 class ib_checker;
   localparam bit [31:0] BenchCtrlAddr = 32'h4000_0F00;
   localparam bit [31:0] BenchCyclesAddr = 32'h4000_0F04;
@@ -50,6 +52,10 @@ class ib_checker;
 
   // Retire slots (bit 0: slot 0, bit 1: slot 1) in which the instruction at each PC trapped
   bit [1:0]        trap_slots[bit [31:0]];
+  // Architectural state of the checked records
+  bit [31:0]       gpr[32];
+  bit              gpr_written[32];
+  bit [31:0]       last_pc;
 
   // NMI requests of the program (stores to NmiArmAddr), oldest first
   longint unsigned nmi_arm_cycle[$];
@@ -97,6 +103,9 @@ class ib_checker;
     irq_clr_cycle.delete();
     irq_clr_value.delete();
     trap_slots.delete();
+    foreach (gpr[i]) gpr[i] = '0;
+    foreach (gpr_written[i]) gpr_written[i] = 1'b0;
+    last_pc = '0;
   endfunction
 
   // The premise of a directed trap test: each instruction that the program names with a
@@ -193,6 +202,7 @@ class ib_checker;
            ));
       return;
     end
+    last_pc = r.pc;
     if (r.trap) begin
       traps++;
       trap_slots[r.pc] = trap_slots.exists(r.pc) ? (trap_slots[r.pc] | 2'(1 << slot)) :
@@ -200,6 +210,10 @@ class ib_checker;
       return;
     end
     retired++;
+    if (r.rd_we && (r.rd != 5'd0)) begin
+      gpr[r.rd] = r.rd_wdata;
+      gpr_written[r.rd] = 1'b1;
+    end
     write_trace(r);
     if (win_open) begin
       win_pc.push_back(r.pc);

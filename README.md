@@ -20,6 +20,9 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
  irq_i ---->|   interrupt controller, machine timer on the system-register bus       |
  iaxi,daxi<-|   D-cache behind the LSU; AXI and peripheral timeouts, watchdogs,      |
  dbg APB <->|   error log: fault collector; I-cache, PMP, debug: not built yet       |
+ dbg APB <->|   debug module: run control, abstract and system-bus access, triggers  |
+ iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, fault collector:        |
+            |   not built yet (doc/known-issues.rst)                                 |
             +-------------------------------------------------------------------------+
 ```
 
@@ -45,6 +48,10 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   stack of one entry per level (mepc, mcause, MPIE, MPP restored on `mret`) and
   tail-chaining. Machine timer (`mtime`, `mtimecmp`, `msip`, `time` CSRs) and the
   system-register bus at 0x5000_0000.
+- Run-control debug over the APB4 port (`doc/debug.rst`): halt, resume, single step,
+  abstract access to GPRs and CSRs while halted and system-bus memory access of 8, 16 and 32
+  bits through the load-store unit, four triggers, `ebreak` into debug mode, `ndmreset` and
+  halt-on-reset (`debug_bringup`; what it does not test: `doc/known-issues.rst`).
 - Load-store unit with alignment checks, a store buffer (4 entries in ftl, 2 in channel) with
   load forwarding, LR/SC and AMOs in DTCM, fences and `fence.i`, and the 32-bit single-cycle
   peripheral port.
@@ -113,6 +120,15 @@ the floorplan stage, with ideal clocks, no clock uncertainty and zero wire capac
 ASAP7 libraries have no wire-load models), so they are not figures to close on: ftl +213 ps
 worst setup slack at the slow corner, 140,731 cells and 125,209 um2 (of which 107,338 um2 are
 the 32 TCM macros); channel +103 ps. `make pnr` is not reached (`doc/known-issues.rst`).
+| `debug_halt_latency_cycles` (halt request at the core to halted) | 1 | none stated |
+| `debug_abstract_read_dbg_cycles` (APB4 command reading a register, debug cycles) | 7 | none stated |
+
+`make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
+ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
+125,209 um2 (of which 107,338 um2 are the 32 TCM macros), measured before the debug module was
+added. `make synth SYN_CFG=channel` with the debug module and triggers: +338 ps worst setup
+slack at the slow corner, 98,895 cells, 25,985 um2. `make pnr` is not reached
+(`doc/known-issues.rst`).
 
 D-cache on its bring-up bench (`make build/test/dcache/perf_ftl.result`, zero-wait memory):
 load hit answered 1 cycle after the grant, miss to first use 4 cycles, streaming loads 1.523
