@@ -7,7 +7,8 @@
 // retire port, so the two streams are matched in whichever order they come. A write that no
 // retired store explains, or one that differs, fails the test; so does a retired store still
 // missing at the end beyond the ones the store buffer may still hold. A core reset clears both
-// streams.
+// streams. A TCM write while the core is halted by the debug module, with no retired store
+// waiting, is a debug system-bus write: it goes to the model as a write of another agent.
 class ib_store_monitor;
   // Retired stores that may still wait in the store buffer when the test ends (the largest
   // StoreBufDepth of the shipped configurations).
@@ -141,6 +142,13 @@ class ib_store_monitor;
     match(2);
   endfunction
 
+  // A TCM write of the debug module's system-bus access: it comes while the core is halted,
+  // after every retired store has drained (the debug accesses enter the store buffer behind
+  // them). The model learns it like a write of another agent.
+  function bit debug_write(int t);
+    return vif.cb.dbg_halted && exp_addr[t].size() == 0;
+  endfunction
+
   // Called by the environment at every core clock edge: the write handshakes of both TCM
   // ports.
   function void sample ();
@@ -149,16 +157,26 @@ class ib_store_monitor;
       return;
     end
     if (vif.cb.itcm_req_valid && vif.cb.itcm_req_ready && vif.cb.itcm_req_we) begin
-      obs_addr[0].push_back({vif.cb.itcm_req_addr[31:2], 2'b00});
-      obs_be[0].push_back(vif.cb.itcm_req_be);
-      obs_data[0].push_back(vif.cb.itcm_req_wdata);
-      match(0);
+      if (debug_write(0)) begin
+        ib_model_mem_write({vif.cb.itcm_req_addr[31:2], 2'b00}, vif.cb.itcm_req_wdata,
+                           32'(vif.cb.itcm_req_be));
+      end else begin
+        obs_addr[0].push_back({vif.cb.itcm_req_addr[31:2], 2'b00});
+        obs_be[0].push_back(vif.cb.itcm_req_be);
+        obs_data[0].push_back(vif.cb.itcm_req_wdata);
+        match(0);
+      end
     end
     if (vif.cb.dtcm_req_valid && vif.cb.dtcm_req_ready && vif.cb.dtcm_req_we) begin
-      obs_addr[1].push_back({vif.cb.dtcm_req_addr[31:2], 2'b00});
-      obs_be[1].push_back(vif.cb.dtcm_req_be);
-      obs_data[1].push_back(vif.cb.dtcm_req_wdata);
-      match(1);
+      if (debug_write(1)) begin
+        ib_model_mem_write({vif.cb.dtcm_req_addr[31:2], 2'b00}, vif.cb.dtcm_req_wdata,
+                           32'(vif.cb.dtcm_req_be));
+      end else begin
+        obs_addr[1].push_back({vif.cb.dtcm_req_addr[31:2], 2'b00});
+        obs_be[1].push_back(vif.cb.dtcm_req_be);
+        obs_data[1].push_back(vif.cb.dtcm_req_wdata);
+        match(1);
+      end
     end
     // An SC or AMO writes at most a few cycles before it retires; more port writes ahead of
     // the retired stores than the pipeline holds is a write that no store explains.
