@@ -60,6 +60,7 @@ $(BUILD)/elab/%.log: FORCE
 -include dv/tb_exec/tb_exec.mk
 -include dv/tb_frontend/tb_frontend.mk
 -include dv/tb_tcm/tb_tcm.mk
+-include dv/tb_icache/tb_icache.mk
 -include sw/sw.mk
 -include dv/model/model.mk
 -include dv/dv.mk

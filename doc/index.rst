@@ -9,6 +9,7 @@ Ibadan-CPU
    implementation
    common
    frontend
+   icache
    execute
    backend
    lsu

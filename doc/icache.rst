@@ -1,0 +1,195 @@
+I-cache (ib_icache): microarchitecture
+======================================
+
+The I-cache serves every fetch outside ITCM (the Memory region at 0x8000_0000, the only other
+region that may be fetched; ``doc/architecture.rst``, "Memory map") over the AXI4 read-only
+instruction master. Its frontend port is ``ib_ic_req_t`` / ``ib_ic_rsp_t``, its maintenance
+port ``ib_maint_req_t``, its error interface ``ib_err_event_t`` and ``ib_err_inject_t``
+(``doc/architecture.rst``, "Interfaces between units"). Tag initialization after reset and
+line invalidation follow the reference document *VSRV1 and VSRV2 RISC-V Cores: Architecture,
+Design and Implementation*, "Icache", "Cache Initialization and Control": the tag memories are
+cleared by a walk before the cache accepts a request. Everything else on this page (the line
+fill buffers, critical-word-first refill, prefetch, parity and its recovery) is this design's
+own.
+
+Files (``rtl/icache/icache.f``):
+
+===================== ========================================================================
+File                  Contents
+===================== ========================================================================
+ib_icache.sv          arrays, lookup and skid registers, tag compare, array port schedule,
+                      prefetch probe, parity recovery, maintenance walk, error events
+ib_icache_lfb.sv      line-fill buffers (one per outstanding AXI read), AR register, R beat
+                      routing by ID, write of a complete line into the arrays
+ib_icache_plru.sv     tree pseudo-LRU state in flops
+===================== ========================================================================
+
+Geometry
+--------
+
+=============================== =========================== ===========================
+                                ftl                         channel
+=============================== =========================== ===========================
+size, ways, line                32 KiB, 4, 32 bytes         4 KiB, 2, 32 bytes
+sets, tag bits                  256, 19                     64, 21
+tag array per way               256 x 32 (valid, tag and    64 x 23 (flops, 1,472 bits)
+                                parity in 21 bits):
+                                1 x fakeram7_256x32
+data array per way              2 x 1024 x 34 (word, one    2 x 256 x 34:
+                                parity bit per halfword):   2 x fakeram7_256x34
+                                8 x fakeram7_256x34
+pseudo-LRU                      768 flops                   64 flops
+line-fill buffers, AXI reads    4 (``AxiMaxReads``)         4
+AXI beats per line              4 x 64 bits                 8 x 32 bits
+=============================== =========================== ===========================
+
+Every array is an ``ib_ram_1p`` (one port, synchronous read); the macro is chosen by the
+wrapper. ``ib_icache`` and ``ib_icache_lfb`` stop elaboration when ``IcacheWays`` is not 1, 2
+or 4, ``IcacheLineBytes`` is not 32, ``AxiDataWidth`` is not 32 or 64, or ``AxiMaxReads`` is
+outside 1..16.
+
+Lookup and hit timing
+---------------------
+
+A request accepted in cycle *t* (F1) reads the tag array and the addressed 64-bit data word
+of every way in *t*. In *t+1* (F2) the tags are checked for parity and compared, the hit way's
+data selected and its parity checked, and a hit answers ``rsp_valid_o`` with the block: the
+F1/F2 timing of the ITCM, one block a cycle (``icache_throughput`` measures 0.999 blocks a
+cycle on ftl, 0.992 on channel, over 2 KiB and 256 blocks of hits).
+
+The oldest unanswered request sits in the lookup register; a request accepted while it waits
+goes into one skid register, and ``req_ready_o`` is low while the skid is full. Requests are
+answered strictly in order, each with its ``tag``. ``req_ready_o`` depends on registers only.
+The arrays have one port, shared in this order: the tag walk, a parity invalidation, a refill
+write, a re-read of the lookup, a prefetch probe (tags only), the incoming request. A request
+accepted in a cycle in which a write owns the arrays is not read; it is answered from its
+line-fill buffer or re-read when it becomes the lookup. A request that moves from the skid to
+the lookup is re-read as well, unless a buffer holds its line.
+
+Miss handling
+-------------
+
+A lookup that misses in the arrays and in the buffers allocates a line-fill buffer (when one
+and the AR register are free; else it waits) and issues a WRAP burst of one line that starts
+at the beat of the missed block. Each beat is stored at its position in the buffer and is
+readable in the next cycle: the critical block answers the waiting request as soon as it is
+there, and later requests for the same line are answered from the buffer as their beats
+arrive, before the line is written into the arrays. A complete line whose beats all answered
+OKAY is written into its way (chosen at allocation: the first invalid or parity-failing way of
+the set, else the pseudo-LRU victim), one 64-bit block a cycle, the tag (valid) in the last
+cycle, so the arrays never hold a valid tag over a partial line; the buffer is freed after
+that cycle. While a buffer holds a line no second buffer is allocated for it and the line is
+not in the arrays, so no line is ever held twice.
+
+``kill_i`` (every redirect) drops the lookup, the skid and a request accepted in the same
+cycle. Buffers are not affected: a refill that a redirect made useless completes and is
+written, and later fetches of that line hit.
+
+Prefetch. After a demand miss, and after the first fetch that uses a prefetched line, the
+cache probes the following lines one after the other (up to ``AxiMaxReads - 1`` lines, at
+most 3): a probe reads the tags of the line's set (in a cycle of a refill's data write, when
+the tag arrays are free, or before the next incoming request), and a line that neither the
+arrays nor a buffer hold is read into a free buffer with an INCR burst from beat 0, provided
+two buffers are free (one is kept for demand misses). The chain stops at the end of the Memory
+region. Each buffer uses its own AXI ID (its index); R beats of different IDs may arrive in any
+order and interleaved, and are routed by RID. ``RREADY`` is always high.
+
+Measured by ``icache_throughput`` (AXI latency 1 to 8 cycles, ``ARREADY`` always high): a
+sequential stream that misses runs at 0.483 blocks a cycle on ftl (64-bit AXI, one block a
+beat) and 0.384 on channel (32-bit AXI, at most 0.5 blocks a cycle).
+
+AXI4 instruction master
+-----------------------
+
+========== =====================================================================================
+Field      Value
+========== =====================================================================================
+ARID       index of the line-fill buffer (0 .. ``AxiMaxReads - 1``)
+ARADDR     line address plus the missed beat's offset (WRAP) or the line address (INCR)
+ARLEN      beats per line minus 1 (3 on ftl, 7 on channel); ARSIZE the full bus width
+ARBURST    WRAP for a demand miss, INCR for a prefetch
+ARCACHE    1111: write-back, read- and write-allocate (normal cacheable memory)
+ARPROT     [2] = 1 instruction, [1] = 0 secure, [0] = 1 unless the fetch is in U-mode
+ARLOCK     0; ARQOS 0
+========== =====================================================================================
+
+SLVERR or DECERR on any beat: the line is not written into the arrays and the buffer is freed
+once the burst is complete; every fetch answered from it gets ``bus_err`` for the words of an
+error beat, a precise instruction access fault only if such an instruction reaches writeback.
+A later fetch of the line misses and reads it again. Each buffer with an error beat reports
+one event, ``ERR_SRC_AXI_READ``, uncorrected, with the line address, the response in
+``syndrome[1:0]``, the ID and ``master`` = 1.
+
+Parity and recovery
+-------------------
+
+Each tag entry has one even parity bit over valid and tag; each 32-bit data word one even
+parity bit per halfword. In F2:
+
+* a way whose tag fails parity never hits; it is invalidated (one tag write in the next cycle)
+  and reported as a corrected event (``ERR_SRC_ICACHE``, the line address, ``way``); the
+  lookup continues as a miss or a hit of another way;
+* a data parity error in the hit way invalidates the way, reports a corrected event (the word
+  address, ``way``) and refetches the line as a miss into the same way; the line address is
+  kept as the last refetched line;
+* a data parity error in the hit way of the last refetched line (the refetch brought the error
+  back: a stuck bit) answers the block at once with ``bus_err`` on the failing words and an
+  uncorrected event, and invalidates the way, so the next fetch of the line refills it again.
+  A stuck bit therefore never hangs fetch: at worst every other fetch of the block from the
+  arrays faults.
+
+The recovery is the same on a wrong path: the event is reported, the data is never delivered
+as good, and nothing traps unless an instruction with ``bus_err`` reaches writeback.
+
+Error injection (``ib_err_inject_t``). ``inject_data_i`` flips ``mask[33:0]`` in the codeword of
+the 32-bit word at ``addr``: with ``on_write`` in the refill write of its block, else in the
+next read of it that hits. ``inject_tag_i`` flips ``mask`` in the tag codeword of the line of
+``addr``: in its refill's tag write, or in the next lookup that finds the line. Each pulses its
+``done`` once it has acted.
+
+Maintenance
+-----------
+
+``maint_req_ready_o`` is high when no walk runs. ``MAINT_INVAL`` and ``MAINT_FLUSH`` of the whole
+cache discard every line-fill buffer (its beats are still absorbed, it never hits and is never
+written) and walk every set, clearing all ways (``Sets`` cycles); of one address they discard
+its buffer and clear every way of the line's set (one cycle), which may drop other lines of
+that set too, which is always safe for an instruction cache. ``MAINT_CLEAN`` has nothing to do:
+``done`` follows in the next cycle. ``maint_done_o`` pulses in the cycle after the walk's last
+set. The same walk runs after reset before the first request is accepted; ITCM fetches never
+wait for it.
+
+fence.i. The load-store unit raises ``fencei_req`` once the store buffer has drained; the
+D-cache's ``ib_cache_ctrl`` cleans the D-cache and then sends the invalidate-all. From the
+acceptance of that request the I-cache takes ``Sets`` + 1 cycles (257 on ftl, 65 on channel)
+to pulse ``done``, after which the frontend is redirected; the first fetch of the new code
+then misses and is answered one AXI read latency plus two cycles later (AR register, beat
+register). Until ``ib_cache_ctrl`` exists, ``ib_top`` drives the maintenance port idle and
+``fence.i`` does not invalidate the I-cache (``doc/known-issues.rst``).
+
+Timing
+------
+
+The F2 path runs from the tag and data macros (0.22 ns after the clock) through the 19-bit
+tag compare and parity, the way multiplexer and the data parity to ``rsp_valid_o`` and the
+response; the frontend takes it into its response FIFO. The allocation decision (miss, free
+buffer) loads the AR register and the buffer in the same cycle. The buffers' beat routing is a
+decode of RID into at most four buffers. Not yet measured by synthesis (``make synth`` was not
+run with the I-cache).
+
+Verification
+------------
+
+``dv/tb_icache`` (``make test-icache``, part of ``make test``) is the unit's smoke bench on ftl
+and channel: a fetch driver with its own credit count, sequential runs and random jumps over
+twice the cache size, random kills, an AXI memory model with random ``ARREADY``, latency and
+beat interleaving between IDs, SLVERR and DECERR lines, and an independent memory image that
+every response is compared with (data, tag, ``bus_err``). Tests: ``random`` (hits, misses,
+conflicts, killed refills, bus errors, a reset under traffic), ``parity`` (data and tag errors
+injected on reads and on refill writes, a second error of a refetched line), ``maint`` (the
+image rewritten, an invalidate-all, only new data after it), ``throughput`` (the figures
+above). The assertions at the end of each module check the AR handshake, that every R beat
+belongs to an open burst and ``RLAST`` marks its last beat, one buffer per line, one hit way
+per set, one array writer a cycle, and that a response answers an outstanding request.
+Not run: the I-cache at the top level with programs from 0x8000_0000 (the test bench's AXI
+memory agent for the instruction master is not ready in this tree), synthesis and timing.
