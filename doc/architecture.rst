@@ -25,7 +25,7 @@ Block diagram
                 |        | fetch             | retire port                 | data    |
                 |   +----v-----+   +---------v--+  +--------------+  +------v-----+  |
    iaxi (R)  <--|---| I-cache  |   | ITCM ctrl  |  | DTCM ctrl    |<-| AXI slave  |<-|-- saxi
-                |   | (later)  |   | SECDED,RMW |  | SECDED,RMW   |  | ib_axi_    |  |
+                |   | parity   |   | SECDED,RMW |  | SECDED,RMW   |  | ib_axi_    |  |
    daxi      <--|   +----------+   | scrubber   |  | scrubber     |  | slave      |  |
                 |   D-cache (later)+------------+  +--------------+  +------------+  |
    periph    <--|   interrupt controller, debug (APB), fault collector: later units   |
@@ -34,7 +34,7 @@ Block diagram
    fault,safe<--|                                                                     |
                 +---------------------------------------------------------------------+
 
-The I-cache, D-cache, PMP, interrupt controller, debug module and fault collector keep their
+The D-cache, PMP, interrupt controller, debug module and fault collector keep their
 places in this architecture; until they are built their top-level outputs are driven to the
 idle values of ``doc/integration.rst`` and each is a line in ``doc/known-issues.rst``.
 
@@ -140,7 +140,7 @@ ib_lsu         alignment, address decode, store buffer with load ``rtl/lsu``
 ib_tcm         one TCM: banks, SECDED, RMW, arbitration with a   ``rtl/tcm``
                starvation counter, initializer, scrubber
 ib_axi_slave   AXI4 slave into both TCMs                         ``rtl/tcm``
-I-cache        4-way, 32-byte lines, parity (later)              ``rtl/icache``
+I-cache        4-way, 32-byte lines, parity (``doc/icache.rst``) ``rtl/icache``
 D-cache        4-way write-back, SECDED, two MSHRs (later)       ``rtl/dcache``
 PMP            TOR and NAPOT, fetch and memory stages (later)    ``rtl/csr``
 Interrupt ctrl prioritized vectored nesting, machine timer       ``rtl/irq``
@@ -155,11 +155,11 @@ Interfaces between units
 The structs are in ``rtl/pkg/ib_if_pkg.sv``; every unit takes them as type parameters. Valid and
 ready travel beside the struct.
 
-``ib_fetch_req_t`` / ``ib_fetch_rsp_t`` (frontend to ITCM controller and I-cache)
+``ib_fetch_req_t`` / ``ib_fetch_rsp_t`` (frontend to ITCM controller)
    An 8-byte aligned fetch-block address with valid/ready. The ITCM answers one cycle after the
-   grant with the corrected 64-bit block and a double-bit-error flag per 32-bit word. The
-   I-cache answers in order with any latency; ``icache_kill`` drops outstanding answers after a
-   redirect. Fetches outside ITCM go to the I-cache port.
+   grant with the corrected 64-bit block and a double-bit-error flag per 32-bit word. Fetches
+   outside ITCM go to the I-cache port (``ib_ic_req_t``), which answers an address outside the
+   Memory region with ``bus_err``.
 
 ``ib_fe_instr_t`` (frontend to decode)
    Up to two instructions a cycle from the head of the instruction queue: PC, expanded

@@ -5,7 +5,8 @@ The frontend fetches 8-byte blocks from the ITCM (or, outside ITCM, from the I-c
 predicts every block in the first fetch stage, realigns compressed and 32-bit instructions
 across block boundaries, expands compressed instructions and delivers up to two instructions
 a cycle to decode through a six-entry instruction queue. Its interfaces are
-``ib_fetch_req_t``/``ib_fetch_rsp_t``, ``ib_fe_instr_t``, ``ib_redirect_t`` and
+``ib_fetch_req_t``/``ib_fetch_rsp_t`` (ITCM), ``ib_ic_req_t``/``ib_ic_rsp_t`` (I-cache),
+``ib_fe_instr_t``, ``ib_redirect_t`` and
 ``ib_bp_update_t`` of ``doc/architecture.rst`` ("Interfaces between units"); the pipeline
 stages F1, F2 and IQ are those of its pipeline table. The reference document *VSRV1 and VSRV2
 RISC-V Cores: Architecture, Design and Implementation* describes a core without branch
@@ -120,7 +121,10 @@ in request order. The queue (``ib_fifo``, three entries) holds each sent block's
 summary (``ib_fetch_block_t``: block, first and last slot, taken mark, target, BTB hits,
 checkpoint, port) until its response arrives. A redirect or refetch empties it; an ITCM
 response arriving with an empty queue is dropped, and ``icache_kill_o`` tells the I-cache to
-drop every request it accepted up to and including that cycle.
+drop every request it accepted up to and including that cycle. I-cache requests carry a
+two-bit tag that the frontend advances on every redirect and refetch, and the fetch
+privilege (``user``, from the backend); a response counts only when its tag is the current
+one, so a stale answer after a redirect is never taken as the new path's block.
 
 F2: SECDED check and realignment buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -171,9 +175,10 @@ Fetch faults and ECC
   block is read once per grant; a request not granted is held and not read. A block read again
   (a loop, a refetch, a redirect back to it) is a new read and a double-bit error in it is
   reported again, as the TCM page states.
-* Outside ITCM the I-cache port is not built: ``ib_top`` accepts every request and answers it
-  one cycle later with ``bus_err``, so an instruction fetched there carries an access fault and
-  traps when it reaches writeback; a wrong-path fetch there does not trap.
+* Outside ITCM the I-cache (``doc/icache.rst``) answers ``bus_err`` per 32-bit word: for a
+  fetch outside the Memory region, for a refill that ended in SLVERR or DECERR, and for a parity
+  error that came back after a refetch. The halfwords of such a word fault as above; the I-cache
+  reports its own error events, and a wrong-path fetch there does not trap.
 
 Expansion and instruction queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -299,8 +304,6 @@ fetch grant that does not depend on the same-cycle core request.
 Not built
 ---------
 
-* The I-cache: the fetch port outside ITCM is answered by ``ib_top`` with an access fault
-  (``doc/known-issues.rst``).
 * PMP checks of the fetch (the PMP is not built).
 
 Verification

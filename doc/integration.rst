@@ -139,7 +139,10 @@ ftl           4 banks x 4 macros (128 KiB)      4 banks x 4 macros (128 KiB)
 channel       2 banks x 1 macro, half used      2 banks x 1 macro, half used
 ============= ================================= ================================
 
-The caches' macros are given when the caches are built.
+The I-cache (``doc/icache.rst``) uses per way two data arrays of one 32-bit word and its two
+parity bits, ``fakeram7_256x34`` (four per array on ftl, one on channel), and on ftl one tag
+array ``fakeram7_256x32`` (21 bits used); channel's tag arrays (64 x 23 bits) are flops. The
+D-cache's macros are given when it is built.
 
 Idle values
 -----------
@@ -149,14 +152,12 @@ Units that are not built yet keep their place and drive these values (``doc/know
 ================================ ==============================================================
 Interface                        Value
 ================================ ==============================================================
-AXI instruction master           ``arvalid_o`` = 0, ``rready_o`` = 1, other outputs 0
 AXI data master                  ``awvalid_o`` = ``wvalid_o`` = ``arvalid_o`` = 0, ``bready_o``
                                  = ``rready_o`` = 1, other outputs 0
 APB4 debug port                  ``pready_o`` = 1, ``prdata_o`` = 0, ``pslverr_o`` = 1 in the
                                  access phase: every access completes at once with an error
 Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0
 Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` goes straight to the core
-Fetch outside ITCM               instruction access fault
 Data access outside the TCMs and access fault
 the peripheral window
 ================================ ==============================================================

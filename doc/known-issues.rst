@@ -8,8 +8,11 @@ or hang; this list says why the current state is not a release.
 Features not yet built
 ----------------------
 
-* I-cache: not built. A fetch outside ITCM returns an instruction access fault; the AXI
-  instruction master is idle.
+* I-cache maintenance: ``ib_cache_ctrl`` (D-cache side) is not built, so ``ib_top`` drives the
+  I-cache's maintenance port idle and ``fence.i`` does not invalidate the I-cache yet: code in
+  Memory rewritten by stores is not refetched (``doc/icache.rst``, "Maintenance").
+* I-cache error events and injection: the fault collector is not built; ``icache_err_event`` is
+  not logged and the injection inputs are tied off in ``ib_top``.
 * D-cache, uncached and device paths: not built. A data access outside the TCMs and the
   peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
   DTCM only.
@@ -73,6 +76,9 @@ Weaknesses found by tests, probes or reading
 
 Checks not run
 --------------
+
+* The I-cache is checked by its unit bench (``dv/tb_icache``) only: no top-level program is
+  fetched from Memory yet, and ``make synth`` has not been run with it (``doc/icache.rst``).
 
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of

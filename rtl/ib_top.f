@@ -6,5 +6,6 @@
 -f rtl/csr/csr.f
 -f rtl/lsu/lsu.f
 -f rtl/tcm/tcm.f
+-f rtl/icache/icache.f
 -f rtl/core/core.f
 -f rtl/top/top.f

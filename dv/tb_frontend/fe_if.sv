@@ -9,6 +9,7 @@ interface fe_if (
   logic               rst_n;
   logic               fetch_enable;
   logic [31:0]        boot_addr;
+  logic               fetch_user;
   // ITCM fetch port
   logic               itcm_req_valid;
   ib_fetch_req_t      itcm_req;
@@ -17,10 +18,10 @@ interface fe_if (
   ib_fetch_rsp_t      itcm_rsp;
   // I-cache fetch port
   logic               icache_req_valid;
-  ib_fetch_req_t      icache_req;
+  ib_ic_req_t         icache_req;
   logic               icache_req_ready;
   logic               icache_rsp_valid;
-  ib_fetch_rsp_t      icache_rsp;
+  ib_ic_rsp_t         icache_rsp;
   logic               icache_kill;
   // Decode
   logic [1:0]         fe_valid;

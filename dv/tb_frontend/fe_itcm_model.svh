@@ -7,12 +7,14 @@
 // ITCM. A single-bit error is corrected by the ITCM controller before this port and leaves no
 // mark in the response, so it is not modelled here. I-cache port: random ready, answers in
 // order after 1 to icache_max_latency cycles, with bus_err set on every block (no I-cache
-// yet, the default) or, with icache_data, like the ITCM port (image, bad words, bad blocks).
+// yet, the default) or, with icache_data, like the ITCM port (image; a bad word or a bad
+// block answers bus_err for the word or the block). Each response carries its request's tag.
 // icache_kill drops every request accepted up to and including the cycle it is high.
 class fe_itcm_model;
 
   typedef struct {
     logic [31:0] addr;
+    logic [1:0]  tag;
     longint      due;
   } ic_req_t;
 
@@ -73,12 +75,14 @@ class fe_itcm_model;
     ic_rsp_driven = (ic_queue.size() > 0) && (ic_queue[0].due <= cycle);
     vif.icache_rsp_valid = ic_rsp_driven;
     if (ic_rsp_driven && icache_data) begin
-      vif.icache_rsp = block_rsp(ic_queue[0].addr);
+      r = block_rsp(ic_queue[0].addr);
+      vif.icache_rsp.data = r.data;
+      vif.icache_rsp.bus_err = r.ecc_err | {2{r.bus_err}};
+      vif.icache_rsp.tag = ic_queue[0].tag;
     end else if (ic_rsp_driven) begin
-      r.data = {$urandom(), $urandom()};
-      r.ecc_err = 2'b00;
-      r.bus_err = 1'b1;
-      vif.icache_rsp = r;
+      vif.icache_rsp.data = {$urandom(), $urandom()};
+      vif.icache_rsp.bus_err = 2'b11;
+      vif.icache_rsp.tag = ic_queue[0].tag;
     end else begin
       vif.icache_rsp = '0;
     end
@@ -99,7 +103,7 @@ class fe_itcm_model;
     if (ic_rsp_driven) void'(ic_queue.pop_front());
     if (vif.icache_req_valid && vif.icache_req_ready) begin
       icache_grants++;
-      ic_queue.push_back('{addr: vif.icache_req.addr,
+      ic_queue.push_back('{addr: vif.icache_req.addr, tag: vif.icache_req.tag,
                          due: cycle + longint'($urandom_range(1, icache_max_latency))});
       if (vif.icache_req.addr[2:0] != 3'b000 || prog.in_itcm(vif.icache_req.addr)) begin
         errors++;

@@ -30,6 +30,7 @@ module tb_frontend;
     .rst_ni            (vif.rst_n),
     .fetch_enable_i    (vif.fetch_enable),
     .boot_addr_i       (vif.boot_addr),
+    .fetch_user_i      (vif.fetch_user),
     .itcm_req_valid_o  (vif.itcm_req_valid),
     .itcm_req_o        (vif.itcm_req),
     .itcm_req_ready_i  (vif.itcm_req_ready),
@@ -70,6 +71,7 @@ module tb_frontend;
     vif.rst_n = 1'b0;
     vif.fetch_enable = 1'b0;
     vif.boot_addr = ib_pkg::ItcmBase;
+    vif.fetch_user = 1'b0;
     vif.check_occupancy = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
     env = new(vif, ib_pkg::ItcmBase, Cfg.ItcmBytes, Cfg.BtbWays, Cfg.RasDepth, Cfg.GshareEntries);

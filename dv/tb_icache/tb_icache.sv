@@ -143,7 +143,12 @@ module tb_icache;
           for (int w = 0; w < 2; w++) begin
             logic [31:0] a;
             a = e.addr + 4 * w;
-            if (rsp.bus_err[w]) begin
+            if (!ib_pkg::in_mem(a)) begin
+              if (!rsp.bus_err[w]) begin
+                errors++;
+                $display("ERROR tb: no bus_err for a fetch outside Memory at %08h", a);
+              end
+            end else if (rsp.bus_err[w]) begin
               bus_errs++;
               if (!u_mem.bad_line.exists(a[31:5]) && !err_ok.exists(a[31:5])) begin
                 errors++;
@@ -298,6 +303,9 @@ module tb_icache;
         for (int i = 0; i < 12; i++) u_mem.bad_line[27'((ib_pkg::MemBase>>5)+37*i+5)] = 1;
         kill_permille = 15;
         run_random(30000);
+        fetch(ib_pkg::PeriphBase);  // outside Memory: access fault, no AXI read
+        fetch(ib_pkg::ItcmBase + 8);
+        fetch(ib_pkg::MemBase - 8);
         // A reset in the middle of traffic, then more.
         random_mode = 1;
         wait_cycles(500);

@@ -46,6 +46,7 @@ module ib_backend #(
   input  logic                          nmi_i,
   // Status
   output logic                          core_sleep_o,
+  output logic                          fetch_user_o,       // privilege is U: fetches are user
   // Retire port, slot 0 older than slot 1
   output retire_t [1:0]                 retire_o
 );
@@ -391,5 +392,9 @@ module ib_backend #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_flush |-> !bp_update_valid_o)
   else $error("ib_backend: predictor update in a writeback flush cycle");
 `endif
+
+  // Fetch privilege: a change of privilege (trap entry, mret) always comes with a redirect, so
+  // every fetch after it carries the new one.
+  assign fetch_user_o = priv == PRIV_U;
 
 endmodule

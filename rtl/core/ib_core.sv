@@ -9,6 +9,8 @@ module ib_core #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
   parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t,
+  parameter type ic_req_t = ib_if_pkg::ib_ic_req_t,
+  parameter type ic_rsp_t = ib_if_pkg::ib_ic_rsp_t,
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,
   parameter type tcm_rsp_t = ib_if_pkg::ib_tcm_rsp_t,
   parameter type periph_req_t = ib_if_pkg::ib_periph_req_t,
@@ -30,10 +32,10 @@ module ib_core #(
   input  fetch_rsp_t          itcm_fetch_rsp_i,
   // I-cache fetch port (addresses outside ITCM, responses in order, any latency)
   output logic                icache_req_valid_o,
-  output fetch_req_t          icache_req_o,
+  output ic_req_t             icache_req_o,
   input  logic                icache_req_ready_i,
   input  logic                icache_rsp_valid_i,
-  input  fetch_rsp_t          icache_rsp_i,
+  input  ic_rsp_t             icache_rsp_i,
   output logic                icache_kill_o,       // drop every outstanding response
   // ITCM data port (loads of constants, stores by firmware)
   output logic                itcm_data_req_valid_o,
@@ -82,16 +84,20 @@ module ib_core #(
   logic               lsu_nonspec;
   logic               lsu_commit;
   logic               lsu_flush;
+  logic               fetch_user;
 
   ib_frontend #(
     .Cfg        (Cfg),
     .fetch_req_t(fetch_req_t),
-    .fetch_rsp_t(fetch_rsp_t)
+    .fetch_rsp_t(fetch_rsp_t),
+    .ic_req_t   (ic_req_t),
+    .ic_rsp_t   (ic_rsp_t)
   ) u_frontend (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .fetch_enable_i    (fetch_enable_i),
     .boot_addr_i       (boot_addr_i),
+    .fetch_user_i      (fetch_user),
     .itcm_req_valid_o  (itcm_fetch_req_valid_o),
     .itcm_req_o        (itcm_fetch_req_o),
     .itcm_req_ready_i  (itcm_fetch_req_ready_i),
@@ -138,6 +144,7 @@ module ib_core #(
     .irq_m_soft_i     (irq_m_soft_i),
     .nmi_i            (nmi_i),
     .core_sleep_o     (core_sleep_o),
+    .fetch_user_o     (fetch_user),
     .retire_o         (retire_o)
   );
 

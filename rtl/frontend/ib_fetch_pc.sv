@@ -14,11 +14,14 @@
 // I-cache in order at any latency. A redirect or refetch empties the queue, drops the
 // responses still due (an ITCM response arriving with an empty queue is ignored) and raises
 // icache_kill_o in the same cycle: the I-cache must drop every request it accepted up to and
-// including that cycle.
+// including that cycle. I-cache requests carry a tag that every kill advances; a response
+// with another tag is dropped.
 module ib_fetch_pc #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
-  parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t
+  parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t,
+  parameter type ic_req_t = ib_if_pkg::ib_ic_req_t,
+  parameter type ic_rsp_t = ib_if_pkg::ib_ic_rsp_t
 ) (
   // Clock and reset
   input  logic                             clk_i,
@@ -26,6 +29,7 @@ module ib_fetch_pc #(
   // Boot control
   input  logic                             fetch_enable_i,
   input  logic [31:0]                      boot_addr_i,
+  input  logic                             fetch_user_i,
   // ITCM fetch port
   output logic                             itcm_req_valid_o,
   output fetch_req_t                       itcm_req_o,
@@ -34,10 +38,10 @@ module ib_fetch_pc #(
   input  fetch_rsp_t                       itcm_rsp_i,
   // I-cache fetch port
   output logic                             icache_req_valid_o,
-  output fetch_req_t                       icache_req_o,
+  output ic_req_t                          icache_req_o,
   input  logic                             icache_req_ready_i,
   input  logic                             icache_rsp_valid_i,
-  input  fetch_rsp_t                       icache_rsp_i,
+  input  ic_rsp_t                          icache_rsp_i,
   output logic                             icache_kill_o,
   // Redirects
   input  logic                             redirect_valid_i,   // from the backend
@@ -64,6 +68,7 @@ module ib_fetch_pc #(
   output ib_frontend_pkg::slot_mask_t      rsp_fault_o         // per slot
 );
   import ib_pkg::*;
+  import ib_if_pkg::IcTagBits;
   import ib_frontend_pkg::*;
 
   localparam int unsigned QueueDepth = FetchQueueDepth;
@@ -100,7 +105,6 @@ module ib_fetch_pc #(
   logic [CountBits-1:0] queue_count;
   logic            last_icache_q;   // port of the queued fetches (all on one port)
   logic            head_rsp_valid;
-  fetch_rsp_t      head_rsp;
   logic            rsp_pop;
 
   always_comb begin
@@ -125,8 +129,13 @@ module ib_fetch_pc #(
     .count_o    (queue_count)
   );
 
-  assign head_rsp_valid = queue_head.icache ? icache_rsp_valid_i : itcm_rsp_valid_i;
-  assign head_rsp = queue_head.icache ? icache_rsp_i : itcm_rsp_i;
+  // An I-cache response counts only with the current tag: one that is stale after a redirect
+  // is never taken as the new path's block.
+  logic [IcTagBits-1:0] tag_q;
+  logic                 icache_rsp_current;
+
+  assign icache_rsp_current = icache_rsp_valid_i && icache_rsp_i.tag == tag_q;
+  assign head_rsp_valid = queue_head.icache ? icache_rsp_current : itcm_rsp_valid_i;
   assign rsp_pop = queue_valid && head_rsp_valid;
 
   // ---------------------------------------------------------------------------------------------
@@ -150,6 +159,8 @@ module ib_fetch_pc #(
     itcm_req_o.addr = fetch_addr;
     icache_req_o = '0;
     icache_req_o.addr = fetch_addr;
+    icache_req_o.tag = tag_q;
+    icache_req_o.user = fetch_user_i;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -214,11 +225,12 @@ module ib_fetch_pc #(
   // ---------------------------------------------------------------------------------------------
   assign rsp_valid_o = rsp_pop;
   assign rsp_block_o = queue_head;
-  assign rsp_data_o = head_rsp.data;
+  assign rsp_data_o = queue_head.icache ? icache_rsp_i.data : itcm_rsp_i.data;
 
   always_comb begin
     for (int unsigned s = 0; s < FetchHalfwords; s++) begin
-      rsp_fault_o[s] = head_rsp.bus_err || head_rsp.ecc_err[s/2];
+      rsp_fault_o[s] = queue_head.icache ? icache_rsp_i.bus_err[s/2]
+                                         : itcm_rsp_i.bus_err || itcm_rsp_i.ecc_err[s/2];
     end
   end
 
@@ -232,7 +244,11 @@ module ib_fetch_pc #(
       last_icache_q <= 1'b0;
       resv_q <= '0;
       arrive_q <= '0;
+      tag_q <= '0;
     end else begin
+      if (kill) begin
+        tag_q <= tag_q + IcTagBits'(1);
+      end
       if (fetch_enable_i) begin
         started_q <= 1'b1;
       end

@@ -13,7 +13,9 @@
 module ib_frontend #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
-  parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t
+  parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t,
+  parameter type ic_req_t = ib_if_pkg::ib_ic_req_t,
+  parameter type ic_rsp_t = ib_if_pkg::ib_ic_rsp_t
 ) (
   // Clock and reset
   input  logic                          clk_i,
@@ -21,18 +23,19 @@ module ib_frontend #(
   // Boot control
   input  logic                          fetch_enable_i,     // fetch nothing while low
   input  logic [31:0]                   boot_addr_i,        // first PC, halfword aligned
+  input  logic                          fetch_user_i,       // fetches are in U-mode
   // ITCM fetch port (8-byte block, response exactly one cycle after the grant)
   output logic                          itcm_req_valid_o,
   output fetch_req_t                    itcm_req_o,
   input  logic                          itcm_req_ready_i,
   input  logic                          itcm_rsp_valid_i,
   input  fetch_rsp_t                    itcm_rsp_i,
-  // I-cache fetch port (addresses outside ITCM, responses in order, any latency)
+  // I-cache fetch port (addresses outside ITCM, tagged responses in order, any latency)
   output logic                          icache_req_valid_o,
-  output fetch_req_t                    icache_req_o,
+  output ic_req_t                       icache_req_o,
   input  logic                          icache_req_ready_i,
   input  logic                          icache_rsp_valid_i,
-  input  fetch_rsp_t                    icache_rsp_i,
+  input  ic_rsp_t                       icache_rsp_i,
   output logic                          icache_kill_o,      // drop every accepted request
   // Decode
   output logic [1:0]                    fe_valid_o,
@@ -92,12 +95,15 @@ module ib_frontend #(
   ib_fetch_pc #(
     .Cfg        (Cfg),
     .fetch_req_t(fetch_req_t),
-    .fetch_rsp_t(fetch_rsp_t)
+    .fetch_rsp_t(fetch_rsp_t),
+    .ic_req_t   (ic_req_t),
+    .ic_rsp_t   (ic_rsp_t)
   ) u_fetch_pc (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .fetch_enable_i    (fetch_enable_i),
     .boot_addr_i       (boot_addr_i),
+    .fetch_user_i      (fetch_user_i),
     .itcm_req_valid_o  (itcm_req_valid_o),
     .itcm_req_o        (itcm_req_o),
     .itcm_req_ready_i  (itcm_req_ready_i),

@@ -13,6 +13,7 @@
 // Parity: two bits per 32-bit data word (one per halfword), one per tag entry. A parity error
 // on a hit invalidates the way and refetches the line (corrected event); a second data error
 // on the line refetched last answers bus_err for the failing words (uncorrected event).
+// A fetch outside the Memory region answers bus_err at once, without a read.
 // Tags are cleared by a walk after reset and by invalidate maintenance (maint_req_*);
 // maint_done_o pulses at its end. ITCM fetches never reach this unit and never wait for it.
 module ib_icache #(
@@ -479,7 +480,7 @@ module ib_icache #(
   way_t  inval_req_way;
   logic  retry_set;
 
-  assign lk_cmp = lk_valid_q && !buf_hit && !lk_miss_q && lk_fresh_q;
+  assign lk_cmp = lk_valid_q && in_mem(lk_addr) && !buf_hit && !lk_miss_q && lk_fresh_q;
   assign retry_match = retry_valid_q && retry_line_q == lk_line;
 
   always_comb begin
@@ -496,7 +497,10 @@ module ib_icache #(
     inval_req_way = hit_way;
     retry_set = 1'b0;
     if (lk_valid_q) begin
-      if (buf_hit) begin
+      if (!in_mem(lk_addr)) begin
+        // Only the Memory region is fetched through the I-cache: an access fault, no read.
+        ans_err = 1'b1;
+      end else if (buf_hit) begin
         ans_buf = buf_avail;
       end else if (lk_miss_q) begin
         want_alloc = 1'b1;
@@ -619,7 +623,7 @@ module ib_icache #(
       rsp_o.bus_err = buf_err;
     end else begin
       rsp_o.data = {sel_cw[1][31:0], sel_cw[0][31:0]};
-      rsp_o.bus_err = ans_err ? {!good_hi, !good_lo} : 2'b00;
+      rsp_o.bus_err = !in_mem(lk_addr) ? 2'b11 : ans_err ? {!good_hi, !good_lo} : 2'b00;
     end
   end
 

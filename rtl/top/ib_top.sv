@@ -191,10 +191,10 @@ module ib_top #(
   logic             itcm_fetch_rsp_valid;
   ib_fetch_rsp_t    itcm_fetch_rsp;
   logic             icache_req_valid;
-  ib_fetch_req_t    icache_req;
+  ib_ic_req_t       icache_req;
   logic             icache_req_ready;
   logic             icache_rsp_valid;
-  ib_fetch_rsp_t    icache_rsp;
+  ib_ic_rsp_t       icache_rsp;
   logic             icache_kill;
   logic             itcm_data_req_valid;
   ib_tcm_req_t      itcm_data_req;
@@ -409,38 +409,84 @@ module ib_top #(
   assign saxi_rvalid_o = saxi_rsp.r_valid;
 
   // ---------------------------------------------------------------------------------------------
-  // I-cache port. The I-cache is not built: every fetch outside ITCM is answered one cycle
-  // after it is accepted with an access fault, so the frontend traps precisely on it.
+  // I-cache and the AXI4 instruction master
   // ---------------------------------------------------------------------------------------------
-  logic icache_fault_pending_q;
+  axi_req_t       icache_axi_req;
+  axi_rsp_t       icache_axi_rsp;
+  axi_req_t       iaxi_req;
+  axi_rsp_t       iaxi_rsp;
+  logic           icache_maint_req_valid;
+  ib_maint_req_t  icache_maint_req;
+  logic           icache_maint_req_ready;
+  logic           icache_maint_done;
+  ib_err_event_t  icache_err_event;
+  ib_err_inject_t icache_inject_data;
+  ib_err_inject_t icache_inject_tag;
+  logic           icache_inject_data_done;
+  logic           icache_inject_tag_done;
 
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      icache_fault_pending_q <= 1'b0;
-    end else begin
-      icache_fault_pending_q <= icache_req_valid && !icache_kill;
-    end
+  ib_icache #(
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
+  ) u_icache (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .req_valid_i       (icache_req_valid),
+    .req_i             (icache_req),
+    .req_ready_o       (icache_req_ready),
+    .rsp_valid_o       (icache_rsp_valid),
+    .rsp_o             (icache_rsp),
+    .kill_i            (icache_kill),
+    .maint_req_valid_i (icache_maint_req_valid),
+    .maint_req_i       (icache_maint_req),
+    .maint_req_ready_o (icache_maint_req_ready),
+    .maint_done_o      (icache_maint_done),
+    .axi_req_o         (icache_axi_req),
+    .axi_rsp_i         (icache_axi_rsp),
+    .err_event_o       (icache_err_event),
+    .inject_data_i     (icache_inject_data),
+    .inject_data_done_o(icache_inject_data_done),
+    .inject_tag_i      (icache_inject_tag),
+    .inject_tag_done_o (icache_inject_tag_done)
+  );
+
+  // Until ib_cache_ctrl is built: no maintenance (fence.i does not invalidate the I-cache).
+  assign icache_maint_req_valid = 1'b0;
+  assign icache_maint_req = '0;
+
+  // Until ib_fault is built: no error injection; the error events are not logged.
+  assign icache_inject_data = '0;
+  assign icache_inject_tag = '0;
+
+  assign iaxi_req = icache_axi_req;
+  assign icache_axi_rsp = iaxi_rsp;
+
+  // AXI instruction master: bundle <-> flat ports (read channels only)
+  assign iaxi_arid_o = iaxi_req.ar.id;
+  assign iaxi_araddr_o = iaxi_req.ar.addr;
+  assign iaxi_arlen_o = iaxi_req.ar.len;
+  assign iaxi_arsize_o = iaxi_req.ar.size;
+  assign iaxi_arburst_o = iaxi_req.ar.burst;
+  assign iaxi_arlock_o = iaxi_req.ar.lock;
+  assign iaxi_arcache_o = iaxi_req.ar.cache;
+  assign iaxi_arprot_o = iaxi_req.ar.prot;
+  assign iaxi_arqos_o = iaxi_req.ar.qos;
+  assign iaxi_arvalid_o = iaxi_req.ar_valid;
+  assign iaxi_rready_o = iaxi_req.r_ready;
+  always_comb begin
+    iaxi_rsp = '0;
+    iaxi_rsp.ar_ready = iaxi_arready_i;
+    iaxi_rsp.r.id = iaxi_rid_i;
+    iaxi_rsp.r.data = iaxi_rdata_i;
+    iaxi_rsp.r.resp = iaxi_rresp_i;
+    iaxi_rsp.r.last = iaxi_rlast_i;
+    iaxi_rsp.r_valid = iaxi_rvalid_i;
   end
 
-  assign icache_req_ready = 1'b1;
-  assign icache_rsp_valid = icache_fault_pending_q && !icache_kill;
-  assign icache_rsp = '{data: '0, ecc_err: '0, bus_err: 1'b1};
-
   // ---------------------------------------------------------------------------------------------
-  // AXI instruction and data masters: idle until the caches are built
+  // AXI data master: idle until the D-cache is built
   // ---------------------------------------------------------------------------------------------
-  assign iaxi_arid_o = '0;
-  assign iaxi_araddr_o = '0;
-  assign iaxi_arlen_o = '0;
-  assign iaxi_arsize_o = '0;
-  assign iaxi_arburst_o = AXI_BURST_INCR;
-  assign iaxi_arlock_o = 1'b0;
-  assign iaxi_arcache_o = '0;
-  assign iaxi_arprot_o = '0;
-  assign iaxi_arqos_o = '0;
-  assign iaxi_arvalid_o = 1'b0;
-  assign iaxi_rready_o = 1'b1;
-
   assign daxi_awid_o = '0;
   assign daxi_awaddr_o = '0;
   assign daxi_awlen_o = '0;

@@ -17,7 +17,8 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
             |   | SECDED,RMW |        +--------------+          | SECDED,RMW   |     |
             |   +------------+                                  +--------------+     |
  pp_* <-----|   peripheral port (32-bit, single cycle)                               |
- iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, debug, fault collector: |
+ iaxi ----<-|   I-cache (fetch outside ITCM), AXI4 instruction master               |
+ daxi ----<-|   D-cache, PMP, interrupt controller, debug, fault collector:          |
  dbg APB <->|   not built yet (doc/known-issues.rst)                                 |
             +-------------------------------------------------------------------------+
 ```
@@ -47,6 +48,11 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   core, AXI slave and scrubber with starvation counters.
 - AXI4 slave into both TCMs (INCR and WRAP bursts, 4-bit IDs, strobes, narrow beats, several
   outstanding transactions, SLVERR and DECERR).
+- I-cache (`doc/icache.rst`), checked by its own bench only (`dv/tb_icache`): 32 KiB 4-way
+  (4 KiB 2-way in channel), 32-byte lines, tag walk after reset, critical-word-first WRAP
+  refills served from line-fill buffers as beats arrive, next-line prefetch over up to four
+  outstanding AXI reads, tag and data parity with invalidate and refetch, invalidate
+  maintenance. Top-level programs fetched from Memory are not run yet.
 - Verification: a C++ reference model over DPI checks every retirement of both slots;
   directed, constrained-random and ECC-injection programs on both configurations; Spike
   commit-log comparison; unit benches for the common cells, the execute units, the frontend
