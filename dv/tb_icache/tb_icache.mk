@@ -25,13 +25,18 @@ test-icache: $(TESTS_ICACHE:%=$(TB_IC_OUT)/%.result)
 
 .PRECIOUS: $(TB_IC_OBJ)/ftl/Vtb $(TB_IC_OBJ)/channel/Vtb
 
-$(TB_IC_OBJ)/ftl/Vtb: TB_IC_DEFINES :=
-$(TB_IC_OBJ)/channel/Vtb: TB_IC_DEFINES := +define+TB_ICACHE_CHANNEL
-
-$(TB_IC_OBJ)/%/Vtb: $(TB_IC_DEPS)
+# One explicit rule per configuration, as in tb_frontend.mk: with one pattern rule for both,
+# make ran the channel results with the ftl build.
+$(TB_IC_OBJ)/ftl/Vtb: $(TB_IC_DEPS)
 	@mkdir -p $(@D)
-	@echo "verilator: tb_icache ($*)"
-	@$(VERILATOR) $(TB_IC_VFLAGS) $(TB_IC_DEFINES) --Mdir $(@D) --top-module tb_icache \
+	@echo "verilator: tb_icache (ftl)"
+	@$(VERILATOR) $(TB_IC_VFLAGS) --Mdir $(@D) --top-module tb_icache -o Vtb $(TB_IC_FILES) \
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+$(TB_IC_OBJ)/channel/Vtb: $(TB_IC_DEPS)
+	@mkdir -p $(@D)
+	@echo "verilator: tb_icache (channel)"
+	@$(VERILATOR) $(TB_IC_VFLAGS) +define+TB_ICACHE_CHANNEL --Mdir $(@D) --top-module tb_icache \
 	  -o Vtb $(TB_IC_FILES) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 
 # A crash or a log without a verdict is a failure.
