@@ -48,7 +48,7 @@ Field of ``ib_cfg_t``        ftl        channel    Use
 
 ``ib_btb``, ``ib_gshare``, ``ib_ras``, ``ib_bpu``, ``ib_frontend``, ``ib_realign`` and
 ``ib_iq`` stop elaboration with a message naming the field when a size is out of range. The
-outstanding-fetch queue holds three blocks (``FetchQueueDepth`` in ``ib_frontend_pkg``).
+outstanding-fetch queue holds six blocks (``FetchQueueDepth`` in ``ib_frontend_pkg``).
 
 Pipeline
 --------
@@ -113,13 +113,26 @@ carries the history and return-stack pointer from before this update as its chec
 Fetch port and outstanding-fetch queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A block is requested when the port is ready, the realignment buffer has room for it when it
-arrives (below) and the outstanding-fetch queue has a free entry. The ITCM answers exactly one
-cycle after the grant; the I-cache port answers in order with any latency. Requests go to one
-port at a time: a block for the other port waits until the queue is empty, so responses return
-in request order. The queue (``ib_fifo``, three entries) holds each sent block's prediction
-summary (``ib_fetch_block_t``: block, first and last slot, taken mark, target, BTB hits,
-checkpoint, port) until its response arrives. A redirect or refetch empties it; an ITCM
+A block is requested when the port is ready and the outstanding-fetch queue has a free entry;
+an ITCM block also needs room in the realignment buffer when it arrives (below). The ITCM
+answers exactly one cycle after the grant; the I-cache port answers in order with any latency.
+Requests go to one port at a time: a block for the other port waits until the queue is empty,
+so responses return in request order. The queue (``ib_fifo``, six entries) holds each sent
+block's prediction summary (``ib_fetch_block_t``: block, first and last slot, taken mark,
+target, BTB hits, checkpoint, port) until its data is written into the realignment buffer.
+
+I-cache responses go into a response FIFO (``ib_fifo``, fall-through, six entries, one per
+queue entry) in front of the realignment buffer. The queue entries are the port's credits: a
+block is requested only with a free entry, and the entry is freed only when the block's data
+leaves the FIFO, so the FIFO never overflows and the responses need no ready. The head block is
+written into the realignment buffer when it fits after that cycle's consumption (the buffer's
+``wr_fits_o``); an empty FIFO passes a fitting response through in its cycle, so a hit is
+written in the cycle after its request, as an ITCM block. I-cache blocks reserve no buffer
+space: the blocks outstanding are bounded by the six credits, not by the eight halfwords of the
+buffer, and the fetch rate stays at one block a cycle for any latency up to about five cycles
+(``frontend_icache_rate1`` and ``frontend_icache_rate4`` measure an IPC of 2.000 at latencies 1
+and 4 with decode always ready; the same tests on the frontend without the FIFO, with buffer space
+reserved per outstanding I-cache block and a queue of three, measured 1.715 and 0.828). A redirect or refetch empties it; an ITCM
 response arriving with an empty queue is dropped, and ``icache_kill_o`` tells the I-cache to
 drop every request it accepted up to and including that cycle. I-cache requests carry a
 two-bit tag that the frontend advances on every redirect and refetch, and the fetch
@@ -310,9 +323,11 @@ Verification
 ------------
 
 The unit test bench ``dv/tb_frontend`` (``make test-frontend``) runs the frontend against an
-ITCM model with double-bit and bus-error injection, random redirects, back-pressure from
-decode and a reference predictor; the top-level programs of ``dv/tests/cases`` run it inside
+ITCM model with double-bit and bus-error injection, an I-cache port model with random or fixed
+latency and tagged responses, random redirects, back-pressure from decode and a reference
+predictor; the top-level programs of ``dv/tests/cases`` run it inside
 the whole complex. The assertions at the end of each module check the fetch-port handshake
-(``a_itcm_rsp_after_grant``, ``a_one_port``), the reservation (``a_resv_range``,
+(``a_itcm_rsp_after_grant``, ``a_one_port``, ``a_icache_rsp_outstanding``: an I-cache response
+only for a queued, unanswered request), the reservation (``a_resv_range``, ``a_resv_itcm_only``,
 ``a_no_overflow``), the queue (``a_push_fits``, ``a_slot0_held``), the BTB (one way per slot)
 and the redirect timing (``a_redirect_empties``).

@@ -225,8 +225,8 @@ design's package), its port's source and the injection's kind; a single-bit erro
 exactly once and its SRAM codeword is clean afterwards.
 
 The frontend has its own bench (``dv/tb_frontend``, ``make test-frontend``): stream,
-throughput, backpressure, ecc, ecc_random, outside, icache, predictor, predictor_random and
-rewrite on ftl and channel, predictor_nested on ftl only (its four control-transfer sites need
+throughput, backpressure, ecc, ecc_random, outside, icache, icache_rate1, icache_rate4,
+predictor, predictor_random and rewrite on ftl and channel, predictor_nested on ftl only (its four control-transfer sites need
 four BTB ways); what each checks is in the header of ``dv/tb_frontend/fe_test_<name>.svh``.
 
 Cover points

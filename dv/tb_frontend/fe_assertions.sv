@@ -20,9 +20,11 @@ module fe_assertions #(
   import ib_if_pkg::*;
 
   localparam int FetchBytes = 8;
-  // Queue and buffer contents, the blocks in F1 and F2, and up to two blocks fetched behind a
-  // predicted-taken slot before that slot is delivered (the testbench then stops the check)
-  localparam int OccupancyBound = IqDepth * 4 + RealignHalfwords * 2 + 4 * FetchBytes;
+  // Queue and buffer contents, the blocks outstanding or in the I-cache response FIFO (one per
+  // outstanding-fetch queue entry), and up to two blocks fetched behind a predicted-taken slot
+  // before that slot is delivered (the testbench then stops the check)
+  localparam int OccupancyBound = IqDepth * 4 + RealignHalfwords * 2 +
+                                  (ib_frontend_pkg::FetchQueueDepth + 2) * FetchBytes;
 
   logic clk;
   logic rst_n;

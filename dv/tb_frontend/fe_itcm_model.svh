@@ -6,8 +6,8 @@
 // word is corrupted) and bus_err from its bad blocks. Requests must be 8-byte aligned and inside
 // ITCM. A single-bit error is corrected by the ITCM controller before this port and leaves no
 // mark in the response, so it is not modelled here. I-cache port: random ready, answers in
-// order after 1 to icache_max_latency cycles, with bus_err set on every block (no I-cache
-// yet, the default) or, with icache_data, like the ITCM port (image; a bad word or a bad
+// order after icache_min_latency (1) to icache_max_latency cycles, with bus_err set on every
+// block (the default) or, with icache_data, like the ITCM port (image; a bad word or a bad
 // block answers bus_err for the word or the block). Each response carries its request's tag.
 // icache_kill drops every request accepted up to and including the cycle it is high.
 class fe_itcm_model;
@@ -22,6 +22,7 @@ class fe_itcm_model;
   fe_program    prog;
   int unsigned  busy_percent;
   int unsigned  icache_busy_percent;
+  int unsigned  icache_min_latency;
   int unsigned  icache_max_latency;
   bit           icache_data;
   bit           rsp_pending;
@@ -37,6 +38,7 @@ class fe_itcm_model;
     this.prog = prog;
     busy_percent = 0;
     icache_busy_percent = 30;
+    icache_min_latency = 1;
     icache_max_latency = 4;
     icache_data = 1'b0;
     grants = 0;
@@ -103,8 +105,9 @@ class fe_itcm_model;
     if (ic_rsp_driven) void'(ic_queue.pop_front());
     if (vif.icache_req_valid && vif.icache_req_ready) begin
       icache_grants++;
-      ic_queue.push_back('{addr: vif.icache_req.addr, tag: vif.icache_req.tag,
-                         due: cycle + longint'($urandom_range(1, icache_max_latency))});
+      ic_queue.push_back(
+        '{addr: vif.icache_req.addr, tag: vif.icache_req.tag,
+        due: cycle + longint'($urandom_range(icache_min_latency, icache_max_latency))});
       if (vif.icache_req.addr[2:0] != 3'b000 || prog.in_itcm(vif.icache_req.addr)) begin
         errors++;
         $display("ERROR icache port: request address %08h not an aligned block outside ITCM",

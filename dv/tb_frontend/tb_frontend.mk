@@ -3,8 +3,8 @@
 # "PASS <name>" or "FAIL <name>" line of its log to $(BUILD)/test/frontend/<name>.result.
 # Every test runs on both configurations, except predictor_nested: its four control-transfer
 # sites need four BTB ways for the reference predictor's expectations (channel has two).
-TB_FE_TESTS := stream throughput backpressure ecc ecc_random outside icache predictor \
-  predictor_random rewrite
+TB_FE_TESTS := stream throughput backpressure ecc ecc_random outside icache icache_rate1 \
+  icache_rate4 predictor predictor_random rewrite
 TESTS_FRONTEND := $(TB_FE_TESTS:%=frontend_%) frontend_predictor_nested \
   $(TB_FE_TESTS:%=frontend_%_channel)
 

@@ -1,7 +1,8 @@
 // tb_frontend: top of the frontend unit testbench. Instantiates ib_frontend in the ftl
 // configuration (channel with +define+TB_FRONTEND_CHANNEL), its port interface and the port
 // assertions, and runs the test named by +test=<name> (stream, throughput, backpressure, ecc,
-// ecc_random, outside, icache, predictor, predictor_nested, predictor_random, rewrite). Prints
+// ecc_random, outside, icache, icache_rate1, icache_rate4, predictor, predictor_nested,
+// predictor_random, rewrite). Prints
 // "PASS frontend_<name>[_channel]" or "FAIL ..." last.
 module tb_frontend;
   import ib_if_pkg::*;
@@ -115,6 +116,16 @@ module tb_frontend;
       "icache": begin
         fe_test_icache t;
         t = new(test_name);
+        test = t;
+      end
+      "icache_rate1": begin
+        fe_test_icache_rate t;
+        t = new(test_name, 1);
+        test = t;
+      end
+      "icache_rate4": begin
+        fe_test_icache_rate t;
+        t = new(test_name, 4);
         test = t;
       end
       "predictor_nested": begin

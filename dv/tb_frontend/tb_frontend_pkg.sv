@@ -18,6 +18,7 @@ package tb_frontend_pkg;
   `include "fe_test_ecc_random.svh"
   `include "fe_test_outside.svh"
   `include "fe_test_icache.svh"
+  `include "fe_test_icache_rate.svh"
   `include "fe_test_predictor.svh"
   `include "fe_test_predictor_nested.svh"
   `include "fe_test_predictor_random.svh"

@@ -65,7 +65,8 @@ module ib_fetch_pc #(
   output logic                             rsp_valid_o,
   output ib_frontend_pkg::ib_fetch_block_t rsp_block_o,
   output logic [63:0]                      rsp_data_o,
-  output ib_frontend_pkg::slot_mask_t      rsp_fault_o         // per slot
+  output ib_frontend_pkg::slot_mask_t      rsp_fault_o,        // per slot
+  input  logic                             rsp_fits_i          // the head block fits now
 );
   import ib_pkg::*;
   import ib_if_pkg::IcTagBits;
@@ -135,7 +136,47 @@ module ib_fetch_pc #(
   logic                 icache_rsp_current;
 
   assign icache_rsp_current = icache_rsp_valid_i && icache_rsp_i.tag == tag_q;
-  assign head_rsp_valid = queue_head.icache ? icache_rsp_current : itcm_rsp_valid_i;
+
+  // I-cache response FIFO, one entry per queue entry: the queue entries are the credits of the
+  // I-cache port (a block is requested only with a free queue entry, and its entry is freed
+  // only when its data leaves this FIFO), so the FIFO never overflows and responses need no
+  // ready. The head block goes into the realignment buffer when it fits after this cycle's
+  // consumption; an empty FIFO passes a fitting response through in its cycle, so a hit is
+  // written in the cycle after its request as from the ITCM. Buffer space is thus not
+  // reserved per outstanding I-cache block, and any latency up to the queue depth keeps one
+  // block a cycle.
+  typedef struct packed {
+    logic [63:0] data;
+    logic [1:0]  bus_err;
+  } ic_data_t;
+
+  ic_data_t             ic_in;
+  ic_data_t             ic_head;
+  logic                 ic_valid;
+  logic                 ic_pop;
+  logic [CountBits-1:0] ic_count;
+
+  assign ic_in = '{data: icache_rsp_i.data, bus_err: icache_rsp_i.bus_err};
+  assign ic_pop = queue_valid && queue_head.icache && rsp_fits_i;
+
+  ib_fifo #(
+    .data_t     (ic_data_t),
+    .Depth      (QueueDepth),
+    .FallThrough(1'b1)
+  ) u_ic_rsp_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (kill),
+    .in_valid_i (icache_rsp_current),
+    .in_ready_o (),
+    .in_data_i  (ic_in),
+    .out_valid_o(ic_valid),
+    .out_ready_i(ic_pop),
+    .out_data_o (ic_head),
+    .count_o    (ic_count)
+  );
+
+  assign head_rsp_valid = queue_head.icache ? ic_valid && rsp_fits_i : itcm_rsp_valid_i;
   assign rsp_pop = queue_valid && head_rsp_valid;
 
   // ---------------------------------------------------------------------------------------------
@@ -146,7 +187,9 @@ module ib_fetch_pc #(
   logic req_ready;
 
   assign port_free = (queue_count == '0) || (last_icache_q == !fetch_itcm);
-  assign req_valid = started_q && fetch_enable_i && fetch_room_i && queue_ready && port_free;
+  // ITCM blocks need room reserved in the realignment buffer; I-cache blocks need a credit.
+  assign req_valid = started_q && fetch_enable_i && queue_ready && port_free &&
+                     (fetch_room_i || !fetch_itcm);
   assign req_ready = fetch_itcm ? itcm_req_ready_i : icache_req_ready_i;
   assign fetch_fire_o = req_valid && req_ready;
 
@@ -202,10 +245,10 @@ module ib_fetch_pc #(
 
   always_comb begin
     resv_d = resv_q;
-    if (fetch_fire_o) begin
+    if (fetch_fire_o && fetch_itcm) begin
       resv_d = resv_d + ResvBits'(block_hw);
     end
-    if (rsp_pop) begin
+    if (rsp_pop && !queue_head.icache) begin
       resv_d = resv_d - ResvBits'(head_hw);
     end
     if (kill) begin
@@ -225,11 +268,11 @@ module ib_fetch_pc #(
   // ---------------------------------------------------------------------------------------------
   assign rsp_valid_o = rsp_pop;
   assign rsp_block_o = queue_head;
-  assign rsp_data_o = queue_head.icache ? icache_rsp_i.data : itcm_rsp_i.data;
+  assign rsp_data_o = queue_head.icache ? ic_head.data : itcm_rsp_i.data;
 
   always_comb begin
     for (int unsigned s = 0; s < FetchHalfwords; s++) begin
-      rsp_fault_o[s] = queue_head.icache ? icache_rsp_i.bus_err[s/2]
+      rsp_fault_o[s] = queue_head.icache ? ic_head.bus_err[s/2]
                                          : itcm_rsp_i.bus_err || itcm_rsp_i.ecc_err[s/2];
     end
   end
@@ -295,6 +338,17 @@ module ib_fetch_pc #(
                                                                                     : '0));
   a_resv_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count == '0 |-> resv_q == '0);
+  // I-cache blocks reserve no buffer space.
+  a_resv_itcm_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) last_icache_q |-> resv_q == '0);
+  // An I-cache response arrives only while a request is outstanding: queued and not answered.
+  a_icache_rsp_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   icache_rsp_valid_i |-> queue_valid && last_icache_q && queue_count > ic_count);
+  // Responses of the ITCM and the I-cache never meet; the FIFO only holds I-cache blocks.
+  a_ic_fifo_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ic_count != '0 |-> queue_valid && queue_head.icache);
 `endif
 
 endmodule

@@ -77,6 +77,7 @@ module ib_frontend #(
   ib_fetch_block_t rsp_block;
   logic [63:0]     rsp_data;
   slot_mask_t      rsp_fault;
+  logic            rsp_fits;
   // Refetch after a wrongly predicted length
   logic            refetch_req;
   logic            refetch_valid;
@@ -133,7 +134,8 @@ module ib_frontend #(
     .rsp_valid_o       (rsp_valid),
     .rsp_block_o       (rsp_block),
     .rsp_data_o        (rsp_data),
-    .rsp_fault_o       (rsp_fault)
+    .rsp_fault_o       (rsp_fault),
+    .rsp_fits_i        (rsp_fits)
   );
 
   ib_bpu #(
@@ -167,6 +169,7 @@ module ib_frontend #(
     .wr_block_i       (rsp_block),
     .wr_data_i        (rsp_data),
     .wr_fault_i       (rsp_fault),
+    .wr_fits_o        (rsp_fits),
     .fetch_hw_i       (fetch_hw),
     .resv_hw_i        (resv_hw),
     .arrive_hw_i      (arrive_hw),

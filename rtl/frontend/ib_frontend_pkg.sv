@@ -14,7 +14,8 @@ package ib_frontend_pkg;
   localparam int unsigned BlockBits = XLEN - $clog2(FetchBytes);  // fetch-block address bits
   localparam int unsigned HalfBits = XLEN - 1;  // halfword address bits [31:1]
   localparam int unsigned HwCountBits = SlotBits + 1;  // 0..FetchHalfwords halfwords
-  localparam int unsigned FetchQueueDepth = 3;  // fetch blocks outstanding
+  // Fetch blocks outstanding; on the I-cache port also the credits of its response FIFO.
+  localparam int unsigned FetchQueueDepth = 6;
   // Halfwords reserved in the realignment buffer for the outstanding blocks.
   localparam int unsigned ResvBits = $clog2(FetchQueueDepth * FetchHalfwords + 1);
 

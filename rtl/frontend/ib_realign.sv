@@ -27,6 +27,7 @@ module ib_realign #(
   input  ib_frontend_pkg::ib_fetch_block_t wr_block_i,
   input  logic [63:0]                      wr_data_i,
   input  ib_frontend_pkg::slot_mask_t      wr_fault_i,
+  output logic                             wr_fits_o,    // wr_block_i fits after this cycle
   // Room for the block F1 offers
   input  ib_frontend_pkg::hw_count_t       fetch_hw_i,   // halfwords it brings at most
   input  ib_frontend_pkg::resv_count_t     resv_hw_i,    // halfwords of outstanding fetches
@@ -221,6 +222,8 @@ module ib_realign #(
   end
 
   assign occ_d = flush ? '0 : remain + (wr_valid_i ? occ_t'(wr_count) : '0);
+  // For a block without reserved space (I-cache port): it may be written now.
+  assign wr_fits_o = 32'(remain) + 32'(wr_count) <= Hw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
