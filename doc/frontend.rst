@@ -82,9 +82,9 @@ and high half of the row index (16 + 16 bits in ftl, 4 + 4 in channel); they are
 end of every cycle with the decoded set or row of the next cycle's block and history. There
 are two candidates: the block advances (it is sent and nothing redirects fetch: the
 predictor's next PC and the speculatively updated history) or it does not (the held,
-redirect, refetch or boot PC and the held, repaired or restored history). The send decision,
-which depends on the port's late ready, selects between the two decoded BTB sets in the last
-level, and between the two gshare row indices just before the small row decoders. The read in
+redirect, refetch or boot PC and the held, repaired or restored history). The send decision
+(registers and ``fetch_enable_i``; the redirect is the late input) selects between the two
+decoded BTB sets in the last level, and between the two gshare row indices just before the small row decoders. The read in
 F1 is then an AND-OR of flops by the registers, without an index decoder or a fanout tree from
 ``pc_q``. A mispredict update always comes with the backend redirect
 (``a_repair_redirects``), so a block that advances never meets a repair. The registers reset
@@ -101,8 +101,8 @@ multiplexer, highest priority first: start (``boot_addr_i``), backend redirect, 
 refetch, then for a block sent (``fetch_fire``) the predictor's next PC (the target of the
 first taken slot, or the next sequential block), else the held PC. The target is an AND-OR of
 the per-slot targets by the one-hot first taken slot (the return-stack top replaces the BTB
-target per slot, beside the direction lookup), and the send decision, which depends on the
-port's late ready, selects between the predictor's PC and all other cases in the last level.
+target per slot, beside the direction lookup), and the send decision selects between the
+predictor's PC and all other cases in the last level.
 
 When a block is sent and nothing redirects fetch in that cycle, the history shifts in one bit
 if a BTB-hit conditional branch lay in the used slots (1 when the block ends with a taken
@@ -113,8 +113,15 @@ carries the history and return-stack pointer from before this update as its chec
 Fetch port and outstanding-fetch queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A block is requested when the port is ready and the outstanding-fetch queue has a free entry;
-an ITCM block also needs room in the realignment buffer when it arrives (below). The ITCM
+F1 sends its block (and the predictor advances) when the outstanding-fetch queue has a free
+entry, an ITCM block has room in the realignment buffer when it arrives (below), and no earlier
+block waits for its grant: registered conditions only, so the port's ready (the ITCM bank
+grant, which depends on the execute stage's data request of the same cycle) never reaches the
+PC, history, return-stack or BTB and gshare select registers. A block the port does not grant
+in the cycle it is sent goes into a replay register and is requested again in the following
+cycles, unchanged, while F1 holds the next block; a grant costs the same cycles as before
+(the next block is requested in the cycle after the grant). A granted block enters the queue;
+a redirect or refetch drops the replay register with the queue. The ITCM
 answers exactly one cycle after the grant; the I-cache port answers in order with any latency.
 Requests go to one port at a time: a block for the other port waits until the queue is empty,
 so responses return in request order. The queue (``ib_fifo``, six entries) holds each sent
@@ -274,10 +281,11 @@ The clock period is 2.353 ns at the ASAP7 slow corner (SS, 0.63 V, 100 C).
 * IQ: buffer -> length of instruction 0, position of instruction 1, expansion, queue bypass
   multiplexer -> ``fe_instr_o``; decode follows in the backend in the same cycle.
 
-The request address comes from ``pc_q`` directly, so the prediction is not on the path into
-the ITCM. The late inputs (``itcm_req_ready_i`` from the ITCM arbiter, ``redirect_valid_i``
-and ``bp_update_i`` from execute) enter the next-PC multiplexer, the history and the return
-stack near their end.
+The request address comes from ``pc_q`` or the replay register, so the prediction is not on
+the path into the ITCM. The late inputs (``redirect_valid_i`` and ``bp_update_i`` from
+execute) enter the next-PC multiplexer, the history and the return stack near their end; the
+port's ready (``itcm_req_ready_i``, ``icache_req_ready_i``) reaches only the queue's push, the
+replay register, the reservation count and the port register.
 
 What was run: ``ib_frontend`` alone (ftl) through the OpenROAD flow scripts (Yosys and ABC,
 floorplan, global and detailed placement with timing-driven resizing), then OpenSTA at the
@@ -311,8 +319,11 @@ F1 loop. Both variants give the same cycle counts: the FTL benchmark kernel ran 
 At the level of the complex, ``itcm_req_ready_i`` is a combinational grant of the ITCM
 arbiter that depends on the core's execute-stage request (``doc/tcm.rst``, arbitration); a
 synthesis of the complex (``make synth``) found that chain, through the frontend's next-PC,
-return-stack and history registers, among its worst paths. It is cut best at the ITCM, by a
-fetch grant that does not depend on the same-cycle core request.
+return-stack and history registers, among its worst paths. The replay register removes it
+from those registers: the grant now ends in the queue push, the replay register and the
+reservation count. The table above was measured before that change and was not run again;
+the grant still depends on the same-cycle core request inside the ITCM, which the frontend
+cannot change.
 
 Not built
 ---------
@@ -322,7 +333,8 @@ Not built
 Verification
 ------------
 
-The unit test bench ``dv/tb_frontend`` (``make test-frontend``) runs the frontend against an
+The unit test bench ``dv/tb_frontend`` (``make test-frontend``, which fails when a test
+fails) runs the frontend against an
 ITCM model with double-bit and bus-error injection, an I-cache port model with random or fixed
 latency and tagged responses, random redirects, back-pressure from decode and a reference
 predictor; the top-level programs of ``dv/tests/cases`` run it inside

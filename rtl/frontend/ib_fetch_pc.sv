@@ -3,19 +3,19 @@
 // The fetch PC is a halfword address; its block (bits [31:3]) is requested, 8-byte aligned,
 // from the ITCM port when it lies in ITCM and from the I-cache port otherwise. Fetch starts
 // at boot_addr_i (any halfword address) in the cycle after fetch_enable_i is first seen high,
-// and pauses while fetch_enable_i is low. A block is sent when the port is ready, the
-// realignment buffer has room for it (fetch_room_i) and the outstanding-fetch queue has a free
-// entry; only one port has fetches outstanding at a time, so responses return in order. Next
-// PC, highest priority first: the backend redirect, the frontend refetch, then, for a block
-// sent, the predictor's next PC (its target or the next sequential block); the late send
-// decision selects in the last multiplexer level. A request not taken by its port is
-// held (its address changes only on a redirect). The queue holds the prediction summary of
-// each block sent until its response: the ITCM answers exactly one cycle after the grant, the
-// I-cache in order at any latency. A redirect or refetch empties the queue, drops the
-// responses still due (an ITCM response arriving with an empty queue is ignored) and raises
-// icache_kill_o in the same cycle: the I-cache must drop every request it accepted up to and
-// including that cycle. I-cache requests carry a tag that every kill advances; a response
-// with another tag is dropped.
+// and pauses while fetch_enable_i is low. A block is sent when the outstanding-fetch queue has
+// a free entry, an ITCM block fits the realignment buffer (fetch_room_i) and no block waits for
+// its grant (registers only, never the port's ready); only one port has fetches outstanding at
+// a time, so responses return in order. A block not granted is held in a replay register and
+// requested again until granted (its address changes only on a redirect). Next PC, highest
+// priority first: the backend redirect, the frontend refetch, the predictor's next PC. The
+// queue holds each granted block's prediction summary until its data is written: the ITCM
+// answers one cycle after the grant, the I-cache in order at any latency. A redirect or
+// refetch empties the queue and the replay register, drops the responses still due (an ITCM
+// response arriving with an empty queue is ignored) and raises icache_kill_o in the same
+// cycle: the I-cache must drop every request it accepted up to and including that cycle.
+// I-cache requests carry a tag that every kill advances; a response with another one is
+// dropped.
 module ib_fetch_pc #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
@@ -108,10 +108,29 @@ module ib_fetch_pc #(
   logic            head_rsp_valid;
   logic            rsp_pop;
 
+  // ---------------------------------------------------------------------------------------------
+  // Send and grant. F1 sends its block (the predictor advances) on registered conditions only:
+  // the port's ready never reaches the PC, history, return-stack or select registers. A block
+  // sent but not granted waits in the replay register, which requests it again in the next
+  // cycles while F1 holds the following block; a granted block enters the queue.
+  // ---------------------------------------------------------------------------------------------
+  logic            replay_valid_q;
+  ib_fetch_block_t replay_q;
+  ib_fetch_block_t send_block;     // the block on the ports this cycle
+  logic            send_valid;
+  logic            send_itcm;
+  logic            grant;
+  logic            f1_send;
+
   always_comb begin
     queue_in = block_i;
     queue_in.icache = !fetch_itcm;
   end
+
+  assign send_block = replay_valid_q ? replay_q : queue_in;
+  assign send_itcm = !send_block.icache;
+  assign send_valid = (replay_valid_q && fetch_enable_i) || f1_send;
+  assign grant = send_valid && (send_itcm ? itcm_req_ready_i : icache_req_ready_i);
 
   ib_fifo #(
     .data_t     (ib_fetch_block_t),
@@ -121,9 +140,9 @@ module ib_fetch_pc #(
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (kill),
-    .in_valid_i (fetch_fire_o),
+    .in_valid_i (grant),
     .in_ready_o (queue_ready),
-    .in_data_i  (queue_in),
+    .in_data_i  (send_block),
     .out_valid_o(queue_valid),
     .out_ready_i(rsp_pop),
     .out_data_o (queue_head),
@@ -182,34 +201,33 @@ module ib_fetch_pc #(
   // ---------------------------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------------------------
-  logic port_free;
-  logic req_valid;
-  logic req_ready;
+  logic        port_free;
+  logic [31:0] send_addr;
 
   assign port_free = (queue_count == '0) || (last_icache_q == !fetch_itcm);
   // ITCM blocks need room reserved in the realignment buffer; I-cache blocks need a credit.
-  assign req_valid = started_q && fetch_enable_i && queue_ready && port_free &&
-                     (fetch_room_i || !fetch_itcm);
-  assign req_ready = fetch_itcm ? itcm_req_ready_i : icache_req_ready_i;
-  assign fetch_fire_o = req_valid && req_ready;
+  assign f1_send = started_q && fetch_enable_i && !replay_valid_q && queue_ready && port_free &&
+                   (fetch_room_i || !fetch_itcm);
+  assign fetch_fire_o = f1_send;
 
-  assign itcm_req_valid_o = req_valid && fetch_itcm;
-  assign icache_req_valid_o = req_valid && !fetch_itcm;
+  assign send_addr = {send_block.blk, 3'b000};
+  assign itcm_req_valid_o = send_valid && send_itcm;
+  assign icache_req_valid_o = send_valid && !send_itcm;
   assign icache_kill_o = kill;
 
   always_comb begin
     itcm_req_o = '0;
-    itcm_req_o.addr = fetch_addr;
+    itcm_req_o.addr = send_addr;
     icache_req_o = '0;
-    icache_req_o.addr = fetch_addr;
+    icache_req_o.addr = send_addr;
     icache_req_o.tag = tag_q;
     icache_req_o.user = fetch_user_i;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Next PC. The prediction and the port's ready arrive last: the PC for every other case is
-  // chosen first, and a block sent without a redirect selects the predictor's next PC in the
-  // last level (a sent block implies started_q).
+  // Next PC. The prediction arrives last: the PC for every other case is chosen first, and a
+  // block sent without a redirect selects the predictor's next PC in the last level (a sent
+  // block implies started_q).
   // ---------------------------------------------------------------------------------------------
   half_addr_t pc_other;
   logic       advance;
@@ -238,14 +256,14 @@ module ib_fetch_pc #(
   hw_count_t   block_hw;
   hw_count_t   head_hw;
 
-  assign block_hw = hw_count_t'(block_i.last_slot) - hw_count_t'(block_i.first_slot) +
+  assign block_hw = hw_count_t'(send_block.last_slot) - hw_count_t'(send_block.first_slot) +
                     hw_count_t'(1);
   assign head_hw = hw_count_t'(queue_head.last_slot) - hw_count_t'(queue_head.first_slot) +
                    hw_count_t'(1);
 
   always_comb begin
     resv_d = resv_q;
-    if (fetch_fire_o && fetch_itcm) begin
+    if (grant && send_itcm) begin
       resv_d = resv_d + ResvBits'(block_hw);
     end
     if (rsp_pop && !queue_head.icache) begin
@@ -288,6 +306,7 @@ module ib_fetch_pc #(
       resv_q <= '0;
       arrive_q <= '0;
       tag_q <= '0;
+      replay_valid_q <= 1'b0;
     end else begin
       if (kill) begin
         tag_q <= tag_q + IcTagBits'(1);
@@ -296,11 +315,22 @@ module ib_fetch_pc #(
         started_q <= 1'b1;
       end
       pc_q <= pc_d;
-      if (fetch_fire_o) begin
-        last_icache_q <= !fetch_itcm;
+      if (grant) begin
+        last_icache_q <= !send_itcm;
       end
       resv_q <= resv_d;
-      arrive_q <= (fetch_fire_o && fetch_itcm && !kill) ? block_hw : hw_count_t'(0);
+      arrive_q <= (grant && send_itcm && !kill) ? block_hw : hw_count_t'(0);
+      if (kill || grant) begin
+        replay_valid_q <= 1'b0;
+      end else if (f1_send) begin
+        replay_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f1_send && !grant) begin
+      replay_q <= queue_in;
     end
   end
 
@@ -336,6 +366,15 @@ module ib_fetch_pc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    arrive_q == ((queue_valid && !queue_head.icache) ? head_hw
                                                                                     : '0));
+  // A block not granted is kept, unchanged, in the replay register until granted or killed
+  // (requested again whenever fetch_enable_i is high); F1 waits meanwhile.
+  a_replay_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   send_valid && !grant && !kill |=> replay_valid_q && replay_q == $past(
+    send_block
+  ));
+  a_replay_stalls_f1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_valid_q |-> !f1_send);
   a_resv_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count == '0 |-> resv_q == '0);
   // I-cache blocks reserve no buffer space.
