@@ -71,6 +71,16 @@ Weaknesses found by tests, probes or reading
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
   record only; synthesis keeps it while the backend's hierarchy is kept.
+* I-cache, found by reading: a tag bit stuck so that its entry always fails parity makes that
+  way miss and be refilled on every lookup of its set, with a corrected event each time (no
+  hang, but the events repeat and the way is lost); a stuck data bit alternates a refetch and
+  a ``bus_err`` answer for its block (``doc/icache.rst``, "Parity and recovery").
+* I-cache performance: a sequential stream that misses runs at 0.483 blocks a cycle on ftl
+  (``icache_throughput``): the prefetch chain allocates only while two buffers are free, and a
+  request accepted during a refill write whose line is in no buffer, or moved from the skid,
+  costs one re-read cycle.
+* I-cache request tags are two bits and wrap after four redirects; a stale response is kept
+  out by the kill protocol first, the tag compare second.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 

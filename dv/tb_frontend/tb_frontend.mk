@@ -25,8 +25,10 @@ TB_FE_RUN_FLAGS := +verilator+seed+$(TB_FE_SEED) +verilator+rand+reset+2
 TEST_RESULTS_UNITS += $(TESTS_FRONTEND:%=$(TB_FE_OUT)/%.result)
 
 .PHONY: test-frontend
+# Fails when any frontend test fails.
 test-frontend: $(TESTS_FRONTEND:%=$(TB_FE_OUT)/%.result)
 	@cat $^
+	@! grep -q -v '^PASS ' $^
 
 .PRECIOUS: $(TB_FE_OBJ)/ftl/Vtb $(TB_FE_OBJ)/channel/Vtb
 

@@ -20,8 +20,10 @@ TB_IC_RUN_FLAGS := +verilator+seed+$(TB_IC_SEED) +verilator+rand+reset+2
 TEST_RESULTS_UNITS += $(TESTS_ICACHE:%=$(TB_IC_OUT)/%.result)
 
 .PHONY: test-icache
+# Fails when any I-cache test fails.
 test-icache: $(TESTS_ICACHE:%=$(TB_IC_OUT)/%.result)
 	@cat $^
+	@! grep -q -v '^PASS ' $^
 
 .PRECIOUS: $(TB_IC_OBJ)/ftl/Vtb $(TB_IC_OBJ)/channel/Vtb
 
