@@ -84,13 +84,13 @@ are two candidates: the block advances (it is sent and nothing redirects fetch: 
 predictor's next PC and the speculatively updated history) or it does not (the held,
 redirect, refetch or boot PC and the held, repaired or restored history). The send decision
 (registers and ``fetch_enable_i``; the redirect is the late input) selects between the two
-decoded BTB sets in the last level, and between the two gshare row indices just before the small row decoders. The read in
-F1 is then an AND-OR of flops by the registers, without an index decoder or a fanout tree from
-``pc_q``. A mispredict update always comes with the backend redirect
-(``a_repair_redirects``), so a block that advances never meets a repair. The registers reset
-to entry 0, the set and row of the reset PC and history; ``a_set_sel_matches`` and
-``a_row_sel_matches`` check in every cycle that they name the block and history being looked
-up.
+decoded BTB sets in the last level, and between the two gshare row indices just before the
+small row decoders. The read in F1 is then an AND-OR of flops by the registers, without an
+index decoder or a fanout tree from ``pc_q``. A mispredict update always comes with the
+backend redirect (``a_repair_redirects``), so a block that advances never meets a repair.
+The registers reset to entry 0, the set and row of the reset PC and history;
+``a_set_sel_matches`` and ``a_row_sel_matches`` check in every cycle that they name the block
+and history being looked up.
 
 A slot at or after the fetch PC's slot predicts taken when the BTB hits there and the entry
 is a jump, call or return, or a branch whose counter is 2 or 3. The first such slot ends the
@@ -138,8 +138,10 @@ written in the cycle after its request, as an ITCM block. I-cache blocks reserve
 space: the blocks outstanding are bounded by the six credits, not by the eight halfwords of the
 buffer, and the fetch rate stays at one block a cycle for any latency up to about five cycles
 (``frontend_icache_rate1`` and ``frontend_icache_rate4`` measure an IPC of 2.000 at latencies 1
-and 4 with decode always ready; the same tests on the frontend without the FIFO, with buffer space
-reserved per outstanding I-cache block and a queue of three, measured 1.715 and 0.828). A redirect or refetch empties it; an ITCM
+and 4 with decode always ready; the same tests on the frontend without the FIFO, with buffer
+space reserved per outstanding I-cache block and a queue of three, measured 1.715 and 0.828).
+
+A redirect or refetch empties the queue, the replay register and the response FIFO; an ITCM
 response arriving with an empty queue is dropped, and ``icache_kill_o`` tells the I-cache to
 drop every request it accepted up to and including that cycle. I-cache requests carry a
 two-bit tag that the frontend advances on every redirect and refetch, and the fetch

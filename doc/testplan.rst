@@ -38,7 +38,8 @@ axi        slave-port responses: BRESP/RRESP as the specification requires (OKAY
 periph     peripheral-port protocol: no read and write in one cycle, word-aligned addresses in
            the window, byte enables on writes; read data sampled in the cycle after the request
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
-idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
+idle       the AXI masters issue no request (the programs run from ITCM, so the I-cache reads
+           nothing; the D-cache is not built); the fault outputs stay low
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
 sva        the concurrent assertions of the RTL (``--assert``)
@@ -226,8 +227,19 @@ exactly once and its SRAM codeword is clean afterwards.
 
 The frontend has its own bench (``dv/tb_frontend``, ``make test-frontend``): stream,
 throughput, backpressure, ecc, ecc_random, outside, icache, icache_rate1, icache_rate4,
-predictor, predictor_random and rewrite on ftl and channel, predictor_nested on ftl only (its four control-transfer sites need
-four BTB ways); what each checks is in the header of ``dv/tb_frontend/fe_test_<name>.svh``.
+predictor, predictor_random and rewrite on ftl and channel, predictor_nested on ftl only (its
+four control-transfer sites need four BTB ways); what each checks is in the header of
+``dv/tb_frontend/fe_test_<name>.svh``.
+
+The I-cache has a smoke bench (``dv/tb_icache``, ``make test-icache``): random (hits, misses,
+set conflicts, refills killed by redirects, SLVERR and DECERR lines, fetches outside Memory, a
+reset under traffic), parity (data and tag errors injected on reads and on refill writes, the
+second error of a refetched line), maint (the image rewritten, an invalidate-all, only new
+data after it) and throughput (hit and miss-stream rates), on ftl and channel, each on one
+fixed seed. Every response is compared in order with an independent memory image (data, tag,
+``bus_err``); the AXI memory model checks every AR (length, size, burst, alignment, ARCACHE,
+ARPROT, ID reuse). Not covered yet: the I-cache at the top level (no program is fetched from
+Memory) and maintenance by address.
 
 Cover points
 ------------

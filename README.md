@@ -98,6 +98,12 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `nmi_latency_cycles` (NMI to the handler's first instruction, ITCM) | 8 | <= 20 |
 
+I-cache (unit benches, not yet at the top level): `make test-icache` (`icache_throughput`) measures
+one block a cycle for hits (0.999 blocks a cycle on ftl, 0.992 on channel) and 0.483 (ftl) and
+0.384 (channel, 32-bit AXI) for a sequential stream that misses, with an AXI latency of 1 to 8
+cycles; `make test-frontend` (`frontend_icache_rate1`, `frontend_icache_rate4`) measures a
+delivered IPC of 2.000 at I-cache latencies of 1 and 4 cycles.
+
 `make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
 ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
 125,209 um2 (of which 107,338 um2 are the 32 TCM macros); channel +103 ps. `make pnr` is not
