@@ -261,9 +261,13 @@ used one; lookups do not change the LRU state. Training never holds two entries 
 of one block (``a_slot_hit_onehot``). ``fence.i`` invalidates every entry.
 
 An entry whose instruction is no longer a control transfer (code rewritten without
-``fence.i``) is not removed by training: the instruction mispredicts, or refetches when the
-length differs, each time the entry is used, until the entry is replaced or ``fence.i`` runs.
-Compiled code reached only at instruction boundaries never creates such an entry.
+``fence.i``) is removed once it has done harm: the mispredict of an instruction that is no
+control transfer (its ``bp_update`` has kind ``CFI_NONE``), and a length refetch, remove the
+entry of that slot and a 32-bit entry of the slot before it in the same block, in the cycle
+after the update or the refetch (one removal a cycle; one that loses to the other recurs
+when its entry is used again). Compiled code reached only at instruction boundaries never
+creates such an entry. In ``frontend_rewrite`` (ftl) the removal brought the refetches from
+407 to 255 and the mispredicts from 1,925 to 1,811.
 
 Timing budget at 425 MHz
 ------------------------

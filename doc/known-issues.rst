@@ -65,8 +65,9 @@ Weaknesses found by tests, probes or reading
   with no gap between them is not checked (``lrsc_dma`` leaves a gap).
 * The issue, forwarding and hazard covergroups are sampled by the random tests only, and 13
   of their bins were never hit in the last coverage report (``doc/testplan.rst``).
-* A BTB entry left over from code rewritten without ``fence.i`` is never removed by training;
-  it costs a mispredict or refetch each time it is used (``doc/frontend.rst``).
+* A BTB entry left over from code rewritten without ``fence.i`` costs one mispredict or
+  refetch before it is removed; a wrong-length 32-bit entry that spans from the previous
+  block is not found by the removal and stays until replaced (``doc/frontend.rst``).
 * After a mispredicted jump the global history drops the bit of an earlier branch of the same
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire

@@ -37,6 +37,7 @@ module ib_bpu #(
   input  logic                            refetch_valid_i,    // frontend refetch
   input  logic [ib_pkg::GhrMaxBits-1:0]   refetch_ghr_i,
   input  logic [ib_pkg::RasPtrMaxBits-1:0] refetch_ras_ptr_i,
+  input  ib_frontend_pkg::half_addr_t     refetch_pc_i,       // its 32-bit instruction
   // Resolved control transfers
   input  logic                            bp_update_valid_i,
   input  ib_if_pkg::ib_bp_update_t        bp_update_i
@@ -71,6 +72,8 @@ module ib_bpu #(
   logic       no_predict_q;       // predict nothing in the next block sent (after a refetch)
   logic       upd_valid_q;        // registered update for training
   ib_bp_update_t upd_q;
+  logic       rm_valid_q;         // remove the BTB entry at rm_pc_q
+  half_addr_t rm_pc_q;
 
   // ---------------------------------------------------------------------------------------------
   // Lookup
@@ -111,6 +114,8 @@ module ib_bpu #(
     .train_kind_i  (btb_train_kind),
     .train_taken_i (upd_q.taken),
     .train_target_i(upd_q.target[31:1]),
+    .remove_valid_i(rm_valid_q),
+    .remove_pc_i   (rm_pc_q),
     .flush_i       (redirect_valid_i && redirect_fence_i)
   );
 
@@ -321,7 +326,13 @@ module ib_bpu #(
       span_q <= 1'b0;
       no_predict_q <= 1'b0;
       upd_valid_q <= 1'b0;
+      rm_valid_q <= 1'b0;
     end else begin
+      // Removal of a BTB entry that predicted a transfer where there is none: a mispredict of
+      // an instruction that is no control transfer, or a length refetch (one a cycle; the
+      // other one recurs if its entry stays).
+      rm_valid_q <= (bp_update_valid_i && bp_update_i.kind == CFI_NONE &&
+                     bp_update_i.mispredict) || refetch_valid_i;
       ghr_q <= ghr_d;
       upd_valid_q <= bp_update_valid_i && bp_update_i.kind != CFI_NONE;
       if (kill) begin
@@ -343,6 +354,11 @@ module ib_bpu #(
     end
     if (bp_update_valid_i) begin
       upd_q <= bp_update_i;
+    end
+    if (bp_update_valid_i && bp_update_i.kind == CFI_NONE && bp_update_i.mispredict) begin
+      rm_pc_q <= bp_update_i.pc[31:1];
+    end else if (refetch_valid_i) begin
+      rm_pc_q <= refetch_pc_i;
     end
   end
 

@@ -12,7 +12,10 @@
 // length and kind, and the target when the transfer was taken; a miss of a taken transfer
 // allocates the first invalid way of the set, else the way the set's tree pseudo-LRU names.
 // Hits and allocations by training make their way the most recently used one. A lookup sees
-// the training writes of earlier cycles. flush_i (fence.i) clears every valid bit.
+// the training writes of earlier cycles. flush_i (fence.i) clears every valid bit. A removal
+// (remove_valid_i) clears the entry of the slot of remove_pc_i and a 32-bit entry of the slot
+// before it, in the cycle after an instruction that is no control transfer mispredicted on it
+// or a 32-bit instruction was refetched because of it.
 module ib_btb #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
 ) (
@@ -35,6 +38,9 @@ module ib_btb #(
   input  ib_frontend_pkg::ib_btb_kind_e      train_kind_i,
   input  logic                               train_taken_i,
   input  ib_frontend_pkg::half_addr_t        train_target_i,
+  // Removal of the entry that predicted a transfer where there is none
+  input  logic                               remove_valid_i,
+  input  ib_frontend_pkg::half_addr_t        remove_pc_i,
   // Invalidate all entries
   input  logic                               flush_i
 );
@@ -219,6 +225,27 @@ module ib_btb #(
     end
   end
 
+  // Removal: the entry starting at the slot, or a 32-bit one ending there (same block).
+  block_addr_t     rm_blk;
+  slot_t           rm_slot;
+  index_t          rm_index;
+  tag_t            rm_tag;
+  logic [Ways-1:0] rm_way;
+
+  assign rm_blk = remove_pc_i[HalfBits-1:SlotBits];
+  assign rm_slot = remove_pc_i[SlotBits-1:0];
+  assign rm_index = (Sets > 1) ? rm_blk[IndexBits-1:0] : '0;
+  assign rm_tag = tag_of(rm_blk);
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      rm_way[w] = remove_valid_i && valid_q[rm_index][w] && entry_q[rm_index][w].tag == rm_tag &&
+                  (entry_q[rm_index][w].slot == rm_slot ||
+                   (!entry_q[rm_index][w].rvc && rm_slot != '0 &&
+                    entry_q[rm_index][w].slot == rm_slot - slot_t'(1)));
+    end
+  end
+
   // A hit is rewritten (length, kind, and the target when taken); a miss is allocated only
   // when the transfer was taken.
   assign train_write = train_valid_i && (train_hit || train_taken_i);
@@ -248,10 +275,19 @@ module ib_btb #(
           valid_q[i][w] <= 1'b0;
         end
       end
-    end else if (train_write) begin
-      valid_q[train_index][train_way] <= 1'b1;
-      if (Ways > 1) begin
-        lru_q[train_index] <= lru_touch(lru_q[train_index], train_way);
+    end else begin
+      // A removal and a training write of one cycle never name the same entry: training
+      // comes from control transfers, removals from the others and from length refetches.
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (rm_way[w]) begin
+          valid_q[rm_index][w] <= 1'b0;
+        end
+      end
+      if (train_write) begin
+        valid_q[train_index][train_way] <= 1'b1;
+        if (Ways > 1) begin
+          lru_q[train_index] <= lru_touch(lru_q[train_index], train_way);
+        end
       end
     end
   end

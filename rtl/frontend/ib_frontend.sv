@@ -155,6 +155,7 @@ module ib_frontend #(
     .refetch_valid_i  (refetch_valid),
     .refetch_ghr_i    (refetch_ghr),
     .refetch_ras_ptr_i(refetch_ras_ptr),
+    .refetch_pc_i     (refetch_pc),
     .bp_update_valid_i(bp_update_valid_i),
     .bp_update_i      (bp_update_i)
   );
