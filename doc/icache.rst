@@ -187,7 +187,8 @@ beat interleaving between IDs, SLVERR and DECERR lines, and an independent memor
 every response is compared with (data, tag, ``bus_err``). Tests: ``random`` (hits, misses,
 conflicts, killed refills, bus errors, a reset under traffic), ``parity`` (data and tag errors
 injected on reads and on refill writes, a second error of a refetched line), ``maint`` (the
-image rewritten, an invalidate-all, only new data after it), ``throughput`` (the figures
+image rewritten, an invalidate-all, only new data after it, then lines invalidated by
+address, which must give new data), ``throughput`` (the figures
 above). The assertions at the end of each module check the AR handshake, that every R beat
 belongs to an open burst and ``RLAST`` marks its last beat, one buffer per line, one hit way
 per set, one array writer a cycle, and that a response answers an outstanding request.

@@ -235,11 +235,12 @@ The I-cache has a smoke bench (``dv/tb_icache``, ``make test-icache``): random (
 set conflicts, refills killed by redirects, SLVERR and DECERR lines, fetches outside Memory, a
 reset under traffic), parity (data and tag errors injected on reads and on refill writes, the
 second error of a refetched line), maint (the image rewritten, an invalidate-all, only new
-data after it) and throughput (hit and miss-stream rates), on ftl and channel, each on one
+data after it; then lines invalidated by address, which must give new data while the others
+may keep the old) and throughput (hit and miss-stream rates), on ftl and channel, each on one
 fixed seed. Every response is compared in order with an independent memory image (data, tag,
 ``bus_err``); the AXI memory model checks every AR (length, size, burst, alignment, ARCACHE,
 ARPROT, ID reuse). Not covered yet: the I-cache at the top level (no program is fetched from
-Memory) and maintenance by address.
+Memory).
 
 Cover points
 ------------

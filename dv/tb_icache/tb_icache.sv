@@ -99,6 +99,7 @@ module tb_icache;
   logic [31:0]   span_bytes;
   logic [31:0]   base_addr = ib_pkg::MemBase;
   bit            old_ok = 0;        // data of the previous image version accepted too
+  bit            must_new[logic [26:0]];  // lines invalidated by address: new version only
   bit            err_ok[logic [26:0]];  // lines whose blocks may answer bus_err
   longint        cycle = 0;
   int unsigned   errors = 0;
@@ -159,7 +160,9 @@ module tb_icache;
               $display("ERROR tb: no bus_err for the error line at %08h", a);
             end else if (rsp.data[32*w+:32] != image_word(
                 a, u_mem.version
-              ) && !(old_ok && rsp.data[32*w+:32] == image_word(
+              ) && !(old_ok && !must_new.exists(
+                a[31:5]
+              ) && rsp.data[32*w+:32] == image_word(
                 a, u_mem.version - 1
               ))) begin
               errors++;
@@ -259,9 +262,9 @@ module tb_icache;
     wait_idle();
   endtask
 
-  task automatic do_maint_all();
+  task automatic do_maint(bit all, logic [31:0] addr);
     @(negedge clk);
-    maint_q = '{op: MAINT_INVAL, all: 1'b1, addr: 32'h0};
+    maint_q = '{op: MAINT_INVAL, all: all, addr: addr};
     maint_valid_q = 1'b1;
     do @(posedge clk); while (!maint_ready);
     @(negedge clk);
@@ -390,7 +393,7 @@ module tb_icache;
         u_mem.version = 1;
         random_mode = 1;
         wait_cycles(300);
-        do_maint_all();
+        do_maint(1'b1, 32'h0);
         random_mode = 0;
         // The frontend is redirected after done: everything after it is new data.
         @(negedge clk);
@@ -401,7 +404,23 @@ module tb_icache;
         old_ok = 0;
         kill_permille = 10;
         run_random(8000);
-        $display("icache_maint: %0d responses, %0d kills", responses, kills);
+        // Invalidate by address: cached lines rewritten, each invalidated alone, then fetched.
+        for (int i = 0; i < 8; i++) fetch(ib_pkg::MemBase + 32'h40 * i + 8 * (i % 4));
+        wait_cycles(50);
+        @(negedge clk);
+        old_ok = 1;
+        u_mem.version = 2;
+        for (int i = 0; i < 8; i++) begin
+          logic [31:0] a;
+          a = ib_pkg::MemBase + 32'h40 * i + 8 * (i % 4);
+          if (i % 2 == 0) begin
+            do_maint(1'b0, a);
+            must_new[a[31:5]] = 1;
+          end
+          fetch(a);
+        end
+        $display("icache_maint: %0d responses, %0d kills, %0d lines invalidated by address",
+                 responses, kills, must_new.size());
         ok = responses > 3000;
       end
       "throughput": begin
