@@ -17,8 +17,10 @@ Files (``rtl/icache/icache.f``):
 ===================== ========================================================================
 File                  Contents
 ===================== ========================================================================
-ib_icache.sv          arrays, lookup and skid registers, tag compare, array port schedule,
-                      prefetch probe, parity recovery, maintenance walk, error events
+ib_icache.sv          lookup and skid registers, array port schedule, data parity, prefetch
+                      probe, parity recovery, maintenance walk, error events
+ib_icache_arrays.sv   tag and data arrays of every way (``ib_ram_1p``), tag padding
+ib_icache_tag_cmp.sv  F2 tag parity check and compare, free way, tag read injection
 ib_icache_lfb.sv      line-fill buffers (one per outstanding AXI read), AR register, R beat
                       routing by ID, write of a complete line into the arrays
 ib_icache_plru.sv     tree pseudo-LRU state in flops

@@ -62,8 +62,6 @@ module ib_icache #(
   localparam int unsigned LineBits = 32 - OffBits;
   localparam int unsigned TagBits = LineBits - SetBits;
   localparam int unsigned TagCwBits = TagBits + 2;  // {parity, valid, tag}
-  // A tag array above the flop limit is padded to the width of the 32-bit macro.
-  localparam int unsigned TagRamBits = (Sets * TagCwBits > 4096) ? 32 : TagCwBits;
   localparam int unsigned DataCwBits = 34;  // {parity hi, parity lo, word}
   localparam int unsigned DataAddrBits = SetBits + 2;
   localparam int unsigned WaysBits = (Ways > 1) ? $clog2(Ways) : 1;
@@ -250,9 +248,9 @@ module ib_icache #(
   logic [Ways-1:0] data_req;
   logic            data_we;
   logic [DataAddrBits-1:0] data_addr;
-  data_cw_t        data_wdata[2];
-  tag_cw_t         tag_rdata[Ways];
-  data_cw_t        data_rdata[Ways][2];
+  data_cw_t [1:0]  data_wdata;
+  tag_cw_t [Ways-1:0] tag_rdata;
+  data_cw_t [Ways-1:0][1:0] data_rdata;
   logic            inj_wr_data;
   logic            inj_wr_tag;
 
@@ -310,41 +308,23 @@ module ib_icache #(
     end
   end
 
-  for (genvar w = 0; w < Ways; w++) begin : g_way
-    logic [TagRamBits-1:0] tag_ram_rdata;
-
-    ib_ram_1p #(
-      .Depth(Sets),
-      .Width(TagRamBits)
-    ) u_tag (
-      .clk_i  (clk_i),
-      .req_i  (tag_req[w]),
-      .we_i   (tag_we),
-      .addr_i (tag_addr),
-      .wdata_i(TagRamBits'(tag_wdata)),
-      .rdata_o(tag_ram_rdata)
-    );
-
-    assign tag_rdata[w] = tag_ram_rdata[TagCwBits-1:0];
-    if (TagRamBits > TagCwBits) begin : g_pad
-      logic unused_pad;
-      assign unused_pad = ^tag_ram_rdata[TagRamBits-1:TagCwBits];
-    end
-
-    for (genvar h = 0; h < 2; h++) begin : g_half
-      ib_ram_1p #(
-        .Depth(Sets * 4),
-        .Width(DataCwBits)
-      ) u_data (
-        .clk_i  (clk_i),
-        .req_i  (data_req[w]),
-        .we_i   (data_we),
-        .addr_i (data_addr),
-        .wdata_i(data_wdata[h]),
-        .rdata_o(data_rdata[w][h])
-      );
-    end
-  end
+  ib_icache_arrays #(
+    .Ways     (Ways),
+    .Sets     (Sets),
+    .TagCwBits(TagCwBits)
+  ) u_arrays (
+    .clk_i       (clk_i),
+    .tag_req_i   (tag_req),
+    .tag_we_i    (tag_we),
+    .tag_addr_i  (tag_addr),
+    .tag_wdata_i (tag_wdata),
+    .tag_rdata_o (tag_rdata),
+    .data_req_i  (data_req),
+    .data_we_i   (data_we),
+    .data_addr_i (data_addr),
+    .data_wdata_i(data_wdata),
+    .data_rdata_o(data_rdata)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Tag compare (F2), shared by the lookup and the prefetch probe
@@ -352,9 +332,7 @@ module ib_icache #(
   tag_t            cmp_tag;
   set_t            cmp_set;
   logic            lk_cmp;           // the lookup evaluates fresh array data this cycle
-  logic [Ways-1:0] raw_match;
   logic [Ways-1:0] hit_w;
-  logic [Ways-1:0] tag_bad_w;
   logic            hit;
   way_t            hit_way;
   logic            tag_bad;
@@ -365,7 +343,6 @@ module ib_icache #(
   way_t            victim;
   logic            inj_rd_tag;
   logic            inj_rd_data;
-  tag_cw_t         tag_eff[Ways];
   logic            plru_upd;
   set_t            plru_upd_set;
   way_t            plru_upd_way;
@@ -373,54 +350,25 @@ module ib_icache #(
   assign cmp_tag = pf_cmp_q ? pf_cmp_line_q[LineBits-1-:TagBits] : lk_addr[31-:TagBits];
   assign cmp_set = pf_cmp_q ? pf_cmp_line_q[SetBits-1:0] : lk_set;
 
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      raw_match[w] = tag_rdata[w][TagBits] && tag_rdata[w][TagBits-1:0] == cmp_tag;
-    end
-  end
-
   // Injection on a read: the codeword of the way holding the line is read with mask flipped.
-  assign inj_rd_tag = inject_tag_i.armed && !inject_tag_i.on_write && lk_cmp &&
-                      inject_tag_i.addr[31:OffBits] == lk_line && |raw_match;
-
-  always_comb begin
-    logic first;
-    first = 1'b1;
-    for (int w = 0; w < Ways; w++) begin
-      tag_eff[w] = tag_rdata[w];
-      if (inj_rd_tag && raw_match[w] && first) begin
-        tag_eff[w] = tag_rdata[w] ^ inject_tag_i.mask[TagCwBits-1:0];
-      end
-      if (raw_match[w]) begin
-        first = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    hit = 1'b0;
-    hit_way = '0;
-    tag_bad = 1'b0;
-    tag_bad_way = '0;
-    have_free = 1'b0;
-    free_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      tag_bad_w[w] = ^tag_eff[w];
-      hit_w[w] = !tag_bad_w[w] && tag_eff[w][TagBits] && tag_eff[w][TagBits-1:0] == cmp_tag;
-      if (hit_w[w]) begin
-        hit = 1'b1;
-        hit_way = way_t'(w);
-      end
-      if (tag_bad_w[w]) begin
-        tag_bad = 1'b1;
-        tag_bad_way = way_t'(w);
-      end
-      if (tag_bad_w[w] || !tag_eff[w][TagBits]) begin
-        have_free = 1'b1;
-        free_way = way_t'(w);
-      end
-    end
-  end
+  ib_icache_tag_cmp #(
+    .Ways   (Ways),
+    .TagBits(TagBits)
+  ) u_tag_cmp (
+    .tag_rdata_i  (tag_rdata),
+    .cmp_tag_i    (cmp_tag),
+    .inj_valid_i  (inject_tag_i.armed && !inject_tag_i.on_write && lk_cmp &&
+                   inject_tag_i.addr[31:OffBits] == lk_line),
+    .inj_mask_i   (inject_tag_i.mask[TagCwBits-1:0]),
+    .inj_fire_o   (inj_rd_tag),
+    .hit_w_o      (hit_w),
+    .hit_o        (hit),
+    .hit_way_o    (hit_way),
+    .tag_bad_o    (tag_bad),
+    .tag_bad_way_o(tag_bad_way),
+    .have_free_o  (have_free),
+    .free_way_o   (free_way)
+  );
 
   ib_icache_plru #(
     .Sets(Sets),
