@@ -62,6 +62,7 @@ $(BUILD)/elab/%.log: FORCE
 -include dv/tb_tcm/tb_tcm.mk
 -include dv/tb_dcache/tb_dcache.mk
 -include dv/tb_fault/tb_fault.mk
+-include dv/tb_icache/tb_icache.mk
 -include sw/sw.mk
 -include dv/model/model.mk
 -include dv/dv.mk

@@ -5,7 +5,8 @@ The frontend fetches 8-byte blocks from the ITCM (or, outside ITCM, from the I-c
 predicts every block in the first fetch stage, realigns compressed and 32-bit instructions
 across block boundaries, expands compressed instructions and delivers up to two instructions
 a cycle to decode through a six-entry instruction queue. Its interfaces are
-``ib_fetch_req_t``/``ib_fetch_rsp_t``, ``ib_fe_instr_t``, ``ib_redirect_t`` and
+``ib_fetch_req_t``/``ib_fetch_rsp_t`` (ITCM), ``ib_ic_req_t``/``ib_ic_rsp_t`` (I-cache),
+``ib_fe_instr_t``, ``ib_redirect_t`` and
 ``ib_bp_update_t`` of ``doc/architecture.rst`` ("Interfaces between units"); the pipeline
 stages F1, F2 and IQ are those of its pipeline table. The reference document *VSRV1 and VSRV2
 RISC-V Cores: Architecture, Design and Implementation* describes a core without branch
@@ -47,7 +48,7 @@ Field of ``ib_cfg_t``        ftl        channel    Use
 
 ``ib_btb``, ``ib_gshare``, ``ib_ras``, ``ib_bpu``, ``ib_frontend``, ``ib_realign`` and
 ``ib_iq`` stop elaboration with a message naming the field when a size is out of range. The
-outstanding-fetch queue holds three blocks (``FetchQueueDepth`` in ``ib_frontend_pkg``).
+outstanding-fetch queue holds six blocks (``FetchQueueDepth`` in ``ib_frontend_pkg``).
 
 Pipeline
 --------
@@ -81,15 +82,15 @@ and high half of the row index (16 + 16 bits in ftl, 4 + 4 in channel); they are
 end of every cycle with the decoded set or row of the next cycle's block and history. There
 are two candidates: the block advances (it is sent and nothing redirects fetch: the
 predictor's next PC and the speculatively updated history) or it does not (the held,
-redirect, refetch or boot PC and the held, repaired or restored history). The send decision,
-which depends on the port's late ready, selects between the two decoded BTB sets in the last
-level, and between the two gshare row indices just before the small row decoders. The read in
-F1 is then an AND-OR of flops by the registers, without an index decoder or a fanout tree from
-``pc_q``. A mispredict update always comes with the backend redirect
-(``a_repair_redirects``), so a block that advances never meets a repair. The registers reset
-to entry 0, the set and row of the reset PC and history; ``a_set_sel_matches`` and
-``a_row_sel_matches`` check in every cycle that they name the block and history being looked
-up.
+redirect, refetch or boot PC and the held, repaired or restored history). The send decision
+(registers and ``fetch_enable_i``; the redirect is the late input) selects between the two
+decoded BTB sets in the last level, and between the two gshare row indices just before the
+small row decoders. The read in F1 is then an AND-OR of flops by the registers, without an
+index decoder or a fanout tree from ``pc_q``. A mispredict update always comes with the
+backend redirect (``a_repair_redirects``), so a block that advances never meets a repair.
+The registers reset to entry 0, the set and row of the reset PC and history;
+``a_set_sel_matches`` and ``a_row_sel_matches`` check in every cycle that they name the block
+and history being looked up.
 
 A slot at or after the fetch PC's slot predicts taken when the BTB hits there and the entry
 is a jump, call or return, or a branch whose counter is 2 or 3. The first such slot ends the
@@ -100,8 +101,8 @@ multiplexer, highest priority first: start (``boot_addr_i``), backend redirect, 
 refetch, then for a block sent (``fetch_fire``) the predictor's next PC (the target of the
 first taken slot, or the next sequential block), else the held PC. The target is an AND-OR of
 the per-slot targets by the one-hot first taken slot (the return-stack top replaces the BTB
-target per slot, beside the direction lookup), and the send decision, which depends on the
-port's late ready, selects between the predictor's PC and all other cases in the last level.
+target per slot, beside the direction lookup), and the send decision selects between the
+predictor's PC and all other cases in the last level.
 
 When a block is sent and nothing redirects fetch in that cycle, the history shifts in one bit
 if a BTB-hit conditional branch lay in the used slots (1 when the block ends with a taken
@@ -112,15 +113,40 @@ carries the history and return-stack pointer from before this update as its chec
 Fetch port and outstanding-fetch queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A block is requested when the port is ready, the realignment buffer has room for it when it
-arrives (below) and the outstanding-fetch queue has a free entry. The ITCM answers exactly one
-cycle after the grant; the I-cache port answers in order with any latency. Requests go to one
-port at a time: a block for the other port waits until the queue is empty, so responses return
-in request order. The queue (``ib_fifo``, three entries) holds each sent block's prediction
-summary (``ib_fetch_block_t``: block, first and last slot, taken mark, target, BTB hits,
-checkpoint, port) until its response arrives. A redirect or refetch empties it; an ITCM
+F1 sends its block (and the predictor advances) when the outstanding-fetch queue has a free
+entry, an ITCM block has room in the realignment buffer when it arrives (below), and no earlier
+block waits for its grant: registered conditions only, so the port's ready (the ITCM bank
+grant, which depends on the execute stage's data request of the same cycle) never reaches the
+PC, history, return-stack or BTB and gshare select registers. A block the port does not grant
+in the cycle it is sent goes into a replay register and is requested again in the following
+cycles, unchanged, while F1 holds the next block; a grant costs the same cycles as before
+(the next block is requested in the cycle after the grant). A granted block enters the queue;
+a redirect or refetch drops the replay register with the queue. The ITCM
+answers exactly one cycle after the grant; the I-cache port answers in order with any latency.
+Requests go to one port at a time: a block for the other port waits until the queue is empty,
+so responses return in request order. The queue (``ib_fifo``, six entries) holds each sent
+block's prediction summary (``ib_fetch_block_t``: block, first and last slot, taken mark,
+target, BTB hits, checkpoint, port) until its data is written into the realignment buffer.
+
+I-cache responses go into a response FIFO (``ib_fifo``, fall-through, six entries, one per
+queue entry) in front of the realignment buffer. The queue entries are the port's credits: a
+block is requested only with a free entry, and the entry is freed only when the block's data
+leaves the FIFO, so the FIFO never overflows and the responses need no ready. The head block is
+written into the realignment buffer when it fits after that cycle's consumption (the buffer's
+``wr_fits_o``); an empty FIFO passes a fitting response through in its cycle, so a hit is
+written in the cycle after its request, as an ITCM block. I-cache blocks reserve no buffer
+space: the blocks outstanding are bounded by the six credits, not by the eight halfwords of the
+buffer, and the fetch rate stays at one block a cycle for any latency up to about five cycles
+(``frontend_icache_rate1`` and ``frontend_icache_rate4`` measure an IPC of 2.000 at latencies 1
+and 4 with decode always ready; the same tests on the frontend without the FIFO, with buffer
+space reserved per outstanding I-cache block and a queue of three, measured 1.715 and 0.828).
+
+A redirect or refetch empties the queue, the replay register and the response FIFO; an ITCM
 response arriving with an empty queue is dropped, and ``icache_kill_o`` tells the I-cache to
-drop every request it accepted up to and including that cycle.
+drop every request it accepted up to and including that cycle. I-cache requests carry a
+two-bit tag that the frontend advances on every redirect and refetch, and the fetch
+privilege (``user``, from the backend); a response counts only when its tag is the current
+one, so a stale answer after a redirect is never taken as the new path's block.
 
 F2: SECDED check and realignment buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -171,9 +197,10 @@ Fetch faults and ECC
   block is read once per grant; a request not granted is held and not read. A block read again
   (a loop, a refetch, a redirect back to it) is a new read and a double-bit error in it is
   reported again, as the TCM page states.
-* Outside ITCM the I-cache port is not built: ``ib_top`` accepts every request and answers it
-  one cycle later with ``bus_err``, so an instruction fetched there carries an access fault and
-  traps when it reaches writeback; a wrong-path fetch there does not trap.
+* Outside ITCM the I-cache (``doc/icache.rst``) answers ``bus_err`` per 32-bit word: for a
+  fetch outside the Memory region, for a refill that ended in SLVERR or DECERR, and for a parity
+  error that came back after a refetch. The halfwords of such a word fault as above; the I-cache
+  reports its own error events, and a wrong-path fetch there does not trap.
 
 Expansion and instruction queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -234,9 +261,13 @@ used one; lookups do not change the LRU state. Training never holds two entries 
 of one block (``a_slot_hit_onehot``). ``fence.i`` invalidates every entry.
 
 An entry whose instruction is no longer a control transfer (code rewritten without
-``fence.i``) is not removed by training: the instruction mispredicts, or refetches when the
-length differs, each time the entry is used, until the entry is replaced or ``fence.i`` runs.
-Compiled code reached only at instruction boundaries never creates such an entry.
+``fence.i``) is removed once it has done harm: the mispredict of an instruction that is no
+control transfer (its ``bp_update`` has kind ``CFI_NONE``), and a length refetch, remove the
+entry of that slot and a 32-bit entry of the slot before it in the same block, in the cycle
+after the update or the refetch (one removal a cycle; one that loses to the other recurs
+when its entry is used again). Compiled code reached only at instruction boundaries never
+creates such an entry. In ``frontend_rewrite`` (ftl) the removal brought the refetches from
+407 to 255 and the mispredicts from 1,925 to 1,811.
 
 Timing budget at 425 MHz
 ------------------------
@@ -256,10 +287,11 @@ The clock period is 2.353 ns at the ASAP7 slow corner (SS, 0.63 V, 100 C).
 * IQ: buffer -> length of instruction 0, position of instruction 1, expansion, queue bypass
   multiplexer -> ``fe_instr_o``; decode follows in the backend in the same cycle.
 
-The request address comes from ``pc_q`` directly, so the prediction is not on the path into
-the ITCM. The late inputs (``itcm_req_ready_i`` from the ITCM arbiter, ``redirect_valid_i``
-and ``bp_update_i`` from execute) enter the next-PC multiplexer, the history and the return
-stack near their end.
+The request address comes from ``pc_q`` or the replay register, so the prediction is not on
+the path into the ITCM. The late inputs (``redirect_valid_i`` and ``bp_update_i`` from
+execute) enter the next-PC multiplexer, the history and the return stack near their end; the
+port's ready (``itcm_req_ready_i``, ``icache_req_ready_i``) reaches only the queue's push, the
+replay register, the reservation count and the port register.
 
 What was run: ``ib_frontend`` alone (ftl) through the OpenROAD flow scripts (Yosys and ABC,
 floorplan, global and detailed placement with timing-driven resizing), then OpenSTA at the
@@ -293,23 +325,27 @@ F1 loop. Both variants give the same cycle counts: the FTL benchmark kernel ran 
 At the level of the complex, ``itcm_req_ready_i`` is a combinational grant of the ITCM
 arbiter that depends on the core's execute-stage request (``doc/tcm.rst``, arbitration); a
 synthesis of the complex (``make synth``) found that chain, through the frontend's next-PC,
-return-stack and history registers, among its worst paths. It is cut best at the ITCM, by a
-fetch grant that does not depend on the same-cycle core request.
+return-stack and history registers, among its worst paths. The replay register removes it
+from those registers: the grant now ends in the queue push, the replay register and the
+reservation count. The table above was measured before that change and was not run again;
+the grant still depends on the same-cycle core request inside the ITCM, which the frontend
+cannot change.
 
 Not built
 ---------
 
-* The I-cache: the fetch port outside ITCM is answered by ``ib_top`` with an access fault
-  (``doc/known-issues.rst``).
 * PMP checks of the fetch (the PMP is not built).
 
 Verification
 ------------
 
-The unit test bench ``dv/tb_frontend`` (``make test-frontend``) runs the frontend against an
-ITCM model with double-bit and bus-error injection, random redirects, back-pressure from
-decode and a reference predictor; the top-level programs of ``dv/tests/cases`` run it inside
+The unit test bench ``dv/tb_frontend`` (``make test-frontend``, which fails when a test
+fails) runs the frontend against an
+ITCM model with double-bit and bus-error injection, an I-cache port model with random or fixed
+latency and tagged responses, random redirects, back-pressure from decode and a reference
+predictor; the top-level programs of ``dv/tests/cases`` run it inside
 the whole complex. The assertions at the end of each module check the fetch-port handshake
-(``a_itcm_rsp_after_grant``, ``a_one_port``), the reservation (``a_resv_range``,
+(``a_itcm_rsp_after_grant``, ``a_one_port``, ``a_icache_rsp_outstanding``: an I-cache response
+only for a queued, unanswered request), the reservation (``a_resv_range``, ``a_resv_itcm_only``,
 ``a_no_overflow``), the queue (``a_push_fits``, ``a_slot0_held``), the BTB (one way per slot)
 and the redirect timing (``a_redirect_empties``).

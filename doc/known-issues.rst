@@ -18,6 +18,14 @@ Features not yet built
   is answered in ``ib_top``.
 * Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
   the decoder has no privilege input and ``menvcfg`` is not built.
+* I-cache maintenance: ``ib_cache_ctrl`` (D-cache side) is not built, so ``ib_top`` drives the
+  I-cache's maintenance port idle and ``fence.i`` does not invalidate the I-cache yet: code in
+  Memory rewritten by stores is not refetched (``doc/icache.rst``, "Maintenance").
+* I-cache error events and injection: the fault collector is not built; ``icache_err_event`` is
+  not logged and the injection inputs are tied off in ``ib_top``.
+* D-cache, uncached and device paths: not built. A data access outside the TCMs and the
+  peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
+  DTCM only.
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
   writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
   ``ib_core``, so its handling of a denied operation has not been exercised by any test.
@@ -104,8 +112,9 @@ Weaknesses found by tests, probes or reading
   with no gap between them is not checked (``lrsc_dma`` leaves a gap).
 * The issue, forwarding and hazard covergroups are sampled by the random tests only, and 13
   of their bins were never hit in the last coverage report (``doc/testplan.rst``).
-* A BTB entry left over from code rewritten without ``fence.i`` is never removed by training;
-  it costs a mispredict or refetch each time it is used (``doc/frontend.rst``).
+* A BTB entry left over from code rewritten without ``fence.i`` costs one mispredict or
+  refetch before it is removed; a wrong-length 32-bit entry that spans from the previous
+  block is not found by the removal and stays until replaced (``doc/frontend.rst``).
 * After a mispredicted jump the global history drops the bit of an earlier branch of the same
   fetch block (prediction accuracy only).
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
@@ -198,6 +207,16 @@ Weaknesses found by tests, probes or reading
   writeback within those cycles, which holds because fetch needs at least four. Tested through
   ``ndmreset`` only (not after ``rst_ni``); the step of a trapping instruction, ``stepie`` and
   a command while busy are not tested.
+* I-cache, found by reading: a tag bit stuck so that its entry always fails parity makes that
+  way miss and be refilled on every lookup of its set, with a corrected event each time (no
+  hang, but the events repeat and the way is lost); a stuck data bit alternates a refetch and
+  a ``bus_err`` answer for its block (``doc/icache.rst``, "Parity and recovery").
+* I-cache performance: a sequential stream that misses runs at 0.483 blocks a cycle on ftl
+  (``icache_throughput``): the prefetch chain allocates only while two buffers are free, and a
+  request accepted during a refill write whose line is in no buffer, or moved from the skid,
+  costs one re-read cycle.
+* I-cache request tags are two bits and wrap after four redirects; a stale response is kept
+  out by the kill protocol first, the tag compare second.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
 
@@ -226,6 +245,9 @@ Checks not run
   (its figures in ``README.md`` do not include them); channel was synthesized with them
   (``make synth SYN_CFG=channel``: no setup or hold violation at the floorplan stage, with the
   debug crossings' constraints of ``syn/ib_top.sdc`` applied).
+* The I-cache is checked by its unit bench (``dv/tb_icache``) only: no top-level program is
+  fetched from Memory yet, and ``make synth`` has not been run with it (``doc/icache.rst``).
+
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of
   ``dv/formal`` and the covergroup report (``make coverage-report``) exist but are not run by

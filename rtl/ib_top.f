@@ -9,6 +9,7 @@
 -f rtl/tcm/tcm.f
 -f rtl/dcache/dcache.f
 -f rtl/fault/fault.f
+-f rtl/icache/icache.f
 -f rtl/core/core.f
 -f rtl/irq/irq.f
 -f rtl/sysreg/sysreg.f

@@ -1,7 +1,8 @@
 // tb_frontend: top of the frontend unit testbench. Instantiates ib_frontend in the ftl
 // configuration (channel with +define+TB_FRONTEND_CHANNEL), its port interface and the port
 // assertions, and runs the test named by +test=<name> (stream, throughput, backpressure, ecc,
-// ecc_random, outside, icache, predictor, predictor_nested, predictor_random, rewrite). Prints
+// ecc_random, outside, icache, icache_rate1, icache_rate4, predictor, predictor_nested,
+// predictor_random, rewrite). Prints
 // "PASS frontend_<name>[_channel]" or "FAIL ..." last.
 module tb_frontend;
   import ib_if_pkg::*;
@@ -30,6 +31,7 @@ module tb_frontend;
     .rst_ni            (vif.rst_n),
     .fetch_enable_i    (vif.fetch_enable),
     .boot_addr_i       (vif.boot_addr),
+    .fetch_user_i      (vif.fetch_user),
     .itcm_req_valid_o  (vif.itcm_req_valid),
     .itcm_req_o        (vif.itcm_req),
     .itcm_req_ready_i  (vif.itcm_req_ready),
@@ -70,6 +72,7 @@ module tb_frontend;
     vif.rst_n = 1'b0;
     vif.fetch_enable = 1'b0;
     vif.boot_addr = ib_pkg::ItcmBase;
+    vif.fetch_user = 1'b0;
     vif.check_occupancy = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream";
     env = new(vif, ib_pkg::ItcmBase, Cfg.ItcmBytes, Cfg.BtbWays, Cfg.RasDepth, Cfg.GshareEntries);
@@ -113,6 +116,16 @@ module tb_frontend;
       "icache": begin
         fe_test_icache t;
         t = new(test_name);
+        test = t;
+      end
+      "icache_rate1": begin
+        fe_test_icache_rate t;
+        t = new(test_name, 1);
+        test = t;
+      end
+      "icache_rate4": begin
+        fe_test_icache_rate t;
+        t = new(test_name, 4);
         test = t;
       end
       "predictor_nested": begin

@@ -13,7 +13,9 @@
 module ib_frontend #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
-  parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t
+  parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t,
+  parameter type ic_req_t = ib_if_pkg::ib_ic_req_t,
+  parameter type ic_rsp_t = ib_if_pkg::ib_ic_rsp_t
 ) (
   // Clock and reset
   input  logic                          clk_i,
@@ -21,18 +23,19 @@ module ib_frontend #(
   // Boot control
   input  logic                          fetch_enable_i,     // fetch nothing while low
   input  logic [31:0]                   boot_addr_i,        // first PC, halfword aligned
+  input  logic                          fetch_user_i,       // fetches are in U-mode
   // ITCM fetch port (8-byte block, response exactly one cycle after the grant)
   output logic                          itcm_req_valid_o,
   output fetch_req_t                    itcm_req_o,
   input  logic                          itcm_req_ready_i,
   input  logic                          itcm_rsp_valid_i,
   input  fetch_rsp_t                    itcm_rsp_i,
-  // I-cache fetch port (addresses outside ITCM, responses in order, any latency)
+  // I-cache fetch port (addresses outside ITCM, tagged responses in order, any latency)
   output logic                          icache_req_valid_o,
-  output fetch_req_t                    icache_req_o,
+  output ic_req_t                       icache_req_o,
   input  logic                          icache_req_ready_i,
   input  logic                          icache_rsp_valid_i,
-  input  fetch_rsp_t                    icache_rsp_i,
+  input  ic_rsp_t                       icache_rsp_i,
   output logic                          icache_kill_o,      // drop every accepted request
   // Decode
   output logic [1:0]                    fe_valid_o,
@@ -74,6 +77,7 @@ module ib_frontend #(
   ib_fetch_block_t rsp_block;
   logic [63:0]     rsp_data;
   slot_mask_t      rsp_fault;
+  logic            rsp_fits;
   // Refetch after a wrongly predicted length
   logic            refetch_req;
   logic            refetch_valid;
@@ -92,12 +96,15 @@ module ib_frontend #(
   ib_fetch_pc #(
     .Cfg        (Cfg),
     .fetch_req_t(fetch_req_t),
-    .fetch_rsp_t(fetch_rsp_t)
+    .fetch_rsp_t(fetch_rsp_t),
+    .ic_req_t   (ic_req_t),
+    .ic_rsp_t   (ic_rsp_t)
   ) u_fetch_pc (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .fetch_enable_i    (fetch_enable_i),
     .boot_addr_i       (boot_addr_i),
+    .fetch_user_i      (fetch_user_i),
     .itcm_req_valid_o  (itcm_req_valid_o),
     .itcm_req_o        (itcm_req_o),
     .itcm_req_ready_i  (itcm_req_ready_i),
@@ -127,7 +134,8 @@ module ib_frontend #(
     .rsp_valid_o       (rsp_valid),
     .rsp_block_o       (rsp_block),
     .rsp_data_o        (rsp_data),
-    .rsp_fault_o       (rsp_fault)
+    .rsp_fault_o       (rsp_fault),
+    .rsp_fits_i        (rsp_fits)
   );
 
   ib_bpu #(
@@ -147,6 +155,7 @@ module ib_frontend #(
     .refetch_valid_i  (refetch_valid),
     .refetch_ghr_i    (refetch_ghr),
     .refetch_ras_ptr_i(refetch_ras_ptr),
+    .refetch_pc_i     (refetch_pc),
     .bp_update_valid_i(bp_update_valid_i),
     .bp_update_i      (bp_update_i)
   );
@@ -161,6 +170,7 @@ module ib_frontend #(
     .wr_block_i       (rsp_block),
     .wr_data_i        (rsp_data),
     .wr_fault_i       (rsp_fault),
+    .wr_fits_o        (rsp_fits),
     .fetch_hw_i       (fetch_hw),
     .resv_hw_i        (resv_hw),
     .arrive_hw_i      (arrive_hw),

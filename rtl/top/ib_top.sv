@@ -200,10 +200,10 @@ module ib_top #(
   logic             itcm_fetch_rsp_valid;
   ib_fetch_rsp_t    itcm_fetch_rsp;
   logic             icache_req_valid;
-  ib_fetch_req_t    icache_req;
+  ib_ic_req_t       icache_req;
   logic             icache_req_ready;
   logic             icache_rsp_valid;
-  ib_fetch_rsp_t    icache_rsp;
+  ib_ic_rsp_t       icache_rsp;
   logic             icache_kill;
   logic             itcm_data_req_valid;
   ib_tcm_req_t      itcm_data_req;
@@ -591,34 +591,56 @@ module ib_top #(
   assign saxi_rvalid_o = saxi_rsp.r_valid;
 
   // ---------------------------------------------------------------------------------------------
-  // I-cache port. The I-cache is not built: every fetch outside ITCM is answered one cycle
-  // after it is accepted with an access fault, so the frontend traps precisely on it.
+  // I-cache and the AXI4 instruction master
   // ---------------------------------------------------------------------------------------------
-  logic icache_fault_pending_q;
+  axi_req_t       icache_axi_req;
+  axi_rsp_t       icache_axi_rsp;
+  axi_req_t       iaxi_req;
+  axi_rsp_t       iaxi_rsp;
+  logic           icache_maint_valid;
+  ib_maint_req_t  icache_maint_req;
+  logic           icache_maint_ready;
+  logic           icache_maint_done;
+  ib_err_event_t  icache_err_event;
+  ib_err_inject_t icache_inject_data;
+  ib_err_inject_t icache_inject_tag;
+  logic           icache_inject_data_done;
+  logic           icache_inject_tag_done;
 
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      icache_fault_pending_q <= 1'b0;
-    end else begin
-      icache_fault_pending_q <= icache_req_valid && !icache_kill;
-    end
-  end
+  ib_icache #(
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
+  ) u_icache (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .req_valid_i       (icache_req_valid),
+    .req_i             (icache_req),
+    .req_ready_o       (icache_req_ready),
+    .rsp_valid_o       (icache_rsp_valid),
+    .rsp_o             (icache_rsp),
+    .kill_i            (icache_kill),
+    .maint_req_valid_i (icache_maint_valid),
+    .maint_req_i       (icache_maint_req),
+    .maint_req_ready_o (icache_maint_ready),
+    .maint_done_o      (icache_maint_done),
+    .axi_req_o         (icache_axi_req),
+    .axi_rsp_i         (icache_axi_rsp),
+    .err_event_o       (icache_err_event),
+    .inject_data_i     (icache_inject_data),
+    .inject_data_done_o(icache_inject_data_done),
+    .inject_tag_i      (icache_inject_tag),
+    .inject_tag_done_o (icache_inject_tag_done)
+  );
 
-  assign icache_req_ready = 1'b1;
-  assign icache_rsp_valid = icache_fault_pending_q && !icache_kill;
-  assign icache_rsp = '{data: '0, ecc_err: '0, bus_err: 1'b1};
 
   // ---------------------------------------------------------------------------------------------
   // ---------------------------------------------------------------------------------------------
   // AXI instruction and data masters: each cache's master reaches its port through an AXI
   // timeout unit
   // ---------------------------------------------------------------------------------------------
-  axi_req_t      icache_axi_req;
-  axi_rsp_t      icache_axi_rsp;
   axi_req_t      dcache_axi_req;
   axi_rsp_t      dcache_axi_rsp;
-  axi_req_t      iaxi_req;
-  axi_rsp_t      iaxi_rsp;
   axi_req_t      daxi_req;
   axi_rsp_t      daxi_rsp;
   logic [ib_fault_pkg::TmoBits-1:0] iaxi_tmo_limit;
@@ -629,14 +651,6 @@ module ib_top #(
   logic          daxi_inj_taken;
   ib_err_event_t iaxi_err_event;
   ib_err_event_t daxi_err_event;
-
-  // Until the I-cache is built: its master is idle.
-  assign icache_axi_req = '{
-      ar: '{burst: AXI_BURST_INCR, default: '0},
-      r_ready: 1'b1,
-      b_ready: 1'b1,
-      default: '0
-    };
 
   ib_axi_timeout #(
     .Cfg     (Cfg),
@@ -716,10 +730,6 @@ module ib_top #(
   logic           dcache_maint_ready;
   logic           dcache_maint_done;
   logic           dcache_busy;
-  logic           icache_maint_valid;
-  ib_maint_req_t  icache_maint_req;
-  logic           icache_maint_ready;
-  logic           icache_maint_done;
 
 
 
@@ -776,21 +786,6 @@ module ib_top #(
     .ic_maint_ready_i  (icache_maint_ready),
     .ic_maint_done_i   (icache_maint_done)
   );
-
-  // Until the I-cache is built: its maintenance port takes every request and reports it done
-  // in the next cycle (there is nothing to invalidate).
-  logic icache_maint_done_q;
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      icache_maint_done_q <= 1'b0;
-    end else begin
-      icache_maint_done_q <= icache_maint_valid;
-    end
-  end
-
-  assign icache_maint_ready = 1'b1;
-  assign icache_maint_done = icache_maint_done_q;
 
   assign daxi_awid_o = daxi_req.aw.id;
   assign daxi_awaddr_o = daxi_req.aw.addr;
@@ -874,26 +869,16 @@ module ib_top #(
   // ---------------------------------------------------------------------------------------------
   // Fault collector
   // ---------------------------------------------------------------------------------------------
-  ib_err_event_t   icache_err_event;
   ib_err_inject_t  itcm_inject;
   ib_err_inject_t  dtcm_inject;
-  ib_err_inject_t  icache_inject_data;
-  ib_err_inject_t  icache_inject_tag;
   logic            itcm_inject_done;
   logic            dtcm_inject_done;
-  logic            icache_inject_data_done;
-  logic            icache_inject_tag_done;
   logic [ib_fault_pkg::ScrubBits-1:0] fault_scrub_interval;
   ib_err_event_t [ib_fault_pkg::SrcRetireWdt-1:0] fault_events;
 
-  // Until the I-cache is built: no events.
-  assign icache_err_event = '0;
-
-  // Until the TCMs and the I-cache take error injection: no injection completes.
+  // Until the TCMs take error injection: no injection completes.
   assign itcm_inject_done = 1'b0;
   assign dtcm_inject_done = 1'b0;
-  assign icache_inject_data_done = 1'b0;
-  assign icache_inject_tag_done = 1'b0;
 
   // Event inputs in the order of doc/fault.rst, "Event sources".
   assign fault_events = {periph_err_event, daxi_err_event, iaxi_err_event, lsu_err_event,

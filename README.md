@@ -23,6 +23,9 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
  dbg APB <->|   debug module: run control, abstract and system-bus access, triggers  |
  iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, fault collector:        |
             |   not built yet (doc/known-issues.rst)                                 |
+ iaxi ----<-|   I-cache (fetch outside ITCM), AXI4 instruction master               |
+ daxi ----<-|   D-cache, PMP, interrupt controller, debug, fault collector:          |
+ dbg APB <->|   not built yet (doc/known-issues.rst)                                 |
             +-------------------------------------------------------------------------+
 ```
 
@@ -66,6 +69,11 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   takes the TCMs' events, error-injection registers, the NMI and the safe state; checked by
   its unit benches (`dv/tb_fault`). Software cannot reach its registers until the
   system-register bus exists (`doc/known-issues.rst`).
+- I-cache (`doc/icache.rst`), checked by its own bench only (`dv/tb_icache`): 32 KiB 4-way
+  (4 KiB 2-way in channel), 32-byte lines, tag walk after reset, critical-word-first WRAP
+  refills served from line-fill buffers as beats arrive, next-line prefetch over up to four
+  outstanding AXI reads, tag and data parity with invalidate and refetch, invalidate
+  maintenance. Top-level programs fetched from Memory are not run yet.
 - Verification: a C++ reference model over DPI checks every retirement of both slots;
   directed, constrained-random and ECC-injection programs on both configurations; Spike
   commit-log comparison; unit benches for the common cells, the execute units, the frontend
@@ -122,6 +130,12 @@ worst setup slack at the slow corner, 140,731 cells and 125,209 um2 (of which 10
 the 32 TCM macros); channel +103 ps. `make pnr` is not reached (`doc/known-issues.rst`).
 | `debug_halt_latency_cycles` (halt request at the core to halted) | 1 | none stated |
 | `debug_abstract_read_dbg_cycles` (APB4 command reading a register, debug cycles) | 7 | none stated |
+
+I-cache (unit benches, not yet at the top level): `make test-icache` (`icache_throughput`) measures
+one block a cycle for hits (0.999 blocks a cycle on ftl, 0.992 on channel) and 0.483 (ftl) and
+0.384 (channel, 32-bit AXI) for a sequential stream that misses, with an AXI latency of 1 to 8
+cycles; `make test-frontend` (`frontend_icache_rate1`, `frontend_icache_rate4`) measures a
+delivered IPC of 2.000 at I-cache latencies of 1 and 4 cycles.
 
 `make synth` (ASAP7, floorplan stage with ideal clocks and wire-load estimates, not a layout):
 ftl meets 425 MHz at the slow corner with +213 ps worst setup slack, 140,731 cells and
