@@ -34,7 +34,7 @@ Block diagram
    fault,safe<--|                                                                     |
                 +---------------------------------------------------------------------+
 
-The I-cache, D-cache, PMP, interrupt controller, debug module and fault collector keep their
+The I-cache, D-cache, interrupt controller, debug module and fault collector keep their
 places in this architecture; until they are built their top-level outputs are driven to the
 idle values of ``doc/integration.rst`` and each is a line in ``doc/known-issues.rst``.
 
@@ -142,7 +142,8 @@ ib_tcm         one TCM: banks, SECDED, RMW, arbitration with a   ``rtl/tcm``
 ib_axi_slave   AXI4 slave into both TCMs                         ``rtl/tcm``
 I-cache        4-way, 32-byte lines, parity (later)              ``rtl/icache``
 D-cache        4-way write-back, SECDED, two MSHRs (later)       ``rtl/dcache``
-PMP            TOR and NAPOT, fetch and memory stages (later)    ``rtl/csr``
+PMP            OFF, TOR, NA4 and NAPOT, checked in fetch and in  ``rtl/pmp``, ``rtl/csr``
+               the memory stage (``doc/pmp.rst``)
 Interrupt ctrl prioritized vectored nesting, machine timer       ``rtl/irq``
                (later)
 Debug          run control over APB4 (later)                     ``rtl/debug``
@@ -241,7 +242,8 @@ ready travel beside the struct.
 
 ``ib_pmp_region_t`` (CSR file to the PMP checkers)
    One region's ``pmpcfg`` fields and ``pmpaddr`` as the CSR file holds them, for the checkers
-   in F1/F2 and in the memory stage.
+   in F1/F2 and in the memory stage: an array of ``ib_pkg::PmpMaxRegions`` (16) entries, the
+   ones at or above ``PmpRegions`` all zero (OFF).
 
 ``ib_err_event_t`` (memories, caches, AXI masters, peripheral port and watchdogs to the fault
 collector)
@@ -255,7 +257,10 @@ collector)
 
 ``ib_retire_t`` (backend to the testbench checker)
    Per slot: PC, raw instruction, destination and value, memory effect, trap or interrupt and
-   its cause and value. Records are in program order, slot 0 first.
+   its cause and value, the privilege the instruction ran in (for an interrupt record the
+   interrupted privilege), and the CSR write of a CSR instruction (``csr_we``, ``csr_addr``,
+   ``csr_wdata``: the value the instruction formed, before the CSR's WARL fields apply; slot 0
+   only, never for a trapped instruction). Records are in program order, slot 0 first.
 
 AXI4 channels are declared by ``IB_AXI_TYPEDEF`` in ``rtl/pkg/ib_axi_typedef.svh`` for the
 configured data width; the APB4 debug port uses ``ib_apb_req_t`` / ``ib_apb_rsp_t``.

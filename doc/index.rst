@@ -13,6 +13,7 @@ Ibadan-CPU
    backend
    lsu
    tcm
+   pmp
    registers
    model
    verification

@@ -13,8 +13,6 @@ Features not yet built
 * D-cache, uncached and device paths: not built. A data access outside the TCMs and the
   peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
   DTCM only.
-* PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
-  writes.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
   no machine external, timer or software interrupt. The NMI input reaches the core.
 * Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
@@ -39,7 +37,11 @@ Data loss and hangs that these leave open
 Failing tests
 -------------
 
-None: ``make test`` passes every test it runs (``dv/known_failing.txt`` is empty).
+* ``pmp_machine``, ``pmp_user`` (both configurations): the reference model has no PMP yet
+  (its PMP CSRs read zero), so its check fails at the first PMP CSR read or denied access.
+  The programs' own checks pass on the RTL, and their retire traces, continued past the
+  model's mismatch (``+trace_after_mismatch``), match Spike's commit log
+  (``spike_pmp_machine``, ``spike_pmp_user`` pass).
 
 Missed targets
 --------------
@@ -51,6 +53,13 @@ Missed targets
 
 Weaknesses found by tests, probes or reading
 --------------------------------------------
+
+* PMP: a load denied in the memory stage whose TCM read already started from execute still
+  reads the TCM (no side effect other than a possible corrected-error event for the scrubber
+  log); random PMP programs do not exist yet; the fetch check of I-cache responses runs only
+  against the error responder that stands in for the I-cache.
+* The retire record's CSR write is the value the instruction formed, before the WARL fields of
+  the CSR apply; a checker that compares it with a model must legalize it the same way.
 
 * A load fully covered by a buffered byte or halfword store into a word with a double-bit error
   takes the buffered bytes without a fault in the RTL, while the reference model faults; the

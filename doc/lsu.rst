@@ -40,6 +40,13 @@ Port group                  Use
 ``lsu_nonspec_i``           memory: nothing older can trap; side effects may start
 ``lsu_commit_i``            writeback: the memory operation in writeback retires
 ``lsu_flush_i``             writeback: kill the memory-stage operation and uncommitted stores
+``pmp_deny_i``              memory: the PMP denies the operation in memory (every cycle it is
+                            there): a load or LR answers a load access fault, a store, SC or
+                            AMO a store access fault, with no store-buffer entry, peripheral
+                            access or SC/AMO write; an operation waiting in memory answers
+                            from the deny registered one cycle earlier (``doc/pmp.rst``)
+``lsu_user_i``              memory: data privilege is U (``mstatus.MPRV`` applied); for the
+                            system-register bus and the D-cache, not used yet
 ``itcm_*`` / ``dtcm_*``     core data ports of the two TCM controllers (valid/ready; a read's
                             word arrives exactly one cycle after its grant)
 ``dtcm_snoop_*``            every AXI-slave write accepted by the DTCM (8-byte address)

@@ -29,11 +29,14 @@ Address   Name                  Access Reset      Fields
 0x305     ``mtvec``             RW     0          MODE [1:0] (WARL: bit 1 reads 0; 0 direct, 1
                                                   vectored: interrupts to BASE + 4 * cause), BASE
                                                   [31:2]
-0x306     ``mcounteren``        RW     0          CY [0], IR [2]: U-mode access to ``cycle[h]``,
-                                                  ``instret[h]``; other bits 0
-0x30A     ``menvcfg``           RW     0          reads 0, writes ignored (no field applies: no
-                                                  S-mode, no cache-block or pointer-masking
-                                                  extension)
+0x306     ``mcounteren``        RW     0          CY [0], TM [1], IR [2]: U-mode access to
+                                                  ``cycle[h]``, ``time[h]``, ``instret[h]``; other
+                                                  bits 0
+0x30A     ``menvcfg``           RW     0          CBIE [5:4] and CBCFE [6] (Zicbom, stored as
+                                                  written: outputs ``menvcfg_cbie_o`` and
+                                                  ``menvcfg_cbcfe_o`` of ``ib_csr`` towards the
+                                                  load-store unit, which does not decode the
+                                                  cache-block operations yet); every other bit 0
 0x310     ``mstatush``          RW     0          reads 0, writes ignored (little-endian only)
 0x31A     ``menvcfgh``          RW     0          reads 0, writes ignored
 0x320     ``mcountinhibit``     RW     0          CY [0], IR [2]: stop ``mcycle``, ``minstret``
@@ -47,13 +50,13 @@ Address   Name                  Access Reset      Fields
                                                   ``irq_m_soft_i``, ``irq_m_timer_i``,
                                                   ``irq_m_ext_i`` inputs, registered (one cycle
                                                   late); writes ignored
-0x3A0-3AF ``pmpcfg0-15``        RW     0          read 0, writes ignored: the PMP unit is not built
-                                                  yet (``doc/known-issues.rst``); it will implement
-                                                  ``pmpcfg0-3`` (ftl) or ``pmpcfg0`` (channel), the
-                                                  rest stay zero
-0x3B0-3EF ``pmpaddr0-63``       RW     0          read 0, writes ignored, as ``pmpcfg``; PMP will
-                                                  implement ``pmpaddr0`` up to the configured
-                                                  ``PmpRegions``
+0x3A0-3AF ``pmpcfg0-15``        RW     0          one byte per region (``doc/pmp.rst``):
+                                                  ``pmpcfg0-3`` in ftl, ``pmpcfg0`` in channel; the
+                                                  bytes of absent regions read 0, writes ignored
+0x3B0-3EF ``pmpaddr0-63``       RW     0          address bits [33:2] of ``pmpaddr0`` up to
+                                                  ``PmpRegions`` - 1; the others read 0
+0x747     ``mseccfg``           RW     0          reads 0, writes ignored (no enhanced PMP)
+0x757     ``mseccfgh``          RW     0          reads 0, writes ignored
 0xB00     ``mcycle``            RW     0          cycle counter, low word
 0xB02     ``minstret``          RW     0          retired instructions (both slots), low word
 0xB03-B1F ``mhpmcounter3-31``   RW     0          read 0, writes ignored
@@ -61,16 +64,43 @@ Address   Name                  Access Reset      Fields
 0xB82     ``minstreth``         RW     0          retired instructions, high word
 0xB83-B9F ``mhpmcounter3h-31h`` RW     0          read 0, writes ignored
 0xC00     ``cycle``             RO, U  0          ``mcycle``; in U-mode needs ``mcounteren.CY``
+0xC01     ``time``              RO, U  0          ``mtime_i`` [31:0] (tied 0 until the machine timer
+                                                  is built); in U-mode needs ``mcounteren.TM``
 0xC02     ``instret``           RO, U  0          ``minstret``; in U-mode needs ``mcounteren.IR``
 0xC80     ``cycleh``            RO, U  0          ``mcycleh``; in U-mode needs ``mcounteren.CY``
+0xC81     ``timeh``             RO, U  0          ``mtime_i`` [63:32]; in U-mode needs
+                                                  ``mcounteren.TM``
 0xC82     ``instreth``          RO, U  0          ``minstreth``; in U-mode needs ``mcounteren.IR``
 ========= ===================== ====== ========== =================================================
 
-Not implemented (illegal-instruction exception in both modes): ``time``/``timeh`` (0xC01,
-0xC81; the machine timer is not built yet), ``hpmcounter3-31``/``hpmcounter3h-31h``
-(0xC03-0xC1F, 0xC83-0xC9F: the ISA has Zicntr but not Zihpm; the machine-mode
-``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), ``mseccfg`` (0x747), the debug and
-trigger CSRs (0x7A0-0x7BF).
+Not implemented (illegal-instruction exception in both modes): ``hpmcounter3-31``/
+``hpmcounter3h-31h`` (0xC03-0xC1F, 0xC83-0xC9F: the ISA has Zicntr but not Zihpm; the
+machine-mode ``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), the debug and trigger
+CSRs (0x7A0-0x7BF).
+
+User-mode access
+~~~~~~~~~~~~~~~~
+
+The privileged specification's rule, checked in execute by ``ib_csr``: a CSR is accessible
+when the current privilege is at least the level in address bits [9:8] (00 user, 11 machine
+here); a write needs bits [11:10] != 11. In U-mode that leaves, of the implemented CSRs, only
+the user counters, each also gated by its ``mcounteren`` bit:
+
+============================= ========== ===========================================
+CSR                           U-mode     Condition
+============================= ========== ===========================================
+``cycle``, ``cycleh``         read       ``mcounteren.CY``
+``time``, ``timeh``           read       ``mcounteren.TM``
+``instret``, ``instreth``     read       ``mcounteren.IR``
+every user counter            no write   read-only address (bits [11:10] = 11)
+every machine CSR (0x3xx,     none       level 11 in bits [9:8]
+0x7xx, 0xBxx, 0xFxx)
+============================= ========== ===========================================
+
+An access that is not allowed is an illegal instruction (cause 2, ``mtval`` = the
+instruction), including ``csrr zero, ...`` forms. ``mret`` in U-mode is illegal; ``wfi`` in
+U-mode is illegal while ``mstatus.TW`` is set and otherwise waits as in M-mode (no S-mode:
+the specification allows it to wait).
 
 Behaviour
 ~~~~~~~~~
@@ -83,8 +113,8 @@ Behaviour
   interrupts, ``ecall`` and the NMI), ``mstatus.MPIE`` = ``MIE``, ``MIE`` = 0, ``MPP`` = the
   privilege, privilege = M.
 * ``mret``: privilege = ``MPP``, ``MIE`` = ``MPIE``, ``MPIE`` = 1, ``MPP`` = U, ``MPRV`` = 0 when
-  the new privilege is U. ``MPRV`` is stored; it has no effect on data accesses until the PMP
-  unit is built.
+  the new privilege is U. While ``MPRV`` is set, loads and stores are checked by the PMP at the
+  privilege in ``MPP`` (``doc/pmp.rst``); fetches are not affected.
 * ``mstatus.TW`` = 1 makes ``wfi`` in U-mode an illegal instruction; with TW = 0 ``wfi`` is
   allowed in both modes.
 * Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external, priority

@@ -100,6 +100,20 @@ run: the reset must meet a running                            RVALID during rese
 program with DMA bursts in flight,                            unless the reset met retired
 and DMA must complete after it                                instructions and bursts in flight
                                                               and DMA writes completed after it
+PMP in M-mode: WARL pmpcfg and     ``pmp_machine``           self, spike (trace continued
+pmpaddr, unlocked regions without                             past the model, which has no
+effect, locked NA4, NAPOT and TOR                             PMP yet: ``dv/known_failing.txt``)
+regions (stores and AMOs fault,
+locked CSRs and the pmpaddr below a
+locked TOR ignore writes), fetch
+faults at both edges of a denied
+range, prefetch into it silent
+PMP in U-mode: TOR and NA4 priority ``pmp_user``              self, spike (as ``pmp_machine``)
+(lowest region wins), denied loads,
+stores, AMO, SC, fetch; LR allowed;
+CSR access, mcounteren CY/IR/TM,
+mstatus.TW, mret illegal; MPRV with
+MPP = U and M, mret clears MPRV
 wfi woken by the NMI (mie = 0,      ``nmi_wfi``               model (NMI records), self
 mstatus.MIE 0 and 1, direct and                               (mcause, mepc, mstatus stack,
 vectored mtvec), NMI latency                                  mret restores MIE), nmi (one

@@ -44,7 +44,7 @@ $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
 # ------------------------------------------------------------------------------------------------
 TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls store_buffer \
   periph_regs periph_counter align_traps illegal_instr ecall tcm_access dtcm_stress \
-  alu_pair_ipc branch_taken_loop branch_mispredict \
+  alu_pair_ipc branch_taken_loop branch_mispredict pmp_machine pmp_user \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
@@ -87,6 +87,10 @@ TB_TEST_ecc_burst := ecc
 TB_TEST_ecc_race := ecc
 TB_TEST_ecc_stress := ecc_random
 TB_TEST_lrsc_dma := lrsc_dma
+# PMP programs: the reference model has no PMP yet, so they fail its check
+# (dv/known_failing.txt); the trace continues past the mismatch for the Spike comparison.
+TB_ARGS_pmp_machine := +trace_after_mismatch
+TB_ARGS_pmp_user := +trace_after_mismatch
 tb_test = $(or $(TB_TEST_$(1)),prog)
 tb_elf = $(BUILD)/sw/$(1)/$(or $(TB_ELF_$(2)),$(2)).elf
 

@@ -4,6 +4,7 @@
 -f rtl/decode/decode.f
 -f rtl/execute/execute.f
 -f rtl/csr/csr.f
+-f rtl/pmp/pmp.f
 -f rtl/lsu/lsu.f
 -f rtl/tcm/tcm.f
 -f rtl/core/core.f

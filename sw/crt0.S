@@ -1,8 +1,9 @@
 // crt0.S: start-up code for bare-metal programs on the Ibadan-CPU core complex.
 //
-// Clears every register, sets gp, tp and sp, installs the default trap entry in mtvec, zeroes
-// .bss and calls main. Nothing is copied: the host loads .data in place into DTCM. main's
-// return value r ends the test with tohost = (r << 1) | 1 (r = 0 is a pass). The trap entry
+// Clears every register, sets gp, tp and sp, installs the default trap entry in mtvec, opens
+// PMP region 0 over the whole address space, zeroes .bss and calls main. Nothing is copied:
+// the host loads .data in place into DTCM. main's return value r ends the test with tohost =
+// (r << 1) | 1 (r = 0 is a pass). The trap entry
 // saves the caller-saved registers and calls the hook in ib_trap_hook (sw/ib_drv.h) with mcause,
 // mepc and mtval; the hook returns the address to resume at. With no hook, the test ends with code
 // IB_EXIT_TRAP_BASE + mcause (IB_EXIT_IRQ_BASE + cause for an interrupt; both nonzero modulo
@@ -53,6 +54,13 @@ _start:
   la sp, __stack_top
   la t0, ib_trap_entry
   csrw mtvec, t0
+  // PMP region 0: NAPOT over the whole address space with R, W and X, so that U-mode code may
+  // run and access memory (with every region OFF, U-mode has no access at all). Programs that
+  // test the PMP reprogram the regions.
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
   la t0, __bss_start
   la t1, __bss_end
 1:

@@ -2,7 +2,8 @@
 //
 // Each record goes to the reference model in program order (ib_model_retire, or
 // ib_model_interrupt for an interrupt record); the first mismatch fails the test and every
-// later record is ignored. Retired instructions are written to the trace (+trace) in Spike's
+// later record is ignored (with +trace_after_mismatch, later retirements still go to the trace
+// and the tohost store still ends the run, so that Spike can check the rest). Retired instructions are written to the trace (+trace) in Spike's
 // commit-log format. Stores with an effect on the test bench are decoded here: the tohost store
 // ends the test with its value; stores to the measurement registers open and close the window
 // whose retirements (PC, length, cycle) the bench measurements read; a store to the NMI arm
@@ -102,7 +103,19 @@ class ib_checker;
 
   function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle);
     int rc;
-    if (done || failed) return;
+    if (done) return;
+    if (failed) begin
+      if (cfg.trace_after_mismatch && !r.irq && !r.trap) begin
+        write_trace(r);
+        if (r.mem_valid && r.mem_we && ({r.mem_addr[31:2], 2'b00} == cfg.tohost_addr)) begin
+          done = 1'b1;
+          exit_value = r.mem_wdata;
+          end_cycle = cycle;
+          $display("checker: after the mismatch the program ended with tohost 0x%08x", r.mem_wdata);
+        end
+      end
+      return;
+    end
     records++;
     if (r.irq) begin
       irqs++;
@@ -134,6 +147,7 @@ class ib_checker;
       r.tval
     );
     if (rc != 0) begin
+      if (cfg.trace_after_mismatch && !r.trap) write_trace(r);
       fail($sformatf(
            "reference model mismatch at pc 0x%08x (instruction 0x%08x) at cycle %0d",
            r.pc,
@@ -186,12 +200,12 @@ class ib_checker;
     end
   endfunction
 
-  // One line in Spike's --log-commits format (machine mode).
+  // One line in Spike's --log-commits format, with the privilege the instruction ran in.
   function void write_trace(ib_if_pkg::ib_retire_t r);
     string line;
     if (trace_fd == 0) return;
-    if (r.rvc) line = $sformatf("core   0: 3 0x%08x (0x%04x)", r.pc, r.raw[15:0]);
-    else line = $sformatf("core   0: 3 0x%08x (0x%08x)", r.pc, r.raw);
+    if (r.rvc) line = $sformatf("core   0: %0d 0x%08x (0x%04x)", r.priv, r.pc, r.raw[15:0]);
+    else line = $sformatf("core   0: %0d 0x%08x (0x%08x)", r.priv, r.pc, r.raw);
     if (r.rd_we && r.rd != 5'd0) begin
       if (r.rd < 5'd10) line = {line, $sformatf(" x%0d  0x%08x", r.rd, r.rd_wdata)};
       else line = {line, $sformatf(" x%0d 0x%08x", r.rd, r.rd_wdata)};

@@ -9,6 +9,8 @@
 // +dma_base=<hex> +dma_bytes=<n>   DMA window (default: the top 1 KiB of DTCM, sw/link_common.ld)
 // +no_backpressure   ready signals of the test bench always high
 // +verbose           every completed slave-port burst is printed
+// +trace_after_mismatch  after a reference-model mismatch (which still fails the test), keep
+//                    writing the trace until the program ends, for the Spike comparison
 class ib_tb_cfg;
   // DUT configuration
   string       cfg_name;
@@ -31,6 +33,7 @@ class ib_tb_cfg;
   int unsigned dma_bytes;
   bit          backpressure;
   bit          verbose;
+  bit          trace_after_mismatch;
 
   localparam bit [31:0] ItcmBase = 32'h1000_0000;
   localparam bit [31:0] DtcmBase = 32'h2000_0000;
@@ -57,6 +60,7 @@ class ib_tb_cfg;
     dma_bytes = DmaBufferBytes;
     backpressure = 1'b1;
     verbose = 1'b0;
+    trace_after_mismatch = 1'b0;
   endfunction
 
   function void read_plusargs();
@@ -73,6 +77,7 @@ class ib_tb_cfg;
     if ($value$plusargs("dma_bytes=%d", number)) dma_bytes = number[31:0];
     if ($test$plusargs("no_backpressure")) backpressure = 1'b0;
     if ($test$plusargs("verbose")) verbose = 1'b1;
+    if ($test$plusargs("trace_after_mismatch")) trace_after_mismatch = 1'b1;
     if ($value$plusargs("name=%s", text)) run_name = text;
     else run_name = test_name;
   endfunction

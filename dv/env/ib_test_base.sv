@@ -43,7 +43,8 @@ class ib_test_base;
     forever begin
       string agent_msg;
       @(env.ctrl.cb);
-      if (env.scoreboard.done || env.scoreboard.failed) break;
+      if (env.scoreboard.done) break;
+      if (env.scoreboard.failed && !cfg.trace_after_mismatch) break;
       agent_msg = env.agent_error();
       if (agent_msg != "") begin
         fail(agent_msg);

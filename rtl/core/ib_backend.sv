@@ -10,7 +10,8 @@
 // free MEM); MEM holds until lsu_rsp_valid_i and takes the response in that cycle;
 // lsu_nonspec_o, lsu_commit_o and lsu_flush_o from WB (doc/backend.rst, "Load-store unit").
 // Interrupts: irq_m_*_i through mip, mie and mstatus.MIE; nmi_i (rising edge) to the mtvec
-// base with mcause 0x8000_0000. core_sleep_o while wfi waits in WB.
+// base with mcause 0x8000_0000. core_sleep_o while wfi waits in WB. PMP and privilege state (pmp_regions_o, priv_o, data_machine_o) for
+// the checkers in ib_core.
 // Retire port: one record per retired or trapped instruction and per interrupt, slot 0 first.
 // Latency: decode to writeback four cycles without stalls.
 module ib_backend #(
@@ -44,6 +45,15 @@ module ib_backend #(
   input  logic                          irq_m_timer_i,
   input  logic                          irq_m_soft_i,
   input  logic                          nmi_i,
+  // Machine timer value (time CSR)
+  input  logic [63:0]                   mtime_i,
+  // PMP and privilege state towards the fetch and memory-stage checkers
+  output ib_if_pkg::ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions_o,
+  output ib_riscv_pkg::priv_e           priv_o,          // fetch privilege
+  output logic                          data_machine_o,  // data privilege M (MPRV applied)
+  // menvcfg towards the load-store unit's cache-block operations
+  output logic [1:0]                    menvcfg_cbie_o,
+  output logic                          menvcfg_cbcfe_o,
   // Status
   output logic                          core_sleep_o,
   // Retire port, slot 0 older than slot 1
@@ -306,6 +316,7 @@ module ib_backend #(
     .nmi_pending_i   (nmi_pending),
     .mtvec_i         (mtvec),
     .mepc_i          (mepc),
+    .priv_i          (priv),
     .wb_valid_o      (wb_valid),
     .wb_hold_o       (wb_hold),
     .wb_flush_o      (wb_flush),
@@ -341,6 +352,7 @@ module ib_backend #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .hart_id_i     (hart_id_i),
+    .mtime_i       (mtime_i),
     .irq_m_ext_i   (irq_m_ext_i),
     .irq_m_timer_i (irq_m_timer_i),
     .irq_m_soft_i  (irq_m_soft_i),
@@ -363,11 +375,17 @@ module ib_backend #(
     .tw_o          (tw),
     .mtvec_o       (mtvec),
     .mepc_o        (mepc),
+    .data_machine_o(data_machine_o),
+    .pmp_regions_o (pmp_regions_o),
+    .menvcfg_cbie_o(menvcfg_cbie_o),
+    .menvcfg_cbcfe_o(menvcfg_cbcfe_o),
     .irq_enabled_o (irq_enabled),
     .irq_cause_o   (irq_cause),
     .irq_wake_o    (irq_wake),
     .nmi_pending_o (nmi_pending)
   );
+
+  assign priv_o = priv;
 
   logic unused_wb_valid;
   assign unused_wb_valid = wb_valid;

@@ -5,6 +5,9 @@
 // memory. Memories sit outside: the ITCM and DTCM controllers, the I-cache (fetch port) and
 // the peripheral port. Fetch and data requests are valid/ready; TCM responses follow one cycle
 // after the grant. The retire port reports every retirement for the reference-model checker.
+// PMP: ib_pmp_fetch checks both words of each fetch block beside the two fetch ports and
+// marks denied words in the responses; ib_pmp_data checks the memory-stage access and drives
+// the load-store unit's pmp_deny_i (doc/pmp.rst).
 module ib_core #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
@@ -82,6 +85,19 @@ module ib_core #(
   logic               lsu_nonspec;
   logic               lsu_commit;
   logic               lsu_flush;
+  // PMP and privilege state
+  ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions;
+  ib_riscv_pkg::priv_e priv;
+  logic               data_machine;
+  logic               pmp_data_deny;
+  fetch_rsp_t         itcm_fetch_rsp_pmp;
+  fetch_rsp_t         icache_rsp_pmp;
+  logic [1:0]         menvcfg_cbie;
+  logic               menvcfg_cbcfe;
+  logic [63:0]        mtime;
+
+  // Until the interrupt controller is built: the machine timer reads zero.
+  assign mtime = '0;
 
   ib_frontend #(
     .Cfg        (Cfg),
@@ -96,12 +112,12 @@ module ib_core #(
     .itcm_req_o        (itcm_fetch_req_o),
     .itcm_req_ready_i  (itcm_fetch_req_ready_i),
     .itcm_rsp_valid_i  (itcm_fetch_rsp_valid_i),
-    .itcm_rsp_i        (itcm_fetch_rsp_i),
+    .itcm_rsp_i        (itcm_fetch_rsp_pmp),
     .icache_req_valid_o(icache_req_valid_o),
     .icache_req_o      (icache_req_o),
     .icache_req_ready_i(icache_req_ready_i),
     .icache_rsp_valid_i(icache_rsp_valid_i),
-    .icache_rsp_i      (icache_rsp_i),
+    .icache_rsp_i      (icache_rsp_pmp),
     .icache_kill_o     (icache_kill_o),
     .fe_valid_o        (fe_valid),
     .fe_instr_o        (fe_instr),
@@ -137,6 +153,12 @@ module ib_core #(
     .irq_m_timer_i    (irq_m_timer_i),
     .irq_m_soft_i     (irq_m_soft_i),
     .nmi_i            (nmi_i),
+    .mtime_i          (mtime),
+    .pmp_regions_o    (pmp_regions),
+    .priv_o           (priv),
+    .data_machine_o   (data_machine),
+    .menvcfg_cbie_o   (menvcfg_cbie),
+    .menvcfg_cbcfe_o  (menvcfg_cbcfe),
     .core_sleep_o     (core_sleep_o),
     .retire_o         (retire_o)
   );
@@ -157,6 +179,8 @@ module ib_core #(
     .lsu_nonspec_i    (lsu_nonspec),
     .lsu_commit_i     (lsu_commit),
     .lsu_flush_i      (lsu_flush),
+    .pmp_deny_i       (pmp_data_deny),
+    .lsu_user_i       (!data_machine),
     .itcm_req_valid_o (itcm_data_req_valid_o),
     .itcm_req_o       (itcm_data_req_o),
     .itcm_req_ready_i (itcm_data_req_ready_i),
@@ -172,5 +196,50 @@ module ib_core #(
     .periph_req_o     (periph_req_o),
     .periph_rsp_i     (periph_rsp_i)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // PMP checks of fetch and of the memory stage
+  // ---------------------------------------------------------------------------------------------
+  ib_pmp_fetch #(
+    .Cfg        (Cfg),
+    .fetch_req_t(fetch_req_t),
+    .fetch_rsp_t(fetch_rsp_t),
+    .Outstanding(ib_frontend_pkg::FetchQueueDepth)
+  ) u_pmp_fetch (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .regions_i         (pmp_regions),
+    .machine_i         (priv == ib_riscv_pkg::PRIV_M),
+    .itcm_req_valid_i  (itcm_fetch_req_valid_o),
+    .itcm_req_i        (itcm_fetch_req_o),
+    .itcm_req_ready_i  (itcm_fetch_req_ready_i),
+    .itcm_rsp_i        (itcm_fetch_rsp_i),
+    .itcm_rsp_o        (itcm_fetch_rsp_pmp),
+    .icache_req_valid_i(icache_req_valid_o),
+    .icache_req_i      (icache_req_o),
+    .icache_req_ready_i(icache_req_ready_i),
+    .icache_kill_i     (icache_kill_o),
+    .icache_rsp_valid_i(icache_rsp_valid_i),
+    .icache_rsp_i      (icache_rsp_i),
+    .icache_rsp_o      (icache_rsp_pmp)
+  );
+
+  ib_pmp_data #(
+    .Cfg(Cfg)
+  ) u_pmp_data (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .regions_i      (pmp_regions),
+    .machine_i      (data_machine),
+    .lsu_req_valid_i(lsu_req_valid),
+    .lsu_req_i      (lsu_req),
+    .lsu_flush_i    (lsu_flush),
+    .deny_o         (pmp_data_deny)
+  );
+
+  // menvcfg.CBIE and CBCFE are for the cache-block operations, which the load-store unit does
+  // not decode yet.
+  logic unused_menvcfg;
+  assign unused_menvcfg = ^{menvcfg_cbie, menvcfg_cbcfe};
 
 endmodule

@@ -1,1 +1,2 @@
+rtl/csr/ib_csr_pmp.sv
 rtl/csr/ib_csr.sv

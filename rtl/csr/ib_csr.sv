@@ -4,7 +4,8 @@
 // when the CSR does not exist, when it writes a read-only CSR (address bits [11:10] = 11),
 // when the current privilege is below the CSR's (address bits [9:8]), and in U-mode when
 // mcounteren does not enable the user counter. Read as zero, writes ignored:
-// mhpmcounter3..31[h], mhpmevent3..31, menvcfg[h] and the PMP CSRs (until PMP is built).
+// mhpmcounter3..31[h], mhpmevent3..31, menvcfgh, mseccfg[h]. PMP CSRs: ib_csr_pmp. Field
+// list, reset values and U-mode access: doc/registers.rst.
 // Write port (writeback): performed when the CSR instruction retires; the write replaces the
 // counter increment of that cycle.
 // Trap entry and mret (writeback): mepc, mcause, mtval, mstatus.MPIE/MIE/MPP and the privilege.
@@ -22,6 +23,8 @@ module ib_csr #(
   input  logic                 rst_ni,
   // Identity
   input  logic [31:0]          hart_id_i,
+  // Machine timer (time and timeh)
+  input  logic [63:0]          mtime_i,
   // Interrupt requests (levels, core domain) and NMI
   input  logic                 irq_m_ext_i,
   input  logic                 irq_m_timer_i,
@@ -49,6 +52,11 @@ module ib_csr #(
   output logic                 tw_o,            // mstatus.TW: wfi is illegal in U-mode
   output logic [31:0]          mtvec_o,
   output logic [31:0]          mepc_o,
+  output logic                 data_machine_o,  // data accesses in M-mode (MPRV applied)
+  output ib_if_pkg::ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions_o,
+  // menvcfg towards the cache-block operations of the load-store unit
+  output logic [1:0]           menvcfg_cbie_o,
+  output logic                 menvcfg_cbcfe_o,
   output logic                 irq_enabled_o,   // an interrupt is pending, enabled, allowed
   output logic [4:0]           irq_cause_o,
   output logic                 irq_wake_o,      // mip & mie != 0 (wfi wake-up)
@@ -66,17 +74,27 @@ module ib_csr #(
   localparam logic [6:0] HpmCounterHBlock = 7'h5C;  // 0xB80..0xB9F
   localparam logic [6:0] HpmEventBlock = 7'h19;  // 0x320..0x33F
   localparam logic [4:0] FirstHpm = 5'd3;
-  // Environment configuration: exists because U-mode does; no field applies to this core
-  // (no S-mode, no cache-block or pointer-masking extensions), so both halves read zero.
+  // Environment configuration: CBIE (5:4) and CBCFE (6) for the cache-block operations;
+  // the other fields (S-mode, Zicboz, pointer masking) do not apply and read zero.
   localparam logic [11:0] CsrMenvcfg = 12'h30A;
   localparam logic [11:0] CsrMenvcfgh = 12'h31A;
+  localparam int unsigned MenvcfgCbieLsb = 4;
+  localparam int unsigned MenvcfgCbieMsb = 5;
+  localparam int unsigned MenvcfgCbcfeBit = 6;
+  // Machine security configuration: present, reads zero (no enhanced PMP).
+  localparam logic [11:0] CsrMseccfg = 12'h747;
+  localparam logic [11:0] CsrMseccfgh = 12'h757;
+  // User timer shadows
+  localparam logic [11:0] CsrTime = 12'hC01;
+  localparam logic [11:0] CsrTimeh = 12'hC81;
   // PMP CSRs: pmpcfg0..15 (0x3A0..0x3AF) and pmpaddr0..63 (0x3B0..0x3EF), by address bits
-  // [11:4]. They read zero and ignore writes until the PMP unit is built.
+  // [11:4]; ib_csr_pmp holds them.
   localparam logic [7:0] PmpCfgBlock = 8'h3A;
   localparam logic [7:0] PmpAddrFirstBlock = 8'h3B;
   localparam logic [7:0] PmpAddrLastBlock = 8'h3E;
-  // Counter enable and inhibit bits
+  // Counter enable and inhibit bits (mcountinhibit has no TM bit)
   localparam int unsigned CntCy = 0;
+  localparam int unsigned CntTm = 1;
   localparam int unsigned CntIr = 2;
   localparam int unsigned MstatusTwBit = 21;
 
@@ -102,6 +120,7 @@ module ib_csr #(
   logic [31:0] mcause_q;
   logic [31:0] mtval_q;
   logic        mcounteren_cy_q;
+  logic        mcounteren_tm_q;
   logic        mcounteren_ir_q;
   logic        inhibit_cy_q;
   logic        inhibit_ir_q;
@@ -109,6 +128,8 @@ module ib_csr #(
   logic [63:0] minstret_q;
   logic        nmi_q;
   logic        nmi_pending_q;
+  logic [1:0]  menvcfg_cbie_q;
+  logic        menvcfg_cbcfe_q;
 
   // ---------------------------------------------------------------------------------------------
   // Read port
@@ -118,6 +139,7 @@ module ib_csr #(
   logic [31:0] mip_val;
   logic        hpm_index;
   logic        pmp_csr;
+  logic [31:0] pmp_rdata;
   logic        rd_known;
   logic        rd_counter_ok;
 
@@ -157,6 +179,7 @@ module ib_csr #(
       CSR_MTVEC: rd_data_o = {mtvec_base_q, 1'b0, mtvec_mode_q};
       CSR_MCOUNTEREN: begin
         rd_data_o[CntCy] = mcounteren_cy_q;
+        rd_data_o[CntTm] = mcounteren_tm_q;
         rd_data_o[CntIr] = mcounteren_ir_q;
       end
       CSR_MCOUNTINHIBIT: begin
@@ -188,11 +211,24 @@ module ib_csr #(
         rd_data_o = minstret_q[63:32];
         rd_counter_ok = mcounteren_ir_q;
       end
-      CsrMenvcfg, CsrMenvcfgh: rd_data_o = '0;
+      CsrTime: begin
+        rd_data_o = mtime_i[31:0];
+        rd_counter_ok = mcounteren_tm_q;
+      end
+      CsrTimeh: begin
+        rd_data_o = mtime_i[63:32];
+        rd_counter_ok = mcounteren_tm_q;
+      end
+      CsrMenvcfg: begin
+        rd_data_o[MenvcfgCbieMsb:MenvcfgCbieLsb] = menvcfg_cbie_q;
+        rd_data_o[MenvcfgCbcfeBit] = menvcfg_cbcfe_q;
+      end
+      CsrMenvcfgh, CsrMseccfg, CsrMseccfgh: rd_data_o = '0;
       default: begin
-        // Hardwired-zero CSRs found by address range: performance counters 3..31 and their
-        // events, and the PMP CSRs.
+        // CSRs found by address range: the PMP CSRs, and the hardwired-zero performance
+        // counters 3..31 and their events.
         rd_known = pmp_csr;
+        rd_data_o = pmp_rdata;
         unique case (rd_addr_i[11:5])
           HpmCounterBlock, HpmCounterHBlock, HpmEventBlock: rd_known = hpm_index;
           default: ;
@@ -221,6 +257,9 @@ module ib_csr #(
   assign irq_cause_o = pend_ext ? IRQ_CAUSE_M_EXT :
                        (pend_soft ? IRQ_CAUSE_M_SOFT : IRQ_CAUSE_M_TIMER);
   assign nmi_pending_o = nmi_pending_q;
+  assign data_machine_o = mstatus_mprv_q ? (mstatus_mpp_q == PRIV_M) : (priv_q == PRIV_M);
+  assign menvcfg_cbie_o = menvcfg_cbie_q;
+  assign menvcfg_cbcfe_o = menvcfg_cbcfe_q;
 
   assign priv_o = priv_q;
   assign tw_o = mstatus_tw_q;
@@ -242,6 +281,7 @@ module ib_csr #(
   logic wr_mcause;
   logic wr_mtval;
   logic wr_mcounteren;
+  logic wr_menvcfg;
   logic wr_inhibit;
   logic wr_mcycle;
   logic wr_mcycleh;
@@ -256,6 +296,7 @@ module ib_csr #(
   assign wr_mcause = wr_en_i && (wr_addr_i == CSR_MCAUSE);
   assign wr_mtval = wr_en_i && (wr_addr_i == CSR_MTVAL);
   assign wr_mcounteren = wr_en_i && (wr_addr_i == CSR_MCOUNTEREN);
+  assign wr_menvcfg = wr_en_i && (wr_addr_i == CsrMenvcfg);
   assign wr_inhibit = wr_en_i && (wr_addr_i == CSR_MCOUNTINHIBIT);
   assign wr_mcycle = wr_en_i && (wr_addr_i == CSR_MCYCLE);
   assign wr_mcycleh = wr_en_i && (wr_addr_i == CSR_MCYCLEH);
@@ -326,7 +367,10 @@ module ib_csr #(
       mtvec_mode_q <= 1'b0;
       mscratch_q <= '0;
       mcounteren_cy_q <= 1'b0;
+      mcounteren_tm_q <= 1'b0;
       mcounteren_ir_q <= 1'b0;
+      menvcfg_cbie_q <= '0;
+      menvcfg_cbcfe_q <= 1'b0;
       inhibit_cy_q <= 1'b0;
       inhibit_ir_q <= 1'b0;
     end else begin
@@ -344,7 +388,12 @@ module ib_csr #(
       end
       if (wr_mcounteren) begin
         mcounteren_cy_q <= wr_data_i[CntCy];
+        mcounteren_tm_q <= wr_data_i[CntTm];
         mcounteren_ir_q <= wr_data_i[CntIr];
+      end
+      if (wr_menvcfg) begin
+        menvcfg_cbie_q <= wr_data_i[MenvcfgCbieMsb:MenvcfgCbieLsb];
+        menvcfg_cbcfe_q <= wr_data_i[MenvcfgCbcfeBit];
       end
       if (wr_inhibit) begin
         inhibit_cy_q <= wr_data_i[CntCy];
@@ -427,6 +476,22 @@ module ib_csr #(
       end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // PMP CSRs
+  // ---------------------------------------------------------------------------------------------
+  ib_csr_pmp #(
+    .Cfg(Cfg)
+  ) u_csr_pmp (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_addr_i(rd_addr_i),
+    .rd_data_o(pmp_rdata),
+    .wr_en_i  (wr_en_i),
+    .wr_addr_i(wr_addr_i),
+    .wr_data_i(wr_data_i),
+    .regions_o(pmp_regions_o)
+  );
 
   // mepc holds a halfword-aligned address: bit 0 of the trap PC is always zero.
   logic unused_epc_bit0;

@@ -12,7 +12,8 @@
 // interrupt state, or while the memory stage holds an operation that was allowed to start a
 // side effect (lsu_nonspec_o was given to it): such an operation always retires.
 // Redirect: trap vector (base, or base + 4 * cause for vectored interrupts; the NMI goes to
-// base), mepc after mret, pc + 4 after fence.i; the frontend and every younger stage flush.
+// base), mepc after mret, the next instruction after fence.i and after a
+// PMP CSR write (refetch under the new regions); the frontend and every younger stage flush.
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
 // Latency: one cycle, more while wfi waits.
@@ -41,6 +42,7 @@ module ib_wb_stage #(
   input  logic                                nmi_pending_i,
   input  logic [31:0]                         mtvec_i,
   input  logic [31:0]                         mepc_i,
+  input  ib_riscv_pkg::priv_e                 priv_i,          // current privilege
   // Stage state
   output logic                                wb_valid_o,
   output logic                                wb_hold_o,
@@ -80,6 +82,9 @@ module ib_wb_stage #(
   import ib_backend_pkg::*;
 
   localparam logic [31:0] NmiCause = 32'h8000_0000;
+  // PMP CSRs: pmpcfg0..15 and pmpaddr0..63, 0x3A0..0x3EF
+  localparam logic [11:0] PmpCsrFirst = 12'h3A0;
+  localparam logic [11:0] PmpCsrLast = 12'h3EF;
 
   if (Cfg.IrqSources < 1) begin : g_bad_irq_sources
     $fatal(1, "ib_wb_stage: at least one interrupt source, IrqSources is %0d", Cfg.IrqSources);
@@ -114,6 +119,7 @@ module ib_wb_stage #(
   logic exc_trap;
   logic mret_ret;
   logic fencei_ret;
+  logic pmp_wr_ret;
 
   assign ok0 = wb_valid_q[0] && !wb_q[0].exc;
   assign ok1 = wb_valid_q[1] && !wb_q[1].exc;
@@ -131,8 +137,10 @@ module ib_wb_stage #(
   assign exc_trap = trap0 || trap1;
   assign mret_ret = ret0 && wb_q[0].mret;
   assign fencei_ret = ret0 && wb_q[0].fence_i;
+  assign pmp_wr_ret = ret0 && wb_q[0].csr_we && (csr_rec_q.addr >= PmpCsrFirst) &&
+                      (csr_rec_q.addr <= PmpCsrLast);
 
-  assign wb_flush_o = take_irq || exc_trap || mret_ret || fencei_ret;
+  assign wb_flush_o = take_irq || exc_trap || mret_ret || fencei_ret || pmp_wr_ret;
   assign wb_hold_o = wfi_wait;
   assign wb_valid_o = |wb_valid_q;
   assign wb_serial_o = wb_valid_q[0] && wb_q[0].serial;
@@ -256,6 +264,7 @@ module ib_wb_stage #(
     r.pc = s.pc;
     r.raw = s.raw;
     r.rvc = s.rvc;
+    r.priv = priv_i;
     if (trapped) begin
       r.trap = 1'b1;
       r.cause = {27'd0, s.exc_cause};
@@ -290,12 +299,17 @@ module ib_wb_stage #(
     irq_record.irq = 1'b1;
     irq_record.pc = irq_epc;
     irq_record.cause = irq_mcause;
+    irq_record.priv = priv_i;
   end
 
   always_comb begin
     retire_o = '0;
     if (ret0 || trap0) begin
       retire_o[0] = instr_record(wb_q[0], trap0, mem_rec_q, amo_new);
+      // The CSR write of a CSR instruction (always slot 0), as the instruction formed it.
+      retire_o[0].csr_we = csr_we_o;
+      retire_o[0].csr_addr = csr_rec_q.addr;
+      retire_o[0].csr_wdata = csr_rec_q.wdata;
     end else if (take_irq) begin
       retire_o[0] = irq_record;
     end

@@ -17,6 +17,11 @@
 // request not granted is held, except a drain (a load may take its port) and an SC or AMO
 // write (withdrawn when it may not happen).
 // lsu_flush_i kills the memory-stage operation and every uncommitted store-buffer entry.
+// PMP: pmp_deny_i (valid in every cycle of the operation in memory) makes a load or LR answer
+// a load access fault and a store, SC or AMO a store access fault, with no store-buffer
+// entry, no peripheral access and no SC or AMO write; an operation that waits answers from
+// the deny registered one cycle earlier. A TCM read already started from execute is not
+// undone (it has no side effect). lsu_user_i (data privilege U) is not used yet.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
@@ -39,6 +44,9 @@ module ib_lsu #(
   // ---------------------------------------------------------------- backend: writeback
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
+  // ---------------------------------------------------------------- PMP (memory stage)
+  input  logic        pmp_deny_i,          // the operation in memory is denied
+  input  logic        lsu_user_i,          // effective privilege of data accesses is U
   // ---------------------------------------------------------------- ITCM data port
   output logic        itcm_req_valid_o,
   output tcm_req_t    itcm_req_o,
@@ -186,7 +194,7 @@ module ib_lsu #(
   logic        sb_empty;
   logic        wb_store_q;       // the operation in writeback is a buffered store
 
-  assign sb_enq_valid = (mem_state_q == MEM_STORE) && !lsu_flush_i;
+  assign sb_enq_valid = (mem_state_q == MEM_STORE) && !lsu_flush_i && !pmp_deny_i;
   assign sb_commit = lsu_commit_i && wb_store_q;
 
   ib_store_buffer #(
@@ -378,7 +386,7 @@ module ib_lsu #(
   logic [31:0] periph_wdata_q;
 
   assign periph_issue = (mem_state_q == MEM_PERIPH_WAIT) && sb_empty && lsu_nonspec_i &&
-                        !lsu_flush_i;
+                        !lsu_flush_i && !pmp_deny_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,17 +421,36 @@ module ib_lsu #(
   // ---------------------------------------------------------------------------------------------
   logic        fwd_partial;
   logic [31:0] load_word;
+  logic        deny_q;           // pmp_deny_i of the previous cycle
+  logic        deny_same_q;      // and the operation then was the one in memory now
+  logic        deny_seen;        // the operation in memory is denied, from registers
+  logic        deny_store;       // its fault is a store access fault
 
   assign fwd_partial = sb_fwd_hit && !sb_fwd_full;
+  assign deny_seen = deny_q && deny_same_q;
+  assign deny_store = (mem_op_q == LSU_STORE) || (mem_op_q == LSU_SC) || (mem_op_q == LSU_AMO);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deny_q <= 1'b0;
+      deny_same_q <= 1'b0;
+    end else begin
+      deny_q <= pmp_deny_i;
+      deny_same_q <= (mem_state_q != MEM_IDLE) && !mem_fire && !lsu_flush_i;
+    end
+  end
 
   always_comb begin
     unique case (mem_state_q)
-      MEM_LOAD_RSP:   lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial;
-      MEM_STORE:      lsu_rsp_valid_o = sb_enq_ready;
-      MEM_FENCE:      lsu_rsp_valid_o = sb_empty;
-      MEM_PERIPH_RSP: lsu_rsp_valid_o = 1'b1;
-      MEM_RESPOND:    lsu_rsp_valid_o = 1'b1;
-      default:        lsu_rsp_valid_o = 1'b0;
+      MEM_LOAD_RSP:    lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial;
+      MEM_STORE:       lsu_rsp_valid_o = sb_enq_ready || deny_seen;
+      MEM_FENCE:       lsu_rsp_valid_o = sb_empty;
+      MEM_PERIPH_RSP:  lsu_rsp_valid_o = 1'b1;
+      MEM_RESPOND:     lsu_rsp_valid_o = 1'b1;
+      MEM_PERIPH_WAIT,
+      MEM_SC_WAIT,
+      MEM_AMO_WAIT:    lsu_rsp_valid_o = deny_seen;
+      default:         lsu_rsp_valid_o = 1'b0;
     endcase
   end
 
@@ -458,8 +485,14 @@ module ib_lsu #(
     if ((mem_state_q == MEM_LOAD_RSP) || (mem_state_q == MEM_PERIPH_RSP)) begin
       lsu_rsp_o.rdata = load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
       // A double-bit error faults only when the load uses the TCM word.
-      lsu_rsp_o.exc = (mem_state_q == MEM_LOAD_RSP) && mem_rsp.ecc_err && !sb_fwd_full;
+      lsu_rsp_o.exc = (mem_state_q == MEM_LOAD_RSP) &&
+                      ((mem_rsp.ecc_err && !sb_fwd_full) || pmp_deny_i);
       lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
+    end else if ((mem_state_q == MEM_STORE) || (mem_state_q == MEM_PERIPH_WAIT) ||
+                 (mem_state_q == MEM_SC_WAIT) || (mem_state_q == MEM_AMO_WAIT)) begin
+      lsu_rsp_o.rdata = result_q;
+      lsu_rsp_o.exc = pmp_deny_i;
+      lsu_rsp_o.exc_cause = deny_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     end else begin
       lsu_rsp_o.rdata = result_q;
       lsu_rsp_o.exc = exc_q && (mem_state_q == MEM_RESPOND);
@@ -525,7 +558,9 @@ module ib_lsu #(
       end
       MEM_PERIPH_REQ: mem_state_d = MEM_PERIPH_RSP;
       MEM_SC_WAIT: begin
-        if (!resv_ok) begin
+        if (pmp_deny_i) begin
+          mem_state_d = MEM_SC_WAIT;  // answers the fault from deny_seen
+        end else if (!resv_ok) begin
           mem_state_d = MEM_RESPOND;
         end else if (sb_empty) begin
           mem_state_d = MEM_SC_WRITE;
@@ -537,7 +572,7 @@ module ib_lsu #(
         end
       end
       MEM_AMO_WAIT: begin
-        if (sb_empty) begin
+        if (sb_empty && !pmp_deny_i) begin
           mem_state_d = MEM_AMO_READ;
         end
       end
@@ -660,6 +695,10 @@ module ib_lsu #(
   logic unused_snoop_offset;
   assign unused_snoop_offset = ^dtcm_snoop_addr_i[2:0];
 
+  // The data privilege is for the system-register bus and the D-cache, not built here yet.
+  logic unused_user;
+  assign unused_user = lsu_user_i;
+
   // The peripheral port's ready and err are not used yet: every access completes in one cycle.
   logic unused_periph_status;
   assign unused_periph_status = periph_rsp_i.ready ^ periph_rsp_i.err;
@@ -723,6 +762,15 @@ module ib_lsu #(
   a_atomic_write_nonspec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mem_granted && mem_write_state |-> lsu_nonspec_i);
+  // A denied operation answers with an access fault and enters nothing.
+  a_deny_no_enqueue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pmp_deny_i |-> !sb_enq_valid && !periph_issue)
+  else $error("ib_lsu: a denied operation entered the store buffer or the peripheral port");
+  a_deny_faults :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_rsp_valid_o && pmp_deny_i && (mem_state_q != MEM_RESPOND) && (mem_state_q != MEM_FENCE)
+    |-> lsu_rsp_o.exc)
+  else $error("ib_lsu: a denied operation answered without a fault");
   // A store-buffer entry is committed only for a buffered store in writeback.
   a_commit_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_commit |-> !sb_empty);

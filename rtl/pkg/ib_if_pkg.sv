@@ -607,8 +607,12 @@ package ib_if_pkg;
     logic [31:0] mem_wdata;           // lane-aligned store data
     logic        trap;                // took a synchronous exception instead of retiring
     logic        irq;                 // interrupt taken here; pc is the interrupted pc
-    logic [31:0] cause;               // mcause of trap or irq
+    logic [31:0] cause;               // mcause of trap or irq (mncause of the NMI)
     logic [31:0] tval;
+    logic [1:0]  priv;                // privilege the instruction ran in (irq: interrupted)
+    logic        csr_we;              // CSR instruction that wrote its CSR (slot 0 only)
+    logic [11:0] csr_addr;
+    logic [31:0] csr_wdata;           // the value the instruction wrote, before WARL fields
   } ib_retire_t;
 
 endpackage

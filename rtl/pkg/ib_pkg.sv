@@ -18,6 +18,7 @@ package ib_pkg;
   localparam int unsigned RasPtrMaxBits = 4;  // width of the return-stack pointer field
   localparam int unsigned EccDataBits = 32;  // SECDED data word
   localparam int unsigned EccCodeBits = 39;  // SECDED codeword (7 check bits)
+  localparam int unsigned PmpMaxRegions = 16;  // PMP regions of the CSR map (pmpcfg0..3)
 
   // ---------------------------------------------------------------------------------------------
   // Address map (doc/architecture.rst, "Memory map")

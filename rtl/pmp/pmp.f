@@ -1,0 +1,3 @@
+rtl/pmp/ib_pmp_check.sv
+rtl/pmp/ib_pmp_fetch.sv
+rtl/pmp/ib_pmp_data.sv

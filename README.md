@@ -17,7 +17,7 @@ coupled memories. Target: ASAP7, core clock 425 MHz, debug clock 100 MHz, watchd
             |   | SECDED,RMW |        +--------------+          | SECDED,RMW   |     |
             |   +------------+                                  +--------------+     |
  pp_* <-----|   peripheral port (32-bit, single cycle)                               |
- iaxi,daxi<-|   I-cache, D-cache, PMP, interrupt controller, debug, fault collector: |
+ iaxi,daxi<-|   I-cache, D-cache, interrupt controller, debug, fault collector:      |
  dbg APB <->|   not built yet (doc/known-issues.rst)                                 |
             +-------------------------------------------------------------------------+
 ```
@@ -38,6 +38,9 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   early-out divider.
 - Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the NMI input,
   `wfi`, the machine-mode CSRs and counters (`doc/registers.rst`).
+- PMP with 16 regions (ftl) or 4 (channel): OFF, TOR, NA4 and NAPOT at 4-byte granularity,
+  locks, `mstatus.MPRV`, checked beside the fetch ports and in the memory stage
+  (`doc/pmp.rst`); `mcounteren`, `menvcfg`, `mseccfg` and the U-mode CSR rules.
 - Load-store unit with alignment checks, a store buffer (4 entries in ftl, 2 in channel) with
   load forwarding, LR/SC and AMOs in DTCM, fences and `fence.i`, and the 32-bit single-cycle
   peripheral port.
