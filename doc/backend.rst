@@ -269,26 +269,46 @@ exception, which recurs on return), else the architectural next PC. It is not ta
 
 Vectored ``mtvec`` sends interrupts to ``base + 4 * cause``; exceptions always go to the base.
 
-NMI. ``nmi_i`` is a level in the core clock domain and edge-triggered: the CSR unit registers
-it, and a rising edge (high now, low in the previous cycle) sets a pending bit, which the NMI's
-entry clears; a new edge in the entry cycle sets it again. While the bit is set issue stops,
-and the NMI is taken in writeback at the next instruction boundary, like an interrupt and with
-priority over the three interrupt causes, whatever ``mstatus.MIE``, ``mie`` and the privilege,
-with ``mcause`` = 0x8000_0000 (interrupt bit, cause 0), to the ``mtvec`` base in both modes and
-in vectored mode too, and updates ``mepc`` (the next instruction to retire), ``mtval`` (0) and
-``mstatus`` like any trap. The same cases as for an interrupt delay it (both slots retiring,
-a retiring CSR write or ``mret``, a side effect in flight). There is no nesting guard: an NMI
-during a trap handler overwrites ``mepc``, ``mcause`` and ``mstatus.MPIE``/``MPP``, and the
-interrupted handler cannot resume; a new rising edge during the NMI handler is taken again.
+NMI (resumable, Smrnmi). ``nmi_i`` is a level in the core clock domain and edge-triggered:
+the CSR unit registers it, and a rising edge (high now, low in the previous cycle) sets a
+pending bit, which the NMI's entry clears; a new edge in the entry cycle sets it again. The
+NMI is offered only while ``mnstatus.NMIE`` is set; ``NMIE`` resets to 0, so firmware enables
+NMIs by setting it (a CSR write cannot clear it). While an offered NMI waits, issue stops, and
+the NMI is taken in writeback at the next instruction boundary, like an interrupt and with
+priority over the three interrupt causes, whatever ``mstatus.MIE``, ``mie`` and the privilege.
+NMI entry writes only the NMI state: ``mnepc`` = the next instruction to retire, ``mncause`` =
+0x8000_0000 (interrupt bit, cause 0), ``mnstatus.MNPP`` = the privilege, ``NMIE`` = 0,
+privilege = M; ``mepc``, ``mcause``, ``mtval`` and ``mstatus`` keep their values, so an NMI
+taken anywhere in a trap handler, also at its first instruction in the cycle after the
+exception entry, loses nothing of the exception. The NMI vector is the ``mtvec`` base, in both
+modes and in vectored mode too; software tells an NMI from an exception there by
+``mnstatus.NMIE`` (0 in the NMI handler). The same cases as for an interrupt delay it (both
+slots retiring, a retiring CSR write or ``mret``/``mnret``, a side effect in flight).
+
+While ``NMIE`` is 0 no interrupt is taken, and a second NMI (a new edge) stays pending until
+``mnret`` sets ``NMIE`` again; it is then taken at the next boundary, normally with the same
+``mnepc`` as the first. ``wfi`` does not end on an NMI that is not offered (``NMIE`` = 0). An
+exception while ``NMIE`` is 0 is an ordinary trap: ``mepc``, ``mcause``, ``mtval`` and
+``mstatus`` are written and it goes to the ``mtvec`` base (the RNMI exception-handler address
+of Smrnmi is the ``mtvec`` base here); its ``mret`` returns into the NMI handler, whose
+``mnepc`` and ``mnstatus`` are intact.
+
+``mnret`` (0x7020_0073, M-mode only: illegal in U-mode) retires in writeback: privilege =
+``MNPP``, ``NMIE`` = 1, ``MPRV`` = 0 when the new privilege is U; redirect (``REDIRECT_TRAP``)
+to ``mnepc``. The decoder gives ``mnret`` the ``mret`` operation (same pipeline rules);
+writeback tells the two apart by instruction bit 30.
 
 ``mret`` retires in writeback: privilege = ``MPP``, ``MIE`` = ``MPIE``, ``MPIE`` = 1,
 ``MPP`` = U, ``MPRV`` = 0 when the new privilege is U; redirect (``REDIRECT_TRAP``) to
 ``mepc``. ``fence.i`` (answered by the load-store unit once its store buffer is empty) retires
-and redirects (``REDIRECT_FENCE_I``) to ``pc + 4``.
+and redirects (``REDIRECT_FENCE_I``) to ``pc + 4``; so does a CSR instruction that writes a
+PMP CSR (``pmpcfg*``, ``pmpaddr*``), so that the next instruction is fetched and checked under
+the new regions (``doc/pmp.rst``).
 
 Architectural next PC. Writeback keeps the PC of the next instruction to retire: the next PC
 of each retiring instruction (computed in execute: target of a taken control transfer, else
-``pc + 2/4``), the trap vector after a trap, ``mepc`` after ``mret``, and after reset the PC
+``pc + 2/4``), the trap vector after a trap, ``mepc`` after ``mret``, ``mnepc`` after
+``mnret``, and after reset the PC
 of the first instruction to enter decode. It is ``mepc`` of an interrupt taken when writeback
 holds nothing.
 

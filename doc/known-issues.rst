@@ -42,6 +42,12 @@ Failing tests
   The programs' own checks pass on the RTL, and their retire traces, continued past the
   model's mismatch (``+trace_after_mismatch``), match Spike's commit log
   (``spike_pmp_machine``, ``spike_pmp_user`` pass).
+* ``nmi_wfi``, ``nmi_fault_store``, ``nmi_nest`` (both configurations): the NMI is resumable
+  (Smrnmi: ``mnepc``, ``mncause``, ``mnstatus``, ``mnret``) and the reference model has no
+  Smrnmi yet: it fails at the programs' first ``mnstatus`` access. The runs continue past the
+  mismatch (``+trace_after_mismatch``); the programs' own checks pass on the RTL and the test
+  bench's NMI check (one entry per pulse) passes. Spike cannot drive an NMI, so these
+  programs have no independent comparison until the model has Smrnmi.
 
 Missed targets
 --------------
@@ -64,9 +70,6 @@ Weaknesses found by tests, probes or reading
 * A load fully covered by a buffered byte or halfword store into a word with a double-bit error
   takes the buffered bytes without a fault in the RTL, while the reference model faults; the
   tests avoid that sequence (``doc/model.rst``).
-* An NMI that becomes pending in the cycle after an exception is taken is taken at the
-  handler's first instruction: the exception's ``mepc`` and ``mcause`` are overwritten, as the
-  specification's NMI has no state of its own (``doc/backend.rst``).
 * The model learns of a DMA write when its write response arrives; a DMA write racing an SC
   with no gap between them is not checked (``lrsc_dma`` leaves a gap).
 * The issue, forwarding and hazard covergroups are sampled by the random tests only, and 13

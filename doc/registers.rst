@@ -55,6 +55,14 @@ Address   Name                  Access Reset      Fields
                                                   bytes of absent regions read 0, writes ignored
 0x3B0-3EF ``pmpaddr0-63``       RW     0          address bits [33:2] of ``pmpaddr0`` up to
                                                   ``PmpRegions`` - 1; the others read 0
+0x740     ``mnscratch``         RW     0          32-bit scratch of the NMI handler
+0x741     ``mnepc``             RW     0          [31:1]; bit 0 reads 0; NMI entry writes the
+                                                  interrupted PC
+0x742     ``mncause``           RW     0          32 bits as written; NMI entry writes 0x8000_0000
+0x744     ``mnstatus``          RW     0          NMIE [3] (writes can set it, not clear it; NMI
+                                                  entry clears it, ``mnret`` sets it), MNPV [7]
+                                                  reads 0 (no hypervisor), MNPP [12:11] (WARL: 11 =
+                                                  M, any other value reads 00 = U); other bits 0
 0x747     ``mseccfg``           RW     0          reads 0, writes ignored (no enhanced PMP)
 0x757     ``mseccfgh``          RW     0          reads 0, writes ignored
 0xB00     ``mcycle``            RW     0          cycle counter, low word
@@ -93,8 +101,9 @@ CSR                           U-mode     Condition
 ``time``, ``timeh``           read       ``mcounteren.TM``
 ``instret``, ``instreth``     read       ``mcounteren.IR``
 every user counter            no write   read-only address (bits [11:10] = 11)
-every machine CSR (0x3xx,     none       level 11 in bits [9:8]
-0x7xx, 0xBxx, 0xFxx)
+every machine CSR (0x3xx,     none       level 11 in bits [9:8]; this includes the
+0x7xx, 0xBxx, 0xFxx)                     Smrnmi CSRs 0x740-0x744 (``mnret`` is
+                                         illegal in U-mode as well)
 ============================= ========== ===========================================
 
 An access that is not allowed is an illegal instruction (cause 2, ``mtval`` = the
@@ -118,12 +127,16 @@ Behaviour
 * ``mstatus.TW`` = 1 makes ``wfi`` in U-mode an illegal instruction; with TW = 0 ``wfi`` is
   allowed in both modes.
 * Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external, priority
-  11, 3, 7; the NMI (``nmi_i`` rising edge) has ``mcause`` 0x8000_0000, priority over the
-  three, is masked by neither ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in
-  both modes, in vectored mode too; ``mepc`` = the next instruction, ``mtval`` = 0
-  (``doc/backend.rst``, "Interrupts" and "NMI").
-* ``wfi`` waits until ``mip & mie`` is non-zero or an NMI is pending, whatever
-  ``mstatus.MIE``; then it retires, and an enabled interrupt is taken after it.
+  11, 3, 7; interrupts also need ``mnstatus.NMIE``. The NMI (``nmi_i`` rising edge, Smrnmi)
+  waits while ``mnstatus.NMIE`` is 0 (its reset value), has priority over the three, is masked
+  by neither ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in both modes, in
+  vectored mode too; it writes ``mnepc`` (the next instruction), ``mncause`` (0x8000_0000)
+  and ``mnstatus`` (``MNPP`` = the privilege, ``NMIE`` = 0) and leaves ``mepc``, ``mcause``,
+  ``mtval`` and ``mstatus`` alone (``doc/backend.rst``, "Interrupts" and "NMI").
+* ``mnret``: privilege = ``MNPP``, ``NMIE`` = 1, ``MPRV`` = 0 when the new privilege is U;
+  the PC becomes ``mnepc``.
+* ``wfi`` waits until ``mip & mie`` is non-zero or an NMI is pending with ``mnstatus.NMIE``
+  set, whatever ``mstatus.MIE``; then it retires, and an enabled interrupt is taken after it.
 * Exception causes: 0 instruction address misaligned, 1 instruction access fault, 2 illegal
   instruction, 3 breakpoint (``mtval`` = pc), 4/6 load/store address misaligned, 5/7
   load/store access fault (``mtval`` = the address), 8 ``ecall`` from U-mode, 11 ``ecall``

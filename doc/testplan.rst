@@ -100,7 +100,7 @@ run: the reset must meet a running                            RVALID during rese
 program with DMA bursts in flight,                            unless the reset met retired
 and DMA must complete after it                                instructions and bursts in flight
                                                               and DMA writes completed after it
-PMP in M-mode: WARL pmpcfg and     ``pmp_machine``           self, spike (trace continued
+PMP in M-mode: WARL pmpcfg and      ``pmp_machine``           self, spike (trace continued
 pmpaddr, unlocked regions without                             past the model, which has no
 effect, locked NA4, NAPOT and TOR                             PMP yet: ``dv/known_failing.txt``)
 regions (stores and AMOs fault,
@@ -114,13 +114,21 @@ stores, AMO, SC, fetch; LR allowed;
 CSR access, mcounteren CY/IR/TM,
 mstatus.TW, mret illegal; MPRV with
 MPP = U and M, mret clears MPRV
-wfi woken by the NMI (mie = 0,      ``nmi_wfi``               model (NMI records), self
-mstatus.MIE 0 and 1, direct and                               (mcause, mepc, mstatus stack,
-vectored mtvec), NMI latency                                  mret restores MIE), nmi (one
-                                                              entry per pulse, latency)
-NMI around a faulting instruction   ``nmi_fault_store``       model, self (the store has not
+wfi woken by the NMI (mie = 0,      ``nmi_wfi``               self (mncause, mnepc,
+mstatus.MIE 0 and 1, direct and                               mnstatus, mstatus untouched,
+vectored mtvec), NMI latency                                  mnret sets NMIE), nmi (one entry
+                                                              per pulse, latency); model fails
+                                                              (no Smrnmi yet)
+Resumable NMI (Smrnmi) nesting: a   ``nmi_nest``              self (mnstatus, mnepc, counts),
+second NMI pending while NMIE = 0,                            nmi; model fails (no Smrnmi
+taken after mnret with the same                               yet: ``dv/known_failing.txt``)
+mnepc; an ecall inside the NMI
+handler; an NMI in U-mode (MNPP =
+U, mnret back to U)
+NMI around a faulting instruction   ``nmi_fault_store``       self (the store has not
 followed by a store (load access,                             happened when the exception is
-misaligned load, store access,                                taken; one NMI per trial), nmi
+misaligned load, store access,                                taken; one NMI per trial), nmi;
+                                                              model fails (no Smrnmi yet)
 illegal, ecall, and a faulting
 load with an (ALU, store) pair
 behind it), 16 NMI offsets each

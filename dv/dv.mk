@@ -54,7 +54,7 @@ TESTS_RANDOM := random_alu_1 random_alu_2 random_branchy_1 random_branchy_2 rand
   random_mem_2 random_memdma_1 random_memdma_2 random_muldiv_1 random_muldiv_2 random_traps_1 \
   random_traps_2 random_any_1 random_any_2
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  nmi_wfi nmi_fault_store \
+  nmi_wfi nmi_fault_store nmi_nest \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
@@ -79,6 +79,12 @@ TB_ELF_apb_idle := alu_pairs
 TB_TEST_nmi_wfi := nmi
 TB_ARGS_nmi_wfi := +nmi_latency
 TB_TEST_nmi_fault_store := nmi
+TB_TEST_nmi_nest := nmi
+# Resumable NMIs (Smrnmi): the reference model has none yet, so the NMI programs fail its check
+# (dv/known_failing.txt); the run continues past the mismatch to the program's own result.
+TB_ARGS_nmi_wfi += +trace_after_mismatch
+TB_ARGS_nmi_fault_store := +trace_after_mismatch
+TB_ARGS_nmi_nest := +trace_after_mismatch
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc
@@ -216,7 +222,7 @@ BENCH_TARGET_branch_mispredict_cycles := <= 4
 BENCH_TARGET_dma_write_beats_per_cycle := >= 0.9
 BENCH_TARGET_dtcm_core_wait_max_cycles := <= 4
 BENCH_TARGET_nmi_latency_cycles := <= 20
-TB_ARGS_bench_nmi_latency_cycles := +nmi_latency
+TB_ARGS_bench_nmi_latency_cycles := +nmi_latency +trace_after_mismatch
 # The DTCM wait is measured in the worst case: every core access on one bank, a third of the
 # DMA beats partial (read-modify-write in the TCM, which outranks the core).
 TB_ARGS_bench_dma := +dma_partial_pct=30

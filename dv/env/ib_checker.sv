@@ -107,11 +107,9 @@ class ib_checker;
     if (failed) begin
       if (cfg.trace_after_mismatch && !r.irq && !r.trap) begin
         write_trace(r);
-        if (r.mem_valid && r.mem_we && ({r.mem_addr[31:2], 2'b00} == cfg.tohost_addr)) begin
-          done = 1'b1;
-          exit_value = r.mem_wdata;
-          end_cycle = cycle;
-          $display("checker: after the mismatch the program ended with tohost 0x%08x", r.mem_wdata);
+        if (r.mem_valid && r.mem_we) store_effect(r, cycle);
+        if (done) begin
+          $display("checker: after the mismatch the program ended with tohost 0x%08x", exit_value);
         end
       end
       return;

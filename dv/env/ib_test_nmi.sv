@@ -141,7 +141,9 @@ class ib_test_nmi extends ib_test_base;
                lo, m.max_latency);
     end
     if (!report_latency) return;
-    if (failed || m.latency.size() == 0) begin
+    // The latency comes from the retire port and nmi_i alone; a run that failed for another
+    // reason (a reference-model mismatch the run continued past) still measured it.
+    if (m.latency.size() == 0) begin
       ib_bench_stats::metric_line("nmi_latency_cycles", "not measured", $sformatf(
                                   "<= %0d", LatencyTarget), 1'b0);
       fail("nmi_latency_cycles not measured");

@@ -10,7 +10,8 @@
 // free MEM); MEM holds until lsu_rsp_valid_i and takes the response in that cycle;
 // lsu_nonspec_o, lsu_commit_o and lsu_flush_o from WB (doc/backend.rst, "Load-store unit").
 // Interrupts: irq_m_*_i through mip, mie and mstatus.MIE; nmi_i (rising edge) to the mtvec
-// base with mcause 0x8000_0000. core_sleep_o while wfi waits in WB. PMP and privilege state (pmp_regions_o, priv_o, data_machine_o) for
+// base with mnepc and mncause 0x8000_0000 (Smrnmi), while mnstatus.NMIE is set. core_sleep_o
+// while wfi waits in WB. PMP and privilege state (pmp_regions_o, priv_o, data_machine_o) for
 // the checkers in ib_core.
 // Retire port: one record per retired or trapped instruction and per interrupt, slot 0 first.
 // Latency: decode to writeback four cycles without stalls.
@@ -133,12 +134,14 @@ module ib_backend #(
   logic [31:0]         trap_epc;
   logic [31:0]         trap_tval;
   logic                mret;
+  logic                mnret;
   logic                nmi_taken;
   logic [1:0]          retire_count;
   priv_e               priv;
   logic                tw;
   logic [31:0]         mtvec;
   logic [31:0]         mepc;
+  logic [31:0]         mnepc;
   logic                irq_enabled;
   logic [4:0]          irq_cause;
   logic                irq_wake;
@@ -316,6 +319,7 @@ module ib_backend #(
     .nmi_pending_i   (nmi_pending),
     .mtvec_i         (mtvec),
     .mepc_i          (mepc),
+    .mnepc_i         (mnepc),
     .priv_i          (priv),
     .wb_valid_o      (wb_valid),
     .wb_hold_o       (wb_hold),
@@ -335,6 +339,7 @@ module ib_backend #(
     .trap_epc_o      (trap_epc),
     .trap_tval_o     (trap_tval),
     .mret_o          (mret),
+    .mnret_o         (mnret),
     .nmi_taken_o     (nmi_taken),
     .retire_count_o  (retire_count),
     .redirect_valid_o(wb_redirect_valid),
@@ -370,11 +375,13 @@ module ib_backend #(
     .trap_tval_i   (trap_tval),
     .mret_i        (mret),
     .nmi_taken_i   (nmi_taken),
+    .mnret_i       (mnret),
     .retire_count_i(retire_count),
     .priv_o        (priv),
     .tw_o          (tw),
     .mtvec_o       (mtvec),
     .mepc_o        (mepc),
+    .mnepc_o       (mnepc),
     .data_machine_o(data_machine_o),
     .pmp_regions_o (pmp_regions_o),
     .menvcfg_cbie_o(menvcfg_cbie_o),

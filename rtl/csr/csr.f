@@ -1,2 +1,3 @@
 rtl/csr/ib_csr_pmp.sv
+rtl/csr/ib_csr_nmi.sv
 rtl/csr/ib_csr.sv

@@ -4,14 +4,17 @@
 // when the CSR does not exist, when it writes a read-only CSR (address bits [11:10] = 11),
 // when the current privilege is below the CSR's (address bits [9:8]), and in U-mode when
 // mcounteren does not enable the user counter. Read as zero, writes ignored:
-// mhpmcounter3..31[h], mhpmevent3..31, menvcfgh, mseccfg[h]. PMP CSRs: ib_csr_pmp. Field
-// list, reset values and U-mode access: doc/registers.rst.
+// mhpmcounter3..31[h], mhpmevent3..31, menvcfgh, mseccfg[h]. PMP CSRs: ib_csr_pmp; Smrnmi
+// CSRs: ib_csr_nmi. Field list, reset values and U-mode access: doc/registers.rst.
 // Write port (writeback): performed when the CSR instruction retires; the write replaces the
 // counter increment of that cycle.
 // Trap entry and mret (writeback): mepc, mcause, mtval, mstatus.MPIE/MIE/MPP and the privilege.
+// NMI entry and mnret: mnepc, mncause, mnstatus (ib_csr_nmi) and the privilege; mstatus keeps
+// its value except MPRV, which mnret clears when it returns below M.
 // Interrupts: mip is the registered view of the three inputs; the pending-and-enabled
-// decision and the cause (external, software, timer) come from registered state. The NMI is
-// taken once per rising edge of nmi_i: the edge sets a pending bit that trap entry clears.
+// decision and the cause (external, software, timer) come from registered state and need
+// mnstatus.NMIE. The NMI is taken once per rising edge of nmi_i: the edge sets a pending bit
+// that NMI entry clears; it is offered (nmi_pending_o) only while mnstatus.NMIE is set.
 // Counters: mcycle counts every cycle, minstret the instructions retired in both slots; each
 // stops while its mcountinhibit bit is set. Field list and reset values: doc/registers.rst.
 // Latency: reads combinational, writes and trap updates visible in the next cycle.
@@ -45,13 +48,15 @@ module ib_csr #(
   input  logic [31:0]          trap_epc_i,
   input  logic [31:0]          trap_tval_i,
   input  logic                 mret_i,
-  input  logic                 nmi_taken_i,
+  input  logic                 nmi_taken_i,     // NMI entry: trap_epc_i and trap_cause_i
+  input  logic                 mnret_i,
   input  logic [1:0]           retire_count_i,
   // State towards the pipeline
   output ib_riscv_pkg::priv_e  priv_o,
   output logic                 tw_o,            // mstatus.TW: wfi is illegal in U-mode
   output logic [31:0]          mtvec_o,
   output logic [31:0]          mepc_o,
+  output logic [31:0]          mnepc_o,
   output logic                 data_machine_o,  // data accesses in M-mode (MPRV applied)
   output ib_if_pkg::ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions_o,
   // menvcfg towards the cache-block operations of the load-store unit
@@ -60,7 +65,7 @@ module ib_csr #(
   output logic                 irq_enabled_o,   // an interrupt is pending, enabled, allowed
   output logic [4:0]           irq_cause_o,
   output logic                 irq_wake_o,      // mip & mie != 0 (wfi wake-up)
-  output logic                 nmi_pending_o
+  output logic                 nmi_pending_o    // NMI pending and mnstatus.NMIE set
 );
   import ib_riscv_pkg::*;
 
@@ -84,6 +89,11 @@ module ib_csr #(
   // Machine security configuration: present, reads zero (no enhanced PMP).
   localparam logic [11:0] CsrMseccfg = 12'h747;
   localparam logic [11:0] CsrMseccfgh = 12'h757;
+  // Smrnmi CSRs: mnscratch, mnepc, mncause (0x740..0x742) and mnstatus (0x744).
+  localparam logic [11:0] CsrMnscratch = 12'h740;
+  localparam logic [11:0] CsrMnepc = 12'h741;
+  localparam logic [11:0] CsrMncause = 12'h742;
+  localparam logic [11:0] CsrMnstatus = 12'h744;
   // User timer shadows
   localparam logic [11:0] CsrTime = 12'hC01;
   localparam logic [11:0] CsrTimeh = 12'hC81;
@@ -140,6 +150,7 @@ module ib_csr #(
   logic        hpm_index;
   logic        pmp_csr;
   logic [31:0] pmp_rdata;
+  logic [31:0] nmi_rdata;
   logic        rd_known;
   logic        rd_counter_ok;
 
@@ -224,6 +235,7 @@ module ib_csr #(
         rd_data_o[MenvcfgCbcfeBit] = menvcfg_cbcfe_q;
       end
       CsrMenvcfgh, CsrMseccfg, CsrMseccfgh: rd_data_o = '0;
+      CsrMnscratch, CsrMnepc, CsrMncause, CsrMnstatus: rd_data_o = nmi_rdata;
       default: begin
         // CSRs found by address range: the PMP CSRs, and the hardwired-zero performance
         // counters 3..31 and their events.
@@ -244,7 +256,9 @@ module ib_csr #(
   // ---------------------------------------------------------------------------------------------
   // Interrupt pending state
   // ---------------------------------------------------------------------------------------------
-  logic pend_ext;
+  logic  nmie;
+  priv_e mnpp;
+  logic  pend_ext;
   logic pend_timer;
   logic pend_soft;
 
@@ -252,11 +266,11 @@ module ib_csr #(
   assign pend_timer = mip_timer_q && mie_timer_q;
   assign pend_soft = mip_soft_q && mie_soft_q;
   assign irq_wake_o = pend_ext || pend_timer || pend_soft;
-  assign irq_enabled_o = irq_wake_o && ((priv_q == PRIV_U) || mstatus_mie_q);
+  assign irq_enabled_o = irq_wake_o && ((priv_q == PRIV_U) || mstatus_mie_q) && nmie;
   // Priority of the privileged specification: external, software, timer.
   assign irq_cause_o = pend_ext ? IRQ_CAUSE_M_EXT :
                        (pend_soft ? IRQ_CAUSE_M_SOFT : IRQ_CAUSE_M_TIMER);
-  assign nmi_pending_o = nmi_pending_q;
+  assign nmi_pending_o = nmi_pending_q && nmie;
   assign data_machine_o = mstatus_mprv_q ? (mstatus_mpp_q == PRIV_M) : (priv_q == PRIV_M);
   assign menvcfg_cbie_o = menvcfg_cbie_q;
   assign menvcfg_cbcfe_o = menvcfg_cbcfe_q;
@@ -323,6 +337,13 @@ module ib_csr #(
       mstatus_mpie_q <= 1'b1;
       mstatus_mpp_q <= PRIV_U;
       if (mstatus_mpp_q != PRIV_M) begin
+        mstatus_mprv_q <= 1'b0;
+      end
+    end else if (nmi_taken_i) begin
+      priv_q <= PRIV_M;
+    end else if (mnret_i) begin
+      priv_q <= mnpp;
+      if (mnpp != PRIV_M) begin
         mstatus_mprv_q <= 1'b0;
       end
     end else if (wr_mstatus) begin
@@ -478,7 +499,7 @@ module ib_csr #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // PMP CSRs
+  // PMP and Smrnmi CSR groups
   // ---------------------------------------------------------------------------------------------
   ib_csr_pmp #(
     .Cfg(Cfg)
@@ -493,14 +514,33 @@ module ib_csr #(
     .regions_o(pmp_regions_o)
   );
 
+  ib_csr_nmi u_csr_nmi (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rd_addr_i  (rd_addr_i),
+    .rd_data_o  (nmi_rdata),
+    .wr_en_i    (wr_en_i),
+    .wr_addr_i  (wr_addr_i),
+    .wr_data_i  (wr_data_i),
+    .nmi_entry_i(nmi_taken_i),
+    .nmi_epc_i  (trap_epc_i),
+    .nmi_cause_i(trap_cause_i),
+    .nmi_priv_i (priv_q),
+    .mnret_i    (mnret_i),
+    .nmie_o     (nmie),
+    .mnepc_o    (mnepc_o),
+    .mnpp_o     (mnpp)
+  );
+
   // mepc holds a halfword-aligned address: bit 0 of the trap PC is always zero.
   logic unused_epc_bit0;
   assign unused_epc_bit0 = trap_epc_i[0];
 
 `ifndef SYNTHESIS
   a_trap_not_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trap_i && (wr_en_i || mret_i)))
-  else $error("ib_csr: trap entry together with a CSR write or mret");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(trap_i && (wr_en_i || mret_i || mnret_i || nmi_taken_i)))
+  else $error("ib_csr: trap entry together with a CSR write, mret, mnret or NMI entry");
   a_priv_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (priv_q == PRIV_M) || (priv_q == PRIV_U))
   else $error("ib_csr: illegal privilege level");

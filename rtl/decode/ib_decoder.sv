@@ -1,7 +1,7 @@
 // ib_decoder: decodes one expanded 32-bit instruction into an ib_uop_t micro-operation.
 //
 // Covers RV32I, M, A (LR.W, SC.W, AMO*.W), Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb and Zicond,
-// plus fence, fence.i, ecall, ebreak, mret and wfi. Every reserved or unimplemented encoding
+// plus fence, fence.i, ecall, ebreak, mret, mnret (Smrnmi) and wfi. Every reserved or unimplemented encoding
 // (uret, sret, sfence.vma, wrong funct3/funct7, RV64-only forms, shift immediates with
 // shamt[5] set, LR.W with rs2 != 0) sets `illegal`; an illegal uop reads and writes no register
 // and carries no control-transfer kind. CSR instructions are legal for any address: the CSR
@@ -316,7 +316,10 @@ module ib_decoder (
                       (funct3 == F3_LBU) || (funct3 == F3_LHU);
   assign store_legal = (funct3 == F3_SB) || (funct3 == F3_SH) || (funct3 == F3_SW);
 
-  // SYSTEM with funct3 000: only the four whole encodings are implemented.
+  // SYSTEM with funct3 000: only these whole encodings are implemented. mnret takes the mret
+  // operation (a return, M-mode only); writeback tells the two apart by instruction bit 30.
+  localparam logic [31:0] InstrMnret = 32'h7020_0073;
+
   logic       priv_legal;
   ib_sys_op_e priv_sys_op;
 
@@ -326,7 +329,7 @@ module ib_decoder (
     unique case (instr_i)
       INSTR_ECALL: priv_sys_op = SYS_ECALL;
       INSTR_EBREAK: priv_sys_op = SYS_EBREAK;
-      INSTR_MRET: priv_sys_op = SYS_MRET;
+      INSTR_MRET, InstrMnret: priv_sys_op = SYS_MRET;
       INSTR_WFI: priv_sys_op = SYS_WFI;
       default: priv_legal = 1'b0;   // uret, sret, sfence.vma and every other encoding
     endcase

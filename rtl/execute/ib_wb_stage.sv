@@ -5,14 +5,16 @@
 // kills slot 1, a trap in slot 1 lets slot 0 retire. wfi waits here (core_sleep_o) until
 // mip & mie is non-zero or an NMI is pending, then retires.
 // Interrupts (and the NMI) are taken between instructions, after the instructions retiring in
-// this cycle, from registered pending and enable state. mepc is the oldest instruction that
-// did not retire: the excepting slot 0, else the architectural next PC. An interrupt is not
+// this cycle, from registered pending and enable state. mepc (mnepc for the NMI, which leaves
+// mepc, mcause and mstatus alone) is the oldest instruction that did not retire: the
+// excepting slot 0, else the architectural next PC. An interrupt is not
 // taken in a cycle where both slots retire (no record slot left; issue stops while an
 // interrupt waits, so the pipeline drains), where a retiring CSR write or mret changes the
 // interrupt state, or while the memory stage holds an operation that was allowed to start a
 // side effect (lsu_nonspec_o was given to it): such an operation always retires.
 // Redirect: trap vector (base, or base + 4 * cause for vectored interrupts; the NMI goes to
-// base), mepc after mret, the next instruction after fence.i and after a
+// base), mepc after mret, mnepc after mnret (the decoder gives mnret the mret operation;
+// instruction bit 30 tells them apart here), the next instruction after fence.i and after a
 // PMP CSR write (refetch under the new regions); the frontend and every younger stage flush.
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
@@ -42,6 +44,7 @@ module ib_wb_stage #(
   input  logic                                nmi_pending_i,
   input  logic [31:0]                         mtvec_i,
   input  logic [31:0]                         mepc_i,
+  input  logic [31:0]                         mnepc_i,
   input  ib_riscv_pkg::priv_e                 priv_i,          // current privilege
   // Stage state
   output logic                                wb_valid_o,
@@ -64,6 +67,7 @@ module ib_wb_stage #(
   output logic [31:0]                         trap_epc_o,
   output logic [31:0]                         trap_tval_o,
   output logic                                mret_o,
+  output logic                                mnret_o,
   output logic                                nmi_taken_o,
   output logic [1:0]                          retire_count_o,
   // Redirect to the frontend
@@ -82,6 +86,8 @@ module ib_wb_stage #(
   import ib_backend_pkg::*;
 
   localparam logic [31:0] NmiCause = 32'h8000_0000;
+  // mnret (0x7020_0073) differs from mret (0x3020_0073) in instruction bit 30.
+  localparam int unsigned MnretBit = 30;
   // PMP CSRs: pmpcfg0..15 and pmpaddr0..63, 0x3A0..0x3EF
   localparam logic [11:0] PmpCsrFirst = 12'h3A0;
   localparam logic [11:0] PmpCsrLast = 12'h3EF;
@@ -118,6 +124,7 @@ module ib_wb_stage #(
   logic trap1;
   logic exc_trap;
   logic mret_ret;
+  logic mnret_ret;
   logic fencei_ret;
   logic pmp_wr_ret;
 
@@ -136,6 +143,7 @@ module ib_wb_stage #(
   assign trap1 = ret0 && exc1 && !take_irq;
   assign exc_trap = trap0 || trap1;
   assign mret_ret = ret0 && wb_q[0].mret;
+  assign mnret_ret = mret_ret && wb_q[0].raw[MnretBit];
   assign fencei_ret = ret0 && wb_q[0].fence_i;
   assign pmp_wr_ret = ret0 && wb_q[0].csr_we && (csr_rec_q.addr >= PmpCsrFirst) &&
                       (csr_rec_q.addr <= PmpCsrLast);
@@ -161,9 +169,10 @@ module ib_wb_stage #(
   assign irq_vector = ((mtvec_i[1:0] == MTVEC_VECTORED) && !nmi_pending_i) ?
                       (tvec_base + {25'd0, irq_cause_i, 2'b00}) : tvec_base;
 
-  assign trap_o = take_irq || exc_trap;
+  assign trap_o = (take_irq && !nmi_pending_i) || exc_trap;
   assign nmi_taken_o = take_irq && nmi_pending_i;
-  assign mret_o = mret_ret;
+  assign mret_o = mret_ret && !mnret_ret;
+  assign mnret_o = mnret_ret;
 
   always_comb begin
     if (take_irq) begin
@@ -191,7 +200,7 @@ module ib_wb_stage #(
       redirect_o.pc = tvec_base;
     end else if (mret_ret) begin
       redirect_o.kind = REDIRECT_TRAP;
-      redirect_o.pc = mepc_i;
+      redirect_o.pc = mnret_ret ? mnepc_i : mepc_i;
     end else begin
       redirect_o.kind = REDIRECT_FENCE_I;
       redirect_o.pc = wb_q[0].npc;
@@ -346,7 +355,7 @@ module ib_wb_stage #(
     if (take_irq || exc_trap) begin
       npc_d = redirect_o.pc;
     end else if (mret_ret) begin
-      npc_d = mepc_i;
+      npc_d = mnret_ret ? mnepc_i : mepc_i;
     end else if (ret1) begin
       npc_d = wb_q[1].npc;
     end else if (ret0) begin

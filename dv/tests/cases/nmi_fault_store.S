@@ -9,20 +9,25 @@
 // Variants: load access fault (5), misaligned load (4), store access fault (7), illegal
 // instruction (2), ecall (11), and the load access fault with an ALU instruction paired with
 // the store. Whatever the NMI's timing (before the fault: mepc is the faulting instruction,
-// which faults after mret; at or after it), the exception handler must find the flag still 0,
+// which faults after mnret; at or after it), the exception handler must find the flag still 0,
 // then resumes at the store; afterwards the flag must be 1, and exactly one NMI must have been
-// taken in the trial. An NMI taken inside the exception path (its mepc lies there) loses the
-// exception's mcause and mepc (the privileged specification's NMI has no separate state):
-// the NMI path then finishes the exception with the trial's expected cause.
+// taken in the trial. The NMI (Smrnmi) keeps its state in mnepc and mncause, so an NMI taken
+// anywhere in the exception path, its first instruction included, returns there with mnret
+// and the exception handler finishes with its own mcause and mepc. Exceptions and the NMI
+// share the mtvec base: the entry tells them apart by mnstatus.NMIE (0 inside the NMI). The
+// NMI path uses tp only and returns with tp = NMIE, the value an interrupted entry read.
 // Register use: s0 offset d, s3 NMI count at the trial's start, s4 flag address, s5 an
 // unmapped address, s6 = 1, s7 the expected cause, s8 NMI count, s9 exception seen,
-// s10/s11 handler scratch, a5 the trial's resume address.
+// s10/s11 exception-handler scratch, tp entry scratch, a5 the trial's resume address.
 #include "ib_test.h"
 
 #define UNMAPPED 0x30000000
 #define OFFSETS 16
 #define WAIT_LOOPS 500
 #define SPACER 12
+#define MNSTATUS_NMIE 0x8
+// mnret (Smrnmi), which the toolchain does not assemble for this ISA string
+#define MNRET .word 0x70200073
 
 // One variant over the offsets 0 .. OFFSETS-1.
   .macro SWEEP variant, cause
@@ -87,6 +92,7 @@ flag:
 main:
   la t0, trap_entry
   csrw mtvec, t0
+  csrsi mnstatus, MNSTATUS_NMIE
   la s4, flag
   li s5, UNMAPPED
   li s6, 1
@@ -102,9 +108,11 @@ main:
   // Trap entry for the exceptions and the NMI (direct mode).
   .balign 4
 trap_entry:
-  csrr s11, mcause
-  bltz s11, .Lnmi
+  csrr tp, mnstatus
+  andi tp, tp, MNSTATUS_NMIE
+  beqz tp, .Lnmi
 .Lexception:
+  csrr s11, mcause
   bne s11, s7, fail_cause
   lw s10, 0(s4)
   bnez s10, fail_store_early
@@ -113,16 +121,12 @@ trap_entry:
   mret
 .Lnmi:
   addi s8, s8, 1
-  csrr s10, mepc
-  la s11, trap_entry
-  bltu s10, s11, 1f
-  la s11, trap_end
-  bgeu s10, s11, 1f
-  mv s11, s7
-  j .Lexception
-1:
-  mret
-trap_end:
+  csrr tp, mncause
+  bgez tp, fail_nmi_cause
+  slli tp, tp, 1
+  bnez tp, fail_nmi_cause
+  li tp, MNSTATUS_NMIE
+  MNRET
 
 fail_cause:
   li a0, 1
@@ -141,4 +145,7 @@ fail_no_nmi:
   j ib_fail
 fail_nmi_count:
   li a0, 6
+  j ib_fail
+fail_nmi_cause:
+  li a0, 7
   j ib_fail

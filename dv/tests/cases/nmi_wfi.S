@@ -1,18 +1,24 @@
 // nmi_wfi.S: wfi woken by the NMI (run by ib_test_nmi, which pulses nmi_i a random number of
-// cycles after the core starts to sleep). Eight rounds; in each the program sleeps in wfi with
-// mie = 0, so only the NMI can wake it, and with mstatus.MIE = bit 1 of the round number (the
-// NMI is not maskable). Odd rounds use vectored mode: the NMI still enters at the mtvec base.
-// The handler checks mcause = 0x8000_0000, mepc = the instruction after the wfi, mstatus.MIE
-// = 0, MPIE = the round's MIE and MPP = M, counts, and returns with mret; the main line checks
-// the count and that mret restored mstatus.MIE.
+// cycles after the core starts to sleep). mnstatus.NMIE is set first (it resets to 0). Eight
+// rounds; in each the program sleeps in wfi with mie = 0, so only the NMI can wake it, and
+// with mstatus.MIE = bit 1 of the round number (the NMI is not maskable). Odd rounds use
+// vectored mode: the NMI still enters at the mtvec base. The handler checks mncause =
+// 0x8000_0000, mnepc = the instruction after the wfi, mnstatus.NMIE = 0 and MNPP = M, and
+// that mstatus is untouched (MIE still the round's value), counts, and returns with mnret;
+// the main line checks the count and that mnret set NMIE again.
 #include "ib_test.h"
 
 #define ROUNDS 8
+#define MNSTATUS_NMIE 0x8
+#define MNSTATUS_MNPP_M 0x1800
+// mnret (Smrnmi), which the toolchain does not assemble for this ISA string
+#define MNRET .word 0x70200073
 
   .text
   .globl main
 main:
   csrw mie, zero
+  csrsi mnstatus, MNSTATUS_NMIE
   li s0, 0                  // round
   li s1, 0                  // NMI entries, counted by the handler
   li s2, ROUNDS
@@ -31,7 +37,10 @@ after_wfi:
   csrr t2, mstatus
   csrci mstatus, IB_MSTATUS_MIE
   andi t2, t2, IB_MSTATUS_MIE
-  CHECK_REGS(t2, s3, 1)     // mret restored MIE
+  CHECK_REGS(t2, s3, 1)     // the NMI left mstatus.MIE alone
+  csrr t2, mnstatus
+  andi t2, t2, MNSTATUS_NMIE
+  CHECK_EQ(t2, MNSTATUS_NMIE, 6)  // mnret set NMIE
   addi s0, s0, 1
   CHECK_REGS(s1, s0, 2)     // one NMI entry per round
   blt s0, s2, round
@@ -40,21 +49,20 @@ after_wfi:
   // The handler: 64-byte aligned, as vectored mode needs.
   .balign 64
 nmi_handler:
-  csrr t3, mcause
+  csrr t3, mncause
   li t4, IB_MCAUSE_NMI
   bne t3, t4, bad_cause
-  csrr t3, mepc
+  csrr t3, mnepc
   la t4, after_wfi
   bne t3, t4, bad_epc
+  csrr t3, mnstatus
+  li t4, MNSTATUS_MNPP_M
+  bne t3, t4, bad_status    // NMIE = 0, MNPP = M
   csrr t3, mstatus
-  li t4, IB_MSTATUS_MPP_M | IB_MSTATUS_MPIE | IB_MSTATUS_MIE
-  and t3, t3, t4
-  slli t5, s3, 4            // MIE (bit 3) saved into MPIE (bit 7)
-  li t4, IB_MSTATUS_MPP_M
-  or t5, t5, t4
-  bne t3, t5, bad_status
+  andi t3, t3, IB_MSTATUS_MIE
+  bne t3, s3, bad_status
   addi s1, s1, 1
-  mret
+  MNRET
 bad_cause:
   li a0, 3
   j ib_fail

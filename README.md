@@ -36,8 +36,9 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   system instructions alone), a scoreboard, intra-pair RAW and WAW splits, forwarding from
   execute, memory and writeback of both pipes, a pipelined two-cycle multiplier and an
   early-out divider.
-- Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the NMI input,
-  `wfi`, the machine-mode CSRs and counters (`doc/registers.rst`).
+- Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the resumable
+  NMI (Smrnmi: `mnepc`, `mncause`, `mnstatus`, `mnret`), `wfi`, the machine-mode CSRs and
+  counters (`doc/registers.rst`).
 - PMP with 16 regions (ftl) or 4 (channel): OFF, TOR, NA4 and NAPOT at 4-byte granularity,
   locks, `mstatus.MPRV`, checked beside the fetch ports and in the memory stage
   (`doc/pmp.rst`); `mcounteren`, `menvcfg`, `mseccfg` and the U-mode CSR rules.
