@@ -92,3 +92,7 @@ Checks not run
   CI; line and branch coverage of the RTL is not measured.
 * The netlist test (``make netlist-test``) and the hold checks after a clock tree: not run in
   CI; ``doc/implementation.rst`` says what was run.
+* ``make synth`` was not run after the PMP checkers (fetch and memory stage), the Smrnmi
+  state and the withdrawal of a slot-1 memory request behind a slot-0 branch were added: the
+  synthesis figures of the README predate them, and the timing of these paths
+  (``doc/pmp.rst``, ``doc/backend.rst``) is argued from their logic depth, not measured.
