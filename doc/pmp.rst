@@ -134,4 +134,5 @@ commit log (Spike's PMP with 16 regions and granularity 4 bytes; the programs us
 only). The reference model has no PMP yet, so both programs fail its retirement check and are
 listed in ``dv/known_failing.txt``. Not run: random PMP programs; a PMP check of I-cache
 responses (the I-cache is not built: every fetch outside ITCM faults before the check
-matters).
+matters); ``make synth``, so the timing of the checkers above is argued from their logic
+depth, not measured.
