@@ -81,12 +81,8 @@ alone and the younger stays as the older of the next pair:
 * at most one multiply or divide (``FU_MUL``, ``FU_DIV``) per pair;
 * at most one control-transfer instruction (``FU_BRANCH``) per pair, in either slot; a
   branch in slot 0 predicted taken ends the pair (the frontend delivers nothing after it);
-* a memory operation in slot 1 behind a control transfer in slot 0 is allowed: its
-  load-store request is withdrawn when the transfer mispredicts, and such a load starts its
-  TCM read from memory, not from execute, so that the read request never waits for the
-  branch compare of the same cycle;
-* ``jalr`` issues alone (its target needs an add and a compare in execute before it could
-  cancel a younger slot);
+* no memory operation in slot 1 behind a control transfer in slot 0, so that the load-store
+  request leaving execute never waits for the branch compare of the same cycle;
 * CSR, ``fence``, ``fence.i`` and system instructions (``FU_CSR``, ``FU_SYS``, fence ops)
   issue alone, in slot 0;
 * the younger does not read a register the older writes (RAW) and does not write the register

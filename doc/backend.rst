@@ -106,13 +106,15 @@ Slot 1 issues with slot 0 when the pair obeys the pairing rules of ``doc/archite
 
 * slot 0 is neither serial nor solo, and slot 1 is not serial;
 * not both memory operations, not both multiply or divide, not both control transfers;
+* no memory operation behind a control transfer in slot 0 (see "Stage budgets": the
+  load-store request then never waits for the branch compare);
 * slot 1 reads no register that slot 0 writes (RAW) and writes a different register (WAW);
 * no source of slot 1 is busy in the scoreboard.
 
 Otherwise slot 1 stays and pairs with the next entry. The younger never issues ahead of the
 older. A conditional branch or ``jal`` in slot 0 may pair with the instruction after it (the
-fall-through or, when the frontend predicted it taken, the target), a memory operation too
-(see "Load-store request"); ``jalr`` issues alone
+fall-through or, when the frontend predicted it taken, the target), unless that is a memory
+operation; ``jalr`` issues alone
 because its target needs an add in execute, and its mispredict would otherwise have to cancel
 the younger slot late in the cycle (see "Stage budgets").
 
@@ -202,12 +204,8 @@ U-mode with ``mstatus.TW`` set (cause 2, tval the instruction bits).
 
 Load-store request. ``lsu_req_valid_o`` is raised when the memory-slot instruction moves to
 memory, which happens only when memory is empty or moves on in the same cycle; not in a
-writeback flush cycle. A memory operation in slot 1 behind a slot-0 control transfer is
-withdrawn (``lsu_req_valid_o`` low) when that transfer mispredicts. The withdrawal depends on
-the branch compare, so it reaches only registers of the load-store unit: ``lsu_req_late_o``,
-formed from the execute registers, tells the unit that the valid may drop late, and the unit
-then starts no TCM read from execute for the operation (a load reads from memory, one cycle
-later; a store, SC or AMO never reads from execute). ``ib_lsu_req_t.wdata`` is rs2
+writeback flush cycle. A mispredict never cancels it (the memory operation is never slot 1
+behind a slot-0 branch). ``ib_lsu_req_t.wdata`` is rs2
 in the low bits; LR, SC and AMOs use rs1 as the address.
 
 Address generation. The load-store unit decodes the TCM region from address bits [31:28] in
@@ -395,9 +393,8 @@ IS    decode register to register-file read (31:1 mux) and bypass;    one (pc + 
       and ``de_ready_o``; forwarding-select compares
 EX    operand register, 5:1 one-hot forwarding mux, pc/imm mux, ALU   one
       adder or branch comparator, result mux; branch comparator to
-      mispredict to redirect, to the slot-1 cancel and to the
-      withdrawal of a slot-1 memory request (into registers of the
-      load-store unit only); AGU (steering mux, one add; the region
+      mispredict to redirect and to the slot-1 cancel (never a
+      memory operation); AGU (steering mux, one add; the region
       nibble from a 12-bit carry) to the load-store unit; ``jalr``
       target add and compare (no younger slot to cancel)
 MEM   load-store response data to the 3:1 final-value mux, multiplier one (the multiplier's
@@ -441,10 +438,15 @@ Performance notes
   memory.
 * Mispredict: four bubble cycles with the frontend's one-cycle redirect; a correct prediction
   costs execute nothing.
-* A pair holds at most one memory operation, one multiply/divide and one control transfer;
-  ``jalr`` and serializing instructions issue alone. A memory operation may pair behind a
-  slot-0 control transfer (the rule that forbade it is gone); a load paired so starts its TCM
-  read from memory, one cycle later. ``make bench`` on ftl with and without that rule (the
-  same design otherwise): ``ftl_ipc`` 1.329 with it, 1.330 without; ``alu_pair_ipc`` 1.992,
-  ``branch_taken_predicted_bubbles`` 0, ``branch_mispredict_cycles`` 4 both times. ``jalr``
-  stays alone: its target add and compare in execute leave no time to cancel a younger slot.
+* A pair holds at most one memory operation, one multiply/divide and one control transfer,
+  and no memory operation behind a slot-0 control transfer; ``jalr`` and serializing
+  instructions issue alone. The last pairing rule cost ``ftl_ipc`` 1.336 -> 1.322 in ``make
+  bench`` (target 1.25). Pairing a memory operation behind a slot-0 control transfer was
+  built and measured: with the request withdrawn on a mispredict (and no TCM read from
+  execute for such a load) ``make bench`` gave ``ftl_ipc`` 1.330 against 1.329 with the rule,
+  and ``make synth`` (ftl, floorplan stage) failed at the slow corner with -179 ps worst setup
+  slack and 2204 failing endpoints, on the path from the forwarding select through the branch
+  compare and the withdrawal into the load-store unit's TCM request and into the frontend's
+  redirect. The withdrawal crosses the kept hierarchy into ``ib_lsu``, where synthesis cannot
+  use the fact that such a load never requests from execute. The rule stays; ``jalr`` stays
+  alone for the same reason (its target add and compare).

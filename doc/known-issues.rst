@@ -92,7 +92,10 @@ Checks not run
   CI; line and branch coverage of the RTL is not measured.
 * The netlist test (``make netlist-test``) and the hold checks after a clock tree: not run in
   CI; ``doc/implementation.rst`` says what was run.
-* ``make synth`` was not run after the PMP checkers (fetch and memory stage), the Smrnmi
-  state and the withdrawal of a slot-1 memory request behind a slot-0 branch were added: the
-  synthesis figures of the README predate them, and the timing of these paths
-  (``doc/pmp.rst``, ``doc/backend.rst``) is argued from their logic depth, not measured.
+* ``make synth`` has not been run on the design as it is (with the PMP checkers and the Smrnmi
+  state): the README's synthesis figures predate them, and the timing of the PMP paths
+  (``doc/pmp.rst``) is argued from their logic depth, not measured. The one synthesis run
+  since included the withdrawn pairing change of ``doc/backend.rst`` and failed on that
+  change's paths (-179 ps): every failing endpoint's path starts in the backend, and the 200
+  paths the report prints all start in its execute stage; none starts in the PMP checkers,
+  whose timing that run therefore bounds only in part.

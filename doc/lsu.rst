@@ -36,10 +36,6 @@ buffer (4 in ftl, 2 in channel).
 Port group                  Use
 =========================== ==================================================================
 ``lsu_req_valid_i/_i``      execute: the memory-slot operation moves to memory in this cycle
-``lsu_req_late_i``          execute, from registers: the valid may still drop late in the
-                            cycle (a slot-1 operation behind a slot-0 branch that may
-                            mispredict); no TCM read starts from execute, a load reads from
-                            memory instead
 ``lsu_rsp_valid_o/_o``      memory: the operation is done; the backend takes it in this cycle
 ``lsu_nonspec_i``           memory: nothing older can trap; side effects may start
 ``lsu_commit_i``            writeback: the memory operation in writeback retires

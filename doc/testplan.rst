@@ -260,8 +260,8 @@ in ``dv/scripts/coverage_exclusions.txt``). The issue, forwarding and hazard cov
 sampled by the random tests only; the retire covergroups by every test.
 
 * ``ib_cov_issue``: issue outcome (paired, single, split by each rule: serializing slot 0 or
-  1, solo, two memory operations, two multiply/divide, two control transfers, RAW, WAW,
-  slot-1 source busy; an unexplained split must stay empty);
+  1, solo, two memory operations, two multiply/divide, two control transfers, memory behind a
+  control transfer, RAW, WAW, slot-1 source busy; an unexplained split must stay empty);
   classes of the pairs issued together and of the pairs split.
 * ``ib_cov_fwd``: forwarding source (register file, MEM or WB of pipe 0 or 1) x pipe x operand
   x first cycle or held; source x consumer class.

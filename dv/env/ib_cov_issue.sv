@@ -4,8 +4,8 @@
 // decision is a cycle in which slot 0 issues. The outcome is paired (both issue), single
 // (slot 1 empty) or split, with the first split reason in the order of doc/backend.rst,
 // "Issue": slot 0 serializing, slot 0 issuing alone (solo), slot 1 serializing, two memory
-// operations, two multiply/divide, two control transfers, RAW, WAW, a slot-1 source busy in
-// the scoreboard. The reasons are
+// operations, two multiply/divide, two control transfers, a memory operation behind a slot-0
+// control transfer, RAW, WAW, a slot-1 source busy in the scoreboard. The reasons are
 // recomputed from the probed decode flags and register fields; the instruction classes come
 // from the raw bits (ib_cov_retire::classify). A split no rule explains, and a pair the rules
 // forbid by class, fail ib_test_random. Covergroups:
@@ -23,6 +23,7 @@ class ib_cov_issue;
     SplitMem,
     SplitMulDiv,
     SplitCfi,
+    SplitCfiMem,    // memory operation behind a slot-0 control transfer
     SplitRaw,
     SplitWaw,
     SplitBusy1,
@@ -48,6 +49,7 @@ class ib_cov_issue;
       bins split_mem = {SplitMem};
       bins split_muldiv = {SplitMulDiv};
       bins split_cfi = {SplitCfi};
+      bins split_cfi_mem = {SplitCfiMem};
       bins split_raw = {SplitRaw};
       bins split_waw = {SplitWaw};
       bins split_busy1 = {SplitBusy1};
@@ -122,6 +124,7 @@ class ib_cov_issue;
       bins mem = {SplitMem};
       bins muldiv = {SplitMulDiv};
       bins cfi = {SplitCfi};
+      bins cfi_mem = {SplitCfiMem};
       bins raw = {SplitRaw};
       bins waw = {SplitWaw};
       bins busy1 = {SplitBusy1};
@@ -140,7 +143,8 @@ class ib_cov_issue;
   endfunction
 
   // A pair the pairing rules forbid, judged from the instruction classes alone: two memory
-  // operations, two multiply/divide, two control transfers, a serializing instruction.
+  // operations, two multiply/divide, two control transfers, a memory operation behind a
+  // control transfer, a serializing instruction.
   static function bit forbidden_pair(ib_cov_retire::cls_e c0, ib_cov_retire::cls_e c1);
     bit mem0 = c0 inside {ib_cov_retire::ClsLoad, ib_cov_retire::ClsStore, ib_cov_retire::ClsAmo};
     bit mem1 = c1 inside {ib_cov_retire::ClsLoad, ib_cov_retire::ClsStore, ib_cov_retire::ClsAmo};
@@ -150,7 +154,7 @@ class ib_cov_issue;
     bit cfi1 = c1 inside {ib_cov_retire::ClsBranch, ib_cov_retire::ClsJump};
     bit ser0 = c0 inside {ib_cov_retire::ClsCsr, ib_cov_retire::ClsSystem, ib_cov_retire::ClsOther};
     bit ser1 = c1 inside {ib_cov_retire::ClsCsr, ib_cov_retire::ClsSystem, ib_cov_retire::ClsOther};
-    return (mem0 && mem1) || (md0 && md1) || (cfi0 && cfi1) || ser0 || ser1;
+    return (mem0 && mem1) || (md0 && md1) || (cfi0 && cfi1) || (cfi0 && mem1) || ser0 || ser1;
   endfunction
 
   // First split reason of a decision whose slot 1 is valid and did not issue.
@@ -163,6 +167,7 @@ class ib_cov_issue;
     if (mem[0] && mem[1]) return SplitMem;
     if (muldiv[0] && muldiv[1]) return SplitMulDiv;
     if (cfi[0] && cfi[1]) return SplitCfi;
+    if (cfi[0] && mem[1]) return SplitCfiMem;
     if (pair_raw) return SplitRaw;
     if (pair_waw) return SplitWaw;
     if (busy1) return SplitBusy1;

@@ -35,7 +35,6 @@ module ib_backend #(
   output ib_if_pkg::ib_bp_update_t      bp_update_o,
   // Load-store unit
   output logic                          lsu_req_valid_o,
-  output logic                          lsu_req_late_o,  // valid may drop late: no early read
   output ib_if_pkg::ib_lsu_req_t        lsu_req_o,
   input  logic                          lsu_rsp_valid_i,
   input  ib_if_pkg::ib_lsu_rsp_t        lsu_rsp_i,
@@ -262,7 +261,6 @@ module ib_backend #(
     .csr_rec_o        (ex_csr_rec),
     .mul_result_o     (mul_result),
     .lsu_req_valid_o  (lsu_req_valid_o),
-    .lsu_req_late_o   (lsu_req_late_o),
     .lsu_req_o        (lsu_req_o),
     .redirect_valid_o (ex_redirect_valid),
     .redirect_pc_o    (ex_redirect_pc),

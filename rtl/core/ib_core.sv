@@ -79,7 +79,6 @@ module ib_core #(
   ib_bp_update_t      bp_update;
   // Backend <-> load-store unit
   logic               lsu_req_valid;
-  logic               lsu_req_late;
   ib_lsu_req_t        lsu_req;
   logic               lsu_rsp_valid;
   ib_lsu_rsp_t        lsu_rsp;
@@ -144,7 +143,6 @@ module ib_core #(
     .bp_update_valid_o(bp_update_valid),
     .bp_update_o      (bp_update),
     .lsu_req_valid_o  (lsu_req_valid),
-    .lsu_req_late_o   (lsu_req_late),
     .lsu_req_o        (lsu_req),
     .lsu_rsp_valid_i  (lsu_rsp_valid),
     .lsu_rsp_i        (lsu_rsp),
@@ -175,7 +173,6 @@ module ib_core #(
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .lsu_req_valid_i  (lsu_req_valid),
-    .lsu_req_late_i   (lsu_req_late),
     .lsu_req_i        (lsu_req),
     .lsu_rsp_valid_o  (lsu_rsp_valid),
     .lsu_rsp_o        (lsu_rsp),

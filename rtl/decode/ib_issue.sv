@@ -5,9 +5,9 @@
 // instruction (CSR, fence, fence.i, ecall, ebreak, mret, wfi, anything that traps at decode)
 // also needs a drained pipeline. Slot 1 issues with it when the pair obeys the pairing rules of
 // doc/architecture.rst: one memory operation, one multiply or divide, one control transfer, no
-// serializing or solo instruction, no RAW or WAW dependence on slot 0, sources forwardable. A
-// memory operation may pair behind a slot-0 control transfer: execute then withdraws its
-// load-store request when the transfer mispredicts (doc/backend.rst, "Load-store request").
+// memory operation behind a slot-0 control transfer (its load-store request would wait for the
+// branch compare), no serializing or solo instruction, no RAW or WAW dependence on slot 0,
+// sources forwardable.
 // Otherwise slot 1 stays and becomes the older of the next pair: never the younger first.
 // Register read: four ports; a register written by writeback in this cycle is bypassed from the
 // write port. Beside the read, one adder per slot forms pc + imm (branch and jal target), one
@@ -98,7 +98,8 @@ module ib_issue #(
   assign pair_class_ok = !e0.serial && !e0.solo && !e1.serial &&
                          !(e0.is_mem && e1.is_mem) &&
                          !(e0.is_muldiv && e1.is_muldiv) &&
-                         !(e0.is_cfi && e1.is_cfi);
+                         !(e0.is_cfi && e1.is_cfi) &&
+                         !(e0.is_cfi && e1.is_mem);
 
   assign slot0_go = d_valid_i[0] && ex_accept_i && !sb_busy[0] && !irq_stop_i &&
                     !serial_busy_i && (!e0.serial || drained_i);

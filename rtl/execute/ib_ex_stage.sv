@@ -11,10 +11,7 @@
 // mispredict redirects the frontend, cancels issue and decode and, in slot 0, the younger
 // slot. Redirect and predictor update are sent once per instruction.
 // Load-store request: lsu_req_valid_o when the memory operation moves to memory (memory free);
-// the address's top nibble (the unit's region decode) comes from a 12-bit carry, early. A
-// memory operation in slot 1 behind a slot-0 control transfer is withdrawn when that transfer
-// mispredicts; lsu_req_late_o (from registers) tells the load-store unit so, and it then
-// starts no TCM read from execute for it (the read goes out from memory, a cycle later).
+// the address's top nibble (the unit's region decode) comes from a 12-bit carry, early.
 // CSR: read in execute (the instruction issued into a drained pipeline), written at
 // retirement; the new value is formed here. Latency: one cycle, more while held.
 module ib_ex_stage #(
@@ -61,7 +58,6 @@ module ib_ex_stage #(
   output logic [31:0]                         mul_result_o,    // multiply result in memory
   // Load-store unit request
   output logic                                lsu_req_valid_o,
-  output logic                                lsu_req_late_o,   // valid may drop late (branch)
   output ib_if_pkg::ib_lsu_req_t              lsu_req_o,
   // Mispredict redirect (writeback has priority) and predictor training
   output logic                                redirect_valid_o,
@@ -356,9 +352,8 @@ module ib_ex_stage #(
   logic [31:AguTopLsb]       agu_top_carry_in;
   logic [31:0]               agu_addr;
 
-  // A memory operation in slot 1 behind a slot-0 control transfer is withdrawn by that
-  // transfer's mispredict. The withdrawal reaches only registers of the load-store unit: it
-  // is told from registers (lsu_req_late_o) to start no TCM read from execute for it.
+  // Issue never pairs a memory operation behind a slot-0 control transfer, so a mispredict
+  // never cancels the memory slot, and the request does not wait for the branch compare.
   assign mem_uop = ex_q[mem_sel].dec.uop;
   assign mem_live = ex_valid_q[mem_sel] && ex_q[mem_sel].dec.is_mem;
   assign agu_base = rs1[mem_sel];
@@ -375,12 +370,7 @@ module ib_ex_stage #(
   assign agu_top_carry_in = agu_imm_neg ? agu_top_base : (agu_top_base + 4'd1);
   assign agu_addr = {(agu_top_carry ? agu_top_carry_in : agu_top_nocarry),
                      agu_sum[AguTopLsb-1:0]};
-  logic mem_behind_cfi;
-
-  assign mem_behind_cfi = mem_sel && ex_valid_q[0] && ex_q[0].dec.is_cfi;
-  assign lsu_req_valid_o = mem_live && ex_advance_o && !wb_flush_i &&
-                           !(mem_behind_cfi && kill_slot1);
-  assign lsu_req_late_o = mem_behind_cfi;
+  assign lsu_req_valid_o = mem_live && ex_advance_o && !wb_flush_i;
 
   always_comb begin
     lsu_req_o.op = mem_uop.lsu_op;
@@ -529,11 +519,10 @@ module ib_ex_stage #(
   a_agu_sum :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_live |-> (agu_addr == agu_sum))
   else $error("ib_ex_stage: address top nibble differs from the sum");
-  // A request goes out only for a memory operation that moves to memory: one behind a
-  // mispredicting slot-0 control transfer is withdrawn with its slot.
-  a_req_slot_moves :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_req_valid_o |-> mem_valid_o[mem_sel])
-  else $error("ib_ex_stage: load-store request of a cancelled memory operation");
+  a_no_mem_behind_cfi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ex_valid_q[0] && ex_valid_q[1] |-> !(ex_q[0].dec.is_cfi && ex_q[1].dec.is_mem))
+  else $error("ib_ex_stage: memory operation paired behind a control transfer");
   a_lsu_req_mem_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_req_valid_o |-> mem_free_i)
   else $error("ib_ex_stage: load-store request while memory is occupied");

@@ -3,9 +3,7 @@
 //
 // Execute: lsu_req_valid_i with the operation as it moves to memory. A load whose address has
 // the ITCM or DTCM top nibble requests that TCM in this cycle, so a grant returns the word in
-// the memory stage; else the memory stage requests it until granted. With lsu_req_late_i
-// (valid may still drop late in the cycle: a slot-1 load behind a branch) it never requests
-// from execute. Memory: lsu_rsp_valid_o
+// the memory stage; else the memory stage requests it until granted. Memory: lsu_rsp_valid_o
 // when the operation is done (the backend takes it in that cycle). Loads take TCM data, or the
 // youngest buffered store that covers them; a partial overlap waits for that store to drain.
 // Stores enter the store buffer (they wait while it is full), are committed by lsu_commit_i
@@ -38,7 +36,6 @@ module ib_lsu #(
   input  logic        rst_ni,              // asynchronous reset, active low
   // ---------------------------------------------------------------- backend: execute
   input  logic        lsu_req_valid_i,     // memory-slot operation moves to memory
-  input  logic        lsu_req_late_i,      // valid may drop late (branch): no read from execute
   input  lsu_req_t    lsu_req_i,
   // ---------------------------------------------------------------- backend: memory
   output logic        lsu_rsp_valid_o,     // operation in memory done, taken this cycle
@@ -335,7 +332,7 @@ module ib_lsu #(
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .flush_i         (lsu_flush_i),
-    .ex_valid_i      (lsu_req_valid_i && ex_load_like && !ex_misaligned && !lsu_req_late_i),
+    .ex_valid_i      (lsu_req_valid_i && ex_load_like && !ex_misaligned),
     .ex_nibble_i     ({ex_nibble_dtcm, ex_nibble_itcm}),
     .ex_word_i       (lsu_req_i.addr[31:2]),
     .ex_presented_o  (ex_presented),

@@ -88,7 +88,7 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 
 | figure | measured | target |
 |---|---|---|
-| `ftl_ipc` (FTL kernel from ITCM) | 1.330 | >= 1.25 |
+| `ftl_ipc` (FTL kernel from ITCM) | 1.329 | >= 1.25 |
 | `alu_pair_ipc` (independent ALU stream) | 1.992 | >= 1.9 |
 | `branch_taken_predicted_bubbles` | 0 | <= 1 |
 | `branch_mispredict_cycles` | 4 | <= 4 |
