@@ -92,10 +92,11 @@ Checks not run
   CI; line and branch coverage of the RTL is not measured.
 * The netlist test (``make netlist-test``) and the hold checks after a clock tree: not run in
   CI; ``doc/implementation.rst`` says what was run.
-* ``make synth`` has not been run on the design as it is (with the PMP checkers and the Smrnmi
-  state): the README's synthesis figures predate them, and the timing of the PMP paths
-  (``doc/pmp.rst``) is argued from their logic depth, not measured. The one synthesis run
-  since included the withdrawn pairing change of ``doc/backend.rst`` and failed on that
-  change's paths (-179 ps): every failing endpoint's path starts in the backend, and the 200
-  paths the report prints all start in its execute stage; none starts in the PMP checkers,
-  whose timing that run therefore bounds only in part.
+* ``make synth`` (ftl, floorplan stage) on the design with the PMP checkers and the Smrnmi
+  state misses 425 MHz at the slow corner: worst setup slack -55 ps, total -4218 ps, 140
+  failing endpoints, all from the backend's execute stage (operand forwarding select and
+  address adder) to DTCM macro inputs, the load request path of ``ib_lsu``; before these
+  units the README records +213 ps. The cause is not analysed yet (the new fan-out of the
+  request address into ``ib_pmp_data`` is a candidate). The README's synthesis figures
+  predate the PMP. A run that also held the withdrawn pairing change of ``doc/backend.rst``
+  failed with -179 ps on that change's paths.
