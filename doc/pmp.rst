@@ -134,5 +134,7 @@ commit log (Spike's PMP with 16 regions and granularity 4 bytes; the programs us
 only). The reference model has no PMP yet, so both programs fail its retirement check and are
 listed in ``dv/known_failing.txt``. Not run: random PMP programs; a PMP check of I-cache
 responses (the I-cache is not built: every fetch outside ITCM faults before the check
-matters); ``make synth``, so the timing of the checkers above is argued from their logic
-depth, not measured.
+matters). ``make synth`` (ftl) was run once with the checkers in place: it misses the slow
+corner by 55 ps on the execute-to-DTCM load request path (``doc/known-issues.rst``); no
+failing path starts or ends in a PMP checker, but the fix of that miss is not done, so the
+checkers' own margin is not known.
