@@ -16,6 +16,7 @@ Ibadan-CPU
    tcm
    dcache
    fault
+   pmp
    registers
    irq
    model

@@ -26,23 +26,6 @@ Features not yet built
 * D-cache, uncached and device paths: not built. A data access outside the TCMs and the
   peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
   DTCM only.
-* PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
-  writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
-  ``ib_core``, so its handling of a denied operation has not been exercised by any test.
-* U-mode accesses to the system-register window are not refused: the load-store unit's
-  ``lsu_user_i`` (effective data privilege) is tied to 0 until the PMP unit drives it, so the
-  interrupt controller and the timer see every access as an M-mode access.
-* Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
-  halt request to end its wait yet.
-* Fault collector, connections not yet made (``doc/fault.rst``, "Integration in this
-  state"): its registers are not reachable by software until the system-register bus
-  (``ib_sysreg_bus``) exists, so every register keeps its reset value (AXI timeouts 1024
-  cycles, peripheral timeout 256 cycles, both watchdogs off, no injection); the I-cache,
-  D-cache and load-store unit events are tied to zero; no TCM or cache takes the injection
-  outputs; ``scrub_interval`` is not connected; the debug-halt input of the retire watchdog is
-  tied to 0. No top-level test of the fault collector exists yet, and ``make bench`` does not
-  measure ``axi_timeout_nmi_cycles`` (the AXI masters are idle in this tree).
-  writes.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
   no machine external, timer or software interrupt. The NMI input reaches the core.
 * Debug, ``dbg_stoptime``: the output exists on ``ib_core`` but the machine timer that it
@@ -101,13 +84,16 @@ Weaknesses found by tests, probes or reading
   drops events; they are counted in ``CNT_OVF.QUEUE_DROP`` but not logged or classed.
 * The windowed watchdog's crossings assume that ``rst_ni`` and ``wdt_rst_ni`` are asserted
   together; a reset of one domain alone can lose or repeat a configuration or a fault.
+* PMP: a load denied in the memory stage whose TCM read already started from execute still
+  reads the TCM (no side effect other than a possible corrected-error event for the scrubber
+  log); random PMP programs do not exist yet; the fetch check of I-cache responses runs only
+  against the error responder that stands in for the I-cache.
+* The retire record's CSR write is the value the instruction formed, before the WARL fields of
+  the CSR apply; a checker that compares it with a model must legalize it the same way.
 
 * A load fully covered by a buffered byte or halfword store into a word with a double-bit error
   takes the buffered bytes without a fault in the RTL, while the reference model faults; the
   tests avoid that sequence (``doc/model.rst``).
-* An NMI that becomes pending in the cycle after an exception is taken is taken at the
-  handler's first instruction: the exception's ``mepc`` and ``mcause`` are overwritten, as the
-  specification's NMI has no state of its own (``doc/backend.rst``).
 * The model learns of a DMA write when its write response arrives; a DMA write racing an SC
   with no gap between them is not checked (``lrsc_dma`` leaves a gap).
 * The issue, forwarding and hazard covergroups are sampled by the random tests only, and 13
@@ -254,3 +240,11 @@ Checks not run
   CI; line and branch coverage of the RTL is not measured.
 * The netlist test (``make netlist-test``) and the hold checks after a clock tree: not run in
   CI; ``doc/implementation.rst`` says what was run.
+* ``make synth`` (ftl, floorplan stage) on the design with the PMP checkers and the Smrnmi
+  state misses 425 MHz at the slow corner: worst setup slack -55 ps, total -4218 ps, 140
+  failing endpoints, all from the backend's execute stage (operand forwarding select and
+  address adder) to DTCM macro inputs, the load request path of ``ib_lsu``; before these
+  units the README records +213 ps. The cause is not analysed yet (the new fan-out of the
+  request address into ``ib_pmp_data`` is a candidate). The README's synthesis figures
+  predate the PMP. A run that also held the withdrawn pairing change of ``doc/backend.rst``
+  failed with -179 ps on that change's paths.

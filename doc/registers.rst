@@ -31,11 +31,13 @@ Address   Name                  Access Reset      Fields
                                                   vectored: interrupts to BASE + 4 * cause), BASE
                                                   [31:2]
 0x306     ``mcounteren``        RW     0          CY [0], TM [1], IR [2]: U-mode access to
-                                                  ``cycle[h]``, ``time[h]``, ``instret[h]``;
-                                                  other bits 0
-0x30A     ``menvcfg``           RW     0          reads 0, writes ignored (no field applies: no
-                                                  S-mode, no cache-block or pointer-masking
-                                                  extension)
+                                                  ``cycle[h]``, ``time[h]``, ``instret[h]``; other
+                                                  bits 0
+0x30A     ``menvcfg``           RW     0          CBIE [5:4] and CBCFE [6] (Zicbom, stored as
+                                                  written: outputs ``menvcfg_cbie_o`` and
+                                                  ``menvcfg_cbcfe_o`` of ``ib_csr`` towards the
+                                                  load-store unit, which does not decode the
+                                                  cache-block operations yet); every other bit 0
 0x310     ``mstatush``          RW     0          reads 0, writes ignored (little-endian only)
 0x31A     ``menvcfgh``          RW     0          reads 0, writes ignored
 0x320     ``mcountinhibit``     RW     0          CY [0], IR [2]: stop ``mcycle``, ``minstret``
@@ -45,18 +47,25 @@ Address   Name                  Access Reset      Fields
 0x342     ``mcause``            RW     0          32 bits as written; traps write bit 31
                                                   (interrupt) and the cause
 0x343     ``mtval``             RW     0          32 bits as written; traps write the value
-0x344     ``mip``               RW     0          MSIP [3], MTIP [7]: the machine timer block's
-                                                  ``msip`` and ``mtime >= mtimecmp``, registered
-                                                  (one cycle late); MEIP [11]: the interrupt
-                                                  controller's offer (``doc/irq.rst``); writes
-                                                  ignored
-0x3A0-3AF ``pmpcfg0-15``        RW     0          read 0, writes ignored: the PMP unit is not built
-                                                  yet (``doc/known-issues.rst``); it will implement
-                                                  ``pmpcfg0-3`` (ftl) or ``pmpcfg0`` (channel), the
-                                                  rest stay zero
-0x3B0-3EF ``pmpaddr0-63``       RW     0          read 0, writes ignored, as ``pmpcfg``; PMP will
-                                                  implement ``pmpaddr0`` up to the configured
-                                                  ``PmpRegions``
+0x344     ``mip``               RW     0          MSIP [3], MTIP [7], MEIP [11]: the
+                                                  ``irq_m_soft_i``, ``irq_m_timer_i``,
+                                                  ``irq_m_ext_i`` inputs, registered (one cycle
+                                                  late); writes ignored
+0x3A0-3AF ``pmpcfg0-15``        RW     0          one byte per region (``doc/pmp.rst``):
+                                                  ``pmpcfg0-3`` in ftl, ``pmpcfg0`` in channel; the
+                                                  bytes of absent regions read 0, writes ignored
+0x3B0-3EF ``pmpaddr0-63``       RW     0          address bits [33:2] of ``pmpaddr0`` up to
+                                                  ``PmpRegions`` - 1; the others read 0
+0x740     ``mnscratch``         RW     0          32-bit scratch of the NMI handler
+0x741     ``mnepc``             RW     0          [31:1]; bit 0 reads 0; NMI entry writes the
+                                                  interrupted PC
+0x742     ``mncause``           RW     0          32 bits as written; NMI entry writes 0x8000_0000
+0x744     ``mnstatus``          RW     0          NMIE [3] (writes can set it, not clear it; NMI
+                                                  entry clears it, ``mnret`` sets it), MNPV [7]
+                                                  reads 0 (no hypervisor), MNPP [12:11] (WARL: 11 =
+                                                  M, any other value reads 00 = U); other bits 0
+0x747     ``mseccfg``           RW     0          reads 0, writes ignored (no enhanced PMP)
+0x757     ``mseccfgh``          RW     0          reads 0, writes ignored
 0xB00     ``mcycle``            RW     0          cycle counter, low word
 0xB02     ``minstret``          RW     0          retired instructions (both slots), low word
 0xB03-B1F ``mhpmcounter3-31``   RW     0          read 0, writes ignored
@@ -64,23 +73,47 @@ Address   Name                  Access Reset      Fields
 0xB82     ``minstreth``         RW     0          retired instructions, high word
 0xB83-B9F ``mhpmcounter3h-31h`` RW     0          read 0, writes ignored
 0xC00     ``cycle``             RO, U  0          ``mcycle``; in U-mode needs ``mcounteren.CY``
+0xC01     ``time``              RO, U  0          ``mtime_i`` [31:0] (tied 0 until the machine timer
+                                                  is built); in U-mode needs ``mcounteren.TM``
 0xC02     ``instret``           RO, U  0          ``minstret``; in U-mode needs ``mcounteren.IR``
 0xC01     ``time``              RO, U  0          ``mtime[31:0]`` of the machine timer
                                                   (``doc/irq.rst``); in U-mode needs
                                                   ``mcounteren.TM``
 0xC80     ``cycleh``            RO, U  0          ``mcycleh``; in U-mode needs ``mcounteren.CY``
-0xC81     ``timeh``             RO, U  0          ``mtime[63:32]``; in U-mode needs
+0xC81     ``timeh``             RO, U  0          ``mtime_i`` [63:32]; in U-mode needs
                                                   ``mcounteren.TM``
 0xC82     ``instreth``          RO, U  0          ``minstreth``; in U-mode needs ``mcounteren.IR``
 ========= ===================== ====== ========== =================================================
 
-Not implemented (illegal-instruction exception in both modes): ``hpmcounter3-31``/``hpmcounter3h-31h``
-(0xC03-0xC1F, 0xC83-0xC9F: the ISA has Zicntr but not Zihpm; the machine-mode
-``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), ``mseccfg`` (0x747), ``tcontrol``
-and the other addresses of 0x7A0-0x7AF beside the trigger CSRs, and the debug CSRs ``dcsr``,
-``dpc``, ``dscratch0/1`` (0x7B0-0x7B3) outside debug mode. The trigger CSRs ``tselect``,
-``tdata1``, ``tdata2``, ``tdata3`` and ``tinfo`` (0x7A0-0x7A4, M-mode) and the debug CSRs
-(reached by abstract commands in debug mode) are specified in ``doc/debug.rst``.
+Not implemented (illegal-instruction exception in both modes): ``hpmcounter3-31``/
+``hpmcounter3h-31h`` (0xC03-0xC1F, 0xC83-0xC9F: the ISA has Zicntr but not Zihpm; the
+machine-mode ``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), the debug and trigger
+CSRs (0x7A0-0x7BF).
+
+User-mode access
+~~~~~~~~~~~~~~~~
+
+The privileged specification's rule, checked in execute by ``ib_csr``: a CSR is accessible
+when the current privilege is at least the level in address bits [9:8] (00 user, 11 machine
+here); a write needs bits [11:10] != 11. In U-mode that leaves, of the implemented CSRs, only
+the user counters, each also gated by its ``mcounteren`` bit:
+
+============================= ========== ===========================================
+CSR                           U-mode     Condition
+============================= ========== ===========================================
+``cycle``, ``cycleh``         read       ``mcounteren.CY``
+``time``, ``timeh``           read       ``mcounteren.TM``
+``instret``, ``instreth``     read       ``mcounteren.IR``
+every user counter            no write   read-only address (bits [11:10] = 11)
+every machine CSR (0x3xx,     none       level 11 in bits [9:8]; this includes the
+0x7xx, 0xBxx, 0xFxx)                     Smrnmi CSRs 0x740-0x744 (``mnret`` is
+                                         illegal in U-mode as well)
+============================= ========== ===========================================
+
+An access that is not allowed is an illegal instruction (cause 2, ``mtval`` = the
+instruction), including ``csrr zero, ...`` forms. ``mret`` in U-mode is illegal; ``wfi`` in
+U-mode is illegal while ``mstatus.TW`` is set and otherwise waits as in M-mode (no S-mode:
+the specification allows it to wait).
 
 Behaviour
 ~~~~~~~~~
@@ -95,19 +128,21 @@ Behaviour
   0x8000_000B) sets ``MIE`` = 1 instead and pushes the previous ``mepc``, ``mcause``,
   ``MPIE`` and ``MPP`` onto the controller's nesting stack (``doc/irq.rst``).
 * ``mret``: privilege = ``MPP``, ``MIE`` = ``MPIE``, ``MPIE`` = 1, ``MPP`` = U, ``MPRV`` = 0 when
-  the new privilege is U. With the controller's stack not empty and ``mcause`` = 0x8000_000B,
-  ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` are restored from the stack instead. ``MPRV`` is stored; it has no effect on data accesses until the PMP
-  unit is built.
+  the new privilege is U. While ``MPRV`` is set, loads and stores are checked by the PMP at the
+  privilege in ``MPP`` (``doc/pmp.rst``); fetches are not affected.
 * ``mstatus.TW`` = 1 makes ``wfi`` in U-mode an illegal instruction; with TW = 0 ``wfi`` is
   allowed in both modes.
-* Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external (the
-  interrupt controller), priority 11, 3, 7; 3 and 7 only while no controller handler is in
-  service; the NMI (``nmi_i`` rising edge) has ``mcause`` 0x8000_0000, priority over the
-  three, is masked by neither ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in
-  both modes, in vectored mode too; ``mepc`` = the next instruction, ``mtval`` = 0
-  (``doc/backend.rst``, "Interrupts" and "NMI").
-* ``wfi`` waits until ``mip & mie`` is non-zero or an NMI is pending, whatever
-  ``mstatus.MIE``; then it retires, and an enabled interrupt is taken after it.
+* Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external, priority
+  11, 3, 7; interrupts also need ``mnstatus.NMIE``. The NMI (``nmi_i`` rising edge, Smrnmi)
+  waits while ``mnstatus.NMIE`` is 0 (its reset value), has priority over the three, is masked
+  by neither ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in both modes, in
+  vectored mode too; it writes ``mnepc`` (the next instruction), ``mncause`` (0x8000_0000)
+  and ``mnstatus`` (``MNPP`` = the privilege, ``NMIE`` = 0) and leaves ``mepc``, ``mcause``,
+  ``mtval`` and ``mstatus`` alone (``doc/backend.rst``, "Interrupts" and "NMI").
+* ``mnret``: privilege = ``MNPP``, ``NMIE`` = 1, ``MPRV`` = 0 when the new privilege is U;
+  the PC becomes ``mnepc``.
+* ``wfi`` waits until ``mip & mie`` is non-zero or an NMI is pending with ``mnstatus.NMIE``
+  set, whatever ``mstatus.MIE``; then it retires, and an enabled interrupt is taken after it.
 * Exception causes: 0 instruction address misaligned, 1 instruction access fault, 2 illegal
   instruction, 3 breakpoint (``mtval`` = pc), 4/6 load/store address misaligned, 5/7
   load/store access fault (``mtval`` = the address), 8 ``ecall`` from U-mode, 11 ``ecall``

@@ -32,8 +32,8 @@ TB_VFLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign uniq
   --timescale 1ps/1ps --no-sched-zero-delay -O2 -j 2 --top-module ib_tb_top -Idv/env -Idv/tb \
   $(wildcard lint/verilator.vlt) dv/tb/ib_tb.vlt $(if $(filter 1,$(COVERAGE)),--coverage-user)
 # IB_RETIRE_PRIV_CSR: ib_retire_t carries priv, csr_we, csr_addr and csr_wdata, which the
-# checker then compares (dv/env/ib_checker.sv); set TB_RETIRE_PRIV_CSR=1 once it does.
-TB_RETIRE_PRIV_CSR ?= 0
+# checker compares (dv/env/ib_checker.sv).
+TB_RETIRE_PRIV_CSR ?= 1
 TB_DEFINE_ftl := $(if $(filter 1,$(TB_RETIRE_PRIV_CSR)),+define+IB_RETIRE_PRIV_CSR)
 TB_DEFINE_channel := +define+IB_CFG_CHANNEL $(TB_DEFINE_ftl)
 tb_bin = $(BUILD)/tb/$(1)/obj/Vib_tb_top
@@ -50,7 +50,7 @@ $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
 TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls store_buffer \
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
   dcache_port \
-  alu_pair_ipc branch_taken_loop branch_mispredict timer_irq \
+  alu_pair_ipc branch_taken_loop branch_mispredict timer_irq pmp_machine pmp_user \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
@@ -61,7 +61,7 @@ RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
-  nmi_wfi nmi_fault_store irq_latency \
+  nmi_wfi nmi_fault_store irq_latency nmi_nest \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
@@ -95,6 +95,7 @@ TB_TEST_nmi_fault_store := nmi
 # controller's entry and preemption latency.
 TB_TEST_irq_latency := irq
 TB_ARGS_irq_latency := +irq_latency
+TB_TEST_nmi_nest := nmi
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc

@@ -2,7 +2,8 @@
 //
 // Each record goes to the reference model in program order (ib_model_retire, or
 // ib_model_interrupt for an interrupt record); the first mismatch fails the test and every
-// later record is ignored. Retired instructions are written to the trace (+trace) in Spike's
+// later record is ignored (with +trace_after_mismatch, later retirements still go to the trace
+// and the tohost store still ends the run, so that Spike can check the rest). Retired instructions are written to the trace (+trace) in Spike's
 // commit-log format. Stores with an effect on the test bench are decoded here: the tohost store
 // ends the test with its value; stores to the measurement registers open and close the window
 // whose retirements (PC, length, cycle) the bench measurements read; a store to the NMI arm
@@ -159,7 +160,17 @@ class ib_checker;
 
   function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle, int unsigned slot);
     int rc;
-    if (done || failed) return;
+    if (done) return;
+    if (failed) begin
+      if (cfg.trace_after_mismatch && !r.irq && !r.trap) begin
+        write_trace(r);
+        if (r.mem_valid && r.mem_we) store_effect(r, cycle);
+        if (done) begin
+          $display("checker: after the mismatch the program ended with tohost 0x%08x", exit_value);
+        end
+      end
+      return;
+    end
     records++;
     if (r.irq) begin
       irqs++;
@@ -194,6 +205,7 @@ class ib_checker;
       r.tval
     );
     if (rc != 0) begin
+      if (cfg.trace_after_mismatch && !r.trap) write_trace(r);
       fail($sformatf(
            "reference model mismatch at pc 0x%08x (instruction 0x%08x) at cycle %0d",
            r.pc,

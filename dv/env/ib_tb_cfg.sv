@@ -13,6 +13,8 @@
 // +model_<key>=<hex> a setting of the reference model (ModelKeys): which regions of the memory
 //                    map are built and which extensions the RTL has; the defaults describe the
 //                    RTL of this tree
+// +trace_after_mismatch  after a reference-model mismatch (which still fails the test), keep
+//                    writing the trace until the program ends, for the Spike comparison
 class ib_tb_cfg;
   // DUT configuration
   string       cfg_name;
@@ -39,14 +41,15 @@ class ib_tb_cfg;
   bit          verbose;
   // Reference-model settings (ib_model_configure), one value per key of ModelKeys
   int unsigned model_setting[string];
+  bit          trace_after_mismatch;
 
   localparam bit [31:0] ItcmBase = 32'h1000_0000;
   localparam bit [31:0] DtcmBase = 32'h2000_0000;
   localparam int unsigned DmaBufferBytes = 1024;
   // Reference-model settings and their defaults, which describe the RTL of this tree: the
   // system-register bus with its four blocks, the Device, Memory and Uncached regions behind
-  // the D-cache, and Zicbom are built; the PMP, Smrnmi, time and mseccfg are not
-  // (doc/known-issues.rst).
+  // the D-cache, Zicbom, the PMP (4-byte granularity), Smrnmi with the NMI at the mtvec base,
+  // time and mseccfg are built.
   localparam int unsigned ModelKeyCount = 12;
   localparam string ModelKeys[ModelKeyCount] = '{
     "sysreg",
@@ -68,13 +71,13 @@ class ib_tb_cfg;
     1,
     1,
     1,
+    16,
     0,
-    0,
-    0,
+    1,
     32'hffff_ffff,
     32'hffff_ffff,
-    0,
-    0
+    1,
+    1
   };
 
   function new(string cfg_name, int unsigned itcm_bytes, int unsigned dtcm_bytes,
@@ -101,6 +104,9 @@ class ib_tb_cfg;
     periph_wait_max = 0;
     verbose = 1'b0;
     foreach (ModelKeys[i]) model_setting[ModelKeys[i]] = ModelDefaults[i];
+    // The PMP regions of the configuration (ib_pkg: ftl 16, channel 4).
+    if (cfg_name == "channel") model_setting["pmp_regions"] = 4;
+    trace_after_mismatch = 1'b0;
   endfunction
 
   function void read_plusargs();
@@ -123,6 +129,7 @@ class ib_tb_cfg;
         model_setting[ModelKeys[i]] = int'(number);
       end
     end
+    if ($test$plusargs("trace_after_mismatch")) trace_after_mismatch = 1'b1;
     if ($value$plusargs("name=%s", text)) run_name = text;
     else run_name = test_name;
   endfunction

@@ -13,7 +13,9 @@
 // interrupt), irq_m_timer_i and irq_m_soft_i through mip, mie and mstatus.MIE; a controller
 // entry goes to the offered handler and pulses irq_ack_o with the interrupted context, an mret
 // that pops the controller's stack pulses irq_mret_o (doc/irq.rst); nmi_i (rising edge) to the
-// mtvec base with mcause 0x8000_0000. core_sleep_o while wfi waits in WB.
+// mtvec base with mnepc and mncause 0x8000_0000 (Smrnmi), while mnstatus.NMIE is set.
+// core_sleep_o while wfi waits in WB. PMP and privilege state (pmp_regions_o, priv_o,
+// data_machine_o) for the checkers in ib_core.
 // Retire port: one record per retired or trapped instruction and per interrupt, slot 0 first.
 // Debug mode (ib_csr_debug, doc/debug.rst): halt, resume and single step from the debug
 // module's levels and pulses; abstract register access (ib_dbg_reg_access) uses register-file
@@ -60,6 +62,13 @@ module ib_backend #(
   input  logic                          irq_m_timer_i,
   input  logic                          irq_m_soft_i,
   input  logic                          nmi_i,
+  // PMP and privilege state towards the fetch and memory-stage checkers
+  output ib_if_pkg::ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions_o,
+  output ib_riscv_pkg::priv_e           priv_o,          // fetch privilege
+  output logic                          data_machine_o,  // data privilege M (MPRV applied)
+  // menvcfg towards the load-store unit's cache-block operations
+  output logic [1:0]                    menvcfg_cbie_o,
+  output logic                          menvcfg_cbcfe_o,
   // Status
   output logic                          core_sleep_o,
   // Debug run control and abstract register access (core domain)
@@ -150,12 +159,14 @@ module ib_backend #(
   logic [31:0]         trap_epc;
   logic [31:0]         trap_tval;
   logic                mret;
+  logic                mnret;
   logic                nmi_taken;
   logic [1:0]          retire_count;
   priv_e               priv;
   logic                tw;
   logic [31:0]         mtvec;
   logic [31:0]         mepc;
+  logic [31:0]         mnepc;
   logic                irq_enabled;
   logic [4:0]          irq_cause;
   logic                irq_wake;
@@ -403,6 +414,7 @@ module ib_backend #(
     .dbg_enter_o     (dbg_enter),
     .dbg_cause_o     (dbg_cause),
     .dbg_epc_o       (dbg_epc),
+    .mnepc_i         (mnepc),
     .wb_valid_o      (wb_valid),
     .wb_hold_o       (wb_hold),
     .wb_flush_o      (wb_flush),
@@ -421,6 +433,7 @@ module ib_backend #(
     .trap_epc_o      (trap_epc),
     .trap_tval_o     (trap_tval),
     .mret_o          (mret),
+    .mnret_o         (mnret),
     .nmi_taken_o     (nmi_taken),
     .irq_ack_o       (irq_ack_o),
     .irq_mret_o      (irq_mret_o),
@@ -440,11 +453,11 @@ module ib_backend #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .hart_id_i     (hart_id_i),
+    .mtime_i       (mtime_i),
     .irq_m_ext_i   (irq_req_valid_i),
     .irq_m_timer_i (irq_m_timer_i),
     .irq_m_soft_i  (irq_m_soft_i),
     .nmi_i         (nmi_i),
-    .mtime_i       (mtime_i),
     .irq_nested_i  (irq_ctx_top_valid_i),
     .irq_ctx_top_i (irq_ctx_top_i),
     .irq_ctx_o     (irq_ack_ctx_o),
@@ -463,11 +476,17 @@ module ib_backend #(
     .trap_tval_i   (trap_tval),
     .mret_i        (mret),
     .nmi_taken_i   (nmi_taken),
+    .mnret_i       (mnret),
     .retire_count_i(retire_count),
     .priv_o        (priv),
     .tw_o          (tw),
     .mtvec_o       (mtvec),
     .mepc_o        (mepc),
+    .mnepc_o       (mnepc),
+    .data_machine_o(data_machine_o),
+    .pmp_regions_o (pmp_regions_o),
+    .menvcfg_cbie_o(menvcfg_cbie_o),
+    .menvcfg_cbcfe_o(menvcfg_cbcfe_o),
     .irq_enabled_o (irq_enabled),
     .irq_cause_o   (irq_cause),
     .irq_wake_o    (irq_wake),
@@ -578,6 +597,8 @@ module ib_backend #(
   assign csr_we = pipe_csr_we || dra_csr_we;
   assign csr_waddr = dra_active ? dra_csr_waddr : pipe_csr_waddr;
   assign csr_wdata = dra_active ? dra_csr_wdata : pipe_csr_wdata;
+
+  assign priv_o = priv;
 
   logic unused_wb_valid;
   assign unused_wb_valid = wb_valid;

@@ -11,6 +11,9 @@
 // Debug (doc/debug.rst): halt and resume from the debug module, abstract register access in
 // the backend, and memory access through ib_dbg_lsu_mux into the load-store unit while halted;
 // the frontend fetches nothing while halted.
+// PMP: ib_pmp_fetch checks both words of each fetch block beside the two fetch ports and
+// marks denied words in the responses; ib_pmp_data checks the memory-stage access and drives
+// the load-store unit's pmp_deny_i (doc/pmp.rst).
 module ib_core #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter bit DcachePresent = 1'b1,  // 0: stores to the D-cache regions fault (ib_lsu)
@@ -147,6 +150,15 @@ module ib_core #(
   logic               mux_commit;
   logic               mux_flush;
   logic               fetch_user;
+  // PMP and privilege state
+  ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions;
+  ib_riscv_pkg::priv_e priv;
+  logic               data_machine;
+  logic               pmp_data_deny;
+  fetch_rsp_t         itcm_fetch_rsp_pmp;
+  ic_rsp_t            icache_rsp_pmp;
+  logic [1:0]         menvcfg_cbie;
+  logic               menvcfg_cbcfe;
 
   ib_frontend #(
     .Cfg        (Cfg),
@@ -164,12 +176,12 @@ module ib_core #(
     .itcm_req_o        (itcm_fetch_req_o),
     .itcm_req_ready_i  (itcm_fetch_req_ready_i),
     .itcm_rsp_valid_i  (itcm_fetch_rsp_valid_i),
-    .itcm_rsp_i        (itcm_fetch_rsp_i),
+    .itcm_rsp_i        (itcm_fetch_rsp_pmp),
     .icache_req_valid_o(icache_req_valid_o),
     .icache_req_o      (icache_req_o),
     .icache_req_ready_i(icache_req_ready_i),
     .icache_rsp_valid_i(icache_rsp_valid_i),
-    .icache_rsp_i      (icache_rsp_i),
+    .icache_rsp_i      (icache_rsp_pmp),
     .icache_kill_o     (icache_kill_o),
     .fe_valid_o        (fe_valid),
     .fe_instr_o        (fe_instr),
@@ -213,6 +225,11 @@ module ib_core #(
     .irq_m_timer_i    (irq_m_timer_i),
     .irq_m_soft_i     (irq_m_soft_i),
     .nmi_i            (nmi_i),
+    .pmp_regions_o    (pmp_regions),
+    .priv_o           (priv),
+    .data_machine_o   (data_machine),
+    .menvcfg_cbie_o   (menvcfg_cbie),
+    .menvcfg_cbcfe_o  (menvcfg_cbcfe),
     .core_sleep_o     (core_sleep_o),
     .dbg_halt_req_i   (dbg_halt_req_i),
     .dbg_halt_on_reset_i(dbg_halt_on_reset_i),
@@ -228,13 +245,6 @@ module ib_core #(
     .retire_o         (retire_o)
   );
 
-  // Until the PMP is built: the effective privilege of data accesses is M and the PMP denies
-  // nothing.
-  logic lsu_user;
-  logic lsu_pmp_deny;
-
-  assign lsu_user = 1'b0;
-  assign lsu_pmp_deny = 1'b0;
 
   ib_dbg_lsu_mux u_dbg_lsu_mux (
     .clk_i          (clk_i),
@@ -281,8 +291,8 @@ module ib_core #(
     .lsu_rsp_valid_o  (mux_rsp_valid),
     .lsu_rsp_o        (mux_rsp),
     .lsu_nonspec_i    (mux_nonspec),
-    .lsu_user_i       (lsu_user),
-    .pmp_deny_i       (lsu_pmp_deny),
+    .lsu_user_i       (!data_machine),
+    .pmp_deny_i       (pmp_data_deny),
     .lsu_commit_i     (mux_commit),
     .lsu_flush_i      (mux_flush),
     .lsu_side_effect_o(lsu_side_effect),
@@ -313,5 +323,52 @@ module ib_core #(
     .sysreg_rsp_i     (sysreg_rsp_i),
     .lsu_err_event_o  (lsu_err_event_o)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // PMP checks of fetch and of the memory stage
+  // ---------------------------------------------------------------------------------------------
+  ib_pmp_fetch #(
+    .Cfg        (Cfg),
+    .fetch_req_t(fetch_req_t),
+    .fetch_rsp_t(fetch_rsp_t),
+    .ic_req_t   (ic_req_t),
+    .ic_rsp_t   (ic_rsp_t),
+    .Outstanding(ib_frontend_pkg::FetchQueueDepth)
+  ) u_pmp_fetch (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .regions_i         (pmp_regions),
+    .machine_i         (priv == ib_riscv_pkg::PRIV_M),
+    .itcm_req_valid_i  (itcm_fetch_req_valid_o),
+    .itcm_req_i        (itcm_fetch_req_o),
+    .itcm_req_ready_i  (itcm_fetch_req_ready_i),
+    .itcm_rsp_i        (itcm_fetch_rsp_i),
+    .itcm_rsp_o        (itcm_fetch_rsp_pmp),
+    .icache_req_valid_i(icache_req_valid_o),
+    .icache_req_i      (icache_req_o),
+    .icache_req_ready_i(icache_req_ready_i),
+    .icache_kill_i     (icache_kill_o),
+    .icache_rsp_valid_i(icache_rsp_valid_i),
+    .icache_rsp_i      (icache_rsp_i),
+    .icache_rsp_o      (icache_rsp_pmp)
+  );
+
+  ib_pmp_data #(
+    .Cfg(Cfg)
+  ) u_pmp_data (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .regions_i      (pmp_regions),
+    .machine_i      (data_machine),
+    .lsu_req_valid_i(lsu_req_valid),
+    .lsu_req_i      (lsu_req),
+    .lsu_flush_i    (lsu_flush),
+    .deny_o         (pmp_data_deny)
+  );
+
+  // menvcfg.CBIE and CBCFE are for the cache-block operations, which the load-store unit does
+  // not decode yet.
+  logic unused_menvcfg;
+  assign unused_menvcfg = ^{menvcfg_cbie, menvcfg_cbcfe};
 
 endmodule

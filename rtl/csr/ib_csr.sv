@@ -4,15 +4,20 @@
 // when the CSR does not exist, when it writes a read-only CSR (address bits [11:10] = 11),
 // when the current privilege is below the CSR's (address bits [9:8]), and in U-mode when
 // mcounteren does not enable the user counter. Read as zero, writes ignored:
-// mhpmcounter3..31[h], mhpmevent3..31, menvcfg[h] and the PMP CSRs (until PMP is built).
+// mhpmcounter3..31[h], mhpmevent3..31, menvcfgh, mseccfg[h]. PMP CSRs: ib_csr_pmp; Smrnmi
+// CSRs: ib_csr_nmi. Field list, reset values and U-mode access: doc/registers.rst.
 // Write port (writeback): performed when the CSR instruction retires; the write replaces the
 // counter increment of that cycle.
 // Trap entry and mret (writeback): mepc, mcause, mtval, mstatus.MPIE/MIE/MPP and the privilege.
-// Interrupts: mip.MTIP/MSIP are the registered timer and software inputs, mip.MEIP the
-// controller's registered offer used live (the entry acknowledges its own cycle's offer);
-// timer and software wait while the controller's stack is not empty. A controller entry sets
-// mstatus.MIE; a popping mret restores mepc, mcause, MPIE and MPP (doc/irq.rst). The NMI is
-// taken once per rising edge of nmi_i: the edge sets a pending bit that trap entry clears.
+// NMI entry and mnret: mnepc, mncause, mnstatus (ib_csr_nmi) and the privilege; mstatus keeps
+// its value except MPRV, which mnret clears when it returns below M. The NMI is taken once per
+// rising edge of nmi_i: the edge sets a pending bit that NMI entry clears; it is offered
+// (nmi_pending_o) only while mnstatus.NMIE is set.
+// Interrupts (only while mnstatus.NMIE is set): mip.MTIP/MSIP are the registered timer and
+// software inputs, mip.MEIP the controller's registered offer used live (the entry
+// acknowledges its own cycle's offer); timer and software wait while the controller's stack is
+// not empty. A controller entry sets mstatus.MIE; a popping mret restores mepc, mcause, MPIE
+// and MPP (doc/irq.rst).
 // Counters: mcycle counts every cycle, minstret the instructions retired in both slots; each
 // stops while its mcountinhibit bit is set. Field list and reset values: doc/registers.rst.
 // Debug mode (ib_csr_debug): entry sets the privilege to M, a resume restores dcsr.prv; both
@@ -26,6 +31,8 @@ module ib_csr #(
   input  logic                 rst_ni,
   // Identity
   input  logic [31:0]          hart_id_i,
+  // Machine timer (time and timeh)
+  input  logic [63:0]          mtime_i,
   // Interrupt requests (levels, core domain) and NMI
   input  logic                 irq_m_ext_i,
   input  logic                 irq_m_timer_i,
@@ -53,17 +60,24 @@ module ib_csr #(
   input  logic [31:0]          trap_epc_i,
   input  logic [31:0]          trap_tval_i,
   input  logic                 mret_i,
-  input  logic                 nmi_taken_i,
+  input  logic                 nmi_taken_i,     // NMI entry: trap_epc_i and trap_cause_i
+  input  logic                 mnret_i,
   input  logic [1:0]           retire_count_i,
   // State towards the pipeline
   output ib_riscv_pkg::priv_e  priv_o,
   output logic                 tw_o,            // mstatus.TW: wfi is illegal in U-mode
   output logic [31:0]          mtvec_o,
   output logic [31:0]          mepc_o,
+  output logic [31:0]          mnepc_o,
+  output logic                 data_machine_o,  // data accesses in M-mode (MPRV applied)
+  output ib_if_pkg::ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions_o,
+  // menvcfg towards the cache-block operations of the load-store unit
+  output logic [1:0]           menvcfg_cbie_o,
+  output logic                 menvcfg_cbcfe_o,
   output logic                 irq_enabled_o,   // an interrupt is pending, enabled, allowed
   output logic [4:0]           irq_cause_o,
   output logic                 irq_wake_o,      // mip & mie != 0 (wfi wake-up)
-  output logic                 nmi_pending_o,
+  output logic                 nmi_pending_o,   // NMI pending and mnstatus.NMIE set
   // Debug mode
   input  logic                 dbg_enter_i,
   input  logic                 dbg_resume_i,
@@ -82,16 +96,30 @@ module ib_csr #(
   localparam logic [6:0] HpmCounterHBlock = 7'h5C;  // 0xB80..0xB9F
   localparam logic [6:0] HpmEventBlock = 7'h19;  // 0x320..0x33F
   localparam logic [4:0] FirstHpm = 5'd3;
-  // Environment configuration: exists because U-mode does; no field applies to this core
-  // (no S-mode, no cache-block or pointer-masking extensions), so both halves read zero.
+  // Environment configuration: CBIE (5:4) and CBCFE (6) for the cache-block operations;
+  // the other fields (S-mode, Zicboz, pointer masking) do not apply and read zero.
   localparam logic [11:0] CsrMenvcfg = 12'h30A;
   localparam logic [11:0] CsrMenvcfgh = 12'h31A;
+  localparam int unsigned MenvcfgCbieLsb = 4;
+  localparam int unsigned MenvcfgCbieMsb = 5;
+  localparam int unsigned MenvcfgCbcfeBit = 6;
+  // Machine security configuration: present, reads zero (no enhanced PMP).
+  localparam logic [11:0] CsrMseccfg = 12'h747;
+  localparam logic [11:0] CsrMseccfgh = 12'h757;
+  // Smrnmi CSRs: mnscratch, mnepc, mncause (0x740..0x742) and mnstatus (0x744).
+  localparam logic [11:0] CsrMnscratch = 12'h740;
+  localparam logic [11:0] CsrMnepc = 12'h741;
+  localparam logic [11:0] CsrMncause = 12'h742;
+  localparam logic [11:0] CsrMnstatus = 12'h744;
+  // User timer shadows
+  localparam logic [11:0] CsrTime = 12'hC01;
+  localparam logic [11:0] CsrTimeh = 12'hC81;
   // PMP CSRs: pmpcfg0..15 (0x3A0..0x3AF) and pmpaddr0..63 (0x3B0..0x3EF), by address bits
-  // [11:4]. They read zero and ignore writes until the PMP unit is built.
+  // [11:4]; ib_csr_pmp holds them.
   localparam logic [7:0] PmpCfgBlock = 8'h3A;
   localparam logic [7:0] PmpAddrFirstBlock = 8'h3B;
   localparam logic [7:0] PmpAddrLastBlock = 8'h3E;
-  // Counter enable and inhibit bits
+  // Counter enable and inhibit bits (mcountinhibit has no TM bit)
   localparam int unsigned CntCy = 0;
   localparam int unsigned CntTm = 1;
   localparam int unsigned CntIr = 2;
@@ -131,6 +159,8 @@ module ib_csr #(
   logic [63:0] minstret_q;
   logic        nmi_q;
   logic        nmi_pending_q;
+  logic [1:0]  menvcfg_cbie_q;
+  logic        menvcfg_cbcfe_q;
 
   // ---------------------------------------------------------------------------------------------
   // Read port
@@ -140,6 +170,8 @@ module ib_csr #(
   logic [31:0] mip_val;
   logic        hpm_index;
   logic        pmp_csr;
+  logic [31:0] pmp_rdata;
+  logic [31:0] nmi_rdata;
   logic        rd_known;
   logic        rd_counter_ok;
 
@@ -219,11 +251,17 @@ module ib_csr #(
         rd_data_o = mtime_i[63:32];
         rd_counter_ok = mcounteren_tm_q;
       end
-      CsrMenvcfg, CsrMenvcfgh: rd_data_o = '0;
+      CsrMenvcfg: begin
+        rd_data_o[MenvcfgCbieMsb:MenvcfgCbieLsb] = menvcfg_cbie_q;
+        rd_data_o[MenvcfgCbcfeBit] = menvcfg_cbcfe_q;
+      end
+      CsrMenvcfgh, CsrMseccfg, CsrMseccfgh: rd_data_o = '0;
+      CsrMnscratch, CsrMnepc, CsrMncause, CsrMnstatus: rd_data_o = nmi_rdata;
       default: begin
-        // Hardwired-zero CSRs found by address range: performance counters 3..31 and their
-        // events, and the PMP CSRs.
+        // CSRs found by address range: the PMP CSRs, and the hardwired-zero performance
+        // counters 3..31 and their events.
         rd_known = pmp_csr;
+        rd_data_o = pmp_rdata;
         unique case (rd_addr_i[11:5])
           HpmCounterBlock, HpmCounterHBlock, HpmEventBlock: rd_known = hpm_index;
           default: ;
@@ -239,7 +277,9 @@ module ib_csr #(
   // ---------------------------------------------------------------------------------------------
   // Interrupt pending state
   // ---------------------------------------------------------------------------------------------
-  logic pend_ext;
+  logic  nmie;
+  priv_e mnpp;
+  logic  pend_ext;
   logic pend_timer;
   logic pend_soft;
 
@@ -248,11 +288,14 @@ module ib_csr #(
   assign pend_soft = mip_soft_q && mie_soft_q && !irq_nested_i;
   assign irq_wake_o = pend_ext || (mip_timer_q && mie_timer_q) || (mip_soft_q && mie_soft_q);
   assign irq_enabled_o = (pend_ext || pend_timer || pend_soft) &&
-                         ((priv_q == PRIV_U) || mstatus_mie_q);
+                         ((priv_q == PRIV_U) || mstatus_mie_q) && nmie;
   // Priority of the privileged specification: external, software, timer.
   assign irq_cause_o = pend_ext ? IRQ_CAUSE_M_EXT :
                        (pend_soft ? IRQ_CAUSE_M_SOFT : IRQ_CAUSE_M_TIMER);
-  assign nmi_pending_o = nmi_pending_q;
+  assign nmi_pending_o = nmi_pending_q && nmie;
+  assign data_machine_o = mstatus_mprv_q ? (mstatus_mpp_q == PRIV_M) : (priv_q == PRIV_M);
+  assign menvcfg_cbie_o = menvcfg_cbie_q;
+  assign menvcfg_cbcfe_o = menvcfg_cbcfe_q;
 
   assign priv_o = priv_q;
   assign tw_o = mstatus_tw_q;
@@ -281,6 +324,7 @@ module ib_csr #(
   logic wr_mcause;
   logic wr_mtval;
   logic wr_mcounteren;
+  logic wr_menvcfg;
   logic wr_inhibit;
   logic wr_mcycle;
   logic wr_mcycleh;
@@ -295,6 +339,7 @@ module ib_csr #(
   assign wr_mcause = wr_en_i && (wr_addr_i == CSR_MCAUSE);
   assign wr_mtval = wr_en_i && (wr_addr_i == CSR_MTVAL);
   assign wr_mcounteren = wr_en_i && (wr_addr_i == CSR_MCOUNTEREN);
+  assign wr_menvcfg = wr_en_i && (wr_addr_i == CsrMenvcfg);
   assign wr_inhibit = wr_en_i && (wr_addr_i == CSR_MCOUNTINHIBIT);
   assign wr_mcycle = wr_en_i && (wr_addr_i == CSR_MCYCLE);
   assign wr_mcycleh = wr_en_i && (wr_addr_i == CSR_MCYCLEH);
@@ -325,6 +370,13 @@ module ib_csr #(
       mstatus_mpie_q <= mret_pop_o ? irq_ctx_top_i.mpie : 1'b1;
       mstatus_mpp_q <= mret_pop_o ? legal_priv(irq_ctx_top_i.mpp) : PRIV_U;
       if (mstatus_mpp_q != PRIV_M) begin
+        mstatus_mprv_q <= 1'b0;
+      end
+    end else if (nmi_taken_i) begin
+      priv_q <= PRIV_M;
+    end else if (mnret_i) begin
+      priv_q <= mnpp;
+      if (mnpp != PRIV_M) begin
         mstatus_mprv_q <= 1'b0;
       end
     end else if (wr_mstatus) begin
@@ -374,6 +426,8 @@ module ib_csr #(
       mcounteren_cy_q <= 1'b0;
       mcounteren_tm_q <= 1'b0;
       mcounteren_ir_q <= 1'b0;
+      menvcfg_cbie_q <= '0;
+      menvcfg_cbcfe_q <= 1'b0;
       inhibit_cy_q <= 1'b0;
       inhibit_ir_q <= 1'b0;
     end else begin
@@ -393,6 +447,10 @@ module ib_csr #(
         mcounteren_cy_q <= wr_data_i[CntCy];
         mcounteren_tm_q <= wr_data_i[CntTm];
         mcounteren_ir_q <= wr_data_i[CntIr];
+      end
+      if (wr_menvcfg) begin
+        menvcfg_cbie_q <= wr_data_i[MenvcfgCbieMsb:MenvcfgCbieLsb];
+        menvcfg_cbcfe_q <= wr_data_i[MenvcfgCbcfeBit];
       end
       if (wr_inhibit) begin
         inhibit_cy_q <= wr_data_i[CntCy];
@@ -475,14 +533,49 @@ module ib_csr #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // PMP and Smrnmi CSR groups
+  // ---------------------------------------------------------------------------------------------
+  ib_csr_pmp #(
+    .Cfg(Cfg)
+  ) u_csr_pmp (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rd_addr_i(rd_addr_i),
+    .rd_data_o(pmp_rdata),
+    .wr_en_i  (wr_en_i),
+    .wr_addr_i(wr_addr_i),
+    .wr_data_i(wr_data_i),
+    .regions_o(pmp_regions_o)
+  );
+
+  ib_csr_nmi u_csr_nmi (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rd_addr_i  (rd_addr_i),
+    .rd_data_o  (nmi_rdata),
+    .wr_en_i    (wr_en_i),
+    .wr_addr_i  (wr_addr_i),
+    .wr_data_i  (wr_data_i),
+    .nmi_entry_i(nmi_taken_i),
+    .nmi_epc_i  (trap_epc_i),
+    .nmi_cause_i(trap_cause_i),
+    .nmi_priv_i (priv_q),
+    .mnret_i    (mnret_i),
+    .nmie_o     (nmie),
+    .mnepc_o    (mnepc_o),
+    .mnpp_o     (mnpp)
+  );
+
   // mepc holds a halfword-aligned address: bit 0 of the trap PC is always zero.
   logic unused_epc_bit0;
   assign unused_epc_bit0 = trap_epc_i[0] ^ irq_ctx_top_i.mepc[0];
 
 `ifndef SYNTHESIS
   a_trap_not_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trap_i && (wr_en_i || mret_i)))
-  else $error("ib_csr: trap entry together with a CSR write or mret");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(trap_i && (wr_en_i || mret_i || mnret_i || nmi_taken_i)))
+  else $error("ib_csr: trap entry together with a CSR write, mret, mnret or NMI entry");
   a_priv_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (priv_q == PRIV_M) || (priv_q == PRIV_U))
   else $error("ib_csr: illegal privilege level");

@@ -1,13 +1,14 @@
 // ib_decoder: decodes one expanded 32-bit instruction into an ib_uop_t micro-operation.
 //
 // Covers RV32I, M, A (LR.W, SC.W, AMO*.W), Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb, Zicond and
-// Zicbom, plus fence, fence.i, ecall, ebreak, mret and wfi. Every reserved or unimplemented
-// encoding (uret, sret, sfence.vma, wrong funct3/funct7, RV64-only forms, shift immediates with
-// shamt[5] set, LR.W with rs2 != 0, cbo with rd != x0) sets `illegal`; an illegal uop reads and
-// writes no register and carries no control-transfer kind. CSR instructions are legal for any
-// address: the CSR unit decides address and privilege legality. FENCE is legal for any
-// fm/pred/succ; the reserved rs1/rd fields of FENCE and the imm/rs1/rd fields of FENCE.I are
-// ignored, as the unprivileged specification requires of base implementations.
+// Zicbom, plus fence, fence.i, ecall, ebreak, mret, mnret (Smrnmi) and wfi. Every reserved or
+// unimplemented encoding (uret, sret, sfence.vma, wrong funct3/funct7, RV64-only forms, shift
+// immediates with shamt[5] set, LR.W with rs2 != 0, cbo with rd != x0) sets `illegal`; an
+// illegal uop reads and writes no register and carries no control-transfer kind. CSR
+// instructions are legal for any address: the CSR unit decides address and privilege legality.
+// FENCE is legal for any fm/pred/succ; the reserved rs1/rd fields of FENCE and the imm/rs1/rd
+// fields of FENCE.I are ignored, as the unprivileged specification requires of base
+// implementations.
 // Field conventions: rs1/rs2/rd hold the instruction fields (lui: rs1 = x0); rsN_re is set only
 // for an operand that is read; rd_we is never set for rd = x0. CSR immediate forms keep the
 // zimm field in rs1 (rs1_re clear) and the zero-extended zimm in imm. op_b_imm selects imm as
@@ -316,7 +317,10 @@ module ib_decoder (
                       (funct3 == F3_LBU) || (funct3 == F3_LHU);
   assign store_legal = (funct3 == F3_SB) || (funct3 == F3_SH) || (funct3 == F3_SW);
 
-  // SYSTEM with funct3 000: only the four whole encodings are implemented.
+  // SYSTEM with funct3 000: only these whole encodings are implemented. mnret takes the mret
+  // operation (a return, M-mode only); writeback tells the two apart by instruction bit 30.
+  localparam logic [31:0] InstrMnret = 32'h7020_0073;
+
   logic       priv_legal;
   ib_sys_op_e priv_sys_op;
 
@@ -326,7 +330,7 @@ module ib_decoder (
     unique case (instr_i)
       INSTR_ECALL: priv_sys_op = SYS_ECALL;
       INSTR_EBREAK: priv_sys_op = SYS_EBREAK;
-      INSTR_MRET: priv_sys_op = SYS_MRET;
+      INSTR_MRET, InstrMnret: priv_sys_op = SYS_MRET;
       INSTR_WFI: priv_sys_op = SYS_WFI;
       default: priv_legal = 1'b0;   // uret, sret, sfence.vma and every other encoding
     endcase

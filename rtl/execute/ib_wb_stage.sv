@@ -5,16 +5,19 @@
 // kills slot 1, a trap in slot 1 lets slot 0 retire. wfi waits here (core_sleep_o) until
 // mip & mie is non-zero or an NMI is pending, then retires.
 // Interrupts (and the NMI) are taken between instructions, after the instructions retiring in
-// this cycle, from registered pending and enable state. mepc is the oldest instruction that
-// did not retire: the excepting slot 0, else the architectural next PC. An interrupt is not
+// this cycle, from registered pending and enable state. mepc (mnepc for the NMI, which leaves
+// mepc, mcause and mstatus alone) is the oldest instruction that did not retire: the
+// excepting slot 0, else the architectural next PC. An interrupt is not
 // taken in a cycle where both slots retire (no record slot left; issue stops while an
 // interrupt waits, so the pipeline drains), where a retiring CSR write or mret changes the
 // interrupt state, or while the memory stage holds an operation whose side effect has started
 // (lsu_side_effect_i): such an operation always retires; one only waiting there is flushed.
 // Interrupt controller (doc/irq.rst): its entry pulses irq_ack_o, a popping mret irq_mret_o.
 // Redirect: trap vector (base, or base + 4 * cause for vectored interrupts; the NMI to base;
-// the controller's handler address), mepc after mret, pc + 4 after fence.i; every younger
-// stage flushes. bp_flush: a fence.i retired (also under an interrupt taken after it).
+// the controller's handler address), mepc after mret, mnepc after mnret (the decoder gives
+// mnret the mret operation; instruction bit 30 tells them apart here), the next instruction
+// after fence.i and after a PMP CSR write (refetch under the new regions); every younger stage
+// flushes. bp_flush: a fence.i retired (also under an interrupt taken after it).
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
 // Debug mode (doc/debug.rst): a halt request is taken like an interrupt but also when both
@@ -70,6 +73,7 @@ module ib_wb_stage #(
   output logic                                dbg_enter_o,
   output ib_dbg_pkg::dbg_cause_e              dbg_cause_o,
   output logic [31:0]                         dbg_epc_o,
+  input  logic [31:0]                         mnepc_i,
   // Stage state
   output logic                                wb_valid_o,
   output logic                                wb_hold_o,
@@ -91,6 +95,7 @@ module ib_wb_stage #(
   output logic [31:0]                         trap_epc_o,
   output logic [31:0]                         trap_tval_o,
   output logic                                mret_o,
+  output logic                                mnret_o,
   output logic                                nmi_taken_o,
   output logic                                irq_ack_o,       // controller entry
   output logic                                irq_mret_o,      // popping mret retires
@@ -113,6 +118,11 @@ module ib_wb_stage #(
   localparam logic [31:0] NmiCause = 32'h8000_0000;
   localparam logic [31:0] InstrEbreak = 32'h0010_0073;
   localparam logic [15:0] InstrCEbreak = 16'h9002;
+  // mnret (0x7020_0073) differs from mret (0x3020_0073) in instruction bit 30.
+  localparam int unsigned MnretBit = 30;
+  // PMP CSRs: pmpcfg0..15 and pmpaddr0..63, 0x3A0..0x3EF
+  localparam logic [11:0] PmpCsrFirst = 12'h3A0;
+  localparam logic [11:0] PmpCsrLast = 12'h3EF;
 
   if (Cfg.IrqSources < 1) begin : g_bad_irq_sources
     $fatal(1, "ib_wb_stage: at least one interrupt source, IrqSources is %0d", Cfg.IrqSources);
@@ -145,7 +155,9 @@ module ib_wb_stage #(
   logic trap1;
   logic exc_trap;
   logic mret_ret;
+  logic mnret_ret;
   logic fencei_ret;
+  logic pmp_wr_ret;
 
   // Slot records with the triggers applied: a firing trigger is an exception of its slot.
   ib_pipe_slot_t [1:0] wb_eff;
@@ -206,10 +218,13 @@ module ib_wb_stage #(
   assign trap1 = ret0 && exc1 && !take_irq && !take_halt;
   assign exc_trap = trap0 || trap1;
   assign mret_ret = ret0 && wb_q[0].mret;
+  assign mnret_ret = mret_ret && wb_q[0].raw[MnretBit];
   assign fencei_ret = ret0 && wb_q[0].fence_i;
+  assign pmp_wr_ret = ret0 && wb_q[0].csr_we && (csr_rec_q.addr >= PmpCsrFirst) &&
+                      (csr_rec_q.addr <= PmpCsrLast);
 
-  assign wb_flush_o = take_irq || exc_trap || mret_ret || fencei_ret || take_halt ||
-                      dbg_resume_i;
+  assign wb_flush_o = take_irq || exc_trap || mret_ret || fencei_ret || pmp_wr_ret ||
+                      take_halt || dbg_resume_i;
   assign wb_hold_o = wfi_wait;
   assign wb_valid_o = |wb_valid_q;
   assign wb_serial_o = wb_valid_q[0] && wb_q[0].serial;
@@ -239,7 +254,7 @@ module ib_wb_stage #(
     end
   end
 
-  assign trap_o = take_irq || exc_trap;
+  assign trap_o = (take_irq && !nmi_pending_i) || exc_trap;
 
   // dpc: the oldest instruction that did not retire
   always_comb begin
@@ -274,8 +289,9 @@ module ib_wb_stage #(
   end
   assign nmi_taken_o = take_irq && nmi_pending_i;
   assign irq_ack_o = take_irq && !nmi_pending_i && (irq_cause_i == IRQ_CAUSE_M_EXT);
-  assign mret_o = mret_ret;
-  assign irq_mret_o = mret_ret && mret_pop_i;
+  assign mret_o = mret_ret && !mnret_ret;
+  assign mnret_o = mnret_ret;
+  assign irq_mret_o = mret_ret && !mnret_ret && mret_pop_i;
 
   always_comb begin
     if (take_irq) begin
@@ -310,7 +326,7 @@ module ib_wb_stage #(
       redirect_o.pc = tvec_base;
     end else if (mret_ret) begin
       redirect_o.kind = REDIRECT_TRAP;
-      redirect_o.pc = mepc_i;
+      redirect_o.pc = mnret_ret ? mnepc_i : mepc_i;
     end else begin
       redirect_o.kind = REDIRECT_FENCE_I;
       redirect_o.pc = wb_q[0].npc;
@@ -383,6 +399,7 @@ module ib_wb_stage #(
     r.pc = s.pc;
     r.raw = s.raw;
     r.rvc = s.rvc;
+    r.priv = priv_i;
     if (trapped) begin
       r.trap = 1'b1;
       r.cause = {27'd0, s.exc_cause};
@@ -417,12 +434,17 @@ module ib_wb_stage #(
     irq_record.irq = 1'b1;
     irq_record.pc = irq_epc;
     irq_record.cause = irq_mcause;
+    irq_record.priv = priv_i;
   end
 
   always_comb begin
     retire_o = '0;
     if (ret0 || trap0) begin
       retire_o[0] = instr_record(wb_eff[0], trap0, mem_rec_q, amo_new);
+      // The CSR write of a CSR instruction (always slot 0), as the instruction formed it.
+      retire_o[0].csr_we = csr_we_o;
+      retire_o[0].csr_addr = csr_rec_q.addr;
+      retire_o[0].csr_wdata = csr_rec_q.wdata;
     end else if (take_irq) begin
       retire_o[0] = irq_record;
     end
@@ -458,7 +480,7 @@ module ib_wb_stage #(
     if (take_irq || exc_trap || take_halt || dbg_resume_i) begin
       npc_d = redirect_o.pc;
     end else if (mret_ret) begin
-      npc_d = mepc_i;
+      npc_d = mnret_ret ? mnepc_i : mepc_i;
     end else if (ret1) begin
       npc_d = wb_q[1].npc;
     end else if (ret0) begin

@@ -43,8 +43,12 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   system instructions alone), a scoreboard, intra-pair RAW and WAW splits, forwarding from
   execute, memory and writeback of both pipes, a pipelined two-cycle multiplier and an
   early-out divider.
-- Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the NMI input,
-  `wfi`, the machine-mode CSRs and counters (`doc/registers.rst`).
+- Precise exceptions in either slot, machine and user mode, vectored `mtvec`, the resumable
+  NMI (Smrnmi: `mnepc`, `mncause`, `mnstatus`, `mnret`), `wfi`, the machine-mode CSRs and
+  counters (`doc/registers.rst`).
+- PMP with 16 regions (ftl) or 4 (channel): OFF, TOR, NA4 and NAPOT at 4-byte granularity,
+  locks, `mstatus.MPRV`, checked beside the fetch ports and in the memory stage
+  (`doc/pmp.rst`); `mcounteren`, `menvcfg`, `mseccfg` and the U-mode CSR rules.
 - Interrupt controller (`doc/irq.rst`): 64 sources in ftl, 16 in channel, each level or edge
   with enable, pending, software set and clear, a 3-bit priority and its own handler address;
   a registered priority tree; vectored entry straight to the handler; hardware nesting with a
@@ -112,7 +116,7 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 
 | figure | measured | target |
 |---|---|---|
-| `ftl_ipc` (FTL kernel from ITCM) | 1.322 | >= 1.25 |
+| `ftl_ipc` (FTL kernel from ITCM) | 1.329 | >= 1.25 |
 | `alu_pair_ipc` (independent ALU stream) | 1.992 | >= 1.9 |
 | `branch_taken_predicted_bubbles` | 0 | <= 1 |
 | `branch_mispredict_cycles` | 4 | <= 4 |
