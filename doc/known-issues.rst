@@ -61,6 +61,11 @@ Failing tests
   of the D-cache port with a bus error before the D-cache was built; with the D-cache in place
   its loads and atomics complete, so its expected trap list no longer holds. It is to be
   rewritten against ``doc/dcache.rst``.
+* ``irq_latency`` (ftl, channel): the checker now compares every retirement's CSR write, and
+  the reference model does not model the interrupt controller's context stack (``mret`` of a
+  controller handler restores ``mstatus.MPP`` from the stack in the RTL, not in the model), so
+  the first ``csrci mstatus`` after a popping ``mret`` writes a different ``MPP`` in the two.
+  The program's own checks and the latency figures are unaffected.
 
 Missed targets
 --------------

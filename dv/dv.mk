@@ -197,7 +197,7 @@ coverage-report:
 # ------------------------------------------------------------------------------------------------
 SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000
 SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000
-SPIKE_ISA ?= rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
+SPIKE_ISA ?= rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom_smrnmi
 spike_cmd = timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) \
   --priv=mu --pc=0x10000000 $(SPIKE_MEM_$(1)) --dtb=$(BUILD)/test/spike/$(1).dtb --log-commits \
   $(2) 2> $(3)

@@ -20,7 +20,7 @@ MODEL_SELFTEST := $(MODEL_OUT)/ib_model_selftest
 # Spike takes the ISA from the device tree, so the platform's tree gets the same string.
 SPIKE ?= $(BUILD)/venv/bin/spike
 DTC ?= dtc
-SPIKE_ISA := rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
+SPIKE_ISA := rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom_smrnmi
 MODEL_SPIKE_DTB := $(MODEL_OUT)/spike_ftl.dtb
 SPIKE_FLAGS := --isa=$(SPIKE_ISA) --priv=mu --pc=0x10000000 --dtb=$(MODEL_SPIKE_DTB) \
   -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000

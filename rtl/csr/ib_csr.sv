@@ -38,7 +38,6 @@ module ib_csr #(
   input  logic                 irq_m_timer_i,
   input  logic                 irq_m_soft_i,
   input  logic                 nmi_i,
-  input  logic [63:0]          mtime_i,         // machine timer, for time and timeh
   // Interrupt controller nesting (doc/irq.rst)
   input  logic                 irq_nested_i,    // the nesting stack is not empty
   input  ib_if_pkg::ib_irq_ctx_t irq_ctx_top_i, // its top entry, restored by a popping mret
@@ -123,9 +122,6 @@ module ib_csr #(
   localparam int unsigned CntCy = 0;
   localparam int unsigned CntTm = 1;
   localparam int unsigned CntIr = 2;
-  // time and timeh: the machine timer's mtime, read only
-  localparam logic [11:0] CsrTime = 12'hC01;
-  localparam logic [11:0] CsrTimeh = 12'hC81;
   // mcause of an entry through the interrupt controller: machine external interrupt
   localparam logic [31:0] IrqCtrlCause = 32'h8000_000B;
   localparam int unsigned MstatusTwBit = 21;
@@ -293,7 +289,9 @@ module ib_csr #(
   assign irq_cause_o = pend_ext ? IRQ_CAUSE_M_EXT :
                        (pend_soft ? IRQ_CAUSE_M_SOFT : IRQ_CAUSE_M_TIMER);
   assign nmi_pending_o = nmi_pending_q && nmie;
-  assign data_machine_o = mstatus_mprv_q ? (mstatus_mpp_q == PRIV_M) : (priv_q == PRIV_M);
+  // Smrnmi: while mnstatus.NMIE is clear the hart behaves as though mstatus.MPRV were clear.
+  assign data_machine_o = (mstatus_mprv_q && nmie) ? (mstatus_mpp_q == PRIV_M) :
+                          (priv_q == PRIV_M);
   assign menvcfg_cbie_o = menvcfg_cbie_q;
   assign menvcfg_cbcfe_o = menvcfg_cbcfe_q;
 

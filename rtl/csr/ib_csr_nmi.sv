@@ -81,7 +81,7 @@ module ib_csr_nmi (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nmie_q <= 1'b0;
-      mnpp_q <= PRIV_M;
+      mnpp_q <= PRIV_U;
     end else if (nmi_entry_i) begin
       nmie_q <= 1'b0;
       mnpp_q <= nmi_priv_i;

@@ -48,6 +48,8 @@ scratch: .space 64
 main:
   la t0, irq_entry
   csrw mtvec, t0
+  // mnstatus.NMIE (Smrnmi) resets to 0 and holds off every interrupt until it is set.
+  csrsi mnstatus, 8
   // Controller set-up: trigger, priority, handler, enable
   li s0, IB_IRQC_BASE
   li t0, (1 << SRC_A) | (1 << SRC_B)

@@ -71,6 +71,8 @@ tor_end:
   .globl main
 main:
   SET_TRAP_HOOK(pm_hook)
+  // mstatus.MPRV applies only while mnstatus.NMIE is set (Smrnmi); NMIE resets to 0.
+  csrsi mnstatus, 8
   .option push
   .option norvc
 

@@ -69,6 +69,8 @@ other_word:
   .globl main
 main:
   SET_TRAP_HOOK(pu_hook)
+  // mstatus.MPRV applies only while mnstatus.NMIE is set (Smrnmi); NMIE resets to 0.
+  csrsi mnstatus, 8
   .option push
   .option norvc
   csrw mcounteren, zero

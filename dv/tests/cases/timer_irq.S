@@ -25,6 +25,8 @@ fault_count: .word 0
 main:
   la t0, timer_entry
   csrw mtvec, t0
+  // mnstatus.NMIE (Smrnmi) resets to 0 and holds off every interrupt until it is set.
+  csrsi mnstatus, 8
   li s0, IB_MTIMER_BASE
   // (1)
   lw t0, 0x000(s0)
