@@ -2,8 +2,12 @@
 // Waivers for `verilator --lint-only -Wall`. Each names its reason.
 
 // Assertions use `disable iff (!rst_ni)`: the reset is used both as the asynchronous reset of
-// the flops and as the assertion disable, which Verilator reports as SYNCASYNCNET.
-lint_off -rule SYNCASYNCNET
+// the flops and as the assertion disable, which Verilator reports as SYNCASYNCNET. The waiver
+// matches the reset nets only (rst_ni and the synchronized *_rst_n); any other net flopped
+// both ways is still reported.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
+// The reset synchronizer's last register is the reset of its domain, so it is the same net.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/ib_rst_sync.sv" -match "*sync_q*"
 
 // Packages hold the whole project's constants and address-map helpers; a given unit uses a
 // few of them, so unused package parameters and unused configuration fields are expected.
@@ -15,10 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ib_pkg.sv"
 // purpose, so that the open pin is visible at the instance.
 lint_off -rule PINCONNECTEMPTY
 
-// The top level has its final ports. The inputs of the units that are not built yet (I-cache,
-// D-cache, debug module, fault collector; doc/known-issues.rst) and the
-// debug and watchdog domain resets that only those units use are not read yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ib_top.sv"
 
 // The fault collector's package holds its whole register map and encodings; each module of
 // rtl/fault uses a few of them.

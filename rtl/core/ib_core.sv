@@ -16,7 +16,6 @@
 // the load-store unit's pmp_deny_i (doc/pmp.rst).
 module ib_core #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
-  parameter bit DcachePresent = 1'b1,  // 0: stores to the D-cache regions fault (ib_lsu)
   parameter type fetch_req_t = ib_if_pkg::ib_fetch_req_t,
   parameter type fetch_rsp_t = ib_if_pkg::ib_fetch_rsp_t,
   parameter type ic_req_t = ib_if_pkg::ib_ic_req_t,
@@ -272,17 +271,16 @@ module ib_core #(
   );
 
   ib_lsu #(
-    .Cfg          (Cfg),
-    .DcachePresent(DcachePresent),
-    .tcm_req_t    (tcm_req_t),
-    .tcm_rsp_t    (tcm_rsp_t),
-    .periph_req_t (periph_req_t),
-    .periph_rsp_t (periph_rsp_t),
-    .dc_req_t     (dc_req_t),
-    .dc_rsp_t     (dc_rsp_t),
-    .sysreg_req_t (sysreg_req_t),
-    .sysreg_rsp_t (sysreg_rsp_t),
-    .err_event_t  (err_event_t)
+    .Cfg         (Cfg),
+    .tcm_req_t   (tcm_req_t),
+    .tcm_rsp_t   (tcm_rsp_t),
+    .periph_req_t(periph_req_t),
+    .periph_rsp_t(periph_rsp_t),
+    .dc_req_t    (dc_req_t),
+    .dc_rsp_t    (dc_rsp_t),
+    .sysreg_req_t(sysreg_req_t),
+    .sysreg_rsp_t(sysreg_rsp_t),
+    .err_event_t (err_event_t)
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

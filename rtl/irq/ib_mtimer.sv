@@ -1,7 +1,8 @@
 // ib_mtimer: machine timer (64-bit mtime and mtimecmp) and machine software interrupt (msip),
 // block 1 of the system-register window (doc/irq.rst, "Machine timer and software interrupt").
 //
-// mtime counts every core cycle from reset; each 64-bit register is two 32-bit halves, and
+// mtime counts every core cycle from reset, except while stop_i holds it (debug mode with
+// dcsr.stoptime); each 64-bit register is two 32-bit halves, and
 // the high half's increment is formed beside the low half's and chosen by the low half's
 // all-ones detect, so no carry chain is longer than 32 bits. irq_timer_o = mtime >= mtimecmp,
 // compared in two registered steps (per-half compares, then their combination), so it
@@ -20,6 +21,8 @@ module ib_mtimer #(
   input  logic        sysreg_req_valid_i,
   input  sysreg_req_t sysreg_req_i,
   output sysreg_rsp_t sysreg_rsp_o,
+  // Debug: the core is halted with dcsr.stoptime set (mtime holds)
+  input  logic        stop_i,
   // Timer value and interrupt requests to the core
   output logic [63:0] mtime_o,
   output logic        irq_timer_o,          // mip.MTIP
@@ -63,8 +66,8 @@ module ib_mtimer #(
   assign lo_wraps = &mtime_lo_q;
 
   always_comb begin
-    mtime_lo_d = lo_inc;
-    mtime_hi_d = lo_wraps ? hi_inc : mtime_hi_q;
+    mtime_lo_d = stop_i ? mtime_lo_q : lo_inc;
+    mtime_hi_d = (lo_wraps && !stop_i) ? hi_inc : mtime_hi_q;
     if (wr && (word == RegMtime)) begin
       mtime_lo_d = sysreg_req_i.wdata;
     end

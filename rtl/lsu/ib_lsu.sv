@@ -21,7 +21,6 @@
 // lsu_side_effect_o: the memory-stage access has started and cannot be undone.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
-  parameter bit DcachePresent = 1'b1,  // 0: stores to the D-cache regions fault at decode
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
   parameter type lsu_rsp_t = ib_if_pkg::ib_lsu_rsp_t,
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,
@@ -156,9 +155,8 @@ module ib_lsu #(
   logic [31:0] ex_lane_data;
 
   ib_lsu_decode #(
-    .Cfg          (Cfg),
-    .DcachePresent(DcachePresent),
-    .lsu_req_t    (lsu_req_t)
+    .Cfg      (Cfg),
+    .lsu_req_t(lsu_req_t)
   ) u_decode (
     .req_i        (lsu_req_i),
     .load_like_o  (ex_load_like),

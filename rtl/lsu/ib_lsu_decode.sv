@@ -8,15 +8,12 @@
 // replicated to every lane (the byte enables pick the lane, so no shifter follows the adder).
 // Exceptions: address misaligned takes priority over access fault; LR is a load (causes 4 and
 // 5), SC, AMOs and cbo are stores (6 and 7); LR, SC and AMOs reach DTCM and Memory only, cbo
-// Memory only and is never misaligned; an address outside the memory map faults, and so does
-// a store to Memory, Uncached or Device without a D-cache behind the port (DcachePresent =
-// 0: a store gets no response, so it could not fault later and would be lost). Purely
+// Memory only and is never misaligned; an address outside the memory map faults. Purely
 // combinational: only the fast decodes and the alignment feed requests in the same cycle; the
 // rest lands in memory-stage registers.
 // Latency: none. Handshakes: none.
 module ib_lsu_decode #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
-  parameter bit              DcachePresent = 1'b1,  // a D-cache serves the D-cache port
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t
 ) (
   // ---------------------------------------------------------------- request (execute)
@@ -50,7 +47,6 @@ module ib_lsu_decode #(
   logic dtcm_hit;   // full decode: DTCM
   logic mem_hit;    // Memory region (cached)
   logic in_any;     // a region of the memory map
-  logic store_any;  // a region a store may reach
 
   assign load_like_o = (req_i.op == LSU_LOAD) || (req_i.op == LSU_LR);
   assign atomic = (req_i.op == LSU_LR) || (req_i.op == LSU_SC) || (req_i.op == LSU_AMO);
@@ -70,7 +66,6 @@ module ib_lsu_decode #(
   assign in_any = itcm_hit || dtcm_hit || in_periph_o || in_sysreg_o || in_device_o ||
                   in_dcache_o;
 
-  assign store_any = in_any && (DcachePresent || !(in_device_o || in_dcache_o));
 
   always_comb begin
     if (in_device_o) begin
@@ -123,7 +118,7 @@ module ib_lsu_decode #(
         cause_o = misaligned_o ? EXC_LOAD_MISALIGNED : EXC_LOAD_ACCESS;
       end
       LSU_STORE: begin
-        exc_o = misaligned_o || !store_any;
+        exc_o = misaligned_o || !in_any;
         cause_o = misaligned_o ? EXC_STORE_MISALIGNED : EXC_STORE_ACCESS;
       end
       LSU_SC, LSU_AMO: begin

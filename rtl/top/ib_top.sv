@@ -408,6 +408,7 @@ module ib_top #(
     .sysreg_req_valid_i(timer_sysreg_req_valid),
     .sysreg_req_i      (sysreg_blk_req),
     .sysreg_rsp_o      (timer_sysreg_rsp),
+    .stop_i            (dbg_stoptime),
     .mtime_o           (mtime),
     .irq_timer_o       (irq_m_timer),
     .irq_soft_o        (irq_m_soft)
@@ -462,10 +463,15 @@ module ib_top #(
   ib_tcm_wide_rsp_t dtcm_axi_rsp;
   ib_err_event_t [3:0] itcm_err_event;
   ib_err_event_t [3:0] dtcm_err_event;
+  // Not used at the top level: the end of a TCM's initialization reaches the core and the AXI
+  // slave through the TCM's own ready signals, and no reservation lives in ITCM (LR and SC
+  // reach DTCM and Memory only), so the ITCM's write snoop has no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             itcm_init_done;
   logic             dtcm_init_done;
   logic             itcm_snoop_valid;
   logic [31:0]      itcm_snoop_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0]      scrub_interval;    // from the fault collector's register (16 bits)
 
   ib_tcm #(
@@ -595,7 +601,11 @@ module ib_top #(
   // ---------------------------------------------------------------------------------------------
   axi_req_t       icache_axi_req;
   axi_rsp_t       icache_axi_rsp;
+  // The instruction master is read-only: the write channels of its request bundle are not
+  // brought out.
+  /* verilator lint_off UNUSEDSIGNAL */
   axi_req_t       iaxi_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   axi_rsp_t       iaxi_rsp;
   logic           icache_maint_valid;
   ib_maint_req_t  icache_maint_req;
@@ -869,8 +879,12 @@ module ib_top #(
   // ---------------------------------------------------------------------------------------------
   // Fault collector
   // ---------------------------------------------------------------------------------------------
+  // The TCMs have no injection input yet (doc/known-issues.rst): the fault collector's TCM
+  // injection registers reach nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
   ib_err_inject_t  itcm_inject;
   ib_err_inject_t  dtcm_inject;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            itcm_inject_done;
   logic            dtcm_inject_done;
   logic [ib_fault_pkg::ScrubBits-1:0] fault_scrub_interval;
