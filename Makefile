@@ -68,9 +68,6 @@ $(BUILD)/elab/%.log: FORCE
 -include dv/dv.mk
 -include syn/syn.mk
 
-TEST_RESULTS := $(BUILD)/test/lint/bad_cfg.result $(TEST_RESULTS_UNITS) $(TEST_RESULTS_TOP) \
-  $(BENCH_RESULTS)
-
 # Every figure of `make bench` that has a target from the requirements is a test: it passes
 # when the measured figure meets its target, and fails when it misses it or is not measured.
 # The programs are built first, so that the bench's own make call does not build them again
@@ -78,6 +75,9 @@ TEST_RESULTS := $(BUILD)/test/lint/bad_cfg.result $(TEST_RESULTS_UNITS) $(TEST_R
 BENCH_LOG := $(BUILD)/test/bench.log
 BENCH_RESULTS := $(foreach m,$(BENCH_METRICS),$(if $(filter none,$(firstword \
   $(BENCH_TARGET_$(m)))),,$(BUILD)/test/bench/$(m).result))
+TEST_RESULTS := $(BUILD)/test/lint/bad_cfg.result $(TEST_RESULTS_UNITS) $(TEST_RESULTS_TOP) \
+  $(BENCH_RESULTS)
+
 $(BENCH_LOG): $(call tb_bin,ftl) $(foreach r,$(BENCH_RUNS),$(call bench_elf,$(subst :, ,$(r)))) \
     FORCE
 	@mkdir -p $(@D)

@@ -80,7 +80,11 @@ module tb_fault_pp;
     if (!rst_n) begin
       pin_busy = 0;
     end else if (pin_busy) begin
-      if (pin_req != pin_held) fail("request on the pins changed before their ready");
+      // The request stays while ready is low and may leave in the cycle of ready
+      // (doc/architecture.rst, "Peripheral port").
+      if (!pin_rsp.ready && pin_req != pin_held) begin
+        fail("request on the pins changed before their ready");
+      end
       if (pin_rsp.ready) pin_busy = 0;
       else pin_age++;
     end else if (pin_req.rd || pin_req.wr) begin
