@@ -74,10 +74,7 @@ Data loss and hangs that these leave open
 Failing tests
 -------------
 
-* ``dcache_port`` (ftl, channel): the program expects the stand-in that answered every access
-  of the D-cache port with a bus error before the D-cache was built; with the D-cache in place
-  its loads and atomics complete, so its expected trap list no longer holds. It is to be
-  rewritten against ``doc/dcache.rst``.
+* None.
 
 Missed targets
 --------------

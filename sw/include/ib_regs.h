@@ -21,6 +21,7 @@
 #define IB_DEVICE_BASE 0x60000000
 #define IB_DEVICE_BYTES 0x20000000
 #define IB_MEM_BASE 0x80000000
+#define IB_UNCACHED_BASE 0xC0000000
 
 #ifdef IB_CFG_CHANNEL
 #define IB_ITCM_BYTES 0x00002000
@@ -165,6 +166,17 @@
 #define IB_MTIMECMP (IB_MTIMER_BASE + 0x008)
 #define IB_MTIMECMPH (IB_MTIMER_BASE + 0x00C)
 #define IB_MSIP (IB_MTIMER_BASE + 0x010)
+
+// Block 3: cache control (doc/dcache.rst, "Cache-control registers"). Start a whole D-cache
+// operation with IB_DC_CMD, then poll IB_CACHE_STATUS until bits [2:0] are 0.
+#define IB_CACHE_BASE (IB_SYSREG_BASE + 0x3000)
+#define IB_DC_CMD (IB_CACHE_BASE + 0x000)        // W: OP [1:0]
+#define IB_IC_CMD (IB_CACHE_BASE + 0x004)        // W: [0] = 1 invalidates the I-cache
+#define IB_CACHE_STATUS (IB_CACHE_BASE + 0x008)  // RO: [0] D-cache op, [1] I-cache op, [2] fence.i
+#define IB_DC_OP_INVAL 0
+#define IB_DC_OP_CLEAN 1
+#define IB_DC_OP_FLUSH 2
+#define IB_CACHE_STATUS_RUNNING 0x7
 
 // mie and mip bits
 #define IB_MIE_MSIE (1 << 3)
