@@ -10,12 +10,13 @@ Features not yet built
 
 * I-cache: not built. A fetch outside ITCM returns an instruction access fault; the AXI
   instruction master is idle.
-* D-cache, uncached and device paths: the load-store unit's D-cache port drives the D-cache
-  in ``ib_top``; the cache runs on its bring-up bench (``dv/tb_dcache``). No top-level test
-  reaches the Memory, Uncached or Device regions yet. The cache-control registers are
-  reachable only once the system-register bus exists; the D-cache's error events and
-  injection inputs are not connected (tied off in ``ib_top``); the I-cache's maintenance port
-  is answered in ``ib_top``.
+* D-cache, uncached and device paths: the top-level tests ``dcache_port``, ``dcache_lines``,
+  ``dcache_device``, ``dcache_bus_err`` and ``random_dcache_1`` to ``_4`` reach the Memory,
+  Uncached and Device regions, the whole-cache flush through the cache-control registers and
+  the fault collector's log of the D-cache's AXI error events (``doc/testplan.rst``). Not run
+  at the top level: errors on write-backs and on stores merged into a refill, data and tag
+  errors injected through the fault collector, error injection in the random streams, and
+  cbo.inval of dirty lines (the reference model has no cache state and keeps the data).
 * Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
   the decoder has no privilege input and ``menvcfg`` is not built.
 * I-cache maintenance: ``ib_cache_ctrl`` (D-cache side) is not built, so ``ib_top`` drives the
@@ -23,9 +24,6 @@ Features not yet built
   Memory rewritten by stores is not refetched (``doc/icache.rst``, "Maintenance").
 * I-cache error events and injection: the fault collector is not built; ``icache_err_event`` is
   not logged and the injection inputs are tied off in ``ib_top``.
-* D-cache, uncached and device paths: not built. A data access outside the TCMs and the
-  peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
-  DTCM only.
 * PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
   writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
   ``ib_core``, so its handling of a denied operation has not been exercised by any test.
@@ -156,15 +154,17 @@ Weaknesses found by tests, probes or reading
 * An interrupt that arrives while an exception handler runs with ``mstatus.MIE`` = 0 waits for
   its ``mret`` (as the privileged specification has it); ``irq_latency`` measures entries from
   the main line and from a running controller handler only.
-* The reference model's Memory, Uncached memory, Device and core-local register regions,
-  Zicbom, PMP, Smrnmi, ``time`` and ``mseccfg`` are checked by the model's self-test only: the
-  RTL has none of them yet, so every top-level run keeps them off in the model
-  (``doc/testplan.rst``). The model's core-local registers take the RTL's value on every
-  load, and it has no cache state, so a ``cbo.inval`` that drops dirty data is not modelled
-  (``doc/model.rst``).
-* The AXI memory agents of both masters, their error injection (SLVERR, DECERR, a missing or
-  late response) and the AXI4 protocol checker see idle ports in every top-level test: no
-  cache is built. Their own bench (``tb_axi_mem``) drives them from a small master; the
+* The reference model's PMP, Smrnmi, ``time`` and ``mseccfg`` are checked by the model's
+  self-test only (``doc/testplan.rst``); its Memory, Uncached memory, Device and core-local
+  register regions and Zicbom are on in every top-level run. The model's core-local registers
+  and Device words take the RTL's value on every load (the D-cache tests check Device data
+  in the program), and it has no cache state, so a ``cbo.inval`` that drops dirty data is not
+  modelled (``doc/model.rst``). Its reservation is one word, the D-cache's one line: the
+  tests keep every SC at the address of the LR just before it.
+* The AXI memory agents' error injection of a missing or late response is not used by any
+  top-level test; SLVERR and DECERR windows (``+daxi_slverr_*``, ``+daxi_decerr_*``) answer
+  reads and writes alike, so a write-back error cannot be set apart from a refill error.
+  Their own bench (``tb_axi_mem``) drives them from a small master; the
   WRAP and FIXED write paths, the instruction agent's read-only mode and a 32-bit port are not
   covered there. A Device load takes the RTL's value in the model; the data agent's register
   space is not yet the expected-value source.

@@ -52,7 +52,9 @@ memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of
 axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, every cycle;
            the agent and the checker themselves are tested by ``tb_axi_mem`` (``dv/tb_env``),
            planted violations included
-idle       ``fault_o`` rises only after a TCM error event, ``fault_fatal_o`` and
+forbid     no AR or AW of the data master into the window ``+daxi_forbid_base`` /
+           ``+daxi_forbid_bytes`` of the run (accesses that only a wrong path names)
+idle       ``fault_o`` rises only after a TCM or D-cache error event, ``fault_fatal_o`` and
            ``safe_state_o`` stay low
            the window, byte enables on writes; read data sampled in the cycle after the request
 apb        every debug-port access completes within 16 cycles; accesses outside the debug
@@ -124,11 +126,43 @@ Peripheral wait states and error    ``periph_err``,           model (error words
 answers: held requests, precise     ``periph_regs_wait``,     self, periph (held request,
 load faults, posted stores and      ``random_mem_3``,         error events)
 their error events                  ``random_any_3``
-D-cache port: loads of Memory,      ``dcache_port``           model, self, spike
-Uncached and Device, LR, SC, AMOs
-there, a flushed load with its
-response outstanding (access faults
-while no D-cache answers)
+D-cache port: loads and stores of   ``dcache_port``           model, self, memory (after a
+every size in Memory, Uncached and                            whole-cache flush through the
+Device; LR, SC, every AMO and cbo                             cache-control registers)
+in Memory; access faults of LR, SC,
+AMO and cbo outside Memory; a
+flushed load with its response
+outstanding; fence, fence.i
+D-cache line states: store and load ``dcache_lines``          model, self, memory
+misses into invalid ways, hits on
+clean and dirty lines, misses with
+clean and dirty victims, cbo.clean,
+flush and inval on dirty, clean and
+absent lines, a dirty eviction
+racing cbo.clean, flush and inval of
+the victim, hit under miss and two
+misses in a row, code stored into
+Memory, fence.i, executed
+Device order and non-speculation:   ``dcache_device``         model, self, memory, axiproto,
+device loads and stores in program                            forbid (no AR or AW into the
+order among Uncached and Memory                               window of the wrong-path device
+accesses; device loads on wrong                               accesses, ``+daxi_forbid_*``)
+paths after mispredicted branches
+and a jal not yet in the BTB
+AXI errors on the data master:      ``dcache_bus_err``        model (error windows marked),
+SLVERR on refills (precise load                               self (trap log, fault-collector
+faults), DECERR on an Uncached load                           log entries)
+(precise fault and an uncorrected
+AXI_READ event) and on a posted
+store (an uncorrected AXI_WRITE
+event with its address)
+Random Memory and Uncached accesses ``random_dcache_1`` ..    model, memory (after the final
+over the D-cache: loads, stores,    ``random_dcache_4``       ``fence.i``, which cleans the
+AMOs, LR/SC, cbo.clean and flush                              whole D-cache), axiproto, spike
+over twelve lines of two sets
+(conflicts, evictions, write-backs),
+random AXI latency, ready and R/B
+reordering
 Program load through the AXI slave  every test                axi
 port with the core held
 DMA into DTCM while firmware runs,  ``dma_poll``,             model (DMA window volatile),
@@ -229,15 +263,16 @@ AXI masters idle (caches not built) every test                idle
 Fault outputs idle (not built)      every test                idle
 =================================== ========================= ================================
 
-Not in the suite yet: top-level tests of the Memory, Uncached memory, Device and core-local
-register regions, of ``cbo.*``, the PMP, Smrnmi, ``time`` and ``mseccfg``. The RTL of this
-tree has none of them (an access to those regions faults, ``doc/known-issues.rst``), so the
-test bench runs the model with all of them off (``ib_tb_cfg``, ``ib_model_configure``) and a
-test that used them would only show the faults. The model's rules for them are checked by
-``ib_model_selftest`` (``doc/model.rst``); the tests join the suite with their units. The
-random generator's accesses to Memory and Uncached memory (knob ``w_axi_mem``,
-``+knob_w_axi_mem=<n>``) stay off in every mix until the D-cache and its uncached path are
-built: until then each of them is an access fault.
+Not in the suite yet: top-level tests of the PMP, Smrnmi, ``time`` and ``mseccfg`` (the RTL
+of this tree has none of them; the model's rules for them are checked by ``ib_model_selftest``,
+``doc/model.rst``). D-cache items of the plan not run at the top level: a SLVERR or DECERR on
+a write-back and on a store merged into a refill (the memory agent's error windows answer
+reads and writes alike, and a store merged into a failed refill is a fatal event, which the
+``idle`` check refuses), single- and double-bit data errors and tag parity errors injected
+through the fault collector's injection registers (run on the D-cache's bring-up bench only,
+``dv/tb_dcache``), error injection in the random D-cache streams, and cbo.inval of dirty
+lines (the reference model keeps data that the D-cache drops). The random generator's
+Memory and Uncached accesses (knob ``w_axi_mem``) run in the ``dcache`` mix only.
 
 Measurements (``make bench``)
 -----------------------------
@@ -305,6 +340,26 @@ Figure                              Program                 Definition
                                                             ITCM)
 ``irq_preempt_latency_cycles``      ``irq_latency``         the same for a higher-priority
 (<= 20)                                                     source raised while a handler runs
+``dcache_load_hit_use_cycles``      ``dcache_bench``        mean use gap of a word load that
+(== DTCM's, same run)                                       hits in the D-cache: cycles from the
+                                                            last retirement in a cycle before
+                                                            the load's (the group ahead of the
+                                                            load's) to the retirement of the
+                                                            next instruction, which uses the
+                                                            result (eight samples, each after 24
+                                                            no-operations); the target is the
+                                                            same figure of a DTCM load in the
+                                                            same run; zero-wait data memory
+                                                            (``+daxi_latency=0
+                                                            +no_backpressure``)
+``dcache_miss_first_use_cycles``    ``dcache_bench``        the same for a load that misses
+(no target)                                                 (a line never touched, zero-wait
+                                                            memory)
+``dcache_stream_read_bytes_per_``   ``dcache_bench``        4 x (word loads - 1) / cycles from
+``cycle`` (no target)                                       the first to the last load's
+                                                            retirement, eight word loads a line
+                                                            over 64 KiB of Memory (twice the
+                                                            cache), zero-wait memory
 =================================== ======================= ====================================
 
 The check ``ecc`` (``dv/env/ib_err_monitor.sv``): every error event of both TCMs names an
@@ -355,6 +410,15 @@ sampled by the random tests only; the retire covergroups by every test.
   multiply, divide) x operand x retire slot.
 * ``ib_cov_retire``: classes retiring together; each exception cause and interrupt (NMI,
   software, timer, external) x slot.
+* ``ib_cov_dcache`` (every test): at each lookup decision of a cacheable request, the
+  operation (load, store, LR, SC, AMO, cbo.clean, cbo.flush, cbo.inval) x outcome (hit, miss
+  allocating an MSHR, attach to an MSHR's line, store merged into a line buffer, retry,
+  answered at once); active MSHRs (0, 1, 2); hit under miss; a second miss while the other
+  MSHR is active; the victim of an allocation (none, clean, dirty); cbo kind x line state
+  (absent, clean, dirty); uncached and device loads and stores; per cycle the state of each
+  MSHR (idle, refilling, installing, refill error); error events: class (corrected,
+  uncorrected, fatal) x source (D-cache, AXI read, AXI write). Not yet read back with ``make
+  coverage-report`` at the time of writing.
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,
@@ -379,12 +443,14 @@ The first list below is the plan the covergroups were written from.
   pair a faulting instruction with a store, so the store follows it one issue cycle behind),
   with the maskable interrupts once the interrupt controller lands. A DMA write to a reserved
   DTCM block between LR and SC: ``lrsc_dma``. A double-bit error on a wrong-path fetch, which
-  must not trap: ``ecc_fetch``. A dirty eviction racing a clean-by-address operation: on
-  the D-cache's bring-up bench only (``directed_ftl``, ``directed_channel`` of
-  ``dv/tb_dcache``, which check that the line is written once and memory ends equal to the
-  model), not yet at the top level. A late AXI response in the cycle its timeout fires: in the
-  unit bench ``tb_fault_axi`` (beats offered exactly at the limit win; the top-level test
-  waits for the caches).
+  must not trap: ``ecc_fetch``. A dirty eviction racing a clean-by-address operation: at
+  the top level in ``dcache_lines`` (a store miss or a load miss evicts the dirty least
+  recently used line and a cbo.clean, cbo.flush or cbo.inval of that line follows at once;
+  the data must survive, memory ends equal to the model) and on the D-cache's bring-up bench
+  (``directed_ftl``, ``directed_channel`` of ``dv/tb_dcache``, which also check that the line
+  is written once). The top-level test does not count the write-backs of the line. A late AXI
+  response in the cycle its timeout fires: in the unit bench ``tb_fault_axi`` (beats offered
+  exactly at the limit win; the top-level test waits for the caches).
 
 What CI runs
 ------------
@@ -392,8 +458,8 @@ What CI runs
 ``make test`` runs every ``.result`` of ``TESTS_TOP`` and of the Spike comparison
 (``TESTS_SPIKE``) on ftl and channel, plus the unit tests and the model's own Spike check, and
 prints ``N passed, N failed``; failing tests listed in ``dv/known_failing.txt`` are counted
-and printed but do not fail the run. ``make bench`` is run on ftl and prints the seven
-figures with their targets. Not compared with Spike: ``periph_counter`` (the counter is a
+and printed but do not fail the run. ``make bench`` is run on ftl and prints every
+figure with its target. Not compared with Spike: ``periph_counter`` (the counter is a
 test-bench model) and the programs that read ``mcycle`` or ``minstret`` (``alu_pair_ipc``,
 ``ftl_bench``, ``isa/csr``, ``isa/traps``, whose U-mode counter reads keep the values):
 Spike's mcycle counts instructions and its minstret includes the

@@ -49,14 +49,15 @@ $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
 # ------------------------------------------------------------------------------------------------
 TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls store_buffer \
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
-  dcache_port \
+  dcache_port dcache_lines dcache_device dcache_bus_err \
   alu_pair_ipc branch_taken_loop branch_mispredict timer_irq \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
-# <mix> (alu, branchy, mem, memdma: mem with host DMA, muldiv, traps, any) on a fixed generator
-# seed (memdma's programs differ from mem's: ib_test_random offsets its seed).
-RANDOM_MIXES := alu branchy mem memdma muldiv traps any
+# <mix> (alu, branchy, mem, memdma: mem with host DMA, dcache: Memory and Uncached accesses
+# over the D-cache, muldiv, traps, any) on a fixed generator seed (memdma's programs differ from
+# mem's: ib_test_random offsets its seed).
+RANDOM_MIXES := alu branchy mem memdma dcache muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
@@ -71,9 +72,11 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 # Not compared with Spike: the test bench's counter and error words have no counterpart there,
 # and programs that read mcycle or minstret see Spike's counts (mcycle counts instructions,
 # minstret includes the five instructions of Spike's boot ROM); Spike has no machine timer in
-# the system-register window (timer_irq).
+# the system-register window (timer_irq); the D-cache tests poll the cache-control STATUS
+# register in their final flush (a loop whose count Spike cannot follow), and Spike has no
+# Device region, no access faults of atomics outside Memory and no bus errors.
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
-  timer_irq,\
+  timer_irq dcache_port dcache_lines dcache_device dcache_bus_err,\
   $(TESTS_PROG)) \
   $(TESTS_RANDOM)
 TB_TEST_dma_poll := dma
@@ -107,6 +110,11 @@ TB_TEST_lrsc_dma := lrsc_dma
 TB_ARGS_periph_err := +periph_wait=4
 TB_ELF_periph_regs_wait := periph_regs
 TB_ARGS_periph_regs_wait := +periph_wait=4
+# D-cache tests: a window of the Device region that no access may reach (dcache_device), and
+# bus-error windows in Memory and Uncached memory (dcache_bus_err)
+TB_ARGS_dcache_device := +daxi_forbid_base=60010000 +daxi_forbid_bytes=4096
+TB_ARGS_dcache_bus_err := +daxi_slverr_base=80020000 +daxi_slverr_bytes=64 \
+  +daxi_decerr_base=c0020000 +daxi_decerr_bytes=32
 TB_ARGS_random_mem_3 := +periph_wait=3
 TB_ARGS_random_any_3 := +periph_wait=3
 tb_test = $(or $(TB_TEST_$(1)),prog)
@@ -192,10 +200,12 @@ coverage-report:
 	  $$(find $(BUILD)/test/top -name '*.dat' | sort)
 
 # ------------------------------------------------------------------------------------------------
-# Spike: ITCM, DTCM and 4 KiB of the peripheral window as memory (dv/tests/cases/spike/)
+# Spike: ITCM, DTCM, 4 KiB of the peripheral window, the first 64 KiB of Memory and 4 KiB of
+# Uncached memory as memory (dv/tests/cases/spike/; the random D-cache streams stay inside them)
 # ------------------------------------------------------------------------------------------------
-SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000
-SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000
+SPIKE_MEM_AXI := ,0x80000000:0x10000,0xc0000000:0x1000
+SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000$(SPIKE_MEM_AXI)
+SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000$(SPIKE_MEM_AXI)
 SPIKE_ISA ?= rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
 spike_cmd = timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) \
   --priv=mu --pc=0x10000000 $(SPIKE_MEM_$(1)) --dtb=$(BUILD)/test/spike/$(1).dtb --log-commits \
@@ -224,11 +234,13 @@ run: $(call tb_bin,$(CFG)) $(RUN_ELF)
 BENCH_DIR := $(BUILD)/test/bench
 BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_mispredict_cycles \
   dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles irq_latency_cycles \
-  irq_preempt_latency_cycles debug_halt_latency_cycles debug_abstract_read_dbg_cycles
+  irq_preempt_latency_cycles debug_halt_latency_cycles debug_abstract_read_dbg_cycles \
+  dcache_load_hit_use_cycles dcache_miss_first_use_cycles dcache_stream_read_bytes_per_cycle
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
   branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
-  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency debug:debug:alu_pairs
+  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency debug:debug:alu_pairs \
+  dcache:prog:dcache_bench
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9
 BENCH_TARGET_branch_taken_predicted_bubbles := <= 1
@@ -241,6 +253,12 @@ BENCH_TARGET_irq_preempt_latency_cycles := <= 20
 # The specification states no target for the debug figures: they are reported, never missed.
 BENCH_TARGET_debug_halt_latency_cycles := none stated
 BENCH_TARGET_debug_abstract_read_dbg_cycles := none stated
+# D-cache (dcache_bench, zero-wait data memory): the hit's load-to-use equals DTCM's, measured
+# in the same run (doc/dcache.rst, "Figures"); the miss and the stream have no target.
+BENCH_TARGET_dcache_load_hit_use_cycles := == DTCM
+BENCH_TARGET_dcache_miss_first_use_cycles := none stated
+BENCH_TARGET_dcache_stream_read_bytes_per_cycle := none stated
+TB_ARGS_bench_dcache := +daxi_latency=0 +no_backpressure
 TB_ARGS_bench_nmi_latency_cycles := +nmi_latency
 TB_ARGS_bench_irq_latency_cycles := +irq_latency
 # The DTCM wait is measured in the worst case: every core access on one bank, a third of the

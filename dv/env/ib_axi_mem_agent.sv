@@ -9,7 +9,8 @@
 // error_pct answers SLVERR, one inside a decerr window DECERR; a test injects more with
 // inject(): SLVERR, DECERR, no response at all (the burst and every later one of its ID wait
 // forever) or a late response (a fixed latency), for the next count bursts that touch a
-// window. A burst that answers an error writes nothing. ib_axi_checker checks the DUT's side
+// window. A burst that answers an error writes nothing. A request into the forbid window
+// (forbid_base, forbid_bytes) is flagged as an error. ib_axi_checker checks the DUT's side
 // of the port every cycle. While traffic_allowed is clear (the unit behind the port is not
 // built) any request is flagged as an error. read_only marks the instruction master, which
 // has no write channels.
@@ -26,6 +27,8 @@ class ib_axi_mem_agent extends ib_agent_base;
   int unsigned error_pct;
   bit [31:0]   decerr_base;
   bit [31:0]   decerr_bytes;
+  bit [31:0]   forbid_base;   // a request into [forbid_base, + forbid_bytes) is an error: no
+  bit [31:0]   forbid_bytes;  // access of the program may reach the bus there (wrong path)
 
   // Error injection (inject()): windows, each for its next count bursts (0: every burst)
   localparam int unsigned InjSlvErr = 0;
@@ -81,6 +84,8 @@ class ib_axi_mem_agent extends ib_agent_base;
     error_pct = 0;
     decerr_base = '0;
     decerr_bytes = '0;
+    forbid_base = '0;
+    forbid_bytes = '0;
     cycle = 0;
     requests = 0;
     ar_ready_now = 1'b0;
@@ -291,6 +296,9 @@ class ib_axi_mem_agent extends ib_agent_base;
     if (vif.mon_cb.arvalid && !traffic_allowed) begin
       error($sformatf("unexpected read request at 0x%08x", vif.mon_cb.araddr));
     end
+    if (vif.mon_cb.arvalid && vif.mon_cb.araddr - forbid_base < forbid_bytes) begin
+      error($sformatf("read request at 0x%08x, which no access may reach", vif.mon_cb.araddr));
+    end
     if (ar_ready_now && vif.mon_cb.arvalid) begin
       ib_axi_txn t;
       t = accept_addr(
@@ -345,6 +353,9 @@ class ib_axi_mem_agent extends ib_agent_base;
     bit ready_next;
     if (vif.mon_cb.awvalid && !traffic_allowed) begin
       error($sformatf("unexpected write request at 0x%08x", vif.mon_cb.awaddr));
+    end
+    if (vif.mon_cb.awvalid && vif.mon_cb.awaddr - forbid_base < forbid_bytes) begin
+      error($sformatf("write request at 0x%08x, which no access may reach", vif.mon_cb.awaddr));
     end
     if (aw_ready_now && vif.mon_cb.awvalid) begin
       ib_axi_txn t;

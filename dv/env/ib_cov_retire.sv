@@ -17,7 +17,7 @@ class ib_cov_retire;
     ClsMul,
     ClsDiv,
     ClsLoad,
-    ClsStore,
+    ClsStore,     // stores and cbo.clean, cbo.flush, cbo.inval
     ClsAmo,
     ClsBranch,
     ClsJump,
@@ -132,7 +132,9 @@ class ib_cov_retire;
       ib_riscv_pkg::OPC_AMO: return ClsAmo;
       ib_riscv_pkg::OPC_BRANCH: return ClsBranch;
       ib_riscv_pkg::OPC_JAL, ib_riscv_pkg::OPC_JALR: return ClsJump;
-      ib_riscv_pkg::OPC_MISC_MEM: return ClsSystem;
+      // fence and fence.i are serializing; a cbo (funct3 2) is a memory operation that pairs
+      // (doc/backend.rst, pairing classes), a store for its exceptions.
+      ib_riscv_pkg::OPC_MISC_MEM: return (funct3 == 3'b010) ? ClsStore : ClsSystem;
       ib_riscv_pkg::OPC_SYSTEM: return (funct3 == 3'b000) ? ClsSystem : ClsCsr;
       ib_riscv_pkg::OPC_OP: begin
         if (funct7 == ib_riscv_pkg::F7_MULDIV) return funct3[2] ? ClsDiv : ClsMul;

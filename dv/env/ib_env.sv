@@ -20,6 +20,7 @@ class ib_env;
   ib_dtcm_wait_monitor dtcm_mon;
   ib_nmi_monitor       nmi_mon;
   ib_store_monitor     store_mon;
+  ib_cov_dcache        cov_dcache;
   virtual ib_probe_if  probe;
   longint unsigned     start_cycle;
   string               load_error;
@@ -41,6 +42,7 @@ class ib_env;
     imem.traffic_allowed = cfg.model_setting["mem"] != 0;
     dmem.traffic_allowed = cfg.model_setting["mem"] != 0 || cfg.model_setting["uncached"] != 0 ||
         cfg.model_setting["device"] != 0;
+    read_daxi_plusargs();
     periph = new("peripheral", pp, probe, cfg);
     irq = new("irq", irq_vif, cfg);
     apb = new("apb", apb_vif, cfg);
@@ -50,6 +52,7 @@ class ib_env;
     nmi_mon = new(probe);
     store_mon = new(probe, cfg);
     mem_cmp = new(probe, cfg, image);
+    cov_dcache = new(probe);
     if ($test$plusargs("no_compare_cached")) mem_cmp.compare_cached = 1'b0;
     scoreboard.store_mon = store_mon;
     host.store_mon = store_mon;
@@ -58,6 +61,54 @@ class ib_env;
     start_cycle = 0;
     load_error = "";
     fault_error = "";
+  endfunction
+
+  // Data-master settings of a run: +daxi_latency=<n> (every burst answered after n cycles),
+  // +daxi_forbid_base=<hex> +daxi_forbid_bytes=<n> (no request
+  // may reach them), +daxi_slverr_base=<hex> +daxi_slverr_bytes=<n> and +daxi_decerr_base=<hex>
+  // +daxi_decerr_bytes=<n> (every burst that touches them answers SLVERR or DECERR). The
+  // words of the error windows are marked in the reference model after its load
+  // (mark_error_windows): a load of them faults, and what is stored there is not compared.
+  bit [31:0] daxi_err_base[$];
+  bit [31:0] daxi_err_bytes[$];
+  function void read_daxi_plusargs();
+    bit [31:0] base;
+    int unsigned bytes;
+    if ($value$plusargs(
+        "daxi_forbid_base=%h", base
+      ) && $value$plusargs(
+        "daxi_forbid_bytes=%d", bytes
+      )) begin
+      dmem.forbid_base = base;
+      dmem.forbid_bytes = bytes;
+    end
+    if ($value$plusargs(
+        "daxi_slverr_base=%h", base
+      ) && $value$plusargs(
+        "daxi_slverr_bytes=%d", bytes
+      )) begin
+      dmem.inject(base, bytes, ib_axi_mem_agent::InjSlvErr, 0);
+      daxi_err_base.push_back(base);
+      daxi_err_bytes.push_back(bytes);
+    end
+    if ($value$plusargs(
+        "daxi_decerr_base=%h", base
+      ) && $value$plusargs(
+        "daxi_decerr_bytes=%d", bytes
+      )) begin
+      dmem.decerr_base = base;
+      dmem.decerr_bytes = bytes;
+      daxi_err_base.push_back(base);
+      daxi_err_bytes.push_back(bytes);
+    end
+  endfunction
+
+  function void mark_error_windows();
+    foreach (daxi_err_base[i]) begin
+      for (int unsigned a = 0; a < daxi_err_bytes[i]; a += 4) begin
+        ib_model_poison(daxi_err_base[i] + a, 1'b1);
+      end
+    end
   endfunction
 
   function longint unsigned cycle();
@@ -92,8 +143,9 @@ class ib_env;
   endtask
 
   // At each core clock edge: the retire port, the DTCM request, the fault outputs. The fault
-  // collector logs every error event (doc/fault.rst): fault_o may rise only after a TCM or the
-  // load-store unit has reported one or the peripheral agent has answered with err; none of
+  // collector logs every error event (doc/fault.rst): fault_o may rise only after a TCM, the
+  // D-cache or the load-store unit has reported one or the peripheral agent has answered with
+  // err; none of
   // these is fatal and SAFE_EN resets to fatal events only, so the fatal and safe-state
   // outputs must stay low.
   task probe_thread();
@@ -105,6 +157,7 @@ class ib_env;
       store_mon.sample();
       dtcm_mon.sample();
       nmi_mon.sample();
+      cov_dcache.sample();
       if (!probe.cb.core_rst_n) tcm_event_seen = 1'b0;
       for (int p = 0; p < 4; p++) begin
         if (probe.cb.itcm_err_event[p].corrected || probe.cb.itcm_err_event[p].uncorrected ||
@@ -113,6 +166,9 @@ class ib_env;
         end
       end
       if (probe.cb.lsu_err_event.uncorrected || periph.err_answers != 0) tcm_event_seen = 1'b1;
+      if (probe.cb.dcache_err_event.corrected || probe.cb.dcache_err_event.uncorrected) begin
+        tcm_event_seen = 1'b1;
+      end
       if (probe.cb.core_rst_n && fault_error == "" &&
           ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
            probe.cb.safe_state)) begin
@@ -172,6 +228,7 @@ class ib_env;
       load_error = $sformatf("the reference model cannot load %s", cfg.elf);
       return;
     end
+    mark_error_windows();
     segment = 0;
     while (ib_model_image_range(
       segment, base, bytes

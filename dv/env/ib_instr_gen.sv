@@ -68,6 +68,9 @@ class ib_instr_gen extends ib_instr_gen_flow;
   protected function void gen_epilogue();
     epilogue_item = item_first.size();
     begin_item(-1);
+    // With Memory accesses: fence.i runs a whole D-cache clean, so that the memory image holds
+    // every store for the end-of-test comparison.
+    if (cfg.w_axi_mem != 0) emit32(32'h0000_100f, "fence.i", 5'd0);
     emit_li(RegTrap0, cfg.tohost_addr);
     emit_op_imm(12'd1, ib_riscv_pkg::F3_ADD, "addi", RegTrap1, 5'd0);
     emit32(ib_instr_gen_enc::s_type(12'd0, RegTrap1, RegTrap0, 3'b010, ib_riscv_pkg::OPC_STORE),

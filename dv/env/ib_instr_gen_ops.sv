@@ -390,8 +390,14 @@ class ib_instr_gen_ops extends ib_instr_gen_base;
            rd);
   endfunction
 
-  // A load or store in Memory or Uncached memory over the AXI data master, inside the first
-  // AxiScratchBytes of the region (lui of the region base into the item's own register first).
+  // An access over the AXI data master (lui of the address's upper bits into the item's own
+  // register first). Uncached memory: a load or store inside its first AxiScratchBytes.
+  // Memory: the lines at offsets 0 and 32 of AxiConflictGroups groups AxiSetStride apart,
+  // which fall into two sets in every configuration, so that accesses conflict, evict and write
+  // back; one Memory access in three is an AMO, an LR/SC pair on one word, a cbo.clean or a
+  // cbo.flush (not cbo.inval: the reference model keeps the data that it would drop).
+  localparam int unsigned AxiConflictGroups = 6;
+  localparam int unsigned AxiSetStride = 32'h2000;
   protected function void gen_axi_mem();
     automatic string lmn[5] = '{"lb", "lh", "lw", "lbu", "lhu"};
     automatic logic [2:0] lf3s[5] = '{3'b000, 3'b001, 3'b010, 3'b100, 3'b101};
@@ -402,20 +408,71 @@ class ib_instr_gen_ops extends ib_instr_gen_base;
     int unsigned k;
     int unsigned off;
     bit [31:0] region;
-    region = ($urandom % 2 == 0) ? MemBase : UncachedBase;
+    bit cached;
+    cached = $urandom % 2 == 0;
+    if (cached) begin
+      region = MemBase + ($urandom % AxiConflictGroups) * AxiSetStride;
+      off = $urandom % 64;
+    end else begin
+      region = UncachedBase;
+      off = $urandom % AxiScratchBytes;
+    end
     emit32(ib_instr_gen_enc::u_type(region[31:12], rt, ib_riscv_pkg::OPC_LUI), "lui", rt);
+    if (cached && $urandom % 3 == 0) begin
+      gen_axi_atomic(rt, off & ~32'd3);
+      return;
+    end
     if ($urandom % 2 == 0) begin
       k = $urandom % 5;
-      off = ($urandom % AxiScratchBytes) & ~(lsizes[k] - 1);
+      off = off & ~(lsizes[k] - 1);
       do rd = pick_dest(1'b0); while (rd == rt);
       emit32(ib_instr_gen_enc::i_type(12'(off), rt, lf3s[k], rd, ib_riscv_pkg::OPC_LOAD), lmn[k],
              rd);
     end else begin
       k = $urandom % 3;
-      off = ($urandom % AxiScratchBytes) & ~((1 << k) - 1);
+      off = off & ~((1 << k) - 1);
       emit32(ib_instr_gen_enc::s_type(12'(off), pick_src(1'b0), rt, 3'(k), ib_riscv_pkg::OPC_STORE),
              smn[k], 5'd0);
     end
+  endfunction
+
+  // An AMO, an LR/SC pair or a cbo.clean/cbo.flush at rt + off in Memory (addi into rt first).
+  protected function void gen_axi_atomic(reg_t rt, int unsigned off);
+    automatic logic [4:0] f5s[9] = '{5'b00001, 5'b00000, 5'b00100, 5'b01100, 5'b01000, 5'b10000,
+                                     5'b10100, 5'b11000, 5'b11100};
+    automatic string mn[9] = '{"amoswap.w", "amoadd.w", "amoxor.w", "amoand.w", "amoor.w",
+                               "amomin.w", "amomax.w", "amominu.w", "amomaxu.w"};
+    reg_t rd;
+    int unsigned k;
+    emit_op_imm(12'(off), ib_riscv_pkg::F3_ADD, "addi", rt, rt);
+    forbid_rd = rt;
+    pick = $urandom % 4;
+    case (pick)
+      0: begin
+        k = $urandom % 9;
+        rd = pick_dest(1'b0);
+        emit32(ib_instr_gen_enc::r_type(
+               {f5s[k], 2'b00}, pick_src(1'b0), rt, 3'b010, rd, ib_riscv_pkg::OPC_AMO), mn[k], rd);
+      end
+      1: begin
+        rd = pick_dest(1'b0);
+        emit32(ib_instr_gen_enc::r_type(
+               {5'b00010, 2'b00}, 5'd0, rt, 3'b010, rd, ib_riscv_pkg::OPC_AMO), "lr.w", rd);
+        rd = pick_dest(1'b0);
+        emit32(ib_instr_gen_enc::r_type(
+               {5'b00011, 2'b00}, pick_src(1'b0), rt, 3'b010, rd, ib_riscv_pkg::OPC_AMO), "sc.w",
+               rd);
+      end
+      2: begin
+        emit32(ib_instr_gen_enc::i_type(12'd1, rt, 3'b010, 5'd0, ib_riscv_pkg::OPC_MISC_MEM),
+               "cbo.clean", 5'd0);
+      end
+      default: begin
+        emit32(ib_instr_gen_enc::i_type(12'd2, rt, 3'b010, 5'd0, ib_riscv_pkg::OPC_MISC_MEM),
+               "cbo.flush", 5'd0);
+      end
+    endcase
+    forbid_rd = 5'd0;
   endfunction
 
   // A load or store on the peripheral port, in the read-back words at PeriphScratch (lui of

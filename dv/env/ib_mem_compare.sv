@@ -103,6 +103,8 @@ class ib_mem_compare;
     bit [31:0] model;
     bit [31:0] rtl;
     if (image.in_mem(addr) && !compare_cached) return;
+    // A word of a bus-error window of the test keeps nothing that is stored there.
+    if (ib_model_is_poisoned(addr) != 0) return;
     rtl = image.read_word(addr);
     void'(ib_model_read_word(addr, model));
     words_compared++;

@@ -1,8 +1,9 @@
 // ib_test_random: a constrained-random instruction stream (ib_instr_gen) run on the core with
 // every retirement of both slots checked against the reference model.
 //
-// Plusargs: +mix=<alu|branchy|mem|memdma|muldiv|traps|any> (knob set, default any; memdma is
-// mem with DMA), +dma (continuous host DMA into the DMA window at the top of DTCM), +seed=<n>
+// Plusargs: +mix=<alu|branchy|mem|memdma|dcache|muldiv|traps|any> (knob set, default any;
+// memdma is mem with DMA; dcache: Memory and Uncached accesses over the D-cache), +dma
+// (continuous host DMA into the DMA window at the top of DTCM), +seed=<n>
 // (generator seed, default 1; memdma adds 1000 so that it does not repeat mem's program),
 // +instrs=<n> (static body size, default 3000, 1400 for an ITCM
 // below 32 KiB), +knob_<name>=<n> (sets one knob of ib_instr_gen_cfg after the mix is drawn,
@@ -106,6 +107,26 @@ class ib_test_random extends ib_test_base;
         gen_cfg.w_periph = 5;
         gen_cfg.w_mem_hazard = 10;
       end
+      "dcache": begin  // Memory and Uncached accesses: conflicting lines, atomics, cbo
+        ok = gen_cfg.randomize() with {
+          w_load inside {[10 : 30]};
+          w_store inside {[10 : 30]};
+          w_alu inside {[10 : 30]};
+          w_bitmanip inside {[0 : 10]};
+          w_mul inside {[0 : 5]};
+          w_div inside {[0 : 3]};
+          w_csr == 0;
+          mem_region_bytes == 64;
+          mem_stride == 0;
+          misaligned_pct == 0;
+          hazard_pct inside {[50 : 80]};
+          branch_density_pct inside {[3 : 8]};
+          rvc_pct inside {[20 : 50]};
+        };
+        gen_cfg.w_axi_mem = 120;
+        gen_cfg.w_amo = 5;
+        gen_cfg.w_periph = 2;
+      end
       "muldiv": begin  // multiply and divide with dependent operands and special divisions
         ok = gen_cfg.randomize() with {
           w_mul inside {[40 : 50]};
@@ -142,7 +163,8 @@ class ib_test_random extends ib_test_base;
         gen_cfg.w_mem_hazard = $urandom % 6;
       end
       default: begin
-        fail($sformatf("unknown mix +mix=%s (alu, branchy, mem, memdma, muldiv, traps, any)", mix));
+        fail($sformatf(
+             "unknown mix +mix=%s (alu, branchy, mem, memdma, dcache, muldiv, traps, any)", mix));
         return 1'b0;
       end
     endcase

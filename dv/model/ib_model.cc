@@ -426,10 +426,12 @@ void IbModel::ExternalWrite(uint32_t addr, uint32_t data, uint32_t be) {
 }
 
 bool IbModel::SetPoison(uint32_t addr, bool poisoned) {
-  // TCM words with a double-bit error, and peripheral words that answer every access with an
-  // error: a load of either takes a load access fault.
+  // TCM words with a double-bit error, and peripheral words and words behind the AXI data
+  // master (Memory, Uncached memory, Device) that answer every access with an error: a load of
+  // any of them takes a load access fault.
   const Region region = RegionOf(addr);
-  if (region != Region::kItcm && region != Region::kDtcm && region != Region::kPeriph) {
+  if (region != Region::kItcm && region != Region::kDtcm && region != Region::kPeriph &&
+      region != Region::kMem && region != Region::kUncached && region != Region::kDevice) {
     return false;
   }
   if (poisoned) {

@@ -45,6 +45,28 @@ interface ib_probe_if (
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
   ib_if_pkg::ib_err_event_t    lsu_err_event;   // posted peripheral store with an error
+  ib_if_pkg::ib_err_event_t    dcache_err_event;  // D-cache ECC, tag parity, AXI responses
+  // D-cache lookup stage and MSHRs (coverage, ib_cov_dcache)
+  logic                        dc_s1_valid;     // a request in the lookup stage
+  logic [3:0]                  dc_s1_op;        // ib_dc_op_e
+  logic [1:0]                  dc_s1_pma;       // ib_pma_e
+  logic                        dc_s1_done;
+  logic                        dc_s1_retry;
+  logic                        dc_s1_hit;       // the LRU is touched: a hit
+  logic                        dc_s1_alloc;     // an MSHR is allocated
+  logic                        dc_s1_alloc_evict;  // ... with a valid victim
+  logic [1:0]                  dc_s1_alloc_way;
+  logic [1:0]                  dc_s1_hit_way;
+  logic [3:0]                  dc_s1_dirty;     // dirty bits of the set
+  logic                        dc_s1_attach;
+  logic                        dc_s1_merge;
+  logic                        dc_s1_cbo_start; // a cached line handed to maintenance
+  logic                        dc_s1_uc_rd;
+  logic                        dc_s1_uc_wr;
+  int unsigned                 dc_mshrs;        // Cfg.DcacheMshrs
+  logic [1:0]                  dc_mshr_active;
+  logic [1:0]                  dc_mshr_installing;
+  logic [1:0]                  dc_mshr_err;
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -96,7 +118,11 @@ interface ib_probe_if (
   clocking cb @(posedge clk_i);
     default input #1step;
     input retire, dtcm_req_valid, dtcm_req_ready, core_rst_n, fault, fault_fatal, safe_state;
-    input itcm_err_event, dtcm_err_event, lsu_err_event;
+    input itcm_err_event, dtcm_err_event, lsu_err_event, dcache_err_event;
+    input dc_s1_valid, dc_s1_op, dc_s1_pma, dc_s1_done, dc_s1_retry, dc_s1_hit, dc_s1_alloc;
+    input dc_s1_alloc_evict, dc_s1_alloc_way, dc_s1_hit_way, dc_s1_dirty, dc_s1_attach;
+    input dc_s1_merge, dc_s1_cbo_start, dc_s1_uc_rd, dc_s1_uc_wr, dc_mshrs, dc_mshr_active;
+    input dc_mshr_installing, dc_mshr_err;
     input nmi, core_sleep, dbg_halt_req, dbg_halted;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;

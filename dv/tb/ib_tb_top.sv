@@ -292,6 +292,28 @@ module ib_tb_top;
   assign u_probe.itcm_err_event = dut.itcm_err_event;
   assign u_probe.dtcm_err_event = dut.dtcm_err_event;
   assign u_probe.lsu_err_event = dut.lsu_err_event;
+  assign u_probe.dcache_err_event = dut.dcache_err_event;
+  // D-cache lookup stage and MSHRs, for the D-cache coverage (ib_cov_dcache)
+  assign u_probe.dc_s1_valid = dut.u_dcache.u_lookup.valid_i;
+  assign u_probe.dc_s1_op = dut.u_dcache.u_lookup.req_i.op;
+  assign u_probe.dc_s1_pma = dut.u_dcache.u_lookup.req_i.pma;
+  assign u_probe.dc_s1_done = dut.u_dcache.u_lookup.done_o;
+  assign u_probe.dc_s1_retry = dut.u_dcache.u_lookup.retry_o;
+  assign u_probe.dc_s1_hit = dut.u_dcache.u_lookup.plru_touch_o;
+  assign u_probe.dc_s1_alloc = dut.u_dcache.u_lookup.alloc_o;
+  assign u_probe.dc_s1_alloc_evict = dut.u_dcache.u_lookup.alloc_evict_o;
+  assign u_probe.dc_s1_alloc_way = 2'(dut.u_dcache.u_lookup.alloc_way_o);
+  assign u_probe.dc_s1_hit_way = 2'(dut.u_dcache.u_lookup.hit_way_o);
+  assign u_probe.dc_s1_dirty = 4'(dut.u_dcache.u_lookup.dirty_i);
+  assign u_probe.dc_s1_attach = dut.u_dcache.u_lookup.attach_o;
+  assign u_probe.dc_s1_merge = dut.u_dcache.u_lookup.merge_o;
+  assign u_probe.dc_s1_cbo_start = dut.u_dcache.u_lookup.cbo_start_o;
+  assign u_probe.dc_s1_uc_rd = dut.u_dcache.u_lookup.uc_rd_o;
+  assign u_probe.dc_s1_uc_wr = dut.u_dcache.u_lookup.uc_wr_o;
+  assign u_probe.dc_mshrs = Cfg.DcacheMshrs;
+  assign u_probe.dc_mshr_active = 2'(dut.u_dcache.mshr_active);
+  assign u_probe.dc_mshr_installing = 2'(dut.u_dcache.mshr_installing);
+  assign u_probe.dc_mshr_err = 2'(dut.u_dcache.mshr_err);
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
