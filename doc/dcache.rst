@@ -323,8 +323,17 @@ per cycle
 A hit answers in the cycle after the grant, as DTCM does (load-use one bubble). A miss: S1 at
 +1, AR at +2, first R beat (critical word) at +3, answer at +4. Streaming: per 32-byte line
 one miss (4 cycles), seven loads from the line buffer as the beats arrive, and eight cycles
-of install during which no request is granted. Not measured at the top level yet: the LSU
-does not drive the port (``doc/known-issues.rst``).
+of install during which no request is granted.
+
+At the top level ``make bench`` measures the same three on ftl with a zero-wait data memory
+(``dcache_bench``, ``dv/dv.mk``; the definitions are in ``doc/testplan.rst``, "Measurements"),
+as use gaps on the retire port: from the last retirement before a load's cycle to the
+retirement of the instruction after it, which uses the result. ``dcache_load_hit_use_cycles``
+3.00, equal to a DTCM load's 3.00 in the same run (one bubble);
+``dcache_miss_first_use_cycles`` 7.00, four cycles more than a hit, where the unit bench
+has three (the extra cycle lies between the cache and the port or in the memory model's
+answer; it has not been traced to its stage); ``dcache_stream_read_bytes_per_cycle`` 1.523
+over 64 KiB.
 
 Verification
 ------------
@@ -349,3 +358,18 @@ behind ``ib_ram_1p`` with the bench models of ``dv/tb_common/asap7`` (``*_ftl_as
 memory with the model. An SC
 may fail where the model holds a reservation (the line may have been evicted), never the
 reverse. Not covered by the bench: an uncorrectable error in a victim copy.
+
+Top-level tests (``doc/testplan.rst``; ftl and channel, every retirement checked by the
+reference model, memory compared with the model at the end after a whole-cache flush through
+``DC_CMD`` or, in the random streams, after the ``fence.i`` clean): ``dcache_port`` (loads
+and stores of every size in the three regions, LR, SC and AMOs in Memory, access faults of
+atomics and ``cbo`` outside it), ``dcache_lines`` (hit, miss, clean and dirty lines and
+victims, ``cbo.*`` against every line state, the eviction racing ``cbo.clean``,
+``cbo.flush`` and ``cbo.inval`` of the victim, hit under miss, code stored into Memory and
+run after ``fence.i``), ``dcache_device`` (device order, no AXI request for device accesses
+on wrong paths), ``dcache_bus_err`` (SLVERR on refills, DECERR on an uncached load and on a
+posted store, the fault collector's log entries), ``random_dcache_1`` to ``_4`` (random
+Memory and Uncached accesses over twelve conflicting lines, also against Spike). Coverage:
+``ib_cov_dcache``. Not run at the top level: errors on a write-back or on a store merged into
+a refill, data and tag errors injected through the fault collector, ``cbo.inval`` of a dirty
+line.

@@ -74,6 +74,10 @@ class ib_env;
   function void read_daxi_plusargs();
     bit [31:0] base;
     int unsigned bytes;
+    if ($value$plusargs("daxi_latency=%d", bytes)) begin
+      dmem.min_latency = bytes;
+      dmem.max_latency = bytes;
+    end
     if ($value$plusargs(
         "daxi_forbid_base=%h", base
       ) && $value$plusargs(
