@@ -72,7 +72,11 @@ Data loss and hangs that these leave open
 Failing tests
 -------------
 
-* None.
+* ``tb_fault_pp`` (fault collector's peripheral timeout bench) failed in the last ``make
+  test`` of this tree with two errors, "request on the pins changed before their ready" at
+  cycles 85 and 122; neither the unit nor its bench changed in that tree since the peripheral
+  timeout unit was made to drop its request in the cycle of a late ready. Not analysed; not
+  in ``dv/known_failing.txt``.
 
 Missed targets
 --------------

@@ -204,9 +204,7 @@ class ib_test_prog extends ib_test_base;
     dtcm_text = $sformatf("== DTCM %0.2f", use_gap[0]);
     ib_bench_stats::metric_line("dcache_load_hit_use_cycles", $sformatf("%0.2f", use_gap[1]),
                                 dtcm_text, use_gap[1] == use_gap[0]);
-    ib_bench_stats::metric_line("dcache_miss_first_use_cycles", $sformatf("%0.2f", use_gap[2]),
-                                "none stated", 1'b1);
-    ib_bench_stats::metric_line("dcache_stream_read_bytes_per_cycle", $sformatf("%0.3f", stream_bpc
-                                ), "none stated", 1'b1);
+    $display("dcache_miss_first_use_cycles: %0.2f (no target stated) measured", use_gap[2]);
+    $display("dcache_stream_read_bytes_per_cycle: %0.3f (no target stated) measured", stream_bpc);
   endfunction
 endclass
