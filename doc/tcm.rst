@@ -370,6 +370,19 @@ requests are held stable until taken.
 What was run
 ------------
 
+For the guards of the correction register (the stale flag of a word loaded while a full-word
+write of its row is granted, and the two drop terms: an RMW write or a full-word write of the
+row held): the unit testbench's test ecc_guard on ftl and channel, passing. For words in
+every bank of both TCMs, with a single-bit error injected, the core port issues a read and
+then, back to back, a full-word write (granted in the read's decode cycle), a byte write (its
+RMW write follows in the next cycle), or a full-word write to another bank and then an urgent
+full-word or byte write of the word (which beats the pending write-back, so the register is
+occupied at its grant); a later read must give the written data (scoreboard), and the
+assertions ``a_itcm_wb_latest``/``a_dtcm_wb_latest`` of the testbench top check every
+write-back against the last data written to its row through the RAM port. Each guard was
+removed in turn on a copy of the source (stale flag forced to 0; each drop term replaced by
+0) and ecc_guard failed on ftl each time, on those assertions.
+
 For the scrubber's interval input (``scrub_interval_i``): ``make test`` (every unit and
 top-level test, both configurations) with the input driven by ``Cfg.TcmScrubInterval``; no
 run changes the interval while it runs, so the update of a count in progress is not tested.

@@ -129,6 +129,54 @@ module tb_tcm_top;
     end
   end
 
+  // ------------------------------------------------------------------ write-back check
+  // A correction write-back writes the corrected word of a read of its row; the row must not
+  // have been written since, or the write-back would bring an older word back. Per bank, a
+  // shadow keeps the data bits of the last codeword written to each row through the RAM port
+  // by any other writer (initializer, core and AXI-side writes, RMW writes); every write-back
+  // must write those data bits (the code is systematic: data in bits 31:0). The backdoor's
+  // injected errors do not pass the RAM port, so the shadow keeps the true data.
+  localparam int unsigned ItcmRows = Cfg.ItcmBytes / 4 / Banks;
+  localparam int unsigned DtcmRows = Cfg.DtcmBytes / 4 / Banks;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_wb_check
+    logic [31:0] itcm_shadow[ItcmRows];
+    logic [31:0] dtcm_shadow[DtcmRows];
+    logic        itcm_wb;
+    logic        dtcm_wb;
+    logic        itcm_wr;
+    logic        dtcm_wr;
+    logic        itcm_wb_latest;
+    logic        dtcm_wb_latest;
+
+    assign itcm_wb = u_itcm.g_bank[b].u_bank.wb_drain_i;
+    assign dtcm_wb = u_dtcm.g_bank[b].u_bank.wb_drain_i;
+    assign itcm_wr = u_itcm.g_bank[b].u_bank.u_ram.req_i && u_itcm.g_bank[b].u_bank.u_ram.we_i;
+    assign dtcm_wr = u_dtcm.g_bank[b].u_bank.u_ram.req_i && u_dtcm.g_bank[b].u_bank.u_ram.we_i;
+    assign itcm_wb_latest = u_itcm.g_bank[b].u_bank.u_ram.wdata_i[31:0] ==
+        itcm_shadow[u_itcm.g_bank[b].u_bank.u_ram.addr_i];
+    assign dtcm_wb_latest = u_dtcm.g_bank[b].u_bank.u_ram.wdata_i[31:0] ==
+        dtcm_shadow[u_dtcm.g_bank[b].u_bank.u_ram.addr_i];
+
+    always @(posedge clk) begin
+      if (itcm_wr && !itcm_wb) begin
+        itcm_shadow[u_itcm.g_bank[b].u_bank.u_ram.addr_i] <=
+            u_itcm.g_bank[b].u_bank.u_ram.wdata_i[31:0];
+      end
+      if (dtcm_wr && !dtcm_wb) begin
+        dtcm_shadow[u_dtcm.g_bank[b].u_bank.u_ram.addr_i] <=
+            u_dtcm.g_bank[b].u_bank.u_ram.wdata_i[31:0];
+      end
+    end
+
+    a_itcm_wb_latest :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) itcm_wb |-> itcm_wb_latest)
+    else $error("tb_tcm_top: ITCM bank %0d: a write-back writes an overwritten word", b);
+    a_dtcm_wb_latest :
+    assert property (@(posedge clk) disable iff (!ctrl.rst_n) dtcm_wb |-> dtcm_wb_latest)
+    else $error("tb_tcm_top: DTCM bank %0d: a write-back writes an overwritten word", b);
+  end
+
   // ------------------------------------------------------------------ test
   initial begin
     string        test;
@@ -160,6 +208,11 @@ module tb_tcm_top;
       end
       "reset": begin
         tcm_test_reset x;
+        x = new(name, ctrl, axi_if, itcm_if, dtcm_if);
+        t = x;
+      end
+      "ecc_guard": begin
+        tcm_test_ecc_guard x;
         x = new(name, ctrl, axi_if, itcm_if, dtcm_if);
         t = x;
       end
