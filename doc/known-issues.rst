@@ -78,6 +78,13 @@ Failing tests
   of the D-cache port with a bus error before the D-cache was built; with the D-cache in place
   its loads and atomics complete, so its expected trap list no longer holds. It is to be
   rewritten against ``doc/dcache.rst``.
+* ``scrub_intvl_raise`` (ftl, channel): raising the fault collector's ``SCRUB_INTVL``
+  while a scrub read waits for its bank withdraws that read: ``ib_tcm_scrub`` computes its
+  request from the count against the new interval, so a count below the new value drops a
+  request that was not granted, and its own handshake assertion ``a_req_held`` fails in
+  ``u_dtcm.u_scrub`` (seed 1: ftl at 20,241,683 ps, about cycle 8,600 from the start; channel
+  at 3,370,673 ps). The scrub read is delayed, not lost, but the request breaks the rule that
+  a request is held until granted.
 
 Missed targets
 --------------
@@ -109,7 +116,16 @@ Weaknesses found by tests, probes or reading
   handler's first instruction: the exception's ``mepc`` and ``mcause`` are overwritten, as the
   specification's NMI has no state of its own (``doc/backend.rst``).
 * The model learns of a DMA write when its write response arrives; a DMA write racing an SC
-  with no gap between them is not checked (``lrsc_dma`` leaves a gap).
+  with no gap between them is not checked (``lrsc_dma`` leaves a gap). Telling the model at
+  the write's TCM grant instead would order it correctly only if the model also knew when
+  each SC's write was granted, which the retire record does not carry.
+* The DTCM arbiter's starvation count of the core port decides no grant in any test: with the
+  count held at 0 (tried on a copy of the source) the longest core DTCM wait in
+  ``dtcm_drain_force`` stays at 3 cycles, as with the real count, because the urgent flag of
+  forced drains and their loads does the count's work there. The test catches that fault
+  only through its premise check (the arbiter must count the core port starved), not through
+  a wait longer than 4 cycles; ``a_dtcm_starved_core_wins`` would catch a starved core that
+  loses to a starved AXI-side or scrubber request, which no run has produced.
 * The issue, forwarding and hazard covergroups are sampled by the random tests only, and 13
   of their bins were never hit in the last coverage report (``doc/testplan.rst``).
 * A BTB entry left over from code rewritten without ``fence.i`` costs one mispredict or

@@ -482,9 +482,11 @@ Verification status
 
 For the locked AMO in DTCM (``lock`` on the AMO's read, no retry): Verilator ``--lint-only
 -Wall``, slang and the Yosys elaboration on ftl and channel, and the tests listed in
-``doc/tcm.rst`` (*What was run*, locked read-modify-write), all passing. No test runs AMOs
-against host writes to the same word in a tight loop; the AMO's bound follows from the lock
-(its read and write wait only for the TCM's bounded arbitration).
+``doc/tcm.rst`` (*What was run*, locked read-modify-write), all passing. amo_dma runs 600
+AMOs (amoadd, amoswap, amoxor) on a DTCM word that the host writes at full rate (about 5,500
+host writes into that word per run), on ftl and channel, passing: every AMO finished, and
+each found the host's word or the word of its previous AMO (the program's check; the word
+is volatile for the reference model, which takes the old word from the RTL).
 
 For the PMP denial: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on ftl
 and channel, and the top-level tests store_buffer, tcm_access, dcache_port, periph_err,
@@ -532,8 +534,15 @@ configurations, all passing with the assertions on (``a_load_wait_bound`` includ
 build with a counter added in a scratch copy showed the longest load wait in dma_stress,
 dma_bank_stress and random_memdma_1/2 to be 3 cycles on both configurations, but no load in
 those runs met a forced drain: the urgent path is checked by the assertions only where it
-occurs, and those tests do not reach it. The smoke simulation described next predates the
-urgent requests.
+occurs, and those tests do not reach it. dtcm_drain_force reaches it: full-rate host writes
+into DTCM bank 0 (30 % of them read-modify-writes) while the program stores into bank 0 and
+runs 20 loads back to back on bank 0 or bank 1, with the scrubber every 2 cycles. On ftl and
+channel it passes with the probe interface's bounds on (``a_dtcm_core_wait_bound``: no core
+DTCM request waits more than 4 cycles; ``a_dtcm_starved_core_wins``), and its counts were:
+185 forced-drain request cycles, 13 (ftl) and 14 (channel) locked-drain cycles, 258 and 248
+urgent load retries, 94 and 69 cycles with the core port starved, longest wait 3 cycles at
+the port and from execute. The smoke simulation described next predates the urgent
+requests.
 
 What was run: Verilator ``--lint-only -Wall`` and slang on the unit in the ftl and channel
 configurations, and, during development, a standalone random simulation of the unit against

@@ -384,8 +384,12 @@ removed in turn on a copy of the source (stale flag forced to 0; each drop term 
 0) and ecc_guard failed on ftl each time, on those assertions.
 
 For the scrubber's interval input (``scrub_interval_i``): ``make test`` (every unit and
-top-level test, both configurations) with the input driven by ``Cfg.TcmScrubInterval``; no
-run changes the interval while it runs, so the update of a count in progress is not tested.
+top-level test, both configurations) with the input driven by ``Cfg.TcmScrubInterval``.
+dtcm_drain_force lowers the interval to 2 through the fault collector's register while it
+runs (passing). scrub_intvl_raise raises it from 2 to 1024 and back, 64 times, while scrub
+reads wait behind host writes to their bank: it fails on both configurations, because a
+read that was requested and not granted is withdrawn when the new interval is above the
+count (``a_req_held`` in ``ib_tcm_scrub``; ``doc/known-issues.rst``).
 
 For the locked read-modify-write (the bank lock of ``ib_tcm``, ``lock_i`` of
 ``ib_tcm_bank_arb``): the unit testbench's tests axi_basic, axi_random, mixed, ecc, reset and

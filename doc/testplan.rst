@@ -72,7 +72,11 @@ irq        every interrupt request of the program gives exactly one controller e
 slot       a directed trap test's premise: every instruction the program names with a symbol
            ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
            (``ib_checker::trap_slot_error``)
-sva        the concurrent assertions of the RTL (``--assert``)
+sva        the concurrent assertions of the RTL (``--assert``) and of the probe interface
+           (``dv/tb/ib_probe_if.sv``): no core request of a TCM data port waits more than 4
+           cycles (``a_dtcm_core_wait_bound``, ``a_itcm_core_wait_bound``), and a DTCM port
+           that lost 3 cycles in a row is granted next unless an RMW write or a write-back
+           has its bank (``a_dtcm_starved_core_wins``); every top-level test
 ========== ===================================================================================
 
 Features, tests and checks
@@ -123,7 +127,14 @@ the TCMs and in unbuilt regions
 Peripheral wait states and error    ``periph_err``,           model (error words marked),
 answers: held requests, precise     ``periph_regs_wait``,     self, periph (held request,
 load faults, posted stores and      ``random_mem_3``,         error events)
-their error events                  ``random_any_3``
+their error events                  ``random_any_3``,
+                                    ``random_mem_4``,
+                                    ``random_memdma_3``,
+                                    ``random_memdma_4``,
+                                    ``random_any_4``,
+                                    ``random_traps_4``
+                                    (0 to 3 or 4 wait
+                                    states; no error words)
 D-cache port: loads of Memory,      ``dcache_port``           model, self, spike
 Uncached and Device, LR, SC, AMOs
 there, a flushed load with its
@@ -139,6 +150,20 @@ flag written after a pattern
 DMA and the core on one DTCM bank,  ``dma_bank_stress``       model, self, axi
 byte stores (a read-modify-write in
 the TCM) and loads behind them
+Forced store-buffer drain and the   ``dtcm_drain_force``      model, self, axi, sva (the
+starved core port: full-rate host                             bounds of ``ib_probe_if``);
+single-beat writes into DTCM bank 0                           fails unless a drain was forced
+(30 % partial), the program's                                 and the DTCM arbiter counted the
+stores and runs of 20 loads there,                            core port starved
+the scrubber every 2 cycles
+AMOs (amoadd, amoswap, amoxor) on a ``amo_dma``               model (the word is volatile),
+DTCM word the host writes at full                             self (each AMO finds the host's
+rate: the locked read-modify-write                            word or its previous AMO's; some
+finishes, no host write between its                           find the host's), sva (the
+read and its write                                            TCM's lock assertions)
+Scrubber interval raised while a    ``scrub_intvl_raise``     model, self, sva (the
+scrub read waits behind host writes                           scrubber's a_req_held); fails
+to its bank                                                   (``doc/known-issues.rst``)
 Reset under traffic, then a clean   ``reset_traffic``         model, self, axi (no BVALID or
 run: the reset must meet a running                            RVALID during reset); fails
 program with DMA bursts in flight,                            unless the reset met retired
@@ -329,6 +354,12 @@ fixed seed. Every response is compared in order with an independent memory image
 ARPROT, ID reuse). Not covered yet: the I-cache at the top level (no program is fetched from
 Memory).
 
+The TCM controllers and the AXI slave have their own bench (``dv/tb_tcm``, ``make
+test-tcm``): axi_basic, axi_random, mixed, ecc, ecc_guard, reset and perf on ftl and channel.
+ecc_guard runs a core read of a word with a single-bit error followed by a full, byte or
+urgent write of it, and its assertions check every correction write-back against the last
+data written to its row (``doc/tcm.rst``, *What was run*).
+
 The fault collector has its own benches (``dv/tb_fault``, ``make test-fault``):
 ``tb_fault_axi`` and ``tb_fault_axi_i`` (AXI timeout unit of the data and instruction
 masters against a model of ``doc/fault.rst``, responses early, at the limit, past it and
@@ -355,6 +386,10 @@ sampled by the random tests only; the retire covergroups by every test.
   multiply, divide) x operand x retire slot.
 * ``ib_cov_retire``: classes retiring together; each exception cause and interrupt (NMI,
   software, timer, external) x slot.
+* ``ib_cov_dtcm``: the kind of each core DTCM request cycle (plain, forced drain, locked
+  drain, urgent load retry); the DTCM arbiter's count of the port's lost cycles (0, 1, 2,
+  starved); the wait of each grant (0 to 4 cycles). Sampled by every top-level test;
+  ``dtcm_drain_force`` fails unless the forced-drain and starved bins were hit in its run.
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,
@@ -397,6 +432,7 @@ figures with their targets. Not compared with Spike: ``periph_counter`` (the cou
 test-bench model) and the programs that read ``mcycle`` or ``minstret`` (``alu_pair_ipc``,
 ``ftl_bench``, ``isa/csr``, ``isa/traps``, whose U-mode counter reads keep the values):
 Spike's mcycle counts instructions and its minstret includes the
-five instructions of its boot ROM. ``dma_poll``, ``dma_stress``, ``dma_bank_stress`` and
-``reset_traffic`` depend on the test bench's DMA, ``nmi_wfi`` and ``nmi_fault_store`` on its
+five instructions of its boot ROM. ``dma_poll``, ``dma_stress``, ``dma_bank_stress``,
+``dtcm_drain_force``, ``amo_dma``, ``scrub_intvl_raise`` and ``reset_traffic`` depend on the
+test bench's DMA, ``nmi_wfi`` and ``nmi_fault_store`` on its
 NMI; they run on the RTL only.

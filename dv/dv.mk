@@ -60,7 +60,7 @@ RANDOM_MIXES := alu branchy mem memdma muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  periph_regs_wait debug_bringup \
+  periph_regs_wait debug_bringup dtcm_drain_force amo_dma scrub_intvl_raise \
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
@@ -82,6 +82,16 @@ TB_ELF_dma_stress := dtcm_stress
 TB_TEST_dma_bank_stress := dma
 TB_ELF_dma_bank_stress := dtcm_bank_stress
 TB_TEST_reset_traffic := reset
+# Host writes into DTCM bank 0 at full rate while the program's loads and stores there force
+# the store buffer's drain (ib_test_dma, +dma_one_bank).
+TB_TEST_dtcm_drain_force := dma
+TB_ARGS_dtcm_drain_force := +dma_one_bank +dma_partial_pct=30 +dma_drain_checks
+# AMOs on a DTCM word that the host writes at full rate (ib_test_dma, +dma_amo).
+TB_TEST_amo_dma := dma
+TB_ARGS_amo_dma := +dma_amo
+# The scrubber's interval raised while a scrub read waits behind host writes to its bank.
+TB_TEST_scrub_intvl_raise := dma
+TB_ARGS_scrub_intvl_raise := +dma_one_bank +dma_partial_pct=30
 TB_ELF_reset_traffic := dtcm_stress
 TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
@@ -109,6 +119,12 @@ TB_ELF_periph_regs_wait := periph_regs
 TB_ARGS_periph_regs_wait := +periph_wait=4
 TB_ARGS_random_mem_3 := +periph_wait=3
 TB_ARGS_random_any_3 := +periph_wait=3
+TB_ARGS_random_mem_4 := +periph_wait=4
+TB_ARGS_random_memdma_3 := +periph_wait=3
+TB_ARGS_random_memdma_4 := +periph_wait=4
+TB_ARGS_random_any_4 := +periph_wait=4
+# traps draws no peripheral accesses by itself: the knob adds them
+TB_ARGS_random_traps_4 := +periph_wait=4 +knob_w_periph=5
 tb_test = $(or $(TB_TEST_$(1)),prog)
 tb_elf = $(BUILD)/sw/$(1)/$(or $(TB_ELF_$(2)),$(2)).elf
 

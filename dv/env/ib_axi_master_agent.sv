@@ -6,13 +6,15 @@
 // expected one (DECERR outside the TCMs, SLVERR for FIXED or an illegal WRAP length), RLAST on
 // the last beat only, and read data where the test knows it. A write that completes OKAY with
 // notify_model set is passed word by word to the reference model (ib_model_mem_write). The DMA
-// generator keeps up to dma_outstanding random bursts in flight inside a window. W beats and
+// generator keeps up to dma_outstanding random bursts in flight inside a window (at full rate
+// with dma_one_bank: single-beat word writes into one DTCM bank only). W beats and
 // cycles are counted while a measurement is on. The DMA generator's reads are compared with
 // the reference model's memory (ib_model_read_word) byte by byte, except for words that a
 // write of this agent or a store of the core may have changed while the read was in flight
 // (ib_store_monitor). At the first edge in reset every burst in flight is dropped and every
 // valid drops.
 class ib_axi_master_agent extends ib_agent_base;
+  localparam int unsigned OneBankStride = 16;  // bytes between words of one DTCM bank
   virtual ib_axi_if vif;
   int unsigned      data_bytes;
 
@@ -36,6 +38,9 @@ class ib_axi_master_agent extends ib_agent_base;
   int unsigned dma_read_pct;
   int unsigned dma_error_pct;    // bursts that must answer DECERR or SLVERR
   int unsigned dma_partial_pct;  // full-rate bursts: beats with some strobes clear (RMW)
+  bit          dma_one_bank;     // full rate: single 32-bit beats, all into DTCM bank 0
+  bit [31:0]   dma_fixed_addr;   // full rate, not 0: single 32-bit beats into this word only
+  bit [31:0]   dma_fixed_data;   // the data of those beats
 
   // Number of resets seen
   int unsigned epoch;
@@ -84,6 +89,9 @@ class ib_axi_master_agent extends ib_agent_base;
     dma_read_pct = 25;
     dma_error_pct = 0;
     dma_partial_pct = 0;
+    dma_one_bank = 1'b0;
+    dma_fixed_addr = '0;
+    dma_fixed_data = '0;
     epoch = 0;
     store_mon = null;
     model_words_checked = 0;
@@ -490,6 +498,25 @@ class ib_axi_master_agent extends ib_agent_base;
       t.addr = dma_base + ($urandom_range(dma_bytes / (16 * data_bytes) - 1, 0)) * 16 *
           data_bytes;
       t.fill_write(dma_partial_pct);
+    end
+    // One bank: a 32-bit beat at a multiple of OneBankStride bytes is a word of bank 0 with
+    // four banks and with two (doc/tcm.rst, Banks and address mapping).
+    if (full_rate && dma_one_bank) begin
+      t.burst = ib_axi_txn::BurstIncr;
+      t.len = 8'd0;
+      t.size = 3'd2;
+      t.addr = dma_base + $urandom_range(dma_bytes / OneBankStride - 1, 0) * OneBankStride;
+      t.fill_write(dma_partial_pct);
+    end
+    if (full_rate && dma_fixed_addr != 0) begin
+      t.burst = ib_axi_txn::BurstIncr;
+      t.len = 8'd0;
+      t.size = 3'd2;
+      t.addr = dma_fixed_addr;
+      t.data.delete();
+      t.strb.delete();
+      t.data.push_back({dma_fixed_data, dma_fixed_data});
+      t.strb.push_back(t.beat_lanes(0));
     end
     if (!full_rate && $urandom_range(99) < dma_error_pct) begin
       if ($urandom_range(1) == 0) begin

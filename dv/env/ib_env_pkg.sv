@@ -26,6 +26,7 @@ package ib_env_pkg;
   `include "ib_checker.sv"
   `include "ib_retire_monitor.sv"
   `include "ib_dtcm_wait_monitor.sv"
+  `include "ib_cov_dtcm.sv"
   `include "ib_nmi_monitor.sv"
   `include "ib_bench_stats.sv"
   `include "ib_ecc_injector.sv"

@@ -7,7 +7,15 @@
 // 16-beat bursts with the core held (beats per cycle), then keeps full-rate DMA running while
 // the program runs (+dma_partial_pct=N: N % of its beats with some strobes clear, which the TCM
 // writes by read-modify-write), and the longest wait of a core DTCM access is reported; the
-// measurement fails unless some core accesses met DMA on their bank.
+// measurement fails unless some core accesses met DMA on their bank. With +dma_one_bank the
+// host writes single 32-bit beats into DTCM bank 0 at full rate (+dma_partial_pct=N as above)
+// while the program (dtcm_drain_force) loads and stores there; with +dma_drain_checks the
+// run then fails unless the store buffer's drain was forced, a forced drain was refused and
+// kept its port (locked), and the DTCM arbiter counted the core port starved (ib_cov_dtcm),
+// so that the bounds of ib_probe_if were checked where they are hardest to keep. With
+// +dma_amo the host writes FixedData at full rate into the one word at offset NoiseOffset of
+// the window, where the program (amo_dma) runs AMOs; the program checks that each AMO finds
+// FixedData or the word its previous AMO wrote.
 class ib_test_dma extends ib_test_base;
   localparam int unsigned PatternWords = 16;
   localparam bit [31:0] PatternFirst = 32'h600D_0000;
@@ -16,10 +24,14 @@ class ib_test_dma extends ib_test_base;
   localparam bit [31:0] FlagValue = 32'hF1A6_0001;
   localparam bit [31:0] NoiseOffset = 32'h80;
   localparam longint unsigned IdleBeats = 1024;
+  localparam bit [31:0] FixedData = 32'hD0D0_0D0D;  // amo_dma.S: DMA_DATA
 
   int unsigned flag_delay;
   bit          bench;
   int unsigned partial_pct;
+  bit          one_bank;
+  bit          amo;
+  bit          drain_checks;
 
   function new(ib_env env);
     super.new(env);
@@ -27,6 +39,9 @@ class ib_test_dma extends ib_test_base;
     bench = 1'b0;
     partial_pct = 0;
     void'($value$plusargs("dma_partial_pct=%d", partial_pct));
+    one_bank = $test$plusargs("dma_one_bank");
+    amo = $test$plusargs("dma_amo");
+    drain_checks = $test$plusargs("dma_drain_checks");
   endfunction
 
   virtual task run();
@@ -43,10 +58,13 @@ class ib_test_dma extends ib_test_base;
     if (bench) measure_idle_rate();
     env.host.dma_base = cfg.dma_base + NoiseOffset;
     env.host.dma_bytes = cfg.dma_bytes - NoiseOffset;
-    env.host.full_rate = bench;
-    env.host.dma_outstanding = bench ? 8 : 4;
-    env.host.dma_error_pct = bench ? 0 : 3;
-    env.host.dma_partial_pct = bench ? partial_pct : 0;
+    env.host.full_rate = bench || one_bank || amo;
+    env.host.dma_outstanding = (bench || one_bank || amo) ? 8 : 4;
+    env.host.dma_error_pct = (bench || one_bank || amo) ? 0 : 3;
+    env.host.dma_partial_pct = (bench || one_bank) ? partial_pct : 0;
+    env.host.dma_one_bank = one_bank;
+    env.host.dma_fixed_addr = amo ? cfg.dma_base + NoiseOffset : '0;
+    env.host.dma_fixed_data = FixedData;
     env.host.dma_on = 1'b1;
     env.dtcm_mon.enabled = 1'b1;
     env.start_core();
@@ -147,6 +165,16 @@ class ib_test_dma extends ib_test_base;
              env.dtcm_mon.contended_accesses, "their bank");
     $display("ib_tb: (%0d contended request cycles), %0d AXI-side DTCM grants",
              env.dtcm_mon.contended_cycles, env.dtcm_mon.axi_grants);
+    $display("ib_tb: DTCM port: %0d forced-drain, %0d locked-drain, %0d urgent-load %s %0d, %s %0d",
+             env.cov_dtcm.n_forced, env.cov_dtcm.n_locked, env.cov_dtcm.n_urgent_load,
+             "request cycles; starved", env.cov_dtcm.n_starved, "grants after 4 cycles",
+             env.cov_dtcm.n_wait_max);
+    if (drain_checks && !failed) begin
+      if (env.dtcm_mon.contended_accesses == 0) fail("no core access met DMA on its bank");
+      if (env.cov_dtcm.n_forced == 0) fail("the store buffer's drain was never forced");
+      if (env.cov_dtcm.n_locked == 0) fail("no forced drain was refused and kept its port");
+      if (env.cov_dtcm.n_starved == 0) fail("the DTCM arbiter never counted the core starved");
+    end
     if (!bench) return;
     if (failed || env.dtcm_mon.accesses == 0) begin
       ib_bench_stats::metric_line("dtcm_core_wait_max_cycles", "not measured", "<= 4", 1'b0);

@@ -3,7 +3,8 @@
 // stage's operand selects (coverage), the core's ITCM and DTCM data requests, the AXI side's
 // DTCM requests and the synchronized core reset, the NMI input, the core's wfi sleep and debug
 // halt, the fault outputs, the error events of both TCMs (fetch, core, AXI side, scrubber) and
-// of the load-store unit. Sampled just before the core
+// of the load-store unit, the store-buffer drain's force and lock and the DTCM arbiter's count
+// of the core's lost cycles. Sampled just before the core
 // clock edge. It also carries the backdoor of the TCM SRAM models (ib_ecc_injector): the
 // harness shows the codeword at bd_row of every bank and writes bd_wdata to bank bd_bank of
 // the TCM bd_itcm selects when bd_wr_count changes.
@@ -45,6 +46,15 @@ interface ib_probe_if (
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
   ib_if_pkg::ib_err_event_t    lsu_err_event;   // posted peripheral store with an error
+  // Store-buffer drain and DTCM arbitration (ib_cov_dtcm): the drain is forced (its head
+  // waited DrainForceWait cycles) or locked on its port, the core DTCM request is urgent, the
+  // DTCM arbiter's count of the core port's lost cycles, and its limit (Cfg.TcmStarveLimit)
+  logic                        drain_force;
+  logic                        drain_lock;
+  logic                        dtcm_req_urgent;
+  int unsigned                 dtcm_core_lost;
+  int unsigned                 tcm_starve_limit;
+  logic                        dtcm_core_bank_taken;  // RMW write or write-back on its bank
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -101,10 +111,43 @@ interface ib_probe_if (
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;
     input dtcm_req_be, dtcm_req_wdata;
+    input drain_force, drain_lock, dtcm_req_urgent, dtcm_core_lost, dtcm_core_bank_taken;
     input itcm_req_valid, itcm_req_ready, itcm_req_addr, itcm_req_we, itcm_req_be, itcm_req_wdata;
     input is_valid, is_issue, is_raw, is_rvc, is_serial, is_solo, is_mem, is_muldiv, is_cfi;
     input is_busy, is_pair_raw, is_pair_waw, is_taken0;
     input ex_valid, ex_accept, ex_raw, ex_rvc, ex_rs1_re, ex_rs2_re, ex_rs1, ex_rs2;
     input ex_sel_a, ex_sel_b;
   endclocking
+
+  // The specification's bound (use case 2): no core access of a TCM data port waits more than
+  // CoreWaitMax cycles for its grant, whatever the AXI-side, scrubber and ECC activity. The
+  // port's request may change while it waits (a refused drain replaced by a load); the TCM
+  // counts the port's lost cycles, so the bound holds for the port's run of lost cycles.
+  localparam int unsigned CoreWaitMax = 4;
+
+  a_dtcm_core_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+      (dtcm_req_valid && !dtcm_req_ready) [* CoreWaitMax] |=> !(dtcm_req_valid && !dtcm_req_ready))
+  else $error("ib_probe_if: a core DTCM request waited more than %0d cycles", CoreWaitMax);
+  a_itcm_core_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+      (itcm_req_valid && !itcm_req_ready) [* CoreWaitMax] |=> !(itcm_req_valid && !itcm_req_ready))
+  else $error("ib_probe_if: a core ITCM data request waited more than %0d cycles", CoreWaitMax);
+
+  // A port that has lost StarveLimit cycles in a row is starved, and a starved core request
+  // loses only to an RMW write or a correction write-back on its bank (doc/tcm.rst, "Core
+  // bound"). StarveLimit is Cfg.TcmStarveLimit of both shipped configurations (checked).
+  localparam int unsigned StarveLimit = 3;
+
+  a_starve_limit :
+  assert property (@(posedge clk_i) tcm_starve_limit == StarveLimit)
+  else
+    $error(
+      "ib_probe_if: Cfg.TcmStarveLimit is %0d, the bench assumes %0d", tcm_starve_limit, StarveLimit
+    );
+  a_dtcm_starved_core_wins :
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+      (dtcm_req_valid && !dtcm_req_ready) [* StarveLimit] ##1 dtcm_req_valid |->
+      dtcm_req_ready || dtcm_core_bank_taken)
+  else $error("ib_probe_if: a starved core DTCM request lost to another requester");
 endinterface

@@ -292,6 +292,13 @@ module ib_tb_top;
   assign u_probe.itcm_err_event = dut.itcm_err_event;
   assign u_probe.dtcm_err_event = dut.dtcm_err_event;
   assign u_probe.lsu_err_event = dut.lsu_err_event;
+  assign u_probe.drain_force = dut.u_core.u_lsu.u_port_sel.drain_force_q;
+  assign u_probe.drain_lock = dut.u_core.u_lsu.u_port_sel.drain_lock_q;
+  assign u_probe.dtcm_req_urgent = dut.dtcm_data_req.urgent;
+  assign u_probe.dtcm_core_lost = 32'(dut.u_dtcm.u_arb.core_count_q);
+  assign u_probe.tcm_starve_limit = Cfg.TcmStarveLimit;
+  assign u_probe.dtcm_core_bank_taken = |((dut.u_dtcm.rmw_busy | dut.u_dtcm.wb_drain) &
+                                          dut.u_dtcm.core_mask);
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
