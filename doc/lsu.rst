@@ -510,6 +510,10 @@ address and byte enables and nothing else does): periph_err (loads of error word
 precisely, stores to them are posted), periph_regs_wait (periph_regs with wait states),
 random_mem_3 and random_any_3 (with 0 to 3 wait states; also against Spike on ftl) on both
 configurations, and periph_regs and periph_counter again without wait states, all passing.
+random_mem_4, random_memdma_3, random_memdma_4, random_any_4 and random_traps_4 add 0 to 3 or
+4 wait states, and in random_mem_4, random_memdma_4 and random_traps_4 a quarter of the
+generator's plain peripheral stores go to the error words (1 to 11 error answers a run, each
+with its error event), on both configurations and against Spike, all passing.
 
 For the D-cache port (``ib_lsu_dc_sel``, the D-cache states of the memory stage, the store
 buffer's D-cache target, fence.i's request) the following was run, with the tie-off of

@@ -134,7 +134,11 @@ their error events                  ``random_any_3``,
                                     ``random_any_4``,
                                     ``random_traps_4``
                                     (0 to 3 or 4 wait
-                                    states; no error words)
+                                    states; in mem_4,
+                                    memdma_4 and traps_4 a
+                                    quarter of the plain
+                                    peripheral stores go to
+                                    the error words)
 D-cache port: loads of Memory,      ``dcache_port``           model, self, spike
 Uncached and Device, LR, SC, AMOs
 there, a flushed load with its

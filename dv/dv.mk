@@ -119,12 +119,14 @@ TB_ELF_periph_regs_wait := periph_regs
 TB_ARGS_periph_regs_wait := +periph_wait=4
 TB_ARGS_random_mem_3 := +periph_wait=3
 TB_ARGS_random_any_3 := +periph_wait=3
-TB_ARGS_random_mem_4 := +periph_wait=4
+# and a quarter of the plain peripheral stores into the error words (posted, answered with
+# err: one load-store error event each)
+TB_ARGS_random_mem_4 := +periph_wait=4 +knob_periph_err_pct=25
 TB_ARGS_random_memdma_3 := +periph_wait=3
-TB_ARGS_random_memdma_4 := +periph_wait=4
+TB_ARGS_random_memdma_4 := +periph_wait=4 +knob_periph_err_pct=25
 TB_ARGS_random_any_4 := +periph_wait=4
 # traps draws no peripheral accesses by itself: the knob adds them
-TB_ARGS_random_traps_4 := +periph_wait=4 +knob_w_periph=5
+TB_ARGS_random_traps_4 := +periph_wait=4 +knob_w_periph=5 +knob_periph_err_pct=25
 tb_test = $(or $(TB_TEST_$(1)),prog)
 tb_elf = $(BUILD)/sw/$(1)/$(or $(TB_ELF_$(2)),$(2)).elf
 

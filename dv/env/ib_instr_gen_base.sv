@@ -36,6 +36,9 @@ class ib_instr_gen_base;
   localparam bit [31:0] PeriphBase = 32'h4000_0000;
   localparam int unsigned PeriphScratch = 32'h400;
   localparam int unsigned PeriphScratchBytes = 32'h400;
+  // The peripheral model's error words (ib_periph_agent): every access answered with err
+  localparam int unsigned PeriphErr = 32'hD00;
+  localparam int unsigned PeriphErrBytes = 32'h10;
   // Memory and Uncached memory (gen_axi_mem): the first AxiScratchBytes of each region
   localparam bit [31:0] MemBase = 32'h8000_0000;
   localparam bit [31:0] UncachedBase = 32'hC000_0000;

@@ -32,6 +32,7 @@ class ib_instr_gen_cfg;
   int unsigned      w_amo;             // AMOs, LR/SC in the scratch region (not drawn)
   int unsigned      w_itcm_load;       // loads from the ITCM (not drawn)
   int unsigned      w_periph;          // peripheral-port loads and stores (not drawn)
+  int unsigned      periph_err_pct;    // of the peripheral stores: into the error words
   int unsigned      w_smc;             // code written at run time (not drawn)
   int unsigned      w_mem_hazard;      // store and loads of the same bytes, two bases (not drawn)
   int unsigned      w_axi_mem;         // Memory and Uncached memory accesses (not drawn, off)
@@ -116,6 +117,7 @@ class ib_instr_gen_cfg;
     w_amo = 0;
     w_itcm_load = 0;
     w_periph = 0;
+    periph_err_pct = 0;
     w_smc = 0;
     w_mem_hazard = 0;
     w_axi_mem = 0;

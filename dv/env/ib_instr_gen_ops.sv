@@ -420,7 +420,8 @@ class ib_instr_gen_ops extends ib_instr_gen_base;
 
   // A load or store on the peripheral port, in the read-back words at PeriphScratch (lui of
   // the window base into the item's own address register first); one in three is a store
-  // followed by a load of the word it wrote, which the peripheral agent reads back.
+  // followed by a load of the word it wrote, which the peripheral agent reads back. With
+  // periph_err_pct, that share of the plain stores goes to the error words at PeriphErr.
   protected function void gen_periph();
     automatic string lmn[5] = '{"lb", "lh", "lw", "lbu", "lhu"};
     automatic logic [2:0] lf3s[5] = '{3'b000, 3'b001, 3'b010, 3'b100, 3'b101};
@@ -450,6 +451,15 @@ class ib_instr_gen_ops extends ib_instr_gen_base;
     end else begin
       k = $urandom % 3;
       off = PeriphScratch + (($urandom % PeriphScratchBytes) & ~((1 << k) - 1));
+      // A store into an error word is posted: it retires, and the port answers it with err,
+      // which the load-store unit reports as an error event. No load reads those words.
+      // The offset is above 2047: the address register takes the next 4 KiB page and the
+      // 12-bit offset wraps below it.
+      if (cfg.periph_err_pct != 0 && chance(cfg.periph_err_pct)) begin
+        emit32(ib_instr_gen_enc::u_type(PeriphBase[31:12] + 20'd1, rt, ib_riscv_pkg::OPC_LUI),
+               "lui", rt);
+        off = PeriphErr + (($urandom % PeriphErrBytes) & ~((1 << k) - 1));
+      end
       emit32(ib_instr_gen_enc::s_type(12'(off), pick_src(1'b0), rt, 3'(k), ib_riscv_pkg::OPC_STORE),
              smn[k], 5'd0);
     end

@@ -169,6 +169,7 @@ class ib_test_random extends ib_test_base;
     if ($value$plusargs("knob_w_amo=%d", v)) gen_cfg.w_amo = v;
     if ($value$plusargs("knob_w_itcm_load=%d", v)) gen_cfg.w_itcm_load = v;
     if ($value$plusargs("knob_w_periph=%d", v)) gen_cfg.w_periph = v;
+    if ($value$plusargs("knob_periph_err_pct=%d", v)) gen_cfg.periph_err_pct = v;
     if ($value$plusargs("knob_w_smc=%d", v)) gen_cfg.w_smc = v;
     if ($value$plusargs("knob_w_mem_hazard=%d", v)) gen_cfg.w_mem_hazard = v;
     if ($value$plusargs("knob_w_axi_mem=%d", v)) gen_cfg.w_axi_mem = v;
