@@ -489,9 +489,11 @@ Verification status
 
 For the locked AMO in DTCM (``lock`` on the AMO's read, no retry): Verilator ``--lint-only
 -Wall``, slang and the Yosys elaboration on ftl and channel, and the tests listed in
-``doc/tcm.rst`` (*What was run*, locked read-modify-write), all passing. No test runs AMOs
-against host writes to the same word in a tight loop; the AMO's bound follows from the lock
-(its read and write wait only for the TCM's bounded arbitration).
+``doc/tcm.rst`` (*What was run*, locked read-modify-write), all passing. amo_dma runs 600
+AMOs (amoadd, amoswap, amoxor) on a DTCM word that the host writes at full rate (about 5,500
+host writes into that word per run), on ftl and channel, passing: every AMO finished, and
+each found the host's word or the word of its previous AMO (the program's check; the word
+is volatile for the reference model, which takes the old word from the RTL).
 
 For the PMP denial: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on ftl
 and channel, and the top-level tests store_buffer, tcm_access, dcache_port, periph_err,
@@ -515,6 +517,10 @@ address and byte enables and nothing else does): periph_err (loads of error word
 precisely, stores to them are posted), periph_regs_wait (periph_regs with wait states),
 random_mem_3 and random_any_3 (with 0 to 3 wait states; also against Spike on ftl) on both
 configurations, and periph_regs and periph_counter again without wait states, all passing.
+random_mem_4, random_memdma_3, random_memdma_4, random_any_4 and random_traps_4 add 0 to 3 or
+4 wait states, and in random_mem_4, random_memdma_4 and random_traps_4 a quarter of the
+generator's plain peripheral stores go to the error words (1 to 11 error answers a run, each
+with its error event), on both configurations and against Spike, all passing.
 
 For the D-cache port (``ib_lsu_dc_sel``, the D-cache states of the memory stage, the store
 buffer's D-cache target, fence.i's request) the following was run, with the tie-off of
@@ -539,8 +545,15 @@ configurations, all passing with the assertions on (``a_load_wait_bound`` includ
 build with a counter added in a scratch copy showed the longest load wait in dma_stress,
 dma_bank_stress and random_memdma_1/2 to be 3 cycles on both configurations, but no load in
 those runs met a forced drain: the urgent path is checked by the assertions only where it
-occurs, and those tests do not reach it. The smoke simulation described next predates the
-urgent requests.
+occurs, and those tests do not reach it. dtcm_drain_force reaches it: full-rate host writes
+into DTCM bank 0 (30 % of them read-modify-writes) while the program stores into bank 0 and
+runs 20 loads back to back on bank 0 or bank 1, with the scrubber every 2 cycles. On ftl and
+channel it passes with the probe interface's bounds on (``a_dtcm_core_wait_bound``: no core
+DTCM request waits more than 4 cycles; ``a_dtcm_starved_core_wins``), and its counts were:
+185 forced-drain request cycles, 13 (ftl) and 14 (channel) locked-drain cycles, 258 and 248
+urgent load retries, 94 and 69 cycles with the core port starved, longest wait 3 cycles at
+the port and from execute. The smoke simulation described next predates the urgent
+requests.
 
 What was run: Verilator ``--lint-only -Wall`` and slang on the unit in the ftl and channel
 configurations, and, during development, a standalone random simulation of the unit against

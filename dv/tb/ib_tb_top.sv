@@ -314,6 +314,13 @@ module ib_tb_top;
   assign u_probe.dc_mshr_active = 2'(dut.u_dcache.mshr_active);
   assign u_probe.dc_mshr_installing = 2'(dut.u_dcache.mshr_installing);
   assign u_probe.dc_mshr_err = 2'(dut.u_dcache.mshr_err);
+  assign u_probe.drain_force = dut.u_core.u_lsu.u_port_sel.drain_force_q;
+  assign u_probe.drain_lock = dut.u_core.u_lsu.u_port_sel.drain_lock_q;
+  assign u_probe.dtcm_req_urgent = dut.dtcm_data_req.urgent;
+  assign u_probe.dtcm_core_lost = 32'(dut.u_dtcm.u_arb.core_count_q);
+  assign u_probe.tcm_starve_limit = Cfg.TcmStarveLimit;
+  assign u_probe.dtcm_core_bank_taken = |((dut.u_dtcm.rmw_busy | dut.u_dtcm.wb_drain) &
+                                          dut.u_dtcm.core_mask);
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
