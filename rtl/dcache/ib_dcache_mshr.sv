@@ -173,6 +173,10 @@ module ib_dcache_mshr #(
   assign r_ready_o = !evt_valid_q;
   assign r_fire = r_valid_i && r_ready_o;
   assign r_err = r_resp_i[1];
+
+  // SLVERR and DECERR are both a bus error here (r_resp_i[0] tells them apart in the log).
+  logic unused_r_resp;
+  assign unused_r_resp = r_resp_i[0];
   assign r_uc = r_fire && (r_id_i == IdW'(IdUcRead));
 
   for (genvar m = 0; m < Mshrs; m++) begin : g_beat
@@ -480,29 +484,17 @@ module ib_dcache_mshr #(
   // ---------------------------------------------------------------- error events
   ib_err_event_t r_evt;
 
+  // A refill that ends in a bus error loses the stores merged into it: a fatal event with the
+  // line's address. The error response itself is logged by the data master's timeout unit in
+  // the fault collector (doc/fault.rst), not here.
   always_comb begin
     r_evt = '0;
     r_evt.src = ERR_SRC_AXI_READ;
-    r_evt.syndrome = {5'b0, r_resp_i};
-    r_evt.id = 4'(r_id_i);
-    if (r_uc) begin
-      r_evt.uncorrected = 1'b1;
-      r_evt.addr = uc_addr_q;
-    end else begin
-      r_evt.uncorrected = 1'b1;
-      for (int m = 0; m < Mshrs; m++) begin
-        if (r_refill[m]) r_evt.addr = {line_q[m], OffsetBits'(0)};
-      end
-    end
-    if (!(r_fire && r_err)) begin
-      r_evt = '0;
-      r_evt.src = ERR_SRC_AXI_READ;
-      r_evt.fatal = 1'b1;
-      for (int m = 0; m < Mshrs; m++) begin
-        if (drop_sel[m]) begin
-          r_evt.addr = {line_q[m], OffsetBits'(0)};
-          r_evt.id = 4'(IdRefillBase + m);
-        end
+    r_evt.fatal = 1'b1;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (drop_sel[m]) begin
+        r_evt.addr = {line_q[m], OffsetBits'(0)};
+        r_evt.id = 4'(IdRefillBase + m);
       end
     end
   end
@@ -511,7 +503,7 @@ module ib_dcache_mshr #(
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
       evt_q <= '0;
-    end else if ((r_fire && r_err) || (drop_fire && drop_lost)) begin
+    end else if (drop_fire && drop_lost) begin
       evt_valid_q <= 1'b1;
       evt_q <= r_evt;
     end else if (evt_ack_i) begin

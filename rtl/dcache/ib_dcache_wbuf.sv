@@ -382,9 +382,6 @@ module ib_dcache_wbuf #(
   ib_err_event_t ev_evt;
   ib_err_event_t ev_evt_head;
   logic          ev_evt_valid;
-  logic          b_evt_valid_q;
-  ib_err_event_t b_evt_q;
-  ib_err_event_t b_evt;
 
   always_comb begin
     ev_evt = '0;
@@ -413,38 +410,16 @@ module ib_dcache_wbuf #(
     .count_o    (ev_evt_count)
   );
 
-  always_comb begin
-    b_evt = '0;
-    b_evt.uncorrected = 1'b1;
-    b_evt.src = ERR_SRC_AXI_WRITE;
-    b_evt.syndrome = {5'b0, b_resp_i};
-    b_evt.id = 4'(b_id_i);
-    b_evt.addr = {uc_fifo_head.addr[31:2], be_offset(uc_fifo_head.be)};
-    b_evt.be = uc_fifo_head.be;
-    for (int e = 0; e < Entries; e++) begin
-      if (b_entry[e]) begin
-        b_evt.addr = {line_q[e], OffsetBits'(0)};
-        b_evt.be = '1;
-      end
-    end
-  end
+  // SLVERR and DECERR write responses are logged by the data master's timeout unit in the
+  // fault collector, with the transaction's ID and address (doc/fault.rst), not here.
+  assign b_ready_o = 1'b1;
 
-  assign b_ready_o = !b_evt_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_evt_valid_q <= 1'b0;
-      b_evt_q <= '0;
-    end else if (b_valid_i && b_ready_o && b_resp_i[1]) begin
-      b_evt_valid_q <= 1'b1;
-      b_evt_q <= b_evt;
-    end else if (evt_ack_i && !ev_evt_valid) begin
-      b_evt_valid_q <= 1'b0;
-    end
-  end
-
-  assign evt_valid_o = ev_evt_valid || b_evt_valid_q;
-  assign evt_o = ev_evt_valid ? ev_evt_head : b_evt_q;
+  // The posted-store FIFO only counts the writes in flight now; the response code and the
+  // store's address and byte enables are the timeout unit's to log.
+  logic unused_b_log;
+  assign unused_b_log = ^{b_resp_i, uc_fifo_head};
+  assign evt_valid_o = ev_evt_valid;
+  assign evt_o = ev_evt_head;
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)

@@ -582,7 +582,7 @@ module ib_icache #(
   // ---------------------------------------------------------------------------------------------
   err_event_t evt_d;
 
-  assign axi_err_ready = !par_evt;
+  assign axi_err_ready = 1'b1;
 
   always_comb begin
     evt_d = '0;
@@ -593,15 +593,13 @@ module ib_icache #(
       evt_d.addr = par_evt_addr;
       evt_d.syndrome = 7'd1;
       evt_d.way = 2'(par_evt_way);
-    end else if (axi_err_valid) begin
-      evt_d.uncorrected = 1'b1;
-      evt_d.src = ERR_SRC_AXI_READ;
-      evt_d.addr = axi_err_addr;
-      evt_d.syndrome = {5'b0, axi_err_resp};
-      evt_d.id = axi_err_id;
-      evt_d.master = 1'b1;
     end
   end
+
+  // SLVERR and DECERR on a refill are logged by the instruction master's timeout unit in the
+  // fault collector (doc/fault.rst), not here; the line-fill buffers' report is dropped.
+  logic unused_axi_err;
+  assign unused_axi_err = ^{axi_err_valid, axi_err_addr, axi_err_resp, axi_err_id};
 
   assign inj_wr_data = inject_data_i.armed && inject_data_i.on_write && wr_valid && wr_ready &&
                        inject_data_i.addr[31:3] == {wr_line, wr_blk};

@@ -627,8 +627,9 @@ module ib_lsu #(
   assign mem_fire = lsu_rsp_valid_o;
 
   // Side effect started: from the issue of a peripheral or system-register access, the grant
-  // of a memory-stage D-cache request (device load, LR, SC, AMO, cbo) or of a DTCM SC or AMO
-  // write, and during the fence.i cache sequence, until the operation answers. The backend
+  // of a memory-stage D-cache request (device load, LR, SC, AMO, cbo), of a DTCM SC write or
+  // of a DTCM AMO's locked read (the bank is held for its write from then on), and during the
+  // fence.i cache sequence, until the operation answers. The backend
   // takes no interrupt or NMI while it is set, so such an operation always retires. Each of
   // these starts only with lsu_nonspec_i, which is low in a cycle that takes a trap, so the
   // registered flag is never late.
@@ -639,7 +640,8 @@ module ib_lsu #(
       side_effect_q <= 1'b0;
     end else if (lsu_flush_i || mem_fire) begin
       side_effect_q <= 1'b0;
-    end else if (io_issue || dc_mem_granted || (mem_granted && mem_write_state)) begin
+    end else if (io_issue || dc_mem_granted ||
+                 (mem_granted && (mem_write_state || (mem_state_q == MEM_AMO_READ)))) begin
       side_effect_q <= 1'b1;
     end
   end
