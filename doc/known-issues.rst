@@ -79,6 +79,32 @@ Failing tests
   its loads and atomics complete, so its expected trap list no longer holds. It is to be
   rewritten against ``doc/dcache.rst``.
 
+* ``fault_axi_err``, ``fault_axi`` (ftl, channel): every AXI error response and every
+  timeout on the data master is logged twice: once by the data timeout unit (input 12, as
+  ``doc/fault.rst`` specifies) and once more by the D-cache (input 9, ``ERR_SRC_AXI_READ`` or
+  ``ERR_SRC_AXI_WRITE``; a posted store's entry carries its byte enables 1111), while
+  ``doc/fault.rst``, "Event sources", says that the caches do not report AXI responses
+  themselves (``doc/dcache.rst``, "Uncached and device paths", says that they do: the two
+  specifications disagree). The log fills twice as fast, ``CNT_UNC`` counts two per error, and
+  with ``NMI_EN.UNC`` each error requests the NMI twice: two NMIs two cycles apart, the second
+  taken inside the first one's handler, which overwrites ``mepc`` and ``mstatus.MPP`` (seen in
+  ``fault_axi``: the handler's ``mret`` then ran in U-mode and trapped as an illegal
+  instruction). ``fault_axi_unit`` and ``fault_axi_err_unit`` run the same checks with the
+  second entry read and ignored, and an NMI vector that needs no ``mret``.
+* ``fault_periph`` (ftl, channel): a peripheral load whose pins answer after ``PP_TMO`` (limit
+  20, answer 21 cycles after the start) stops the simulation with the peripheral timeout
+  unit's own assertion ``a_pins_held`` (``rtl/fault/ib_periph_timeout.sv``): the request on
+  the ``pp_`` pins changes while ``pp_ready_i`` is low around the timeout cycle (the unit
+  switches from the live request of the load-store unit to its copy). The peripheral agent's
+  check (address, direction, byte enables and write data held) does not see a change, so a
+  field it does not compare (the write data of a read) is the one that moves.
+  ``fault_periph_inj`` runs the rest of the peripheral checks (answers in time up to the limit
+  cycle, ``INJ_PP``, limit 0).
+* ``fault_inj_tcm`` (ftl, channel): the TCMs take no error injection yet (their inject ports
+  are tied off in ``ib_top``), so ``INJ_MEM_CTRL.ARM`` with target ITCM or DTCM never clears
+  and no error is injected. The other fault tests inject TCM errors with the test bench's ECC
+  injector instead.
+
 Missed targets
 --------------
 
@@ -89,6 +115,13 @@ Missed targets
 
 Weaknesses found by tests, probes or reading
 --------------------------------------------
+
+* A load fully covered by a buffered full-word store into a DTCM word with a double-bit error
+  still reads the TCM word and reports its uncorrected error again (one more log entry for a
+  word that the store replaces); ``fault_log`` drains the store buffer with ``fence`` first.
+* The retire watchdog can fire more than once for one stall: an NMI taken while an uncached
+  load waits restarts the load, which waits again for the uncached read slot (``fault_wdt``
+  accepts one to four fatal entries, each with its NMI).
 
 * AXI timeout units (``doc/fault.rst``): one outstanding transaction per ID and direction (a
   cache that reuses one ID for several outstanding reads is held to one at a time); AR and AW

@@ -20,7 +20,7 @@ PYTHON ?= python3
 # ------------------------------------------------------------------------------------------------
 # Harness: one Verilator build per configuration, each in its own folder
 # ------------------------------------------------------------------------------------------------
-TB_SOURCES := dv/tb/ib_axi_if.sv dv/tb/ib_periph_if.sv \
+TB_SOURCES := dv/tb/ib_axi_if.sv dv/tb/ib_periph_if.sv dv/tb/ib_tcm_wb_guard.sv \
   dv/tb/ib_irq_if.sv dv/tb/ib_apb_if.sv dv/tb/ib_ctrl_if.sv dv/tb/ib_probe_if.sv \
   dv/env/ib_env_pkg.sv dv/tb/ib_tb_top.sv
 TB_RTL ?= -f rtl/ib_top.f
@@ -63,7 +63,8 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_s
   periph_regs_wait debug_bringup \
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
-  ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
+  ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
+  $(TESTS_FAULT)
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
 TESTS_FTL_ONLY := ftl_bench
 tests_top = $(if $(filter channel,$(1)),$(filter-out $(TESTS_FTL_ONLY),$(TESTS_TOP)),$(TESTS_TOP))
@@ -103,6 +104,25 @@ TB_TEST_ecc_burst := ecc
 TB_TEST_ecc_race := ecc
 TB_TEST_ecc_stress := ecc_random
 TB_TEST_lrsc_dma := lrsc_dma
+# The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
+# <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
+TESTS_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
+  fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm
+# The fault campaign on fixed seeds: one program, the seed from the test bench.
+FAULT_CAMPAIGN_SEEDS := 1 2 3
+TESTS_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))
+$(foreach t,$(TESTS_FAULT),$(eval TB_TEST_$(t) := fault))
+$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ELF_fault_campaign_$(s) := fault_campaign))
+$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) := +campaign_seed=$(s)))
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_FAULT) fault_campaign,$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_unit.elf): dv/tests/cases/fault_axi.c
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_periph_inj.elf): dv/tests/cases/fault_periph.c
+TB_ARGS_fault_axi_unit := +axi_nmi_bench
+# The D-cache keeps dirty lines: Memory is not compared with the model at the end.
+TB_ARGS_fault_inj_mem := +no_compare_cached
+$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_compare_cached))
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_err_unit.elf): dv/tests/cases/fault_axi_err.c
 # Peripheral wait states (0 to 4, random, per access) and error words (ib_periph_agent)
 TB_ARGS_periph_err := +periph_wait=4
 TB_ELF_periph_regs_wait := periph_regs
@@ -224,8 +244,11 @@ run: $(call tb_bin,$(CFG)) $(RUN_ELF)
 BENCH_DIR := $(BUILD)/test/bench
 BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_mispredict_cycles \
   dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles irq_latency_cycles \
-  irq_preempt_latency_cycles debug_halt_latency_cycles debug_abstract_read_dbg_cycles
+  irq_preempt_latency_cycles debug_halt_latency_cycles debug_abstract_read_dbg_cycles \
+  axi_timeout_nmi_cycles fault_campaign_injected fault_campaign_logged fault_campaign_silent \
+  fault_campaign_hangs
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
+  axi_timeout_nmi_cycles:fault:fault_axi_unit fault_campaign:fault:fault_campaign \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
   branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
   nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency debug:debug:alu_pairs
@@ -242,6 +265,17 @@ BENCH_TARGET_irq_preempt_latency_cycles := <= 20
 BENCH_TARGET_debug_halt_latency_cycles := none stated
 BENCH_TARGET_debug_abstract_read_dbg_cycles := none stated
 TB_ARGS_bench_nmi_latency_cycles := +nmi_latency
+# The NMI of an AXI timeout: from the limit's expiry to the handler's first instruction, at
+# most 16 cycles beyond the timeout (the requirements' use case 4; ib_test_fault).
+BENCH_TARGET_axi_timeout_nmi_cycles := <= 16
+TB_ARGS_bench_axi_timeout_nmi_cycles := +axi_nmi_bench
+# The fault campaign (fault_campaign.c) on seed 7: faults injected and logged are reported;
+# every fault logged (none silent) and no hang are targets.
+BENCH_TARGET_fault_campaign_injected := none stated
+BENCH_TARGET_fault_campaign_logged := none stated
+BENCH_TARGET_fault_campaign_silent := 0
+BENCH_TARGET_fault_campaign_hangs := 0
+TB_ARGS_bench_fault_campaign := +campaign_seed=7 +no_compare_cached
 TB_ARGS_bench_irq_latency_cycles := +irq_latency
 # The DTCM wait is measured in the worst case: every core access on one bank, a third of the
 # DMA beats partial (read-modify-write in the TCM, which outranks the core).

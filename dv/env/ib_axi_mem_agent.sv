@@ -38,6 +38,8 @@ class ib_axi_mem_agent extends ib_agent_base;
   int unsigned inj_count[$];
   int unsigned inj_latency[$];
   longint unsigned injected;
+  bit [3:0]    last_inj_id;     // ID and address of the last burst that took an injection
+  bit [31:0]   last_inj_addr;
 
   ib_mem_image   image;
   bit [7:0]      dev_mem[bit [31:0]];  // Device region registers
@@ -73,6 +75,8 @@ class ib_axi_mem_agent extends ib_agent_base;
     chk = new(name, cfg.axi_data_bytes, cfg.axi_max_reads, read_only);
     chk_reported = 0;
     injected = 0;
+    last_inj_id = '0;
+    last_inj_addr = '0;
     data_bytes = cfg.axi_data_bytes;
     traffic_allowed = 1'b0;
     ready_pct = 70;
@@ -142,6 +146,8 @@ class ib_axi_mem_agent extends ib_agent_base;
     i = injection_of(t);
     if (i >= 0) begin
       injected++;
+      last_inj_id = t.id;
+      last_inj_addr = t.addr;
       case (inj_kind[i])
         InjSlvErr: t.expected_resp = ib_axi_txn::RespSlvErr;
         InjDecErr: t.expected_resp = ib_axi_txn::RespDecErr;

@@ -24,6 +24,9 @@ class ib_env;
   longint unsigned     start_cycle;
   string               load_error;
   string               fault_error;
+  // Clear in the fault tests (ib_test_fault), which raise fatal events and the safe state on
+  // purpose and check the fault collector themselves.
+  bit                  fault_outputs_checked;
 
   function new(ib_tb_cfg cfg, virtual ib_ctrl_if ctrl, virtual ib_axi_if saxi,
                virtual ib_axi_if iaxi, virtual ib_axi_if daxi, virtual ib_periph_if pp,
@@ -58,6 +61,7 @@ class ib_env;
     start_cycle = 0;
     load_error = "";
     fault_error = "";
+    fault_outputs_checked = 1'b1;
   endfunction
 
   function longint unsigned cycle();
@@ -113,7 +117,7 @@ class ib_env;
         end
       end
       if (probe.cb.lsu_err_event.uncorrected || periph.err_answers != 0) tcm_event_seen = 1'b1;
-      if (probe.cb.core_rst_n && fault_error == "" &&
+      if (fault_outputs_checked && probe.cb.core_rst_n && fault_error == "" &&
           ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
            probe.cb.safe_state)) begin
         fault_error = $sformatf(

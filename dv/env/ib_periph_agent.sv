@@ -13,7 +13,10 @@
 // samples it in the wrong cycle fails. Checked each cycle: no request during reset, no read and
 // write together, a word-aligned address inside the window, a write with byte enables, a held
 // request, and one load-store error event (ERR_SRC_PERIPH_TIMEOUT, address, byte enables) in
-// the cycle after each write answered with err, and none otherwise. Each read answered is
+// the cycle after each write answered with err, and none otherwise (unless lsu_events_checked
+// is cleared: the fault tests check the fault collector's log instead). A test may give the
+// words in [slow_base, slow_base + slow_bytes) a fixed number of wait states (slow_wait), to
+// reach the peripheral timeout. Each read answered is
 // queued (address, data) for the checker, which gives the data to the reference model as the
 // expected value of the load that retires with that address; every write goes to the store
 // monitor.
@@ -29,6 +32,10 @@ class ib_periph_agent extends ib_agent_base;
   virtual ib_probe_if  probe;
 
   bit [31:0]       regs[bit [31:0]];
+  bit              lsu_events_checked;
+  bit [31:0]       slow_base;
+  bit [31:0]       slow_bytes;
+  int unsigned     slow_wait;
   bit              err_told[bit [31:0]];  // error words reported to the reference model
   longint unsigned counter;
   string           console_line;
@@ -74,6 +81,10 @@ class ib_periph_agent extends ib_agent_base;
     event_due = 1'b0;
     check_due = 1'b0;
     store_mon = null;
+    lsu_events_checked = 1'b1;
+    slow_base = '0;
+    slow_bytes = '0;
+    slow_wait = 0;
   endfunction
 
   function bit is_err_word(bit [31:0] addr);
@@ -163,6 +174,7 @@ class ib_periph_agent extends ib_agent_base;
     req_be = be;
     req_wdata = wdata;
     wait_left = (cfg.periph_wait_max == 0) ? 0 : $urandom_range(cfg.periph_wait_max, 0);
+    if (addr - slow_base < slow_bytes) wait_left = slow_wait;
   endfunction
 
   // Drives the answer of the request for the next cycle: ready with data and err.
@@ -232,7 +244,9 @@ class ib_periph_agent extends ib_agent_base;
       done_last = 1'b0;
       // The answer driven at the previous edge was in the cycle just ended; its error event
       // is in the cycle after.
-      if (vif.cb.rst_ni && reset_cycles == 0) check_event(check_due, check_addr, check_be);
+      if (vif.cb.rst_ni && reset_cycles == 0 && lsu_events_checked) begin
+        check_event(check_due, check_addr, check_be);
+      end
       check_due = event_due;
       check_addr = event_addr;
       check_be = event_be;

@@ -426,10 +426,14 @@ void IbModel::ExternalWrite(uint32_t addr, uint32_t data, uint32_t be) {
 }
 
 bool IbModel::SetPoison(uint32_t addr, bool poisoned) {
-  // TCM words with a double-bit error, and peripheral words that answer every access with an
-  // error: a load of either takes a load access fault.
+  // TCM and Memory (D-cache) words with a double-bit error, and words of the peripheral
+  // window, the core-local registers, Device and Uncached memory that answer every access with
+  // an error: a load of any of them takes a load access fault (a store to a core-local register
+  // a store access fault, CheckData).
   const Region region = RegionOf(addr);
-  if (region != Region::kItcm && region != Region::kDtcm && region != Region::kPeriph) {
+  if (region != Region::kItcm && region != Region::kDtcm && region != Region::kPeriph &&
+      region != Region::kSysreg && region != Region::kDevice && region != Region::kUncached &&
+      region != Region::kMem) {
     return false;
   }
   if (poisoned) {
@@ -485,6 +489,8 @@ void IbModel::CheckData(uint32_t addr, uint32_t size, Access kind) const {
   if (region == Region::kSysreg) {
     const uint32_t block = (addr - cfg_.sysreg_base) >> 12;
     if (DataPriv() == Priv::kUser || block >= cfg_.sysreg_blocks) throw fault;
+    // A register marked as an error word answers loads and stores with err (precise).
+    if (IsPoisoned(addr)) throw fault;
   }
   const uint32_t perm = kind == Access::kLoad ? kPmpR : kind == Access::kStore ? kPmpW
                                                                                 : kPmpR | kPmpW;
@@ -523,10 +529,14 @@ uint32_t IbModel::LoadRaw(uint32_t addr, uint32_t size, bool* external) {
 
 // A full word replaces a poisoned word; a byte or halfword store into one is dropped by the
 // TCM's read-modify-write (doc/tcm.rst, Read-modify-write) and the word stays poisoned.
-// A peripheral word marked as an error word answers every write with an error: it keeps
-// nothing and stays marked.
+// A peripheral, Device or Uncached word marked as an error word answers every write with an
+// error (a posted store: no trap): it keeps nothing and stays marked.
 void IbModel::StoreRaw(uint32_t addr, uint32_t size, uint32_t value) {
-  if (RegionOf(addr) == Region::kPeriph && IsPoisoned(addr)) return;
+  const Region region = RegionOf(addr);
+  if ((region == Region::kPeriph || region == Region::kDevice || region == Region::kUncached) &&
+      IsPoisoned(addr)) {
+    return;
+  }
   if (size == 4) {
     poisoned_.erase(addr & ~3u);
   } else if (IsPoisoned(addr)) {

@@ -45,6 +45,20 @@ interface ib_probe_if (
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
   ib_if_pkg::ib_err_event_t    lsu_err_event;   // posted peripheral store with an error
+  // Fault tests (ib_test_fault): the collector's NMI, the data master's pins (address
+  // handshakes, offered responses) and the W handshake at the D-cache side of its timeout unit
+  logic                        fault_nmi;
+  logic                        daxi_ar_hs;
+  logic [31:0]                 daxi_araddr;
+  logic [3:0]                  daxi_arid;
+  logic                        daxi_aw_hs;
+  logic [31:0]                 daxi_awaddr;
+  logic [3:0]                  daxi_awid;
+  logic                        daxi_rvalid;
+  logic [3:0]                  daxi_rid;
+  logic                        daxi_bvalid;
+  logic [3:0]                  daxi_bid;
+  logic                        dcache_w_hs;
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -106,5 +120,7 @@ interface ib_probe_if (
     input is_busy, is_pair_raw, is_pair_waw, is_taken0;
     input ex_valid, ex_accept, ex_raw, ex_rvc, ex_rs1_re, ex_rs2_re, ex_rs1, ex_rs2;
     input ex_sel_a, ex_sel_b;
+    input fault_nmi, daxi_ar_hs, daxi_araddr, daxi_arid, daxi_aw_hs, daxi_awaddr, daxi_awid;
+    input daxi_rvalid, daxi_rid, daxi_bvalid, daxi_bid, dcache_w_hs;
   endclocking
 endinterface

@@ -292,6 +292,18 @@ module ib_tb_top;
   assign u_probe.itcm_err_event = dut.itcm_err_event;
   assign u_probe.dtcm_err_event = dut.dtcm_err_event;
   assign u_probe.lsu_err_event = dut.lsu_err_event;
+  assign u_probe.fault_nmi = dut.fault_nmi;
+  assign u_probe.daxi_ar_hs = u_daxi.arvalid && u_daxi.arready;
+  assign u_probe.daxi_araddr = u_daxi.araddr;
+  assign u_probe.daxi_arid = 4'(u_daxi.arid);
+  assign u_probe.daxi_aw_hs = u_daxi.awvalid && u_daxi.awready;
+  assign u_probe.daxi_awaddr = u_daxi.awaddr;
+  assign u_probe.daxi_awid = 4'(u_daxi.awid);
+  assign u_probe.daxi_rvalid = u_daxi.rvalid;
+  assign u_probe.daxi_rid = 4'(u_daxi.rid);
+  assign u_probe.daxi_bvalid = u_daxi.bvalid;
+  assign u_probe.daxi_bid = 4'(u_daxi.bid);
+  assign u_probe.dcache_w_hs = dut.dcache_axi_req.w_valid && dut.dcache_axi_rsp.w_ready;
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
@@ -371,6 +383,7 @@ module ib_tb_top;
       `IB_TB_TEST("lrsc_dma", ib_test_lrsc_dma)
       `IB_TB_TEST("ecc_random", ib_test_ecc_random)
       `IB_TB_TEST("debug", ib_test_debug)
+      `IB_TB_TEST("fault", ib_test_fault)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
