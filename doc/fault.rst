@@ -454,6 +454,19 @@ has reported an error event and that ``fault_fatal_o`` and ``safe_state_o`` stay
 event is fatal; ``SAFE_EN`` resets to fatal events only). The ECC tests thus drive the TCMs'
 events into the collector, but nothing reads the log back at the top level.
 
-Not run: a top-level test of the collector (the system-register bus and the caches are not in
-this tree), the NMI bound at the top level (``make bench`` has no ``axi_timeout_nmi_cycles``
-yet), formal proofs and coverage.
+Top-level tests of the collector through its registers (``ib_test_fault``, programs
+``dv/tests/cases/fault_*.c``, both configurations, part of ``make test``; ``doc/testplan.rst``
+lists what each checks): ``fault_log``, ``fault_axi_err`` and ``fault_axi_err_unit``,
+``fault_axi`` and ``fault_axi_unit``, ``fault_periph`` and ``fault_periph_inj``,
+``fault_wdt``, ``fault_inj_mem``, ``fault_inj_tcm``, ``fault_ecc_guard`` and
+``fault_campaign_1`` to ``_3``. The expected entries come from what the test bench injected
+(the ECC injector's syndrome, the data agent's AXI ID and address at the pins, the
+peripheral agent's wait states) and from the rules above (the test bench times every late AXI
+response at the pins and decides from rules 4 and 5 whether it times out). ``fault_axi``,
+``fault_axi_err``, ``fault_periph`` and ``fault_inj_tcm`` fail (``doc/known-issues.rst``).
+``make bench`` measures ``axi_timeout_nmi_cycles`` (``fault_axi_unit``: from the expiry of
+the limit, as the test bench computes it from the pins, to the retirement of the NMI handler's
+first instruction) and the campaign's figures (``fault_campaign`` on seed 7).
+
+Not run: the instruction master's timeouts at the top level (no test fetches from Memory),
+formal proofs, and a coverage run of ``ib_cov_fault``.

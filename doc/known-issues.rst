@@ -34,14 +34,12 @@ Features not yet built
   interrupt controller and the timer see every access as an M-mode access.
 * Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
   halt request to end its wait yet.
-* Fault collector, connections not yet made (``doc/fault.rst``, "Integration in this
-  state"): its registers are not reachable by software until the system-register bus
-  (``ib_sysreg_bus``) exists, so every register keeps its reset value (AXI timeouts 1024
-  cycles, peripheral timeout 256 cycles, both watchdogs off, no injection); the I-cache,
-  D-cache and load-store unit events are tied to zero; no TCM or cache takes the injection
-  outputs; ``scrub_interval`` is not connected; the debug-halt input of the retire watchdog is
-  tied to 0. No top-level test of the fault collector exists yet, and ``make bench`` does not
-  measure ``axi_timeout_nmi_cycles`` (the AXI masters are idle in this tree).
+* Fault collector, connections not yet made: the TCMs take no injection (their inject ports
+  are tied off in ``ib_top``; ``fault_inj_tcm``). The registers, the D-cache's and the
+  load-store unit's events and the D-cache's injection are reached by the
+  fault tests (``doc/fault.rst``, "What was run"); the section "Integration in this state" of
+  ``doc/fault.rst`` still describes the earlier tree. No top-level test runs the instruction
+  master's timeouts or the I-cache's injection (no test fetches from Memory).
   writes.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
   no machine external, timer or software interrupt. The NMI input reaches the core.

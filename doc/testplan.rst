@@ -225,8 +225,48 @@ Debug port idle (module not built)  ``apb_idle``              apb, model, self
 fence.i), any (every knob drawn)
 Debug port outside the register map ``apb_idle``              apb, model, self
 Debug bring-up (doc/debug.rst)      ``debug_bringup``         debug, apb, model, self
+Fault collector registers: reset    ``fault_log``             self (values of doc/fault.rst),
+values, TCM single and double                                 model (every load, the traps;
+errors logged (class, source,                                 refused register accesses are
+syndrome, address, timestamp),                                error words in the model), ecc
+peripheral error load and store,
+counters and clearing, overflow,
+pop, clear, access errors, lock,
+SAFE_FORCE
+AXI SLVERR on a posted uncached     ``fault_axi_err``,        self (one entry each, ID and
+store, DECERR on an uncached load   ``fault_axi_err_unit``    address as the agent saw them),
+                                                              model
+Data-master timeouts: late read     ``fault_axi``,            self, model; the verdict of each
+responses 4 and 32 to 48 cycles     ``fault_axi_unit``        late response is computed by the
+after the address at limit 40 (one                            test bench from the pins (rules 4
+exactly at the limit), 190 cycles,                            and 5); ``fault_axi_unit`` also
+posted stores with NMI_EN.UNC,                                measures axi_timeout_nmi_cycles
+INJ_AXI missing response, SLVERR,
+DECERR, limit 0
+Peripheral timeouts: answers after  ``fault_periph``,         self, model, periph
+2 to 121 cycles at limit 20 (the    ``fault_periph_inj``
+limit cycle wins), a timed-out
+store, INJ_PP error and timeout,
+limit 0
+Windowed watchdog (refresh in the   ``fault_wdt``             self, model (NMI entries)
+window, early, wrong key, key 1
+twice, disabled, missing: first
+and second fault, safe state,
+lock); retire watchdog (fatal
+entry with the last PC)
+Memory injection through the        ``fault_inj_mem``,        self, model
+registers: D-cache data on read     ``fault_inj_tcm``
+(single, double), on write, tag;
+targets 6, 7; the TCMs
+TCM write-back guards: load, then   ``fault_ecc_guard``       model, self, CODE_CHECK (SRAM
+a full or byte store 0 to 3                                   codeword), sva
+instructions later, DTCM and ITCM                             (``ib_tcm_wb_guard`` in every
+                                                              bank, every test)
+Fault campaign: 120 random faults   ``fault_campaign_<seed>`` model, self (each fault's
+of 11 kinds among random accesses   seeds 1 to 3              entry), cycle watchdog
 AXI masters idle (caches not built) every test                idle
-Fault outputs idle (not built)      every test                idle
+Fault outputs idle                  every test but the fault  idle
+                                    tests
 =================================== ========================= ================================
 
 Not in the suite yet: top-level tests of the Memory, Uncached memory, Device and core-local
@@ -305,6 +345,24 @@ Figure                              Program                 Definition
                                                             ITCM)
 ``irq_preempt_latency_cycles``      ``irq_latency``         the same for a higher-priority
 (<= 20)                                                     source raised while a handler runs
+``axi_timeout_nmi_cycles``          ``fault_axi_unit``      largest number of cycles from the
+(<= 16)                                                     expiry of the data master's limit
+                                                            (the last progress at the pins plus
+                                                            AXI_TMO_D = 40, doc/fault.rst rules
+                                                            4 and 5) to the retirement of the NMI
+                                                            handler's first instruction, over
+                                                            four posted stores whose B comes
+                                                            after the limit, NMI_EN.UNC set
+``fault_campaign_injected``,        ``fault_campaign``      faults injected (120 of 11 kinds),
+``fault_campaign_logged``           (seed 7)                faults whose entry (source, address)
+(reported)                                                  was found in the log
+``fault_campaign_silent`` (0)       ``fault_campaign``      faults with no entry; the model
+                                                            checks every retirement, so a
+                                                            corrupted value consumed fails the
+                                                            run
+``fault_campaign_hangs`` (0)        ``fault_campaign``      0 when the program ended under the
+                                                            cycle watchdog (a hang fails the run
+                                                            and the figure is not measured)
 =================================== ======================= ====================================
 
 The check ``ecc`` (``dv/env/ib_err_monitor.sv``): every error event of both TCMs names an
@@ -355,6 +413,13 @@ sampled by the random tests only; the retire covergroups by every test.
   multiply, divide) x operand x retire slot.
 * ``ib_cov_retire``: classes retiring together; each exception cause and interrupt (NMI,
   software, timer, external) x slot.
+* ``ib_cov_fault`` (the fault tests, ``ib_test_fault``): the fault collector's 14 event inputs
+  x class (corrected, uncorrected, fatal; the classes a source never sends are excluded), the
+  AXI ID of every data-master timeout (0 to 15), the log as STATUS reads show it (empty, one
+  entry, partly filled, full), and each injection kind when armed (memory target 0 to 5, AXI
+  mode per master, peripheral error and timeout). Not measured yet (no ``COVERAGE=1`` run of
+  the fault tests was made); the instruction master's and the I-cache's bins stay empty until
+  a test fetches from Memory.
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,

@@ -77,6 +77,8 @@ class ib_test_fault extends ib_test_ecc;
   int unsigned     n_in_time;
   int unsigned     n_at_limit;
   int unsigned     campaign_seed;
+  ib_cov_fault     cov;
+  bit              status_read_due;  // a STATUS read was requested in the last cycle
   bit              campaign_reported;
   int unsigned     campaign_injected;
   int unsigned     campaign_logged;
@@ -99,6 +101,9 @@ class ib_test_fault extends ib_test_ecc;
     campaign_seed = 1;
     void'($value$plusargs("campaign_seed=%d", campaign_seed));
     campaign_reported = 1'b0;
+    // Cfg.FaultLogEntries of each configuration (doc/fault.rst, "Event queue and log")
+    cov = new(cfg.cfg_name == "channel" ? 4 : 8);
+    status_read_due = 1'b0;
   endfunction
 
   virtual task run();
@@ -116,8 +121,27 @@ class ib_test_fault extends ib_test_ecc;
       if (!env.probe.cb.core_rst_n) continue;
       late_step();
       nmi_step();
+      cov_step();
     end
   endtask
+
+  // Coverage: events on the collector's inputs, STATUS reads, the armed injections.
+  function void cov_step();
+    int unsigned target;
+    int unsigned axi;
+    for (int unsigned i = 0; i < 14; i++) cov.sample_event(i, env.probe.cb.fault_events[i]);
+    // The register answers in the cycle after the request.
+    if (status_read_due) cov.sample_log(32'(env.probe.cb.fault_rsp_rdata[15:8]));
+    status_read_due = env.probe.cb.fault_req_valid && !env.probe.cb.fault_req_we &&
+        env.probe.cb.fault_req_addr[11:0] == 12'h000;
+    target = 8;
+    for (int unsigned t = 0; t < 6; t++) begin
+      if (env.probe.cb.mem_inject_armed[t] && target == 8) target = t;
+    end
+    axi = env.probe.cb.daxi_inj_mode != 0 ? 32'(env.probe.cb.daxi_inj_mode) :
+        env.probe.cb.iaxi_inj_mode != 0 ? 4 + 32'(env.probe.cb.iaxi_inj_mode) : 0;
+    cov.sample_inject(target, axi, 32'(env.probe.cb.pp_inj_mode));
+  endfunction
 
   function void late_step();
     bit offered;
@@ -167,6 +191,9 @@ class ib_test_fault extends ib_test_ecc;
       if (!r[s].valid) continue;
       if (r[s].irq && r[s].cause == NmiCause) begin
         nmi_entries++;
+        // An NMI taken before the handler of a measured one retired its first instruction
+        // (a second request): the measurement runs on to the first instruction that retires.
+        if (nmi_wait_handler && nmi_entry_measured) continue;
         nmi_wait_handler = 1'b1;
         if (cfg.verbose || nmi_expiry_q.size() == 0) begin
           $display("[%0t] fault: NMI entry at cycle %0d (late: armed %0d, address seen %0d, %s%0d)",

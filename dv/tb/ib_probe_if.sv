@@ -59,6 +59,17 @@ interface ib_probe_if (
   logic                        daxi_bvalid;
   logic [3:0]                  daxi_bid;
   logic                        dcache_w_hs;
+  // Fault coverage (ib_cov_fault): the collector's 14 event inputs, its register port (block 2)
+  // and the injection outputs and modes of ib_top
+  ib_if_pkg::ib_err_event_t [13:0] fault_events;
+  logic                        fault_req_valid;
+  logic                        fault_req_we;
+  logic [15:0]                 fault_req_addr;
+  logic [31:0]                 fault_rsp_rdata;
+  logic [5:0]                  mem_inject_armed;  // ITCM, DTCM, I data, I tag, D data, D tag
+  logic [1:0]                  daxi_inj_mode;
+  logic [1:0]                  iaxi_inj_mode;
+  logic [1:0]                  pp_inj_mode;
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -122,5 +133,7 @@ interface ib_probe_if (
     input ex_sel_a, ex_sel_b;
     input fault_nmi, daxi_ar_hs, daxi_araddr, daxi_arid, daxi_aw_hs, daxi_awaddr, daxi_awid;
     input daxi_rvalid, daxi_rid, daxi_bvalid, daxi_bid, dcache_w_hs;
+    input fault_events, fault_req_valid, fault_req_we, fault_req_addr, fault_rsp_rdata;
+    input mem_inject_armed, daxi_inj_mode, iaxi_inj_mode, pp_inj_mode;
   endclocking
 endinterface

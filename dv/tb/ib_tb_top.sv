@@ -304,6 +304,22 @@ module ib_tb_top;
   assign u_probe.daxi_bvalid = u_daxi.bvalid;
   assign u_probe.daxi_bid = 4'(u_daxi.bid);
   assign u_probe.dcache_w_hs = dut.dcache_axi_req.w_valid && dut.dcache_axi_rsp.w_ready;
+  assign u_probe.fault_events = dut.fault_events;
+  assign u_probe.fault_req_valid = dut.fault_sysreg_req_valid;
+  assign u_probe.fault_req_we = dut.sysreg_blk_req.we;
+  assign u_probe.fault_req_addr = dut.sysreg_blk_req.addr;
+  assign u_probe.fault_rsp_rdata = dut.fault_sysreg_rsp.rdata;
+  assign u_probe.mem_inject_armed = {
+    dut.dcache_inject_tag.armed,
+    dut.dcache_inject_data.armed,
+    dut.icache_inject_tag.armed,
+    dut.icache_inject_data.armed,
+    dut.dtcm_inject.armed,
+    dut.itcm_inject.armed
+  };
+  assign u_probe.daxi_inj_mode = 2'(dut.daxi_inj_mode);
+  assign u_probe.iaxi_inj_mode = 2'(dut.iaxi_inj_mode);
+  assign u_probe.pp_inj_mode = 2'(dut.pp_inj_mode);
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;

@@ -19,7 +19,7 @@
 #define MB_OP_SEED 22u
 #define MB_OP_REPORT 23u
 #define KINDS 11u
-#define FAULTS 40u
+#define FAULTS 120u
 #define ACCESSES_MAX 6u
 #define WORDS 32u
 #define MEM_BASE (0x80000000u + 0x4000u)
@@ -85,7 +85,10 @@ static int find_entry(uint32_t src, uint32_t a, int near) {
 
 static void arm_mem(uint32_t target, uint32_t a, int two) {
   fw(IB_FAULT_INJ_MEM_ADDR, a);
-  fw(IB_FAULT_INJ_MEM_BITS, ((1 + pick(37)) << 8) | pick(39));
+  // Two different codeword bits (0..38): the same index twice would flip one bit only.
+  uint32_t b0 = pick(39);
+  uint32_t b1 = (b0 + 1 + pick(38)) % 39;
+  fw(IB_FAULT_INJ_MEM_BITS, (b1 << 8) | b0);
   fw(IB_FAULT_INJ_MEM_CTRL, IB_FAULT_INJ_MEM_ARM | (two ? IB_FAULT_INJ_MEM_TWO : 0) | target);
 }
 
