@@ -64,7 +64,7 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_s
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
-  $(TESTS_FAULT)
+  $(TESTS_TOP_FAULT)
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
 TESTS_FTL_ONLY := ftl_bench
 tests_top = $(if $(filter channel,$(1)),$(filter-out $(TESTS_FTL_ONLY),$(TESTS_TOP)),$(TESTS_TOP))
@@ -106,15 +106,15 @@ TB_TEST_ecc_stress := ecc_random
 TB_TEST_lrsc_dma := lrsc_dma
 # The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
 # <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
-TESTS_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
+TESTS_TOP_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
   fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm
 # The fault campaign on fixed seeds: one program, the seed from the test bench.
 FAULT_CAMPAIGN_SEEDS := 1 2 3
-TESTS_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))
-$(foreach t,$(TESTS_FAULT),$(eval TB_TEST_$(t) := fault))
+TESTS_TOP_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))
+$(foreach t,$(TESTS_TOP_FAULT),$(eval TB_TEST_$(t) := fault))
 $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ELF_fault_campaign_$(s) := fault_campaign))
 $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) := +campaign_seed=$(s)))
-$(foreach c,$(CFGS),$(foreach t,$(TESTS_FAULT) fault_campaign,$(BUILD)/sw/$(c)/$(t).elf)): \
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULT) fault_campaign,$(BUILD)/sw/$(c)/$(t).elf)): \
   dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_unit.elf): dv/tests/cases/fault_axi.c
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_periph_inj.elf): dv/tests/cases/fault_periph.c
