@@ -97,7 +97,9 @@ Failing tests
   check (address, direction, byte enables and write data held) does not see a change, so a
   field it does not compare (the write data of a read) is the one that moves.
   ``fault_periph_inj`` runs the rest of the peripheral checks (answers in time up to the limit
-  cycle, ``INJ_PP``, limit 0).
+  cycle, ``INJ_PP``, limit 0). The unit's own bench fails on the same rule: ``tb_fault_pp``
+  reports "request on the pins changed before their ready" at cycles 85 and 122 (this tree's
+  RTL; the bench is unchanged).
 * ``fault_inj_tcm`` (ftl, channel): the TCMs take no error injection yet (their inject ports
   are tied off in ``ib_top``), so ``INJ_MEM_CTRL.ARM`` with target ITCM or DTCM never clears
   and no error is injected. The other fault tests inject TCM errors with the test bench's ECC
