@@ -59,6 +59,25 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
 RANDOM_MIXES := alu branchy mem memdma muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
+# The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
+# <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
+TESTS_TOP_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
+  fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm
+# The fault campaign on fixed seeds: one program, the seed from the test bench.
+FAULT_CAMPAIGN_SEEDS := 1 2 3
+TESTS_TOP_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))
+$(foreach t,$(TESTS_TOP_FAULT),$(eval TB_TEST_$(t) := fault))
+$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ELF_fault_campaign_$(s) := fault_campaign))
+$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) := +campaign_seed=$(s)))
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULT) fault_campaign,$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_unit.elf): dv/tests/cases/fault_axi.c
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_err_unit.elf): dv/tests/cases/fault_axi_err.c
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_periph_inj.elf): dv/tests/cases/fault_periph.c
+TB_ARGS_fault_axi_unit := +axi_nmi_bench
+# The D-cache keeps dirty lines: Memory is not compared with the model at the end.
+TB_ARGS_fault_inj_mem := +no_compare_cached
+$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_compare_cached))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
   nmi_wfi nmi_fault_store irq_latency \
@@ -104,25 +123,6 @@ TB_TEST_ecc_burst := ecc
 TB_TEST_ecc_race := ecc
 TB_TEST_ecc_stress := ecc_random
 TB_TEST_lrsc_dma := lrsc_dma
-# The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
-# <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
-TESTS_TOP_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
-  fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm
-# The fault campaign on fixed seeds: one program, the seed from the test bench.
-FAULT_CAMPAIGN_SEEDS := 1 2 3
-TESTS_TOP_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))
-$(foreach t,$(TESTS_TOP_FAULT),$(eval TB_TEST_$(t) := fault))
-$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ELF_fault_campaign_$(s) := fault_campaign))
-$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) := +campaign_seed=$(s)))
-$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULT) fault_campaign,$(BUILD)/sw/$(c)/$(t).elf)): \
-  dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
-$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_unit.elf): dv/tests/cases/fault_axi.c
-$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_periph_inj.elf): dv/tests/cases/fault_periph.c
-TB_ARGS_fault_axi_unit := +axi_nmi_bench
-# The D-cache keeps dirty lines: Memory is not compared with the model at the end.
-TB_ARGS_fault_inj_mem := +no_compare_cached
-$(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_compare_cached))
-$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_err_unit.elf): dv/tests/cases/fault_axi_err.c
 # Peripheral wait states (0 to 4, random, per access) and error words (ib_periph_agent)
 TB_ARGS_periph_err := +periph_wait=4
 TB_ELF_periph_regs_wait := periph_regs
