@@ -457,7 +457,8 @@ events into the collector, but nothing reads the log back at the top level.
 Top-level tests of the collector through its registers (``ib_test_fault``, programs
 ``dv/tests/cases/fault_*.c``, both configurations, part of ``make test``; ``doc/testplan.rst``
 lists what each checks): ``fault_log``, ``fault_axi_err`` and ``fault_axi_err_unit``,
-``fault_axi`` and ``fault_axi_unit``, ``fault_periph`` and ``fault_periph_inj``,
+``fault_axi``, ``fault_axi_unit`` and ``fault_axi_refill``, ``fault_periph`` and
+``fault_periph_inj``,
 ``fault_wdt``, ``fault_inj_mem``, ``fault_inj_tcm``, ``fault_ecc_guard`` and
 ``fault_campaign_1`` to ``_3``. The expected entries come from what the test bench injected
 (the ECC injector's syndrome, the data agent's AXI ID and address at the pins, the

@@ -83,13 +83,14 @@ Failing tests
   ``ERR_SRC_AXI_WRITE``; a posted store's entry carries its byte enables 1111), while
   ``doc/fault.rst``, "Event sources", says that the caches do not report AXI responses
   themselves (``doc/dcache.rst``, "Uncached and device paths", says that they do: the two
-  specifications disagree). The log fills twice as fast, ``CNT_UNC`` counts two per error, and
+  specifications disagree). A line refill that times out gave five entries: the unit's and
+  four of the D-cache. The log fills faster, ``CNT_UNC`` counts each error more than once, and
   with ``NMI_EN.UNC`` each error requests the NMI twice: two NMIs two cycles apart, the second
   taken inside the first one's handler, which overwrites ``mepc`` and ``mstatus.MPP`` (seen
   with the start-up code's trap entry as the NMI handler of the posted-store timeouts: the
-  handler's ``mret`` ran in U-mode and trapped as an illegal instruction; the tests now use an
-  NMI vector that needs no ``mret``). ``fault_axi_unit`` and ``fault_axi_err_unit`` run the same checks with the
-  second entry read and ignored, and an NMI vector that needs no ``mret``.
+  handler's ``mret`` ran in U-mode and trapped as an illegal instruction). ``fault_axi_unit``,
+  ``fault_axi_err_unit`` and ``fault_axi_refill`` run the same checks with the D-cache's
+  entries read and ignored, and an NMI vector that needs no ``mret``.
 * ``fault_periph`` (ftl, channel): a peripheral load whose pins answer after ``PP_TMO`` (limit
   20, answer 21 cycles after the start) stops the simulation with the peripheral timeout
   unit's own assertion ``a_pins_held`` (``rtl/fault/ib_periph_timeout.sv``): the request on

@@ -243,6 +243,8 @@ exactly at the limit), 190 cycles,                            and 5); ``fault_ax
 posted stores with NMI_EN.UNC,                                measures axi_timeout_nmi_cycles
 INJ_AXI missing response, SLVERR,
 DECERR, limit 0
+D-cache refills around the limit    ``fault_axi_refill``      self, model (the verdict from the
+(20 to 60 cycles, limit 40)                                   pins, as above)
 Peripheral timeouts: answers after  ``fault_periph``,         self, model, periph
 2 to 121 cycles at limit 20 (the    ``fault_periph_inj``
 limit cycle wins), a timed-out

@@ -62,7 +62,7 @@ TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$
 # The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
 # <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
 TESTS_TOP_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
-  fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm
+  fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm fault_axi_refill
 # The fault campaign on fixed seeds: one program, the seed from the test bench.
 FAULT_CAMPAIGN_SEEDS := 1 2 3
 TESTS_TOP_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))
@@ -77,6 +77,7 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_periph_inj.elf): dv/tests/cases/fault
 TB_ARGS_fault_axi_unit := +axi_nmi_bench
 # The D-cache keeps dirty lines: Memory is not compared with the model at the end.
 TB_ARGS_fault_inj_mem := +no_compare_cached
+TB_ARGS_fault_axi_refill := +no_compare_cached
 $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_compare_cached))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \

@@ -190,15 +190,16 @@ static inline void expect_entry(uint32_t info_want, uint32_t info_mask, uint32_t
 // The entry of an AXI error or timeout of the data master at address a: the timeout unit
 // logs it with the transaction's address (within the 8-byte beat of a). Exactly one entry is
 // expected (doc/fault.rst: the caches do not report AXI responses). With
-// CACHE_AXI_EVENTS_TOLERATED, a second entry (the D-cache's own report of the same response,
-// doc/known-issues.rst) is read and ignored, and the unit's entry must be one of the two.
+// CACHE_AXI_EVENTS_TOLERATED, further entries of the D-cache's own report of the response
+// (ERR_SRC_AXI_READ or _WRITE; one per refill beat, doc/known-issues.rst) are read and ignored,
+// and the unit's entry must be among them.
 static inline void expect_axi_entry(uint32_t info_want, uint32_t info_mask, uint32_t a,
                                     uint32_t code) {
   wait_log(1, code);
   spin(60);
   uint32_t n = IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS));
 #ifdef CACHE_AXI_EVENTS_TOLERATED
-  if (n != 1 && n != 2) {
+  if (n < 1 || n > 9) {
 #else
   if (n != 1) {
 #endif
@@ -213,6 +214,11 @@ static inline void expect_axi_entry(uint32_t info_want, uint32_t info_mask, uint
       found++;
     } else {
       dump_log();
+#ifdef CACHE_AXI_EVENTS_TOLERATED
+      // Only the D-cache's own report of the response is tolerated.
+      uint32_t src = IB_FAULT_LOG_SRC(info);
+      check(src == SRC_AXI_READ || src == SRC_AXI_WRITE, code + 3);
+#endif
     }
     fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
   }
