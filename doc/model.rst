@@ -131,10 +131,10 @@ Uncorrectable TCM errors
 access with an error: a load of it takes a load access fault; a store to a core-local
 register takes a store access fault (the bus answers ``err`` precisely); a store to the other
 regions is posted, retires and writes nothing. A word of Memory is marked like a TCM word
-(a double-bit error in the D-cache's copy: the table below applies). The fault tests (``dv/env/ib_test_fault.sv``)
-mark and unmark such words around the one access that the test bench makes fail (an AXI
-timeout or error response, a peripheral timeout, a register access that the fault collector
-refuses). The rest of this section is about TCM words.
+(a double-bit error in the D-cache's copy: the table below applies). The fault tests
+(``dv/env/ib_test_fault.sv``) mark and unmark such words around the one access that the test
+bench makes fail (an AXI timeout or error response, a peripheral timeout, a register access
+that the fault collector refuses). The rest of this section is about TCM words.
 
 ``IbModel::SetPoison`` (``ib_model_poison`` over DPI) marks a 32-bit ITCM or DTCM word as
 holding a double-bit error, which the TCM detects on every read and never writes back
