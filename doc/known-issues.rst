@@ -24,6 +24,24 @@ Features not yet built
   Memory rewritten by stores is not refetched (``doc/icache.rst``, "Maintenance").
 * I-cache error events and injection: the fault collector is not built; ``icache_err_event`` is
   not logged and the injection inputs are tied off in ``ib_top``.
+* D-cache, uncached and device paths: not built. A data access outside the TCMs and the
+  peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
+  DTCM only.
+* PMP: not built; every access is permitted in both modes. The PMP CSRs read zero and ignore
+  writes. The load-store unit's inputs ``pmp_deny_i`` and ``lsu_user_i`` are tied to 0 in
+  ``ib_core``, so its handling of a denied operation has not been exercised by any test.
+* U-mode accesses to the system-register window are not refused: the load-store unit's
+  ``lsu_user_i`` (effective data privilege) is tied to 0 until the PMP unit drives it, so the
+  interrupt controller and the timer see every access as an M-mode access.
+* Debug module: not built; every APB4 access completes at once with PSLVERR. ``wfi`` has no
+  halt request to end its wait yet.
+* Fault collector, connections not yet made: the TCMs take no injection (their inject ports
+  are tied off in ``ib_top``; ``fault_inj_tcm``). The registers, the D-cache's and the
+  load-store unit's events and the D-cache's injection are reached by the
+  fault tests (``doc/fault.rst``, "What was run"); the section "Integration in this state" of
+  ``doc/fault.rst`` still describes the earlier tree. No top-level test runs the instruction
+  master's timeouts or the I-cache's injection (no test fetches from Memory).
+  writes.
 * Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
   no machine external, timer or software interrupt. The NMI input reaches the core.
 * Debug, ``dbg_stoptime``: the output exists on ``ib_core`` but the machine timer that it
@@ -72,6 +90,36 @@ Failing tests
   at 3,370,673 ps). The scrub read is delayed, not lost, but the request breaks the rule that
   a request is held until granted.
 
+* ``fault_axi_err``, ``fault_axi`` (ftl, channel): every AXI error response and every
+  timeout on the data master is logged twice: once by the data timeout unit (input 12, as
+  ``doc/fault.rst`` specifies) and once more by the D-cache (input 9, ``ERR_SRC_AXI_READ`` or
+  ``ERR_SRC_AXI_WRITE``; a posted store's entry carries its byte enables 1111), while
+  ``doc/fault.rst``, "Event sources", says that the caches do not report AXI responses
+  themselves (``doc/dcache.rst``, "Uncached and device paths", says that they do: the two
+  specifications disagree). A line refill that times out gave five entries: the unit's and
+  four of the D-cache. The log fills faster, ``CNT_UNC`` counts each error more than once, and
+  with ``NMI_EN.UNC`` each error requests the NMI twice: two NMIs two cycles apart, the second
+  taken inside the first one's handler, which overwrites ``mepc`` and ``mstatus.MPP`` (seen
+  with the start-up code's trap entry as the NMI handler of the posted-store timeouts: the
+  handler's ``mret`` ran in U-mode and trapped as an illegal instruction). ``fault_axi_unit``,
+  ``fault_axi_err_unit`` and ``fault_axi_refill`` run the same checks with the D-cache's
+  entries read and ignored, and an NMI vector that needs no ``mret``.
+* ``fault_periph`` (ftl, channel): a peripheral load whose pins answer after ``PP_TMO`` (limit
+  20, answer 21 cycles after the start) stops the simulation with the peripheral timeout
+  unit's own assertion ``a_pins_held`` (``rtl/fault/ib_periph_timeout.sv``): the request on
+  the ``pp_`` pins changes while ``pp_ready_i`` is low around the timeout cycle (the unit
+  switches from the live request of the load-store unit to its copy). The peripheral agent's
+  check (address, direction, byte enables and write data held) does not see a change, so a
+  field it does not compare (the write data of a read) is the one that moves.
+  ``fault_periph_inj`` runs the rest of the peripheral checks (answers in time up to the limit
+  cycle, ``INJ_PP``, limit 0). The unit's own bench fails on the same rule: ``tb_fault_pp``
+  reports "request on the pins changed before their ready" at cycles 85 and 122 (this tree's
+  RTL; the bench is unchanged).
+* ``fault_inj_tcm`` (ftl, channel): the TCMs take no error injection yet (their inject ports
+  are tied off in ``ib_top``), so ``INJ_MEM_CTRL.ARM`` with target ITCM or DTCM never clears
+  and no error is injected. The other fault tests inject TCM errors with the test bench's ECC
+  injector instead.
+
 Missed targets
 --------------
 
@@ -82,6 +130,13 @@ Missed targets
 
 Weaknesses found by tests, probes or reading
 --------------------------------------------
+
+* A load fully covered by a buffered full-word store into a DTCM word with a double-bit error
+  still reads the TCM word and reports its uncorrected error again (one more log entry for a
+  word that the store replaces); ``fault_log`` drains the store buffer with ``fence`` first.
+* The retire watchdog can fire more than once for one stall: an NMI taken while an uncached
+  load waits restarts the load, which waits again for the uncached read slot (``fault_wdt``
+  accepts one to four fatal entries, each with its NMI).
 
 * AXI timeout units (``doc/fault.rst``): one outstanding transaction per ID and direction (a
   cache that reuses one ID for several outstanding reads is held to one at a time); AR and AW

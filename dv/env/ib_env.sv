@@ -26,6 +26,9 @@ class ib_env;
   longint unsigned     start_cycle;
   string               load_error;
   string               fault_error;
+  // Clear in the fault tests (ib_test_fault), which raise fatal events and the safe state on
+  // purpose and check the fault collector themselves.
+  bit                  fault_outputs_checked;
 
   function new(ib_tb_cfg cfg, virtual ib_ctrl_if ctrl, virtual ib_axi_if saxi,
                virtual ib_axi_if iaxi, virtual ib_axi_if daxi, virtual ib_periph_if pp,
@@ -63,6 +66,7 @@ class ib_env;
     start_cycle = 0;
     load_error = "";
     fault_error = "";
+    fault_outputs_checked = 1'b1;
   endfunction
 
   // Data-master settings of a run: +daxi_latency=<n> (every burst answered after n cycles),
@@ -176,7 +180,8 @@ class ib_env;
       if (probe.cb.dcache_err_event.corrected || probe.cb.dcache_err_event.uncorrected) begin
         tcm_event_seen = 1'b1;
       end
-      if (probe.cb.core_rst_n && fault_error == "" &&
+
+      if (fault_outputs_checked && probe.cb.core_rst_n && fault_error == "" &&
           ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
            probe.cb.safe_state)) begin
         fault_error = $sformatf(

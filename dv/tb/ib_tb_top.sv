@@ -321,6 +321,34 @@ module ib_tb_top;
   assign u_probe.tcm_starve_limit = Cfg.TcmStarveLimit;
   assign u_probe.dtcm_core_bank_taken = |((dut.u_dtcm.rmw_busy | dut.u_dtcm.wb_drain) &
                                           dut.u_dtcm.core_mask);
+  assign u_probe.fault_nmi = dut.fault_nmi;
+  assign u_probe.daxi_ar_hs = u_daxi.arvalid && u_daxi.arready;
+  assign u_probe.daxi_araddr = u_daxi.araddr;
+  assign u_probe.daxi_arid = 4'(u_daxi.arid);
+  assign u_probe.daxi_aw_hs = u_daxi.awvalid && u_daxi.awready;
+  assign u_probe.daxi_awaddr = u_daxi.awaddr;
+  assign u_probe.daxi_awid = 4'(u_daxi.awid);
+  assign u_probe.daxi_rvalid = u_daxi.rvalid;
+  assign u_probe.daxi_rid = 4'(u_daxi.rid);
+  assign u_probe.daxi_bvalid = u_daxi.bvalid;
+  assign u_probe.daxi_bid = 4'(u_daxi.bid);
+  assign u_probe.dcache_w_hs = dut.dcache_axi_req.w_valid && dut.dcache_axi_rsp.w_ready;
+  assign u_probe.fault_events = dut.fault_events;
+  assign u_probe.fault_req_valid = dut.fault_sysreg_req_valid;
+  assign u_probe.fault_req_we = dut.sysreg_blk_req.we;
+  assign u_probe.fault_req_addr = dut.sysreg_blk_req.addr;
+  assign u_probe.fault_rsp_rdata = dut.fault_sysreg_rsp.rdata;
+  assign u_probe.mem_inject_armed = {
+    dut.dcache_inject_tag.armed,
+    dut.dcache_inject_data.armed,
+    dut.icache_inject_tag.armed,
+    dut.icache_inject_data.armed,
+    dut.dtcm_inject.armed,
+    dut.itcm_inject.armed
+  };
+  assign u_probe.daxi_inj_mode = 2'(dut.daxi_inj_mode);
+  assign u_probe.iaxi_inj_mode = 2'(dut.iaxi_inj_mode);
+  assign u_probe.pp_inj_mode = 2'(dut.pp_inj_mode);
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
@@ -400,6 +428,7 @@ module ib_tb_top;
       `IB_TB_TEST("lrsc_dma", ib_test_lrsc_dma)
       `IB_TB_TEST("ecc_random", ib_test_ecc_random)
       `IB_TB_TEST("debug", ib_test_debug)
+      `IB_TB_TEST("fault", ib_test_fault)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
