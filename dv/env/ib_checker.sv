@@ -7,6 +7,9 @@
 // ends the test with its value; stores to the measurement registers open and close the window
 // whose retirements (PC, length, cycle) the bench measurements read; a store to the NMI arm
 // register queues an NMI request (its retirement cycle and the delay written) for the NMI test.
+// A controller entry (an interrupt record with mcause 0x8000_000B) goes to the model with the
+// source and priority of the core's acknowledge (ib_model_irq_entry); after every cycle the
+// model's pops of the nesting stack must equal the core's pop pulses (irq_mret).
 // The integer registers as the checked records wrote them (gpr) and the PC of the last checked
 // record (last_pc) are kept for the debug tests' expected values.
 class ib_checker;
@@ -18,6 +21,7 @@ class ib_checker;
   localparam bit [31:0] IrqClrAddr = 32'h4000_0F18;
   localparam bit [31:0] BenchStart = 32'd1;
   localparam bit [31:0] BenchStop = 32'd2;
+  localparam bit [31:0] IrqCtrlCause = 32'h8000_000B;
 
   ib_tb_cfg        cfg;
   ib_store_monitor store_mon;        // the TCM writes of the retired stores (set by ib_env)
@@ -49,6 +53,13 @@ class ib_checker;
   bit              prog_instret_valid;
   bit [31:0]       prog_cycles;
   bit [31:0]       prog_instret;
+
+  // Controller entries: the acknowledges not yet matched with their record, the sources
+  // entered (in order), and the core's pop pulses
+  int unsigned     irq_ack_id[$];
+  int unsigned     irq_ack_level[$];
+  int unsigned     irq_entered_id[$];
+  longint unsigned irq_mret_pulses;
 
   // Retire slots (bit 0: slot 0, bit 1: slot 1) in which the instruction at each PC trapped
   bit [1:0]        trap_slots[bit [31:0]];
@@ -103,6 +114,10 @@ class ib_checker;
     irq_clr_cycle.delete();
     irq_clr_value.delete();
     trap_slots.delete();
+    irq_ack_id.delete();
+    irq_ack_level.delete();
+    irq_entered_id.delete();
+    irq_mret_pulses = 0;
     foreach (gpr[i]) gpr[i] = '0;
     foreach (gpr_written[i]) gpr_written[i] = 1'b0;
     last_pc = '0;
@@ -161,6 +176,31 @@ class ib_checker;
     int rc;
     if (done || failed) return;
     records++;
+    if (r.irq && r.cause == IrqCtrlCause && irq_ctrl_modelled()) begin
+      irqs++;
+      if (irq_ack_id.size() == 0) begin
+        fail($sformatf(
+             "controller entry (mepc 0x%08x) at cycle %0d without an acknowledge", r.pc, cycle));
+        return;
+      end
+      begin
+        int unsigned id;
+        int unsigned level;
+        id = irq_ack_id.pop_front();
+        level = irq_ack_level.pop_front();
+        irq_entered_id.push_back(id);
+        rc = ib_model_irq_entry(r.pc, id, level);
+        if (rc != 0)
+          fail($sformatf(
+               "controller entry of source %0d (mepc 0x%08x) at cycle %0d: %s",
+               id,
+               r.pc,
+               cycle,
+               "the reference model disagrees"
+               ));
+      end
+      return;
+    end
     if (r.irq) begin
       irqs++;
       rc = ib_model_interrupt(r.cause, r.pc);
@@ -223,6 +263,31 @@ class ib_checker;
     if (r.mem_valid && r.mem_we) begin
       if (store_mon != null) store_mon.expect_store(r.mem_addr, r.mem_be, r.mem_wdata);
       store_effect(r, cycle);
+    end
+  endfunction
+
+  function bit irq_ctrl_modelled();
+    return cfg.model_setting.exists("irq_ctrl") && cfg.model_setting["irq_ctrl"] != 0;
+  endfunction
+
+  // The core's acknowledge of the controller's offer: source and priority.
+  function void irq_acked(int unsigned id, int unsigned level);
+    irq_ack_id.push_back(id);
+    irq_ack_level.push_back(level);
+  endfunction
+
+  // After the records of a cycle: the model popped the nesting stack exactly when the core did.
+  function void check_irq_pops(longint unsigned cycle);
+    longint unsigned pops;
+    if (done || failed || !irq_ctrl_modelled()) return;
+    pops = ib_model_irq_pops();
+    if (pops != irq_mret_pulses) begin
+      fail($sformatf(
+           "cycle %0d: the core pulsed irq_mret %0d times, the reference model popped %0d times",
+           cycle,
+           irq_mret_pulses,
+           pops
+           ));
     end
   endfunction
 

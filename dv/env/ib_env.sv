@@ -160,6 +160,7 @@ class ib_env;
       load_error = "no program (+elf=<file>)";
       return;
     end
+    void'(ib_model_configure("irq_sources", cfg.irq_sources));
     foreach (cfg.model_setting[key]) begin
       if (ib_model_configure(key, cfg.model_setting[key]) != 0) begin
         load_error = $sformatf("the reference model has no setting %s", key);

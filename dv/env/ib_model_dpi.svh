@@ -68,6 +68,22 @@ import "DPI-C" function int ib_model_interrupt(
   input int unsigned cause,
   input int unsigned mepc
 );
+// The interrupt inputs irq_i as the controller captures them at the edge of cycle (every
+// cycle, before that cycle's records).
+import "DPI-C" function void ib_model_irq_lines(
+  input longint unsigned cycle,
+  input longint unsigned lines
+);
+// A controller entry taken by the RTL (interrupt record with mcause 0x8000_000B) before the
+// instruction at mepc, of the source id offered with priority level when the core pulsed
+// irq_ack; 0 if the model agrees that it may be taken and that id wins (doc/irq.rst).
+import "DPI-C" function int ib_model_irq_entry(
+  input int unsigned mepc,
+  input int unsigned id,
+  input int unsigned level
+);
+// Pops of the controller's nesting stack by mret in the model since ib_model_init.
+import "DPI-C" function longint unsigned ib_model_irq_pops();
 // A write into TCM by an agent other than the core (DMA through the AXI slave port), one word
 // with its byte enables. Any call, be = 0 included, clears an LR reservation in the same
 // 8-byte block (the TCM snoops every granted slave write by its beat address).

@@ -2,7 +2,9 @@
 // core clock edge (sample(), called by the environment) and hands each valid record, slot 0
 // first, to the scoreboard and to the retire-port coverage (ib_cov_retire). A pair moves through
 // the pipeline as it issued, so two records in one cycle are taken as issued together. Counts
-// core clock cycles since time zero: the test bench's time base for every cycle figure.
+// core clock cycles since time zero: the test bench's time base for every cycle figure. Before
+// the records of a cycle it hands the sampled interrupt inputs to the reference model and the
+// core's acknowledge (source and priority) and pop pulses to the scoreboard.
 class ib_retire_monitor;
   virtual ib_probe_if vif;
   ib_checker          scoreboard;
@@ -20,10 +22,14 @@ class ib_retire_monitor;
   function void sample ();
     ib_if_pkg::ib_retire_t [1:0] r;
     cycle++;
+    ib_model_irq_lines(cycle, vif.cb.irq);
     if (!vif.cb.core_rst_n) return;
     r = vif.cb.retire;
+    if (vif.cb.irq_ack) scoreboard.irq_acked(32'(vif.cb.irq_ack_id), 32'(vif.cb.irq_ack_level));
+    if (vif.cb.irq_mret) scoreboard.irq_mret_pulses++;
     if (r[0].valid) scoreboard.record(r[0], cycle, 0);
     if (r[1].valid) scoreboard.record(r[1], cycle, 1);
+    scoreboard.check_irq_pops(cycle);
     if (r[0].valid) cov.sample(r[0], r[1], r[1].valid);
   endfunction
 endclass

@@ -45,9 +45,10 @@ class ib_tb_cfg;
   localparam int unsigned DmaBufferBytes = 1024;
   // Reference-model settings and their defaults, which describe the RTL of this tree: the
   // system-register bus with its four blocks, the Device, Memory and Uncached regions behind
-  // the D-cache, and Zicbom are built; the PMP, Smrnmi, time and mseccfg are not
+  // the D-cache, Zicbom, time and timeh, and the interrupt controller and machine timer of
+  // blocks 0 and 1 (irq_ctrl) are built; the PMP, Smrnmi and mseccfg are not
   // (doc/known-issues.rst).
-  localparam int unsigned ModelKeyCount = 12;
+  localparam int unsigned ModelKeyCount = 13;
   localparam string ModelKeys[ModelKeyCount] = '{
     "sysreg",
     "device",
@@ -60,7 +61,8 @@ class ib_tb_cfg;
     "rnmi_handler",
     "rnmi_exc_handler",
     "time",
-    "mseccfg"
+    "mseccfg",
+    "irq_ctrl"
   };
   localparam int unsigned ModelDefaults[ModelKeyCount] = '{
     1,
@@ -73,8 +75,9 @@ class ib_tb_cfg;
     0,
     32'hffff_ffff,
     32'hffff_ffff,
+    1,
     0,
-    0
+    1
   };
 
   function new(string cfg_name, int unsigned itcm_bytes, int unsigned dtcm_bytes,

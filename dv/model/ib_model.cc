@@ -170,7 +170,7 @@ int32_t AsSigned(uint32_t v) { return static_cast<int32_t>(v); }
 }  // namespace
 
 IbModel::IbModel(const ModelConfig& cfg)
-    : cfg_(cfg), itcm_(cfg.itcm_bytes, 0), dtcm_(cfg.dtcm_bytes, 0) {
+    : cfg_(cfg), irq_(cfg.irq_sources, cfg.irq_prio_bits), itcm_(cfg.itcm_bytes, 0), dtcm_(cfg.dtcm_bytes, 0) {
   Reset(cfg.itcm_base);
 }
 
@@ -202,6 +202,14 @@ void IbModel::Reset(uint32_t boot_addr) {
   reservation_valid_ = false;
   reservation_addr_ = 0;
   retired_ = 0;
+  irq_.Reset();
+  irq_pops_ = 0;
+  irq_error_.clear();
+}
+
+bool IbModel::IrqBlock(uint32_t addr) const {
+  return cfg_.irq_ctrl && RegionOf(addr) == Region::kSysreg &&
+         ((addr - cfg_.sysreg_base) >> 12) <= 1;
 }
 
 // ------------------------------------------------------------------------------------------------
@@ -485,6 +493,13 @@ void IbModel::CheckData(uint32_t addr, uint32_t size, Access kind) const {
   if (region == Region::kSysreg) {
     const uint32_t block = (addr - cfg_.sysreg_base) >> 12;
     if (DataPriv() == Priv::kUser || block >= cfg_.sysreg_blocks) throw fault;
+    // Blocks 0 and 1 answer err for an offset with no register, a write to a read-only
+    // register and a write with byte enables other than 1111 (doc/irq.rst).
+    const uint32_t be = kind == Access::kStore ? ((1u << size) - 1u) << (addr & 3u) : 0xfu;
+    if (IrqBlock(addr) &&
+        !irq_.Accepts((addr - cfg_.sysreg_base) & ~3u, kind == Access::kStore, be)) {
+      throw fault;
+    }
   }
   const uint32_t perm = kind == Access::kLoad ? kPmpR : kind == Access::kStore ? kPmpW
                                                                                 : kPmpR | kPmpW;
@@ -508,6 +523,15 @@ uint32_t IbModel::LoadRaw(uint32_t addr, uint32_t size, bool* external) {
     bus_word_used_ = true;
     return (*bus_word_ >> (8 * (addr & 3u))) & mask;
   }
+  if (IrqBlock(addr)) {
+    const uint32_t offset = (addr - cfg_.sysreg_base) & ~3u;
+    uint32_t word = 0;
+    if (irq_.Read(offset, &word)) {
+      const uint32_t mask = size == 4 ? 0xffffffffu : ((1u << (8 * size)) - 1u);
+      return (word >> (8 * (addr & 3u))) & mask;
+    }
+    if (external_ != nullptr && size == 4) irq_error_ = irq_.CheckTimedRead(offset, *external_);
+  }
   if (external_ != nullptr && (region_volatile || IsVolatile(addr))) {
     *external = true;
     return *external_;
@@ -526,6 +550,10 @@ uint32_t IbModel::LoadRaw(uint32_t addr, uint32_t size, bool* external) {
 // A peripheral word marked as an error word answers every write with an error: it keeps
 // nothing and stays marked.
 void IbModel::StoreRaw(uint32_t addr, uint32_t size, uint32_t value) {
+  if (IrqBlock(addr)) {
+    irq_.Write((addr - cfg_.sysreg_base) & ~3u, value);  // a word: CheckData refused the rest
+    return;
+  }
   if (RegionOf(addr) == Region::kPeriph && IsPoisoned(addr)) return;
   if (size == 4) {
     poisoned_.erase(addr & ~3u);
@@ -591,6 +619,7 @@ Retirement IbModel::Step(const uint32_t* external_value, const uint32_t* bus_wor
   cur_ = Retirement();
   cur_.pc = pc_;
   cur_.priv = priv_;
+  irq_error_.clear();
   external_ = external_value;
   bus_word_ = bus_word;
   bus_word_used_ = false;
@@ -700,7 +729,33 @@ bool IbModel::InterruptEnabled(uint32_t cause, std::string* reason) const {
     *reason = buf;
     return false;
   }
+  // The timer and software interrupts wait while a controller handler is in service and rank
+  // below the controller's offer (doc/irq.rst, Ranking). A controller entry goes through
+  // TakeControllerInterrupt.
+  if (cfg_.irq_ctrl && (code == 3 || code == 7)) {
+    *reason = irq_.CheckCoreInterrupt(cause, mie_);
+    if (!reason->empty()) return false;
+  }
   return true;
+}
+
+std::string IbModel::TakeControllerInterrupt(uint32_t id, uint32_t level) {
+  std::string reason;
+  if (!InterruptEnabled(IrqModel::kCauseExternal, &reason)) return reason;
+  if (!cfg_.irq_ctrl) return "the model has no interrupt controller";
+  reason = irq_.CheckEntry(id, level);
+  if (!reason.empty()) return reason;
+  IrqCtx ctx;
+  ctx.mepc = mepc_;
+  ctx.mcause = mcause_;
+  ctx.mpie = Bit(mstatus_, 7);
+  ctx.mpp = Bits(mstatus_, 12, 11);
+  irq_.Enter(id, ctx);
+  EnterTrap(IrqModel::kCauseExternal, 0, pc_);
+  // A handler entered through the controller runs with interrupts enabled, from its VEC.
+  mstatus_ |= kMstatusMie;
+  pc_ = irq_.Vector(id);
+  return "";
 }
 
 // Smrnmi: the NMI saves the PC, cause and privilege in mnepc, mncause and mnstatus.MNPP,
@@ -1100,6 +1155,17 @@ void IbModel::ExecSystem(uint32_t in) {
         // An xRET may clear the LR reservation (privileged specification); this one does.
         reservation_valid_ = false;
         next_pc_ = mepc_;
+        // The return from a controller handler restores the context of the nesting stack's top
+        // entry instead of MPIE = 1 and MPP = U, and pops it (doc/irq.rst, Return: mret).
+        if (cfg_.irq_ctrl && irq_.StackValid() && mcause_ == IrqModel::kCauseExternal) {
+          const IrqCtx& ctx = irq_.Top();
+          mepc_ = ctx.mepc & ~1u;
+          mcause_ = ctx.mcause;
+          mstatus_ &= ~(kMstatusMpie | kMstatusMpp);
+          mstatus_ |= ((ctx.mpie & 1u) << 7) | ((ctx.mpp & 3u) << kMstatusMppShift);
+          irq_.Pop();
+          ++irq_pops_;
+        }
         return;
       }
       case 0x70200073: {  // MNRET (Smrnmi): back to mnepc in MNPP, NMIE set

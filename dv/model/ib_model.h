@@ -19,6 +19,8 @@
 #include <unordered_set>
 #include <vector>
 
+#include "ib_irq_model.h"
+
 namespace ib {
 
 // Exception codes (mcause with bit 31 clear).
@@ -106,6 +108,13 @@ struct ModelConfig {
   // mseccfg and mseccfgh exist and read zero (no Smepmp, no Zkr); without them they are
   // illegal.
   bool mseccfg = false;
+  // The interrupt controller and the machine timer in blocks 0 and 1 of the system-register
+  // window (doc/irq.rst, IrqModel): their registers, the controller's entry, its nesting stack
+  // and the pop on mret. Without it the two blocks are volatile and every interrupt enters at
+  // mtvec.
+  bool irq_ctrl = false;
+  uint32_t irq_sources = 64;
+  uint32_t irq_prio_bits = 3;
   // The standalone driver's mcycle counts retired instructions, as Spike's does. Under DPI the
   // RTL's value is taken for every read of mcycle[h] and cycle[h].
 };
@@ -191,6 +200,20 @@ class IbModel {
   // with Smrnmi at the RNMI handler with mnepc = pc()).
   bool InterruptEnabled(uint32_t cause, std::string* reason) const;
   void TakeInterrupt(uint32_t cause);
+  // With irq_ctrl: the entry of controller source id, offered with priority level, at the
+  // cycle of the last IrqLines call: "" and the entry taken (the context pushed, mcause
+  // 0x8000_000B, mstatus.MIE = 1, pc = the source's VEC) when the model agrees that it may be
+  // taken and that id wins, else the reason and no change.
+  std::string TakeControllerInterrupt(uint32_t id, uint32_t level);
+  // The interrupt inputs as the controller captures them at the edge of cycle.
+  void IrqLines(uint64_t cycle, uint64_t lines) { irq_.Lines(cycle, lines); }
+  void IrqCycle(uint64_t cycle) { irq_.SetCycle(cycle); }
+  const IrqModel& irq() const { return irq_; }
+  // Pops of the nesting stack by mret since reset.
+  uint64_t irq_pops() const { return irq_pops_; }
+  // Why the last Step's read of a controller or timer register that takes the RTL's value is
+  // impossible ("" when it is not); cleared by the next Step.
+  const std::string& irq_error() const { return irq_error_; }
 
   // Counters: the standalone driver starts them where Spike's boot ROM leaves them.
   void SetCounters(uint64_t mcycle, uint64_t minstret);
@@ -254,7 +277,13 @@ class IbModel {
   void EnterTrap(uint32_t cause, uint32_t tval, uint32_t epc);
   void RetireCounters();
 
+  // Word offset in the system-register window of an access to blocks 0 or 1 with irq_ctrl.
+  bool IrqBlock(uint32_t addr) const;
+
   ModelConfig cfg_;
+  IrqModel irq_;
+  uint64_t irq_pops_ = 0;
+  std::string irq_error_;
   std::vector<uint8_t> itcm_;
   std::vector<uint8_t> dtcm_;
   std::unordered_map<uint32_t, uint8_t> periph_;  // peripheral, device, core-local registers

@@ -193,6 +193,10 @@ extern "C" int ib_model_configure(const char* key, unsigned int value) {
     g_config.time_csr = on;
   } else if (k == "mseccfg") {
     g_config.mseccfg = on;
+  } else if (k == "irq_ctrl") {
+    g_config.irq_ctrl = on;
+  } else if (k == "irq_sources") {
+    g_config.irq_sources = value;
   } else {
     std::fprintf(stderr, "ib_model: ib_model_configure: unknown key %s\n", key);
     return 1;
@@ -331,6 +335,10 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
       g_cycle_bound.cycle = g_cycle;
     }
   }
+  // A read of a controller or timer register that takes the RTL's value: possible.
+  if (!g_model->irq_error().empty()) {
+    rep.Row("irq_reg", Hex(rtl.rd_wdata), g_model->irq_error(), true);
+  }
   if (!rtl.trap && !m.trap) {
     rep.Row("rd", Reg(rtl.rd_we, rtl.rd), Reg(m.rd_we, m.rd),
             rtl.rd_we != m.rd_we || (rtl.rd_we && rtl.rd != m.rd));
@@ -398,6 +406,43 @@ extern "C" void ib_model_bus_word(unsigned int word) {
 extern "C" void ib_model_cycle(unsigned long long cycle) {
   g_cycle = cycle;
   g_have_cycle = true;
+  if (g_model) g_model->IrqCycle(cycle);
+}
+
+// The interrupt inputs as the controller captures them at the edge of cycle.
+extern "C" void ib_model_irq_lines(unsigned long long cycle, unsigned long long lines) {
+  if (g_model) g_model->IrqLines(cycle, lines);
+}
+
+// A controller entry of the RTL (the interrupt record with mcause 0x8000_000B) before the
+// instruction at mepc, of the source id offered with priority level at the acknowledge.
+extern "C" int ib_model_irq_entry(unsigned int mepc, unsigned int id, unsigned int level) {
+  if (!g_model) {
+    std::fprintf(stderr, "ib_model: ib_model_irq_entry called before ib_model_init\n");
+    return 1;
+  }
+  ++g_records;
+  if (mepc != g_model->pc()) {
+    std::fprintf(stderr,
+                 "ib_model: MISMATCH controller entry of source %u: rtl mepc 0x%08x, model next "
+                 "pc 0x%08x\n",
+                 id, mepc, g_model->pc());
+    return 1;
+  }
+  const std::string reason = g_model->TakeControllerInterrupt(id, level);
+  if (!reason.empty()) {
+    std::fprintf(stderr,
+                 "ib_model: MISMATCH controller entry of source %u (priority %u, mepc 0x%08x): "
+                 "%s\n",
+                 id, level, mepc, reason.c_str());
+    return 1;
+  }
+  return 0;
+}
+
+// Pops of the controller's nesting stack by mret since the last ib_model_init.
+extern "C" unsigned long long ib_model_irq_pops() {
+  return g_model ? static_cast<unsigned long long>(g_model->irq_pops()) : 0ull;
 }
 
 extern "C" int ib_model_interrupt(unsigned int cause, unsigned int mepc) {

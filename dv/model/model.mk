@@ -10,8 +10,8 @@ BUILD ?= build
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra
 MODEL_OUT := $(BUILD)/model
-MODEL_HDRS := dv/model/ib_model.h dv/model/ib_elf.h
-IB_MODEL_SRCS := dv/model/ib_model.cc dv/model/ib_elf.cc
+MODEL_HDRS := dv/model/ib_model.h dv/model/ib_elf.h dv/model/ib_irq_model.h
+IB_MODEL_SRCS := dv/model/ib_model.cc dv/model/ib_irq_model.cc dv/model/ib_elf.cc
 IB_MODEL_DPI_SRCS := $(IB_MODEL_SRCS) dv/model/ib_model_dpi.cc
 MODEL_RUN := $(MODEL_OUT)/ib_model_run
 MODEL_SELFTEST := $(MODEL_OUT)/ib_model_selftest

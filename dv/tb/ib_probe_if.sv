@@ -45,6 +45,11 @@ interface ib_probe_if (
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
   ib_if_pkg::ib_err_event_t    lsu_err_event;   // posted peripheral store with an error
+  logic [63:0]                 irq;             // irq_i as the DUT samples it
+  logic                        irq_ack;         // the core takes the controller's offer
+  logic [5:0]                  irq_ack_id;      // the offered source and priority
+  logic [3:0]                  irq_ack_level;
+  logic                        irq_mret;        // an mret that pops the nesting stack
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -97,6 +102,7 @@ interface ib_probe_if (
     default input #1step;
     input retire, dtcm_req_valid, dtcm_req_ready, core_rst_n, fault, fault_fatal, safe_state;
     input itcm_err_event, dtcm_err_event, lsu_err_event;
+    input irq, irq_ack, irq_ack_id, irq_ack_level, irq_mret;
     input nmi, core_sleep, dbg_halt_req, dbg_halted;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;

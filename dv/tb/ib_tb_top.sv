@@ -292,6 +292,11 @@ module ib_tb_top;
   assign u_probe.itcm_err_event = dut.itcm_err_event;
   assign u_probe.dtcm_err_event = dut.dtcm_err_event;
   assign u_probe.lsu_err_event = dut.lsu_err_event;
+  assign u_probe.irq = u_irq.irq;
+  assign u_probe.irq_ack = dut.irq_ack;
+  assign u_probe.irq_ack_id = dut.irq_req.id;
+  assign u_probe.irq_ack_level = dut.irq_req.level;
+  assign u_probe.irq_mret = dut.irq_mret;
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
