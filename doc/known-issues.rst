@@ -43,8 +43,6 @@ Features not yet built
   tied to 0. No top-level test of the fault collector exists yet, and ``make bench`` does not
   measure ``axi_timeout_nmi_cycles`` (the AXI masters are idle in this tree).
   writes.
-* Interrupt controller and machine timer: not built; ``irq_i`` is not sampled and ``mip`` shows
-  no machine external, timer or software interrupt. The NMI input reaches the core.
 * Debug, ``dbg_stoptime``: the output exists on ``ib_core`` but the machine timer that it
   stops is not built, so ``dcsr.stoptime`` has no effect yet.
 * Fault collector (timeouts, retire watchdog, windowed watchdog, error logs, error injection,
@@ -78,6 +76,14 @@ Failing tests
   of the D-cache port with a bus error before the D-cache was built; with the D-cache in place
   its loads and atomics complete, so its expected trap list no longer holds. It is to be
   rewritten against ``doc/dcache.rst``.
+* ``irq_amo`` (ftl, channel): a controller interrupt is taken while a DTCM AMO is between its
+  read and its write: the load-store unit's assertion ``a_amo_not_flushed`` fails
+  (``lsu_flush_i`` high with ``mem_state_q`` in ``MEM_AMO_READ``..``MEM_AMO_WRITE``; ftl at
+  about cycle 20,670, the first ``amoadd.w`` of phase 7 of ``irq_nest``). ``lsu_side_effect_o``
+  is set only from the grant of the AMO's write, so the writeback stage's ``take_irq`` is not
+  held off during the locked read, against ``doc/irq.rst`` ("a memory operation that has
+  started a side effect" blocks the interrupt). ``irq_nest`` runs the same program with LR/SC
+  in place of the AMOs.
 
 Missed targets
 --------------
@@ -131,21 +137,24 @@ Weaknesses found by tests, probes or reading
   in one cycle (``doc/implementation.rst``). ``make synth`` was not run on the D-cache port,
   the peripheral and system-register ports or the TCM lock; the D-cache request of an
   execute-stage load leaves from the same address adder.
-* The reference model does not model the interrupt controller, the machine timer or the
-  ``time``/``timeh`` CSRs (``doc/irq.rst`` is its specification). It treats blocks 0 and
-  1 of the system-register window like the peripheral window (loads take the RTL's value,
-  stores are kept; their ``err`` answers are not modelled) and the other blocks as unmapped, and enters every interrupt at ``mtvec`` with
-  ``mstatus.MIE`` = 0 and no nesting stack. The bring-up program ``irq_latency`` therefore
-  gives every source the ``mtvec`` address as its handler, sets ``MIE`` in software and saves
-  and restores ``mepc`` and ``mstatus`` in software; the checker checks every retirement and
-  that each interrupt record is enabled in the model, but not the choice of handler address
-  among sources, the hardware's ``MIE`` = 1 on entry, the restore from the nesting stack on
-  ``mret``, the register fields of the controller and the timer, nor the ``err`` cases. The
-  program checks counts, order (tail-chaining), the threshold and the end state itself.
-* No test runs ``time``/``timeh`` (the reference model has no such CSRs), the ``err`` answers
-  of blocks 0 and 1, the ``SIE``/``CIE`` clear path, priorities above 5, nesting deeper than
-  two levels, sources 32..63, or U-mode entries through the controller; they are linted and
-  elaborated only. ``timer_irq`` runs the timer and software interrupts.
+* The reference model's interrupt controller and machine timer (``dv/model/ib_irq_model.cc``,
+  ``doc/model.rst``) do not model the RTL's cycle of entry. The checker takes each controller
+  entry when the RTL reports it, with the source and priority of the core's acknowledge, and
+  the model checks that it may be taken (ME and HIE, the source enabled, above ``THRESH`` and
+  the current level, not in service, pending within the last 12 cycles) and that no source of
+  higher rank had been pending and eligible, with no write, entry or pop, for 12 cycles. A
+  wrong winner inside that window, and an offer held back longer than it should be, are not
+  seen by the model (the latency figures bound the second). Reads of ``ISR`` are checked only
+  for bits of sources that do not exist; ``IPR`` bits only once they have held their value for
+  12 cycles; ``WIN`` only for its source's priority and enable; ``MTIME``/``MTIMEH`` within 64
+  of the model's count and ``time``/``timeh`` only by the counter bounds; ``mip`` is the
+  RTL's. That no instruction of the interrupted context retires between a pop and a
+  tail-chained entry is not checked.
+* No test runs U-mode accesses to blocks 0 and 1 (``lsu_user_i`` is tied to 0, above), an
+  entry with a full nesting stack (it cannot happen with 3 priority bits: the level rises with
+  every entry), an NMI inside a controller handler, ``TRIG`` changed while a source is pending,
+  or handlers in the cacheable region (0x8000_0000): ``irq_nest`` and ``irq_amo`` keep every
+  handler in ITCM.
 * A level source that drops its line by itself can still be offered for up to four cycles
   (the line register and the two tree stages): its handler may find no request in the device.
   A handler of a level source lowers the line before its ``mret`` (a read-back of the device

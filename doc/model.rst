@@ -10,20 +10,22 @@ project's architecture document, not from the RTL.
 Files
 -----
 
-===================================== ==========================================================
-``ib_model.h``, ``ib_model.cc``       ``IbModel``: architectural state, decode and execution of
-                                      every instruction (the 16-bit ones decoded from the RVC
-                                      chapter's own fields), CSRs, traps, memory map
-``ib_elf.h``, ``ib_elf.cc``           ELF32 loader (``PT_LOAD`` segments at their physical
-                                      address, symbol table)
-``ib_model_dpi.cc``                   DPI-C checker of ``dv/env/ib_model_dpi.svh``
-``ib_model_run.cc``                   standalone driver: runs an ELF, writes a Spike-format
-                                      commit trace
-``ib_model_selftest.cc``              checks of the DPI checker and of the platform choices
-                                      that Spike cannot check
-``model.mk``                          build and Spike-comparison rules (included by the
-                                      ``Makefile``)
-===================================== ==========================================================
+========================================= ==========================================================
+``ib_model.h``, ``ib_model.cc``           ``IbModel``: architectural state, decode and execution of
+                                          every instruction (the 16-bit ones decoded from the RVC
+                                          chapter's own fields), CSRs, traps, memory map
+``ib_irq_model.h``, ``ib_irq_model.cc``   ``IrqModel``: the interrupt controller and the machine
+                                          timer of ``doc/irq.rst`` (blocks 0 and 1)
+``ib_elf.h``, ``ib_elf.cc``               ELF32 loader (``PT_LOAD`` segments at their physical
+                                          address, symbol table)
+``ib_model_dpi.cc``                       DPI-C checker of ``dv/env/ib_model_dpi.svh``
+``ib_model_run.cc``                       standalone driver: runs an ELF, writes a Spike-format
+                                          commit trace
+``ib_model_selftest.cc``                  checks of the DPI checker and of the platform choices
+                                          that Spike cannot check
+``model.mk``                              build and Spike-comparison rules (included by the
+                                          ``Makefile``)
+========================================= ==========================================================
 
 What the model implements
 -------------------------
@@ -49,10 +51,11 @@ What the model implements
   ITCM, DTCM              plain memory
   Peripheral window       volatile: a load takes the value from outside (under DPI the RTL's,
                           which the peripheral agent answered)
-  Core-local registers    volatile: a load takes the RTL's value until the interrupt
-                          controller, timer and fault collector are modelled; a U-mode access
-                          (the effective privilege of data accesses) and an access to a 4 KiB
-                          block without a target (blocks 4 to 15) fault
+  Core-local registers    blocks 0 and 1 (with ``irq_ctrl``): the interrupt controller and
+                          the machine timer, below; blocks 2 and 3 volatile: a load takes the
+                          RTL's value; a U-mode access (the effective privilege of data
+                          accesses) and an access to a 4 KiB block without a target (blocks 4
+                          to 15) fault
   Device                  volatile: a load takes the value of the test bench's device model;
                           no fetch, LR, SC or AMO
   Memory                  plain memory (the caches are transparent); fetch, LR, SC and AMOs;
@@ -164,6 +167,38 @@ covers fully without reading the TCM (``doc/lsu.rst``), so a byte load right beh
 store into a poisoned word gets the stored byte there, while the model faults. Tests that
 poison a word do not load from it while a partial store to it may still be buffered.
 
+Interrupt controller and machine timer
+--------------------------------------
+
+``IrqModel`` (``ib_irq_model.cc``, with ``ModelConfig::irq_ctrl``) is written from
+``doc/irq.rst``; ``IbModel`` sends it the accesses to blocks 0 and 1 and the entries and pops.
+
+* Registers: every register of both blocks with its access type; bits of sources at or above
+  ``irq_sources`` read 0; the field writes of ``MER``, ``THRESH`` and ``PRIO`` keep only the
+  bits that read back; ``VEC`` bit 0 reads 0; write-only registers read 0. A word access to an
+  offset without a register, a write to a read-only register and a sub-word store are access
+  faults (load 5, store 7, ``mtval`` the address). A load of any size takes its bytes from the
+  register word. ``IER``, ``TRIG``, ``ACT``, ``IVR``, ``MER``, ``LEVEL``, ``THRESH``,
+  ``PRIO``, ``VEC``, ``MTIMECMP[H]`` and ``MSIP`` are the model's own values. ``ISR``, ``IPR``,
+  ``WIN``, ``MTIME`` and ``MTIMEH`` depend on the cycle of the read: the load takes the RTL's
+  value, which must be possible (``doc/known-issues.rst`` lists the bounds).
+* Pending bits: the edge and level rules of ``doc/irq.rst`` applied to the sampled ``irq_i``
+  of every cycle (``ib_model_irq_lines``); ``IAR``, ``ISP`` and the acknowledge apply when the
+  store or the entry retires, ``act`` is set by the entry and cleared by the pop.
+* Entry (``TakeControllerInterrupt``): the model does not choose the cycle. It checks the
+  source the RTL acknowledged: ``MER.ME`` and ``HIE`` set, the offered priority equal to its
+  ``PRIO``, enabled, above ``THRESH`` and the current level, not in service, the stack not
+  full, pending now or within the last 12 cycles (``kSettleCycles``), and no source of higher
+  rank (higher priority, then the lower number) pending and eligible for 12 cycles while no
+  block-0 write, entry or pop happened in them. Then it pushes the context, sets the level, the
+  source in service and ``act``, clears ``ip`` (an edge in the same cycle keeps it), and the
+  core enters at ``VEC`` with ``mstatus.MIE`` = 1.
+* ``mret``: while the stack is not empty and ``mcause`` is 0x8000_000B, after the ordinary
+  ``mret`` the model restores ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` from the top entry and
+  pops it.
+* Timer: ``mtime`` is the model's count, ``cycle`` plus an offset learned at the first
+  ``MTIME`` read and set by every ``MTIME``/``MTIMEH`` write; reads must be within 64 of it.
+
 Choices the specifications leave open
 -------------------------------------
 
@@ -217,6 +252,19 @@ other CSR value is the model's own. ``ib_model_interrupt`` accepts an interrupt 
 ``mepc`` is the model's next PC, the code has an enable bit in ``mie`` that is set, and
 interrupts are enabled (``mstatus.MIE`` in M-mode, always in U-mode); the NMI (cause
 0x8000_0000) only needs ``mepc`` to be the next PC. Then it enters the trap.
+With ``irq_ctrl`` the machine timer and software interrupts (causes 7 and 3) are accepted only
+while the controller's nesting stack is empty, with ``MSIP`` set (cause 3), with the model's
+``mtime`` at most 64 below ``mtimecmp`` (cause 7), when the software interrupt has not been
+pending and enabled for 12 cycles (cause 7), and when no controller source has been offered
+for 12 cycles. A controller entry goes to ``ib_model_irq_entry(mepc, id, level)`` instead, with
+the source and priority of the core's acknowledge (``irq_ack_o``, sampled by the retire
+monitor): ``mepc`` must be the model's next PC, ``mie.MEIE`` and ``mstatus.MIE`` (M-mode) must
+allow it, and the controller model must agree (below); then the model pushes ``mepc``,
+``mcause``, ``MPIE`` and ``MPP``, enters with ``mcause`` 0x8000_000B and ``mstatus.MIE`` = 1 at
+the source's ``VEC``. ``ib_model_irq_lines(cycle, lines)``, called every cycle before that
+cycle's records, hands over ``irq_i`` as the controller captures it; ``ib_model_irq_pops``
+counts the model's pops, which the checker compares with the core's ``irq_mret_o`` pulses
+after every cycle.
 ``ib_model_mem_write`` (DMA) writes one word of the model's memory with its byte enables and
 clears a reservation in the same 8-byte block; ``be`` = 0 only clears the reservation (a
 beat whose strobes miss this word). ``ib_model_poison`` sets or clears the mark of an
@@ -237,7 +285,9 @@ the next record only; ``ib_model_init`` drops fields not yet used.
 ``ib_model_init``, sets one field of ``ModelConfig`` for the following runs: ``sysreg``,
 ``device``, ``mem``, ``uncached`` (the region's unit is built), ``zicbom``, ``pmp_regions``,
 ``pmp_granularity``, ``smrnmi``, ``rnmi_handler``, ``rnmi_exc_handler`` (0xFFFF_FFFF: the
-``mtvec`` base), ``time``, ``mseccfg``; an unknown key returns 1. The test bench passes every
+``mtvec`` base), ``time``, ``mseccfg``, ``irq_ctrl`` (the interrupt controller and timer
+model) and ``irq_sources`` (``Cfg.IrqSources``, set by the environment); an unknown key
+returns 1. The test bench passes every
 key with the default of ``ib_tb_cfg`` (the RTL of this tree: every one off, so accesses to
 the new regions, ``cbo.*``, ``time``, ``mseccfg`` and ``mnret`` fault as in the RTL, the PMP
 CSRs read 0 and the NMI enters as without Smrnmi), and ``+model_<key>=<hex>`` overrides it

@@ -169,6 +169,22 @@ interrupt: mtime counts, four                                 the compare value 
 timer interrupts from wfi, msip,                              counts, MSIP cleared, read-back,
 MTIMECMPH read-back, a store to                               mtval of the fault)
 block 2 faults
+Interrupt controller against the    ``irq_nest``              model (every retirement, every
+reference model: register read-                               entry's source, handler address,
+back and err answers; nesting to                              ``mepc``, ``mcause``,
+every level (7) with random                                   ``mstatus``, every pop against
+delays; tail-chaining of three                                ``irq_mret``, every read of
+sources; a lower source held off                              blocks 0 and 1), self (counts,
+in a handler; a level source                                  entry order, IVR and LEVEL in
+entered twice; CIE, IAR, ISP and                              every handler, MTIMEH carry),
+SIE; sources 32 and up (ftl);                                 irq (one entry per request)
+divides, LR/SC, store bursts and
+wfi under random requests; timer
+held off by a handler, software
+above timer, MTIME writes and
+wrap, time/timeh; U-mode entry
+The same with AMOs in the main      ``irq_amo``               as ``irq_nest``; fails
+line (phase 7)                                                (``doc/known-issues.rst``)
 TCM single-bit errors corrected in  ``ecc_load``,             model, self, ecc, axi
 line, written back and reported     ``ecc_fetch``,
 once (core load, fetch, slave read, ``ecc_axi``,

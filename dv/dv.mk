@@ -61,7 +61,7 @@ RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
-  nmi_wfi nmi_fault_store irq_latency \
+  nmi_wfi nmi_fault_store irq_latency irq_nest irq_amo \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
@@ -95,6 +95,10 @@ TB_TEST_nmi_fault_store := nmi
 # controller's entry and preemption latency.
 TB_TEST_irq_latency := irq
 TB_ARGS_irq_latency := +irq_latency
+# The interrupt controller against the reference model's: nesting to every level,
+# tail-chaining, level sources, timer and software interrupts, U-mode (ib_test_irq).
+TB_TEST_irq_nest := irq
+TB_TEST_irq_amo := irq
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc
