@@ -61,7 +61,7 @@ RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
-  nmi_wfi nmi_fault_store irq_latency irq_nest irq_amo \
+  nmi_wfi nmi_fault_store irq_latency irq_nest irq_amo irq_work \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
@@ -99,6 +99,10 @@ TB_ARGS_irq_latency := +irq_latency
 # tail-chaining, level sources, timer and software interrupts, U-mode (ib_test_irq).
 TB_TEST_irq_nest := irq
 TB_TEST_irq_amo := irq
+# Entry and preemption latency over a random workload, without and with host DMA; make bench
+# takes irq_latency_cycles and irq_preempt_latency_cycles from it.
+TB_TEST_irq_work := irq
+TB_ARGS_irq_work := +irq_latency
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc
@@ -232,7 +236,7 @@ BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_misp
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
   branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
-  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency debug:debug:alu_pairs
+  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_work debug:debug:alu_pairs
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9
 BENCH_TARGET_branch_taken_predicted_bubbles := <= 1

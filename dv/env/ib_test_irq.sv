@@ -12,7 +12,10 @@
 // request's latency. End checks: one entry per request without no-entry, a latency for every
 // measured request. With +irq_latency the worst latency of the measured requests is reported
 // as irq_latency_cycles (measure) and irq_preempt_latency_cycles (preempt) against the
-// specification's 20 cycles (handler in ITCM); a miss fails the test.
+// specification's 20 cycles (handler in ITCM); a miss fails the test. An arm value with
+// bit 29 set is a control word instead: bit 30 = 1 starts continuous random host DMA into
+// the DMA window at the top of DTCM (volatile in the model), 0 stops it; the test waits for
+// the last burst before its end checks.
 class ib_test_irq extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
   localparam int unsigned EdgeHighCycles = 2;
@@ -39,6 +42,7 @@ class ib_test_irq extends ib_test_base;
   int unsigned     entries_unmatched;
   int              waiting;      // request whose handler's first instruction is awaited, or -1
   int unsigned     high_left[64];
+  bit              dma_used;
 
   function new(ib_env env);
     super.new(env);
@@ -49,6 +53,7 @@ class ib_test_irq extends ib_test_base;
     entries_unmatched = 0;
     waiting = -1;
     foreach (high_left[i]) high_left[i] = 0;
+    dma_used = 1'b0;
   endfunction
 
   virtual task run();
@@ -61,6 +66,7 @@ class ib_test_irq extends ib_test_base;
       wait_end();
       stop = 1'b1;
       @(env.ctrl.cb);
+      if (dma_used) drain_dma();
     end
     check_end();
     if (ok) check_irq();
@@ -95,6 +101,10 @@ class ib_test_irq extends ib_test_base;
       bit [31:0] v;
       void'(env.scoreboard.irq_arm_cycle.pop_front());
       v = env.scoreboard.irq_arm_value.pop_front();
+      if (v[29]) begin
+        dma_control(v[30]);
+        continue;
+      end
       q.source = 32'(v[21:16]);
       q.level = v[24];
       q.preempt = v[25];
@@ -117,6 +127,33 @@ class ib_test_irq extends ib_test_base;
       if (v < 64) env.irq.set_irq(v, 1'b0);
     end
   endfunction
+
+  // Starts or stops continuous host DMA into the DMA window (random bursts, some with errors).
+  function void dma_control(bit on);
+    if (on && !dma_used) begin
+      ib_model_add_volatile(cfg.dma_base, cfg.dma_bytes);
+      env.host.dma_base = cfg.dma_base;
+      env.host.dma_bytes = cfg.dma_bytes;
+      env.host.full_rate = 1'b0;
+      env.host.dma_outstanding = 4;
+      env.host.dma_error_pct = 3;
+      dma_used = 1'b1;
+    end
+    env.host.dma_on = on;
+    env.dtcm_mon.enabled = on;
+  endfunction
+
+  task drain_dma();
+    longint unsigned limit;
+    env.host.dma_on = 1'b0;
+    limit = env.cycle() + 20000;
+    while (!env.host.idle() && env.cycle() < limit) @(env.ctrl.cb);
+    if (!env.host.idle()) fail("DMA bursts still outstanding 20000 cycles after the last one");
+    env.dtcm_mon.enabled = 1'b0;
+    $display("ib_tb: DMA: %0d writes, %0d reads; core DTCM accesses %0d, %0d waited",
+             env.host.writes_done, env.host.reads_done, env.dtcm_mon.accesses,
+             env.dtcm_mon.waited_accesses);
+  endtask
 
   // Raises the lines of requests that are due; ends edge pulses.
   function void drive_lines();

@@ -60,12 +60,15 @@
 // IB_TB_IRQ_ARM value: delay [15:0], source [21:16], level (held until IB_TB_IRQ_CLR) [24],
 // measured as a preemption [25], measured as an entry from the main line [26], no entry
 // expected [27], set by software through ISP [28]; an edge
-// request is a pulse of two cycles.
+// request is a pulse of two cycles. A value with [29] set is no request: it starts ([30] = 1)
+// or stops ([30] = 0) continuous host DMA into the DMA buffer at the top of DTCM.
 #define IB_TB_IRQ_LEVEL (1 << 24)
 #define IB_TB_IRQ_PREEMPT (1 << 25)
 #define IB_TB_IRQ_MEASURE (1 << 26)
 #define IB_TB_IRQ_NOENTRY (1 << 27)  // no entry is expected for this request
 #define IB_TB_IRQ_SOFTWARE (1 << 28) // the program sets the pending bit itself (ISP): no line
+#define IB_TB_IRQ_DMA_CTRL (1 << 29)
+#define IB_TB_IRQ_DMA_ON (1 << 30)
 #define IB_TB_IRQ_ARM_VALUE(source, delay) (((source) << 16) | (delay))
 
 // ------------------------------------------------------------------------------------------------
