@@ -61,7 +61,7 @@ RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
-  nmi_wfi nmi_fault_store irq_latency irq_nest irq_amo irq_work \
+  nmi_wfi nmi_fault_store irq_latency irq_nest irq_amo irq_work irq_random \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
@@ -102,6 +102,8 @@ TB_TEST_irq_amo := irq
 # Entry and preemption latency over a random workload, without and with host DMA; make bench
 # takes irq_latency_cycles and irq_preempt_latency_cycles from it.
 TB_TEST_irq_work := irq
+# Random bursts of level and edge sources with random priorities, threshold and enables.
+TB_TEST_irq_random := irq
 TB_ARGS_irq_work := +irq_latency
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc

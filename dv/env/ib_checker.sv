@@ -60,6 +60,8 @@ class ib_checker;
   int unsigned     irq_ack_level[$];
   int unsigned     irq_entered_id[$];
   longint unsigned irq_mret_pulses;
+  bit              irq_after_pop;    // the last checked record was an mret that popped
+  ib_cov_irq       cov_irq;
 
   // Retire slots (bit 0: slot 0, bit 1: slot 1) in which the instruction at each PC trapped
   bit [1:0]        trap_slots[bit [31:0]];
@@ -82,6 +84,7 @@ class ib_checker;
     store_mon = null;
     periph = null;
     trace_fd = 0;
+    cov_irq = new();
     failed = 1'b0;
     fail_msg = "";
     restart();
@@ -118,6 +121,7 @@ class ib_checker;
     irq_ack_level.delete();
     irq_entered_id.delete();
     irq_mret_pulses = 0;
+    irq_after_pop = 1'b0;
     foreach (gpr[i]) gpr[i] = '0;
     foreach (gpr_written[i]) gpr_written[i] = 1'b0;
     last_pc = '0;
@@ -174,6 +178,7 @@ class ib_checker;
 
   function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle, int unsigned slot);
     int rc;
+    longint unsigned pops_before;
     if (done || failed) return;
     records++;
     if (r.irq && r.cause == IrqCtrlCause && irq_ctrl_modelled()) begin
@@ -186,9 +191,14 @@ class ib_checker;
       begin
         int unsigned id;
         int unsigned level;
+        int unsigned trig_edge;
+        int unsigned depth;
         id = irq_ack_id.pop_front();
         level = irq_ack_level.pop_front();
         irq_entered_id.push_back(id);
+        ib_model_irq_info(id, trig_edge, depth);
+        cov_irq.sample_entry(id, level, trig_edge[0], depth, irq_after_pop, r.pc, slot);
+        irq_after_pop = 1'b0;
         rc = ib_model_irq_entry(r.pc, id, level);
         if (rc != 0)
           fail($sformatf(
@@ -203,6 +213,10 @@ class ib_checker;
     end
     if (r.irq) begin
       irqs++;
+      irq_after_pop = 1'b0;
+      if (r.cause == 32'h8000_0003 || r.cause == 32'h8000_0007) begin
+        cov_irq.sample_core(32'(r.cause[4:0]), r.pc, slot);
+      end
       rc = ib_model_interrupt(r.cause, r.pc);
       if (rc != 0)
         fail($sformatf(
@@ -217,6 +231,7 @@ class ib_checker;
     send_retire_ext(r);
     ib_model_cycle(cycle);
     if (!send_periph_value(r)) return;
+    pops_before = ib_model_irq_pops();
     rc = ib_model_retire(
       r.pc,
       r.raw,
@@ -242,6 +257,7 @@ class ib_checker;
            ));
       return;
     end
+    irq_after_pop = ib_model_irq_pops() != pops_before;
     last_pc = r.pc;
     if (r.trap) begin
       traps++;

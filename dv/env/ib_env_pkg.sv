@@ -14,6 +14,7 @@ package ib_env_pkg;
   `include "ib_irq_agent.sv"
   `include "ib_apb_agent.sv"
   `include "ib_cov_retire.sv"
+  `include "ib_cov_irq.sv"
   `include "ib_cov_issue.sv"
   `include "ib_cov_fwd.sv"
   `include "ib_cov_hazard.sv"

@@ -82,6 +82,13 @@ import "DPI-C" function int ib_model_irq_entry(
   input int unsigned id,
   input int unsigned level
 );
+// The model's trigger of source id (1: edge) and its nesting depth, for the coverage of the
+// entry about to be checked.
+import "DPI-C" function void ib_model_irq_info(
+  input int unsigned id,
+  output int unsigned edge_trig,
+  output int unsigned depth
+);
 // Pops of the controller's nesting stack by mret in the model since ib_model_init.
 import "DPI-C" function longint unsigned ib_model_irq_pops();
 // A write into TCM by an agent other than the core (DMA through the AXI slave port), one word

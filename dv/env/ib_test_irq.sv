@@ -15,7 +15,11 @@
 // specification's 20 cycles (handler in ITCM); a miss fails the test. An arm value with
 // bit 29 set is a control word instead: bit 30 = 1 starts continuous random host DMA into
 // the DMA window at the top of DTCM (volatile in the model), 0 stops it; the test waits for
-// the last burst before its end checks.
+// the last burst before its end checks. With bit 31 set as well the control word starts (bit
+// 30 = 1) or stops random source traffic instead: bursts of one to four random sources below
+// 16 at random gaps of 40 to 440 cycles; the sources of the mask [15:0] are level sources,
+// held high until the program clears them, the others pulse for one to three cycles. Their
+// entries are checked by the reference model only (no request matching, no count check).
 class ib_test_irq extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
   localparam int unsigned EdgeHighCycles = 2;
@@ -43,6 +47,11 @@ class ib_test_irq extends ib_test_base;
   int              waiting;      // request whose handler's first instruction is awaited, or -1
   int unsigned     high_left[64];
   bit              dma_used;
+  bit              rnd_on;
+  bit              rnd_used;
+  bit [15:0]       rnd_level_mask;
+  int unsigned     rnd_gap;
+  int unsigned     rnd_raised;
 
   function new(ib_env env);
     super.new(env);
@@ -54,6 +63,11 @@ class ib_test_irq extends ib_test_base;
     waiting = -1;
     foreach (high_left[i]) high_left[i] = 0;
     dma_used = 1'b0;
+    rnd_on = 1'b0;
+    rnd_used = 1'b0;
+    rnd_level_mask = '0;
+    rnd_gap = 0;
+    rnd_raised = 0;
   endfunction
 
   virtual task run();
@@ -101,6 +115,12 @@ class ib_test_irq extends ib_test_base;
       bit [31:0] v;
       void'(env.scoreboard.irq_arm_cycle.pop_front());
       v = env.scoreboard.irq_arm_value.pop_front();
+      if (v[29] && v[31]) begin
+        rnd_on = v[30];
+        rnd_used = 1'b1;
+        rnd_level_mask = v[15:0];
+        continue;
+      end
       if (v[29]) begin
         dma_control(v[30]);
         continue;
@@ -155,6 +175,27 @@ class ib_test_irq extends ib_test_base;
              env.dtcm_mon.waited_accesses);
   endtask
 
+  // Random source traffic: a burst of one to four sources after a random gap.
+  function void drive_random();
+    int unsigned n;
+    int unsigned sources;
+    if (!rnd_on) return;
+    if (rnd_gap > 0) begin
+      rnd_gap--;
+      return;
+    end
+    sources = (cfg.irq_sources < 16) ? cfg.irq_sources : 16;
+    n = 1 + $urandom_range(3);
+    for (int unsigned k = 0; k < n; k++) begin
+      int unsigned s;
+      s = $urandom_range(sources - 1);
+      env.irq.set_irq(s, 1'b1);
+      if (!rnd_level_mask[s]) high_left[s] = 1 + $urandom_range(2);
+      rnd_raised++;
+    end
+    rnd_gap = 40 + $urandom_range(400);
+  endfunction
+
   // Raises the lines of requests that are due; ends edge pulses.
   function void drive_lines();
     for (int unsigned s = 0; s < 64; s++) begin
@@ -169,6 +210,7 @@ class ib_test_irq extends ib_test_base;
         if (!reqs[i].level) high_left[reqs[i].source] = EdgeHighCycles;
       end
     end
+    drive_random();
   endfunction
 
   function void watch_record(ib_if_pkg::ib_retire_t r);
@@ -234,7 +276,11 @@ class ib_test_irq extends ib_test_base;
              entries, entries_unmatched);
     $display("ib_tb: latency over %0d entries: max %0d; preemption over %0d: max %0d", n_main,
              worst_main, n_preempt, worst_preempt);
-    if (entries != expected || entries_unmatched != 0) begin
+    if (rnd_used) begin
+      $display("ib_tb: random source traffic: %0d lines raised", rnd_raised);
+      if (rnd_raised == 0) fail("random source traffic raised no line");
+    end
+    if (!rnd_used && (entries != expected || entries_unmatched != 0)) begin
       fail($sformatf(
            "%0d controller entries for %0d requests that expect one (%0d unmatched)",
            entries,

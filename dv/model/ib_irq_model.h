@@ -80,6 +80,7 @@ class IrqModel {
   uint32_t depth() const { return static_cast<uint32_t>(stack_.size()); }
   bool pending(uint32_t i) const { return src_[i].ip; }
   bool active(uint32_t i) const { return src_[i].act; }
+  bool edge(uint32_t i) const { return i < n_ && src_[i].edge; }
 
  private:
   struct Source {

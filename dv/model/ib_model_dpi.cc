@@ -440,6 +440,15 @@ extern "C" int ib_model_irq_entry(unsigned int mepc, unsigned int id, unsigned i
   return 0;
 }
 
+// The trigger (1: edge) of source id and the nesting depth, for the entry's coverage.
+extern "C" void ib_model_irq_info(unsigned int id, unsigned int* edge, unsigned int* depth) {
+  *edge = 0;
+  *depth = 0;
+  if (!g_model) return;
+  *edge = g_model->irq().edge(id) ? 1u : 0u;
+  *depth = g_model->irq().depth();
+}
+
 // Pops of the controller's nesting stack by mret since the last ib_model_init.
 extern "C" unsigned long long ib_model_irq_pops() {
   return g_model ? static_cast<unsigned long long>(g_model->irq_pops()) : 0ull;

@@ -61,7 +61,9 @@
 // measured as a preemption [25], measured as an entry from the main line [26], no entry
 // expected [27], set by software through ISP [28]; an edge
 // request is a pulse of two cycles. A value with [29] set is no request: it starts ([30] = 1)
-// or stops ([30] = 0) continuous host DMA into the DMA buffer at the top of DTCM.
+// or stops ([30] = 0) continuous host DMA into the DMA buffer at the top of DTCM; with [31] set
+// too it starts or stops random traffic on sources 0..15 instead, [15:0] naming the level
+// sources (held high until IB_TB_IRQ_CLR).
 #define IB_TB_IRQ_LEVEL (1 << 24)
 #define IB_TB_IRQ_PREEMPT (1 << 25)
 #define IB_TB_IRQ_MEASURE (1 << 26)
@@ -69,6 +71,8 @@
 #define IB_TB_IRQ_SOFTWARE (1 << 28) // the program sets the pending bit itself (ISP): no line
 #define IB_TB_IRQ_DMA_CTRL (1 << 29)
 #define IB_TB_IRQ_DMA_ON (1 << 30)
+#define IB_TB_IRQ_RANDOM_CTRL ((1 << 31) | (1 << 29))
+#define IB_TB_IRQ_RANDOM_ON (1 << 30)
 #define IB_TB_IRQ_ARM_VALUE(source, delay) (((source) << 16) | (delay))
 
 // ------------------------------------------------------------------------------------------------
