@@ -338,5 +338,5 @@ handler's first instruction passes fetch, decode, issue, execute and memory. The
 measured by ``make bench`` are ``irq_latency_cycles`` (source assertion to the retirement of
 the handler's first instruction, handler in ITCM) and ``irq_preempt_latency_cycles`` (the
 same for a higher-priority source asserted while a handler runs), each the worst over the
-bring-up program ``irq_latency``; both targets are 20 cycles (use case 3 of the
-specification).
+program ``irq_work`` (a random workload from TCM at random request delays, without and with
+host DMA); both targets are 20 cycles (use case 3 of the specification).

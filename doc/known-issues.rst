@@ -153,8 +153,12 @@ Weaknesses found by tests, probes or reading
 * No test runs U-mode accesses to blocks 0 and 1 (``lsu_user_i`` is tied to 0, above), an
   entry with a full nesting stack (it cannot happen with 3 priority bits: the level rises with
   every entry), an NMI inside a controller handler, ``TRIG`` changed while a source is pending,
-  or handlers in the cacheable region (0x8000_0000): ``irq_nest`` and ``irq_amo`` keep every
-  handler in ITCM.
+  or handlers in the cacheable region (0x8000_0000): every interrupt program keeps its
+  handlers in ITCM.
+* ``make bench`` measures ``irq_latency_cycles`` and ``irq_preempt_latency_cycles`` over
+  ``irq_work``'s workload without AMOs (an interrupt during an AMO hits the failure of
+  ``irq_amo``, above); ``nmi_latency_cycles`` is still measured over ``nmi_wfi`` only, not over
+  that workload. ``irq_random`` drives sources 0..15 only and does not measure latency.
 * A level source that drops its line by itself can still be offered for up to four cycles
   (the line register and the two tree stages): its handler may find no request in the device.
   A handler of a level source lowers the line before its ``mret`` (a read-back of the device

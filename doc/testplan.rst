@@ -68,7 +68,9 @@ idle       the AXI masters issue no request (the programs run from ITCM, so the 
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
 irq        every interrupt request of the program gives exactly one controller entry on the
-           retire port, unless it asks for none (``dv/env/ib_test_irq.sv``)
+           retire port, unless it asks for none; with random source traffic (``irq_random``)
+           there is no request matching and the model checks every entry
+           (``dv/env/ib_test_irq.sv``)
 slot       a directed trap test's premise: every instruction the program names with a symbol
            ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
            (``ib_checker::trap_slot_error``)
@@ -185,6 +187,14 @@ above timer, MTIME writes and
 wrap, time/timeh; U-mode entry
 The same with AMOs in the main      ``irq_amo``               as ``irq_nest``; fails
 line (phase 7)                                                (``doc/known-issues.rst``)
+Entry and preemption latency over   ``irq_work``              model, self (counts), irq (one
+a random workload, without and                                entry per request, latency within
+with host DMA (make bench)                                    20 cycles)
+Random bursts of level and edge     ``irq_random``            model (every entry and pop, the
+sources 0..15 with random                                     registers read), self (nothing
+priorities, handlers that nest,                               pending or in service at the end,
+random threshold, priority and                                IVR in every handler)
+enable changes under traffic
 TCM single-bit errors corrected in  ``ecc_load``,             model, self, ecc, axi
 line, written back and reported     ``ecc_fetch``,
 once (core load, fetch, slave read, ``ecc_axi``,
@@ -313,14 +323,20 @@ Figure                              Program                 Definition
                                                             nmi_i high to the retirement of the
                                                             NMI handler's first instruction
                                                             (handler in ITCM, core in wfi)
-``irq_latency_cycles`` (<= 20)      ``irq_latency``         largest number of cycles from the
+``irq_latency_cycles`` (<= 20)      ``irq_work``            largest number of cycles from the
                                                             clock edge at which the DUT samples
                                                             irq_i high to the retirement of the
                                                             handler's first instruction, entries
                                                             from the main line (handler in
-                                                            ITCM)
-``irq_preempt_latency_cycles``      ``irq_latency``         the same for a higher-priority
+                                                            ITCM) at random delays while it
+                                                            runs divides, store bursts drained
+                                                            by fence or a peripheral load,
+                                                            LR/SC and mispredicting branches,
+                                                            without and then with host DMA
+                                                            (no AMOs: ``doc/known-issues.rst``)
+``irq_preempt_latency_cycles``      ``irq_work``            the same for a higher-priority
 (<= 20)                                                     source raised while a handler runs
+                                                            the same workload
 =================================== ======================= ====================================
 
 The check ``ecc`` (``dv/env/ib_err_monitor.sv``): every error event of both TCMs names an
@@ -371,6 +387,11 @@ sampled by the random tests only; the retire covergroups by every test.
   multiply, divide) x operand x retire slot.
 * ``ib_cov_retire``: classes retiring together; each exception cause and interrupt (NMI,
   software, timer, external) x slot.
+* ``ib_cov_irq`` (sampled by the checker at every interrupt entry): source group (0..7,
+  8..15, 16..31, 32..63) x priority (1..7) x trigger of each controller entry; nesting depth
+  before the entry (0..6); tail-chained or not; the cause (software, timer, external) and the
+  class of the interrupted instruction (the first one not retired) x the retire slot of the
+  interrupt record. Its bins have not been read back with ``make coverage-report`` yet.
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,

@@ -13,6 +13,9 @@
 //    block of a slave write that clears the reservation; the NMI; the regions of the memory
 //    map built and not built, Zicbom and menvcfg; the PMP; Smrnmi; time and mcounteren.TM;
 //    mseccfg.
+// 4. The interrupt controller and timer model (IrqModel) against doc/irq.rst: err answers,
+//    the edge and level pending rules, selection and its ranking, the threshold, entry, the
+//    pop and the timer's bounds.
 // Usage: ib_model_selftest SCRATCH.elf PROGRAM.elf... (SCRATCH.elf is written: the program of
 // the checks of part 3). Prints one line per failed check, then "PASS model_selftest" or
 // "FAIL model_selftest".
@@ -1098,6 +1101,111 @@ void CheckBusWordAndCounters(const std::string& elf) {
 
 }  // namespace
 
+
+// Part 4: IrqModel alone, driven as the checker drives it.
+void CheckIrqModel() {
+  using ib::IrqModel;
+  IrqModel m(64, 3);
+  // err answers (doc/irq.rst, register table)
+  Expect(!m.Accepts(0x05C, false, 0xf), "irq: 0x05C has no register");
+  Expect(!m.Accepts(0x000, true, 0xf), "irq: ISR0 is read-only");
+  Expect(!m.Accepts(0x040, true, 0xf), "irq: ACT0 is read-only");
+  Expect(!m.Accepts(0x010, true, 0x1), "irq: a byte write answers err");
+  Expect(m.Accepts(0x018, false, 0xf), "irq: IAR0 reads (as 0)");
+  Expect(m.Accepts(0x09C, true, 0xf) && !m.Accepts(0x0A0, false, 0xf), "irq: PRIO0-7 in ftl");
+  Expect(m.Accepts(0x1FC, true, 0xf) && !m.Accepts(0x200, false, 0xf), "irq: VEC0-63 in ftl");
+  Expect(m.Accepts(0x1010, true, 0xf) && !m.Accepts(0x1014, false, 0xf),
+         "irq: block 1 ends at MSIP");
+  IrqModel c(16, 3);
+  Expect(!c.Accepts(0x088, false, 0xf) && !c.Accepts(0x140, false, 0xf),
+         "irq: channel has PRIO0-1 and VEC0-15 only");
+  Expect(c.Accepts(0x014, true, 0xf), "irq: channel's second IER word exists");
+  uint32_t v = 0;
+  c.Write(0x014, 0xffffffffu);
+  Expect(c.Read(0x014, &v) && v == 0, "irq: channel's second word reads 0");
+  // Set-up: source 3 edge priority 2, source 9 level priority 5, source 4 edge priority 2
+  uint64_t t = 100;
+  m.Lines(t, 0);
+  m.Write(0x038, (1u << 3) | (1u << 4));
+  m.Write(0x080, (2u << 12) | (2u << 16) | 0x8u);
+  Expect(m.Read(0x080, &v) && v == ((2u << 12) | (2u << 16)), "irq: PRIO keeps P bits");
+  m.Write(0x084, 5u << 4);
+  m.Write(0x100 + 4 * 3, 0x10000101u);
+  Expect(m.Read(0x100 + 4 * 3, &v) && v == 0x10000100u, "irq: VEC bit 0 reads 0");
+  Expect(m.Vector(3) == 0x10000100u, "irq: the handler address");
+  m.Write(0x020, (1u << 3) | (1u << 4) | (1u << 9));
+  m.Write(0x04C, 3);
+  // Edge: a rising edge pends, a held line does not pend again
+  m.Lines(++t, 1u << 3);
+  Expect(m.pending(3), "irq: a rising edge pends");
+  for (int i = 0; i < 20; ++i) m.Lines(++t, 1u << 3);
+  Expect(m.CheckEntry(3, 2).empty(), "irq: an edge source may be entered");
+  Expect(!m.CheckEntry(3, 3).empty(), "irq: the offered priority must be PRIO's");
+  Expect(!m.CheckEntry(4, 2).empty(), "irq: a source never pending is refused");
+  m.Enter(3, ib::IrqCtx{0x10000040u, 0, 1, 3});
+  Expect(!m.pending(3) && m.active(3) && m.level() == 2 && m.depth() == 1,
+         "irq: the entry clears ip, sets act, the level and the depth");
+  Expect(m.Read(0x048, &v) && v == 3, "irq: IVR names the source in service");
+  Expect(m.Read(0x050, &v) && v == (2u | (1u << 8)), "irq: LEVEL holds level and depth");
+  for (int i = 0; i < 20; ++i) m.Lines(++t, 1u << 3);
+  Expect(!m.pending(3), "irq: a held edge does not pend again");
+  // Level source 9 (priority 5) preempts; while in service its line does not pend it
+  for (int i = 0; i < 20; ++i) m.Lines(++t, (1u << 3) | (1u << 9));
+  Expect(m.pending(9) && m.CheckEntry(9, 5).empty(), "irq: a higher level source preempts");
+  m.Enter(9, ib::IrqCtx{0x10000100u, 0x8000000Bu, 1, 3});
+  m.Lines(++t, (1u << 3) | (1u << 9));
+  Expect(!m.pending(9), "irq: a level source in service does not pend");
+  m.Pop();
+  Expect(m.level() == 2 && m.depth() == 1 && !m.active(9), "irq: the pop restores the level");
+  m.Lines(++t, (1u << 3) | (1u << 9));
+  Expect(m.pending(9), "irq: after the pop a high level line pends again");
+  m.Lines(++t, 1u << 3);
+  Expect(!m.pending(9), "irq: a level line that falls clears ip");
+  m.Pop();
+  Expect(m.level() == 0 && m.depth() == 0, "irq: the last pop leaves no level");
+  Expect(m.Read(0x048, &v) && v == 0x80000000u, "irq: IVR none");
+  // Ranking: equal priorities, the lower number wins; a lower source is refused once the
+  // higher one has been pending for the settling time
+  m.Lines(++t, 0);
+  m.Lines(++t, (1u << 3) | (1u << 4));
+  for (int i = 0; i < 20; ++i) m.Lines(++t, (1u << 3) | (1u << 4));
+  Expect(!m.CheckEntry(4, 2).empty() && m.CheckEntry(3, 2).empty(),
+         "irq: the lower source number wins among equal priorities");
+  // Threshold and software requests
+  m.Write(0x054, 2);
+  for (int i = 0; i < 20; ++i) m.Lines(++t, 0);
+  Expect(!m.CheckEntry(3, 2).empty(), "irq: a priority not above THRESH is refused");
+  m.Write(0x054, 0);
+  m.Write(0x018, (1u << 3) | (1u << 4));
+  Expect(!m.pending(3) && !m.pending(4), "irq: IAR clears pending");
+  m.Write(0x030, 1u << 9);
+  for (int i = 0; i < 20; ++i) m.Lines(++t, 0);
+  Expect(m.pending(9), "irq: ISP holds a level source pending with its line low");
+  // Timer and software: waiting while a handler is in service, software above timer
+  Expect(!m.CheckCoreInterrupt(0x80000003u, 1u << 3).empty(), "irq: MSIP clear refuses cause 3");
+  m.Write(0x1010, 1);
+  for (int i = 0; i < 20; ++i) m.Lines(++t, 0);
+  Expect(!m.CheckCoreInterrupt(0x80000003u, (1u << 3) | (1u << 11)).empty(),
+         "irq: the software interrupt ranks below an offered controller source");
+  m.Write(0x018, 1u << 9);
+  for (int i = 0; i < 20; ++i) m.Lines(++t, 0);
+  Expect(m.CheckCoreInterrupt(0x80000003u, (1u << 3) | (1u << 11)).empty(),
+         "irq: cause 3 with MSIP");
+  m.Write(0x1008, 0);
+  m.Write(0x100C, 0);
+  Expect(!m.CheckCoreInterrupt(0x80000007u, (1u << 3) | (1u << 7)).empty(),
+         "irq: the timer ranks below a pending software interrupt");
+  Expect(m.Read(0x1008, &v) && v == 0, "irq: MTIMECMP reads back");
+  // MTIME: the first read sets the count, later reads must follow the cycles
+  Expect(m.CheckTimedRead(0x1000, static_cast<uint32_t>(t - 30)).empty(), "irq: first MTIME");
+  t += 1000;
+  m.Lines(t, 0);
+  Expect(m.CheckTimedRead(0x1000, static_cast<uint32_t>(t - 20)).empty(), "irq: MTIME follows");
+  Expect(!m.CheckTimedRead(0x1000, static_cast<uint32_t>(t + 500)).empty(),
+         "irq: an MTIME far off the count is reported");
+}
+
+
 int main(int argc, char** argv) {
   if (argc < 3) {
     std::printf("usage: ib_model_selftest SCRATCH.elf PROGRAM.elf...\nFAIL model_selftest\n");
@@ -1120,6 +1228,7 @@ int main(int argc, char** argv) {
   CheckDpiExternal(scratch);
   CheckRetireExt(scratch);
   CheckBusWordAndCounters(scratch);
+  CheckIrqModel();
   std::printf("%s model_selftest\n", g_failures == 0 ? "PASS" : "FAIL");
   return g_failures == 0 ? 0 : 1;
 }
