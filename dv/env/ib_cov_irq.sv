@@ -19,37 +19,20 @@ class ib_cov_irq;
 
   covergroup cg_source;
     cp_group: coverpoint src_group {
-      bins s0_7 = {0};
-      bins s8_15 = {1};
-      bins s16_31 = {2};
-      bins s32_63 = {3};
+      bins s0_7 = {0}; bins s8_15 = {1}; bins s16_31 = {2}; bins s32_63 = {3};
     }
-    cp_prio: coverpoint prio {
-      bins p[] = {[1 : 7]};
-    }
-    cp_trigger: coverpoint trig_is_edge {
-      bins level = {0};
-      bins edge_trig = {1};
-    }
+    cp_prio: coverpoint prio {bins p[] = {[1 : 7]};}
+    cp_trigger: coverpoint trig_is_edge {bins level = {0}; bins edge_trig = {1};}
     x_source: cross cp_group, cp_prio, cp_trigger;
   endgroup
 
   covergroup cg_nesting;
-    cp_depth: coverpoint depth {
-      bins d[] = {[0 : 6]};
-    }
-    cp_tail: coverpoint tail {
-      bins not_chained = {0};
-      bins chained = {1};
-    }
+    cp_depth: coverpoint depth {bins d[] = {[0 : 6]};}
+    cp_tail: coverpoint tail {bins not_chained = {0}; bins chained = {1};}
   endgroup
 
   covergroup cg_interrupted;
-    cp_cause: coverpoint cause {
-      bins software = {3};
-      bins timer = {7};
-      bins external = {11};
-    }
+    cp_cause: coverpoint cause {bins software = {3}; bins timer = {7}; bins external = {11};}
     cp_class: coverpoint cls {
       bins alu = {ib_cov_retire::ClsAlu};
       bins bitmanip = {ib_cov_retire::ClsBitmanip};
@@ -64,10 +47,7 @@ class ib_cov_irq;
       bins csr = {ib_cov_retire::ClsCsr};
       bins system = {ib_cov_retire::ClsSystem};
     }
-    cp_slot: coverpoint slot {
-      bins slot0 = {0};
-      bins slot1 = {1};
-    }
+    cp_slot: coverpoint slot {bins slot0 = {0}; bins slot1 = {1};}
     x_class_slot: cross cp_class, cp_slot;
   endgroup
 
