@@ -78,8 +78,8 @@ Failing tests
   rewritten against ``doc/dcache.rst``.
 * ``irq_amo`` (ftl, channel): a controller interrupt is taken while a DTCM AMO is between its
   read and its write: the load-store unit's assertion ``a_amo_not_flushed`` fails
-  (``lsu_flush_i`` high with ``mem_state_q`` in ``MEM_AMO_READ``..``MEM_AMO_WRITE``; ftl at
-  about cycle 20,670, the first ``amoadd.w`` of phase 7 of ``irq_nest``). ``lsu_side_effect_o``
+  (``lsu_flush_i`` high with ``mem_state_q`` in ``MEM_AMO_READ``..``MEM_AMO_WRITE``; at
+  48,642,393 ps in ftl, 34,907,932 ps in channel, the first ``amoadd.w`` of phase 7). ``lsu_side_effect_o``
   is set only from the grant of the AMO's write, so the writeback stage's ``take_irq`` is not
   held off during the locked read, against ``doc/irq.rst`` ("a memory operation that has
   started a side effect" blocks the interrupt). ``irq_nest`` runs the same program with LR/SC
