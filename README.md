@@ -119,8 +119,8 @@ PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the la
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `nmi_latency_cycles` (NMI to the handler's first instruction, ITCM) | 8 | <= 20 |
-| `irq_latency_cycles` (interrupt-controller source to the handler's first instruction, ITCM) | 13 | <= 20 |
-| `irq_preempt_latency_cycles` (higher-priority source during a handler to its first instruction) | 12 | <= 20 |
+| `irq_latency_cycles` (interrupt-controller source to the handler's first instruction, ITCM, random workload with and without DMA) | 13 | <= 20 |
+| `irq_preempt_latency_cycles` (higher-priority source during a handler to its first instruction, same workload) | 13 | <= 20 |
 
 `make synth` now times ftl after the stock place stage with placement parasitics and the SDC's
 clock uncertainty (`doc/implementation.rst`). The last figures of the earlier flow were from
