@@ -82,7 +82,7 @@ TB_ARGS_fault_axi_refill := +no_compare_cached
 $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_compare_cached))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup dtcm_drain_force amo_dma scrub_intvl_raise \
-  nmi_wfi nmi_fault_store irq_latency nmi_nest \
+  nmi_wfi nmi_fault_store irq_latency nmi_nest irq_nest irq_amo irq_work irq_random \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
   $(TESTS_TOP_FAULT)
@@ -130,6 +130,16 @@ TB_TEST_nmi_fault_store := nmi
 TB_TEST_irq_latency := irq
 TB_ARGS_irq_latency := +irq_latency
 TB_TEST_nmi_nest := nmi
+# The interrupt controller against the reference model's: nesting to every level,
+# tail-chaining, level sources, timer and software interrupts, U-mode (ib_test_irq).
+TB_TEST_irq_nest := irq
+TB_TEST_irq_amo := irq
+# Entry and preemption latency over a random workload, without and with host DMA; make bench
+# takes irq_latency_cycles and irq_preempt_latency_cycles from it.
+TB_TEST_irq_work := irq
+# Random bursts of level and edge sources with random priorities, threshold and enables.
+TB_TEST_irq_random := irq
+TB_ARGS_irq_work := +irq_latency
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc
@@ -282,7 +292,7 @@ BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   axi_timeout_nmi_cycles:fault:fault_axi_unit fault_campaign:fault:fault_campaign \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
   branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
-  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency debug:debug:alu_pairs \
+  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_work debug:debug:alu_pairs \
   dcache:prog:dcache_bench
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9

@@ -8,6 +8,9 @@
 // ends the test with its value; stores to the measurement registers open and close the window
 // whose retirements (PC, length, cycle) the bench measurements read; a store to the NMI arm
 // register queues an NMI request (its retirement cycle and the delay written) for the NMI test.
+// A controller entry (an interrupt record with mcause 0x8000_000B) goes to the model with the
+// source and priority of the core's acknowledge (ib_model_irq_entry); after every cycle the
+// model's pops of the nesting stack must equal the core's pop pulses (irq_mret).
 // The integer registers as the checked records wrote them (gpr) and the PC of the last checked
 // record (last_pc) are kept for the debug tests' expected values.
 class ib_checker;
@@ -19,6 +22,7 @@ class ib_checker;
   localparam bit [31:0] IrqClrAddr = 32'h4000_0F18;
   localparam bit [31:0] BenchStart = 32'd1;
   localparam bit [31:0] BenchStop = 32'd2;
+  localparam bit [31:0] IrqCtrlCause = 32'h8000_000B;
 
   ib_tb_cfg        cfg;
   ib_store_monitor store_mon;        // the TCM writes of the retired stores (set by ib_env)
@@ -51,6 +55,15 @@ class ib_checker;
   bit [31:0]       prog_cycles;
   bit [31:0]       prog_instret;
 
+  // Controller entries: the acknowledges not yet matched with their record, the sources
+  // entered (in order), and the core's pop pulses
+  int unsigned     irq_ack_id[$];
+  int unsigned     irq_ack_level[$];
+  int unsigned     irq_entered_id[$];
+  longint unsigned irq_mret_pulses;
+  bit              irq_after_pop;    // the last checked record was an mret that popped
+  ib_cov_irq       cov_irq;
+
   // Retire slots (bit 0: slot 0, bit 1: slot 1) in which the instruction at each PC trapped
   bit [1:0]        trap_slots[bit [31:0]];
   // Architectural state of the checked records
@@ -72,6 +85,7 @@ class ib_checker;
     store_mon = null;
     periph = null;
     trace_fd = 0;
+    cov_irq = new();
     failed = 1'b0;
     fail_msg = "";
     restart();
@@ -104,6 +118,11 @@ class ib_checker;
     irq_clr_cycle.delete();
     irq_clr_value.delete();
     trap_slots.delete();
+    irq_ack_id.delete();
+    irq_ack_level.delete();
+    irq_entered_id.delete();
+    irq_mret_pulses = 0;
+    irq_after_pop = 1'b0;
     foreach (gpr[i]) gpr[i] = '0;
     foreach (gpr_written[i]) gpr_written[i] = 1'b0;
     last_pc = '0;
@@ -160,6 +179,7 @@ class ib_checker;
 
   function void record(ib_if_pkg::ib_retire_t r, longint unsigned cycle, int unsigned slot);
     int rc;
+    longint unsigned pops_before;
     if (done) return;
     if (failed) begin
       if (cfg.trace_after_mismatch && !r.irq && !r.trap) begin
@@ -172,8 +192,42 @@ class ib_checker;
       return;
     end
     records++;
+    if (r.irq && r.cause == IrqCtrlCause && irq_ctrl_modelled()) begin
+      irqs++;
+      if (irq_ack_id.size() == 0) begin
+        fail($sformatf(
+             "controller entry (mepc 0x%08x) at cycle %0d without an acknowledge", r.pc, cycle));
+        return;
+      end
+      begin
+        int unsigned id;
+        int unsigned level;
+        int unsigned trig_edge;
+        int unsigned depth;
+        id = irq_ack_id.pop_front();
+        level = irq_ack_level.pop_front();
+        irq_entered_id.push_back(id);
+        ib_model_irq_info(id, trig_edge, depth);
+        cov_irq.sample_entry(id, level, trig_edge[0], depth, irq_after_pop, r.pc, slot);
+        irq_after_pop = 1'b0;
+        rc = ib_model_irq_entry(r.pc, id, level);
+        if (rc != 0)
+          fail($sformatf(
+               "controller entry of source %0d (mepc 0x%08x) at cycle %0d: %s",
+               id,
+               r.pc,
+               cycle,
+               "the reference model disagrees"
+               ));
+      end
+      return;
+    end
     if (r.irq) begin
       irqs++;
+      irq_after_pop = 1'b0;
+      if (r.cause == 32'h8000_0003 || r.cause == 32'h8000_0007) begin
+        cov_irq.sample_core(32'(r.cause[4:0]), r.pc, slot);
+      end
       rc = ib_model_interrupt(r.cause, r.pc);
       if (rc != 0)
         fail($sformatf(
@@ -188,6 +242,7 @@ class ib_checker;
     send_retire_ext(r);
     ib_model_cycle(cycle);
     if (!send_periph_value(r)) return;
+    pops_before = ib_model_irq_pops();
     rc = ib_model_retire(
       r.pc,
       r.raw,
@@ -214,6 +269,7 @@ class ib_checker;
            ));
       return;
     end
+    irq_after_pop = ib_model_irq_pops() != pops_before;
     last_pc = r.pc;
     if (r.trap) begin
       traps++;
@@ -235,6 +291,31 @@ class ib_checker;
     if (r.mem_valid && r.mem_we) begin
       if (store_mon != null) store_mon.expect_store(r.mem_addr, r.mem_be, r.mem_wdata);
       store_effect(r, cycle);
+    end
+  endfunction
+
+  function bit irq_ctrl_modelled();
+    return cfg.model_setting.exists("irq_ctrl") && cfg.model_setting["irq_ctrl"] != 0;
+  endfunction
+
+  // The core's acknowledge of the controller's offer: source and priority.
+  function void irq_acked(int unsigned id, int unsigned level);
+    irq_ack_id.push_back(id);
+    irq_ack_level.push_back(level);
+  endfunction
+
+  // After the records of a cycle: the model popped the nesting stack exactly when the core did.
+  function void check_irq_pops(longint unsigned cycle);
+    longint unsigned pops;
+    if (done || failed || !irq_ctrl_modelled()) return;
+    pops = ib_model_irq_pops();
+    if (pops != irq_mret_pulses) begin
+      fail($sformatf(
+           "cycle %0d: the core pulsed irq_mret %0d times, the reference model popped %0d times",
+           cycle,
+           irq_mret_pulses,
+           pops
+           ));
     end
   endfunction
 

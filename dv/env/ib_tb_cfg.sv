@@ -49,8 +49,9 @@ class ib_tb_cfg;
   // Reference-model settings and their defaults, which describe the RTL of this tree: the
   // system-register bus with its four blocks, the Device, Memory and Uncached regions behind
   // the D-cache, Zicbom, the PMP (4-byte granularity), Smrnmi with the NMI at the mtvec base,
-  // time and mseccfg are built.
-  localparam int unsigned ModelKeyCount = 12;
+  // time and mseccfg, and the interrupt controller and machine timer of blocks 0 and 1
+  // (irq_ctrl) are built.
+  localparam int unsigned ModelKeyCount = 13;
   localparam string ModelKeys[ModelKeyCount] = '{
     "sysreg",
     "device",
@@ -63,7 +64,8 @@ class ib_tb_cfg;
     "rnmi_handler",
     "rnmi_exc_handler",
     "time",
-    "mseccfg"
+    "mseccfg",
+    "irq_ctrl"
   };
   localparam int unsigned ModelDefaults[ModelKeyCount] = '{
     1,
@@ -76,6 +78,7 @@ class ib_tb_cfg;
     1,
     32'hffff_ffff,
     32'hffff_ffff,
+    1,
     1,
     1
   };

@@ -102,6 +102,11 @@ interface ib_probe_if (
   logic [1:0]                  daxi_inj_mode;
   logic [1:0]                  iaxi_inj_mode;
   logic [1:0]                  pp_inj_mode;
+  logic [63:0]                 irq;             // irq_i as the DUT samples it
+  logic                        irq_ack;         // the core takes the controller's offer
+  logic [5:0]                  irq_ack_id;      // the offered source and priority
+  logic [3:0]                  irq_ack_level;
+  logic                        irq_mret;        // an mret that pops the nesting stack
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -158,6 +163,7 @@ interface ib_probe_if (
     input dc_s1_alloc_evict, dc_s1_alloc_way, dc_s1_hit_way, dc_s1_dirty, dc_s1_attach;
     input dc_s1_merge, dc_s1_cbo_start, dc_s1_uc_rd, dc_s1_uc_wr, dc_mshrs, dc_mshr_active;
     input dc_mshr_installing, dc_mshr_err;
+    input irq, irq_ack, irq_ack_id, irq_ack_level, irq_mret;
     input nmi, core_sleep, dbg_halt_req, dbg_halted;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;

@@ -349,6 +349,11 @@ module ib_tb_top;
   assign u_probe.daxi_inj_mode = 2'(dut.daxi_inj_mode);
   assign u_probe.iaxi_inj_mode = 2'(dut.iaxi_inj_mode);
   assign u_probe.pp_inj_mode = 2'(dut.pp_inj_mode);
+  assign u_probe.irq = u_irq.irq;
+  assign u_probe.irq_ack = dut.irq_ack;
+  assign u_probe.irq_ack_id = dut.irq_req.id;
+  assign u_probe.irq_ack_level = dut.irq_req.level;
+  assign u_probe.irq_mret = dut.irq_mret;
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
