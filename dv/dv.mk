@@ -59,11 +59,23 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
 RANDOM_MIXES := alu branchy mem memdma muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
+# Programs that run code from the Memory region through the I-cache (ib_test_icache), and
+# constrained-random streams whose text is at 0x8000_1000 (random_icache_<seed>).
+TESTS_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_parity icache_hit_ipc \
+  icache_miss branch_taken_icache branch_mispredict_align
+ICACHE_RANDOM_SEEDS := 1 2 3 4
+TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
-  ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
+  ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
+  $(TESTS_ICACHE) $(TESTS_RANDOM_ICACHE)
+$(foreach t,$(TESTS_ICACHE),$(eval TB_TEST_$(t) := icache))
+# branch_mispredict_align runs from ITCM: a test of the program alone (make bench measures it
+# with ib_test_icache, which computes the worst branch site).
+TB_TEST_branch_mispredict_align := prog
+$(foreach s,$(ICACHE_RANDOM_SEEDS),$(eval TB_ARGS_random_icache_$(s) := +boot_addr=80001000))
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
 TESTS_FTL_ONLY := ftl_bench
 tests_top = $(if $(filter channel,$(1)),$(filter-out $(TESTS_FTL_ONLY),$(TESTS_TOP)),$(TESTS_TOP))
@@ -75,7 +87,7 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
   timer_irq,\
   $(TESTS_PROG)) \
-  $(TESTS_RANDOM)
+  $(TESTS_RANDOM) icache_basic $(TESTS_RANDOM_ICACHE)
 TB_TEST_dma_poll := dma
 TB_TEST_dma_stress := dma
 TB_ELF_dma_stress := dtcm_stress
@@ -152,7 +164,9 @@ $(foreach c,$(CFGS),$(eval $(call TB_CFG_RULES,$(c))))
 random_mix = $(word 1,$(subst _, ,$(1)))
 random_seed = $(word 2,$(subst _, ,$(1)))
 RANDOM_TOHOST := 0x20000000
-RANDOM_LDFLAGS := -nostdlib -nostartfiles -static -Wl,-n -Wl,-Ttext=0x10000000 \
+# random_icache_<seed>: text in Memory at 0x8000_1000 (above the generator's Memory scratch).
+random_text = $(if $(filter icache_%,$(1)),0x80001000,0x10000000)
+random_ldflags = -nostdlib -nostartfiles -static -Wl,-n -Wl,-Ttext=$(call random_text,$(1)) \
   -Wl,--section-start=.tohost=$(RANDOM_TOHOST) -Wl,--no-warn-rwx-segments
 define RANDOM_CFG_RULES
 .PRECIOUS: $(BUILD)/test/top/$(1)/random_%.result
@@ -169,9 +183,10 @@ $(BUILD)/test/top/$(1)/random_%.result: $(call tb_bin,$(1)) FORCE
 
 $(BUILD)/test/top/$(1)/spike_random_%.result: $(BUILD)/test/top/$(1)/random_%.result \
   $(BUILD)/test/spike/$(1).dtb
-	@$(SW_CC) -march=$(SW_ARCH) -mabi=ilp32 $(RANDOM_LDFLAGS) -o $$(<:.result=_spike.elf) \
-	  $$(<:.result=.S) > $$(@:.result=.log) 2>&1 && \
-	  { $$(call spike_cmd,$(1),$$(<:.result=_spike.elf),$$(@:.result=.log)); s=$$$$?; \
+	@$(SW_CC) -march=$(SW_ARCH) -mabi=ilp32 $$(call random_ldflags,$$*) \
+	  -o $$(<:.result=_spike.elf) $$(<:.result=.S) > $$(@:.result=.log) 2>&1 && \
+	  { $$(call spike_cmd,$(1),$$(<:.result=_spike.elf),$$(@:.result=.log),$$(call \
+	  random_text,$$*)); s=$$$$?; \
 	  $(PYTHON) dv/scripts/spike_compare.py --tohost=$(RANDOM_TOHOST) $$(@:.result=.log) \
 	    $$(<:.result=.trace) > $$(@:.result=.cmp) 2>&1; c=$$$$?; \
 	  if [ $$$$s -eq 0 ] && [ $$$$c -eq 0 ]; then echo "PASS spike_random_$$*"; else \
@@ -192,14 +207,15 @@ coverage-report:
 	  $$(find $(BUILD)/test/top -name '*.dat' | sort)
 
 # ------------------------------------------------------------------------------------------------
-# Spike: ITCM, DTCM and 4 KiB of the peripheral window as memory (dv/tests/cases/spike/)
+# Spike: ITCM, DTCM, 4 KiB of the peripheral window and 1 MiB of Memory as memory
+# (dv/tests/cases/spike/); spike_cmd's fourth argument is the first PC (default the ITCM base)
 # ------------------------------------------------------------------------------------------------
-SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000
-SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000
+SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000,0x80000000:0x100000
+SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000,0x80000000:0x100000
 SPIKE_ISA ?= rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
 spike_cmd = timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) \
-  --priv=mu --pc=0x10000000 $(SPIKE_MEM_$(1)) --dtb=$(BUILD)/test/spike/$(1).dtb --log-commits \
-  $(2) 2> $(3)
+  --priv=mu --pc=$(or $(4),0x10000000) $(SPIKE_MEM_$(1)) --dtb=$(BUILD)/test/spike/$(1).dtb \
+  --log-commits $(2) 2> $(3)
 
 $(BUILD)/test/spike/%.dtb: dv/tests/cases/spike/%.dts
 	@mkdir -p $(@D)
@@ -223,16 +239,25 @@ run: $(call tb_bin,$(CFG)) $(RUN_ELF)
 # ------------------------------------------------------------------------------------------------
 BENCH_DIR := $(BUILD)/test/bench
 BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_mispredict_cycles \
+  icache_hit_fetch_ipc icache_miss_first_instr_cycles branch_taken_predicted_bubbles_icache \
   dma_write_beats_per_cycle dtcm_core_wait_max_cycles nmi_latency_cycles irq_latency_cycles \
   irq_preempt_latency_cycles debug_halt_latency_cycles debug_abstract_read_dbg_cycles
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
-  branch_mispredict_cycles:prog:branch_mispredict dma:dma:dtcm_bank_stress \
+  branch_mispredict_cycles:icache:branch_mispredict_align dma:dma:dtcm_bank_stress \
+  icache_hit_fetch_ipc:icache:icache_hit_ipc icache_miss_first_instr_cycles:icache:icache_miss \
+  branch_taken_predicted_bubbles_icache:icache:branch_taken_icache \
   nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_latency debug:debug:alu_pairs
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9
 BENCH_TARGET_branch_taken_predicted_bubbles := <= 1
 BENCH_TARGET_branch_mispredict_cycles := <= 4
+# The I-cache figures: hit IPC equal to the ITCM's (alu_pair_ipc's target); the miss latency
+# has no target and is reported as measured (zero-wait memory: latency 0, every ready high).
+BENCH_TARGET_icache_hit_fetch_ipc := >= 1.9
+BENCH_TARGET_icache_miss_first_instr_cycles := none stated
+BENCH_TARGET_branch_taken_predicted_bubbles_icache := <= 1
+TB_ARGS_bench_icache_miss_first_instr_cycles := +imem_lat=0:0 +imem_ready=100 +no_backpressure
 BENCH_TARGET_dma_write_beats_per_cycle := >= 0.9
 BENCH_TARGET_dtcm_core_wait_max_cycles := <= 4
 BENCH_TARGET_nmi_latency_cycles := <= 20

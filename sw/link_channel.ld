@@ -3,5 +3,6 @@ MEMORY
 {
   ITCM (rx) : ORIGIN = 0x10000000, LENGTH = 8K
   DTCM (rw) : ORIGIN = 0x20000000, LENGTH = 8K
+  MEM (rwx) : ORIGIN = 0x80000000, LENGTH = 1024M
 }
 INCLUDE link_common.ld

@@ -1,7 +1,8 @@
 /* link_common.ld: section placement shared by the configurations' linker scripts.
  * .text, .rodata and .itcm_data in ITCM; .tohost, .data, .bss and the stack in DTCM; the top
- * IB_DMA_BUFFER_BYTES (1 KiB) of DTCM is left free for host DMA (.dma_buffer). The host loads
- * every loadable section in place; nothing is copied at start-up. */
+ * IB_DMA_BUFFER_BYTES (1 KiB) of DTCM is left free for host DMA (.dma_buffer); .mem_text
+ * (code and data that a program keeps in Memory, fetched through the I-cache) at the Memory
+ * base. The host loads every loadable section in place; nothing is copied at start-up. */
 OUTPUT_ARCH(riscv)
 ENTRY(_start)
 
@@ -24,6 +25,11 @@ SECTIONS
     . = ALIGN(8);
     *(.itcm_data .itcm_data.*)
   } > ITCM
+
+  /* Code and data in the cacheable Memory region, loaded into the AXI memory image. */
+  .mem_text : {
+    KEEP(*(.mem_text .mem_text.*))
+  } > MEM
 
   .tohost : {
     KEEP(*(.tohost))

@@ -113,6 +113,10 @@ class ib_env;
         end
       end
       if (probe.cb.lsu_err_event.uncorrected || periph.err_answers != 0) tcm_event_seen = 1'b1;
+      if (probe.cb.icache_err_event.corrected || probe.cb.icache_err_event.uncorrected ||
+          probe.cb.iaxi_err_event.corrected || probe.cb.iaxi_err_event.uncorrected) begin
+        tcm_event_seen = 1'b1;
+      end
       if (probe.cb.core_rst_n && fault_error == "" &&
           ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
            probe.cb.safe_state)) begin

@@ -80,7 +80,9 @@ import "DPI-C" function void ib_model_mem_write(
 // A load or LR of it takes a load access fault (cause 5), an AMO a store/AMO access fault
 // (cause 7), a retired instruction fetched from it an instruction access fault (cause 1);
 // a full-word store or a full-word slave write clears it; a byte or halfword write leaves the
-// word and the error unchanged. Outside ITCM and DTCM it prints an error and does nothing.
+// word and the error unchanged. A Memory word marked so faults its fetch (and its loads); the
+// test bench clears it once the fault has retired. Outside ITCM, DTCM, the peripheral window
+// and Memory it prints an error and does nothing.
 import "DPI-C" function void ib_model_poison(
   input int unsigned addr,
   input bit poisoned

@@ -7,6 +7,7 @@
 // +bench=<metric>    measurement to report (ftl_ipc, alu_pair_ipc, branch_taken_predicted_bubbles,
 //                    branch_mispredict_cycles, dma)                 +bench_pc=<hex> branch measured
 // +dma_base=<hex> +dma_bytes=<n>   DMA window (default: the top 1 KiB of DTCM, sw/link_common.ld)
+// +boot_addr=<hex> reset PC (boot_addr_i and the model's first PC; default the ITCM base)
 // +no_backpressure   ready signals of the test bench always high
 // +periph_wait=<n>   the peripheral model inserts 0..n wait states (random) into every access
 // +verbose           every completed slave-port burst is printed
@@ -114,6 +115,7 @@ class ib_tb_cfg;
     if ($value$plusargs("tohost=%h", number)) tohost_addr = number[31:0];
     if ($value$plusargs("timeout=%d", number)) timeout_cycles = number;
     if ($value$plusargs("dma_base=%h", number)) dma_base = number[31:0];
+    if ($value$plusargs("boot_addr=%h", number)) boot_addr = number[31:0];
     if ($value$plusargs("dma_bytes=%d", number)) dma_bytes = number[31:0];
     if ($test$plusargs("no_backpressure")) backpressure = 1'b0;
     if ($value$plusargs("periph_wait=%d", number)) periph_wait_max = number[31:0];

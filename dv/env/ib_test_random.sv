@@ -1,8 +1,9 @@
 // ib_test_random: a constrained-random instruction stream (ib_instr_gen) run on the core with
 // every retirement of both slots checked against the reference model.
 //
-// Plusargs: +mix=<alu|branchy|mem|memdma|muldiv|traps|any> (knob set, default any; memdma is
-// mem with DMA), +dma (continuous host DMA into the DMA window at the top of DTCM), +seed=<n>
+// Plusargs: +mix=<alu|branchy|mem|memdma|muldiv|traps|icache|any> (knob set, default any;
+// memdma is mem with DMA; icache is for a program in Memory, +boot_addr), +dma (continuous
+// host DMA into the DMA window at the top of DTCM), +seed=<n>
 // (generator seed, default 1; memdma adds 1000 so that it does not repeat mem's program),
 // +instrs=<n> (static body size, default 3000, 1400 for an ITCM
 // below 32 KiB), +knob_<name>=<n> (sets one knob of ib_instr_gen_cfg after the mix is drawn,
@@ -131,6 +132,21 @@ class ib_test_random extends ib_test_base;
         gen_cfg.w_fence = 3;
         gen_cfg.w_smc = 2;
       end
+      "icache": begin  // code in Memory (+boot_addr): dense control transfers, self-modifying
+        // code with fence.i, loads of the code, compressed code
+        ok = gen_cfg.randomize() with {
+          branch_density_pct inside {[10 : 25]};
+          w_branch inside {[30 : 80]};
+          w_jump inside {[10 : 40]};
+          rvc_pct inside {[30 : 70]};
+          loop_pct inside {[3 : 8]};
+          w_div inside {[0 : 5]};
+          w_csr inside {[0 : 2]};
+        };
+        gen_cfg.w_smc = 4;
+        gen_cfg.w_itcm_load = 4;
+        gen_cfg.w_fence = 2;
+      end
       "any": begin  // every knob drawn, the weights that randomize() leaves at zero too
         ok = gen_cfg.randomize();
         gen_cfg.w_trap = $urandom % 4;
@@ -142,7 +158,8 @@ class ib_test_random extends ib_test_base;
         gen_cfg.w_mem_hazard = $urandom % 6;
       end
       default: begin
-        fail($sformatf("unknown mix +mix=%s (alu, branchy, mem, memdma, muldiv, traps, any)", mix));
+        fail($sformatf(
+             "unknown mix +mix=%s (alu, branchy, mem, memdma, muldiv, traps, icache, any)", mix));
         return 1'b0;
       end
     endcase
@@ -274,7 +291,7 @@ class ib_test_random extends ib_test_base;
     $display("ib_tb: random mix %s seed %0d: %s", mix, seed, gen_cfg.sprint());
     $display("ib_tb: random program: %0d instructions, %0d bytes at 0x%08x", gen.instrs.size(),
              4 * words.size(), cfg.boot_addr);
-    if (4 * words.size() > cfg.itcm_bytes) begin
+    if (cfg.in_itcm(cfg.boot_addr) && 4 * words.size() > cfg.itcm_bytes) begin
       fail($sformatf(
            "the program (%0d bytes) does not fit the ITCM (%0d bytes)",
            4 * words.size(),
@@ -314,6 +331,10 @@ class ib_test_random extends ib_test_base;
       fail($sformatf("program load: %s", env.load_error));
       return;
     end
+    // A program in Memory loads nothing through the slave port, whose wait covers the TCM
+    // initializers' walk: wait for it here (a word a cycle per bank at the least; the DTCM
+    // holds a store's drain for as long: doc/known-issues.rst).
+    if (!cfg.in_tcm(cfg.boot_addr)) repeat (cfg.dtcm_bytes / 4) @(env.ctrl.cb);
     if (dma) begin
       ib_model_add_volatile(cfg.dma_base, cfg.dma_bytes);
       env.host.dma_base = cfg.dma_base;

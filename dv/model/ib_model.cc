@@ -426,10 +426,13 @@ void IbModel::ExternalWrite(uint32_t addr, uint32_t data, uint32_t be) {
 }
 
 bool IbModel::SetPoison(uint32_t addr, bool poisoned) {
-  // TCM words with a double-bit error, and peripheral words that answer every access with an
-  // error: a load of either takes a load access fault.
+  // TCM words with a double-bit error, peripheral words that answer every access with an
+  // error, and Memory words whose fetch the test bench makes fail (an AXI error response or a
+  // parity error the I-cache cannot recover): a load of the first two takes a load access
+  // fault, a retired fetch of the first and the last an instruction access fault.
   const Region region = RegionOf(addr);
-  if (region != Region::kItcm && region != Region::kDtcm && region != Region::kPeriph) {
+  if (region != Region::kItcm && region != Region::kDtcm && region != Region::kPeriph &&
+      region != Region::kMem) {
     return false;
   }
   if (poisoned) {

@@ -436,8 +436,8 @@ extern "C" void ib_model_poison(unsigned int addr, svBit poisoned) {
   }
   if (!g_model->SetPoison(addr, poisoned != 0)) {
     std::fprintf(stderr,
-                 "ib_model: ib_model_poison: 0x%08x lies outside ITCM, DTCM and the peripheral "
-                 "window\n",
+                 "ib_model: ib_model_poison: 0x%08x lies outside ITCM, DTCM, the peripheral "
+                 "window and Memory\n",
                  addr);
   }
 }

@@ -45,6 +45,23 @@ interface ib_probe_if (
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
   ib_if_pkg::ib_err_event_t    lsu_err_event;   // posted peripheral store with an error
+  ib_if_pkg::ib_err_event_t    icache_err_event;  // I-cache parity
+  ib_if_pkg::ib_err_event_t    iaxi_err_event;    // instruction master's timeout unit
+  // I-cache port of the frontend, its maintenance port and injection, and the frontend's
+  // output to decode (ib_test_icache)
+  logic                        ic_req_valid;
+  logic                        ic_req_ready;
+  logic [31:0]                 ic_req_addr;
+  logic                        ic_rsp_valid;
+  logic [1:0]                  ic_rsp_bus_err;
+  logic                        ic_kill;
+  logic                        ic_maint_valid;
+  logic                        ic_maint_ready;
+  logic                        ic_maint_done;
+  logic                        ic_inject_data_done;
+  logic                        ic_inject_tag_done;
+  logic                        fe_valid0;           // slot 0 of the frontend's output taken
+  logic [31:0]                 fe_pc0;
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -96,7 +113,10 @@ interface ib_probe_if (
   clocking cb @(posedge clk_i);
     default input #1step;
     input retire, dtcm_req_valid, dtcm_req_ready, core_rst_n, fault, fault_fatal, safe_state;
-    input itcm_err_event, dtcm_err_event, lsu_err_event;
+    input itcm_err_event, dtcm_err_event, lsu_err_event, icache_err_event, iaxi_err_event;
+    input ic_req_valid, ic_req_ready, ic_req_addr, ic_rsp_valid, ic_rsp_bus_err, ic_kill;
+    input ic_maint_valid, ic_maint_ready, ic_maint_done, ic_inject_data_done, ic_inject_tag_done;
+    input fe_valid0, fe_pc0;
     input nmi, core_sleep, dbg_halt_req, dbg_halted;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;

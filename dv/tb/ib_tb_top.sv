@@ -292,6 +292,21 @@ module ib_tb_top;
   assign u_probe.itcm_err_event = dut.itcm_err_event;
   assign u_probe.dtcm_err_event = dut.dtcm_err_event;
   assign u_probe.lsu_err_event = dut.lsu_err_event;
+  assign u_probe.icache_err_event = dut.icache_err_event;
+  assign u_probe.iaxi_err_event = dut.iaxi_err_event;
+  assign u_probe.ic_req_valid = dut.icache_req_valid;
+  assign u_probe.ic_req_ready = dut.icache_req_ready;
+  assign u_probe.ic_req_addr = dut.icache_req.addr;
+  assign u_probe.ic_rsp_valid = dut.icache_rsp_valid;
+  assign u_probe.ic_rsp_bus_err = dut.icache_rsp.bus_err;
+  assign u_probe.ic_kill = dut.icache_kill;
+  assign u_probe.ic_maint_valid = dut.icache_maint_valid;
+  assign u_probe.ic_maint_ready = dut.icache_maint_ready;
+  assign u_probe.ic_maint_done = dut.icache_maint_done;
+  assign u_probe.ic_inject_data_done = dut.icache_inject_data_done;
+  assign u_probe.ic_inject_tag_done = dut.icache_inject_tag_done;
+  assign u_probe.fe_valid0 = dut.u_core.fe_valid[0] && dut.u_core.de_ready[0];
+  assign u_probe.fe_pc0 = dut.u_core.fe_instr[0].pc;
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
@@ -371,6 +386,7 @@ module ib_tb_top;
       `IB_TB_TEST("lrsc_dma", ib_test_lrsc_dma)
       `IB_TB_TEST("ecc_random", ib_test_ecc_random)
       `IB_TB_TEST("debug", ib_test_debug)
+      `IB_TB_TEST("icache", ib_test_icache)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");

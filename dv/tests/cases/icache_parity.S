@@ -1,0 +1,134 @@
+// icache_parity: parity errors injected into the I-cache through the fault collector's
+// injection registers (doc/fault.rst, doc/icache.rst "Parity and recovery"). A data error
+// on a hit and a tag error on a lookup are corrected (the line is invalidated and refetched,
+// one corrected event each, the code runs); a data error injected into a refill write shows
+// at the next hit of the line and is corrected the same way; a second data error in the line
+// just refetched (a persistent error) ends in a precise instruction access fault at the
+// failing instruction, not a hang, and the next call of the function, refilled, runs.
+// Code = check number.
+#include "icache_mailbox.h"
+
+  .text
+  .globl main
+main:
+  addi sp, sp, -16
+  sw ra, 12(sp)
+  SET_TRAP_HOOK(ecc_hook)
+
+  // warm two functions
+  call par_fn1
+  CHECK_EQ(a0, 101, 1)
+  call par_fn2
+  CHECK_EQ(a0, 202, 2)
+  EVENTS()
+
+  // 3-6: data parity error on a hit of par_fn1: corrected, the code runs
+  la s0, par_fn1
+  FC_READ(s2, FC_CNT_CORR)
+  FC_INJECT(FC_TARGET_IC_DATA, s0, 3, 0)
+  call par_fn1
+  CHECK_EQ(a0, 101, 3)
+  FC_CHECK_DONE(4)
+  FC_READ(t1, FC_CNT_CORR)
+  sub t1, t1, s2
+  CHECK_EQ(t1, 1, 5)
+  EVENTS()
+  CHECK_EQ(a0, 1, 6)
+
+  // 7-10: tag parity error in the lookup of par_fn2: corrected
+  la s0, par_fn2
+  FC_READ(s2, FC_CNT_CORR)
+  FC_INJECT(FC_TARGET_IC_TAG, s0, 0, 0)
+  call par_fn2
+  CHECK_EQ(a0, 202, 7)
+  FC_CHECK_DONE(8)
+  FC_READ(t1, FC_CNT_CORR)
+  sub t1, t1, s2
+  CHECK_EQ(t1, 1, 9)
+  EVENTS()
+  CHECK_EQ(a0, 1, 10)
+
+  // 11-15: data error in the refill write of the cold par_fn3: the first call is answered
+  // from the fill buffer, the second hits the flipped word and is corrected
+  la s0, par_fn3
+  FC_READ(s2, FC_CNT_CORR)
+  FC_INJECT(FC_TARGET_IC_DATA, s0, 17, FC_INJ_ON_WRITE)
+  call par_fn3
+  CHECK_EQ(a0, 303, 11)
+  call par_fn3
+  CHECK_EQ(a0, 303, 12)
+  FC_CHECK_DONE(13)
+  FC_READ(t1, FC_CNT_CORR)
+  sub t1, t1, s2
+  CHECK_EQ(t1, 1, 14)
+  EVENTS()
+  CHECK_EQ(a0, 1, 15)
+
+  // 16-24: a second data error in par_fn3, the line just refetched: an instruction access
+  // fault at par_fn3 (mepc = mtval), one uncorrected event; the next call runs
+  la s0, par_fn3
+  POISON(s0, 4, 1, 16)
+  FC_READ(s2, FC_CNT_UNC)
+  FC_INJECT(FC_TARGET_IC_DATA, s0, 5, 0)
+  TRAP_EXPECT(20f)
+  call par_fn3
+  li a0, 17
+  j ib_fail
+20:
+  CHECK_TRAP(CAUSE_FETCH_ACCESS, s0, 18)
+  la t0, trap_log
+  lw t1, TRAP_EPC(t0)
+  CHECK_REGS(t1, s0, 21)
+  FC_CHECK_DONE(22)
+  FC_READ(t1, FC_CNT_UNC)
+  sub t1, t1, s2
+  CHECK_EQ(t1, 1, 23)
+  POISON(s0, 4, 0, 24)
+  EVENTS()
+  CHECK_EQ(a0, 0x100, 25)
+  call par_fn3
+  CHECK_EQ(a0, 303, 26)
+
+  // 27-28: a tag error injected into the refill's tag write of the cold par_fn4
+  la s0, par_fn4
+  FC_READ(s2, FC_CNT_CORR)
+  FC_INJECT(FC_TARGET_IC_TAG, s0, 2, FC_INJ_ON_WRITE)
+  call par_fn4
+  CHECK_EQ(a0, 404, 27)
+  call par_fn4
+  CHECK_EQ(a0, 404, 28)
+  FC_CHECK_DONE(29)
+  FC_READ(t1, FC_CNT_CORR)
+  sub t1, t1, s2
+  CHECK_EQ(t1, 1, 30)
+
+  lw ra, 12(sp)
+  addi sp, sp, 16
+  TEST_PASS
+
+  MB_FUNCTIONS
+
+  .section .mem_text, "ax", @progbits
+  .option push
+  .option norvc
+  .option norelax
+  .balign 32
+par_fn1:
+  li a0, 101
+  ret
+  .balign 32
+  .skip 96
+par_fn2:
+  li a0, 202
+  ret
+  .balign 32
+  .skip 96
+par_fn3:
+  li a0, 303
+  ret
+  .balign 32
+  .skip 96
+par_fn4:
+  li a0, 404
+  ret
+  .option pop
