@@ -166,8 +166,7 @@ D-cache's ``ib_cache_ctrl`` cleans the D-cache and then sends the invalidate-all
 acceptance of that request the I-cache takes ``Sets`` + 1 cycles (257 on ftl, 65 on channel)
 to pulse ``done``, after which the frontend is redirected; the first fetch of the new code
 then misses and is answered one AXI read latency plus two cycles later (AR register, beat
-register). Until ``ib_cache_ctrl`` exists, ``ib_top`` drives the maintenance port idle and
-``fence.i`` does not invalidate the I-cache (``doc/known-issues.rst``).
+register). The top-level test ``icache_smc`` runs code rewritten by stores after ``fence.i``.
 
 Timing
 ------
@@ -194,5 +193,12 @@ address, which must give new data), ``throughput`` (the figures
 above). The assertions at the end of each module check the AR handshake, that every R beat
 belongs to an open burst and ``RLAST`` marks its last beat, one buffer per line, one hit way
 per set, one array writer a cycle, and that a response answers an outstanding request.
-Not run: the I-cache at the top level with programs from 0x8000_0000 (the test bench's AXI
-memory agent for the instruction master is not ready in this tree), synthesis and timing.
+
+At the top level (``doc/testplan.rst``, "I-cache and fetch path"), programs with code in the
+Memory region (section ``.mem_text`` at 0x8000_0000, loaded into the AXI memory agent's image)
+run on ftl and channel through the AXI memory agent with random latency, random ready and
+reordering by ID, with every retirement checked by the reference model: ``icache_basic``,
+``icache_stream``, ``icache_smc``, ``icache_axi_err``, ``icache_parity``, ``icache_hit_ipc``,
+``icache_miss``, ``branch_taken_icache`` (test class ``icache``), and ``random_icache_1`` to
+``_4`` (constrained-random streams with text at 0x8000_1000, also compared with Spike). Not
+run: synthesis and timing.

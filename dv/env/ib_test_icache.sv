@@ -23,9 +23,11 @@
 // icache_miss_first_instr_cycles (inside the window: from the I-cache request that misses to
 // the first instruction of that line taken by decode, the largest over the window's demand
 // misses), branch_taken_predicted_bubbles and branch_mispredict_cycles (ib_test_prog).
-// Covergroup cg_icache: request outcome (hit, miss, hit in a line being prefetched), refill
-// burst kind and first beat, parity events of the data and of the tag array, a kill (redirect)
-// while a refill is outstanding, an I-cache invalidation (fence.i) while one is outstanding.
+// Predictor checks (programs with symbols pred_taken_* and pred_dir_*, predictor_checks).
+// Covergroups: cg_outcome (request outcome: hit, miss, hit in a prefetched line), cg_refill
+// (refill burst kind and first beat: the beat order of the WRAP burst), cg_parity (events of
+// the data and of the tag array, corrected and uncorrected), cg_overlap (a kill, i.e. a
+// redirect, and an I-cache invalidation, i.e. fence.i, while a refill is outstanding).
 class ib_test_icache extends ib_test_prog;
   localparam bit [31:0] MbBase = 32'h4000_0E00;
   localparam bit [31:0] MbCmd = MbBase + 32'h00;
@@ -174,9 +176,12 @@ class ib_test_icache extends ib_test_prog;
     end
     memory_check();
     check_end();
-    if (ok && !failed && ops_done == 0 && env.imem.requests == 0) begin
+    // A program with code or data in Memory that never reached the instruction master did not
+    // test the I-cache.
+    if (ok && !failed && env.image.mem.num() != 0 && env.imem.requests == 0) begin
       fail("no fetch reached the instruction master");
     end
+    if (ok && !failed) predictor_checks();
     if (cfg.bench != "") bench_report();
     icache_report();
     report();
@@ -430,6 +435,71 @@ class ib_test_icache extends ib_test_prog;
       "branch_mispredict_cycles": report_mispredict_worst(stats);
       default: super.bench_report();
     endcase
+  endfunction
+
+  // Predictor checks of the window, after warm-up (ib_bench_stats::Warmup instances of each
+  // branch): a branch at a symbol pred_taken_* is predicted taken every time (at most one
+  // bubble); a branch at pred_dir_* mispredicts (a gap of at least two cycles more than its
+  // smallest) in at most 5 % of its instances. Programs without such symbols check nothing.
+  localparam int unsigned DirMissPctMax = 5;
+  function void predictor_checks();
+    ib_bench_stats stats;
+    bit [31:0] pc;
+    int unsigned n;
+    stats = new(env.scoreboard);
+    n = 0;
+    while (ib_model_symbol_prefix("pred_taken_", n, pc) != 0) begin
+      int bubbles;
+      int unsigned samples;
+      n++;
+      if (!stats.window_ok()) begin
+        fail($sformatf("predictor check: %s", stats.note));
+        return;
+      end
+      bubbles = stats.taken_bubbles(pc, samples);
+      $display("ib_tb: predictor: taken branch at 0x%08x: %0d instances, %0d bubbles at worst", pc,
+               samples, bubbles);
+      if (bubbles < 0) fail($sformatf("predictor check at 0x%08x: %s", pc, stats.note));
+      else if (bubbles > 1) begin
+        fail($sformatf("predictor: the taken branch at 0x%08x was not predicted (%0d bubbles)", pc,
+                       bubbles));
+      end
+    end
+    n = 0;
+    while (ib_model_symbol_prefix("pred_dir_", n, pc) != 0) begin
+      int unsigned samples;
+      int unsigned misses;
+      n++;
+      dir_mispredicts(pc, samples, misses);
+      $display("ib_tb: predictor: branch at 0x%08x: %0d instances, %0d mispredicted", pc, samples,
+               misses);
+      if (samples == 0) fail($sformatf("predictor check: no instance of the branch at 0x%08x", pc));
+      else if (misses * 100 > samples * DirMissPctMax) begin
+        fail($sformatf("predictor: the branch at 0x%08x mispredicted %0d of %0d times", pc, misses,
+                       samples));
+      end
+    end
+  endfunction
+
+  // Instances of the branch at pc after warm-up and those whose gap to the next retirement is
+  // at least two cycles more than the smallest gap of the branch.
+  function void dir_mispredicts(bit [31:0] pc, output int unsigned samples,
+                                output int unsigned misses);
+    longint unsigned gaps[$];
+    longint unsigned g0;
+    int unsigned seen;
+    seen = 0;
+    for (int unsigned i = 0; i + 1 < env.scoreboard.win_pc.size(); i++) begin
+      if (env.scoreboard.win_pc[i] != pc) continue;
+      seen++;
+      if (seen <= ib_bench_stats::Warmup) continue;
+      gaps.push_back(env.scoreboard.win_cycle[i+1] - env.scoreboard.win_cycle[i]);
+    end
+    samples = gaps.size();
+    misses = 0;
+    g0 = 0;
+    foreach (gaps[i]) if (g0 == 0 || gaps[i] < g0) g0 = gaps[i];
+    foreach (gaps[i]) if (gaps[i] >= g0 + 2) misses++;
   endfunction
 
   // The taken-branch bubbles of the branch at +bench_pc, under the metric's own name.

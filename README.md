@@ -69,11 +69,12 @@ by `make test`; the units that are not built yet are listed in `doc/known-issues
   takes the TCMs' events, error-injection registers, the NMI and the safe state; checked by
   its unit benches (`dv/tb_fault`). Software cannot reach its registers until the
   system-register bus exists (`doc/known-issues.rst`).
-- I-cache (`doc/icache.rst`), checked by its own bench only (`dv/tb_icache`): 32 KiB 4-way
-  (4 KiB 2-way in channel), 32-byte lines, tag walk after reset, critical-word-first WRAP
-  refills served from line-fill buffers as beats arrive, next-line prefetch over up to four
-  outstanding AXI reads, tag and data parity with invalidate and refetch, invalidate
-  maintenance. Top-level programs fetched from Memory are not run yet.
+- I-cache (`doc/icache.rst`): 32 KiB 4-way (4 KiB 2-way in channel), 32-byte lines, tag walk
+  after reset, critical-word-first WRAP refills served from line-fill buffers as beats arrive,
+  next-line prefetch over up to four outstanding AXI reads, tag and data parity with
+  invalidate and refetch, invalidate maintenance and `fence.i`. Checked by its unit bench
+  (`dv/tb_icache`) and at the top level by programs that run from Memory (`icache_*`,
+  `random_icache_*`; `doc/testplan.rst`).
 - Verification: a C++ reference model over DPI checks every retirement of both slots;
   directed, constrained-random and ECC-injection programs on both configurations; Spike
   commit-log comparison; unit benches for the common cells, the execute units, the frontend
