@@ -8,8 +8,6 @@ or hang; this list says why the current state is not a release.
 Features not yet built
 ----------------------
 
-* I-cache: not built. A fetch outside ITCM returns an instruction access fault; the AXI
-  instruction master is idle.
 * D-cache, uncached and device paths: the load-store unit's D-cache port drives the D-cache
   in ``ib_top``; the cache runs on its bring-up bench (``dv/tb_dcache``). No top-level test
   reaches the Memory, Uncached or Device regions yet. The cache-control registers are
@@ -18,11 +16,6 @@ Features not yet built
   is answered in ``ib_top``.
 * Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
   the decoder has no privilege input and ``menvcfg`` is not built.
-* I-cache maintenance: ``ib_cache_ctrl`` (D-cache side) is not built, so ``ib_top`` drives the
-  I-cache's maintenance port idle and ``fence.i`` does not invalidate the I-cache yet: code in
-  Memory rewritten by stores is not refetched (``doc/icache.rst``, "Maintenance").
-* I-cache error events and injection: the fault collector is not built; ``icache_err_event`` is
-  not logged and the injection inputs are tied off in ``ib_top``.
 * D-cache, uncached and device paths: not built. A data access outside the TCMs and the
   peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
   DTCM only.
@@ -215,6 +208,14 @@ Weaknesses found by tests, probes or reading
   (``icache_throughput``): the prefetch chain allocates only while two buffers are free, and a
   request accepted during a refill write whose line is in no buffer, or moved from the skid,
   costs one re-read cycle.
+* ``random_icache_5`` fails (listed in ``dv/known_failing.txt``): a program that starts from
+  Memory at once after reset, with nothing loaded into the TCMs to wait for, stores into DTCM
+  while the DTCM initializer still walks the array; the store buffer's drain then waits
+  longer than the load-store unit's bound and the assertion ``a_drain_lock_bound`` of
+  ``ib_lsu_port_sel`` fails (ftl: at 928 ns, about cycle 390 after reset, on seed 1 of the mix;
+  channel likewise). Either the bound does not cover the initializer's walk (``TcmBytes / 4 /
+  TcmBanks`` cycles) or the drain must not start before the walk ends. The other
+  ``random_icache_*`` wait ``DtcmBytes / 4`` cycles before starting the core.
 * I-cache request tags are two bits and wrap after four redirects; a stale response is kept
   out by the kill protocol first, the tag compare second.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
@@ -245,8 +246,12 @@ Checks not run
   (its figures in ``README.md`` do not include them); channel was synthesized with them
   (``make synth SYN_CFG=channel``: no setup or hold violation at the floorplan stage, with the
   debug crossings' constraints of ``syn/ib_top.sdc`` applied).
-* The I-cache is checked by its unit bench (``dv/tb_icache``) only: no top-level program is
-  fetched from Memory yet, and ``make synth`` has not been run with it (``doc/icache.rst``).
+* I-cache: ``make synth`` has not been run with it (``doc/icache.rst``). Not tested at the top
+  level (``doc/testplan.rst``, "I-cache and fetch path"): the instruction master's missing
+  response and its AXI timeout, a parity error on a wrong-path fetch (a wrong-path bus error
+  is tested), a refill error while ``fence.i`` waits, U-mode fetches from Memory, a reset
+  during a refill. The covergroups of ``ib_test_icache`` have not been read back with ``make
+  coverage-report``.
 
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of

@@ -129,7 +129,10 @@ Uncorrectable TCM errors
 ``IbModel::SetPoison`` (``ib_model_poison`` over DPI) marks a 32-bit ITCM or DTCM word as
 holding a double-bit error, which the TCM detects on every read and never writes back
 (``doc/tcm.rst``, Error reporting). The model then follows ``doc/tcm.rst`` and
-``doc/lsu.rst``:
+``doc/lsu.rst``. A word of Memory may be marked too: a test whose program expects the fetch of
+that word to fail (an AXI error on its refill, a persistent I-cache parity error) marks it
+before the program runs it and clears the mark after the trap (``dv/env/ib_test_icache.sv``);
+the fetch row of the table below applies to it.
 
 ================================ ==============================================================
 Access to a poisoned word        Model

@@ -52,7 +52,8 @@ memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of
 axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, every cycle;
            the agent and the checker themselves are tested by ``tb_axi_mem`` (``dv/tb_env``),
            planted violations included
-idle       ``fault_o`` rises only after a TCM error event, ``fault_fatal_o`` and
+idle       ``fault_o`` rises only after a TCM, load-store unit, I-cache or instruction-master
+           timeout-unit error event (or a peripheral error answer), ``fault_fatal_o`` and
            ``safe_state_o`` stay low
            the window, byte enables on writes; read data sampled in the cycle after the request
 apb        every debug-port access completes within 16 cycles; accesses outside the debug
@@ -63,8 +64,8 @@ debug      ``ib_test_debug``: halt, dcsr and dpc, every written GPR against the 
            auto-increment, an unmapped and a misaligned access (sberror 2, 3), one single step
            (one record, at dpc; cause 4) and the resume; the program then ends as usual
 idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
-idle       the AXI masters issue no request (the programs run from ITCM, so the I-cache reads
-           nothing; the D-cache is not built); the fault outputs stay low
+idle       a master's memory agent flags a request while the model's region settings say that
+           no unit behind it is built (``mem`` off for the instruction master)
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
 irq        every interrupt request of the program gives exactly one controller entry on the
@@ -264,14 +265,37 @@ Figure                              Program                 Definition
 (<= 1)                                                      loop branch and its target, after 32
                                                             warm-up iterations (cycles with no
                                                             retirement)
-``branch_mispredict_cycles``        ``branch_mispredict``   largest gap between the
-(<= 4)                                                      data-dependent branch and the next
-                                                            retirement, minus the no-mispredict
-                                                            gap (the smallest gap >= 1 of the
-                                                            same branch); at least a tenth of
-                                                            the instances must be mispredicted
-                                                            (gap >= no-mispredict gap + 2), else
-                                                            not measured
+``branch_mispredict_cycles``        ``branch_mispredict_    for each of four data-dependent
+(<= 4)                              align``                 branches (``bench_mp_0`` to ``_3``,
+                                                            taken targets at byte offsets 0, 2,
+                                                            4 and 6 of a fetch block): largest
+                                                            gap to the next retirement minus
+                                                            the no-mispredict gap (the smallest
+                                                            gap >= 1 of the same branch), at
+                                                            least a tenth of its instances
+                                                            mispredicted (gap >= no-mispredict
+                                                            gap + 2), else not measured; the
+                                                            worst of the four (test class
+                                                            ``icache``); ``branch_mispredict``
+                                                            (one branch) stays a test
+``icache_hit_fetch_ipc`` (>= 1.9,   ``icache_hit_ipc``      the ``alu_pair_ipc`` stream in
+the ITCM figure's target)                                   Memory, second call (all hits):
+                                                            retirements / cycles between the
+                                                            markers
+``icache_miss_first_instr_cycles``  ``icache_miss``         zero-wait memory agent (latency 0,
+(no target; reported)                                       every ready high): for each of the
+                                                            window's demand misses (a chain of
+                                                            lines 512 bytes apart, beyond the
+                                                            prefetch), cycles from the I-cache
+                                                            request of the line to the first
+                                                            instruction of the line taken by
+                                                            decode; the largest
+``branch_taken_predicted_bubbles_   ``branch_taken_icache`` as ``branch_taken_predicted_
+icache`` (<= 1)                                             bubbles``, on a loop in Memory of
+                                                            one line, eight 32-bit instructions
+                                                            (four fetch blocks, four issue
+                                                            pairs): fetch exactly matches issue,
+                                                            so no bubble hides in the queue
 ``dma_write_beats_per_cycle``       (core held)             W beats / cycles from the first AW
 (>= 0.9)                                                    to the last W handshake of 1024
                                                             beats of 16-beat INCR writes with no
@@ -326,8 +350,72 @@ data after it; then lines invalidated by address, which must give new data while
 may keep the old) and throughput (hit and miss-stream rates), on ftl and channel, each on one
 fixed seed. Every response is compared in order with an independent memory image (data, tag,
 ``bus_err``); the AXI memory model checks every AR (length, size, burst, alignment, ARCACHE,
-ARPROT, ID reuse). Not covered yet: the I-cache at the top level (no program is fetched from
-Memory).
+ARPROT, ID reuse). At the top level: "I-cache and fetch path" below.
+
+I-cache and fetch path
+~~~~~~~~~~~~~~~~~~~~~~
+
+Programs with code in the Memory region (section ``.mem_text`` of ``sw/link_common.ld`` at
+0x8000_0000, put into the AXI memory image by the loader) run through the I-cache and the
+instruction master's memory agent (``dv/env/ib_axi_mem_agent.sv``: latency 1 to 20 cycles,
+ARREADY and RVALID high 70 % of the cycles, bursts of different IDs answered in random order)
+on ftl and channel, with every retirement checked by the model (its ``mem`` setting on). The
+test class ``icache`` (``dv/env/ib_test_icache.sv``) adds a mailbox through which the program
+sets AXI error windows, the agent's latency and ready rate, marks the words whose fetch it
+expects to fault in the model, and reads the test bench's count of I-cache events; it fails a
+program with code in Memory that never reached the instruction master.
+
+=========================== ======================================================================
+Test                        What it runs and checks
+=========================== ======================================================================
+``icache_basic``            straight code over three lines, a loop, a call from Memory into
+                            ITCM, compressed code; also compared with Spike
+``icache_stream``           conflict misses (five functions 8 KiB apart in one set, more than
+                            the ways of either configuration), capacity misses (a 40 KiB chain
+                            of lines, twice), 32-bit instructions straddling a line boundary
+                            cold and warm, compressed code over lines, a loop over three lines;
+                            the agent at long latency, zero-wait and random
+``icache_smc``              code in Memory rewritten by stores (through the D-cache), then
+                            ``fence.i``, then the new code runs: a word, both halves of a
+                            straddling instruction, twenty rewrites in a loop, and a rewrite
+                            while the prefetches of a cold call are still outstanding
+``icache_axi_err``          SLVERR and DECERR on every beat of a refill on the correct path:
+                            a precise instruction access fault (mepc = mtval = the function),
+                            and the same call runs once the memory answers OKAY; a 32-bit
+                            instruction whose second half is in an error line faults with
+                            mtval = its address + 2; on wrong paths (the line after a taken
+                            branch and after a return always answers an error) nothing traps,
+                            under zero-wait and long latency (redirects during refills); the
+                            I-cache's AXI read error events are counted
+``icache_parity``           through the fault collector's ``INJ_MEM_*`` registers: a data error
+                            on a hit and a tag error on a lookup are corrected (one corrected
+                            event each in ``CNT_CORR`` and at the test bench, the code runs), a
+                            data and a tag error injected into refill writes likewise; a second
+                            data error in the line just refetched (a persistent error) ends in
+                            a precise instruction access fault (``CNT_UNC`` + 1), not a hang,
+                            and the refilled function then runs
+``random_icache_1`` .. _4   constrained-random streams (mix ``icache``: control transfers,
+                            compressed code, self-modifying code with ``fence.i``, loads of
+                            the code) with text at 0x8000_1000 (``+boot_addr``), model on every
+                            retirement, Spike's commit log (Memory in Spike's ``-m`` list)
+``random_icache_5``         the same mix, started at once after reset (``+no_init_wait``):
+                            known failing (``doc/known-issues.rst``)
+``predictor``               (from ITCM) as many jumps in one BTB set as it has ways, then one
+                            more (conflict); a return after a data-dependent branch that puts a
+                            call or a return on the wrong path (return-stack repair); a branch
+                            alternating taken and not taken (gshare). The test bench requires,
+                            after 32 instances of warm-up, every ``pred_taken_*`` branch
+                            predicted (at most one bubble) and every ``pred_dir_*`` branch
+                            mispredicted in at most 5 % of its instances
+``icache_hit_ipc``,         the programs of ``make bench`` (below), also run as tests
+``icache_miss``,
+``branch_taken_icache``,
+``branch_mispredict_align``
+=========================== ======================================================================
+
+Not tested at the top level: the instruction master's missing response and the AXI timeout
+(``INJ_AXI`` of the instruction master), a refill error while a ``fence.i`` waits, U-mode
+fetches from Memory (ARPROT[0]), reset during a refill.
 
 The fault collector has its own benches (``dv/tb_fault``, ``make test-fault``):
 ``tb_fault_axi`` and ``tb_fault_axi_i`` (AXI timeout unit of the data and instruction
@@ -355,6 +443,13 @@ sampled by the random tests only; the retire covergroups by every test.
   multiply, divide) x operand x retire slot.
 * ``ib_cov_retire``: classes retiring together; each exception cause and interrupt (NMI,
   software, timer, external) x slot.
+* ``ib_test_icache`` (sampled by the ``icache`` tests): ``cg_outcome`` (request outside ITCM:
+  hit, miss, hit in a line read by a prefetch); ``cg_refill`` (burst kind: WRAP demand or INCR
+  prefetch; first beat 0 to 7 of the line, i.e. the refill's beat order; beats 4 to 7 exist
+  in channel only); ``cg_parity`` (data or tag array x corrected or uncorrected);
+  ``cg_overlap`` (a redirect, ``kill``, and an invalidation, ``fence.i``, while a refill is
+  outstanding). The outcome is inferred at the ports (no burst open for the line: hit), not
+  read from the cache.
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,
@@ -392,7 +487,7 @@ What CI runs
 ``make test`` runs every ``.result`` of ``TESTS_TOP`` and of the Spike comparison
 (``TESTS_SPIKE``) on ftl and channel, plus the unit tests and the model's own Spike check, and
 prints ``N passed, N failed``; failing tests listed in ``dv/known_failing.txt`` are counted
-and printed but do not fail the run. ``make bench`` is run on ftl and prints the seven
+and printed but do not fail the run. ``make bench`` is run on ftl and prints the
 figures with their targets. Not compared with Spike: ``periph_counter`` (the counter is a
 test-bench model) and the programs that read ``mcycle`` or ``minstret`` (``alu_pair_ipc``,
 ``ftl_bench``, ``isa/csr``, ``isa/traps``, whose U-mode counter reads keep the values):

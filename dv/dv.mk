@@ -63,7 +63,7 @@ TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$
 # constrained-random streams whose text is at 0x8000_1000 (random_icache_<seed>).
 TESTS_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_parity icache_hit_ipc \
   icache_miss branch_taken_icache branch_mispredict_align predictor
-ICACHE_RANDOM_SEEDS := 1 2 3 4
+ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
@@ -75,7 +75,10 @@ $(foreach t,$(TESTS_ICACHE),$(eval TB_TEST_$(t) := icache))
 # branch_mispredict_align runs from ITCM: a test of the program alone (make bench measures it
 # with ib_test_icache, which computes the worst branch site).
 TB_TEST_branch_mispredict_align := prog
+# random_icache_5: the program of seed 5 started at once after reset, while the TCM
+# initializers still run (its stores into DTCM wait for the DTCM initializer).
 $(foreach s,$(ICACHE_RANDOM_SEEDS),$(eval TB_ARGS_random_icache_$(s) := +boot_addr=80001000))
+TB_ARGS_random_icache_5 += +no_init_wait
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
 TESTS_FTL_ONLY := ftl_bench
 tests_top = $(if $(filter channel,$(1)),$(filter-out $(TESTS_FTL_ONLY),$(TESTS_TOP)),$(TESTS_TOP))
@@ -87,7 +90,7 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
   timer_irq,\
   $(TESTS_PROG)) \
-  $(TESTS_RANDOM) icache_basic $(TESTS_RANDOM_ICACHE)
+  $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE))
 TB_TEST_dma_poll := dma
 TB_TEST_dma_stress := dma
 TB_ELF_dma_stress := dtcm_stress

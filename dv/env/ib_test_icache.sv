@@ -448,7 +448,9 @@ class ib_test_icache extends ib_test_prog;
     int unsigned n;
     stats = new(env.scoreboard);
     n = 0;
-    while (ib_model_symbol_prefix("pred_taken_", n, pc) != 0) begin
+    while (ib_model_symbol_prefix(
+      "pred_taken_", n, pc
+    ) != 0) begin
       int bubbles;
       int unsigned samples;
       n++;
@@ -461,12 +463,14 @@ class ib_test_icache extends ib_test_prog;
                samples, bubbles);
       if (bubbles < 0) fail($sformatf("predictor check at 0x%08x: %s", pc, stats.note));
       else if (bubbles > 1) begin
-        fail($sformatf("predictor: the taken branch at 0x%08x was not predicted (%0d bubbles)", pc,
-                       bubbles));
+        fail($sformatf(
+             "predictor: the taken branch at 0x%08x was not predicted (%0d bubbles)", pc, bubbles));
       end
     end
     n = 0;
-    while (ib_model_symbol_prefix("pred_dir_", n, pc) != 0) begin
+    while (ib_model_symbol_prefix(
+      "pred_dir_", n, pc
+    ) != 0) begin
       int unsigned samples;
       int unsigned misses;
       n++;
@@ -475,8 +479,8 @@ class ib_test_icache extends ib_test_prog;
                misses);
       if (samples == 0) fail($sformatf("predictor check: no instance of the branch at 0x%08x", pc));
       else if (misses * 100 > samples * DirMissPctMax) begin
-        fail($sformatf("predictor: the branch at 0x%08x mispredicted %0d of %0d times", pc, misses,
-                       samples));
+        fail($sformatf(
+             "predictor: the branch at 0x%08x mispredicted %0d of %0d times", pc, misses, samples));
       end
     end
   endfunction

@@ -5,6 +5,7 @@
 // memdma is mem with DMA; icache is for a program in Memory, +boot_addr), +dma (continuous
 // host DMA into the DMA window at the top of DTCM), +seed=<n>
 // (generator seed, default 1; memdma adds 1000 so that it does not repeat mem's program),
+// +no_init_wait (a program in Memory starts without waiting for the TCM initializers),
 // +instrs=<n> (static body size, default 3000, 1400 for an ITCM
 // below 32 KiB), +knob_<name>=<n> (sets one knob of ib_instr_gen_cfg after the mix is drawn,
 // e.g. +knob_rvc_pct=100), +random_out=<prefix> (<prefix>.elf: the image the model and the
@@ -332,9 +333,12 @@ class ib_test_random extends ib_test_base;
       return;
     end
     // A program in Memory loads nothing through the slave port, whose wait covers the TCM
-    // initializers' walk: wait for it here (a word a cycle per bank at the least; the DTCM
-    // holds a store's drain for as long: doc/known-issues.rst).
-    if (!cfg.in_tcm(cfg.boot_addr)) repeat (cfg.dtcm_bytes / 4) @(env.ctrl.cb);
+    // initializers' walk: wait for it here (a word a cycle per bank at the least), unless
+    // +no_init_wait (the core then starts while the DTCM initializer runs, and its first
+    // stores wait for it: doc/known-issues.rst).
+    if (!cfg.in_tcm(cfg.boot_addr) && !$test$plusargs("no_init_wait")) begin
+      repeat (cfg.dtcm_bytes / 4) @(env.ctrl.cb);
+    end
     if (dma) begin
       ib_model_add_volatile(cfg.dma_base, cfg.dma_bytes);
       env.host.dma_base = cfg.dma_base;

@@ -89,6 +89,14 @@
   srli t1, t1, 31;                \
   CHECK_EQ(t1, 0, code)
 
+// Fails with code unless an injection is armed (ARM set): the read also makes sure that the
+// stores of FC_INJECT have reached the fault collector. Uses t0, t1, t6.
+#define FC_CHECK_ARMED(code)      \
+  li t0, FC_BASE;                 \
+  lw t1, FC_INJ_MEM_CTRL(t0);     \
+  srli t1, t1, 31;                \
+  CHECK_EQ(t1, 1, code)
+
 // reg = the fault collector's counter at offset off. Uses t0.
 #define FC_READ(reg, off) \
   li t0, FC_BASE;         \

@@ -4,7 +4,9 @@
 // one corrected event each, the code runs); a data error injected into a refill write shows
 // at the next hit of the line and is corrected the same way; a second data error in the line
 // just refetched (a persistent error) ends in a precise instruction access fault at the
-// failing instruction, not a hang, and the next call of the function, refilled, runs.
+// failing instruction, not a hang, and the next call of the function, refilled, runs. The
+// same persistent error on a wrong path (the predicted target of a branch trained taken that
+// turns not taken) gives its uncorrected event and traps nothing.
 // Code = check number.
 #include "icache_mailbox.h"
 
@@ -102,9 +104,57 @@ main:
   sub t1, t1, s2
   CHECK_EQ(t1, 1, 30)
 
+  // 31-39: a persistent data error on a wrong path: the taken target of a branch trained
+  // taken (its line the last one refetched) is fetched once more after the branch turns not
+  // taken: the uncorrected answer reaches no instruction that retires, so nothing traps
+  TRAP_EXPECT(96f)
+  EVENTS()
+  li t1, 1
+  li s3, 40
+  li s4, 0
+31:
+  call wp_branch
+  addi s3, s3, -1
+  bnez s3, 31b
+  CHECK_EQ(s4, 40, 31)
+  la s0, wp_target
+  FC_INJECT(FC_TARGET_IC_DATA, s0, 7, 0)
+  li t1, 1
+  call wp_branch
+  FC_CHECK_DONE(32)
+  EVENTS()
+  CHECK_EQ(a0, 1, 33)
+  // the target's line is now the last refetched one; train again, then arm its second error
+  li t1, 1
+  li s3, 8
+34:
+  call wp_branch
+  addi s3, s3, -1
+  bnez s3, 34b
+  FC_READ(s2, FC_CNT_UNC)
+  la s0, wp_target
+  FC_INJECT(FC_TARGET_IC_DATA, s0, 9, 0)
+  FC_CHECK_ARMED(40)
+  li t1, 0
+  li s4, 0
+  call wp_branch
+  CHECK_EQ(s4, 0, 35)
+  FC_CHECK_DONE(36)
+  FC_READ(t1, FC_CNT_UNC)
+  sub t1, t1, s2
+  CHECK_EQ(t1, 1, 37)
+  CHECK_NO_TRAP(38)
+  // the target runs again, refilled
+  li t1, 1
+  call wp_branch
+  CHECK_EQ(s4, 1, 39)
+
   lw ra, 12(sp)
   addi sp, sp, 16
   TEST_PASS
+96:
+  li a0, 95
+  j ib_fail
 
   MB_FUNCTIONS
 
@@ -130,5 +180,19 @@ par_fn3:
   .skip 96
 par_fn4:
   li a0, 404
+  ret
+
+  // t1 != 0: taken to wp_target (adds 1 to s4); else falls through and returns
+  .balign 32
+  .skip 96
+wp_branch:
+  nop
+  nop
+  bnez t1, wp_target
+  ret
+  .balign 32
+  .skip 32
+wp_target:
+  addi s4, s4, 1
   ret
   .option pop
