@@ -216,6 +216,13 @@ Weaknesses found by tests, probes or reading
   channel likewise). Either the bound does not cover the initializer's walk (``TcmBytes / 4 /
   TcmBanks`` cycles) or the drain must not start before the walk ends. The other
   ``random_icache_*`` wait ``DtcmBytes / 4`` cycles before starting the core.
+* BTB, observed by a variant of ``predictor`` (not in the suite): jumps cycling through one
+  BTB set are all predicted after warm-up up to ``BtbWays`` + 1 of them (ftl: five in a set of
+  four ways; channel: three in two), and none is predicted at ``BtbWays`` + 2 (four bubbles
+  each). The geometry and the tree pseudo-LRU of ``doc/frontend.rst`` ("BTB replacement")
+  would evict every entry at ``BtbWays`` + 1; the cause (an entry held outside the set, or a
+  replacement that differs from the page) is not found. ``predictor`` checks ``BtbWays`` jumps
+  (predicted) and ``BtbWays`` + 2 (correctness only).
 * I-cache request tags are two bits and wrap after four redirects; a stale response is kept
   out by the kill protocol first, the tag compare second.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM

@@ -115,6 +115,8 @@ class ib_test_icache extends ib_test_prog;
   // Miss measurement: the request of each line that missed, and the worst and sampled counts
   longint unsigned pending_miss_cycle[bit [31:0]];
   longint unsigned last_req_cycle[bit [31:0]];
+  longint unsigned pending_ar_cycle[bit [31:0]];
+  int              miss_worst_req_to_ar;
   int              miss_worst;
   int unsigned     miss_samples;
   int              miss_best;
@@ -152,6 +154,7 @@ class ib_test_icache extends ib_test_prog;
     miss_worst = -1;
     miss_best = -1;
     miss_samples = 0;
+    miss_worst_req_to_ar = 0;
     if ($value$plusargs("imem_lat=%s", text)) begin
       if ($sscanf(text, "%d:%d", lo, hi) == 2 && lo <= hi) begin
         env.imem.min_latency = lo;
@@ -349,6 +352,7 @@ class ib_test_icache extends ib_test_prog;
         cg_outcome.sample();
         if (env.scoreboard.win_start_cycle != 0 && last_req_cycle.exists(line)) begin
           pending_miss_cycle[line] = last_req_cycle[line];
+          pending_ar_cycle[line] = env.cycle();
         end
       end else begin
         n_incr++;
@@ -402,12 +406,16 @@ class ib_test_icache extends ib_test_prog;
     if (pending_miss_cycle.exists(line)) begin
       int cycles;
       cycles = int'(env.cycle() - pending_miss_cycle[line]);
-      pending_miss_cycle.delete(line);
       if (env.scoreboard.win_stop_cycle == 0 || env.cycle() <= env.scoreboard.win_stop_cycle) begin
         miss_samples++;
-        if (cycles > miss_worst) miss_worst = cycles;
+        if (cycles > miss_worst) begin
+          miss_worst = cycles;
+          miss_worst_req_to_ar = int'(pending_ar_cycle[line] - pending_miss_cycle[line]);
+        end
         if (miss_best < 0 || cycles < miss_best) miss_best = cycles;
       end
+      pending_miss_cycle.delete(line);
+      pending_ar_cycle.delete(line);
     end
   endfunction
 
@@ -427,6 +435,8 @@ class ib_test_icache extends ib_test_prog;
         end else begin
           $display("ib_tb: %0d demand misses measured, fewest cycles %0d", miss_samples,
                    miss_best);
+          $display("ib_tb: the slowest: %0d cycles from the request to the AR handshake",
+                   miss_worst_req_to_ar);
           ib_bench_stats::metric_line("icache_miss_first_instr_cycles", $sformatf(
                                       "%0d", miss_worst), "none stated", 1'b1);
         end

@@ -4,8 +4,9 @@
 // gshare). Inside the measurement window, after warm-up, the test bench (ib_test_icache)
 // requires every branch at a symbol pred_taken_* to be predicted taken (at most one bubble)
 // and every branch at pred_dir_* to be mispredicted in at most 5 % of its instances:
-//   * BTB: as many jumps in one set as it has ways, in a loop: all predicted; then one jump
-//     more than the ways in one set (a conflict set, pseudo-LRU thrashing): correctness only;
+//   * BTB: as many jumps in one set as it has ways, in a loop: all predicted; then two jumps
+//     more than the ways in one set (a conflict set whose entries are evicted before they are
+//     used again): correctness only;
 //   * return stack: a call whose branch before it is data dependent, so that the wrong path
 //     of a mispredict holds a call or a return, then the function's return, predicted from
 //     the repaired stack;
@@ -36,11 +37,11 @@ main:
   li s3, 0
   call btb_fit
   CHECK_EQ(s3, 64 * WAYS, 1)
-  // BTB: WAYS + 1 jumps in one set, 64 passes (conflict)
+  // BTB: WAYS + 2 jumps in one set, 64 passes (conflict)
   li s2, 64
   li s3, 0
   call btb_over
-  CHECK_EQ(s3, 64 * (WAYS + 1), 2)
+  CHECK_EQ(s3, 64 * (WAYS + 2), 2)
 
   // Return stack repair: 200 calls with a data-dependent branch before an inner call
   li s2, 200
@@ -127,7 +128,7 @@ pred_taken_fit3:
 
   .balign 256
 btb_over:
-  .rept WAYS + 1
+  .rept WAYS + 2
   j 1f
   .balign SET_STRIDE
 1:
