@@ -4,7 +4,9 @@
 //
 // The instruction master's memory agent answers with random latency (+imem_lat=<min>:<max>,
 // default 1:20), random ARREADY and RVALID (+imem_ready=<pct>, default 70) and reorders
-// bursts of different IDs. The program drives the rest through the mailbox of
+// bursts of different IDs (+icache_trace prints every AR and R handshake of the instruction
+// master; latencies past the timeout unit's limit, 1024 cycles after reset, end the refill with
+// an error). The program drives the rest through the mailbox of
 // dv/tests/cases/ecc_mailbox.h (operations in dv/tests/cases/icache_mailbox.h):
 //   AXI_INJECT  ARG0 base, ARG1 bytes, ARG2 [1:0] kind (0 SLVERR, 1 DECERR), [15:8] count:
 //               the next count read bursts (0: every one) that touch the window answer the
@@ -86,6 +88,7 @@ class ib_test_icache extends ib_test_prog;
   endgroup
 
   bit              redirect_in_refill;
+  bit              trace_axi;          // +icache_trace: every AR and R handshake printed
   bit              fencei_in_refill;
   bit [31:0]       last_cmd;
   int unsigned     ops_done;
@@ -164,6 +167,7 @@ class ib_test_icache extends ib_test_prog;
       end
     end
     if ($value$plusargs("imem_ready=%d", lo)) env.imem.ready_pct = lo;
+    trace_axi = $test$plusargs("icache_trace");
   endfunction
 
   virtual task run();
@@ -297,7 +301,7 @@ class ib_test_icache extends ib_test_prog;
       // the AR).
       req_fired = env.probe.cb.ic_req_valid && env.probe.cb.ic_req_ready;
       req_line = line_of(env.probe.cb.ic_req_addr);
-      ar_fired = env.imem.vif.mon_cb.arvalid && env.imem.ar_ready_now;
+      ar_fired = env.imem.vif.mon_cb.arvalid && env.imem.vif.mon_cb.arready;
       ar_addr = env.imem.vif.mon_cb.araddr;
       if (req_fired && (cfg.in_itcm(req_line) == 1'b0)) begin
         n_req++;
@@ -336,6 +340,18 @@ class ib_test_icache extends ib_test_prog;
   function void sample_axi(bit ar_fired, bit [31:0] ar_addr);
     bit r_fired;
     int id;
+    if (ar_fired && trace_axi) begin
+      $display("[%0t] icache: cycle %0d: AR id %0d addr 0x%08x burst %0d", $time, env.cycle(),
+               env.imem.vif.mon_cb.arid, ar_addr, env.imem.vif.mon_cb.arburst);
+    end
+    if (env.imem.vif.mon_cb.rvalid && env.imem.vif.mon_cb.rready && trace_axi) begin
+      $display("[%0t] icache: cycle %0d: R id %0d data 0x%016x resp %0d last %0d", $time,
+               env.cycle(), env.imem.vif.mon_cb.rid, env.imem.vif.mon_cb.rdata,
+               env.imem.vif.mon_cb.rresp, env.imem.vif.mon_cb.rlast);
+    end
+    if (env.probe.cb.ic_maint_valid && env.probe.cb.ic_maint_ready && trace_axi) begin
+      $display("[%0t] icache: cycle %0d: invalidation accepted", $time, env.cycle());
+    end
     if (ar_fired) begin
       bit [31:0] line;
       line = line_of(ar_addr);

@@ -3,7 +3,8 @@
 // stage's operand selects (coverage), the core's ITCM and DTCM data requests, the AXI side's
 // DTCM requests and the synchronized core reset, the NMI input, the core's wfi sleep and debug
 // halt, the fault outputs, the error events of both TCMs (fetch, core, AXI side, scrubber) and
-// of the load-store unit. Sampled just before the core
+// of the load-store unit, the I-cache's ports and events and the frontend's output to decode
+// (ib_test_icache). Sampled just before the core
 // clock edge. It also carries the backdoor of the TCM SRAM models (ib_ecc_injector): the
 // harness shows the codeword at bd_row of every bank and writes bd_wdata to bank bd_bank of
 // the TCM bd_itcm selects when bd_wr_count changes.

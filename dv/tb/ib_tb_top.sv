@@ -4,7 +4,7 @@
 // three unrelated clocks (core 425 MHz = 2353 ps, debug 100 MHz, watchdog 50 MHz, each with its
 // own phase), one interface per agent, the probes into the DUT (retire port, core DTCM request,
 // synchronized core reset, NMI input, wfi sleep) and the test chosen with +test=<name> (prog,
-// dma, reset, apb_idle, nmi, irq, ecc, lrsc_dma, ecc_random).
+// dma, reset, apb_idle, nmi, irq, ecc, lrsc_dma, ecc_random, debug, icache).
 // The resets start asserted; the test releases them. 32-bit AXI ports use the low lanes of the
 // 64-bit interfaces.
 // One case item of the test selection: +test=NAME constructs the test class CLASS.

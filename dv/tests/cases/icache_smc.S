@@ -28,8 +28,9 @@ main:
   call smc_fn
   CHECK_EQ(a0, 2, 3)
 
-  // 4: rewrite again into "li a0, 3" right after a cold call (its prefetches in flight)
-  LATENCY(15, 40, 60, 40)
+  // 4: rewrite again into "li a0, 3" right after a cold call (its prefetches in flight: the
+  // latency is drawn up to 600 cycles, below the instruction master's AXI timeout of 1024)
+  LATENCY(10, 600, 100, 40)
   call cold_fn
   la t0, smc_fn
   la t1, tmpl_li3
