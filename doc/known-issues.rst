@@ -256,7 +256,8 @@ Checks not run
 * I-cache: ``make synth`` has not been run with it (``doc/icache.rst``). Not tested at the top
   level (``doc/testplan.rst``, "I-cache and fetch path"): the instruction master's missing
   response and its AXI timeout, a parity error on a wrong-path fetch (a wrong-path bus error
-  is tested), a refill error while ``fence.i`` waits, U-mode fetches from Memory, a reset
+  is tested), a refill error while ``fence.i`` waits (an invalidation during OKAY refills
+  is tested), U-mode fetches from Memory, a reset
   during a refill. The covergroups of ``ib_test_icache`` have not been read back with ``make
   coverage-report``.
 

@@ -377,8 +377,11 @@ Test                        What it runs and checks
                             the agent at long latency, zero-wait and random
 ``icache_smc``              code in Memory rewritten by stores (through the D-cache), then
                             ``fence.i``, then the new code runs: a word, both halves of a
-                            straddling instruction, twenty rewrites in a loop, and a rewrite
-                            while the prefetches of a cold call are still outstanding
+                            straddling instruction, twenty rewrites in a loop, a rewrite under
+                            long latency, and ``fence.i`` in Memory code whose following lines
+                            miss at 800 to 2500 cycles (the AXI timeout raised through
+                            ``AXI_TMO_I``): the invalidation arrives while those refills are
+                            outstanding
 ``icache_axi_err``          SLVERR and DECERR on every beat of a refill on the correct path:
                             a precise instruction access fault (mepc = mtval = the function),
                             and the same call runs once the memory answers OKAY; a 32-bit

@@ -20,6 +20,7 @@
 #define FC_BASE 0x50002000
 #define FC_CNT_CORR 0x010
 #define FC_CNT_UNC 0x014
+#define FC_AXI_TMO_I 0x040
 #define FC_LOG_INFO 0x020
 #define FC_LOG_ADDR 0x024
 #define FC_LOG_CTRL 0x02C

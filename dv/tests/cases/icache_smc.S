@@ -1,9 +1,10 @@
 // icache_smc: self-modifying code in the Memory region. A function in Memory runs from the
 // I-cache; the program stores new instructions over it (through the D-cache), runs fence.i
 // (the D-cache is cleaned and the I-cache invalidated) and calls it again: the new code must
-// run. Also: the rewrite of a function whose line is in the I-cache and the next line is
-// still being prefetched (fence.i during a refill), a rewrite of both halves of a 32-bit
-// instruction that straddles a line boundary, and a rewrite under long memory latency.
+// run. Also: a rewrite under long memory latency, a rewrite of both halves of a 32-bit
+// instruction that straddles a line boundary, twenty rewrites in a loop, and fence.i in
+// Memory code whose following lines miss at long latency (the AXI timeout raised), so that
+// the invalidation reaches the I-cache while their refills are outstanding.
 // Code = check number.
 #include "icache_mailbox.h"
 
@@ -73,6 +74,24 @@ main:
   addi s0, s0, 1
   bne s0, s1, 7b
 
+  // 8: fence.i in Memory code while the fetch behind it misses: with the instruction master's
+  // AXI timeout raised to 8000 cycles and latencies of 800 to 2500, the invalidation reaches
+  // the I-cache while those refills are outstanding (their lines must never be used)
+  li t0, FC_BASE
+  li t1, 8000
+  sw t1, FC_AXI_TMO_I(t0)
+  LATENCY(800, 2500, 100, 80)
+  li a0, 0
+  call far_fn
+  CHECK_EQ(a0, 7, 8)
+  li a0, 0
+  call far_fn
+  CHECK_EQ(a0, 7, 9)
+  LATENCY(1, 20, 70, 81)
+  li t0, FC_BASE
+  li t1, 0x400
+  sw t1, FC_AXI_TMO_I(t0)
+
   lw ra, 12(sp)
   addi sp, sp, 16
   TEST_PASS
@@ -107,6 +126,15 @@ cold_fn:
   .rept 24
   nop
   .endr
+
+  .balign 4096
+far_fn:
+  fence.i
+  .rept 40
+  nop
+  .endr
+  li a0, 7
+  ret
 
   .balign 32
 strad_fn:
