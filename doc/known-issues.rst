@@ -225,11 +225,12 @@ Weaknesses found by tests, probes or reading
   (predicted) and ``BtbWays`` + 2 (correctness only).
 * I-cache miss latency (``make bench``, ``icache_miss_first_instr_cycles``, zero-wait memory):
   13 to 16 cycles from the request of a line that misses to its first instruction in decode,
-  of which the slowest spends 13 before its AR handshake and 3 after it. In ``icache_miss`` the
-  sequential fetch past each jump misses first (a wrong path), and that refill and its
-  prefetches, which a redirect does not cancel, hold the line-fill buffers and the AR register
-  while the demand miss of the target waits. Not a missed target (none is stated); a
-  breakdown of the 13 cycles by buffer was not made.
+  of which the slowest spends 13 before its AR handshake and 3 after it. The AXI trace
+  (``+icache_trace``) of ``icache_miss`` shows each demand AR eight cycles after the last beat
+  of the previous line's two prefetches, i.e. after their two four-cycle line writes: the
+  lookup of the request that misses appears to wait while refill writes hold the arrays'
+  single port (``doc/icache.rst``, "Lookup and hit timing": the write outranks the incoming
+  request). Not a missed target (none is stated).
 * I-cache request tags are two bits and wrap after four redirects; a stale response is kept
   out by the kill protocol first, the tag compare second.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
