@@ -61,8 +61,8 @@ RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 # Programs that run code from the Memory region through the I-cache (ib_test_icache), and
 # constrained-random streams whose text is at 0x8000_1000 (random_icache_<seed>).
-TESTS_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_parity icache_hit_ipc \
-  icache_miss branch_taken_icache branch_mispredict_align predictor
+TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_parity \
+  icache_hit_ipc icache_miss branch_taken_icache branch_mispredict_align predictor
 ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
@@ -70,8 +70,8 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_s
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
-  $(TESTS_ICACHE) $(TESTS_RANDOM_ICACHE)
-$(foreach t,$(TESTS_ICACHE),$(eval TB_TEST_$(t) := icache))
+  $(TESTS_TOP_ICACHE) $(TESTS_RANDOM_ICACHE)
+$(foreach t,$(TESTS_TOP_ICACHE),$(eval TB_TEST_$(t) := icache))
 # branch_mispredict_align runs from ITCM: a test of the program alone (make bench measures it
 # with ib_test_icache, which computes the worst branch site).
 TB_TEST_branch_mispredict_align := prog
