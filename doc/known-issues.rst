@@ -9,8 +9,9 @@ Features not yet built
 ----------------------
 
 * D-cache, uncached and device paths: the load-store unit's D-cache port drives the D-cache
-  in ``ib_top``; the cache runs on its bring-up bench (``dv/tb_dcache``). No top-level test
-  reaches the Memory, Uncached or Device regions yet. The cache-control registers are
+  in ``ib_top``; the cache runs on its bring-up bench (``dv/tb_dcache``). At the top level
+  ``icache_smc`` and ``random_icache_*`` reach it with stores into code and loads of code in
+  Memory; the Uncached and Device regions are not reached by a directed test. The cache-control registers are
   reachable only once the system-register bus exists; the D-cache's error events and
   injection inputs are not connected (tied off in ``ib_top``); the I-cache's maintenance port
   is answered in ``ib_top``.
@@ -212,8 +213,8 @@ Weaknesses found by tests, probes or reading
   Memory at once after reset, with nothing loaded into the TCMs to wait for, stores into DTCM
   while the DTCM initializer still walks the array; the store buffer's drain then waits
   longer than the load-store unit's bound and the assertion ``a_drain_lock_bound`` of
-  ``ib_lsu_port_sel`` fails (ftl: at 928 ns, about cycle 390 after reset, on seed 1 of the mix;
-  channel likewise). Either the bound does not cover the initializer's walk (``TcmBytes / 4 /
+  ``ib_lsu_port_sel`` fails (at 952 ns on ftl and 582 ns on channel, some 400 and 250 core
+  cycles after reset). Either the bound does not cover the initializer's walk (``TcmBytes / 4 /
   TcmBanks`` cycles) or the drain must not start before the walk ends. The other
   ``random_icache_*`` wait ``DtcmBytes / 4`` cycles before starting the core.
 * BTB, observed by a variant of ``predictor`` (not in the suite): jumps cycling through one
@@ -263,10 +264,8 @@ Checks not run
   debug crossings' constraints of ``syn/ib_top.sdc`` applied).
 * I-cache: ``make synth`` has not been run with it (``doc/icache.rst``). Not tested at the top
   level (``doc/testplan.rst``, "I-cache and fetch path"): the instruction master's missing
-  response and its AXI timeout, a parity error on a wrong-path fetch (a wrong-path bus error
-  is tested), a refill error while ``fence.i`` waits (an invalidation during OKAY refills
-  is tested), U-mode fetches from Memory, a reset
-  during a refill. The covergroups of ``ib_test_icache`` have not been read back with ``make
+  response and its AXI timeout, a refill error while ``fence.i`` waits (an invalidation
+  during OKAY refills is tested), U-mode fetches from Memory, a reset during a refill. The covergroups of ``ib_test_icache`` have not been read back with ``make
   coverage-report``.
 
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
