@@ -11,7 +11,7 @@ Features not yet built
 * D-cache, uncached and device paths: the load-store unit's D-cache port drives the D-cache
   in ``ib_top``; the cache runs on its bring-up bench (``dv/tb_dcache``). At the top level
   ``icache_smc`` and ``random_icache_*`` reach it with stores into code and loads of code in
-  Memory; the Uncached and Device regions are not reached by a directed test. The cache-control registers are
+  Memory. The cache-control registers are
   reachable only once the system-register bus exists; the D-cache's error events and
   injection inputs are not connected (tied off in ``ib_top``); the I-cache's maintenance port
   is answered in ``ib_top``.
