@@ -110,6 +110,7 @@ class ib_test_icache extends ib_test_prog;
   longint unsigned n_fencei_refill;
   longint unsigned n_tag_inj;
   longint unsigned n_data_inj;
+  bit              last_inj_tag;
   // Outstanding bursts of the instruction master: line address by ARID, and whether the
   // burst is a prefetch (INCR); lines read by a prefetch that no fetch has used yet
   bit [31:0]       open_line[int];
@@ -154,6 +155,7 @@ class ib_test_icache extends ib_test_prog;
     n_fencei_refill = 0;
     n_tag_inj = 0;
     n_data_inj = 0;
+    last_inj_tag = 1'b0;
     miss_worst = -1;
     miss_best = -1;
     miss_samples = 0;
@@ -330,8 +332,14 @@ class ib_test_icache extends ib_test_prog;
         fencei_in_refill = 1'b0;
       end
       if (env.probe.cb.ic_maint_valid && env.probe.cb.ic_maint_ready) prefetched.delete();
-      if (env.probe.cb.ic_inject_tag_done) n_tag_inj++;
-      if (env.probe.cb.ic_inject_data_done) n_data_inj++;
+      if (env.probe.cb.ic_inject_tag_done) begin
+        n_tag_inj++;
+        last_inj_tag = 1'b1;
+      end
+      if (env.probe.cb.ic_inject_data_done) begin
+        n_data_inj++;
+        last_inj_tag = 1'b0;
+      end
       sample_events();
       sample_decode();
     end
@@ -403,9 +411,9 @@ class ib_test_icache extends ib_test_prog;
         n_unc++;
         ev_unc++;
       end
-      // A tag event carries the line address, a data event the word address: the events of
-      // one program tell the arrays apart by which injection preceded them.
-      cv_tag_array = n_tag_inj > n_data_inj;
+      // A tag event carries the line address, a data event the word address: an event is
+      // counted for the array of the injection that acted last before it.
+      cv_tag_array = last_inj_tag;
       cv_corrected = ev.corrected;
       cg_parity.sample();
     end

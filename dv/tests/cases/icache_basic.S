@@ -1,7 +1,8 @@
 // icache_basic: code fetched from the Memory region through the I-cache. main (ITCM) calls
 // functions in .mem_text (Memory at 0x8000_0000): a straight run over several lines, a loop
-// that hits after its first pass, a call from Memory back into ITCM and a return, and a
-// compressed stream. Code = check number.
+// that hits after its first pass, a call from Memory back into ITCM and a return, a
+// compressed stream, and calls to entries at byte offsets 4 to 28 of cold lines (the refill
+// starts at the entry's beat). Code = check number.
 #include "ib_test.h"
 
   .text
@@ -34,6 +35,18 @@ main:
   li a0, 0
   call mem_straight
   CHECK_EQ(a0, 276, 5)
+
+  // 6: entries in the middle of cold lines (critical word first: the refill starts at the
+  // beat of the entry), each line 256 bytes from the last, beyond the prefetch
+  li a0, 0
+  call mid4
+  call mid8
+  call mid12
+  call mid16
+  call mid20
+  call mid24
+  call mid28
+  CHECK_EQ(a0, 7, 6)
 
   lw ra, 12(sp)
   addi sp, sp, 16
@@ -78,4 +91,18 @@ mem_rvc:
   c.addi a0, 2
   .endr
   c.jr ra
+  .option pop
+
+  // Functions that start at byte offset 4 to 28 of their line
+  .option push
+  .option norvc
+  .irp off, 4, 8, 12, 16, 20, 24, 28
+  .balign 256
+  .rept \off / 4
+  nop
+  .endr
+mid\off:
+  addi a0, a0, 1
+  ret
+  .endr
   .option pop
