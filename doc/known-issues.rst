@@ -265,8 +265,8 @@ Checks not run
 * I-cache: ``make synth`` has not been run with it (``doc/icache.rst``). Not tested at the top
   level (``doc/testplan.rst``, "I-cache and fetch path"): the instruction master's missing
   response and its AXI timeout, a refill error while ``fence.i`` waits (an invalidation
-  during OKAY refills is tested), U-mode fetches from Memory, a reset during a refill. The covergroups of ``ib_test_icache`` have not been read back with ``make
-  coverage-report``.
+  during OKAY refills is tested), U-mode fetches from Memory, a reset during a refill. The covergroups of ``ib_test_icache`` were read back on ftl only
+  (``doc/testplan.rst``, "Cover points"); not in CI.
 
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of

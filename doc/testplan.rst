@@ -452,7 +452,11 @@ sampled by the random tests only; the retire covergroups by every test.
   in channel only); ``cg_parity`` (data or tag array x corrected or uncorrected);
   ``cg_overlap`` (a redirect, ``kill``, and an invalidation, ``fence.i``, while a refill is
   outstanding). The outcome is inferred at the ports (no burst open for the line: hit), not
-  read from the cache.
+  read from the cache. Read back once on ftl (``COVERAGE=1``, the nine ``icache`` tests of
+  ``TESTS_TOP_ICACHE`` but ``branch_mispredict_align``, ``make coverage-report``): every bin
+  hit except first beats 4 to 7 (channel only; channel was not run with coverage) and tag x
+  uncorrected (a tag parity error is always corrected, ``doc/icache.rst``); a redirect during a
+  refill 2,327 times, an invalidation during a refill once (``icache_smc``).
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,
