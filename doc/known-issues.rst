@@ -17,13 +17,15 @@ Features not yet built
   at the top level: errors on write-backs and on stores merged into a refill, data and tag
   errors injected through the fault collector, error injection in the random streams, and
   cbo.inval of dirty lines (the reference model has no cache state and keeps the data).
+* D-cache, uncached and device paths: the load-store unit's D-cache port drives the D-cache
+  in ``ib_top``; the cache runs on its bring-up bench (``dv/tb_dcache``). At the top level
+  ``icache_smc`` and ``random_icache_*`` reach it with stores into code and loads of code in
+  Memory. The cache-control registers are
+  reachable only once the system-register bus exists; the D-cache's error events and
+  injection inputs are not connected (tied off in ``ib_top``); the I-cache's maintenance port
+  is answered in ``ib_top``.
 * Zicbom privilege: a cbo in U-mode is executed whatever ``menvcfg.CBIE`` and ``CBCFE`` say;
   the decoder has no privilege input and ``menvcfg`` is not built.
-* I-cache maintenance: ``ib_cache_ctrl`` (D-cache side) is not built, so ``ib_top`` drives the
-  I-cache's maintenance port idle and ``fence.i`` does not invalidate the I-cache yet: code in
-  Memory rewritten by stores is not refetched (``doc/icache.rst``, "Maintenance").
-* I-cache error events and injection: the fault collector is not built; ``icache_err_event`` is
-  not logged and the injection inputs are tied off in ``ib_top``.
 * D-cache, uncached and device paths: not built. A data access outside the TCMs and the
   peripheral window raises an access fault; the AXI data master is idle. LR/SC and AMOs work on
   DTCM only.
@@ -290,6 +292,29 @@ Weaknesses found by tests, probes or reading
   (``icache_throughput``): the prefetch chain allocates only while two buffers are free, and a
   request accepted during a refill write whose line is in no buffer, or moved from the skid,
   costs one re-read cycle.
+* ``random_icache_5`` fails (listed in ``dv/known_failing.txt``): a program that starts from
+  Memory at once after reset, with nothing loaded into the TCMs to wait for, stores into DTCM
+  while the DTCM initializer still walks the array; the store buffer's drain then waits
+  longer than the load-store unit's bound and the assertion ``a_drain_lock_bound`` of
+  ``ib_lsu_port_sel`` fails (at 952 ns on ftl and 582 ns on channel, some 400 and 250 core
+  cycles after reset). Either the bound does not cover the initializer's walk (``TcmBytes / 4 /
+  TcmBanks`` cycles) or the drain must not start before the walk ends. The other
+  ``random_icache_*`` wait ``DtcmBytes / 4`` cycles before starting the core.
+* BTB, observed by a variant of ``predictor`` (not in the suite): jumps cycling through one
+  BTB set are all predicted after warm-up up to ``BtbWays`` + 1 of them (ftl: five in a set of
+  four ways; channel: three in two), and none is predicted at ``BtbWays`` + 2 (four bubbles
+  each). The geometry and the tree pseudo-LRU of ``doc/frontend.rst`` ("BTB replacement")
+  would evict every entry at ``BtbWays`` + 1; the cause (an entry held outside the set, or a
+  replacement that differs from the page) is not found. ``predictor`` checks ``BtbWays`` jumps
+  (predicted) and ``BtbWays`` + 2 (correctness only).
+* I-cache miss latency (``make bench``, ``icache_miss_first_instr_cycles``, zero-wait memory):
+  13 to 16 cycles from the request of a line that misses to its first instruction in decode,
+  of which the slowest spends 13 before its AR handshake and 3 after it. The AXI trace
+  (``+icache_trace``) of ``icache_miss`` shows each demand AR eight cycles after the last beat
+  of the previous line's two prefetches, i.e. after their two four-cycle line writes: the
+  lookup of the request that misses appears to wait while refill writes hold the arrays'
+  single port (``doc/icache.rst``, "Lookup and hit timing": the write outranks the incoming
+  request). Not a missed target (none is stated).
 * I-cache request tags are two bits and wrap after four redirects; a stale response is kept
   out by the kill protocol first, the tag compare second.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
@@ -320,8 +345,11 @@ Checks not run
   (its figures in ``README.md`` do not include them); channel was synthesized with them
   (``make synth SYN_CFG=channel``: no setup or hold violation at the floorplan stage, with the
   debug crossings' constraints of ``syn/ib_top.sdc`` applied).
-* The I-cache is checked by its unit bench (``dv/tb_icache``) only: no top-level program is
-  fetched from Memory yet, and ``make synth`` has not been run with it (``doc/icache.rst``).
+* I-cache: ``make synth`` has not been run with it (``doc/icache.rst``). Not tested at the top
+  level (``doc/testplan.rst``, "I-cache and fetch path"): the instruction master's missing
+  response and its AXI timeout, a refill error while ``fence.i`` waits (an invalidation
+  during OKAY refills is tested), U-mode fetches from Memory, a reset during a refill. The covergroups of ``ib_test_icache`` were read back on ftl only
+  (``doc/testplan.rst``, "Cover points"); not in CI.
 
 * ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them once
   every unit runs at the top level; they are not part of CI yet. The proofs of

@@ -181,6 +181,11 @@ class ib_env;
         tcm_event_seen = 1'b1;
       end
 
+      if (probe.cb.icache_err_event.corrected || probe.cb.icache_err_event.uncorrected ||
+          probe.cb.iaxi_err_event.corrected || probe.cb.iaxi_err_event.uncorrected) begin
+        tcm_event_seen = 1'b1;
+      end
+
       if (fault_outputs_checked && probe.cb.core_rst_n && fault_error == "" &&
           ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
            probe.cb.safe_state)) begin

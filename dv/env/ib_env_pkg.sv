@@ -49,4 +49,5 @@ package ib_env_pkg;
   `include "ib_test_debug.sv"
   `include "ib_cov_fault.sv"
   `include "ib_test_fault.sv"
+  `include "ib_test_icache.sv"
 endpackage

@@ -5,6 +5,8 @@
 // halt, the fault outputs, the error events of both TCMs (fetch, core, AXI side, scrubber) and
 // of the load-store unit, the store-buffer drain's force and lock and the DTCM arbiter's count
 // of the core's lost cycles. Sampled just before the core
+// of the load-store unit, the I-cache's ports and events and the frontend's output to decode
+// (ib_test_icache). Sampled just before the core
 // clock edge. It also carries the backdoor of the TCM SRAM models (ib_ecc_injector): the
 // harness shows the codeword at bd_row of every bank and writes bd_wdata to bank bd_bank of
 // the TCM bd_itcm selects when bd_wr_count changes.
@@ -107,6 +109,23 @@ interface ib_probe_if (
   logic [5:0]                  irq_ack_id;      // the offered source and priority
   logic [3:0]                  irq_ack_level;
   logic                        irq_mret;        // an mret that pops the nesting stack
+  ib_if_pkg::ib_err_event_t    icache_err_event;  // I-cache parity
+  ib_if_pkg::ib_err_event_t    iaxi_err_event;    // instruction master's timeout unit
+  // I-cache port of the frontend, its maintenance port and injection, and the frontend's
+  // output to decode (ib_test_icache)
+  logic                        ic_req_valid;
+  logic                        ic_req_ready;
+  logic [31:0]                 ic_req_addr;
+  logic                        ic_rsp_valid;
+  logic [1:0]                  ic_rsp_bus_err;
+  logic                        ic_kill;
+  logic                        ic_maint_valid;
+  logic                        ic_maint_ready;
+  logic                        ic_maint_done;
+  logic                        ic_inject_data_done;
+  logic                        ic_inject_tag_done;
+  logic                        fe_valid0;           // slot 0 of the frontend's output taken
+  logic [31:0]                 fe_pc0;
 
   // Issue stage (pairing coverage, ib_cov_issue): decode-register entries, issue decision,
   // pairing flags, intra-pair RAW/WAW, scoreboard busy per slot, slot 0 predicted taken
@@ -164,6 +183,10 @@ interface ib_probe_if (
     input dc_s1_merge, dc_s1_cbo_start, dc_s1_uc_rd, dc_s1_uc_wr, dc_mshrs, dc_mshr_active;
     input dc_mshr_installing, dc_mshr_err;
     input irq, irq_ack, irq_ack_id, irq_ack_level, irq_mret;
+    input itcm_err_event, dtcm_err_event, lsu_err_event, icache_err_event, iaxi_err_event;
+    input ic_req_valid, ic_req_ready, ic_req_addr, ic_rsp_valid, ic_rsp_bus_err, ic_kill;
+    input ic_maint_valid, ic_maint_ready, ic_maint_done, ic_inject_data_done, ic_inject_tag_done;
+    input fe_valid0, fe_pc0;
     input nmi, core_sleep, dbg_halt_req, dbg_halted;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;

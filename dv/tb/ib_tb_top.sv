@@ -4,7 +4,7 @@
 // three unrelated clocks (core 425 MHz = 2353 ps, debug 100 MHz, watchdog 50 MHz, each with its
 // own phase), one interface per agent, the probes into the DUT (retire port, core DTCM request,
 // synchronized core reset, NMI input, wfi sleep) and the test chosen with +test=<name> (prog,
-// dma, reset, apb_idle, nmi, irq, ecc, lrsc_dma, ecc_random).
+// dma, reset, apb_idle, nmi, irq, ecc, lrsc_dma, ecc_random, debug, icache).
 // The resets start asserted; the test releases them. 32-bit AXI ports use the low lanes of the
 // 64-bit interfaces.
 // One case item of the test selection: +test=NAME constructs the test class CLASS.
@@ -354,6 +354,21 @@ module ib_tb_top;
   assign u_probe.irq_ack_id = dut.irq_req.id;
   assign u_probe.irq_ack_level = dut.irq_req.level;
   assign u_probe.irq_mret = dut.irq_mret;
+  assign u_probe.icache_err_event = dut.icache_err_event;
+  assign u_probe.iaxi_err_event = dut.iaxi_err_event;
+  assign u_probe.ic_req_valid = dut.icache_req_valid;
+  assign u_probe.ic_req_ready = dut.icache_req_ready;
+  assign u_probe.ic_req_addr = dut.icache_req.addr;
+  assign u_probe.ic_rsp_valid = dut.icache_rsp_valid;
+  assign u_probe.ic_rsp_bus_err = dut.icache_rsp.bus_err;
+  assign u_probe.ic_kill = dut.icache_kill;
+  assign u_probe.ic_maint_valid = dut.icache_maint_valid;
+  assign u_probe.ic_maint_ready = dut.icache_maint_ready;
+  assign u_probe.ic_maint_done = dut.icache_maint_done;
+  assign u_probe.ic_inject_data_done = dut.icache_inject_data_done;
+  assign u_probe.ic_inject_tag_done = dut.icache_inject_tag_done;
+  assign u_probe.fe_valid0 = dut.u_core.fe_valid[0] && dut.u_core.de_ready[0];
+  assign u_probe.fe_pc0 = dut.u_core.fe_instr[0].pc;
 
   // Issue and execute stages, for the pairing and forwarding coverage (ib_cov_issue, ib_cov_fwd)
   assign u_probe.is_valid = dut.u_core.u_backend.u_issue.d_valid_i;
@@ -434,6 +449,7 @@ module ib_tb_top;
       `IB_TB_TEST("ecc_random", ib_test_ecc_random)
       `IB_TB_TEST("debug", ib_test_debug)
       `IB_TB_TEST("fault", ib_test_fault)
+      `IB_TB_TEST("icache", ib_test_icache)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
