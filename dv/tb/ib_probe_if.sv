@@ -183,7 +183,7 @@ interface ib_probe_if (
     input dc_s1_merge, dc_s1_cbo_start, dc_s1_uc_rd, dc_s1_uc_wr, dc_mshrs, dc_mshr_active;
     input dc_mshr_installing, dc_mshr_err;
     input irq, irq_ack, irq_ack_id, irq_ack_level, irq_mret;
-    input itcm_err_event, dtcm_err_event, lsu_err_event, icache_err_event, iaxi_err_event;
+    input icache_err_event, iaxi_err_event;
     input ic_req_valid, ic_req_ready, ic_req_addr, ic_rsp_valid, ic_rsp_bus_err, ic_kill;
     input ic_maint_valid, ic_maint_ready, ic_maint_done, ic_inject_data_done, ic_inject_tag_done;
     input fe_valid0, fe_pc0;
