@@ -22,6 +22,7 @@ PYTHON ?= python3
 # ------------------------------------------------------------------------------------------------
 TB_SOURCES := dv/tb/ib_axi_if.sv dv/tb/ib_periph_if.sv \
   dv/tb/ib_irq_if.sv dv/tb/ib_apb_if.sv dv/tb/ib_ctrl_if.sv dv/tb/ib_probe_if.sv \
+  dv/tb/ib_apb_checker.sv \
   dv/env/ib_env_pkg.sv dv/tb/ib_tb_top.sv
 TB_RTL ?= -f rtl/ib_top.f
 TB_MODEL_SOURCES ?= $(IB_MODEL_DPI_SRCS)
@@ -59,8 +60,11 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
 RANDOM_MIXES := alu branchy mem memdma muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
+# Debug operations on debug_target under DMA (ib_test_debug_ops, one +dbg_case each)
+DEBUG_OPS_CASES := regs sysbus resets
+TESTS_DEBUG_OPS := $(foreach c,$(DEBUG_OPS_CASES),debug_$(c))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  periph_regs_wait debug_bringup \
+  periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) \
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
@@ -87,6 +91,9 @@ TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
 TB_TEST_debug_bringup := debug
 TB_ELF_debug_bringup := alu_pairs
+# The debug operation tests: class, program and case of each
+$(foreach c,$(DEBUG_OPS_CASES),$(eval TB_TEST_debug_$(c) := debug_ops)\
+  $(eval TB_ELF_debug_$(c) := debug_target)$(eval TB_ARGS_debug_$(c) := +dbg_case=$(c)))
 # NMI driven by the test bench (ib_test_nmi); nmi_wfi also measures the NMI latency.
 TB_TEST_nmi_wfi := nmi
 TB_ARGS_nmi_wfi := +nmi_latency

@@ -8,7 +8,10 @@
 // whose retirements (PC, length, cycle) the bench measurements read; a store to the NMI arm
 // register queues an NMI request (its retirement cycle and the delay written) for the NMI test.
 // The integer registers as the checked records wrote them (gpr) and the PC of the last checked
-// record (last_pc) are kept for the debug tests' expected values.
+// record (last_pc) are kept for the debug tests' expected values; so are the slot of the last
+// record (last_slot), every record while rec_log_on is set (rec_log) and, for the first record
+// after a debug resume, the PC it must have (expect_pc while expect_pc_valid: the interrupted
+// PC of an interrupt record, else the instruction's PC).
 class ib_checker;
   localparam bit [31:0] BenchCtrlAddr = 32'h4000_0F00;
   localparam bit [31:0] BenchCyclesAddr = 32'h4000_0F04;
@@ -56,6 +59,12 @@ class ib_checker;
   bit [31:0]       gpr[32];
   bit              gpr_written[32];
   bit [31:0]       last_pc;
+  bit              last_slot;
+  // Debug tests: the PC the next record must have, and a log of the records
+  bit              expect_pc_valid;
+  bit [31:0]       expect_pc;
+  bit              rec_log_on;
+  ib_if_pkg::ib_retire_t rec_log[$];
 
   // NMI requests of the program (stores to NmiArmAddr), oldest first
   longint unsigned nmi_arm_cycle[$];
@@ -106,6 +115,11 @@ class ib_checker;
     foreach (gpr[i]) gpr[i] = '0;
     foreach (gpr_written[i]) gpr_written[i] = 1'b0;
     last_pc = '0;
+    last_slot = 1'b0;
+    expect_pc_valid = 1'b0;
+    expect_pc = '0;
+    rec_log_on = 1'b0;
+    rec_log.delete();
   endfunction
 
   // The premise of a directed trap test: each instruction that the program names with a
@@ -161,6 +175,20 @@ class ib_checker;
     int rc;
     if (done || failed) return;
     records++;
+    last_slot = slot[0];
+    if (rec_log_on) rec_log.push_back(r);
+    if (expect_pc_valid) begin
+      expect_pc_valid = 1'b0;
+      if (r.pc != expect_pc) begin
+        fail($sformatf(
+             "first record after the debug resume at pc 0x%08x (%s), dpc was 0x%08x",
+             r.pc,
+             r.irq ? "interrupt" : "instruction",
+             expect_pc
+             ));
+        return;
+      end
+    end
     if (r.irq) begin
       irqs++;
       rc = ib_model_interrupt(r.cause, r.pc);

@@ -44,4 +44,5 @@ package ib_env_pkg;
   `include "ib_test_lrsc_dma.sv"
   `include "ib_test_ecc_random.sv"
   `include "ib_test_debug.sv"
+  `include "ib_test_debug_ops.sv"
 endpackage

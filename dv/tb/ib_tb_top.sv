@@ -258,6 +258,22 @@ module ib_tb_top;
     .safe_state_o  (u_probe.safe_state)
   );
 
+  // APB4 protocol rules on the debug port
+  ib_apb_checker u_apb_checker (
+    .clk_i    (dbg_clk),
+    .rst_ni   (u_ctrl.dbg_rst_n),
+    .psel_i   (u_apb.psel),
+    .penable_i(u_apb.penable),
+    .pwrite_i (u_apb.pwrite),
+    .paddr_i  (u_apb.paddr),
+    .pwdata_i (u_apb.pwdata),
+    .pstrb_i  (u_apb.pstrb),
+    .pprot_i  (u_apb.pprot),
+    .pready_i (u_apb.pready),
+    .prdata_i (u_apb.prdata),
+    .pslverr_i(u_apb.pslverr)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Probes (hierarchical)
   // ---------------------------------------------------------------------------------------------
@@ -371,6 +387,7 @@ module ib_tb_top;
       `IB_TB_TEST("lrsc_dma", ib_test_lrsc_dma)
       `IB_TB_TEST("ecc_random", ib_test_ecc_random)
       `IB_TB_TEST("debug", ib_test_debug)
+      `IB_TB_TEST("debug_ops", ib_test_debug_ops)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
