@@ -366,11 +366,23 @@ store to ``tohost``; ``tinfo``, ``tdata1`` and ``hit0`` read back), ``ebreak`` i
 mode with ``stopcount`` 0 (it counts) and 1 (it stops); after the program's end, ``ndmreset``
 with halt-on-reset (cause 5 at the boot address, ``allhavereset`` until ``ackhavereset``) and
 ``dmactive`` = 0 (``data0`` refused, then 0). ``apb_idle`` accesses only addresses outside the
-register map. ``tb_cdc_reset`` resets each side of a reset-tolerant handshake alone. Not run
-yet: triggers with action 0, on loads, on store data, in U-mode and with the
-greater-or-equal and less-than matches, halt-on-reset after ``rst_ni``, the step of a
-trapping instruction, ``stepie``, ``stoptime``, commands while busy, and resets of one
-domain during a debug operation at the top level.
+register map. ``tb_cdc_reset`` resets each side of a reset-tolerant handshake alone.
+
+``ib_test_debug_ops`` (``dv/env/ib_test_debug_ops.sv``, both configurations) runs
+``dv/tests/cases/debug_target.S`` (loads and stores of each size, divides, AMOs, compressed
+instructions, an ecall every eighth round and a timer interrupt waited for in ``wfi`` every
+sixteenth) under the reference-model checker with host DMA into the DMA window:
+``debug_halts`` and ``debug_halts_noamo`` (halts at random points and in ``wfi``, with and
+without the AMOs), ``debug_regs`` (every GPR, CSRs and the debug CSRs' fields, every
+``cmderr`` but 1, a command and a bus access while running), ``debug_sysbus`` (8, 16 and 32
+bits with auto-increment and read-on-data, ``sberror`` 3 and 4), ``debug_steps`` (steps with
+``stepie`` 0 and 1, of an ``ecall`` and of ``wfi`` with the timer interrupt pending),
+``debug_triggers`` (action 1: execute, load and store address and store data with each match,
+a chain, a trigger with u only), ``debug_trigger_amo``, ``debug_reset_dbg`` (the debug domain
+alone during a system-bus write) and ``debug_reset_core`` (the core domain alone during an
+abstract command, then halt-on-reset after ``rst_ni``). The APB4 rules are checked on every
+transfer of every test (``dv/tb/ib_apb_checker.sv``). Four of these fail (``doc/known-issues.rst``). Not run yet:
+triggers with action 0 and in U-mode, ``stoptime``, a command while busy, debug during an NMI.
 
 Figures
 -------

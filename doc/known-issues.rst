@@ -78,6 +78,28 @@ Failing tests
   of the D-cache port with a bus error before the D-cache was built; with the D-cache in place
   its loads and atomics complete, so its expected trap list no longer holds. It is to be
   rewritten against ``doc/dcache.rst``.
+* ``debug_halts`` (ftl, channel; debug_target with four AMOs back to back per round): a halt request
+  that meets an ``amoadd.w`` between its read and its write in the memory stage flushes it:
+  ``lsu_flush_i`` is high while ``ib_lsu``'s ``mem_state_q`` is in one of ``MEM_AMO_READ`` to
+  ``MEM_AMO_WRITE``, and the assertion ``a_amo_not_flushed`` of ``rtl/lsu/ib_lsu.sv`` fails
+  (ftl at 46,322,335 ps, channel at 11,702,646 ps, seed 1; the last retired instruction is the
+  one before an ``amoadd.w``). ``doc/debug.rst`` lets a memory-stage operation with a side effect retire
+  before the halt; the halt must either wait for the AMO or not start it.
+* ``debug_steps`` (ftl, channel): a single-stepped ``csrsi mstatus, 8`` retires (its record is on the
+  retire port and checked) but ``mstatus.MIE`` stays 0: ``mstatus`` reads 0x0000_0080 by an
+  abstract command before and after the step. An abstract write of ``mstatus`` and the step of
+  a ``nop`` keep MIE as written, and a step with ``stepie`` 1 then takes the pending timer
+  interrupt and halts at the handler, so the write of the stepped CSR instruction is lost.
+* ``debug_reset_dbg`` (ftl, channel): with the core halted, a reset of the debug domain alone
+  (``dbg_rst_ni`` low for about one debug-clock cycle during a system-bus write, ``rst_ni``
+  high) lets the core leave debug mode: 58 (ftl) and 61 (channel) instructions retire within
+  100 core cycles after the release, with no ``resumereq``, and ``dmstatus`` then shows
+  ``allrunning``. ``doc/debug.rst`` leaves the core only through ``resumereq``; the resume
+  crossing (``ib_sync_pulse``) seems to pass a pulse at the reset of its source side.
+* ``debug_trigger_amo`` (ftl, channel): an execute trigger (action 1) on an ``amoadd.w`` halts before
+  the AMO retires, but the AMO has already added to memory; after the resume it runs again
+  and the reference model sees the doubled sum. This is the deviation named below ("Debug
+  triggers on loads and stores with a side effect"), shown by a test.
 
 Missed targets
 --------------
@@ -181,8 +203,9 @@ Weaknesses found by tests, probes or reading
 * Debug crossings and one-sided resets: the two handshakes of the debug module are reset
   tolerant (``doc/common.rst``) and a core reset during an operation ends it with ``cmderr`` 4
   / ``sberror`` 7. A system-bus write that had reached the core before the reset may or may not
-  have been done. ``tb_cdc_reset`` tests the cell alone; no top-level test resets one domain
-  during a debug operation, and ``ib_sync_pulse`` (resume, resumed) and ``ib_sync_2ff`` still
+  have been done. ``tb_cdc_reset`` tests the cell alone; ``debug_reset_dbg`` resets the
+  debug domain alone during a system-bus write (it fails, above) and ``debug_reset_core`` the
+  core domain alone during an abstract command (busy clears, cmderr 0 or 4); ``ib_sync_pulse`` (resume, resumed) and ``ib_sync_2ff`` still
   lose or show stale values across a reset of one side (a resume pulse sent while the core is
   in reset is lost; the debugger sees ``allresumeack`` stay 0).
 * Debug triggers on loads and stores with a side effect: triggers are matched as the
@@ -190,10 +213,13 @@ Weaknesses found by tests, probes or reading
   AMO have already accessed memory when their trigger fires (the instruction still does not
   retire). ``doc/debug.rst`` specifies that a firing trigger makes no access; TCM loads and
   buffered stores meet it, these do not.
-* Debug triggers and the reference model: the model has no triggers, so a program whose
-  trigger with action 0 fires (breakpoint exception) makes the checker fail. The tests use
-  action 1 triggers only, set by abstract commands while halted; action 0, U-mode matching,
-  load and store-data matching and the greater-or-equal and less-than matches are not run.
+* Debug triggers and the reference model: the model has no triggers and no debug mode, so a
+  program whose trigger with action 0 fires (breakpoint exception) makes the checker fail. The
+  tests use action 1 triggers only, set by abstract commands while halted (``debug_triggers``
+  runs execute, load and store address and store data with each match, and a chain); action
+  0 and U-mode matching are not run (only that a trigger with u alone does not fire in
+  M-mode). The extension of the model with debug mode (dcsr, dpc, causes, ebreak, step) and
+  triggers is not done.
 * Debug, halt while the core is held (``fetch_enable_i`` low before its first fetch): the halt
   is taken only once the first instruction has reached decode, so ``allhalted`` stays 0 until
   fetch is enabled.
@@ -205,8 +231,10 @@ Weaknesses found by tests, probes or reading
 * Debug, halt-on-reset: the core-domain check assumes the request until the synchronized value
   arrives (three core cycles after the core reset); it relies on no instruction reaching
   writeback within those cycles, which holds because fetch needs at least four. Tested through
-  ``ndmreset`` only (not after ``rst_ni``); the step of a trapping instruction, ``stepie`` and
-  a command while busy are not tested.
+  ``ndmreset`` (``debug_bringup``) and ``rst_ni`` alone (``debug_reset_core``). A command while
+  ``busy`` (cmderr 1) is not tested: every register access ends within the transfer's
+  ``WaitLimit``, so no test reaches ``busy`` from the port; debug during an NMI and
+  ``dcsr.stoptime`` are not tested either.
 * I-cache, found by reading: a tag bit stuck so that its entry always fails parity makes that
   way miss and be refilled on every lookup of its set, with a corrected event each time (no
   hang, but the events repeat and the way is lost); a stuck data bit alternates a refetch and

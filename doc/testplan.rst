@@ -73,6 +73,16 @@ slot       a directed trap test's premise: every instruction the program names w
            ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
            (``ib_checker::trap_slot_error``)
 sva        the concurrent assertions of the RTL (``--assert``)
+apb4       the APB4 rules on the debug port, every debug-clock cycle of every test
+           (``dv/tb/ib_apb_checker.sv``): PENABLE only with PSEL, one setup cycle then the
+           access phase, address, direction, data, strobes and protection stable from setup
+           until PREADY, PENABLE low after the completing cycle, PSTRB zero in reads, PSLVERR
+           only with PREADY, no unknown controls, PREADY, PSLVERR or read data
+dbgops     ``ib_test_debug_ops`` on ``debug_target``: at each halt nothing retires, dmstatus,
+           haltsum0, dcsr cause and prv, every GPR against the checked records; the first
+           record after each resume is at dpc; register, system-bus and trigger results
+           against the test's own models and ``doc/debug.rst`` (the header of the class lists
+           each case's checks)
 ========== ===================================================================================
 
 Features, tests and checks
@@ -225,6 +235,20 @@ Debug port idle (module not built)  ``apb_idle``              apb, model, self
 fence.i), any (every knob drawn)
 Debug port outside the register map ``apb_idle``              apb, model, self
 Debug bring-up (doc/debug.rst)      ``debug_bringup``         debug, apb, model, self
+Halts at random points and in wfi,  ``debug_halts``,          dbgops, apb4, model, self
+under DMA, with and without AMOs    ``debug_halts_noamo``
+Abstract access of every GPR and    ``debug_regs``            dbgops, apb4, model, self
+CSRs, every cmderr but busy
+System bus 8, 16, 32 bits with      ``debug_sysbus``          dbgops, apb4, model, self,
+auto-increment, sberror 3, 4                                  memory
+Single step, stepie 0 and 1, step   ``debug_steps``           dbgops, apb4, model, self
+of ecall and wfi
+Triggers, action 1: execute, load,  ``debug_triggers``,       dbgops, apb4, model, self
+store address, store data; each     ``debug_trigger_amo``
+match; chain; u only
+Reset of the debug domain alone,    ``debug_reset_dbg``,      dbgops, apb4, model, self
+of the core domain alone with       ``debug_reset_core``
+halt-on-reset, during operations
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle (not built)      every test                idle
 =================================== ========================= ================================
@@ -355,6 +379,15 @@ sampled by the random tests only; the retire covergroups by every test.
   multiply, divide) x operand x retire slot.
 * ``ib_cov_retire``: classes retiring together; each exception cause and interrupt (NMI,
   software, timer, external) x slot.
+* ``ib_test_debug_ops`` (sampled by the ``debug_*`` tests of that class): ``cg_halt``, halt
+  cause (ebreak, trigger, haltreq, step, halt-on-reset) x kind of the instruction at dpc (ALU,
+  branch, load, store, AMO, multiply/divide, CSR, system, wfi) x slot of the last retirement;
+  ``cg_trigger``, trigger kind (execute, load, store, store data) x match (equal, NAPOT,
+  greater or equal, less than) of every trigger that fired and was judged; ``cg_command``,
+  abstract command kind (GPR read, GPR write, CSR read, CSR write, unsupported, no transfer,
+  bad regno, while running, while cmderr set) x cmderr (0 to 4). No coverage report has been
+  measured with them yet; cause ebreak is sampled by no test of the class, and cmderr 1 (busy)
+  by none.
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,

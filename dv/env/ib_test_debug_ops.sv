@@ -1,6 +1,7 @@
 // ib_test_debug_ops: debug operations over the APB4 port while dv/tests/cases/debug_target.S
 // runs from TCM under the reference-model checker and the host keeps random DMA running in the
-// upper part of the DMA window (doc/debug.rst). +dbg_case= chooses the case:
+// upper part of the DMA window (doc/debug.rst). +dbg_no_amo first clears the program's AMO
+// switch over the system bus. +dbg_case= chooses the case:
 //   halts     haltreq at random points (and while the core sleeps in wfi) until the program
 //             ends; at each halt: nothing retires, dmstatus and haltsum0, dcsr.cause 3, every
 //             GPR against the checked records; the first record after each resume must be at
@@ -16,17 +17,21 @@
 //             a misaligned halfword (3), an access refused while sberror is set.
 //   steps     single steps with stepie 0 and 1: 24 steps from a halt, the step of an ecall (the
 //             core halts at the handler, dpc = mtvec), steps of the wfi with the timer interrupt
-//             pending (with stepie 0 no interrupt is taken, with stepie 1 the step halts at the
-//             handler with the interrupt record).
+//             pending and then enabled (with stepie 0 no interrupt is taken, with stepie 1 the
+//             step halts at the handler with the interrupt record).
 //   triggers  action 1 triggers of each kind and match: execute (equal, >=, <, NAPOT), load
 //             and store address (each match), store data (equal, >=, NAPOT, <), a chain of two
 //             store-address triggers, and a trigger with only u set that must not fire in M-mode.
 //             At each halt: cause 2, hit0, then the instruction is stepped with the triggers off
 //             and its record must satisfy the condition; no record since the resume may.
-//   resets    the debug domain reset alone while the core is halted and the program resumes
-//             afterwards unaffected; the core domain reset alone (rst_ni) with halt-on-reset
-//             set: cause 5 at the boot address, allhavereset, then the reloaded program runs
-//             to its end; a core reset during an abstract command: busy clears, cmderr 0 or 4.
+//   trigger_amo  an execute trigger on the AMO (the AMO must not have written when the core
+//             halts; doc/known-issues.rst names the deviation).
+//   reset_dbg the debug domain reset alone during a system-bus write while the core is
+//             halted: the core stays halted, data0 reads 0, and the program resumes unaffected.
+//   reset_core the core domain reset alone (rst_ni) during an abstract command (busy clears,
+//             cmderr 0 or 4, dmstatus unavailable) with halt-on-reset set: cause 5 at the boot
+//             address, allhavereset until ackhavereset, then the reloaded program runs to its
+//             end.
 // Expected values come from the reference model (records), from the test's own byte and
 // register models and from doc/debug.rst. Covergroups: halt cause x instruction kind at dpc x
 // slot of the last retirement; trigger kind x match; abstract command kind x result.
@@ -39,6 +44,10 @@ class ib_test_debug_ops extends ib_test_debug;
   localparam bit [31:0] CmdPostinc = 32'h0008_0000;
   localparam bit [15:0] RegMscratch = 16'h0340;
   localparam bit [15:0] RegMtvec = 16'h0305;
+  localparam bit [15:0] RegMip = 16'h0344;
+  localparam bit [15:0] RegMstatus = 16'h0300;
+  localparam int unsigned IrqMTimer = 7;
+  localparam int unsigned MstatusMie = 3;
   localparam bit [15:0] RegDscratch1 = 16'h07B3;
   localparam bit [15:0] RegTdata3 = 16'h07A3;
   localparam bit [15:0] RegMvendorid = 16'h0F11;
@@ -294,6 +303,7 @@ class ib_test_debug_ops extends ib_test_debug;
     longint unsigned records;
     bit [31:0]       value;
     bit [31:0]       dcsr;
+    checker_first();
     records = env.scoreboard.records;
     read_ok(ADmstatus, value, "dmstatus");
     if (!value[9] || !value[8] || value[11] || value[10]) begin
@@ -311,6 +321,11 @@ class ib_test_debug_ops extends ib_test_debug;
     sample_halt(32'(cause), dpc);
     halts_done++;
   endtask
+
+  // A failure of the checker is the test's first failure (later checks follow from it).
+  function void checker_first();
+    if (env.scoreboard.failed) fail(env.scoreboard.fail_msg);
+  endfunction
 
   task check_gprs();
     bit [31:0] value;
@@ -604,6 +619,9 @@ class ib_test_debug_ops extends ib_test_debug;
     resume(dpc);
     wait_status(9, "allhalted after a step");
     check_halt(3'd4, next_dpc);
+    $display("ib_tb: step (stepie %0d) from 0x%08x to 0x%08x: %0d records, %0d interrupts", stepie,
+             dpc, next_dpc, env.scoreboard.records - records, env.scoreboard.irqs);
+    checker_first();
     if (env.scoreboard.records != records + 1) begin
       fail($sformatf("a step from 0x%08x gave %0d records", dpc, env.scoreboard.records - records));
     end
@@ -640,6 +658,7 @@ class ib_test_debug_ops extends ib_test_debug;
     do begin
       read_ok(ADmstatus, status, "dmstatus");
     end while (!status[9] && env.cycle() < limit && !env.scoreboard.done && !env.scoreboard.failed);
+    checker_first();
     if (!status[9]) fail("no trigger halt");
   endtask
 
@@ -649,6 +668,7 @@ class ib_test_debug_ops extends ib_test_debug;
     bit [31:0] wfi_pc;
     longint unsigned irqs;
     longint unsigned traps;
+    bit [31:0] value;
     wait_cycles_or_end(500);
     halt();
     check_halt(3'd3, dpc);
@@ -674,8 +694,31 @@ class ib_test_debug_ops extends ib_test_debug;
     if (dpc != wfi_pc + 4) begin
       fail($sformatf("step of wfi: dpc 0x%08x, expected 0x%08x", dpc, wfi_pc + 4));
     end
-    for (int unsigned i = 0; i < 3 && !failed; i++) step(dpc, 1'b0, dpc);
+    // csrsi mstatus.MIE and a nop: the interrupt is pending and enabled, but stepie is 0.
+    // mstatus is read before and after each step: a step changes it only by its instruction.
+    for (int unsigned i = 0; i < 2 && !failed; i++) begin
+      bit [31:0] prior;
+      rd(RegMstatus, prior);
+      step(dpc, 1'b0, dpc);
+      rd(RegMstatus, value);
+      $display("ib_tb: mstatus 0x%08x before the step, 0x%08x after", prior, value);
+      if (value != (prior | ((i == 0) ? (32'd1 << MstatusMie) : 32'd0))) begin
+        fail($sformatf(
+             "mstatus 0x%08x after the step of %s, 0x%08x before",
+             value,
+             (i == 0) ? "csrsi mstatus, MIE" : "a nop",
+             prior
+             ));
+      end
+    end
     if (env.scoreboard.irqs != irqs) fail("an interrupt was taken while stepping with stepie 0");
+    rd(RegMip, value);
+    if (!value[IrqMTimer])
+      fail($sformatf("premise: mip 0x%08x without MTIP before the step", value));
+    // If the stepped csrsi did not set MIE (a failure above), MIE is set by an abstract write,
+    // so that the step with stepie 1 below is still judged.
+    rd(RegMstatus, value);
+    if (!value[MstatusMie]) wr(RegMstatus, value | (32'd1 << MstatusMie));
     step(dpc, 1'b1, dpc);
     if (env.scoreboard.irqs != irqs + 1) begin
       fail("no interrupt taken by the step with stepie 1 and the timer interrupt pending");
@@ -836,7 +879,7 @@ class ib_test_debug_ops extends ib_test_debug;
     halt();
     check_halt(3'd3, dpc);
     // Execute
-    trigger_case(TrigExecute, 0, symbol("ib_dbg_amo"), 1'b0, 0, 0);
+    trigger_case(TrigExecute, 0, div_pc, 1'b0, 0, 0);
     trigger_case(TrigExecute, 2, symbol("ib_dbg_ecall"), 1'b0, 0, 0);
     trigger_case(TrigExecute, 3, loop_pc, 1'b0, 0, 0);
     trigger_case(TrigExecute, 1, {div_pc[31:4], 4'b0111}, 1'b0, 0, 0);
@@ -874,13 +917,32 @@ class ib_test_debug_ops extends ib_test_debug;
     resume(dpc);
   endtask
 
+  // An execute trigger on the AMO: it must halt before the AMO has any effect.
+  task case_trigger_amo();
+    bit [31:0] dpc;
+    wait_cycles_or_end(300);
+    halt();
+    check_halt(3'd3, dpc);
+    trigger_case(TrigExecute, 0, symbol("ib_dbg_amo"), 1'b0, 0, 0);
+    resume_current();
+  endtask
+
+  // Clears ib_dbg_amo_on over the system bus: the program runs no AMO from then on.
+  task amo_off();
+    bit [31:0] dpc;
+    halt();
+    check_halt(3'd3, dpc);
+    sb_write(symbol("ib_dbg_amo_on"), 2, 32'd0);
+    resume(dpc);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // resets
   // ---------------------------------------------------------------------------------------------
-  task case_resets();
+  task case_reset_dbg();
     bit [31:0] dpc;
     bit [31:0] value;
-    bit        ok;
+    bit        halted;
     longint unsigned records;
     wait_cycles_or_end(400);
     halt();
@@ -909,22 +971,35 @@ class ib_test_debug_ops extends ib_test_debug;
     env.apb.vif.cb.psel <= 1'b0;
     env.apb.vif.cb.penable <= 1'b0;
     repeat (3) @(env.apb.vif.cb);
+    records = env.scoreboard.records;
     #($urandom_range(9000, 1));
     env.ctrl.dbg_rst_n = 1'b1;
     repeat (4) @(env.apb.vif.cb);
-    records = env.scoreboard.records;
     write_ok(ADmcontrol, DmActive, "dmactive after the debug reset");
+    repeat (100) @(env.ctrl.cb);
+    if (env.scoreboard.records != records) begin
+      fail($sformatf(
+           "the core left debug mode at the debug-domain reset (%0d records since)",
+           env.scoreboard.records - records
+           ));
+    end
     read_ok(ADmstatus, value, "dmstatus");
-    if (!value[9]) fail($sformatf("dmstatus 0x%08x: not halted after a debug-domain reset", value));
+    halted = value[9];
+    if (!halted) fail($sformatf("dmstatus 0x%08x: not halted after a debug-domain reset", value));
     read_ok(AData0, value, "data0");
     if (value != 0) fail($sformatf("data0 0x%08x after the debug reset", value));
-    repeat (100) @(env.ctrl.cb);
-    if (env.scoreboard.records != records) fail("the core ran after a debug-domain reset");
+    if (!halted) return;
     check_gprs();
     resume(dpc);
-    wait_cycles_or_end(1000);
-    // A core reset during an abstract command: busy clears, cmderr 0 or 4
-    if (env.scoreboard.done || failed) return;
+  endtask
+
+  // A core reset during an abstract command: busy clears, cmderr 0 or 4; then halt-on-reset
+  // after rst_ni alone.
+  task case_reset_core();
+    bit [31:0] dpc;
+    bit [31:0] value;
+    bit        ok;
+    wait_cycles_or_end(400);
     halt();
     check_halt(3'd3, dpc);
     write_ok(ADmcontrol, DmActive | DmSetresethaltreq, "setresethaltreq");
@@ -996,19 +1071,22 @@ class ib_test_debug_ops extends ib_test_debug;
       env.host.dma_error_pct = 3;
       env.host.dma_on = 1'b1;
       write_ok(ADmcontrol, DmActive, "dmactive");
+      if ($test$plusargs("dbg_no_amo")) amo_off();
       case (dbg_case)
         "halts": case_halts();
         "regs": case_regs();
         "sysbus": case_sysbus();
         "steps": case_steps();
         "triggers": case_triggers();
-        "resets": case_resets();
+        "trigger_amo": case_trigger_amo();
+        "reset_dbg": case_reset_dbg();
+        "reset_core": case_reset_core();
         default: fail($sformatf("unknown +dbg_case=%s", dbg_case));
       endcase
       wait_end();
       env.host.dma_on = 1'b0;
       drain();
-      if (dbg_case == "resets") env.mem_cmp.compare_tcm = 1'b0;
+      if (dbg_case == "reset_core") env.mem_cmp.compare_tcm = 1'b0;
       memory_check();
     end
     check_end();

@@ -1,12 +1,14 @@
 // debug_target.S: the program the debug tests halt, step and break into (test bench test
 // debug_ops, dv/env/ib_test_debug_ops.sv). A loop of ITER rounds; each round stores a word, a
 // halfword and a byte into buf and loads them back, stores the constant DATA_MARK, divides and
-// multiplies (checked against each other), adds 1 to amo_word with amoadd.w (checked against
-// the round number), and runs compressed and 32-bit ALU operations. Every eighth round it takes
-// an ecall (the handler counts it and returns past it); every sixteenth round it arms the
-// machine timer 200 ticks ahead and sleeps in wfi until the timer interrupt has been taken (the
-// handler moves mtimecmp to all ones and counts). At the end the counts are checked.
-// The labels ib_dbg_* name the instructions the test sets its triggers on.
+// multiplies (checked against each other), adds 1 to amo_word with four amoadd.w while
+// ib_dbg_amo_on is not 0 (the test bench may clear it over the system bus; amo_word is checked
+// against the rounds in which the AMO ran, counted in s7), and runs compressed and 32-bit ALU
+// operations. Every eighth round it takes an ecall (the handler counts it and returns past
+// it); every sixteenth round it arms the machine timer 200 ticks ahead and sleeps in wfi until
+// the timer interrupt has been taken (the handler moves mtimecmp to all ones and counts). At
+// the end the counts are checked. The labels ib_dbg_* name the instructions the test sets its
+// triggers on.
 #include "ib_test.h"
 
 #define ITER 256
@@ -19,6 +21,8 @@
 ib_dbg_buf: .space 16
   .globl ib_dbg_amo_word
 ib_dbg_amo_word: .word 0
+  .globl ib_dbg_amo_on
+ib_dbg_amo_on: .word 1
 timer_count: .word 0
 ecall_count: .word 0
 
@@ -35,6 +39,7 @@ main:
   li s4, 0x01234567
   li s5, 0
   li s6, 0
+  li s7, 0
   j ib_dbg_loop
 
   // Trap entry (direct mode), before the loop: the execute trigger "less than ib_dbg_loop"
@@ -97,13 +102,24 @@ ib_dbg_div:
   mul t6, t4, t3
   add t6, t6, t5
   bne t6, s4, fail_div
-  // An AMO: amo_word counts the rounds
+  // An AMO: amo_word counts the rounds in which it ran
+  la t0, ib_dbg_amo_on
+  lw t0, 0(t0)
+  beqz t0, 4f
   la t0, ib_dbg_amo_word
   li t1, 1
   .globl ib_dbg_amo
 ib_dbg_amo:
   amoadd.w t2, t1, (t0)
-  bne t2, s2, fail_amo
+  bne t2, s7, fail_amo
+  addi s7, s7, 1
+  // Three more back to back, so that a halt request often meets an AMO in the memory stage
+  .rept 3
+  amoadd.w t2, t1, (t0)
+  bne t2, s7, fail_amo
+  addi s7, s7, 1
+  .endr
+4:
   // Compressed and 32-bit ALU operations
   c.li a2, 5
   c.addi a2, 1
@@ -138,13 +154,15 @@ ib_dbg_ecall:
   bne t1, s6, fail_count
   la t0, ib_dbg_amo_word
   lw t1, 0(t0)
-  bne t1, s3, fail_count
+  bne t1, s7, fail_count
   lw ra, 0(sp)
   addi sp, sp, 16
   TEST_PASS
 
-// Arms the timer TIMER_DELTA ticks ahead, enables its interrupt and sleeps until the handler
-// has counted it (wfi also ends without an interrupt, e.g. on a debug halt: it is repeated).
+// Arms the timer TIMER_DELTA ticks ahead and enables its interrupt, then sleeps until the
+// handler has counted it. The count is checked with mstatus.MIE clear, so that the interrupt
+// cannot come between the check and the wfi; wfi ends on the pending interrupt (or on a debug
+// halt), and MIE is set for three instructions to take it.
 timer_wait:
   la t0, timer_count
   lw a6, 0(t0)
@@ -160,17 +178,22 @@ timer_wait:
   sw t3, 0x008(a7)
   li t1, IB_MIE_MTIE
   csrw mie, t1
-  csrsi mstatus, IB_MSTATUS_MIE
   li t3, 20000
 1:
   addi t3, t3, -1
   beqz t3, fail_timeout
+  lw t1, 0(t0)
+  bne t1, a6, 2f
   .globl ib_dbg_wfi
 ib_dbg_wfi:
   wfi
-  lw t1, 0(t0)
-  beq t1, a6, 1b
+  csrsi mstatus, IB_MSTATUS_MIE
+  nop
+  nop
+  nop
   csrci mstatus, IB_MSTATUS_MIE
+  j 1b
+2:
   csrw mie, zero
   ret
 
