@@ -213,13 +213,14 @@ Weaknesses found by tests, probes or reading
   AMO have already accessed memory when their trigger fires (the instruction still does not
   retire). ``doc/debug.rst`` specifies that a firing trigger makes no access; TCM loads and
   buffered stores meet it, these do not.
-* Debug triggers and the reference model: the model has no triggers and no debug mode, so a
-  program whose trigger with action 0 fires (breakpoint exception) makes the checker fail. The
-  tests use action 1 triggers only, set by abstract commands while halted (``debug_triggers``
-  runs execute, load and store address and store data with each match, and a chain); action
-  0 and U-mode matching are not run (only that a trigger with u alone does not fire in
-  M-mode). The extension of the model with debug mode (dcsr, dpc, causes, ebreak, step) and
-  triggers is not done.
+* Debug triggers and the reference model: the model has the triggers with action 0 as M-mode
+  software sets them (``doc/model.rst``; ``debug_trig_m`` runs execute, load, store, store data,
+  each match but NAPOT on loads and >= on stores, and a chain), but no debug mode: ``dcsr``,
+  ``dpc``, the halt causes, ``ebreak`` with ``ebreakm``/``ebreaku``, step and resume are checked
+  by the debug tests' own means (no record retires while halted; the first record after a
+  resume is at ``dpc``; a step gives one record), not by the model. Triggers in U-mode and
+  action 0 on an AMO, SC, peripheral or system-register access are not run; ``debug_triggers``
+  runs action 1 (set by abstract commands) with each kind and match.
 * Debug, halt while the core is held (``fetch_enable_i`` low before its first fetch): the halt
   is taken only once the first instruction has reached decode, so ``allhalted`` stays 0 until
   fetch is enabled.

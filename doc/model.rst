@@ -113,6 +113,21 @@ What the model implements
   ``mhpmevent3..31`` and, with ``ModelConfig::mseccfg``, ``mseccfg[h]`` (no Smepmp). Any
   other CSR, a write to a read-only CSR (``csr[11:10] = 3``) and an access from U to a
   machine CSR are illegal.
+* Triggers (``ModelConfig::triggers``, the number of ``mcontrol6`` triggers, 0 = none):
+  ``tselect`` (a value past the last trigger is ignored), ``tdata1`` (type 6 read-only; hit0,
+  select, chain (0 in the last trigger), match 0..3 (others read 0), m, u, execute, store,
+  load; dmode and action read 0, since only debug mode may set them and the model has no
+  debug mode), ``tdata2``, ``tdata3`` (0) and ``tinfo`` (0x0100_0040). A trigger whose
+  privilege bit (m or u) is set for the current privilege matches the instruction's address
+  (execute, checked after the fetch), the access address (load, store; an LR is a load, an SC
+  a store, an AMO both) or, with select, the store value zero-extended from its size; match
+  equal, NAPOT (trailing ones of ``tdata2`` up to bit 30), greater or equal, less than
+  (unsigned). A trigger with chain set fires only through the next one, which then needs both
+  to match. A firing trigger sets its hit0 and raises the breakpoint exception (``mcause`` 3,
+  ``mtval`` the instruction's or the access's address) before any other exception of the
+  instruction and before any effect (``doc/debug.rst``, "Triggers"). Debug mode (``dcsr``,
+  ``dpc``, halt causes, ``ebreak`` with ``ebreakm``/``ebreaku``, step and resume) is not
+  modelled: the test bench checks what a halted core does by its own means.
 * Traps: ``mepc``, ``mcause``, ``mtval``; MPIE = MIE, MIE = 0, MPP = the privilege, M-mode;
   PC = ``mtvec`` base, or base + 4 x code for an interrupt in vectored mode.
 * NMI without Smrnmi (``mcause`` 0x8000_0000, ``doc/registers.rst``): taken in either mode
@@ -237,8 +252,9 @@ the next record only; ``ib_model_init`` drops fields not yet used.
 ``ib_model_init``, sets one field of ``ModelConfig`` for the following runs: ``sysreg``,
 ``device``, ``mem``, ``uncached`` (the region's unit is built), ``zicbom``, ``pmp_regions``,
 ``pmp_granularity``, ``smrnmi``, ``rnmi_handler``, ``rnmi_exc_handler`` (0xFFFF_FFFF: the
-``mtvec`` base), ``time``, ``mseccfg``; an unknown key returns 1. The test bench passes every
-key with the default of ``ib_tb_cfg`` (the RTL of this tree: every one off, so accesses to
+``mtvec`` base), ``time``, ``mseccfg``, ``triggers``; an unknown key returns 1. The test bench passes every
+key with the default of ``ib_tb_cfg`` (the RTL of this tree: four triggers, every other key
+off, so accesses to
 the new regions, ``cbo.*``, ``time``, ``mseccfg`` and ``mnret`` fault as in the RTL, the PMP
 CSRs read 0 and the NMI enters as without Smrnmi), and ``+model_<key>=<hex>`` overrides it
 for a run.

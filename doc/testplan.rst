@@ -246,6 +246,8 @@ of ecall and wfi
 Triggers, action 1: execute, load,  ``debug_triggers``,       dbgops, apb4, model, self
 store address, store data; each     ``debug_trigger_amo``
 match; chain; u only
+Triggers, action 0 from M-mode      ``debug_trig_m``          model, self
+(breakpoint exception, hit0)
 Reset of the debug domain alone,    ``debug_reset_dbg``,      dbgops, apb4, model, self
 of the core domain alone with       ``debug_reset_core``
 halt-on-reset, during operations

@@ -64,7 +64,7 @@ TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$
 DEBUG_OPS_CASES := halts halts_noamo regs sysbus steps triggers trigger_amo reset_dbg reset_core
 TESTS_DEBUG_OPS := $(foreach c,$(DEBUG_OPS_CASES),debug_$(c))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) \
+  periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m \
   nmi_wfi nmi_fault_store irq_latency \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma

@@ -6,7 +6,7 @@
 // One setting of the model's configuration, applied by the next ib_model_init: the regions of
 // the memory map whose unit is built (sysreg, device, mem, uncached) and what the RTL
 // implements (zicbom, pmp_regions, pmp_granularity, smrnmi, rnmi_handler, rnmi_exc_handler
-// with 'hffff_ffff for the mtvec base, time, mseccfg). 0 on success, 1 for an unknown key.
+// with 'hffff_ffff for the mtvec base, time, mseccfg, triggers). 0 on success, 1 for an unknown key.
 import "DPI-C" function int ib_model_configure(
   input string key,
   input int unsigned value

@@ -45,9 +45,9 @@ class ib_tb_cfg;
   localparam int unsigned DmaBufferBytes = 1024;
   // Reference-model settings and their defaults, which describe the RTL of this tree: the
   // system-register bus with its four blocks, the Device, Memory and Uncached regions behind
-  // the D-cache, and Zicbom are built; the PMP, Smrnmi, time and mseccfg are not
-  // (doc/known-issues.rst).
-  localparam int unsigned ModelKeyCount = 12;
+  // the D-cache, and Zicbom are built, with four triggers (doc/debug.rst); the PMP, Smrnmi,
+  // time and mseccfg are not (doc/known-issues.rst).
+  localparam int unsigned ModelKeyCount = 13;
   localparam string ModelKeys[ModelKeyCount] = '{
     "sysreg",
     "device",
@@ -60,7 +60,8 @@ class ib_tb_cfg;
     "rnmi_handler",
     "rnmi_exc_handler",
     "time",
-    "mseccfg"
+    "mseccfg",
+    "triggers"
   };
   localparam int unsigned ModelDefaults[ModelKeyCount] = '{
     1,
@@ -74,7 +75,8 @@ class ib_tb_cfg;
     32'hffff_ffff,
     32'hffff_ffff,
     0,
-    0
+    0,
+    4
   };
 
   function new(string cfg_name, int unsigned itcm_bytes, int unsigned dtcm_bytes,

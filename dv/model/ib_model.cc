@@ -77,6 +77,21 @@ constexpr uint32_t kCsrMseccfg = 0x747;
 constexpr uint32_t kCsrMseccfgh = 0x757;
 constexpr uint32_t kCsrPmpcfg0 = 0x3A0;
 constexpr uint32_t kCsrPmpaddr0 = 0x3B0;
+constexpr uint32_t kCsrTselect = 0x7A0;
+constexpr uint32_t kCsrTdata1 = 0x7A1;
+constexpr uint32_t kCsrTdata2 = 0x7A2;
+constexpr uint32_t kCsrTdata3 = 0x7A3;
+constexpr uint32_t kCsrTinfo = 0x7A4;
+constexpr uint32_t kTinfoValue = 0x01000040u;   // version 1, type 6 only
+constexpr uint32_t kTdata1Type6 = 0x60000000u;  // type 6 (mcontrol6), read-only
+constexpr uint32_t kTdata1Hit0 = 1u << 22;
+constexpr uint32_t kTdata1Select = 1u << 21;
+constexpr uint32_t kTdata1Chain = 1u << 11;
+constexpr uint32_t kTdata1M = 1u << 6;
+constexpr uint32_t kTdata1U = 1u << 3;
+constexpr uint32_t kTdata1Execute = 1u << 2;
+constexpr uint32_t kTdata1Store = 1u << 1;
+constexpr uint32_t kTdata1Load = 1u << 0;
 constexpr uint32_t kCsrTime = 0xC01;
 constexpr uint32_t kCsrTimeh = 0xC81;
 constexpr uint32_t kCsrCycle = 0xC00;
@@ -176,6 +191,9 @@ IbModel::IbModel(const ModelConfig& cfg)
 
 void IbModel::Reset(uint32_t boot_addr) {
   for (uint32_t& r : x_) r = 0;
+  tselect_ = 0;
+  for (uint32_t& t : tdata1_) t = 0;
+  for (uint32_t& t : tdata2_) t = 0;
   pc_ = boot_addr;
   priv_ = Priv::kMachine;
   // mstatus: MIE = MPRV = 0 at reset (privileged specification); MPP, whose reset value is
@@ -558,6 +576,7 @@ void IbModel::Jump(uint32_t rd, uint32_t target) {
 }
 
 void IbModel::Load(uint32_t rd, uint32_t addr, uint32_t size, bool sign) {
+  CheckTriggers(kTdata1Load, false, addr, addr);
   CheckData(addr, size, Access::kLoad);
   bool external = false;
   uint32_t v = LoadRaw(addr, size, &external);
@@ -570,8 +589,10 @@ void IbModel::Load(uint32_t rd, uint32_t addr, uint32_t size, bool sign) {
 }
 
 void IbModel::Store(uint32_t addr, uint32_t size, uint32_t value) {
-  CheckData(addr, size, Access::kStore);
   const uint32_t mask = size == 4 ? 0xffffffffu : ((1u << (8 * size)) - 1u);
+  CheckTriggers(kTdata1Store, false, addr, addr);
+  CheckTriggers(kTdata1Store, true, value & mask, addr);
+  CheckData(addr, size, Access::kStore);
   value &= mask;
   StoreRaw(addr, size, value);
   cur_.mem_write = true;
@@ -583,6 +604,59 @@ void IbModel::Store(uint32_t addr, uint32_t size, uint32_t value) {
 }
 
 void IbModel::Illegal() const { throw TrapSignal{kExcIllegalInstr, cur_.raw}; }
+
+// ------------------------------------------------------------------------------------------------
+// Triggers (mcontrol6, action 0 only; doc/debug.rst "Triggers")
+// ------------------------------------------------------------------------------------------------
+bool IbModel::TriggerMatches(uint32_t index, uint32_t kind, bool data, uint32_t value) const {
+  const uint32_t t1 = tdata1_[index];
+  if (!(t1 & kind)) return false;
+  if (!(t1 & (priv_ == Priv::kMachine ? kTdata1M : kTdata1U))) return false;
+  const bool select = (t1 & kTdata1Select) != 0;
+  // select 1 compares store data only; execute and load with select 1 never match
+  if (select != data) return false;
+  if (data && kind != kTdata1Store) return false;
+  const uint32_t t2 = tdata2_[index];
+  switch (Bits(t1, 10, 7)) {
+    case 0: return value == t2;
+    case 1: {  // NAPOT: the trailing ones of tdata2, up to bit 30, give the mask
+      uint32_t ones = 0;
+      while (ones < 31 && Bit(t2, static_cast<int>(ones))) ++ones;
+      const uint32_t mask = ones >= 31 ? 0u : ~((2u << ones) - 1u);
+      return (value & mask) == (t2 & mask);
+    }
+    case 2: return value >= t2;
+    case 3: return value < t2;
+    default: return false;
+  }
+}
+
+// A trigger i with chain set does not fire on its own; trigger i + 1 then fires only when
+// trigger i matches too.
+void IbModel::CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t tval) {
+  const uint32_t n = cfg_.triggers < kMaxTriggers ? cfg_.triggers : kMaxTriggers;
+  bool fired = false;
+  for (uint32_t i = 0; i < n; ++i) {
+    if (tdata1_[i] & kTdata1Chain) continue;
+    if (!TriggerMatches(i, kind, data, value)) continue;
+    if (i > 0 && (tdata1_[i - 1] & kTdata1Chain) && !TriggerMatches(i - 1, kind, data, value)) {
+      continue;
+    }
+    tdata1_[i] |= kTdata1Hit0;
+    fired = true;
+  }
+  if (fired) throw TrapSignal{kExcBreakpoint, tval};
+}
+
+// The fields M-mode software may set; action, dmode read 0; chain reads 0 in the last trigger;
+// match values other than 0..3 read 0.
+uint32_t IbModel::TriggerWarl(uint32_t index, uint32_t value) const {
+  uint32_t v = value & (kTdata1Hit0 | kTdata1Select | kTdata1Chain | (0xfu << 7) | kTdata1M |
+                        kTdata1U | kTdata1Execute | kTdata1Store | kTdata1Load);
+  if (index + 1 >= cfg_.triggers) v &= ~kTdata1Chain;
+  if (Bits(v, 10, 7) > 3) v &= ~(0xfu << 7);
+  return v;
+}
 
 // ------------------------------------------------------------------------------------------------
 // Step
@@ -603,12 +677,14 @@ Retirement IbModel::Step(const uint32_t* external_value, const uint32_t* bus_wor
       cur_.raw = low | (static_cast<uint32_t>(high) << 16);
       cur_.fetched = true;
       next_pc_ = pc_ + 4;
+      CheckTriggers(kTdata1Execute, false, pc_, pc_);
       Exec32(cur_.raw);
     } else {
       cur_.raw = low;
       cur_.rvc = true;
       cur_.fetched = true;
       next_pc_ = pc_ + 2;
+      CheckTriggers(kTdata1Execute, false, pc_, pc_);
       Exec16(low);
     }
   } catch (const TrapSignal& t) {
@@ -973,6 +1049,9 @@ void IbModel::ExecAtomic(uint32_t in) {
   const uint32_t b = x_[rs2];
   const uint32_t granule = ~(cfg_.reservation_bytes - 1u);
   if (f3 != 2) Illegal();
+  // LR is a load, SC a store, an AMO both, for the address triggers
+  if (f5 != 0x03) CheckTriggers(kTdata1Load, false, addr, addr);
+  if (f5 != 0x02) CheckTriggers(kTdata1Store, false, addr, addr);
   switch (f5) {
     case 0x02: {  // LR.W: load-type exceptions (misaligned, access fault outside DTCM)
       if (rs2 != 0) Illegal();
@@ -1169,6 +1248,7 @@ bool IbModel::CsrExists(uint32_t csr) const {
   }
   if ((csr == kCsrTime || csr == kCsrTimeh) && cfg_.time_csr) return true;
   if ((csr == kCsrMseccfg || csr == kCsrMseccfgh) && cfg_.mseccfg) return true;
+  if (csr >= kCsrTselect && csr <= kCsrTinfo && cfg_.triggers != 0) return true;
   if ((csr == kCsrMnscratch || csr == kCsrMnepc || csr == kCsrMncause || csr == kCsrMnstatus) &&
       cfg_.smrnmi) {
     return true;
@@ -1187,6 +1267,11 @@ bool IbModel::CsrExists(uint32_t csr) const {
 uint32_t IbModel::CsrRead(uint32_t csr, bool* external) const {
   *external = false;
   switch (csr) {
+    case kCsrTselect: return tselect_;
+    case kCsrTdata1: return kTdata1Type6 | tdata1_[tselect_];
+    case kCsrTdata2: return tdata2_[tselect_];
+    case kCsrTdata3: return 0;
+    case kCsrTinfo: return kTinfoValue;
     case kCsrMvendorid: return 0;
     case kCsrMarchid: return 0;
     case kCsrMimpid: return 0;
@@ -1245,6 +1330,13 @@ uint32_t IbModel::CsrRead(uint32_t csr, bool* external) const {
 
 void IbModel::CsrWrite(uint32_t csr, uint32_t value) {
   switch (csr) {
+    case kCsrTselect:
+      if (value < cfg_.triggers && value < kMaxTriggers) tselect_ = value;
+      return;
+    case kCsrTdata1: tdata1_[tselect_] = TriggerWarl(tselect_, value); return;
+    case kCsrTdata2: tdata2_[tselect_] = value; return;
+    case kCsrTdata3: return;
+    case kCsrTinfo: return;
     case kCsrMstatus: {
       uint32_t v = value & kMstatusWritable;
       // MPP is WARL over {U, M}: the unsupported S and reserved encodings become U.

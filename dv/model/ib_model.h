@@ -106,6 +106,12 @@ struct ModelConfig {
   // mseccfg and mseccfgh exist and read zero (no Smepmp, no Zkr); without them they are
   // illegal.
   bool mseccfg = false;
+  // Sdtrig triggers of type 6 (mcontrol6, doc/debug.rst "Triggers"): tselect, tdata1..3 and
+  // tinfo exist when triggers is not 0. Only what M-mode software can set is modelled: a
+  // trigger with action 0 raises the breakpoint exception (mcause 3, mtval the instruction's
+  // or the access's address) before the instruction has any effect. dmode and action 1 are
+  // writable only from debug mode, which the model does not see: they read 0 here.
+  uint32_t triggers = 0;
   // The standalone driver's mcycle counts retired instructions, as Spike's does. Under DPI the
   // RTL's value is taken for every read of mcycle[h] and cycle[h].
 };
@@ -229,6 +235,11 @@ class IbModel {
   void CheckCboPmp(uint32_t block, uint32_t addr) const;
   uint16_t FetchHalf(uint32_t addr) const;
   void CheckData(uint32_t addr, uint32_t size, Access kind) const;
+  // Triggers: kind is the tdata1 bit (execute 4, store 2, load 1); data compares the store
+  // value (select 1). Throws the breakpoint exception with tval when a trigger fires.
+  bool TriggerMatches(uint32_t index, uint32_t kind, bool data, uint32_t value) const;
+  void CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t tval);
+  uint32_t TriggerWarl(uint32_t index, uint32_t value) const;
   uint32_t LoadRaw(uint32_t addr, uint32_t size, bool* external);
   void StoreRaw(uint32_t addr, uint32_t size, uint32_t value);
 
@@ -287,6 +298,10 @@ class IbModel {
   uint64_t minstret_ = 0;
   bool reservation_valid_ = false;
   uint32_t reservation_addr_ = 0;
+  static constexpr uint32_t kMaxTriggers = 8;
+  uint32_t tselect_ = 0;
+  uint32_t tdata1_[kMaxTriggers] = {};
+  uint32_t tdata2_[kMaxTriggers] = {};
 
   // Per-step state
   Retirement cur_;

@@ -165,7 +165,7 @@ const char* PrivName(ib::Priv p) { return p == ib::Priv::kMachine ? "M" : "U"; }
 // One setting of the model's configuration for the next ib_model_init: which regions of the
 // memory map are built (sysreg, device, mem, uncached) and what the RTL implements (zicbom,
 // pmp_regions, pmp_granularity, smrnmi, rnmi_handler and rnmi_exc_handler with 0xffffffff for
-// the mtvec base, time, mseccfg). Returns 0, or 1 for an unknown key (after printing it).
+// the mtvec base, time, mseccfg, triggers). Returns 0, or 1 for an unknown key (after printing it).
 extern "C" int ib_model_configure(const char* key, unsigned int value) {
   const std::string k = key;
   const bool on = value != 0;
@@ -193,6 +193,8 @@ extern "C" int ib_model_configure(const char* key, unsigned int value) {
     g_config.time_csr = on;
   } else if (k == "mseccfg") {
     g_config.mseccfg = on;
+  } else if (k == "triggers") {
+    g_config.triggers = value;
   } else {
     std::fprintf(stderr, "ib_model: ib_model_configure: unknown key %s\n", key);
     return 1;
