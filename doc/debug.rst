@@ -371,29 +371,34 @@ register map. ``tb_cdc_reset`` resets each side of a reset-tolerant handshake al
 ``ib_test_debug_ops`` (``dv/env/ib_test_debug_ops.sv``, both configurations) runs
 ``dv/tests/cases/debug_target.S`` (loads and stores of each size, divides, AMOs, compressed
 instructions, an ecall every eighth round and a timer interrupt waited for in ``wfi`` every
-sixteenth) under the reference-model checker with host DMA into the DMA window:
-``debug_halts`` and ``debug_halts_noamo`` (halts at random points and in ``wfi``, with and
-without the AMOs), ``debug_regs`` (every GPR, CSRs and the debug CSRs' fields, every
-``cmderr`` but 1, a command and a bus access while running), ``debug_sysbus`` (8, 16 and 32
-bits with auto-increment and read-on-data, ``sberror`` 3 and 4), ``debug_steps`` (steps with
-``stepie`` 0 and 1, of an ``ecall`` and of ``wfi`` with the timer interrupt pending),
-``debug_triggers`` (action 1: execute, load and store address and store data with each match,
-a chain, a trigger with u only), ``debug_trigger_amo``, ``debug_reset_dbg`` (the debug domain
-alone during a system-bus write) and ``debug_reset_core`` (the core domain alone during an
-abstract command, then halt-on-reset after ``rst_ni``). ``debug_trig_m`` (a program that sets triggers with
-action 0 itself; the reference model models them) runs execute, load, store and store-data
-triggers, a chain and a u-only trigger, each breakpoint exception checked on the retire port.
-The APB4 rules are checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``).
-Four of these fail (``doc/known-issues.rst``). Not run yet:
-triggers in U-mode, action 0 on an AMO, SC, peripheral or system-register access, ``stoptime``, a command while busy, debug during an NMI.
+sixteenth) under the reference-model checker with host DMA into the DMA window: ``debug_halts``
+and ``debug_halts_noamo`` (halts at random points and in ``wfi``, with and without the AMOs),
+``debug_regs`` (every GPR, CSRs and the debug CSRs' fields, every ``cmderr`` but 1, a command
+and a bus access while running), ``debug_sysbus`` (8, 16 and 32 bits with auto-increment and
+read-on-data, ``sberror`` 3 and 4), ``debug_steps`` (steps with ``stepie`` 0 and 1, of an
+``ecall`` and of ``wfi`` with the timer interrupt pending), ``debug_triggers`` (action 1:
+execute, load and store address and store data with each match, a chain, a trigger with u
+only), ``debug_trigger_amo``, ``debug_reset_dbg`` (the debug domain alone during a system-bus
+write) and ``debug_reset_core`` (the core domain alone during an abstract command, then
+halt-on-reset after ``rst_ni``). ``debug_trig_m`` (a program that sets triggers with action 0
+itself; the reference model models them) runs execute, load, store and store-data triggers, a
+chain and a u-only trigger, each breakpoint exception checked on the retire port. The APB4
+rules are checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``). Four of these
+fail (``doc/known-issues.rst``). Not run yet: triggers in U-mode, action 0 on an AMO, SC,
+peripheral or system-register access, ``stoptime``, a command while busy, debug during an NMI.
 
 Figures
 -------
 
-Measured by ``debug_bringup`` (printed in its log; not yet part of ``make bench``), ftl:
+Measured by ``debug_bringup`` and reported by ``make bench`` (its run ``debug``; the
+specification states no target, so they are reported and never missed), ftl; channel measures
+the same values:
 
 * ``debug_halt_latency_cycles`` = 1: core cycles from the halt request at the core
-  (``dbg_halt_req_i``) to ``dbg_halted_o``, for a halt that finds nothing blocking it.
+  (``dbg_halt_req_i``) to ``dbg_halted_o``, for a halt that finds nothing blocking it. The test
+  counts the core clock edges from the first sample with ``dbg_halt_req`` high to the first
+  with ``dbg_halted`` high (a halt in the next cycle counts 1).
 * ``debug_abstract_read_dbg_cycles`` = 7: access-phase cycles of the APB4 write of ``command``
-  that reads a register, until ``PREADY`` (two more for the setup phase and the read of
-  ``data0``).
+  that reads a register, until ``PREADY``, the cycle with ``PREADY`` high included (a transfer
+  without wait states counts 1). The write also has its one setup-phase cycle; reading the
+  value is a second transfer, of ``data0`` (two cycles).

@@ -78,17 +78,17 @@ Failing tests
   of the D-cache port with a bus error before the D-cache was built; with the D-cache in place
   its loads and atomics complete, so its expected trap list no longer holds. It is to be
   rewritten against ``doc/dcache.rst``.
-* ``debug_halts`` (ftl, channel; debug_target with four AMOs back to back per round): a halt request
-  that meets an ``amoadd.w`` between its read and its write in the memory stage flushes it:
-  ``lsu_flush_i`` is high while ``ib_lsu``'s ``mem_state_q`` is in one of ``MEM_AMO_READ`` to
-  ``MEM_AMO_WRITE``, and the assertion ``a_amo_not_flushed`` of ``rtl/lsu/ib_lsu.sv`` fails
+* ``debug_halts`` (ftl, channel; debug_target with four AMOs back to back per round): a halt
+  request that meets an ``amoadd.w`` between its read and its write in the memory stage flushes
+  it: ``lsu_flush_i`` is high while ``ib_lsu``'s ``mem_state_q`` is in one of ``MEM_AMO_READ``
+  to ``MEM_AMO_WRITE``, and the assertion ``a_amo_not_flushed`` of ``rtl/lsu/ib_lsu.sv`` fails
   (ftl at 46,322,335 ps, channel at 11,702,646 ps, seed 1; the last retired instruction is the
-  one before an ``amoadd.w``). ``doc/debug.rst`` lets a memory-stage operation with a side effect retire
-  before the halt; the halt must either wait for the AMO or not start it.
-* ``debug_steps`` (ftl, channel): a single-stepped ``csrsi mstatus, 8`` retires (its record is on the
-  retire port and checked) but ``mstatus.MIE`` stays 0: ``mstatus`` reads 0x0000_0080 by an
-  abstract command before and after the step. An abstract write of ``mstatus`` and the step of
-  a ``nop`` keep MIE as written, and a step with ``stepie`` 1 then takes the pending timer
+  one before an ``amoadd.w``). ``doc/debug.rst`` lets a memory-stage operation with a side
+  effect retire before the halt; the halt must either wait for the AMO or not start it.
+* ``debug_steps`` (ftl, channel): a single-stepped ``csrsi mstatus, 8`` retires (its record is
+  on the retire port and checked) but ``mstatus.MIE`` stays 0: ``mstatus`` reads 0x0000_0080 by
+  an abstract command before and after the step. An abstract write of ``mstatus`` and the step
+  of a ``nop`` keep MIE as written, and a step with ``stepie`` 1 then takes the pending timer
   interrupt and halts at the handler, so the write of the stepped CSR instruction is lost.
 * ``debug_reset_dbg`` (ftl, channel): with the core halted, a reset of the debug domain alone
   (``dbg_rst_ni`` low for about one debug-clock cycle during a system-bus write, ``rst_ni``
@@ -96,9 +96,9 @@ Failing tests
   100 core cycles after the release, with no ``resumereq``, and ``dmstatus`` then shows
   ``allrunning``. ``doc/debug.rst`` leaves the core only through ``resumereq``; the resume
   crossing (``ib_sync_pulse``) seems to pass a pulse at the reset of its source side.
-* ``debug_trigger_amo`` (ftl, channel): an execute trigger (action 1) on an ``amoadd.w`` halts before
-  the AMO retires, but the AMO has already added to memory; after the resume it runs again
-  and the reference model sees the doubled sum. This is the deviation named below ("Debug
+* ``debug_trigger_amo`` (ftl, channel): an execute trigger (action 1) on an ``amoadd.w`` halts
+  before the AMO retires, but the AMO has already added to memory; after the resume it runs
+  again and the reference model sees the doubled sum. This is the deviation named below ("Debug
   triggers on loads and stores with a side effect"), shown by a test.
 
 Missed targets
@@ -203,11 +203,12 @@ Weaknesses found by tests, probes or reading
 * Debug crossings and one-sided resets: the two handshakes of the debug module are reset
   tolerant (``doc/common.rst``) and a core reset during an operation ends it with ``cmderr`` 4
   / ``sberror`` 7. A system-bus write that had reached the core before the reset may or may not
-  have been done. ``tb_cdc_reset`` tests the cell alone; ``debug_reset_dbg`` resets the
-  debug domain alone during a system-bus write (it fails, above) and ``debug_reset_core`` the
-  core domain alone during an abstract command (busy clears, cmderr 0 or 4); ``ib_sync_pulse`` (resume, resumed) and ``ib_sync_2ff`` still
-  lose or show stale values across a reset of one side (a resume pulse sent while the core is
-  in reset is lost; the debugger sees ``allresumeack`` stay 0).
+  have been done. ``tb_cdc_reset`` tests the cell alone; ``debug_reset_dbg`` resets the debug
+  domain alone during a system-bus write (it fails, above) and ``debug_reset_core`` the core
+  domain alone during an abstract command (busy clears, cmderr 0 or 4); ``ib_sync_pulse``
+  (resume, resumed) and ``ib_sync_2ff`` still lose or show stale values across a reset of one
+  side (a resume pulse sent while the core is in reset is lost; the debugger sees
+  ``allresumeack`` stay 0).
 * Debug triggers on loads and stores with a side effect: triggers are matched as the
   instruction enters writeback, so a peripheral-port or system-register access, an SC and an
   AMO have already accessed memory when their trigger fires (the instruction still does not

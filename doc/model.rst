@@ -252,9 +252,9 @@ the next record only; ``ib_model_init`` drops fields not yet used.
 ``ib_model_init``, sets one field of ``ModelConfig`` for the following runs: ``sysreg``,
 ``device``, ``mem``, ``uncached`` (the region's unit is built), ``zicbom``, ``pmp_regions``,
 ``pmp_granularity``, ``smrnmi``, ``rnmi_handler``, ``rnmi_exc_handler`` (0xFFFF_FFFF: the
-``mtvec`` base), ``time``, ``mseccfg``, ``triggers``; an unknown key returns 1. The test bench passes every
-key with the default of ``ib_tb_cfg`` (the RTL of this tree: four triggers, every other key
-off, so accesses to
+``mtvec`` base), ``time``, ``mseccfg``, ``triggers``; an unknown key returns 1. The test
+bench passes every key with the default of ``ib_tb_cfg`` (the RTL of this tree: four
+triggers, every other key off, so accesses to
 the new regions, ``cbo.*``, ``time``, ``mseccfg`` and ``mnret`` fault as in the RTL, the PMP
 CSRs read 0 and the NMI enters as without Smrnmi), and ``+model_<key>=<hex>`` overrides it
 for a run.
