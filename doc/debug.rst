@@ -375,17 +375,19 @@ sixteenth) under the reference-model checker with host DMA into the DMA window: 
 and ``debug_halts_noamo`` (halts at random points and in ``wfi``, with and without the AMOs),
 ``debug_regs`` (every GPR, CSRs and the debug CSRs' fields, every ``cmderr`` but 1, a command
 and a bus access while running), ``debug_sysbus`` (8, 16 and 32 bits with auto-increment and
-read-on-data, ``sberror`` 3 and 4), ``debug_steps`` (steps with ``stepie`` 0 and 1, of an
-``ecall`` and of ``wfi`` with the timer interrupt pending), ``debug_triggers`` (action 1:
-execute, load and store address and store data with each match, a chain, a trigger with u
-only), ``debug_trigger_amo``, ``debug_reset_dbg`` (the debug domain alone during a system-bus
-write) and ``debug_reset_core`` (the core domain alone during an abstract command, then
-halt-on-reset after ``rst_ni``). ``debug_trig_m`` (a program that sets triggers with action 0
-itself; the reference model models them) runs execute, load, store and store-data triggers, a
-chain and a u-only trigger, each breakpoint exception checked on the retire port. The APB4
-rules are checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``). Four of these
-fail (``doc/known-issues.rst``). Not run yet: triggers in U-mode, action 0 on an AMO, SC,
-peripheral or system-register access, ``stoptime``, a command while busy, debug during an NMI.
+read-on-data, ``sberror`` 3 and 4), ``debug_sbbusy`` (a peripheral read with up to 200 wait
+states outlasts the transfer: ``sbbusy``, ``sbbusyerror`` with ``PSLVERR``, an access refused
+while it is set), ``debug_steps`` (steps with ``stepie`` 0 and 1, of an ``ecall`` and of
+``wfi`` with the timer interrupt pending), ``debug_triggers`` (action 1: execute, load and
+store address and store data with each match, a chain, a trigger with u only),
+``debug_trigger_amo``, ``debug_reset_dbg`` (the debug domain alone during a system-bus write)
+and ``debug_reset_core`` (the core domain alone during an abstract command, then halt-on-reset
+after ``rst_ni``). ``debug_trig_m`` (a program that sets triggers with action 0 itself; the
+reference model models them) runs execute, load, store and store-data triggers, a chain and a
+u-only trigger, each breakpoint exception checked on the retire port. The APB4 rules are
+checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``). Four of these fail
+(``doc/known-issues.rst``). Not run yet: triggers in U-mode, action 0 on an AMO, SC, peripheral
+or system-register access, ``stoptime``, a command while busy, debug during an NMI.
 
 Figures
 -------

@@ -234,9 +234,9 @@ Weaknesses found by tests, probes or reading
   arrives (three core cycles after the core reset); it relies on no instruction reaching
   writeback within those cycles, which holds because fetch needs at least four. Tested through
   ``ndmreset`` (``debug_bringup``) and ``rst_ni`` alone (``debug_reset_core``). A command while
-  ``busy`` (cmderr 1) is not tested: every register access ends within the transfer's
-  ``WaitLimit``, so no test reaches ``busy`` from the port; debug during an NMI and
-  ``dcsr.stoptime`` are not tested either.
+  ``busy`` (cmderr 1) is not tested (``debug_sbbusy`` tests ``sbbusyerror``): every register
+  access ends within the transfer's ``WaitLimit``, so no test reaches ``busy`` from the port;
+  debug during an NMI and ``dcsr.stoptime`` are not tested either.
 * I-cache, found by reading: a tag bit stuck so that its entry always fails parity makes that
   way miss and be refilled on every lookup of its set, with a corrected event each time (no
   hang, but the events repeat and the way is lost); a stuck data bit alternates a refetch and

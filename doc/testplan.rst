@@ -241,6 +241,8 @@ Abstract access of every GPR and    ``debug_regs``            dbgops, apb4, mode
 CSRs, every cmderr but busy
 System bus 8, 16, 32 bits with      ``debug_sysbus``          dbgops, apb4, model, self,
 auto-increment, sberror 3, 4                                  memory
+sbbusy, sbbusyerror (a slow         ``debug_sbbusy``          dbgops, apb4, model, self
+peripheral read over the bus)
 Single step, stepie 0 and 1, step   ``debug_steps``           dbgops, apb4, model, self
 of ecall and wfi
 Triggers, action 1: execute, load,  ``debug_triggers``,       dbgops, apb4, model, self

@@ -61,7 +61,8 @@ RANDOM_MIXES := alu branchy mem memdma muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 # Debug operations on debug_target under DMA (ib_test_debug_ops, one +dbg_case each)
-DEBUG_OPS_CASES := halts halts_noamo regs sysbus steps triggers trigger_amo reset_dbg reset_core
+DEBUG_OPS_CASES := halts halts_noamo regs sysbus sbbusy steps triggers trigger_amo reset_dbg \
+  reset_core
 TESTS_DEBUG_OPS := $(foreach c,$(DEBUG_OPS_CASES),debug_$(c))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m \
@@ -93,11 +94,13 @@ TB_TEST_debug_bringup := debug
 TB_ELF_debug_bringup := alu_pairs
 # The debug operation tests: class, program and case of each
 $(foreach c,$(DEBUG_OPS_CASES),$(eval TB_TEST_debug_$(c) := debug_ops)\
-  $(eval TB_ELF_debug_$(c) := debug_target)$(eval TB_ARGS_debug_$(c) := +dbg_case=$(c) +timeout=1000000))
-# halts_noamo, triggers, reset_*: with the program's AMOs switched off (halts meets them, and
-# trigger_amo tests the trigger on one alone)
+  $(eval TB_ELF_debug_$(c) := debug_target)\
+  $(eval TB_ARGS_debug_$(c) := +dbg_case=$(c) +timeout=1000000))
+# halts_noamo, triggers, sbbusy, reset_*: with the program's AMOs switched off (halts meets
+# them, and trigger_amo tests the trigger on one alone)
 TB_ARGS_debug_halts_noamo := +dbg_case=halts +dbg_no_amo +timeout=1000000
 TB_ARGS_debug_triggers := +dbg_case=triggers +dbg_no_amo +timeout=1000000
+TB_ARGS_debug_sbbusy := +dbg_case=sbbusy +dbg_no_amo +timeout=1000000
 TB_ARGS_debug_reset_dbg := +dbg_case=reset_dbg +dbg_no_amo +timeout=1000000
 TB_ARGS_debug_reset_core := +dbg_case=reset_core +dbg_no_amo +timeout=1000000
 # NMI driven by the test bench (ib_test_nmi); nmi_wfi also measures the NMI latency.

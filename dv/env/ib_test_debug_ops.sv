@@ -15,6 +15,9 @@
 //             free DTCM (the lower part of the DMA window), checked against a byte model of
 //             what was written; ITCM halfwords against the image; sbaccess 3 and 4 (sberror 4),
 //             a misaligned halfword (3), an access refused while sberror is set.
+//   sbbusy    a system-bus read of the peripheral port with long wait states: sbbusy after the
+//             transfer, an access while busy (sbbusyerror, PSLVERR), refused while sbbusyerror
+//             is set, W1C.
 //   steps     single steps with stepie 0 and 1: 24 steps from a halt, the step of an ecall (the
 //             core halts at the handler, dpc = mtvec), steps of the wfi with the timer interrupt
 //             pending and then enabled (with stepie 0 no interrupt is taken, with stepie 1 the
@@ -61,6 +64,8 @@ class ib_test_debug_ops extends ib_test_debug;
   localparam int unsigned MaxHalts = 40;
   localparam longint unsigned TriggerLimit = 200000;
   localparam int unsigned Triggers = 4;
+  localparam int unsigned SlowPeriphWait = 200;  // below the peripheral timeout of 256 cycles
+  localparam bit [31:0] SlowPeriphAddr = 32'h4000_0200;
 
   typedef enum int {
     KindAlu,
@@ -604,6 +609,49 @@ class ib_test_debug_ops extends ib_test_debug;
     resume(dpc);
   endtask
 
+  // A system-bus read of the peripheral port with up to SlowPeriphWait wait states outlasts the
+  // transfer's WaitLimit: sbbusy is then 1 after PREADY, and an access started while it is 1
+  // sets sbbusyerror with PSLVERR. While sbbusyerror is set no access starts; W1C clears it.
+  task case_sbbusy();
+    bit [31:0] dpc;
+    bit [31:0] value;
+    bit        slverr;
+    bit        busy_seen;
+    wait_cycles_or_end(300);
+    halt();
+    check_halt(3'd3, dpc);
+    cfg.periph_wait_max = SlowPeriphWait;
+    busy_seen = 1'b0;
+    for (int unsigned i = 0; i < 20 && !busy_seen && !failed; i++) begin
+      write_ok(ASbcs, sbcs_value(2, 1'b1, 1'b0, 1'b0), "sbcs");
+      write_ok(ASbaddress0, SlowPeriphAddr, "sbaddress0 (peripheral read)");
+      read_ok(ASbcs, value, "sbcs");
+      if (value[21]) begin
+        busy_seen = 1'b1;
+        apb_write(ASbaddress0, SlowPeriphAddr, slverr);
+        if (!slverr) fail("a system-bus read started while sbbusy is 1 without PSLVERR");
+        read_ok(ASbcs, value, "sbcs");
+        if (!value[22])
+          fail($sformatf("sbcs 0x%08x: no sbbusyerror after a read while busy", value));
+      end
+      for (int unsigned n = 0; n < PollLimit && value[21]; n++) read_ok(ASbcs, value, "sbcs");
+      if (value[21]) fail("sbbusy still 1 after the peripheral read");
+      if (value[14:12] != 0) fail($sformatf("sberror %0d after a peripheral read", value[14:12]));
+    end
+    cfg.periph_wait_max = 0;
+    if (!busy_seen) fail("premise: no peripheral read outlasted the transfer (sbbusy never seen)");
+    // sbbusyerror set: no access starts
+    write_ok(ASbcs, sbcs_value(2, 1'b1, 1'b0, 1'b0), "sbcs");
+    apb_write(ASbaddress0, scratch, slverr);
+    if (busy_seen && !slverr) fail("a system-bus read while sbbusyerror is 1 without PSLVERR");
+    write_ok(ASbcs, 32'h0040_0000, "sbbusyerror clear");
+    read_ok(ASbcs, value, "sbcs");
+    if (value[22] || value[21]) fail($sformatf("sbcs 0x%08x after the sbbusyerror clear", value));
+    sb_fill(2, 0, 2);
+    sb_check(2, 0, 2);
+    resume(dpc);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // steps
   // ---------------------------------------------------------------------------------------------
@@ -1076,6 +1124,7 @@ class ib_test_debug_ops extends ib_test_debug;
         "halts": case_halts();
         "regs": case_regs();
         "sysbus": case_sysbus();
+        "sbbusy": case_sbbusy();
         "steps": case_steps();
         "triggers": case_triggers();
         "trigger_amo": case_trigger_amo();
