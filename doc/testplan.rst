@@ -389,9 +389,13 @@ sampled by the random tests only; the retire covergroups by every test.
   ``cg_trigger``, trigger kind (execute, load, store, store data) x match (equal, NAPOT,
   greater or equal, less than) of every trigger that fired and was judged; ``cg_command``,
   abstract command kind (GPR read, GPR write, CSR read, CSR write, unsupported, no transfer,
-  bad regno, while running, while cmderr set) x cmderr (0 to 4). No coverage report has been
-  measured with them yet; cause ebreak is sampled by no test of the class, and cmderr 1 (busy)
-  by none.
+  bad regno, while running, while cmderr set) x cmderr (0 to 4). Measured once (COVERAGE=1
+  build, ftl, ``debug_regs``, ``debug_triggers`` and ``debug_halts_noamo`` merged, read with
+  ``dv/scripts/coverage_report.sh``; not part of CI): ``x_trigger`` 16 of 16 bins hit;
+  ``x_command`` 9 of 45 (every kind once with its one result; cmderr 1 never); ``x_halt`` 18
+  of 90 (haltreq, step and trigger halts; causes ebreak and halt-on-reset are sampled by no
+  test of the class, AMO, system and wfi never lie at dpc, since a wfi halt leaves dpc after
+  it).
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,
