@@ -622,24 +622,25 @@ class ib_test_debug_ops extends ib_test_debug;
     check_halt(3'd3, dpc);
     cfg.periph_wait_max = SlowPeriphWait;
     busy_seen = 1'b0;
+    // A second read right after the first: refused with sbbusyerror if the first is still in
+    // flight, else it simply runs (the wait states are random, so either may happen).
     for (int unsigned i = 0; i < 20 && !busy_seen && !failed; i++) begin
       write_ok(ASbcs, sbcs_value(2, 1'b1, 1'b0, 1'b0), "sbcs");
       write_ok(ASbaddress0, SlowPeriphAddr, "sbaddress0 (peripheral read)");
+      apb_write(ASbaddress0, SlowPeriphAddr, slverr);
       read_ok(ASbcs, value, "sbcs");
-      if (value[21]) begin
+      if (slverr) begin
         busy_seen = 1'b1;
-        apb_write(ASbaddress0, SlowPeriphAddr, slverr);
-        if (!slverr) fail("a system-bus read started while sbbusy is 1 without PSLVERR");
-        read_ok(ASbcs, value, "sbcs");
-        if (!value[22])
-          fail($sformatf("sbcs 0x%08x: no sbbusyerror after a read while busy", value));
+        if (!value[22]) fail($sformatf("sbcs 0x%08x: PSLVERR without sbbusyerror", value));
+      end else if (value[22]) begin
+        fail($sformatf("sbcs 0x%08x: sbbusyerror without PSLVERR", value));
       end
       for (int unsigned n = 0; n < PollLimit && value[21]; n++) read_ok(ASbcs, value, "sbcs");
       if (value[21]) fail("sbbusy still 1 after the peripheral read");
       if (value[14:12] != 0) fail($sformatf("sberror %0d after a peripheral read", value[14:12]));
     end
     cfg.periph_wait_max = 0;
-    if (!busy_seen) fail("premise: no peripheral read outlasted the transfer (sbbusy never seen)");
+    if (!busy_seen) fail("premise: no read was refused for sbbusy in 20 tries");
     // sbbusyerror set: no access starts
     write_ok(ASbcs, sbcs_value(2, 1'b1, 1'b0, 1'b0), "sbcs");
     apb_write(ASbaddress0, scratch, slverr);
