@@ -92,7 +92,7 @@ Failing tests
   interrupt and halts at the handler, so the write of the stepped CSR instruction is lost.
 * ``debug_reset_dbg`` (ftl, channel): with the core halted, a reset of the debug domain alone
   (``dbg_rst_ni`` low for about one debug-clock cycle during a system-bus write, ``rst_ni``
-  high) lets the core leave debug mode: 58 (ftl) and 61 (channel) instructions retire within
+  high) lets the core leave debug mode: 61 (ftl) and 58 (channel) instructions retire within
   100 core cycles after the release, with no ``resumereq``, and ``dmstatus`` then shows
   ``allrunning``. ``doc/debug.rst`` leaves the core only through ``resumereq``; the resume
   crossing (``ib_sync_pulse``) seems to pass a pulse at the reset of its source side.
