@@ -83,6 +83,17 @@ sva        the concurrent assertions of the RTL (``--assert``) and of the probe 
            cycles (``a_dtcm_core_wait_bound``, ``a_itcm_core_wait_bound``), and a DTCM port
            that lost 3 cycles in a row is granted next unless an RMW write or a write-back
            has its bank (``a_dtcm_starved_core_wins``); every top-level test
+sva        the concurrent assertions of the RTL (``--assert``)
+apb4       the APB4 rules on the debug port, every debug-clock cycle of every test
+           (``dv/tb/ib_apb_checker.sv``): PENABLE only with PSEL, one setup cycle then the
+           access phase, address, direction, data, strobes and protection stable from setup
+           until PREADY, PENABLE low after the completing cycle, PSTRB zero in reads, PSLVERR
+           only with PREADY, no unknown controls, PREADY, PSLVERR or read data
+dbgops     ``ib_test_debug_ops`` on ``debug_target``: at each halt nothing retires, dmstatus,
+           haltsum0, dcsr cause and prv, every GPR against the checked records; the first
+           record after each resume is at dpc; register, system-bus and trigger results
+           against the test's own models and ``doc/debug.rst`` (the header of the class lists
+           each case's checks)
 ========== ===================================================================================
 
 Features, tests and checks
@@ -379,6 +390,24 @@ instructions later, DTCM and ITCM                             (``ib_tcm_wb_guard
                                                               bank, every test)
 Fault campaign: 120 random faults   ``fault_campaign_<seed>`` model, self (each fault's
 of 11 kinds among random accesses   seeds 1 to 3              entry), cycle watchdog
+Halts at random points and in wfi,  ``debug_halts``,          dbgops, apb4, model, self
+under DMA, with and without AMOs    ``debug_halts_noamo``
+Abstract access of every GPR and    ``debug_regs``            dbgops, apb4, model, self
+CSRs, every cmderr but busy
+System bus 8, 16, 32 bits with      ``debug_sysbus``          dbgops, apb4, model, self,
+auto-increment, sberror 3, 4                                  memory
+sbbusy, sbbusyerror (a slow         ``debug_sbbusy``          dbgops, apb4, model, self
+peripheral read over the bus)
+Single step, stepie 0 and 1, step   ``debug_steps``           dbgops, apb4, model, self
+of ecall and wfi
+Triggers, action 1: execute, load,  ``debug_triggers``,       dbgops, apb4, model, self
+store address, store data; each     ``debug_trigger_amo``
+match; chain; u only
+Triggers, action 0 from M-mode      ``debug_trig_m``          model, self
+(breakpoint exception, hit0)
+Reset of the debug domain alone,    ``debug_reset_dbg``,      dbgops, apb4, model, self
+of the core domain alone with       ``debug_reset_core``
+halt-on-reset, during operations
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle                  every test but the fault  idle
                                     tests
@@ -687,6 +716,19 @@ sampled by the random tests only; the retire covergroups by every test.
   hit except first beats 4 to 7 (channel only; channel was not run with coverage) and tag x
   uncorrected (a tag parity error is always corrected, ``doc/icache.rst``); a redirect during a
   refill 2,327 times, an invalidation during a refill once (``icache_smc``).
+* ``ib_test_debug_ops`` (sampled by the ``debug_*`` tests of that class): ``cg_halt``, halt
+  cause (ebreak, trigger, haltreq, step, halt-on-reset) x kind of the instruction at dpc (ALU,
+  branch, load, store, AMO, multiply/divide, CSR, system, wfi) x slot of the last retirement;
+  ``cg_trigger``, trigger kind (execute, load, store, store data) x match (equal, NAPOT,
+  greater or equal, less than) of every trigger that fired and was judged; ``cg_command``,
+  abstract command kind (GPR read, GPR write, CSR read, CSR write, unsupported, no transfer,
+  bad regno, while running, while cmderr set) x cmderr (0 to 4). Measured once (COVERAGE=1
+  build, ftl, ``debug_regs``, ``debug_triggers`` and ``debug_halts_noamo`` merged, read with
+  ``dv/scripts/coverage_report.sh``; not part of CI): ``x_trigger`` 16 of 16 bins hit;
+  ``x_command`` 9 of 45 (every kind once with its one result; cmderr 1 never); ``x_halt`` 18
+  of 90 (haltreq, step and trigger halts; causes ebreak and halt-on-reset are sampled by no
+  test of the class, AMO, system and wfi never lie at dpc, since a wfi halt leaves dpc after
+  it).
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,

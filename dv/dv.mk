@@ -22,6 +22,7 @@ PYTHON ?= python3
 # ------------------------------------------------------------------------------------------------
 TB_SOURCES := dv/tb/ib_axi_if.sv dv/tb/ib_periph_if.sv dv/tb/ib_tcm_wb_guard.sv \
   dv/tb/ib_irq_if.sv dv/tb/ib_apb_if.sv dv/tb/ib_ctrl_if.sv dv/tb/ib_probe_if.sv \
+  dv/tb/ib_apb_checker.sv \
   dv/env/ib_env_pkg.sv dv/tb/ib_tb_top.sv
 TB_RTL ?= -f rtl/ib_top.f
 TB_MODEL_SOURCES ?= $(IB_MODEL_DPI_SRCS)
@@ -60,6 +61,10 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
 RANDOM_MIXES := alu branchy mem memdma dcache muldiv traps any
 RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
+# Debug operations on debug_target under DMA (ib_test_debug_ops, one +dbg_case each)
+DEBUG_OPS_CASES := halts halts_noamo regs sysbus sbbusy steps triggers trigger_amo reset_dbg \
+  reset_core
+TESTS_DEBUG_OPS := $(foreach c,$(DEBUG_OPS_CASES),debug_$(c))
 # The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
 # <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
 TESTS_TOP_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
@@ -87,7 +92,7 @@ TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_
 ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  periph_regs_wait debug_bringup dtcm_drain_force amo_dma scrub_intvl_raise \
+  periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m dtcm_drain_force amo_dma scrub_intvl_raise \
   nmi_wfi nmi_fault_store irq_latency nmi_nest irq_nest irq_amo irq_work irq_random \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
@@ -136,6 +141,17 @@ TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
 TB_TEST_debug_bringup := debug
 TB_ELF_debug_bringup := alu_pairs
+# The debug operation tests: class, program and case of each
+$(foreach c,$(DEBUG_OPS_CASES),$(eval TB_TEST_debug_$(c) := debug_ops)\
+  $(eval TB_ELF_debug_$(c) := debug_target)\
+  $(eval TB_ARGS_debug_$(c) := +dbg_case=$(c) +timeout=1000000))
+# halts_noamo, triggers, sbbusy, reset_*: with the program's AMOs switched off (halts meets
+# them, and trigger_amo tests the trigger on one alone)
+TB_ARGS_debug_halts_noamo := +dbg_case=halts +dbg_no_amo +timeout=1000000
+TB_ARGS_debug_triggers := +dbg_case=triggers +dbg_no_amo +timeout=1000000
+TB_ARGS_debug_sbbusy := +dbg_case=sbbusy +dbg_no_amo +timeout=1000000
+TB_ARGS_debug_reset_dbg := +dbg_case=reset_dbg +dbg_no_amo +timeout=1000000
+TB_ARGS_debug_reset_core := +dbg_case=reset_core +dbg_no_amo +timeout=1000000
 # NMI driven by the test bench (ib_test_nmi); nmi_wfi also measures the NMI latency.
 TB_TEST_nmi_wfi := nmi
 TB_ARGS_nmi_wfi := +nmi_latency

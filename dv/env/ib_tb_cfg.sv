@@ -50,9 +50,9 @@ class ib_tb_cfg;
   // Reference-model settings and their defaults, which describe the RTL of this tree: the
   // system-register bus with its four blocks, the Device, Memory and Uncached regions behind
   // the D-cache, Zicbom, the PMP (4-byte granularity), Smrnmi with the NMI at the mtvec base,
-  // time and mseccfg, and the interrupt controller and machine timer of blocks 0 and 1
-  // (irq_ctrl) are built.
-  localparam int unsigned ModelKeyCount = 13;
+  // time and mseccfg, the interrupt controller and machine timer of blocks 0 and 1 (irq_ctrl),
+  // and four triggers (doc/debug.rst) are built.
+  localparam int unsigned ModelKeyCount = 14;
   localparam string ModelKeys[ModelKeyCount] = '{
     "sysreg",
     "device",
@@ -66,7 +66,8 @@ class ib_tb_cfg;
     "rnmi_exc_handler",
     "time",
     "mseccfg",
-    "irq_ctrl"
+    "irq_ctrl",
+    "triggers"
   };
   localparam int unsigned ModelDefaults[ModelKeyCount] = '{
     1,
@@ -81,7 +82,8 @@ class ib_tb_cfg;
     32'hffff_ffff,
     1,
     1,
-    1
+    1,
+    4
   };
 
   function new(string cfg_name, int unsigned itcm_bytes, int unsigned dtcm_bytes,
