@@ -51,6 +51,7 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
   dcache_port \
   alu_pair_ipc branch_taken_loop branch_mispredict timer_irq pmp_machine pmp_user \
+  pmp_csr pmp_random_1 pmp_random_2 \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
@@ -61,7 +62,7 @@ RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup \
-  nmi_wfi nmi_fault_store irq_latency nmi_nest \
+  nmi_wfi nmi_fault_store irq_latency nmi_nest nmi_irq_entry \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma
 # ftl only: the benchmark's tables do not fit the channel configuration's 8 KiB DTCM.
@@ -96,6 +97,8 @@ TB_TEST_nmi_fault_store := nmi
 TB_TEST_irq_latency := irq
 TB_ARGS_irq_latency := +irq_latency
 TB_TEST_nmi_nest := nmi
+# An NMI swept across the entry of a software interrupt, from M-mode and from U-mode.
+TB_TEST_nmi_irq_entry := nmi
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc
