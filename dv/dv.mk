@@ -51,7 +51,7 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
   dcache_port \
   alu_pair_ipc branch_taken_loop branch_mispredict timer_irq pmp_machine pmp_user \
-  pmp_csr pmp_random_1 pmp_random_2 \
+  pmp_csr pmp_random_1 pmp_random_2 user_tasks \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
@@ -72,9 +72,9 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 # Not compared with Spike: the test bench's counter and error words have no counterpart there,
 # and programs that read mcycle or minstret see Spike's counts (mcycle counts instructions,
 # minstret includes the five instructions of Spike's boot ROM); Spike has no machine timer in
-# the system-register window (timer_irq).
+# the system-register window (timer_irq, user_tasks: preempted by the machine timer).
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
-  timer_irq,\
+  timer_irq user_tasks,\
   $(TESTS_PROG)) \
   $(TESTS_RANDOM)
 TB_TEST_dma_poll := dma
