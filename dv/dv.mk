@@ -51,7 +51,7 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
   dcache_port \
   alu_pair_ipc branch_taken_loop branch_mispredict timer_irq pmp_machine pmp_user \
-  pmp_csr pmp_random_1 pmp_random_2 user_tasks \
+  pmp_csr pmp_random_1 pmp_random_2 pmp_trap_slots user_tasks \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
