@@ -91,8 +91,16 @@ Weaknesses found by tests, probes or reading
   together; a reset of one domain alone can lose or repeat a configuration or a fault.
 * PMP: a load denied in the memory stage whose TCM read already started from execute still
   reads the TCM (no side effect other than a possible corrected-error event for the scrubber
-  log); random PMP programs do not exist yet; the fetch check of I-cache responses runs only
-  against the error responder that stands in for the I-cache.
+  log); the fetch check of I-cache responses runs only against the error responder that
+  stands in for the I-cache. The random PMP programs (``pmp_random_1``, ``pmp_random_2``)
+  run from ITCM only, use two fixed generator seeds, and lock regions only over their own
+  arenas (a lock is kept until reset, so one locked round ends each program).
+* The PMP covergroup (``ib_cov_pmp``) classes data accesses by the instruction's privilege:
+  an access in M-mode with ``mstatus.MPRV`` and MPP = U is counted as an M-mode access.
+* Spike, the comparison reference, sends an exception taken from U-mode while
+  ``mnstatus.NMIE`` = 0 to its RNMI exception handler (address 0), where the RTL and the model
+  take it at ``mtvec`` (the Smrnmi text gives the RNMI exception handler to M-mode exceptions
+  only); the programs compared with Spike that trap from U-mode set NMIE first.
 * The retire record's CSR write is the value the instruction formed, before the WARL fields of
   the CSR apply; a checker that compares it with a model must legalize it the same way.
 
@@ -133,10 +141,11 @@ Weaknesses found by tests, probes or reading
   among sources, the hardware's ``MIE`` = 1 on entry, the restore from the nesting stack on
   ``mret``, the register fields of the controller and the timer, nor the ``err`` cases. The
   program checks counts, order (tail-chaining), the threshold and the end state itself.
-* No test runs ``time``/``timeh`` (the reference model has no such CSRs), the ``err`` answers
-  of blocks 0 and 1, the ``SIE``/``CIE`` clear path, priorities above 5, nesting deeper than
-  two levels, sources 32..63, or U-mode entries through the controller; they are linted and
-  elaborated only. ``timer_irq`` runs the timer and software interrupts.
+* ``user_tasks`` reads ``time`` in U-mode under ``mcounteren.TM`` and checks only that it
+  never decreases (the reference model has no ``time``/``timeh`` CSRs). No test runs
+  ``timeh``, the ``err`` answers of blocks 0 and 1, the ``SIE``/``CIE`` clear path, priorities
+  above 5, nesting deeper than two levels, sources 32..63, or U-mode entries through the
+  controller; they are linted and elaborated only. ``timer_irq`` runs the timer and software interrupts.
 * A level source that drops its line by itself can still be offered for up to four cycles
   (the line register and the two tree stages): its handler may find no request in the device.
   A handler of a level source lowers the line before its ``mret`` (a read-back of the device

@@ -131,10 +131,14 @@ effect, locked NA4, NAPOT and TOR regions, fetch faults at a region boundary) an
 ``pmp_user`` (U-mode: TOR and NA4 priority, denied loads, stores, AMOs and fetches, MPRV,
 ``mcounteren``, CSR access, ``mstatus.TW``) on both configurations, compared with Spike's
 commit log (Spike's PMP with 16 regions and granularity 4 bytes; the programs use regions 0-3
-only). The reference model has no PMP yet, so both programs fail its retirement check and are
-listed in ``dv/known_failing.txt``. Not run: random PMP programs; a PMP check of I-cache
-responses (the I-cache is not built: every fetch outside ITCM faults before the check
-matters). ``make synth`` (ftl) was run once with the checkers in place: it misses the slow
+only); the reference model, which now has the PMP, checks every retirement of both. Since
+then, on both configurations under the model: ``pmp_csr`` (every pmpcfg and pmpaddr field's
+write and read-back, locking), ``pmp_random_1`` and ``pmp_random_2`` (random region sets and
+random accesses and fetches from U-mode, M-mode with MPRV and M-mode, a locked last round),
+``pmp_trap_slots`` (PMP faults in each retire slot) and ``user_tasks`` (a U-mode task
+switcher under per-task regions), all but ``user_tasks`` also against Spike's commit log
+(``doc/testplan.rst``). Not run: a PMP check of I-cache responses (every program runs from
+ITCM). ``make synth`` (ftl) was run once with the checkers in place: it misses the slow
 corner by 55 ps on the execute-to-DTCM load request path (``doc/known-issues.rst``); no
 failing path starts or ends in a PMP checker, but the fix of that miss is not done, so the
 checkers' own margin is not known.

@@ -73,8 +73,6 @@ Address   Name                  Access Reset      Fields
 0xB82     ``minstreth``         RW     0          retired instructions, high word
 0xB83-B9F ``mhpmcounter3h-31h`` RW     0          read 0, writes ignored
 0xC00     ``cycle``             RO, U  0          ``mcycle``; in U-mode needs ``mcounteren.CY``
-0xC01     ``time``              RO, U  0          ``mtime_i`` [31:0] (tied 0 until the machine timer
-                                                  is built); in U-mode needs ``mcounteren.TM``
 0xC02     ``instret``           RO, U  0          ``minstret``; in U-mode needs ``mcounteren.IR``
 0xC01     ``time``              RO, U  0          ``mtime[31:0]`` of the machine timer
                                                   (``doc/irq.rst``); in U-mode needs

@@ -158,6 +158,41 @@ stores, AMO, SC, fetch; LR allowed;
 CSR access, mcounteren CY/IR/TM,
 mstatus.TW, mret illegal; MPRV with
 MPP = U and M, mret clears MPRV
+Every pmpcfg and pmpaddr field:     ``pmp_csr``               model, self (values of the page
+all pmpaddr bits stored (G = 0),                              and the privileged
+unimplemented regions and                                     specification), spike
+pmpaddr16-63, pmpcfg4-15 read 0,
+bits [6:5] read 0, W without R
+reads W = 0, every A value, U-mode
+access illegal; locked NA4, TOR,
+NAPOT ignore writes, the pmpaddr
+below a locked TOR (also across
+pmpcfg registers) ignores writes,
+L not cleared, locked regions
+apply to M-mode
+Random PMP region sets (every mode, ``pmp_random_1``,         model, spike, self (every fault
+R/W/X including R = 0, W = 1,       ``pmp_random_2``          kind taken at least once)
+reserved bits, TOR pairs, NAPOT 8
+to 256 bytes, overlapping, locked
+in the last round); random loads,
+stores, LR/SC, AMOs, compressed,
+every size and alignment in U-mode,
+M-mode with MPRV and random MPP,
+M-mode; calls into a code arena
+with 32-bit instructions straddling
+words, prefetch past its return
+PMP faults in each retire slot in   ``pmp_trap_slots``        model, slot, self, spike
+U-mode: load and store in slot 0
+and 1, fetch fault and the upper
+half of a straddling instruction
+(fetch faults issue alone: slot 0)
+Task switcher: three U-mode tasks,  ``user_tasks``            model, self (each task's end,
+per-task PMP regions, mcounteren                              fault cause and mtval, counts,
+and mstatus.TW switched by the                                block contents); no Spike (the
+kernel, ecall yield and exit, timer                           machine timer)
+preemption, faults end a task,
+wfi with TW and a denied counter
+read stepped over
 wfi woken by the NMI (mie = 0,      ``nmi_wfi``               self (mncause, mnepc,
 mstatus.MIE 0 and 1, direct and                               mnstatus, mstatus untouched,
 vectored mtvec), NMI latency                                  mnret sets NMIE), nmi (one entry
@@ -176,6 +211,11 @@ misaligned load, store access,                                taken; one NMI per
 illegal, ecall, and a faulting
 load with an (ALU, store) pair
 behind it), 16 NMI offsets each
+NMI swept across the entry of a     ``nmi_irq_entry``         model, self (mcause and mepc of
+machine software interrupt, 24                                the interrupt kept across the
+offsets, from M-mode (MIE = 1) and                            NMI, one interrupt and one NMI
+from U-mode (interrupt taken at the                           per trial), nmi
+mret into U-mode, mnret to U)
 Interrupt controller bring-up: edge ``irq_latency``             model (every retirement; each
 and level sources from the main                               interrupt record enabled in the
 line at 24 and 8 offsets, a higher                            model), self (counts, B inside A,
@@ -377,6 +417,21 @@ sampled by the random tests only; the retire covergroups by every test.
   multiply, divide) x operand x retire slot.
 * ``ib_cov_retire``: classes retiring together; each exception cause and interrupt (NMI,
   software, timer, external) x slot.
+* ``ib_cov_pmp`` (every retirement, from its own copy of the PMP registers): the matching
+  region's mode (none, TOR, NA4, NAPOT) x access kind (fetch, load, store, AMO) x privilege
+  (M, U) x outcome (allowed, or the access fault of the kind, from the PMP or from an unmapped
+  address); lock bit of the matching region x kind x outcome; instructions in the upper half
+  of a word: 32-bit ones allowed or denied at their upper halfword, any denied at their first
+  halfword; the state each NMI is taken in (M-mode, U-mode, first instruction of an exception
+  or interrupt handler, after an mret). Data accesses are classed by the instruction's
+  privilege (MPRV is not modelled in the covergroup). Measured once (COVERAGE=1, ftl, over
+  ``pmp_csr``, ``pmp_random_1``, ``pmp_random_2``, ``pmp_trap_slots``, ``user_tasks``,
+  ``pmp_machine``, ``pmp_user``, ``nmi_irq_entry``, ``nmi_fault_store``, ``nmi_nest``; not
+  part of CI): every NMI state and every straddle bin but "denied at the first halfword" (hit
+  by ``pmp_trap_slots`` only after that measurement) hit; of the 80 PMP cross bins, 4 are
+  excluded (a U-mode access that no region matches is never allowed) and 9 were never hit:
+  NA4 x (M fetch denied, M load denied, M store allowed, U store allowed), NAPOT x U AMO
+  allowed, TOR x (U AMO denied, M fetch denied, U fetch allowed), no match x M fetch denied.
 
 The last measured report (COVERAGE=1 over the passing top-level runs, not part of CI) had 772
 bins: 634 hit, 125 excluded with a reason, 13 never hit (AMO next to CSR, system, illegal,

@@ -113,6 +113,9 @@ TB_ELF_periph_regs_wait := periph_regs
 TB_ARGS_periph_regs_wait := +periph_wait=4
 TB_ARGS_random_mem_3 := +periph_wait=3
 TB_ARGS_random_any_3 := +periph_wait=3
+# The random PMP programs share their body (dv/tests/cases/pmp_random.h).
+$(foreach c,ftl channel,$(foreach n,1 2,\
+  $(eval $(BUILD)/sw/$(c)/pmp_random_$(n).elf: dv/tests/cases/pmp_random.h)))
 tb_test = $(or $(TB_TEST_$(1)),prog)
 tb_elf = $(BUILD)/sw/$(1)/$(or $(TB_ELF_$(2)),$(2)).elf
 

@@ -17,6 +17,7 @@ package ib_env_pkg;
   `include "ib_cov_issue.sv"
   `include "ib_cov_fwd.sv"
   `include "ib_cov_hazard.sv"
+  `include "ib_cov_pmp.sv"
   `include "ib_instr_gen_enc.sv"
   `include "ib_instr_gen_cfg.sv"
   `include "ib_instr_gen_base.sv"

@@ -1,18 +1,21 @@
 // ib_retire_monitor: samples both slots of the core's retire port (dut.u_core.retire_o) at every
 // core clock edge (sample(), called by the environment) and hands each valid record, slot 0
-// first, to the scoreboard and to the retire-port coverage (ib_cov_retire). A pair moves through
-// the pipeline as it issued, so two records in one cycle are taken as issued together. Counts
-// core clock cycles since time zero: the test bench's time base for every cycle figure.
+// first, to the scoreboard and to the retire-port coverage (ib_cov_retire; ib_cov_pmp per
+// record). A pair moves through the pipeline as it issued, so two records in one cycle are
+// taken as issued together. Counts core clock cycles since time zero: the test bench's time
+// base for every cycle figure.
 class ib_retire_monitor;
   virtual ib_probe_if vif;
   ib_checker          scoreboard;
   ib_cov_retire       cov;
+  ib_cov_pmp          pmp_cov;
   longint unsigned    cycle;
 
   function new(virtual ib_probe_if vif, ib_checker scoreboard);
     this.vif = vif;
     this.scoreboard = scoreboard;
     cov = new();
+    pmp_cov = new();
     cycle = 0;
   endfunction
 
@@ -25,5 +28,7 @@ class ib_retire_monitor;
     if (r[0].valid) scoreboard.record(r[0], cycle, 0);
     if (r[1].valid) scoreboard.record(r[1], cycle, 1);
     if (r[0].valid) cov.sample(r[0], r[1], r[1].valid);
+    pmp_cov.sample(r[0]);
+    pmp_cov.sample(r[1]);
   endfunction
 endclass

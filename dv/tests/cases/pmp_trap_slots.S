@@ -8,9 +8,11 @@
 // younger and the older slot (memory unchanged); an instruction that starts in a denied word
 // (mtval = its PC) and, after region 1 moves to the word at nox_b without X (ecall service),
 // a 32-bit instruction whose upper half lies in the denied word (mepc its PC, mtval PC + 2),
-// each fetched as the younger of two: a fetch-faulting instruction issues alone
-// (doc/frontend.rst, "Fetch faults and ECC"), so both trap in slot 0 after the older retired. The hook checks cause (code 100), mepc (101) and
-// mtval (102) and resumes at the address the test gives.
+// each fetched as the younger of two, and a 32-bit instruction that starts in the upper half
+// of the denied word at nox_c (mtval = its PC): a fetch-faulting instruction issues alone
+// (doc/frontend.rst, "Fetch faults and ECC"), so both trap in slot 0 after the older retired.
+// The hook checks cause (code 100), mepc (101) and mtval (102) and resumes at the address the
+// test gives.
 #include "ib_test.h"
 
 #define PMP_R 0x01
@@ -161,6 +163,31 @@ fetch_b_done:
   CHECK_EQ(a4, 10, 13)
   CHECK_EQ(a6, 0, 14)
   COUNT_IS(6, 15)
+
+  // A 32-bit instruction that starts in the upper half of a denied word (mtval = its PC)
+  la a0, nox_c
+  srli a0, a0, 2
+  ecall                     // region 1: NA4 over nox_c, no permission
+  la s3, ib_trap_slot0_pmp_fetch_lower
+  EXPECT(IB_EXC_INSTR_ACCESS, ib_trap_slot0_pmp_fetch_lower, s3, fetch_c_done)
+  li a4, 0
+  li a6, 0
+  j ib_trap_slot0_pmp_fetch_lower  // a jump into the middle of the denied word
+  .balign 8
+fetch_c:
+  fence
+nox_c:
+  .option rvc
+  c.li a4, 11               // in the denied word: never runs
+  .option norvc
+ib_trap_slot0_pmp_fetch_lower:
+  addi a6, zero, 5          // bytes 6-9 of the block: its lower half is in nox_c
+  addi a6, zero, 6
+  .balign 4
+fetch_c_done:
+  CHECK_EQ(a4, 0, 16)
+  CHECK_EQ(a6, 0, 17)
+  COUNT_IS(7, 18)
   .option pop
   TEST_PASS
 
