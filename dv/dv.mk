@@ -52,6 +52,7 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
   dcache_port dcache_lines dcache_device dcache_bus_err \
   alu_pair_ipc branch_taken_loop branch_mispredict timer_irq pmp_machine pmp_user \
+  pmp_csr pmp_random_1 pmp_random_2 pmp_trap_slots user_tasks \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
@@ -92,8 +93,9 @@ TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_
 ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
-  periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m dtcm_drain_force amo_dma scrub_intvl_raise \
-  nmi_wfi nmi_fault_store irq_latency nmi_nest irq_nest irq_amo irq_work irq_random \
+  periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m dtcm_drain_force amo_dma \
+  scrub_intvl_raise nmi_wfi nmi_fault_store irq_latency nmi_nest nmi_irq_entry irq_nest irq_amo \
+  irq_work irq_random \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
   $(TESTS_TOP_FAULT) \
@@ -113,11 +115,11 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 # Not compared with Spike: the test bench's counter and error words have no counterpart there,
 # and programs that read mcycle or minstret see Spike's counts (mcycle counts instructions,
 # minstret includes the five instructions of Spike's boot ROM); Spike has no machine timer in
-# the system-register window (timer_irq); the D-cache tests poll the cache-control STATUS
+# the system-register window (timer_irq, user_tasks: preempted by the machine timer); the D-cache tests poll the cache-control STATUS
 # register in their final flush (a loop whose count Spike cannot follow), and Spike has no
 # Device region, no access faults of atomics outside Memory and no bus errors.
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
-  timer_irq dcache_port dcache_lines dcache_device dcache_bus_err,\
+  timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err,\
   $(TESTS_PROG)) \
   $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE))
 TB_TEST_dma_poll := dma
@@ -171,6 +173,8 @@ TB_TEST_irq_work := irq
 # Random bursts of level and edge sources with random priorities, threshold and enables.
 TB_TEST_irq_random := irq
 TB_ARGS_irq_work := +irq_latency
+# An NMI swept across the entry of a software interrupt, from M-mode and from U-mode.
+TB_TEST_nmi_irq_entry := nmi
 TB_TEST_ecc_load := ecc
 TB_TEST_ecc_fetch := ecc
 TB_TEST_ecc_axi := ecc
@@ -198,6 +202,9 @@ TB_ARGS_random_memdma_4 := +periph_wait=4 +knob_periph_err_pct=25
 TB_ARGS_random_any_4 := +periph_wait=4
 # traps draws no peripheral accesses by itself: the knob adds them
 TB_ARGS_random_traps_4 := +periph_wait=4 +knob_w_periph=5 +knob_periph_err_pct=25
+# The random PMP programs share their body (dv/tests/cases/pmp_random.h).
+$(foreach c,ftl channel,$(foreach n,1 2,\
+  $(eval $(BUILD)/sw/$(c)/pmp_random_$(n).elf: dv/tests/cases/pmp_random.h)))
 tb_test = $(or $(TB_TEST_$(1)),prog)
 tb_elf = $(BUILD)/sw/$(1)/$(or $(TB_ELF_$(2)),$(2)).elf
 
