@@ -180,9 +180,10 @@ class ib_test_random extends ib_test_base;
         gen_cfg.w_mem_hazard = $urandom % 6;
       end
       default: begin
-        fail($sformatf(
-             "unknown mix +mix=%s (alu, branchy, mem, memdma, dcache, muldiv, traps, icache, any)",
-             mix));
+        fail(
+          $sformatf(
+          "unknown mix +mix=%s (alu, branchy, mem, memdma, dcache, muldiv, traps, icache, any)", mix
+          ));
         return 1'b0;
       end
     endcase
