@@ -5,7 +5,8 @@
 // AXI side once starved). The read is decoded like any other: a single error is corrected
 // and written back through the bank's correction register, and every error is reported with
 // the scrubber as its source. The interval counts from the grant of the previous read; a new
-// interval_i applies to the count in progress. interval_i = 0 turns the scrubber off.
+// interval_i applies to the count in progress, not to a read already requested, which stays
+// requested until granted. interval_i = 0 turns the scrubber off.
 // Latency: none. Handshakes: req_valid_o held until req_gnt_i.
 module ib_tcm_scrub #(
   parameter int unsigned  Words = 32768,
@@ -36,11 +37,20 @@ module ib_tcm_scrub #(
   word_t  word_q;
   logic   on;
   logic   due;
+  logic   pending_q;  // a read was requested and not granted
 
   // The timer counts up to interval_i - 1 and waits there until the read is granted; a
   // smaller interval_i makes a count already past it due at once.
   assign on = (interval_i != '0);
-  assign due = on && (timer_q >= (interval_i - timer_t'(1)));
+  assign due = on && (pending_q || (timer_q >= (interval_i - timer_t'(1))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (enable_i) begin
+      pending_q <= due && !req_gnt_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
