@@ -1,7 +1,8 @@
 // crt0.S: start-up code for bare-metal programs on the Ibadan-CPU core complex.
 //
 // Clears every register, sets gp, tp and sp, installs the default trap entry in mtvec, opens
-// PMP region 0 over the whole address space, zeroes .bss and calls main. Nothing is copied:
+// PMP region 0 over the whole address space, sets mnstatus.NMIE (interrupts and the NMI are
+// held off until then), zeroes .bss and calls main. Nothing is copied:
 // the host loads .data in place into DTCM. main's return value r ends the test with tohost =
 // (r << 1) | 1 (r = 0 is a pass). The trap entry
 // saves the caller-saved registers and calls the hook in ib_trap_hook (sw/ib_drv.h) with mcause,
@@ -61,6 +62,10 @@ _start:
   csrw pmpaddr0, t0
   li t0, 0x1f
   csrw pmpcfg0, t0
+  // mnstatus.NMIE (Smrnmi) resets to 0, which holds off the NMI and every interrupt and
+  // makes mstatus.MPRV count as clear: the trap entry is installed, so set it. (The checker's
+  // compare of this instruction's CSR write checks the reset value.)
+  csrsi mnstatus, 8
   la t0, __bss_start
   la t1, __bss_end
 1:

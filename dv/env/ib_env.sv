@@ -177,13 +177,12 @@ class ib_env;
         end
       end
       if (probe.cb.lsu_err_event.uncorrected || periph.err_answers != 0) tcm_event_seen = 1'b1;
-      if (probe.cb.dcache_err_event.corrected || probe.cb.dcache_err_event.uncorrected) begin
-        tcm_event_seen = 1'b1;
-      end
-
-      if (probe.cb.icache_err_event.corrected || probe.cb.icache_err_event.uncorrected ||
-          probe.cb.iaxi_err_event.corrected || probe.cb.iaxi_err_event.uncorrected) begin
-        tcm_event_seen = 1'b1;
+      // Any corrected or uncorrected event at an input of the fault collector (the caches, the
+      // timeout units of both AXI masters and of the peripheral port, the TCMs).
+      foreach (probe.cb.fault_events[i]) begin
+        if (probe.cb.fault_events[i].corrected || probe.cb.fault_events[i].uncorrected) begin
+          tcm_event_seen = 1'b1;
+        end
       end
 
       if (fault_outputs_checked && probe.cb.core_rst_n && fault_error == "" &&

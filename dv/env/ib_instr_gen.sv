@@ -45,6 +45,9 @@ class ib_instr_gen extends ib_instr_gen_flow;
     instrs[$].fix = FixPcrelLo;
     instrs[$].base = handler_auipc;
     emit_csr(3'b001, "csrrw", 5'd0, RegTrap0, ib_riscv_pkg::CSR_MTVEC);
+    // mnstatus.NMIE (Smrnmi) resets to 0: set it, so that exceptions and interrupts go to mtvec
+    // (csrrsi x0, mnstatus, 8).
+    emit_csr(3'b110, "csrrsi", 5'd0, 5'd8, 12'h744);
     // Every other register gets a known value: random or a corner value for the divider.
     for (int i = 1; i < 32; i++) begin
       r = reg_t'(i);

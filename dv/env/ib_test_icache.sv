@@ -19,7 +19,7 @@
 //               and clears them after the trap
 //   LATENCY     ARG0 min, ARG1 max, ARG2 ready percentage of the memory agent
 //   EVENTS      RESULT = I-cache parity events, corrected [7:0] and uncorrected [15:8], and
-//               the I-cache's AXI read error events [23:16], counted by the test bench since
+//               the instruction master's AXI read error events [23:16], counted by the test bench since
 //               the last EVENTS
 // Measurements (+bench=<metric>): icache_hit_fetch_ipc (retire IPC of the program's window),
 // icache_miss_first_instr_cycles (inside the window: from the I-cache request that misses to
@@ -418,8 +418,15 @@ class ib_test_icache extends ib_test_prog;
       cg_parity.sample();
     end
     if (ev.fatal) fail($sformatf("fatal I-cache event at 0x%08x", ev.addr));
+    // AXI read errors of refills are logged by the instruction master's timeout unit
+    // (doc/fault.rst), timeouts as ERR_SRC_AXI_TIMEOUT.
     ev = env.probe.cb.iaxi_err_event;
-    if (ev.corrected || ev.uncorrected || ev.fatal) n_tmo_events++;
+    if ((ev.corrected || ev.uncorrected) && ev.src == ib_if_pkg::ib_err_src_e'(SrcAxiRead)) begin
+      n_axi_err++;
+      ev_axi++;
+    end else if (ev.corrected || ev.uncorrected || ev.fatal) begin
+      n_tmo_events++;
+    end
   endfunction
 
   // The first instruction of a line that missed, taken by decode, closes its measurement.

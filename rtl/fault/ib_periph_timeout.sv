@@ -125,6 +125,10 @@ module ib_periph_timeout #(
     if (orphan_q) begin
       // Gone in the cycle of the pins' late ready, as a request of the load-store unit is.
       pin_req_o = pin_rsp_i.ready ? '0 : orphan_req_q;
+    end else if (timeout && fwd_q) begin
+      // The completion toward the load-store unit lets it drop its request in this cycle: the
+      // pins keep the copy, which is the orphan from the next cycle on.
+      pin_req_o = req_q;
     end else if (fwd_start || fwd_late || (busy_q && fwd_q)) begin
       pin_req_o = core_req_i;
     end

@@ -33,6 +33,8 @@ main:
   sw ra, 0(sp)
   la t0, dbg_trap
   csrw mtvec, t0
+  // mnstatus.NMIE (Smrnmi) resets to 0 and holds off every interrupt until it is set.
+  csrsi mnstatus, 8
   la s1, ib_dbg_buf
   li s2, 0
   li s3, ITER

@@ -28,6 +28,8 @@ hscratch: .space 64
   .text
   .globl main
 main:
+  // mnstatus.NMIE (Smrnmi) resets to 0 and holds off every interrupt until it is set.
+  csrsi mnstatus, 8
   li s0, IB_IRQC_BASE
   li s1, IB_TB_IRQ_ARM
   la s5, scratch

@@ -31,7 +31,7 @@ main:
   li a6, 0
   csrr t1, mnstatus
   andi t1, t1, MNSTATUS_NMIE
-  CHECK_EQ(t1, 0, 1)        // NMIE resets to 0
+  CHECK_EQ(t1, MNSTATUS_NMIE, 1)  // set by crt0 (its reset value 0 is checked there)
   csrsi mnstatus, MNSTATUS_NMIE
 
   // 1. Nested NMI and an exception inside the NMI handler
