@@ -27,7 +27,7 @@ module tb_instr_gen;
   localparam int unsigned NumPrograms = 5;
   localparam bit [31:0] ItcmStart = 32'h1000_0000;
   localparam bit [31:0] SpikeStart = 32'h8000_0000;
-  localparam string Isa = "rv32imac_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond";
+  localparam string Isa = "rv32imac_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_smrnmi";
 
   string       work;
   string       spike;
