@@ -121,8 +121,19 @@ Each run took the sources of the working tree at its start; the RTL changed betw
 5. ``make synth`` on ftl and ``make synth SYN_CFG=channel`` on exports of commit 9cf6fd3 (run
    4 plus the frontend's registered BTB and gshare row selects), 20 and 11 minutes.
 
-Not run: ``make pnr`` (channel has about 90,000 cells, past 40,000); any placement, clock tree,
-routing or extraction; hold repair; the netlist test on the netlists of runs 4 and 5.
+6. ``make synth`` in its present form (floorplan and place stages, the SDC with clock
+   uncertainty, transitions and driving cells) on ftl, on a copy of the tree before the caches,
+   the PMP, the interrupt controller, the debug module and the fault collector (commit
+   2cc474d; 90 minutes on a shared machine).
+7. ``make synth`` on ftl and ``make synth SYN_CFG=channel`` on copies of the tree with every
+   unit (commit 93fc223), started at the same time on a machine shared with many simulation
+   builds: both were still in ABC mapping after 90 minutes and were stopped unfinished; they
+   gave no figure.
+
+Not run: ``make pnr`` (channel has about 90,000 cells, past 40,000); clock tree, routing or
+extraction; hold repair; the netlist test on the netlists of runs 4 to 7; any synthesis of the
+tree with the D-cache, the I-cache, the PMP, the interrupt controller, the debug module (ftl)
+and the fault collector that reached a figure.
 
 Results
 -------
@@ -195,6 +206,21 @@ then every state that the grant of the core's request changes in the same cycle.
   channel 89,995 cells). These figures are from the floorplan stage, with ideal clocks and
   zero wire capacitance; placement, clock tree and routing were not run, so they are not
   figures to close on.
+
+Run 6 (``synth_figures.txt``; the design of commit 2cc474d, before the new units):
+140,989 cells, 125,287 um2. At the floorplan stage, with the 60 ps setup uncertainty: worst
+setup slack +43 ps at WC, worst hold slack +12 ps at BC. After the place stage, with
+placement parasitics: worst setup slack -844 ps at WC (total -524 ns, 2,814 failing
+endpoints), hold +17 ps at BC. The failing endpoints by start and end unit: backend to
+frontend 629 (the redirect and training paths into the fetch PC and predictor state),
+top-level inputs to frontend 497 and to ITCM 437 (``fetch_enable_i``, whose 40 % input delay
+then ran through the fetch request into the ITCM macros; it is registered in ``ib_top`` since
+this run), backend to ITCM 396, DTCM to DTCM 373, DTCM to the AXI slave 233, DTCM to backend
+140, DTCM to the load-store unit 66. Worst endpoints besides the ``fetch_enable_i`` path: the
+writeback register of the backend -574 ps, DTCM macro write data -507 ps, the load-store
+unit's reservation -484 ps, the AXI slave's write response -360 ps, the fetch PC -286 ps. So
+425 MHz is missed after placement by 844 ps on the design of that run; no run since has
+reached the place stage.
 
 Netlist test, Icarus Verilog 13, through ``make netlist-test`` with ``SYN_NETLIST_TB`` pointing
 at the test bench outside the repository, on the channel netlists of run 1 and run 3: ``reset``

@@ -56,6 +56,7 @@ int Usage() {
 int main(int argc, char** argv) {
   ib::ModelConfig cfg;
   cfg.zicbom = true;  // as Spike's ISA string (model.mk)
+  cfg.smrnmi = true;  // likewise: the start-up code sets mnstatus.NMIE
   uint64_t boot = cfg.itcm_base;
   uint64_t tohost = 0;
   bool have_tohost = false;

@@ -646,7 +646,11 @@ module ib_lsu #(
     end
   end
 
-  assign lsu_side_effect_o = side_effect_q || (mem_state_q == MEM_FENCEI);
+  // An AMO in DTCM enters its locked read only once nothing older can trap; from then on it
+  // always completes, so it blocks interrupts and halts through its write.
+  assign lsu_side_effect_o = side_effect_q || (mem_state_q == MEM_FENCEI) ||
+                             (mem_state_q == MEM_AMO_READ) || (mem_state_q == MEM_AMO_RSP) ||
+                             (mem_state_q == MEM_AMO_CALC) || (mem_state_q == MEM_AMO_WRITE);
 
   function automatic logic [31:0] load_extend(logic [31:0] word, logic [1:0] offset, ib_size_e size,
                                               logic zero_extend);
