@@ -27,16 +27,16 @@ Block diagram
    iaxi (R)  <--|---| I-cache  |   | ITCM ctrl  |  | DTCM ctrl    |<-| AXI slave  |<-|-- saxi
                 |   | parity   |   | SECDED,RMW |  | SECDED,RMW   |  | ib_axi_    |  |
    daxi      <--|   +----------+   | scrubber   |  | scrubber     |  | slave      |  |
-                |   D-cache (later)+------------+  +--------------+  +------------+  |
-   periph    <--|   interrupt controller, debug (APB), fault collector: later units   |
-   dbg APB   <->|                                                                     |
-   irq, nmi  -->|                                                                     |
-   fault,safe<--|                                                                     |
+                |   D-cache  +-----+------------+  +--------------+  +------------+  |
+                |   SECDED, MSHRs, write-back buffer, uncached and device paths        |
+   periph    <--|   peripheral timeout unit; system-register bus: interrupt controller,|
+   dbg APB   <->|   timer, fault collector, cache control; debug module (dbg_clk_i)    |
+   irq, nmi  -->|   AXI timeout units between both caches and their masters           |
+   fault,safe<--|   fault collector: logs, watchdogs (wdt_clk_i), injection, safe state|
                 +---------------------------------------------------------------------+
 
-The I-cache, D-cache, PMP, interrupt controller, debug module and fault collector keep their
-places in this architecture; until they are built their top-level outputs are driven to the
-idle values of ``doc/integration.rst`` and each is a line in ``doc/known-issues.rst``.
+Every unit of the requirements is in ``ib_top``; what is not complete in them is listed in
+``doc/known-issues.rst``.
 
 Pipeline
 --------
@@ -149,7 +149,7 @@ PMP            OFF, TOR, NA4 and NAPOT, checked in fetch and in  ``rtl/pmp``, ``
                the memory stage (``doc/pmp.rst``)
 Interrupt ctrl prioritized vectored nesting, machine timer,      ``rtl/irq``,
                system-register bus                               ``rtl/sysreg``
-Debug          run control over APB4 (later)                     ``rtl/debug``
+Debug          run control over APB4 (``doc/debug.rst``)         ``rtl/debug``
 Fault coll.    timeouts, watchdogs, error logs, injection        ``rtl/fault``
 ============== ================================================= ===========================
 

@@ -334,7 +334,8 @@ cannot change.
 Not built
 ---------
 
-* PMP checks of the fetch (the PMP is not built).
+* PMP checks of the fetch: done beside the frontend's fetch ports in ``ib_core``
+  (``doc/pmp.rst``), not in the frontend.
 
 Verification
 ------------

@@ -211,9 +211,8 @@ double-bit error:
   fault (cause 7) and writes nothing; an SC of it writes a full word and repairs it; a load
   fully covered by a still-buffered store takes the store's data and does not fault.
 
-The store's data is lost; the error event is how the system learns of it. The fault
-collector, which logs the event and raises the fault outputs, is not built yet
-(``doc/known-issues.rst``).
+The store's data is lost; the error event is how the system learns of it: the fault
+collector logs it and raises the fault outputs (``doc/fault.rst``).
 
 TCM port selection
 ------------------

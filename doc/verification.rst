@@ -71,8 +71,8 @@ Classes
    collector's timeout) or answer after exactly ``latency`` cycles. A burst that answers an
    error writes nothing. Traffic is expected only once the unit behind the master is built
    (the model's ``mem``, ``uncached`` and ``device`` settings); before that any request is an
-   error. In this tree the caches are not built, so both agents see no traffic at the top
-   level; ``dv/tb_env/tb_axi_mem.sv`` (``build/test/env/tb_axi_mem.result``, part of ``make
+   error. Both caches are built and both settings are on, so the agents serve the caches'
+   traffic in every top-level test; ``dv/tb_env/tb_axi_mem.sv`` (``build/test/env/tb_axi_mem.result``, part of ``make
    test``) drives one agent from a small master: INCR and WRAP read data, RLAST, reordering
    across IDs with order kept per ID, a write with strobes, each injected error, no error on
    legal traffic, and four planted rule violations that the checker must report.
