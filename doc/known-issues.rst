@@ -297,6 +297,12 @@ Weaknesses found by tests, probes or reading
     have not been timed (``make synth`` was not run with the D-cache);
   * not covered by the bench: an uncorrectable error in a victim copy.
 
+* Repeated code: ``duplicates --change`` over the units of this release lists several hundred
+  pairs of repeated blocks, among them the event and state logic of the AXI timeout unit's
+  read and write halves, the flat AXI port assigns of ``ib_top`` and many test programs;
+  none is folded into a shared module or include yet. ``rtl/icache/ib_icache.sv`` is, like
+  ``ib_lsu.sv``, a little past the 600-line split point.
+
 Checks not run
 --------------
 
