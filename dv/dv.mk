@@ -100,6 +100,24 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_s
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
   $(TESTS_TOP_FAULT) \
   $(TESTS_TOP_ICACHE) $(TESTS_RANDOM_ICACHE)
+# Tests of what the earlier lists left untested: the NMI over the interrupt workload, handlers
+# in Memory, the instruction master's missing response, D-cache write errors and refill errors
+# under merged stores, U-mode accesses to the core-local window, the peripheral port and
+# Memory under PMP.
+TESTS_TOP_UNTESTED := irq_work_nmi irq_work_amo irq_cached pmp_user_local pmp_user_mem
+TESTS_TOP += $(TESTS_TOP_UNTESTED)
+# irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
+TB_TEST_irq_work_nmi := irq
+TB_ARGS_irq_work_nmi := +nmi_latency
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_nmi.elf): dv/tests/cases/irq_work.S
+# irq_work with an AMO pair in every other atomic piece of work, latency measured.
+TB_TEST_irq_work_amo := irq
+TB_ARGS_irq_work_amo := +irq_latency
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_amo.elf): dv/tests/cases/irq_work.S
+# Controller handlers in Memory (through the I-cache): entry, nesting, tail-chaining.
+TB_TEST_irq_cached := irq
+# U-mode fetches from Memory under the PMP, through the I-cache (ib_test_icache).
+TB_TEST_pmp_user_mem := icache
 $(foreach t,$(TESTS_TOP_ICACHE),$(eval TB_TEST_$(t) := icache))
 # branch_mispredict_align runs from ITCM: a test of the program alone (make bench measures it
 # with ib_test_icache, which computes the worst branch site).
@@ -337,7 +355,7 @@ BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_mispredict_cycles:icache:branch_mispredict_align dma:dma:dtcm_bank_stress \
   icache_hit_fetch_ipc:icache:icache_hit_ipc icache_miss_first_instr_cycles:icache:icache_miss \
   branch_taken_predicted_bubbles_icache:icache:branch_taken_icache \
-  nmi_latency_cycles:nmi:nmi_wfi irq_latency_cycles:irq:irq_work debug:debug:alu_pairs \
+  nmi_latency_cycles:irq:irq_work_nmi irq_latency_cycles:irq:irq_work debug:debug:alu_pairs \
   dcache:prog:dcache_bench
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9

@@ -9,7 +9,13 @@
 // error_pct answers SLVERR, one inside a decerr window DECERR; a test injects more with
 // inject(): SLVERR, DECERR, no response at all (the burst and every later one of its ID wait
 // forever) or a late response (a fixed latency), for the next count bursts that touch a
-// window. A burst that answers an error writes nothing. A request into the forbid window
+// window; a window may take reads only or writes only (DirRead, DirWrite). Direction windows
+// from plusargs (read_window_plusargs): +<port>_rd_slverr_base=<hex> +<port>_rd_slverr_bytes=<n>,
+// likewise _rd_decerr_, _wr_slverr_ and _wr_decerr_ (<port> daxi or iaxi): every read (rd) or
+// write (wr) burst that touches the window answers that error, and the words of the burst are
+// marked as error words in the reference model when its address is accepted (a load of them
+// faults, and they are not compared at the end; a test does not load a word again after its
+// write failed). A burst that answers an error writes nothing. A request into the forbid window
 // (forbid_base, forbid_bytes) is flagged as an error. ib_axi_checker checks the DUT's side
 // of the port every cycle. While traffic_allowed is clear (the unit behind the port is not
 // built) any request is flagged as an error. read_only marks the instruction master, which
@@ -35,12 +41,18 @@ class ib_axi_mem_agent extends ib_agent_base;
   localparam int unsigned InjDecErr = 1;
   localparam int unsigned InjNoResponse = 2;
   localparam int unsigned InjLate = 3;
+  localparam int unsigned DirBoth = 0;
+  localparam int unsigned DirRead = 1;
+  localparam int unsigned DirWrite = 2;
   bit [31:0]   inj_base[$];
   bit [31:0]   inj_bytes[$];
   int unsigned inj_kind[$];
   int unsigned inj_count[$];
   int unsigned inj_latency[$];
+  int unsigned inj_dir[$];
+  bit          inj_mark[$];     // mark the burst's words in the reference model
   longint unsigned injected;
+  longint unsigned last_inj_cycle;  // cycle of the address handshake of that burst
   bit [3:0]    last_inj_id;     // ID and address of the last burst that took an injection
   bit [31:0]   last_inj_addr;
 
@@ -80,6 +92,7 @@ class ib_axi_mem_agent extends ib_agent_base;
     injected = 0;
     last_inj_id = '0;
     last_inj_addr = '0;
+    last_inj_cycle = 0;
     data_bytes = cfg.axi_data_bytes;
     traffic_allowed = 1'b0;
     ready_pct = 70;
@@ -100,6 +113,26 @@ class ib_axi_mem_agent extends ib_agent_base;
     w_ready_now = 1'b0;
     b_cur = null;
     b_valid_now = 1'b0;
+    read_window_plusargs(read_only ? "iaxi" : "daxi");
+  endfunction
+
+  // Direction windows of a run (header): every burst of that direction, no count.
+  function void read_window_plusargs(string port);
+    string dirs[2] = '{"rd", "wr"};
+    string kinds[2] = '{"slverr", "decerr"};
+    foreach (dirs[d]) begin
+      foreach (kinds[k]) begin
+        bit [31:0] base;
+        int unsigned bytes;
+        string prefix;
+        prefix = {port, "_", dirs[d], "_", kinds[k]};
+        if ($value$plusargs({prefix, "_base=%h"}, base) &&
+            $value$plusargs({prefix, "_bytes=%d"}, bytes)) begin
+          inject(base, bytes, k == 0 ? InjSlvErr : InjDecErr, 0, 0, d == 0 ? DirRead : DirWrite,
+                 1'b1);
+        end
+      end
+    end
   endfunction
 
   // Ready of the next cycle: random under back-pressure; always high while no traffic is
@@ -114,27 +147,44 @@ class ib_axi_mem_agent extends ib_agent_base;
 
   // A test's error injection: the next count bursts (0: every burst until clear_injections)
   // with a beat in [base, base + bytes) answer SLVERR or DECERR (InjSlvErr, InjDecErr), never
-  // answer (InjNoResponse), or answer after exactly latency cycles (InjLate).
+  // answer (InjNoResponse), or answer after exactly latency cycles (InjLate); dir limits the
+  // window to reads or writes, mark marks the words of each burst it answers in the model.
   function void inject(bit [31:0] base, bit [31:0] bytes, int unsigned kind, int unsigned count,
-                       int unsigned latency = 0);
+                       int unsigned latency = 0, int unsigned dir = DirBoth, bit mark = 1'b0);
     inj_base.push_back(base);
     inj_bytes.push_back(bytes);
     inj_kind.push_back(kind);
     inj_count.push_back(count);
     inj_latency.push_back(latency);
+    inj_dir.push_back(dir);
+    inj_mark.push_back(mark);
+  endfunction
+
+  function void remove_injection(int i);
+    inj_base.delete(i);
+    inj_bytes.delete(i);
+    inj_kind.delete(i);
+    inj_count.delete(i);
+    inj_latency.delete(i);
+    inj_dir.delete(i);
+    inj_mark.delete(i);
   endfunction
 
   function void clear_injections();
-    inj_base.delete();
-    inj_bytes.delete();
-    inj_kind.delete();
-    inj_count.delete();
-    inj_latency.delete();
+    while (inj_base.size() > 0) remove_injection(0);
+  endfunction
+
+  // Removes every window that starts at base.
+  function void remove_injections_at(bit [31:0] base);
+    for (int i = inj_base.size() - 1; i >= 0; i--) begin
+      if (inj_base[i] == base) remove_injection(i);
+    end
   endfunction
 
   // The first injection window the burst touches, or -1; its count is used up by the burst.
   function int injection_of(ib_axi_txn t);
     foreach (inj_base[i]) begin
+      if (inj_dir[i] == (t.write ? DirRead : DirWrite)) continue;
       for (int unsigned n = 0; n < t.beats(); n++) begin
         if (t.beat_addr(n) - inj_base[i] < inj_bytes[i]) begin
           int k;
@@ -146,6 +196,13 @@ class ib_axi_mem_agent extends ib_agent_base;
     return -1;
   endfunction
 
+  // Marks every word of the beat at addr as an error word in the reference model.
+  function void mark_beat(bit [31:0] addr);
+    bit [31:0] beat_base;
+    beat_base = addr & ~(data_bytes - 1);
+    for (int unsigned b = 0; b < data_bytes; b += 4) ib_model_poison(beat_base + b, 1'b1);
+  endfunction
+
   function bit [1:0] resp_of(ib_axi_txn t);
     int i;
     i = injection_of(t);
@@ -153,6 +210,10 @@ class ib_axi_mem_agent extends ib_agent_base;
       injected++;
       last_inj_id = t.id;
       last_inj_addr = t.addr;
+      last_inj_cycle = cycle;
+      if (inj_mark[i]) begin
+        for (int unsigned n = 0; n < t.beats(); n++) mark_beat(t.beat_addr(n));
+      end
       case (inj_kind[i])
         InjSlvErr: t.expected_resp = ib_axi_txn::RespSlvErr;
         InjDecErr: t.expected_resp = ib_axi_txn::RespDecErr;
@@ -161,11 +222,7 @@ class ib_axi_mem_agent extends ib_agent_base;
         default: ;
       endcase
       if (inj_count[i] == 1) begin
-        inj_base.delete(i);
-        inj_bytes.delete(i);
-        inj_kind.delete(i);
-        inj_count.delete(i);
-        inj_latency.delete(i);
+        remove_injection(i);
       end else if (inj_count[i] > 1) begin
         inj_count[i]--;
       end

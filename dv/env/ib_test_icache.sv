@@ -8,9 +8,15 @@
 // master; latencies past the timeout unit's limit, 1024 cycles after reset, end the refill with
 // an error). The program drives the rest through the mailbox of
 // dv/tests/cases/ecc_mailbox.h (operations in dv/tests/cases/icache_mailbox.h):
-//   AXI_INJECT  ARG0 base, ARG1 bytes, ARG2 [1:0] kind (0 SLVERR, 1 DECERR), [15:8] count:
-//               the next count read bursts (0: every one) that touch the window answer the
-//               error on every beat; RESULT 0
+//   AXI_INJECT  ARG0 base, ARG1 bytes, ARG2 [1:0] kind (0 SLVERR, 1 DECERR, 2 no response),
+//               [15:8] count: the next count read bursts (0: every one) that touch the window
+//               answer the error on every beat or never answer; with kind 2, [31:16] is the
+//               timeout unit's limit AXI_TMO_I that the program set: the next NMI entry after
+//               such a burst must reach its handler's first instruction within the limit + 16
+//               cycles of the burst's AR handshake at the pins (doc/fault.rst, "AXI timeout
+//               unit", rule 10); RESULT 0
+//   NMI_TIME    RESULT = cycles from that AR handshake + limit to the retirement of the NMI
+//               handler's first instruction, of the last NMI measured (0xFFFF_FFFF: none)
 //   AXI_CLEAR   removes every window; RESULT the bursts answered with an injected error so far
 //   AXI_REMOVE  ARG0 base: removes the windows that start at ARG0; RESULT as AXI_CLEAR
 //   POISON      ARG0 base, ARG1 bytes, ARG2 [0]: marks (1) or clears (0) the words of the
@@ -44,6 +50,9 @@ class ib_test_icache extends ib_test_prog;
   localparam bit [7:0] OpLatency = 8'd35;
   localparam bit [7:0] OpEvents = 8'd36;
   localparam bit [7:0] OpAxiRemove = 8'd37;
+  localparam bit [7:0] OpNmiTime = 8'd38;
+  localparam int unsigned TmoNmiBound = 16;
+  localparam bit [31:0] NmiCause = 32'h8000_0000;
   localparam int unsigned LineBytes = 32;
   localparam bit [3:0] SrcIcache = 4'd7;
   localparam bit [3:0] SrcAxiRead = 4'd15;
@@ -111,6 +120,14 @@ class ib_test_icache extends ib_test_prog;
   longint unsigned n_tag_inj;
   longint unsigned n_data_inj;
   bit              last_inj_tag;
+  // NMI of an instruction-master timeout: the limit of the armed missing response, the AR
+  // handshake cycle (the agent's count) of the burst that took it, the last measured figure
+  int unsigned     tmo_limit;
+  bit              tmo_armed;
+  longint unsigned tmo_injected;
+  bit              tmo_wait_handler;
+  int              tmo_nmi_beyond;
+  int unsigned     tmo_nmi_samples;
   // Outstanding bursts of the instruction master: line address by ARID, and whether the
   // burst is a prefetch (INCR); lines read by a prefetch that no fetch has used yet
   bit [31:0]       open_line[int];
@@ -156,6 +173,12 @@ class ib_test_icache extends ib_test_prog;
     n_tag_inj = 0;
     n_data_inj = 0;
     last_inj_tag = 1'b0;
+    tmo_limit = 0;
+    tmo_armed = 1'b0;
+    tmo_injected = 0;
+    tmo_wait_handler = 1'b0;
+    tmo_nmi_beyond = -1;
+    tmo_nmi_samples = 0;
     miss_worst = -1;
     miss_best = -1;
     miss_samples = 0;
@@ -179,6 +202,7 @@ class ib_test_icache extends ib_test_prog;
       fork
         mailbox_thread();
         monitor_thread();
+        tmo_nmi_thread();
       join_none
       wait_end();
       stop_threads = 1'b1;
@@ -194,6 +218,43 @@ class ib_test_icache extends ib_test_prog;
     if (cfg.bench != "") bench_report();
     icache_report();
     report();
+  endtask
+
+  // The NMI of an armed missing response (AXI_INJECT kind 2): from the AR handshake of the
+  // burst that took it plus the limit to the retirement of the handler's first instruction.
+  task tmo_nmi_thread();
+    longint unsigned accepted;
+    bit              have_burst;
+    have_burst = 1'b0;
+    accepted = 0;
+    forever begin
+      ib_if_pkg::ib_retire_t [1:0] r;
+      @(env.probe.cb);
+      if (stop_threads) break;
+      if (tmo_armed && env.imem.injected != tmo_injected) begin
+        accepted = env.imem.last_inj_cycle;
+        have_burst = 1'b1;
+        tmo_armed = 1'b0;
+      end
+      r = env.probe.cb.retire;
+      for (int s = 0; s < 2; s++) begin
+        if (!r[s].valid) continue;
+        if (r[s].irq && r[s].cause == NmiCause && have_burst) begin
+          tmo_wait_handler = 1'b1;
+        end else if (!r[s].irq && tmo_wait_handler) begin
+          tmo_wait_handler = 1'b0;
+          have_burst = 1'b0;
+          tmo_nmi_beyond = int'(env.imem.cycle) - int'(accepted) - int'(tmo_limit);
+          tmo_nmi_samples++;
+          $display("ib_tb: NMI of the instruction-master timeout: %0d cycles beyond the limit %0d",
+                   tmo_nmi_beyond, tmo_limit);
+          if (tmo_nmi_beyond > int'(TmoNmiBound)) begin
+            fail($sformatf("NMI of an instruction-master timeout %0d cycles beyond the limit %0d",
+                           tmo_nmi_beyond, tmo_limit));
+          end
+        end
+      end
+    end
   endtask
 
   function bit [31:0] mb_read(bit [31:0] addr);
@@ -224,23 +285,23 @@ class ib_test_icache extends ib_test_prog;
     result = 0;
     case (op)
       OpAxiInject: begin
-        env.imem.inject(arg0, arg1, arg2[1:0] == 0 ? env.imem.InjSlvErr : env.imem.InjDecErr,
-                        32'(arg2[15:8]));
+        int unsigned kind;
+        kind = arg2[1:0] == 0 ? env.imem.InjSlvErr :
+            arg2[1:0] == 1 ? env.imem.InjDecErr : env.imem.InjNoResponse;
+        env.imem.inject(arg0, arg1, kind, 32'(arg2[15:8]));
+        if (kind == env.imem.InjNoResponse) begin
+          tmo_limit = 32'(arg2[31:16]);
+          tmo_armed = 1'b1;
+          tmo_injected = env.imem.injected;
+        end
       end
+      OpNmiTime: result = tmo_nmi_samples == 0 ? 32'hffff_ffff : 32'(tmo_nmi_beyond);
       OpAxiClear: begin
         env.imem.clear_injections();
         result = 32'(env.imem.injected);
       end
       OpAxiRemove: begin
-        for (int i = env.imem.inj_base.size() - 1; i >= 0; i--) begin
-          if (env.imem.inj_base[i] == arg0) begin
-            env.imem.inj_base.delete(i);
-            env.imem.inj_bytes.delete(i);
-            env.imem.inj_kind.delete(i);
-            env.imem.inj_count.delete(i);
-            env.imem.inj_latency.delete(i);
-          end
-        end
+        env.imem.remove_injections_at(arg0);
         result = 32'(env.imem.injected);
       end
       OpPoison: begin

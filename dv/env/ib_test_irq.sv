@@ -20,6 +20,11 @@
 // 16 at random gaps of 40 to 440 cycles; the sources of the mask [15:0] are level sources,
 // held high until the program clears them, the others pulse for one to three cycles. Their
 // entries are checked by the reference model only (no request matching, no count check).
+// A control word with bits 29 and 28 set starts (bit 30 = 1) or stops NMI traffic: pulses of
+// one to four cycles on nmi_i at random gaps of 120 to 600 cycles. At the end every pulse
+// must have given one NMI entry (ib_nmi_monitor) and no entry may come without one; with
+// +nmi_latency the worst from a sampled nmi_i edge to the retirement of the NMI handler's
+// first instruction is reported as nmi_latency_cycles against the same 20 cycles.
 class ib_test_irq extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
   localparam int unsigned EdgeHighCycles = 2;
@@ -52,6 +57,12 @@ class ib_test_irq extends ib_test_base;
   bit [15:0]       rnd_level_mask;
   int unsigned     rnd_gap;
   int unsigned     rnd_raised;
+  bit              report_nmi;
+  bit              nmi_on;
+  bit              nmi_used;
+  int unsigned     nmi_gap;
+  int unsigned     nmi_high_left;
+  int unsigned     nmi_pulses;
 
   function new(ib_env env);
     super.new(env);
@@ -68,6 +79,12 @@ class ib_test_irq extends ib_test_base;
     rnd_level_mask = '0;
     rnd_gap = 0;
     rnd_raised = 0;
+    report_nmi = $test$plusargs("nmi_latency");
+    nmi_on = 1'b0;
+    nmi_used = 1'b0;
+    nmi_gap = 0;
+    nmi_high_left = 0;
+    nmi_pulses = 0;
   endfunction
 
   virtual task run();
@@ -80,10 +97,12 @@ class ib_test_irq extends ib_test_base;
       wait_end();
       stop = 1'b1;
       @(env.ctrl.cb);
+      env.irq.set_nmi(1'b0);
       if (dma_used) drain_dma();
     end
     check_end();
     if (ok) check_irq();
+    if (ok) check_nmi();
     report();
   endtask
 
@@ -119,6 +138,11 @@ class ib_test_irq extends ib_test_base;
         rnd_on = v[30];
         rnd_used = 1'b1;
         rnd_level_mask = v[15:0];
+        continue;
+      end
+      if (v[29] && v[28]) begin
+        nmi_on = v[30];
+        nmi_used = 1'b1;
         continue;
       end
       if (v[29]) begin
@@ -211,6 +235,51 @@ class ib_test_irq extends ib_test_base;
       end
     end
     drive_random();
+    drive_nmi();
+  endfunction
+
+  // NMI traffic: one pulse at a time, the next one after a random gap from its start.
+  function void drive_nmi();
+    if (nmi_high_left > 0) begin
+      nmi_high_left--;
+      if (nmi_high_left == 0) env.irq.set_nmi(1'b0);
+    end
+    if (nmi_gap > 0) begin
+      nmi_gap--;
+      return;
+    end
+    if (!nmi_on) return;
+    env.irq.set_nmi(1'b1);
+    nmi_high_left = 1 + $urandom_range(3);
+    nmi_pulses++;
+    nmi_gap = 120 + $urandom_range(480);
+  endfunction
+
+  function void check_nmi();
+    ib_nmi_monitor m;
+    string target;
+    m = env.nmi_mon;
+    target = $sformatf("<= %0d", LatencyTarget);
+    if (!nmi_used) return;
+    $display("ib_tb: NMI pulses %0d, edges %0d, entries %0d; latency max %0d over %0d", nmi_pulses,
+             m.edges, m.entries, m.max_latency, m.latency.size());
+    if (nmi_pulses == 0) fail("NMI traffic drove no pulse");
+    if (m.entries_without_edge != 0 || m.edges != nmi_pulses || m.entries != nmi_pulses) begin
+      fail($sformatf("NMI: %0d pulses, %0d edges, %0d entries (%0d without an edge)", nmi_pulses,
+                     m.edges, m.entries, m.entries_without_edge));
+    end
+    if (!report_nmi) return;
+    if (m.latency.size() == 0) begin
+      ib_bench_stats::metric_line("nmi_latency_cycles", "not measured", target, 1'b0);
+      fail("nmi_latency_cycles not measured");
+      return;
+    end
+    ib_bench_stats::metric_line("nmi_latency_cycles", $sformatf("%0d", m.max_latency), target,
+                                m.max_latency <= LatencyTarget);
+    if (m.max_latency > LatencyTarget) begin
+      fail($sformatf("nmi_latency_cycles: %0d cycles exceeds the target of %0d", m.max_latency,
+                     LatencyTarget));
+    end
   endfunction
 
   function void watch_record(ib_if_pkg::ib_retire_t r);

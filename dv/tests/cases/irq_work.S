@@ -7,7 +7,18 @@
 // entries are measured. Then A's handler asks for B (edge, priority 6) at a random delay and
 // runs the same work until B has preempted it; these are measured as preemptions. Handlers
 // have their own VEC and rely on the hardware's mstatus.MIE = 1 and nesting stack.
+// With IRQ_WORK_NMI defined (irq_work_nmi.S) the test bench also pulses nmi_i at random times
+// over the whole run; the NMI handler at the mtvec base counts and returns with mnret, and the
+// main line checks at the end that it ran. With IRQ_WORK_AMO_MIX every other atomic piece of
+// work is an AMO pair instead of LR/SC.
 #include "ib_test.h"
+
+#ifdef IRQ_WORK_NMI
+// Control word of ib_test_irq: NMI traffic on (with IRQ_TB_NMI_ON) or off
+#define IRQ_TB_NMI_CTRL ((1 << 29) | (1 << 28))
+#define IRQ_TB_NMI_ON (1 << 30)
+#define MNRET .word 0x70200073
+#endif
 
 #define SRC_A 5
 #define SRC_B 12
@@ -21,6 +32,7 @@
   .balign 4
 count_a: .word 0
 count_b: .word 0
+count_nmi: .word 0
 preempt_val: .word 0
 scratch: .space 64
 hscratch: .space 64
@@ -32,6 +44,12 @@ main:
   csrsi mnstatus, 8
   li s0, IB_IRQC_BASE
   li s1, IB_TB_IRQ_ARM
+#ifdef IRQ_WORK_NMI
+  la t0, nmi_entry
+  csrw mtvec, t0
+  li t0, IRQ_TB_NMI_CTRL | IRQ_TB_NMI_ON
+  sw t0, 0(s1)
+#endif
   la s5, scratch
   li s11, 0x5EED1234
   li t0, (1 << SRC_A) | (1 << SRC_B)
@@ -108,6 +126,20 @@ preempt_round:
 end:
   li t0, IB_TB_IRQ_DMA_CTRL
   sw t0, 0(s1)
+#ifdef IRQ_WORK_NMI
+  li t0, IRQ_TB_NMI_CTRL
+  sw t0, 0(s1)
+  li t0, 200                            // a pulse driven before the stop is taken meanwhile
+1:
+  addi t0, t0, -1
+  bnez t0, 1b
+  la t2, count_nmi
+  lw t3, 0(t2)
+  bnez t3, 9f                           // the NMI handler ran
+  li a0, 4
+  j ib_fail
+9:
+#endif
   la t2, count_a
   lw t3, 0(t2)
   CHECK_EQ(t3, 2 * (ROUNDS + PREEMPT_ROUNDS), 1)
@@ -188,9 +220,18 @@ work_atomic:
   amoadd.w t2, a1, (t1)
   amoswap.w t3, t2, (t1)
 #else
+#ifdef IRQ_WORK_AMO_MIX
+  andi t0, a1, 4
+  beqz t0, 4f
+  amoadd.w t2, a1, (t1)
+  amoswap.w t3, t2, (t1)
+  j 5f
+4:
+#endif
   lr.w t2, (t1)
   add t2, t2, a1
   sc.w t3, t2, (t1)
+5:
 #endif
   mul t0, t2, a1
   sw t0, 44(a2)
@@ -253,3 +294,29 @@ handler_b:
   lw t0, 0(sp)
   addi sp, sp, 8
   mret
+
+#ifdef IRQ_WORK_NMI
+// The mtvec base: an NMI (mnstatus.NMIE = 0 here) is counted and returns with mnret; anything
+// else is an exception, which no part of the program expects (the start-up code's entry ends
+// the test with its cause).
+  .balign 4
+nmi_entry:
+  addi sp, sp, -8
+  sw t0, 0(sp)
+  csrr t0, mnstatus
+  andi t0, t0, 8
+  bnez t0, 1f
+  sw t1, 4(sp)
+  la t1, count_nmi
+  lw t0, 0(t1)
+  addi t0, t0, 1
+  sw t0, 0(t1)
+  lw t1, 4(sp)
+  lw t0, 0(sp)
+  addi sp, sp, 8
+  MNRET
+1:
+  lw t0, 0(sp)
+  addi sp, sp, 8
+  j ib_trap_entry
+#endif
