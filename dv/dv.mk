@@ -104,7 +104,8 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_s
 # in Memory, the instruction master's missing response, D-cache write errors and refill errors
 # under merged stores, U-mode accesses to the core-local window, the peripheral port and
 # Memory under PMP.
-TESTS_TOP_UNTESTED := irq_work_nmi irq_work_amo irq_cached pmp_user_local pmp_user_mem
+TESTS_TOP_UNTESTED := irq_work_nmi irq_work_amo irq_cached pmp_user_local pmp_user_mem \
+  dcache_wb_err icache_tmo icache_reset
 TESTS_TOP += $(TESTS_TOP_UNTESTED)
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq
@@ -118,6 +119,22 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_amo.elf): dv/tests/cases/irq_work.
 TB_TEST_irq_cached := irq
 # U-mode fetches from Memory under the PMP, through the I-cache (ib_test_icache).
 TB_TEST_pmp_user_mem := icache
+# The instruction master's missing response, its timeout and NMI, and refill errors while
+# fence.i waits (ib_test_icache).
+TB_TEST_icache_tmo := icache
+# A core reset while an I-cache refill is in flight, then the program again
+# (ib_test_icache_reset); slow refills keep a burst open most of the time.
+TB_TEST_icache_reset := icache_reset
+TB_ARGS_icache_reset := +imem_lat=20:60
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/icache_tmo.elf): dv/tests/cases/icache_mailbox.h \
+  dv/tests/cases/ecc_mailbox.h
+# D-cache write-back and posted-store errors, and a refill error under a merged store, through
+# the data agent's write-only and read-only error windows (ib_test_fault).
+TB_TEST_dcache_wb_err := fault
+TB_ARGS_dcache_wb_err := +daxi_wr_slverr_base=80040000 +daxi_wr_slverr_bytes=32 \
+  +daxi_wr_decerr_base=c0000300 +daxi_wr_decerr_bytes=4 \
+  +daxi_rd_slverr_base=80060000 +daxi_rd_slverr_bytes=32
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_wb_err.elf): dv/tests/cases/fault_mailbox.h
 $(foreach t,$(TESTS_TOP_ICACHE),$(eval TB_TEST_$(t) := icache))
 # branch_mispredict_align runs from ITCM: a test of the program alone (make bench measures it
 # with ib_test_icache, which computes the worst branch site).

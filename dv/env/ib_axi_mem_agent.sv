@@ -147,7 +147,8 @@ class ib_axi_mem_agent extends ib_agent_base;
 
   // A test's error injection: the next count bursts (0: every burst until clear_injections)
   // with a beat in [base, base + bytes) answer SLVERR or DECERR (InjSlvErr, InjDecErr), never
-  // answer (InjNoResponse), or answer after exactly latency cycles (InjLate); dir limits the
+  // answer (InjNoResponse), or answer after exactly latency cycles (InjLate; a latency other
+  // than 0 also fixes the latency of an error burst); dir limits the
   // window to reads or writes, mark marks the words of each burst it answers in the model.
   function void inject(bit [31:0] base, bit [31:0] bytes, int unsigned kind, int unsigned count,
                        int unsigned latency = 0, int unsigned dir = DirBoth, bit mark = 1'b0);
@@ -214,11 +215,11 @@ class ib_axi_mem_agent extends ib_agent_base;
       if (inj_mark[i]) begin
         for (int unsigned n = 0; n < t.beats(); n++) mark_beat(t.beat_addr(n));
       end
+      if (inj_latency[i] != 0) t.fixed_latency = inj_latency[i];
       case (inj_kind[i])
         InjSlvErr: t.expected_resp = ib_axi_txn::RespSlvErr;
         InjDecErr: t.expected_resp = ib_axi_txn::RespDecErr;
         InjNoResponse: t.no_response = 1'b1;
-        InjLate: t.fixed_latency = inj_latency[i];
         default: ;
       endcase
       if (inj_count[i] == 1) begin

@@ -51,5 +51,6 @@ package ib_env_pkg;
   `include "ib_cov_fault.sv"
   `include "ib_test_fault.sv"
   `include "ib_test_icache.sv"
+  `include "ib_test_icache_reset.sv"
   `include "ib_test_debug_ops.sv"
 endpackage

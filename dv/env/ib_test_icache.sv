@@ -8,13 +8,18 @@
 // master; latencies past the timeout unit's limit, 1024 cycles after reset, end the refill with
 // an error). The program drives the rest through the mailbox of
 // dv/tests/cases/ecc_mailbox.h (operations in dv/tests/cases/icache_mailbox.h):
-//   AXI_INJECT  ARG0 base, ARG1 bytes, ARG2 [1:0] kind (0 SLVERR, 1 DECERR, 2 no response),
-//               [15:8] count: the next count read bursts (0: every one) that touch the window
-//               answer the error on every beat or never answer; with kind 2, [31:16] is the
-//               timeout unit's limit AXI_TMO_I that the program set: the next NMI entry after
+//   AXI_INJECT  ARG0 base, ARG1 bytes, ARG2 [1:0] kind (0 SLVERR, 1 DECERR, 2 missing
+//               response), [15:8] count: the next count read bursts (0: every one) that touch
+//               the window answer the error on every beat, or (kind 2) answer only 4 x [31:16]
+//               cycles after their AR handshake, where [31:16] is the timeout unit's limit
+//               AXI_TMO_I that the program set: the response is missing past the timeout and
+//               comes late, so that the quarantine of its ID ends. The next NMI entry after
 //               such a burst must reach its handler's first instruction within the limit + 16
 //               cycles of the burst's AR handshake at the pins (doc/fault.rst, "AXI timeout
-//               unit", rule 10); RESULT 0
+//               unit", rule 10); with kinds 0 and 1, [31:16] other than 0 is a fixed latency of
+//               the bursts that take the error; RESULT 0
+//   OVERLAP     RESULT = invalidations of the whole I-cache (fence.i) accepted while a refill
+//               burst was open, since the start
 //   NMI_TIME    RESULT = cycles from that AR handshake + limit to the retirement of the NMI
 //               handler's first instruction, of the last NMI measured (0xFFFF_FFFF: none)
 //   AXI_CLEAR   removes every window; RESULT the bursts answered with an injected error so far
@@ -51,6 +56,8 @@ class ib_test_icache extends ib_test_prog;
   localparam bit [7:0] OpEvents = 8'd36;
   localparam bit [7:0] OpAxiRemove = 8'd37;
   localparam bit [7:0] OpNmiTime = 8'd38;
+  localparam bit [7:0] OpOverlap = 8'd39;
+  localparam int unsigned LateFactor = 4;
   localparam int unsigned TmoNmiBound = 16;
   localparam bit [31:0] NmiCause = 32'h8000_0000;
   localparam int unsigned LineBytes = 32;
@@ -287,14 +294,16 @@ class ib_test_icache extends ib_test_prog;
       OpAxiInject: begin
         int unsigned kind;
         kind = arg2[1:0] == 0 ? env.imem.InjSlvErr :
-            arg2[1:0] == 1 ? env.imem.InjDecErr : env.imem.InjNoResponse;
-        env.imem.inject(arg0, arg1, kind, 32'(arg2[15:8]));
-        if (kind == env.imem.InjNoResponse) begin
+            arg2[1:0] == 1 ? env.imem.InjDecErr : env.imem.InjLate;
+        env.imem.inject(arg0, arg1, kind, 32'(arg2[15:8]),
+                        (kind == env.imem.InjLate ? LateFactor : 1) * 32'(arg2[31:16]));
+        if (kind == env.imem.InjLate) begin
           tmo_limit = 32'(arg2[31:16]);
           tmo_armed = 1'b1;
           tmo_injected = env.imem.injected;
         end
       end
+      OpOverlap: result = 32'(n_fencei_refill);
       OpNmiTime: result = tmo_nmi_samples == 0 ? 32'hffff_ffff : 32'(tmo_nmi_beyond);
       OpAxiClear: begin
         env.imem.clear_injections();

@@ -466,6 +466,7 @@ module ib_tb_top;
       `IB_TB_TEST("debug", ib_test_debug)
       `IB_TB_TEST("fault", ib_test_fault)
       `IB_TB_TEST("icache", ib_test_icache)
+      `IB_TB_TEST("icache_reset", ib_test_icache_reset)
       `IB_TB_TEST("debug_ops", ib_test_debug_ops)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);

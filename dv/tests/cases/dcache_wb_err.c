@@ -1,0 +1,162 @@
+// dcache_wb_err.c: errors on the D-cache's writes and on a refill under a merged store (run
+// by ib_test_fault with the data agent's write-only and read-only error windows of dv/dv.mk;
+// doc/dcache.rst, "MSHRs, refill and install" and "Write-back buffer"; doc/fault.rst). The
+// collector's NMI_EN.UNC is set for (1) and (2), so that each imprecise error raises the NMI:
+// (1) A line of the write-only SLVERR window is read (the refill answers OKAY: no trap),
+//     made dirty and evicted by loads of conflicting lines: the write-back answers SLVERR. No
+//     trap; one uncorrected entry from the timeout unit (ERR_SRC_AXI_WRITE, syndrome SLVERR,
+//     a write-back ID 4 or 5, the line address, be 0, master 0); one NMI.
+// (2) A word of the write-only DECERR window in Uncached memory is read (OKAY) and stored
+//     (posted): the store answers DECERR. No trap; one uncorrected entry (ERR_SRC_AXI_WRITE,
+//     syndrome DECERR, ID 8, the store's address); one NMI.
+// (3) NMI_EN = FATAL only. A store into a line of the read-only SLVERR window misses and is
+//     merged into the line's refill, which ends with SLVERR: the line is not installed and the
+//     store is lost. Two entries in either order: the timeout unit's uncorrected
+//     ERR_SRC_AXI_READ (syndrome SLVERR, ID 0 or 1, the critical word's beat address) and the
+//     D-cache's fatal event (source ERR_SRC_AXI_READ, an address in the line); one NMI, from
+//     the fatal event; STATUS.FATAL. A load of the stored word then misses again and takes a
+//     precise load access fault (the line was not installed with the store).
+// The NMI handler at the mtvec base counts and returns with mnret (Smrnmi); exceptions go on
+// to the start-up code's trap entry and its hook.
+#include "fault_mailbox.h"
+
+#ifdef IB_CFG_CHANNEL
+#define DC_WAYS 2u
+#define DC_SET_STRIDE 0x800u  // 4 KiB, 2 ways
+#else
+#define DC_WAYS 4u
+#define DC_SET_STRIDE 0x2000u  // 32 KiB, 4 ways
+#endif
+// The windows of dv/dv.mk (TB_ARGS_dcache_wb_err)
+#define WB_LINE 0x80040000u
+#define POSTED_WORD 0xC0000300u
+#define REFILL_LINE 0x80060000u
+#define LINE_MASK 0xFFFFFFE0u
+#define ID_MASK (0xFu << 12)
+
+volatile uint32_t wb_nmi_count;
+static volatile uint32_t sink;
+
+// mtvec: an NMI (mnstatus.NMIE = 0 in its handler) is counted and returns with mnret.
+__asm__(
+    "  .text\n"
+    "  .balign 4\n"
+    "  .globl nmi_aware_entry\n"
+    "nmi_aware_entry:\n"
+    "  addi sp, sp, -8\n"
+    "  sw t0, 0(sp)\n"
+    "  csrr t0, mnstatus\n"
+    "  andi t0, t0, 8\n"
+    "  bnez t0, 1f\n"
+    "  sw t1, 4(sp)\n"
+    "  la t1, wb_nmi_count\n"
+    "  lw t0, 0(t1)\n"
+    "  addi t0, t0, 1\n"
+    "  sw t0, 0(t1)\n"
+    "  lw t1, 4(sp)\n"
+    "  lw t0, 0(sp)\n"
+    "  addi sp, sp, 8\n"
+    "  .word 0x70200073\n"  // mnret
+    "1:\n"
+    "  lw t0, 0(sp)\n"
+    "  addi sp, sp, 8\n"
+    "  j ib_trap_entry\n");
+extern void nmi_aware_entry(void);
+
+static void wait_nmis(uint32_t n, uint32_t code) {
+  for (uint32_t i = 0; i < 4000 && wb_nmi_count < n; i++) {
+  }
+  expect_eq(wb_nmi_count, n, code);
+}
+
+// The oldest entry: LOG_INFO against want (every field but the ID), the ID within [id_lo,
+// id_hi], LOG_ADDR against addr; then pops it.
+static void expect_write_entry(uint32_t want, uint32_t id_lo, uint32_t id_hi, uint32_t addr,
+                               uint32_t code) {
+  uint32_t info = fr(IB_FAULT_LOG_INFO);
+  uint32_t id = IB_FAULT_LOG_ID(info);
+  expect_eq(info & INFO_ALL & ~ID_MASK, want & INFO_ALL & ~ID_MASK, code);
+  check(id >= id_lo && id <= id_hi, code + 1);
+  expect_eq(fr(IB_FAULT_LOG_ADDR), addr, code + 2);
+  fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+}
+
+static void write_back_error(void) {
+  traps_clear();
+  sink = load32(WB_LINE);  // the refill reads: OKAY
+  expect_no_trap(0x100);
+  store32(WB_LINE + 4, 0xA5A5A5A5u);
+  __asm__ volatile("fence" ::: "memory");
+  for (uint32_t k = 1; k <= 2 * DC_WAYS; k++) sink = load32(WB_LINE + k * DC_SET_STRIDE);
+  wait_log(1, 0x101);
+  expect_count(1, 0x102);
+  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, 2, 0, 0, 0), 4, 5, WB_LINE, 0x110);
+  wait_nmis(1, 0x103);
+  expect_no_trap(0x104);
+}
+
+static void posted_store_error(void) {
+  traps_clear();
+  sink = load32(POSTED_WORD);  // the read: OKAY
+  expect_no_trap(0x200);
+  store32(POSTED_WORD, 0x5A5A5A5Au);
+  wait_log(1, 0x201);
+  expect_count(1, 0x202);
+  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, 3, 8, 0, 0), 8, 8, POSTED_WORD, 0x210);
+  wait_nmis(2, 0x203);
+  expect_no_trap(0x204);
+}
+
+static void merged_store_refill_error(void) {
+  const uint32_t a = REFILL_LINE + 8;
+  uint32_t seen_unc = 0;
+  uint32_t seen_fatal = 0;
+  traps_clear();
+  store32(a, 0x12345678u);
+  __asm__ volatile("fence" ::: "memory");
+  wait_log(2, 0x300);
+  expect_count(2, 0x301);
+  for (uint32_t i = 0; i < 2; i++) {
+    uint32_t info = fr(IB_FAULT_LOG_INFO);
+    uint32_t addr = fr(IB_FAULT_LOG_ADDR);
+    if (IB_FAULT_LOG_CLASS(info) == CLASS_UNC) {
+      seen_unc++;
+      expect_eq(info & INFO_ALL & ~ID_MASK,
+                INFO(CLASS_UNC, SRC_AXI_READ, 2, 0, 0, 0) & INFO_ALL & ~ID_MASK, 0x310);
+      check(IB_FAULT_LOG_ID(info) <= 1, 0x311);
+      expect_eq(addr & ~7u, a & ~7u, 0x312);
+    } else {
+      seen_fatal++;
+      expect_eq(IB_FAULT_LOG_CLASS(info), CLASS_FATAL, 0x320);
+      expect_eq(IB_FAULT_LOG_SRC(info), SRC_AXI_READ, 0x321);
+      expect_eq(addr & LINE_MASK, REFILL_LINE, 0x322);
+    }
+    fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+  }
+  expect_eq(seen_unc, 1, 0x330);
+  expect_eq(seen_fatal, 1, 0x331);
+  check(fr(IB_FAULT_STATUS) & IB_FAULT_STATUS_FATAL, 0x332);
+  wait_nmis(3, 0x333);
+  expect_no_trap(0x334);
+  // The line was not installed: the load misses, and its refill fails again.
+  traps_clear();
+  sink = load32(a);
+  expect_trap(CAUSE_LOAD_ACCESS, a, 0x340);
+  wait_log(1, 0x343);
+  expect_count(1, 0x344);
+  fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+  expect_eq(wb_nmi_count, 3, 0x345);
+}
+
+int main(void) {
+  ib_set_trap_hook(fault_hook);
+  __asm__ volatile("csrw mtvec, %0" ::"r"(nmi_aware_entry));
+  mb_call(MB_OP_NMI_EXPECT, 3, 0, 0);
+  fw(IB_FAULT_SCRUB_INTVL, 0);
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT | IB_FAULT_EN_UNC);
+  write_back_error();
+  posted_store_error();
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
+  merged_store_refill_error();
+  return 0;
+}
