@@ -40,12 +40,10 @@ Features not yet complete
 * Reset domains: a core reset (``rst_ni`` or the debug module's ``ndmreset``) runs both TCM
   initializers again, which wipes the TCMs, and drops the AXI slave's outstanding host
   transactions; only the power-on reset should do that.
-* ``nmi_latency_cycles`` is measured over ``nmi_wfi`` only, not over the interrupt workload of
-  ``irq_work`` that ``irq_latency_cycles`` uses.
-* Not tested at the top level: the instruction master's missing response and its timeout, a
-  refill error while ``fence.i`` waits, U-mode fetches from Memory, a reset during a refill;
-  write-back errors of the D-cache and stores merged into a refill that fails; U-mode accesses
-  to the core-local registers.
+* Not tested at the top level: an uncorrectable error in a D-cache victim copy (the
+  victim-copy reads take no error injection, ``doc/dcache.rst``, so no test can reach it);
+  a response that never comes at all on the instruction master (``icache_tmo`` uses a late
+  one: a response that never comes keeps its ID quarantined until reset, above).
 
 Failing tests
 -------------
@@ -79,6 +77,13 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
 * ``model_selftest``: its detection check "a changed rd_wdata is reported" (a replay of
   ``isa/traps`` with one record's ``rd_wdata`` changed) finds no mismatch since the start-up
   code sets ``mnstatus.NMIE``; not analysed.
+* ``icache_tmo`` (ftl, channel): its last part, the timeout unit's own missing response on the
+  instruction master (``INJ_AXI`` = 3), logs the timeout with syndrome 0x06 (SLVERR,
+  injected); ``doc/fault.rst`` ("Error log", AXI timeout units) sets bit 4 as well, as the
+  address was never accepted by the port. ``rtl/fault/ib_axi_timeout_rd.sv`` line 323 sets
+  ``noaddr_q`` to ``!inj_drop`` when the slot is taken, so an injected missing response starts
+  with ``noaddr_q`` = 0 and line 342 copies 0 into ``tmo_noaddr_q`` at the expiry. Its first
+  three parts pass.
 * ``random_icache_5`` (ftl, channel): a program that starts from Memory at once after reset
   stores into DTCM while the DTCM initializer still walks the array, and the core's DTCM wait
   passes the four-cycle bound (``a_dtcm_core_wait_bound``); the bound does not cover the
@@ -139,8 +144,8 @@ Weaknesses found by tests, probes or reading
   together; a reset of one domain alone can lose or repeat a configuration or a fault.
 * PMP: a load denied in the memory stage whose TCM read already started from execute still
   reads the TCM (no side effect other than a possible corrected-error event for the scrubber
-  log); the fetch check of I-cache responses runs only against the error responder that
-  stands in for the I-cache. The random PMP programs (``pmp_random_1``, ``pmp_random_2``)
+  log); the fetch check of I-cache responses is run at the top level by ``pmp_user_mem``
+  only (a denied page on a miss and on a hit, a straddling instruction). The random PMP programs (``pmp_random_1``, ``pmp_random_2``)
   run from ITCM only, use two fixed generator seeds, and lock regions only over their own
   arenas (a lock is kept until reset, so one locked round ends each program).
 * The PMP covergroup (``ib_cov_pmp``) classes data accesses by the instruction's privilege:
@@ -186,9 +191,14 @@ Weaknesses found by tests, probes or reading
   RTL's. That no instruction of the interrupted context retires between a pop and a
   tail-chained entry is not checked.
 * ``make bench`` measures ``irq_latency_cycles`` and ``irq_preempt_latency_cycles`` over
-  ``irq_work``'s workload without AMOs (``irq_amo`` runs interrupts during AMOs, without a
-  latency figure); ``nmi_latency_cycles`` is still measured over ``nmi_wfi`` only, not over
-  that workload. ``irq_random`` drives sources 0..15 only and does not measure latency.
+  ``irq_work``'s workload without AMOs; ``irq_work_amo`` runs the same workload with AMO pairs
+  and checks the same 20-cycle bound in ``make test`` (16 and 13 cycles on ftl when it was
+  added), and ``nmi_latency_cycles`` is measured over that workload with AMOs
+  (``irq_work_nmi``). ``irq_random`` drives sources 0..15 only and does not measure latency.
+* With NMI traffic over the workload (``irq_work_nmi``) a controller entry whose offer meets
+  a pending NMI waits for the NMI handler (the NMI ranks first): the entry latency of that
+  run reached 31 cycles on ftl; the 20-cycle target is for an interrupt alone, so that run
+  reports the NMI figure only.
 * A level source that drops its line by itself can still be offered for up to four cycles
   (the line register and the two tree stages): its handler may find no request in the device.
   A handler of a level source lowers the line before its ``mret`` (a read-back of the device
@@ -202,10 +212,12 @@ Weaknesses found by tests, probes or reading
 * An interrupt that arrives while an exception handler runs with ``mstatus.MIE`` = 0 waits for
   its ``mret`` (as the privileged specification has it); ``irq_latency`` measures entries from
   the main line and from a running controller handler only.
-* The AXI memory agents' error injection of a missing or late response is not used by any
-  top-level test; SLVERR and DECERR windows (``+daxi_slverr_*``, ``+daxi_decerr_*``) answer
-  reads and writes alike, so a write-back error cannot be set apart from a refill error.
-  Their own bench (``tb_axi_mem``) drives them from a small master; the
+* The AXI memory agents' injection of a response that never comes is not used by any
+  top-level test (late responses are: ``fault_axi_refill``, ``icache_tmo``). The windows
+  ``+daxi_slverr_*`` and ``+daxi_decerr_*`` answer reads and writes alike; the direction
+  windows ``+daxi_rd_*`` and ``+daxi_wr_*`` (``dcache_wb_err``) answer one direction only and
+  mark the words of each burst they answer as error words in the model, so a test must not
+  load a word again after its write failed. Their own bench (``tb_axi_mem``) drives them from a small master; the
   WRAP and FIXED write paths, the instruction agent's read-only mode and a 32-bit port are not
   covered there. A Device load takes the RTL's value in the model; the data agent's register
   space is not yet the expected-value source.

@@ -137,8 +137,10 @@ write and read-back, locking), ``pmp_random_1`` and ``pmp_random_2`` (random reg
 random accesses and fetches from U-mode, M-mode with MPRV and M-mode, a locked last round),
 ``pmp_trap_slots`` (PMP faults in each retire slot) and ``user_tasks`` (a U-mode task
 switcher under per-task regions), all but ``user_tasks`` also against Spike's commit log
-(``doc/testplan.rst``). Not run: a PMP check of I-cache responses (every program runs from
-ITCM). ``make synth`` (ftl) was run once with the checkers in place: it misses the slow
+(``doc/testplan.rst``). ``pmp_user_mem`` runs U-mode fetches from Memory through the I-cache
+(a denied page on a miss and on a hit, a 32-bit instruction straddling into it) and
+``pmp_user_local`` U-mode accesses to the core-local window and to the peripheral port under
+the PMP. ``make synth`` (ftl) was run once with the checkers in place: it misses the slow
 corner by 55 ps on the execute-to-DTCM load request path (``doc/known-issues.rst``); no
 failing path starts or ends in a PMP checker, but the fix of that miss is not done, so the
 checkers' own margin is not known.

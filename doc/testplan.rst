@@ -448,6 +448,41 @@ Triggers, action 0 from M-mode      ``debug_trig_m``          model, self
 Reset of the debug domain alone,    ``debug_reset_dbg``,      dbgops, apb4, model, self
 of the core domain alone with       ``debug_reset_core``
 halt-on-reset, during operations
+NMI traffic over the interrupt      ``irq_work_nmi``          model, self (counts, the NMI
+workload of ``irq_work`` (AMO pairs                           handler ran), irq, nmi, NMI
+in every other atomic piece),                                 latency within 20 cycles
+without and with host DMA (make
+bench)
+Entry and preemption latency with   ``irq_work_amo``          as ``irq_work`` (latency within
+AMO pairs in the workload                                     20 cycles)
+Controller handlers in Memory       ``irq_cached``            model (every entry, mepc, pop),
+(I-cache): entry, nesting, tail-                              self (LEVEL in every handler, the
+chaining inside a nest and from                               order of entries), irq (one entry
+the main line                                                 per request)
+U-mode accesses to the core-local   ``pmp_user_local``        model, self (causes, mepc, mtval;
+window (every block answers err:                              THRESH, MSIP and the sequencer
+access faults 5 and 7, no effect),                            register unchanged by refused
+MPRV with MPP = U; the peripheral                             stores)
+port under PMP R/W, R and none
+U-mode fetches from Memory under    ``pmp_user_mem``          model, self (cause 1, mepc, mtval)
+PMP: allowed page, denied page
+(miss and hit), a 32-bit
+instruction straddling into it
+D-cache write-back SLVERR, posted   ``dcache_wb_err``         model (error words marked by the
+uncached store DECERR (write-only                             data agent), self (log entries,
+error windows), a store merged                                no trap, NMI count, STATUS.FATAL,
+into a refill that ends with                                  the later load faults), the test
+SLVERR (read-only window): fatal                              bench's count of NMI entries
+event, the line not installed
+Instruction master: late response   ``icache_tmo``            model, self (causes, log entries,
+past ``AXI_TMO_I`` on the correct                             NMI count), the test bench's NMI
+path and on a prefetch, with its                              bound (limit + 16 cycles from the
+NMI; ``INJ_AXI`` missing response;                            AR) and count of invalidations
+refill errors while ``fence.i``                               during a refill; fails
+waits                                                         (``doc/known-issues.rst``)
+Core reset during an I-cache refill ``icache_reset``          model (every retirement of the
+                                                              run after the reset), self, premise
+                                                              (a refill in flight at the reset)
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle                  every test but the fault  idle
                                     tests
@@ -455,13 +490,11 @@ Fault outputs idle                  every test but the fault  idle
 
 Not in the suite yet: top-level tests of the PMP, Smrnmi, ``time`` and ``mseccfg`` (the RTL
 of this tree has none of them; the model's rules for them are checked by ``ib_model_selftest``,
-``doc/model.rst``). D-cache items of the plan not run at the top level: a SLVERR or DECERR on
-a write-back and on a store merged into a refill (the memory agent's error windows answer
-reads and writes alike, and a store merged into a failed refill is a fatal event, which the
-``idle`` check refuses), single- and double-bit data errors and tag parity errors injected
-through the fault collector's injection registers (run on the D-cache's bring-up bench only,
-``dv/tb_dcache``), error injection in the random D-cache streams, and cbo.inval of dirty
-lines (the reference model keeps data that the D-cache drops). The random generator's
+``doc/model.rst``). D-cache items of the plan not run at the top level: single- and
+double-bit data errors and tag parity errors injected through the fault collector's injection
+registers (run on the D-cache's bring-up bench only, ``dv/tb_dcache``), error injection in the
+random D-cache streams, an uncorrectable error in a victim copy (the victim-copy reads take no
+injection, ``doc/dcache.rst``), and cbo.inval of dirty lines (the reference model keeps data that the D-cache drops). The random generator's
 Memory and Uncached accesses (knob ``w_axi_mem``) run in the ``dcache`` mix only.
 
 Measurements (``make bench``)
@@ -540,11 +573,17 @@ icache`` (<= 1)                                             bubbles``, on a loop
                                                             and the figure is not measured
                                                             unless some core accesses met an
                                                             AXI-side request for their bank
-``nmi_latency_cycles``              ``nmi_wfi``             largest number of cycles from the
+``nmi_latency_cycles``              ``irq_work_nmi``        largest number of cycles from the
 (<= 20)                                                     clock edge at which the DUT samples
                                                             nmi_i high to the retirement of the
                                                             NMI handler's first instruction
-                                                            (handler in ITCM, core in wfi)
+                                                            (handler in ITCM), pulses at random
+                                                            times over the workload of
+                                                            ``irq_work`` with AMO pairs in every
+                                                            other atomic piece, without and
+                                                            with host DMA (``nmi_wfi`` still
+                                                            checks the same bound with the
+                                                            core in wfi)
 ``irq_latency_cycles`` (<= 20)      ``irq_work``            largest number of cycles from the
                                                             clock edge at which the DUT samples
                                                             irq_i high to the retirement of the
@@ -650,6 +689,17 @@ Test                        What it runs and checks
                             miss at 800 to 2500 cycles (the AXI timeout raised through
                             ``AXI_TMO_I``): the invalidation arrives while those refills are
                             outstanding
+``icache_tmo``              late responses past ``AXI_TMO_I`` on a demand refill (precise
+                            instruction access fault, one timeout entry) and on a prefetch (no
+                            trap, the entry and an NMI within the limit + 16 cycles of the AR
+                            handshake), refill errors arriving during the D-cache clean of
+                            ``fence.i`` and after the invalidation was accepted (the line runs
+                            afterwards), the timeout unit's own missing response (``INJ_AXI``);
+                            fails (``doc/known-issues.rst``)
+``icache_reset``            a core reset while an instruction-master burst is in flight, then
+                            the program again under a fresh model (``ib_test_icache_reset``)
+``pmp_user_mem``            U-mode fetches from Memory under the PMP (miss and hit of a denied
+                            page, a straddling instruction)
 ``icache_axi_err``          SLVERR and DECERR on every beat of a refill on the correct path:
                             a precise instruction access fault (mepc = mtval = the function),
                             and the same call runs once the memory answers OKAY; a 32-bit

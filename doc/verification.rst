@@ -148,7 +148,8 @@ Classes
    Run to the tohost store under the watchdog (``+timeout=<cycles>``, default 2,000,000), check
    the end, print cycles, retired instructions and IPC, then ``PASS <name>`` or
    ``FAIL <name>: <first failure>``. ``ib_test_dma`` adds continuous DMA and the polled flag,
-   ``ib_test_reset`` a reset under traffic and a clean rerun, ``ib_test_apb_idle`` debug-port
+   ``ib_test_reset`` a reset under traffic and a clean rerun (``ib_test_icache_reset`` a reset
+   while an I-cache refill is in flight), ``ib_test_apb_idle`` debug-port
    accesses outside the register map, ``ib_test_debug`` the debug bring-up (halt, register and
    memory access, single step, resume), ``ib_test_nmi`` NMI pulses (when the core sleeps in wfi, after a random delay, and
    when the program asks for one through ``IB_TB_NMI_ARM``, a given number of cycles after
@@ -197,7 +198,10 @@ Command                                           Does
 Plusargs: ``+test=`` (prog, dma, reset, apb_idle, debug, nmi, ecc, lrsc_dma, random), ``+elf=``,
 ``+tohost=``, ``+trace=``, ``+timeout=``, ``+bench=``, ``+bench_pc=``, ``+dma_base=``,
 ``+dma_bytes=``, ``+dma_partial_pct=``, ``+nmi_latency``, ``+nmi_wake_max=``,
-``+no_backpressure``, ``+verbose``, ``+name=``, ``+model_<key>=<hex>`` (a reference-model
+``+no_backpressure``, ``+verbose``, ``+name=``, ``+daxi_rd_slverr_base=<hex>`` with
+``+daxi_rd_slverr_bytes=<n>`` and likewise ``_rd_decerr_``, ``_wr_slverr_``, ``_wr_decerr_``
+(and ``+iaxi_rd_*``): error windows of one direction of a memory agent, whose bursts mark
+their words as error words in the model (``dv/env/ib_axi_mem_agent.sv``), ``+model_<key>=<hex>`` (a reference-model
 setting, ``doc/model.rst``), ``+no_compare_cached`` (the end-of-test comparison leaves Memory
 out); Verilator's ``+verilator+seed+N`` and
 ``+verilator+rand+reset+2``.

@@ -110,7 +110,8 @@ TESTS_TOP += $(TESTS_TOP_UNTESTED)
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq
 TB_ARGS_irq_work_nmi := +nmi_latency
-$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_nmi.elf): dv/tests/cases/irq_work.S
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_nmi.elf): dv/tests/cases/irq_work.S \
+  dv/tests/cases/nmi_entry.h
 # irq_work with an AMO pair in every other atomic piece of work, latency measured.
 TB_TEST_irq_work_amo := irq
 TB_ARGS_irq_work_amo := +irq_latency
@@ -119,6 +120,8 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_amo.elf): dv/tests/cases/irq_work.
 TB_TEST_irq_cached := irq
 # U-mode fetches from Memory under the PMP, through the I-cache (ib_test_icache).
 TB_TEST_pmp_user_mem := icache
+$(foreach c,$(CFGS),$(foreach t,pmp_user_local pmp_user_mem,$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/pmp_expect.h
 # The instruction master's missing response, its timeout and NMI, and refill errors while
 # fence.i waits (ib_test_icache).
 TB_TEST_icache_tmo := icache
@@ -127,7 +130,7 @@ TB_TEST_icache_tmo := icache
 TB_TEST_icache_reset := icache_reset
 TB_ARGS_icache_reset := +imem_lat=20:60
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/icache_tmo.elf): dv/tests/cases/icache_mailbox.h \
-  dv/tests/cases/ecc_mailbox.h
+  dv/tests/cases/ecc_mailbox.h dv/tests/cases/nmi_entry.h
 # D-cache write-back and posted-store errors, and a refill error under a merged store, through
 # the data agent's write-only and read-only error windows (ib_test_fault).
 TB_TEST_dcache_wb_err := fault

@@ -126,8 +126,11 @@ class ib_axi_mem_agent extends ib_agent_base;
         int unsigned bytes;
         string prefix;
         prefix = {port, "_", dirs[d], "_", kinds[k]};
-        if ($value$plusargs({prefix, "_base=%h"}, base) &&
-            $value$plusargs({prefix, "_bytes=%d"}, bytes)) begin
+        if ($value$plusargs(
+            {prefix, "_base=%h"}, base
+          ) && $value$plusargs(
+            {prefix, "_bytes=%d"}, bytes
+          )) begin
           inject(base, bytes, k == 0 ? InjSlvErr : InjDecErr, 0, 0, d == 0 ? DirRead : DirWrite,
                  1'b1);
         end
@@ -197,11 +200,14 @@ class ib_axi_mem_agent extends ib_agent_base;
     return -1;
   endfunction
 
-  // Marks every word of the beat at addr as an error word in the reference model.
+  // Marks every word of the beat at addr as an error word in the reference model (a build
+  // without the model, such as the agent's own bench, has nothing to mark).
   function void mark_beat(bit [31:0] addr);
+`ifdef IB_MODEL_DPI_SVH
     bit [31:0] beat_base;
     beat_base = addr & ~(data_bytes - 1);
     for (int unsigned b = 0; b < data_bytes; b += 4) ib_model_poison(beat_base + b, 1'b1);
+`endif
   endfunction
 
   function bit [1:0] resp_of(ib_axi_txn t);

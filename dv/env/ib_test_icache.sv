@@ -256,8 +256,11 @@ class ib_test_icache extends ib_test_prog;
           $display("ib_tb: NMI of the instruction-master timeout: %0d cycles beyond the limit %0d",
                    tmo_nmi_beyond, tmo_limit);
           if (tmo_nmi_beyond > int'(TmoNmiBound)) begin
-            fail($sformatf("NMI of an instruction-master timeout %0d cycles beyond the limit %0d",
-                           tmo_nmi_beyond, tmo_limit));
+            fail($sformatf(
+                 "NMI of an instruction-master timeout %0d cycles beyond the limit %0d",
+                 tmo_nmi_beyond,
+                 tmo_limit
+                 ));
           end
         end
       end

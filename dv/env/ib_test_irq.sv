@@ -265,8 +265,13 @@ class ib_test_irq extends ib_test_base;
              m.edges, m.entries, m.max_latency, m.latency.size());
     if (nmi_pulses == 0) fail("NMI traffic drove no pulse");
     if (m.entries_without_edge != 0 || m.edges != nmi_pulses || m.entries != nmi_pulses) begin
-      fail($sformatf("NMI: %0d pulses, %0d edges, %0d entries (%0d without an edge)", nmi_pulses,
-                     m.edges, m.entries, m.entries_without_edge));
+      fail($sformatf(
+           "NMI: %0d pulses, %0d edges, %0d entries (%0d without an edge)",
+           nmi_pulses,
+           m.edges,
+           m.entries,
+           m.entries_without_edge
+           ));
     end
     if (!report_nmi) return;
     if (m.latency.size() == 0) begin
@@ -277,8 +282,9 @@ class ib_test_irq extends ib_test_base;
     ib_bench_stats::metric_line("nmi_latency_cycles", $sformatf("%0d", m.max_latency), target,
                                 m.max_latency <= LatencyTarget);
     if (m.max_latency > LatencyTarget) begin
-      fail($sformatf("nmi_latency_cycles: %0d cycles exceeds the target of %0d", m.max_latency,
-                     LatencyTarget));
+      fail($sformatf(
+           "nmi_latency_cycles: %0d cycles exceeds the target of %0d", m.max_latency, LatencyTarget
+           ));
     end
   endfunction
 

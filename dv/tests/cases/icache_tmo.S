@@ -22,6 +22,7 @@
 // (4) INJ_AXI's missing response on the instruction master: the address never leaves the
 //     unit; the fetch faults, the entry has syndrome SLVERR | injected | never accepted.
 #include "icache_mailbox.h"
+#include "nmi_entry.h"
 
 #define LIMIT 64
 #define KIND_LATE 2
@@ -43,7 +44,6 @@
 #define SYN_NOT_ACCEPTED 16
 #define MB_OP_NMI_TIME 38
 #define MB_OP_OVERLAP 39
-#define MNRET .word 0x70200073
 
   .data
   .balign 4
@@ -260,28 +260,9 @@ log_expect:
   addi a0, a3, 2
   j ib_fail
 
-// The mtvec base: an NMI (mnstatus.NMIE = 0 here) is counted and returns with mnret; an
-// exception goes on to the start-up code's entry and the hook.
-  .balign 4
-nmi_entry:
-  addi sp, sp, -8
-  sw t0, 0(sp)
-  csrr t0, mnstatus
-  andi t0, t0, 8
-  bnez t0, 1f
-  sw t1, 4(sp)
-  la t1, nmi_count
-  lw t0, 0(t1)
-  addi t0, t0, 1
-  sw t0, 0(t1)
-  lw t1, 4(sp)
-  lw t0, 0(sp)
-  addi sp, sp, 8
-  MNRET
-1:
-  lw t0, 0(sp)
-  addi sp, sp, 8
-  j ib_trap_entry
+// The mtvec base: an NMI is counted and returns with mnret; an exception goes on to the
+// start-up code's entry and the hook.
+NMI_ENTRY(nmi_entry, nmi_count)
 
   MB_FUNCTIONS
 

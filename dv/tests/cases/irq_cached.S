@@ -28,6 +28,27 @@
 #define MODE_CHAIN 2
 #define LOG_BYTES 64
 
+// A handler's frame: what the handlers use, saved on entry and restored before mret.
+#define HANDLER_SAVE  \
+  addi sp, sp, -32;   \
+  sw ra, 0(sp);       \
+  sw t0, 4(sp);       \
+  sw t1, 8(sp);       \
+  sw t2, 12(sp);      \
+  sw a0, 16(sp);      \
+  sw a1, 20(sp);      \
+  sw t3, 24(sp)
+#define HANDLER_RETURN \
+  lw t3, 24(sp);       \
+  lw a1, 20(sp);       \
+  lw a0, 16(sp);       \
+  lw t2, 12(sp);       \
+  lw t1, 8(sp);        \
+  lw t0, 4(sp);        \
+  lw ra, 0(sp);        \
+  addi sp, sp, 32;     \
+  mret
+
   .data
   .balign 4
 count_a: .word 0
@@ -83,38 +104,18 @@ main:
   CHECK_EQ(t3, ROUNDS, 1)
 
   // (2) Nesting: A asks for B
-  la t0, mode
-  li t1, MODE_NEST
-  sw t1, 0(t0)
-  li s3, 0
-2:
-  la t2, count_a
-  lw s4, 0(t2)
-  li t0, IB_TB_IRQ_ARM_VALUE(SRC_A, 0)
-  sw t0, 0(s1)
-  call wait_a
-  addi s3, s3, 1
-  li t0, ROUNDS
-  blt s3, t0, 2b
+  li a0, MODE_NEST
+  li a1, ROUNDS
+  call rounds_of_a
   la t2, count_b
   lw t3, 0(t2)
   CHECK_EQ(t3, ROUNDS, 2)
 
   // (3) Tail-chaining inside a nest: A asks for B, B asks for C
   call log_clear
-  la t0, mode
-  li t1, MODE_CHAIN
-  sw t1, 0(t0)
-  li s3, 0
-3:
-  la t2, count_a
-  lw s4, 0(t2)
-  li t0, IB_TB_IRQ_ARM_VALUE(SRC_A, 0)
-  sw t0, 0(s1)
-  call wait_a
-  addi s3, s3, 1
-  li t0, 4
-  blt s3, t0, 3b
+  li a0, MODE_CHAIN
+  li a1, 4
+  call rounds_of_a
   la t0, mode
   sw zero, 0(t0)
   la t2, count_c
@@ -173,6 +174,27 @@ main:
 timeout:
   li a0, 20
   j ib_fail
+
+// Sets mode to a0, then a1 times asks for A at once and waits for its handler (uses s3, s4,
+// s5, t0-t3, s6).
+rounds_of_a:
+  addi sp, sp, -16
+  sw ra, 12(sp)
+  la t0, mode
+  sw a0, 0(t0)
+  mv s5, a1
+  li s3, 0
+1:
+  la t2, count_a
+  lw s4, 0(t2)
+  li t0, IB_TB_IRQ_ARM_VALUE(SRC_A, 0)
+  sw t0, 0(s1)
+  call wait_a
+  addi s3, s3, 1
+  blt s3, s5, 1b
+  lw ra, 12(sp)
+  addi sp, sp, 16
+  ret
 
 // Waits until count_a differs from s4 (uses t2, t3, s6).
 wait_a:
@@ -261,14 +283,7 @@ check_level:
 
   .balign 32
 handler_a:
-  addi sp, sp, -32
-  sw ra, 0(sp)
-  sw t0, 4(sp)
-  sw t1, 8(sp)
-  sw t2, 12(sp)
-  sw a0, 16(sp)
-  sw a1, 20(sp)
-  sw t3, 24(sp)
+  HANDLER_SAVE
   li a0, 0x41
   call log_put
   li a0, 30
@@ -298,28 +313,14 @@ handler_a:
   lw t0, 0(t1)
   addi t0, t0, 1
   sw t0, 0(t1)
-  lw t3, 24(sp)
-  lw a1, 20(sp)
-  lw a0, 16(sp)
-  lw t2, 12(sp)
-  lw t1, 8(sp)
-  lw t0, 4(sp)
-  lw ra, 0(sp)
-  addi sp, sp, 32
-  mret
+  HANDLER_RETURN
 3:
   li a0, 21
   tail ib_fail
 
   .balign 32
 handler_b:
-  addi sp, sp, -32
-  sw ra, 0(sp)
-  sw t0, 4(sp)
-  sw t1, 8(sp)
-  sw t2, 12(sp)
-  sw a0, 16(sp)
-  sw a1, 20(sp)
+  HANDLER_SAVE
   li a0, 0x42
   call log_put
   li a0, 32
@@ -347,27 +348,14 @@ handler_b:
   lw t0, 0(t1)
   addi t0, t0, 1
   sw t0, 0(t1)
-  lw a1, 20(sp)
-  lw a0, 16(sp)
-  lw t2, 12(sp)
-  lw t1, 8(sp)
-  lw t0, 4(sp)
-  lw ra, 0(sp)
-  addi sp, sp, 32
-  mret
+  HANDLER_RETURN
 3:
   li a0, 22
   tail ib_fail
 
   .balign 32
 handler_c:
-  addi sp, sp, -32
-  sw ra, 0(sp)
-  sw t0, 4(sp)
-  sw t1, 8(sp)
-  sw t2, 12(sp)
-  sw a0, 16(sp)
-  sw a1, 20(sp)
+  HANDLER_SAVE
   li a0, 0x43
   call log_put
   la t0, mode
@@ -382,11 +370,4 @@ handler_c:
   lw t0, 0(t1)
   addi t0, t0, 1
   sw t0, 0(t1)
-  lw a1, 20(sp)
-  lw a0, 16(sp)
-  lw t2, 12(sp)
-  lw t1, 8(sp)
-  lw t0, 4(sp)
-  lw ra, 0(sp)
-  addi sp, sp, 32
-  mret
+  HANDLER_RETURN

@@ -14,10 +14,10 @@
 #include "ib_test.h"
 
 #ifdef IRQ_WORK_NMI
+#include "nmi_entry.h"
 // Control word of ib_test_irq: NMI traffic on (with IRQ_TB_NMI_ON) or off
 #define IRQ_TB_NMI_CTRL ((1 << 29) | (1 << 28))
 #define IRQ_TB_NMI_ON (1 << 30)
-#define MNRET .word 0x70200073
 #endif
 
 #define SRC_A 5
@@ -296,27 +296,7 @@ handler_b:
   mret
 
 #ifdef IRQ_WORK_NMI
-// The mtvec base: an NMI (mnstatus.NMIE = 0 here) is counted and returns with mnret; anything
-// else is an exception, which no part of the program expects (the start-up code's entry ends
-// the test with its cause).
-  .balign 4
-nmi_entry:
-  addi sp, sp, -8
-  sw t0, 0(sp)
-  csrr t0, mnstatus
-  andi t0, t0, 8
-  bnez t0, 1f
-  sw t1, 4(sp)
-  la t1, count_nmi
-  lw t0, 0(t1)
-  addi t0, t0, 1
-  sw t0, 0(t1)
-  lw t1, 4(sp)
-  lw t0, 0(sp)
-  addi sp, sp, 8
-  MNRET
-1:
-  lw t0, 0(sp)
-  addi sp, sp, 8
-  j ib_trap_entry
+// The mtvec base: an NMI is counted and returns with mnret; an exception, which no part of
+// the program expects, ends the test through the start-up code's entry.
+NMI_ENTRY(nmi_entry, count_nmi)
 #endif

@@ -16,13 +16,8 @@
 // U-mode asks for services with ecall (a7: 1 set pmpcfg0 to a0, 3 return in M-mode). The hook
 // checks cause (code 100), mepc (101) and mtval (102) against the expectation.
 #include "ib_test.h"
+#include "pmp_expect.h"
 
-#define PMP_R 0x01
-#define PMP_W 0x02
-#define PMP_X 0x04
-#define PMP_NAPOT 0x18
-#define MSTATUS_MPRV (1 << 17)
-#define MSTATUS_MPP (3 << 11)
 #define PERIPH_NAPOT_4K ((0x40000000 | 0x7ff) >> 2)
 #define SYSREG_NAPOT_64K ((0x50000000 | 0x7fff) >> 2)
 #define CFG(r0, r1, r2) (((r2) << 16) | ((r1) << 8) | (r0))
@@ -37,26 +32,7 @@
 #define CC_STATUS (IB_SYSREG_BASE + 0x3008)
 #define BLOCK4 (IB_SYSREG_BASE + 0x4000)
 
-  .data
-  .balign 4
-expect:
-  .word 0, 0, 0, 0, 0       // cause, mepc, mtval, resume address, trap count
-
-// A checked trap: cause, the trapping instruction's label, mtval (register), resume label.
-#define EXPECT(cause, epc_label, tval_reg, resume) \
-  la t0, expect;                                   \
-  li t1, cause;                                    \
-  sw t1, 0(t0);                                    \
-  la t1, epc_label;                                \
-  sw t1, 4(t0);                                    \
-  sw tval_reg, 8(t0);                              \
-  la t1, resume;                                   \
-  sw t1, 12(t0)
-
-#define COUNT_IS(n, code) \
-  la t0, expect;          \
-  lw t1, 16(t0);          \
-  CHECK_EQ(t1, n, code)
+PMP_EXPECT_RECORD
 
 #define LOAD(rd, mem) lw rd, mem
 #define LOADH(rd, mem) lh rd, mem
@@ -190,7 +166,7 @@ m_mprv_done:
   .option pop
   TEST_PASS
 
-// Services for U-mode (ecall from U), else the checked trap of expect.
+// Services for U-mode (ecall from U), else the checked trap of pmp_expect.
 hook:
   li t0, IB_EXC_ECALL_U
   bne a0, t0, 5f
@@ -206,24 +182,4 @@ hook:
   addi a0, a1, 4
   ret
 5:
-  la t0, expect
-  lw t1, 0(t0)
-  bne a0, t1, 1f
-  lw t1, 4(t0)
-  bne a1, t1, 2f
-  lw t1, 8(t0)
-  bne a2, t1, 3f
-  lw t1, 16(t0)
-  addi t1, t1, 1
-  sw t1, 16(t0)
-  lw a0, 12(t0)
-  ret
-1:
-  li a0, 100
-  j ib_fail
-2:
-  li a0, 101
-  j ib_fail
-3:
-  li a0, 102
-  j ib_fail
+  PMP_EXPECT_CHECK

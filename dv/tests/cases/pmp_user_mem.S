@@ -13,34 +13,13 @@
 // U-mode asks for services with ecall (a7 = 3: return in M-mode). The hook checks cause (code
 // 100), mepc (101) and mtval (102) and resumes at the expectation's address.
 #include "ib_test.h"
+#include "pmp_expect.h"
 
-#define PMP_R 0x01
-#define PMP_W 0x02
-#define PMP_X 0x04
-#define PMP_NAPOT 0x18
-#define MSTATUS_MPP (3 << 11)
 #define DENIED_PAGE 0x80001000
 #define PAGE_NAPOT_4K ((DENIED_PAGE | 0x7ff) >> 2)
 #define SVC_MACHINE 3
 
-  .data
-  .balign 4
-expect:
-  .word 0, 0, 0, 0, 0       // cause, mepc, mtval, resume address, trap count
-
-#define EXPECT(cause, epc_reg, tval_reg, resume) \
-  la t0, expect;                                 \
-  li t1, cause;                                  \
-  sw t1, 0(t0);                                  \
-  sw epc_reg, 4(t0);                             \
-  sw tval_reg, 8(t0);                            \
-  la t1, resume;                                 \
-  sw t1, 12(t0)
-
-#define COUNT_IS(n, code) \
-  la t0, expect;          \
-  lw t1, 16(t0);          \
-  CHECK_EQ(t1, n, code)
+PMP_EXPECT_RECORD
 
   .text
   .globl main
@@ -72,7 +51,7 @@ user_main:
   CHECK_EQ(a0, 8, 2)
   // (2) The denied page
   la s2, mem_denied
-  EXPECT(IB_EXC_INSTR_ACCESS, s2, s2, u_denied_done)
+  EXPECT(IB_EXC_INSTR_ACCESS, mem_denied, s2, u_denied_done)
   li a0, 0
   call mem_denied
 u_denied_done:
@@ -80,7 +59,7 @@ u_denied_done:
   // (3) Straddling the boundary
   la s2, straddle_hi
   addi s3, s2, 2
-  EXPECT(IB_EXC_INSTR_ACCESS, s2, s3, u_straddle_done)
+  EXPECT(IB_EXC_INSTR_ACCESS, straddle_hi, s3, u_straddle_done)
   li a0, 0
   call straddle
 u_straddle_done:
@@ -102,7 +81,7 @@ done:
   .option pop
   TEST_PASS
 
-// Services for U-mode (ecall from U), else the checked trap of expect.
+// Services for U-mode (ecall from U), else the checked trap of pmp_expect.
 hook:
   li t0, IB_EXC_ECALL_U
   bne a0, t0, 5f
@@ -111,27 +90,7 @@ hook:
   addi a0, a1, 4
   ret
 5:
-  la t0, expect
-  lw t1, 0(t0)
-  bne a0, t1, 1f
-  lw t1, 4(t0)
-  bne a1, t1, 2f
-  lw t1, 8(t0)
-  bne a2, t1, 3f
-  lw t1, 16(t0)
-  addi t1, t1, 1
-  sw t1, 16(t0)
-  lw a0, 12(t0)
-  ret
-1:
-  li a0, 100
-  j ib_fail
-2:
-  li a0, 101
-  j ib_fail
-3:
-  li a0, 102
-  j ib_fail
+  PMP_EXPECT_CHECK
 
 // ------------------------------------------------------------------------------------------------
 // Code in Memory: mem_ok in the first page, straddle at its end, mem_denied in the second.

@@ -116,7 +116,7 @@ with a target is also a test of `make test`):
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `irq_latency_cycles` (worst, source to handler's first instruction, ITCM, random workload) | 14 | <= 20 |
 | `irq_preempt_latency_cycles` (worst, higher-priority source during a handler) | 13 | <= 20 |
-| `nmi_latency_cycles` (NMI to its handler, core in `wfi`) | 8 | <= 20 |
+| `nmi_latency_cycles` (worst, NMI to its handler's first instruction, ITCM, random workload with AMOs) | 10 | <= 20 |
 | `dcache_load_hit_use_cycles` (D-cache hit against DTCM, same run) | 3.00 | equal to DTCM (3.00) |
 | `fault_campaign_silent`, `fault_campaign_hangs` (120 injected faults, 120 logged) | 0, 0 | 0 |
 | `axi_timeout_nmi_cycles` | not measured (its test fails, `doc/known-issues.rst`) | <= 16 |
