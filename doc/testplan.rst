@@ -464,8 +464,8 @@ window (every block answers err:                              THRESH, MSIP and t
 access faults 5 and 7, no effect),                            register unchanged by refused
 MPRV with MPP = U; the peripheral                             stores)
 port under PMP R/W, R and none
-U-mode fetches from Memory under    ``pmp_user_mem``          model, self (cause 1, mepc, mtval)
-PMP: allowed page, denied page
+U-mode fetches from Memory under    ``pmp_user_mem``          model, self (cause 1, mepc, mtval),
+PMP: allowed page, denied page                                spike
 (miss and hit), a 32-bit
 instruction straddling into it
 D-cache write-back SLVERR, posted   ``dcache_wb_err``         model (error words marked by the

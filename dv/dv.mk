@@ -160,6 +160,8 @@ TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa
   timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err,\
   $(TESTS_PROG)) \
   $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE))
+# U-mode fetches from Memory under the PMP also run on Spike (its PMP and Memory).
+TESTS_SPIKE += pmp_user_mem
 TB_TEST_dma_poll := dma
 TB_TEST_dma_stress := dma
 TB_ELF_dma_stress := dtcm_stress
