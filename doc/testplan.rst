@@ -480,6 +480,8 @@ path and on a prefetch, with its                              bound (limit + 16 
 NMI; ``INJ_AXI`` missing response;                            AR) and count of invalidations
 refill errors while ``fence.i``                               during a refill; fails
 waits                                                         (``doc/known-issues.rst``)
+The same with DECERR on the write-  ``dcache_wb_decerr``      as ``dcache_wb_err``
+back and SLVERR on the posted store
 Core reset during an I-cache refill ``icache_reset``          model (every retirement of the
                                                               run after the reset), self, premise
                                                               (a refill in flight at the reset)
@@ -625,6 +627,15 @@ icache`` (<= 1)                                             bubbles``, on a loop
                                                             handler's first instruction, over
                                                             four posted stores whose B comes
                                                             after the limit, NMI_EN.UNC set
+``iaxi_timeout_nmi_cycles``         ``icache_tmo``          largest number of cycles from the
+(<= 16)                                                     AR handshake at the pins plus the
+                                                            instruction master's limit
+                                                            (AXI_TMO_I = 64) to the retirement
+                                                            of the NMI handler's first
+                                                            instruction, for a prefetch whose
+                                                            response comes after 4 x the limit,
+                                                            NMI_EN.UNC set (measured in part 2;
+                                                            the run fails later in part 4)
 ``fault_campaign_injected``,        ``fault_campaign``      faults injected (120 of 11 kinds),
 ``fault_campaign_logged``           (seed 7)                faults whose entry (source, address)
 (reported)                                                  was found in the log

@@ -35,7 +35,9 @@
 // Measurements (+bench=<metric>): icache_hit_fetch_ipc (retire IPC of the program's window),
 // icache_miss_first_instr_cycles (inside the window: from the I-cache request that misses to
 // the first instruction of that line taken by decode, the largest over the window's demand
-// misses), branch_taken_predicted_bubbles and branch_mispredict_cycles (ib_test_prog).
+// misses), iaxi_timeout_nmi_cycles (the worst figure of NMI_TIME over the run: cycles beyond
+// the limit, against the specification's 16), branch_taken_predicted_bubbles and
+// branch_mispredict_cycles (ib_test_prog).
 // Predictor checks (programs with symbols pred_taken_* and pred_dir_*, predictor_checks).
 // Covergroups: cg_outcome (request outcome: hit, miss, hit in a prefetched line), cg_refill
 // (refill burst kind and first beat: the beat order of the WRAP burst), cg_parity (events of
@@ -134,6 +136,7 @@ class ib_test_icache extends ib_test_prog;
   longint unsigned tmo_injected;
   bit              tmo_wait_handler;
   int              tmo_nmi_beyond;
+  int              tmo_nmi_worst;
   int unsigned     tmo_nmi_samples;
   // Outstanding bursts of the instruction master: line address by ARID, and whether the
   // burst is a prefetch (INCR); lines read by a prefetch that no fetch has used yet
@@ -185,6 +188,7 @@ class ib_test_icache extends ib_test_prog;
     tmo_injected = 0;
     tmo_wait_handler = 1'b0;
     tmo_nmi_beyond = -1;
+    tmo_nmi_worst = -1;
     tmo_nmi_samples = 0;
     miss_worst = -1;
     miss_best = -1;
@@ -253,6 +257,7 @@ class ib_test_icache extends ib_test_prog;
           have_burst = 1'b0;
           tmo_nmi_beyond = int'(env.imem.cycle) - int'(accepted) - int'(tmo_limit);
           tmo_nmi_samples++;
+          if (tmo_nmi_beyond > tmo_nmi_worst) tmo_nmi_worst = tmo_nmi_beyond;
           $display("ib_tb: NMI of the instruction-master timeout: %0d cycles beyond the limit %0d",
                    tmo_nmi_beyond, tmo_limit);
           if (tmo_nmi_beyond > int'(TmoNmiBound)) begin
@@ -547,6 +552,19 @@ class ib_test_icache extends ib_test_prog;
       end
       "branch_taken_predicted_bubbles_icache": report_taken_named(stats, cfg.bench);
       "branch_mispredict_cycles": report_mispredict_worst(stats);
+      // Measured by the NMI thread alone, so a run that failed later still measured it.
+      "iaxi_timeout_nmi_cycles": begin
+        string target;
+        target = $sformatf("<= %0d", TmoNmiBound);
+        if (tmo_nmi_samples == 0) begin
+          ib_bench_stats::metric_line(cfg.bench, "not measured", target, 1'b0);
+          fail("iaxi_timeout_nmi_cycles: no NMI of an instruction-master timeout measured");
+        end else begin
+          ib_bench_stats::metric_line(cfg.bench, $sformatf(
+                                      "%0d (worst of %0d)", tmo_nmi_worst, tmo_nmi_samples),
+                                      target, tmo_nmi_worst <= int'(TmoNmiBound));
+        end
+      end
       default: super.bench_report();
     endcase
   endfunction

@@ -17,8 +17,14 @@
 //     the fatal event; STATUS.FATAL. A load of the stored word then misses again and takes a
 //     precise load access fault (the line was not installed with the store).
 // The NMI handler at the mtvec base counts and returns with mnret (Smrnmi); exceptions go on
-// to the start-up code's trap entry and its hook.
+// to the start-up code's trap entry and its hook. dcache_wb_decerr.c swaps the two write
+// errors (WB_SYN, POSTED_SYN).
 #include "fault_mailbox.h"
+
+#ifndef WB_SYN
+#define WB_SYN 2u      // SLVERR on the write-back
+#define POSTED_SYN 3u  // DECERR on the posted store
+#endif
 
 #ifdef IB_CFG_CHANNEL
 #define DC_WAYS 2u
@@ -90,7 +96,7 @@ static void write_back_error(void) {
   for (uint32_t k = 1; k <= 2 * DC_WAYS; k++) sink = load32(WB_LINE + k * DC_SET_STRIDE);
   wait_log(1, 0x101);
   expect_count(1, 0x102);
-  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, 2, 0, 0, 0), 4, 5, WB_LINE, 0x110);
+  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, WB_SYN, 0, 0, 0), 4, 5, WB_LINE, 0x110);
   wait_nmis(1, 0x103);
   expect_no_trap(0x104);
 }
@@ -102,7 +108,8 @@ static void posted_store_error(void) {
   store32(POSTED_WORD, 0x5A5A5A5Au);
   wait_log(1, 0x201);
   expect_count(1, 0x202);
-  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, 3, 8, 0, 0), 8, 8, POSTED_WORD, 0x210);
+  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, POSTED_SYN, 8, 0, 0), 8, 8, POSTED_WORD,
+                     0x210);
   wait_nmis(2, 0x203);
   expect_no_trap(0x204);
 }

@@ -34,6 +34,14 @@ pmp_expect:               \
   la t1, resume;                                   \
   sw t1, 12(t0)
 
+// Enters U-mode at label (mret with MPP = U). Uses t0.
+#define ENTER_USER(label)  \
+  li t0, MSTATUS_MPP;      \
+  csrc mstatus, t0;        \
+  la t0, label;            \
+  csrw mepc, t0;           \
+  mret
+
 // Fails with code unless n checked traps were taken. Uses t0, t1, t6.
 #define COUNT_IS(n, code) \
   la t0, pmp_expect;      \

@@ -73,11 +73,7 @@ main:
   lw t1, 0(s1)
   CHECK_REGS(t1, t0, 1)
 
-  li t0, MSTATUS_MPP
-  csrc mstatus, t0
-  la t0, user_main
-  csrw mepc, t0
-  mret
+  ENTER_USER(user_main)
 
 user_main:
   // (1) Every block of the core-local window answers a U-mode access with err

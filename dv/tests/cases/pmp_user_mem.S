@@ -35,11 +35,7 @@ main:
   csrw pmpcfg0, t0
   li s5, 0                              // round: 0 before (4), 1 after
 round:
-  li t0, MSTATUS_MPP
-  csrc mstatus, t0
-  la t0, user_main
-  csrw mepc, t0
-  mret
+  ENTER_USER(user_main)
 
 user_main:
   // (1) The allowed page

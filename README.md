@@ -120,6 +120,7 @@ with a target is also a test of `make test`):
 | `dcache_load_hit_use_cycles` (D-cache hit against DTCM, same run) | 3.00 | equal to DTCM (3.00) |
 | `fault_campaign_silent`, `fault_campaign_hangs` (120 injected faults, 120 logged) | 0, 0 | 0 |
 | `axi_timeout_nmi_cycles` | not measured (its test fails, `doc/known-issues.rst`) | <= 16 |
+| `iaxi_timeout_nmi_cycles` (instruction master: AR handshake plus the limit to the NMI handler) | 11 | <= 16 |
 
 Reported without a target: `icache_miss_first_instr_cycles` 16, `dcache_miss_first_use_cycles`
 7, `dcache_stream_read_bytes_per_cycle` 1.523, `debug_halt_latency_cycles` 1,
