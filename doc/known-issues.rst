@@ -40,10 +40,9 @@ Features not yet complete
 * Reset domains: a core reset (``rst_ni`` or the debug module's ``ndmreset``) runs both TCM
   initializers again, which wipes the TCMs, and drops the AXI slave's outstanding host
   transactions; only the power-on reset should do that.
-* Not tested at the top level: an uncorrectable error in a D-cache victim copy (the
-  victim-copy reads take no error injection, ``doc/dcache.rst``, so no test can reach it);
-  a response that never comes at all on the instruction master (``icache_tmo`` uses a late
-  one: a response that never comes keeps its ID quarantined until reset, above).
+* Not tested at the top level: a response that never comes at all on the instruction master
+  (``icache_tmo`` uses a late one: a response that never comes keeps its ID quarantined until
+  reset, above).
 
 Failing tests
 -------------

@@ -169,10 +169,10 @@ clean and dirty lines, misses with
 clean and dirty victims, cbo.clean,
 flush and inval on dirty, clean and
 absent lines, a dirty eviction
-racing cbo.clean, flush and inval of
-the victim, hit under miss and two
-misses in a row, code stored into
-Memory, fence.i, executed
+racing cbo.clean, flush and inval
+of the victim, hit under miss and
+two misses in a row, code stored
+into Memory, fence.i, executed
 Device order and non-speculation:   ``dcache_device``         model, self, memory, axiproto,
 device loads and stores in program                            forbid (no AR or AW into the
 order among Uncached and Memory                               window of the wrong-path device
@@ -190,8 +190,9 @@ Random Memory and Uncached accesses ``random_dcache_1`` ..    model, memory (aft
 over the D-cache: loads, stores,    ``random_dcache_4``       ``fence.i``, which cleans the
 AMOs, LR/SC, cbo.clean and flush                              whole D-cache), axiproto, spike
 over twelve lines of two sets
-(conflicts, evictions, write-backs),
-random AXI latency, ready and R/B
+(conflicts, evictions, write-
+backs), random AXI latency, ready
+and R/B
 reordering
 Program load through the AXI slave  every test                axi
 port with the core held
@@ -482,6 +483,11 @@ refill errors while ``fence.i``                               during a refill; f
 waits                                                         (``doc/known-issues.rst``)
 The same with DECERR on the write-  ``dcache_wb_decerr``      as ``dcache_wb_err``
 back and SLVERR on the posted store
+A double-bit error in a dirty line  ``dcache_victim_ue``      model (the word marked), self
+(injected on the store's write),                              (one fatal ERR_SRC_DCACHE entry
+found by its victim copy                                      with the word's address, NMI, no
+                                                              trap), the end-of-test compare of
+                                                              the other words
 Core reset during an I-cache refill ``icache_reset``          model (every retirement of the
                                                               run after the reset), self, premise
                                                               (a refill in flight at the reset)
@@ -495,8 +501,8 @@ of this tree has none of them; the model's rules for them are checked by ``ib_mo
 ``doc/model.rst``). D-cache items of the plan not run at the top level: single- and
 double-bit data errors and tag parity errors injected through the fault collector's injection
 registers (run on the D-cache's bring-up bench only, ``dv/tb_dcache``), error injection in the
-random D-cache streams, an uncorrectable error in a victim copy (the victim-copy reads take no
-injection, ``doc/dcache.rst``), and cbo.inval of dirty lines (the reference model keeps data that the D-cache drops). The random generator's
+random D-cache streams, and cbo.inval of dirty lines (the reference model keeps data that the
+D-cache drops). The random generator's
 Memory and Uncached accesses (knob ``w_axi_mem``) run in the ``dcache`` mix only.
 
 Measurements (``make bench``)

@@ -105,7 +105,7 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_s
 # under merged stores, U-mode accesses to the core-local window, the peripheral port and
 # Memory under PMP.
 TESTS_TOP_UNTESTED := irq_work_nmi irq_work_amo irq_cached pmp_user_local pmp_user_mem \
-  dcache_wb_err dcache_wb_decerr icache_tmo icache_reset
+  dcache_wb_err dcache_wb_decerr dcache_victim_ue icache_tmo icache_reset
 TESTS_TOP += $(TESTS_TOP_UNTESTED)
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq
@@ -137,14 +137,16 @@ TB_TEST_dcache_wb_err := fault
 TB_ARGS_dcache_wb_err := +daxi_wr_slverr_base=80040000 +daxi_wr_slverr_bytes=32 \
   +daxi_wr_decerr_base=c0000300 +daxi_wr_decerr_bytes=4 \
   +daxi_rd_slverr_base=80060000 +daxi_rd_slverr_bytes=32
-$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_wb_err.elf): dv/tests/cases/fault_mailbox.h
+$(foreach c,$(CFGS),$(foreach t,dcache_wb_err dcache_wb_decerr dcache_victim_ue,\
+  $(BUILD)/sw/$(c)/$(t).elf)): dv/tests/cases/fault_mailbox.h dv/tests/cases/fault_nmi.h
+# A double-bit error injected on write into a dirty D-cache line, found by its victim copy.
+TB_TEST_dcache_victim_ue := fault
 # The same with DECERR on the write-back and SLVERR on the posted store.
 TB_TEST_dcache_wb_decerr := fault
 TB_ARGS_dcache_wb_decerr := +daxi_wr_decerr_base=80040000 +daxi_wr_decerr_bytes=32 \
   +daxi_wr_slverr_base=c0000300 +daxi_wr_slverr_bytes=4 \
   +daxi_rd_slverr_base=80060000 +daxi_rd_slverr_bytes=32
-$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_wb_decerr.elf): dv/tests/cases/fault_mailbox.h \
-  dv/tests/cases/dcache_wb_err.c
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_wb_decerr.elf): dv/tests/cases/dcache_wb_err.c
 $(foreach t,$(TESTS_TOP_ICACHE),$(eval TB_TEST_$(t) := icache))
 # branch_mispredict_align runs from ITCM: a test of the program alone (make bench measures it
 # with ib_test_icache, which computes the worst branch site).

@@ -19,7 +19,7 @@
 // The NMI handler at the mtvec base counts and returns with mnret (Smrnmi); exceptions go on
 // to the start-up code's trap entry and its hook. dcache_wb_decerr.c swaps the two write
 // errors (WB_SYN, POSTED_SYN).
-#include "fault_mailbox.h"
+#include "fault_nmi.h"
 
 #ifndef WB_SYN
 #define WB_SYN 2u      // SLVERR on the write-back
@@ -40,40 +40,7 @@
 #define LINE_MASK 0xFFFFFFE0u
 #define ID_MASK (0xFu << 12)
 
-volatile uint32_t wb_nmi_count;
 static volatile uint32_t sink;
-
-// mtvec: an NMI (mnstatus.NMIE = 0 in its handler) is counted and returns with mnret.
-__asm__(
-    "  .text\n"
-    "  .balign 4\n"
-    "  .globl nmi_aware_entry\n"
-    "nmi_aware_entry:\n"
-    "  addi sp, sp, -8\n"
-    "  sw t0, 0(sp)\n"
-    "  csrr t0, mnstatus\n"
-    "  andi t0, t0, 8\n"
-    "  bnez t0, 1f\n"
-    "  sw t1, 4(sp)\n"
-    "  la t1, wb_nmi_count\n"
-    "  lw t0, 0(t1)\n"
-    "  addi t0, t0, 1\n"
-    "  sw t0, 0(t1)\n"
-    "  lw t1, 4(sp)\n"
-    "  lw t0, 0(sp)\n"
-    "  addi sp, sp, 8\n"
-    "  .word 0x70200073\n"  // mnret
-    "1:\n"
-    "  lw t0, 0(sp)\n"
-    "  addi sp, sp, 8\n"
-    "  j ib_trap_entry\n");
-extern void nmi_aware_entry(void);
-
-static void wait_nmis(uint32_t n, uint32_t code) {
-  for (uint32_t i = 0; i < 4000 && wb_nmi_count < n; i++) {
-  }
-  expect_eq(wb_nmi_count, n, code);
-}
 
 // The oldest entry: LOG_INFO against want (every field but the ID), the ID within [id_lo,
 // id_hi], LOG_ADDR against addr; then pops it.
@@ -152,12 +119,12 @@ static void merged_store_refill_error(void) {
   wait_log(1, 0x343);
   expect_count(1, 0x344);
   fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
-  expect_eq(wb_nmi_count, 3, 0x345);
+  expect_eq(fault_nmi_count, 3, 0x345);
 }
 
 int main(void) {
   ib_set_trap_hook(fault_hook);
-  __asm__ volatile("csrw mtvec, %0" ::"r"(nmi_aware_entry));
+  nmi_entry_install();
   mb_call(MB_OP_NMI_EXPECT, 3, 0, 0);
   fw(IB_FAULT_SCRUB_INTVL, 0);
   fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT | IB_FAULT_EN_UNC);
