@@ -138,7 +138,8 @@ TB_ARGS_dcache_wb_err := +daxi_wr_slverr_base=80040000 +daxi_wr_slverr_bytes=32 
   +daxi_wr_decerr_base=c0000300 +daxi_wr_decerr_bytes=4 \
   +daxi_rd_slverr_base=80060000 +daxi_rd_slverr_bytes=32
 $(foreach c,$(CFGS),$(foreach t,dcache_wb_err dcache_wb_decerr dcache_victim_ue,\
-  $(BUILD)/sw/$(c)/$(t).elf)): dv/tests/cases/fault_mailbox.h dv/tests/cases/fault_nmi.h
+  $(BUILD)/sw/$(c)/$(t).elf)): dv/tests/cases/fault_mailbox.h dv/tests/cases/fault_nmi.h \
+  dv/tests/cases/dcache_evict.h
 # A double-bit error injected on write into a dirty D-cache line, found by its victim copy.
 TB_TEST_dcache_victim_ue := fault
 # The same with DECERR on the write-back and SLVERR on the posted store.

@@ -10,14 +10,8 @@
 // address, a nonzero syndrome) and, with NMI_EN.FATAL (reset value), one NMI; nothing traps.
 // The other words of the line are written back intact (the end-of-test compare).
 #include "fault_nmi.h"
+#include "dcache_evict.h"
 
-#ifdef IB_CFG_CHANNEL
-#define DC_WAYS 2u
-#define DC_SET_STRIDE 0x800u  // 4 KiB, 2 ways
-#else
-#define DC_WAYS 4u
-#define DC_SET_STRIDE 0x2000u  // 32 KiB, 4 ways
-#endif
 #define LINE 0x80070000u
 #define WORD (LINE + 4u)
 #define TARGET_DC_DATA 4u
@@ -44,7 +38,7 @@ int main(void) {
   expect_eq(fr(IB_FAULT_INJ_MEM_CTRL) & IB_FAULT_INJ_MEM_ARM, 0, 0x101);
   expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, 0x102);
   mb_call(MB_OP_POISON, WORD, 1, 0);
-  for (uint32_t k = 1; k <= 2 * DC_WAYS; k++) sink = load32(LINE + k * DC_SET_STRIDE);
+  evict_line(LINE);
   wait_log(1, 0x103);
   expect_count(1, 0x104);
   uint32_t info = fr(IB_FAULT_LOG_INFO);

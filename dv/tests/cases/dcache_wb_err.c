@@ -20,19 +20,13 @@
 // to the start-up code's trap entry and its hook. dcache_wb_decerr.c swaps the two write
 // errors (WB_SYN, POSTED_SYN).
 #include "fault_nmi.h"
+#include "dcache_evict.h"
 
 #ifndef WB_SYN
 #define WB_SYN 2u      // SLVERR on the write-back
 #define POSTED_SYN 3u  // DECERR on the posted store
 #endif
 
-#ifdef IB_CFG_CHANNEL
-#define DC_WAYS 2u
-#define DC_SET_STRIDE 0x800u  // 4 KiB, 2 ways
-#else
-#define DC_WAYS 4u
-#define DC_SET_STRIDE 0x2000u  // 32 KiB, 4 ways
-#endif
 // The windows of dv/dv.mk (TB_ARGS_dcache_wb_err)
 #define WB_LINE 0x80040000u
 #define POSTED_WORD 0xC0000300u
@@ -60,7 +54,7 @@ static void write_back_error(void) {
   expect_no_trap(0x100);
   store32(WB_LINE + 4, 0xA5A5A5A5u);
   __asm__ volatile("fence" ::: "memory");
-  for (uint32_t k = 1; k <= 2 * DC_WAYS; k++) sink = load32(WB_LINE + k * DC_SET_STRIDE);
+  evict_line(WB_LINE);
   wait_log(1, 0x101);
   expect_count(1, 0x102);
   expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, WB_SYN, 0, 0, 0), 4, 5, WB_LINE, 0x110);
