@@ -370,10 +370,9 @@ run after ``fence.i``), ``dcache_device`` (device order, no AXI request for devi
 on wrong paths), ``dcache_bus_err`` (SLVERR on refills, DECERR on an uncached load and on a
 posted store, the fault collector's log entries), ``random_dcache_1`` to ``_4`` (random
 Memory and Uncached accesses over twelve conflicting lines, also against Spike). Coverage:
-``ib_cov_dcache``. ``dcache_wb_err`` runs a SLVERR on a write-back, a DECERR on a posted
-uncached store and a SLVERR on a refill under a merged store (the fatal event, the line not
-installed) with the data agent's write-only and read-only error windows (``dcache_wb_decerr``
-the same with the two write errors swapped); ``dcache_victim_ue`` a double-bit error injected
-on a store's write into a dirty line and found by its victim copy (one fatal event). Not run
-at the top level: other data and tag errors injected through the fault collector, ``cbo.inval`` of a dirty
-line.
+``ib_cov_dcache``. ``dcache_wb_err`` runs a SLVERR on a write-back, a DECERR on a posted uncached
+store and a SLVERR on a refill under a merged store (the fatal event, the line not installed) with
+the data agent's write-only and read-only error windows (``dcache_wb_decerr`` the same with the two
+write errors swapped); ``dcache_victim_ue`` a double-bit error injected on a store's write into a
+dirty line and found by its victim copy (one fatal event). Not run at the top level: other data and
+tag errors injected through the fault collector, ``cbo.inval`` of a dirty line.

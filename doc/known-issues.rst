@@ -78,7 +78,7 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   code sets ``mnstatus.NMIE``; not analysed.
 * ``icache_tmo`` (ftl, channel): its last part, the timeout unit's own missing response on the
   instruction master (``INJ_AXI`` = 3), logs the timeout with syndrome 0x06 (SLVERR,
-  injected); ``doc/fault.rst`` ("Error log", AXI timeout units) sets bit 4 as well, as the
+  injected); ``doc/fault.rst`` ("Event sources", AXI timeout units) sets bit 4 as well, as the
   address was never accepted by the port. ``rtl/fault/ib_axi_timeout_rd.sv`` line 323 sets
   ``noaddr_q`` to ``!inj_drop`` when the slot is taken, so an injected missing response starts
   with ``noaddr_q`` = 0 and line 342 copies 0 into ``tmo_noaddr_q`` at the expiry. Its first
@@ -143,10 +143,11 @@ Weaknesses found by tests, probes or reading
   together; a reset of one domain alone can lose or repeat a configuration or a fault.
 * PMP: a load denied in the memory stage whose TCM read already started from execute still
   reads the TCM (no side effect other than a possible corrected-error event for the scrubber
-  log); the fetch check of I-cache responses is run at the top level by ``pmp_user_mem``
-  only (a denied page on a miss and on a hit, a straddling instruction). The random PMP programs (``pmp_random_1``, ``pmp_random_2``)
-  run from ITCM only, use two fixed generator seeds, and lock regions only over their own
-  arenas (a lock is kept until reset, so one locked round ends each program).
+  log); the fetch check of I-cache responses is run at the top level by ``pmp_user_mem`` only (a
+  denied page on a miss and on a hit, a straddling instruction). The random PMP programs
+  (``pmp_random_1``, ``pmp_random_2``) run from ITCM only, use two fixed generator seeds, and lock
+  regions only over their own arenas (a lock is kept until reset, so one locked round ends each
+  program).
 * The PMP covergroup (``ib_cov_pmp``) classes data accesses by the instruction's privilege:
   an access in M-mode with ``mstatus.MPRV`` and MPP = U is counted as an M-mode access.
 * The retire record's CSR write is the value the instruction formed, before the WARL fields of
@@ -216,10 +217,10 @@ Weaknesses found by tests, probes or reading
   ``+daxi_slverr_*`` and ``+daxi_decerr_*`` answer reads and writes alike; the direction
   windows ``+daxi_rd_*`` and ``+daxi_wr_*`` (``dcache_wb_err``) answer one direction only and
   mark the words of each burst they answer as error words in the model, so a test must not
-  load a word again after its write failed. Their own bench (``tb_axi_mem``) drives them from a small master; the
-  WRAP and FIXED write paths, the instruction agent's read-only mode and a 32-bit port are not
-  covered there. A Device load takes the RTL's value in the model; the data agent's register
-  space is not yet the expected-value source.
+  load a word again after its write failed. Their own bench (``tb_axi_mem``) drives them from a
+  small master; the WRAP and FIXED write paths, the instruction agent's read-only mode and a 32-bit
+  port are not covered there. A Device load takes the RTL's value in the model; the data agent's
+  register space is not yet the expected-value source.
 * A host read is compared with the model only for words that no host write and no core store
   may have changed while it was in flight; the raced words are skipped, not checked.
 * ``rtl/lsu/ib_lsu.sv`` holds about 720 lines of code before its assertions (ports and

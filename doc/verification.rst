@@ -199,9 +199,8 @@ Plusargs: ``+test=`` (prog, dma, reset, apb_idle, debug, nmi, ecc, lrsc_dma, ran
 ``+tohost=``, ``+trace=``, ``+timeout=``, ``+bench=``, ``+bench_pc=``, ``+dma_base=``,
 ``+dma_bytes=``, ``+dma_partial_pct=``, ``+nmi_latency``, ``+nmi_wake_max=``,
 ``+no_backpressure``, ``+verbose``, ``+name=``, ``+daxi_rd_slverr_base=<hex>`` with
-``+daxi_rd_slverr_bytes=<n>`` and likewise ``_rd_decerr_``, ``_wr_slverr_``, ``_wr_decerr_``
-(and ``+iaxi_rd_*``): error windows of one direction of a memory agent, whose bursts mark
-their words as error words in the model (``dv/env/ib_axi_mem_agent.sv``), ``+model_<key>=<hex>`` (a reference-model
-setting, ``doc/model.rst``), ``+no_compare_cached`` (the end-of-test comparison leaves Memory
-out); Verilator's ``+verilator+seed+N`` and
-``+verilator+rand+reset+2``.
+``+daxi_rd_slverr_bytes=<n>`` and likewise ``_rd_decerr_``, ``_wr_slverr_``, ``_wr_decerr_`` (and
+``+iaxi_rd_*``): error windows of one direction of a memory agent, whose bursts mark their words as
+error words in the model (``dv/env/ib_axi_mem_agent.sv``), ``+model_<key>=<hex>`` (a reference-model
+setting, ``doc/model.rst``), ``+no_compare_cached`` (the end-of-test comparison leaves Memory out);
+Verilator's ``+verilator+seed+N`` and ``+verilator+rand+reset+2``.

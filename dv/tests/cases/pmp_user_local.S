@@ -37,7 +37,7 @@ PMP_EXPECT_RECORD
 #define LOAD(rd, mem) lw rd, mem
 #define LOADH(rd, mem) lh rd, mem
 #define STORE(rs, mem) sw rs, mem
-// A U-mode load (LOAD, LOADH) or store (STORE) or store (op sw) of address addr that must fault with cause.
+// A U-mode load (LOAD, LOADH) or store (STORE) of address addr that must fault with cause.
 #define FAULTS(op, cause, addr, n)        \
   li s2, addr;                            \
   EXPECT(cause, u_f##n, s2, u_f##n##_done); \
