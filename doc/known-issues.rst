@@ -76,13 +76,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
 * ``model_selftest``: its detection check "a changed rd_wdata is reported" (a replay of
   ``isa/traps`` with one record's ``rd_wdata`` changed) finds no mismatch since the start-up
   code sets ``mnstatus.NMIE``; not analysed.
-* ``icache_tmo`` (ftl, channel): its last part, the timeout unit's own missing response on the
-  instruction master (``INJ_AXI`` = 3), logs the timeout with syndrome 0x06 (SLVERR,
-  injected); ``doc/fault.rst`` ("Event sources", AXI timeout units) sets bit 4 as well, as the
-  address was never accepted by the port. ``rtl/fault/ib_axi_timeout_rd.sv`` line 323 sets
-  ``noaddr_q`` to ``!inj_drop`` when the slot is taken, so an injected missing response starts
-  with ``noaddr_q`` = 0 and line 342 copies 0 into ``tmo_noaddr_q`` at the expiry. Its first
-  three parts pass.
 * ``random_icache_5`` (ftl, channel): a program that starts from Memory at once after reset
   stores into DTCM while the DTCM initializer still walks the array, and the core's DTCM wait
   passes the four-cycle bound (``a_dtcm_core_wait_bound``); the bound does not cover the

@@ -320,7 +320,7 @@ module ib_axi_timeout_rd #(
           port_done_q[i] <= inj_drop;
           cache_done_q[i] <= 1'b0;
           expired_q[i] <= 1'b0;
-          noaddr_q[i] <= !inj_drop;
+          noaddr_q[i] <= 1'b1;
           open_q[i] <= 1'b0;
           err_seen_q[i] <= 1'b0;
           injected_q[i] <= (inj_mode_i != AXI_INJ_NONE);

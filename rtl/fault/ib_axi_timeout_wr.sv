@@ -383,7 +383,7 @@ module ib_axi_timeout_wr #(
           port_done_q[i] <= inj_drop;
           cache_done_q[i] <= 1'b0;
           expired_q[i] <= 1'b0;
-          noaddr_q[i] <= !inj_drop;
+          noaddr_q[i] <= 1'b1;
           absorbed_q[i] <= inj_drop;
           injected_q[i] <= (inj_mode_i != AXI_INJ_NONE);
           w_cache_done_q[i] <= 1'b0;
