@@ -33,7 +33,8 @@ Cell                  Latency                       Behaviour
 ``ib_rst_sync``       ``Stages`` edges on release   asynchronous assertion, synchronous release
 ``ib_sync_2ff``       2 to 3 destination edges      two flops per bit, levels or gray code only
 ``ib_sync_pulse``     2 to 3 destination edges      toggle crossing, pulses 3 destination
-                                                    cycles apart
+                                                    cycles apart; ``ResetTolerant``: a
+                                                    request/acknowledge per pulse
 ``ib_sync_handshake`` about 2 destination edges     four-phase request/acknowledge of one word
 ``ib_fifo_async``     2 to 3 read edges             gray-pointer FIFO, ``Depth`` a power of two
 ===================== ============================= ==========================================
@@ -93,7 +94,7 @@ Clock domain crossings
 domain and held stable while their pointer or request crosses; the paths from those data
 registers into the reading domain need a maximum-delay constraint of one destination period
 instead of a false path. Both domains of a crossing reset together, except for
-``ib_sync_handshake`` with ``ResetTolerant`` = 1: either domain may then be reset alone. The
+``ib_sync_handshake`` and ``ib_sync_pulse`` with ``ResetTolerant`` = 1: either domain may then be reset alone. The
 destination leaves reset unarmed (its request synchronizer shows a request) and takes no word
 until it has seen the request low; the source, which sees the destination's armed state
 through a synchronizer, offers nothing while the destination is unarmed and drops a request in
@@ -101,6 +102,24 @@ flight when the destination is reset. A word thus never arrives twice, nor after
 destination reset that it crossed; it can be lost, which the source's user learns by other
 means (the debug module watches the core domain's reset). After a source reset a word in
 flight may still arrive once or be withdrawn.
+
+``ib_sync_pulse`` with ``ResetTolerant`` = 1 crosses each pulse by the same four-phase
+request and acknowledge, with the same arming of the destination: a reset of either side
+never makes a pulse, and a pulse never arrives twice. Pulses that come while one is crossing
+merge into one pending pulse, which leaves once the crossing is done (the next pulse about
+four synchronizer delays after the last). When the source learns of a destination reset (its
+synchronized armed state falls) it drops the pulse it was crossing and the pending one; a
+pulse that comes later, while the destination is still in reset, waits and arrives once after
+the destination has armed again. A source reset withdraws a request not yet seen. The toggle
+crossing (``ResetTolerant`` = 0) makes a pulse when the two sides' toggles differ after a
+reset of one side, so it needs both domains reset together.
+
+``ib_sync_2ff`` shows its ``ResetValue`` for two edges after a reset of its own domain, not
+the source's level. A user that must not act on those values carries a constant 1 in one more
+bit of the same synchronizer (reset value 0): it reads 1 from the edge on which every bit holds
+a sampled value (``ib_dbg_module`` holds APB4 transfers until then). A level shorter than a
+destination period may be missed; the source must hold what must be seen (the debug module's
+"core out of reset" stays low for longer than a debug clock period after every core reset).
 
 What was run
 ------------
@@ -110,7 +129,12 @@ What was run
 ``tb_ram_asap7`` (Verilator, ``-Wall``, assertions on, random initial state, seed 1): random
 traffic against reference models written from the rules above, a reset in the middle of the
 traffic, 40 one-sided resets of a reset-tolerant ``ib_sync_handshake`` (no word twice, out of
-order, corrupted or after a destination reset it crossed; traffic resumes after each), the
+order, corrupted or after a destination reset it crossed; traffic resumes after each), a
+reset-tolerant ``ib_sync_pulse`` in both directions (21 spaced pulses arrive once each; a reset
+of the source alone and of the destination alone make no pulse; a pulse sent while the
+destination is held in reset arrives once after its release; 20 rounds of random pulses and
+one-sided resets never give more pulses than were sent, and pulses arrive after each; the
+toggle crossing fails these checks, tried on a copy of the test), the
 throughput of ``ib_fifo``, ``ib_skid_buffer`` and ``ib_fifo_async``, every single and double
 bit error of the SECDED code for 306 data words, and the RAM wrappers both as behavioral
 models and as tiled macros (testbench models of the macros in ``dv/tb_common/asap7``).

@@ -12,8 +12,8 @@ abstract-command memory access: memory is reached through the system-bus registe
 
 This page is the specification of the debug module (``rtl/debug``) and of debug mode in the
 core (``rtl/csr/ib_csr_debug.sv``, writeback, ``ib_dbg_lsu_mux``). What is not built yet is
-listed in ``doc/known-issues.rst``; everything on this page is built, with the deviation of
-the triggers named under "Triggers", and only what "Tests" names has been run.
+listed in ``doc/known-issues.rst``; everything on this page is built, and only what "Tests"
+names has been run.
 
 Structure
 ---------
@@ -51,8 +51,9 @@ APB4 port
 
   - an address not in the register map;
   - a write with ``PSTRB`` other than ``4'b1111`` (every register is written whole);
-  - a write to ``command`` while ``abstractcs.busy`` is 1 (``cmderr`` becomes 1, busy), or an
-    abstract command that ends with ``cmderr`` other than 0 within the transfer;
+  - a write to ``command`` while ``abstractcs.busy`` is 1 or a system-bus access is in flight
+    (``sbcs.sbbusy``: one operation at a time; ``cmderr`` becomes 1, busy), or an abstract
+    command that ends with ``cmderr`` other than 0 within the transfer;
   - a system-bus access that is refused while ``sbcs.sbbusy`` is 1 (``sbbusyerror`` becomes
     1), or that ends with ``sberror`` other than 0 within the transfer;
   - any access but a write of ``dmcontrol`` while ``dmcontrol.dmactive`` is 0.
@@ -109,8 +110,9 @@ Bits      Field            Access Function
 25:16     hartsel          RO     0 (one hart)
 3         setresethaltreq  W1     sets the halt-on-reset request
 2         clrresethaltreq  W1     clears it (set wins if both are 1)
-1         ndmreset         RW     1 holds the core domain in reset (core, TCM controllers, AXI
-                                  slave); the debug domain is not reset
+1         ndmreset         RW     1 holds the core in reset like ``rst_ni``: the TCMs keep their
+                                  contents and the AXI slave keeps answering the host
+                                  (``doc/integration.rst``); the debug domain is not reset
 0         dmactive         RW     0 resets the module's state: ``haltreq``, resume state,
                                   halt-on-reset request, ``ndmreset``, ``data0/1``,
                                   ``abstractcs.cmderr``, every ``sbcs`` field and
@@ -126,6 +128,7 @@ Bits      Field                    Value
 19, 18    allhavereset, anyhavereset 1 from a core reset (either cause) or a debug reset until
                                    ``ackhavereset``
 17, 16    allresumeack, anyresumeack 0 from a ``resumereq`` write until the core has resumed
+                                   (or has been reset)
 13, 12    allunavail, anyunavail   1 while the core domain is in reset
 11, 10    allrunning, anyrunning   1 while the core is out of reset and not halted
 9, 8      allhalted, anyhalted     1 while the core is in debug mode
@@ -156,7 +159,10 @@ Run control
   domain, from ``ib_core``) is 1 while halted and ``dcsr.stoptime`` is 1, for the machine timer.
 * Resume. ``resumereq`` while halted: the core leaves debug mode at ``dpc`` with privilege
   ``dcsr.prv``. ``resumereq`` while ``haltreq`` is 1 in the same write, or while not halted, is
-  ignored.
+  ignored. A core reset also takes the core out of debug mode: a resume request that the core
+  reset meets is dropped by the crossing and ends with the reset (``allresumeack`` = 1 once the
+  debug domain sees the core in reset); it is never carried out after the reset, where it
+  would resume a halt-on-reset halt that the debugger has not seen.
 * Single step. Resume with ``dcsr.step`` = 1 issues exactly one instruction, alone in slot 0.
   When it retires the core halts with ``dpc`` = the next instruction and ``dcsr.cause`` = 4. If
   it traps, the trap is taken and the core halts before the handler's first instruction
@@ -283,12 +289,17 @@ Matching, for a trigger with m (M-mode) or u (U-mode) set for the current privil
   is not implemented, firmware clears m before it returns to such code or uses action 1.
 * Priority: a trigger of the instruction in slot 0 before one of slot 1; triggers before every
   other exception of the same instruction.
-* Implementation (``rtl/csr/ib_dbg_triggers.sv``): the compare is made on the pair moving from
-  the memory stage to writeback and registered beside writeback's record; writeback then turns
-  the firing slot into a non-retiring breakpoint exception or a debug-mode entry. A load or
-  store without side effect (TCM loads, buffered stores, which writeback's flush removes) makes
-  no access. Deviation: a peripheral-port or system-register access, an SC or an AMO has
-  already accessed memory in the memory stage when its trigger fires (``doc/known-issues.rst``).
+* Implementation (``rtl/csr/ib_dbg_triggers.sv``): the compare is made in every cycle of the
+  memory stage from the stage's registers (the PCs and the memory record with its registered
+  address), beside the PMP's check of the same address, and registered beside writeback's
+  record as the pair moves on; writeback then turns the firing slot into a non-retiring
+  breakpoint exception or a debug-mode entry. While a trigger fires on the memory operation,
+  or on the older instruction of its pair, the load-store unit answers the operation at once
+  without an access, as it answers a PMP denial (``trig_deny_i``): no store-buffer entry, no
+  peripheral, system-register, device, SC, AMO or cache-block access. A TCM load whose read was
+  already granted from execute reads the word and drops it. The execute stage's address path
+  into the TCM request is not touched: the compare adds one OR gate to the PMP's denial into
+  the memory-stage answer.
 
 Core interface
 --------------
@@ -322,9 +333,21 @@ Clock-domain crossings and resets
   back. ``ib_sync_2ff`` carries the levels ``haltreq`` and ``resethaltreq`` into the core domain
   and ``halted``, ``running`` and "core out of reset" into the debug domain; ``ib_sync_pulse``
   carries ``resumereq`` in and "resumed" out.
-* ``ndmreset`` is a register of the debug domain; it is combined with ``rst_ni`` in front of
-  the core domain's ``ib_rst_sync``, so it asserts the core reset asynchronously and releases
-  it synchronously to ``clk_i``.
+* ``ndmreset`` is a register of the debug domain; it is combined with ``rst_ni`` (and the
+  power-on reset) in front of the core reset's ``ib_rst_sync``, so it asserts the core reset
+  asynchronously and releases it synchronously to ``clk_i``. It does not reset the TCMs or the
+  AXI slave.
+* Every crossing tolerates a reset of one side while the other runs. The two pulse crossings
+  are ``ib_sync_pulse`` with ``ResetTolerant`` = 1 (``doc/common.rst``): a reset of either side
+  makes no resume and no "resumed" pulse; a pulse that a reset of the destination meets is
+  dropped. The status synchronizer carries a constant 1 beside halted, running and "core out of
+  reset": until it reads 1 after a debug reset, an APB4 transfer waits (``PREADY`` low, not seen
+  by the registers), so no register answers from the synchronizer's reset values. In the core
+  domain, ``haltreq`` and ``resethaltreq`` show their reset values for two core cycles after a
+  core reset; the halt-on-reset check holds for ``SettleCycles`` = 3 cycles, and no instruction
+  can retire within them. "Core out of reset" rises only after that check has settled, so the
+  shortest core reset keeps it low for at least six core cycles (14 ns, longer than the 10 ns
+  debug clock period): the debug domain sees every core reset.
 * A core reset while the debug domain runs: the debug domain sees "core out of reset" fall and
   ends a pending command with ``cmderr`` = 4 and a pending system-bus access with ``sberror``
   = 7; sets ``allhavereset``. Each operation carries a tag that alternates from one operation
@@ -366,7 +389,8 @@ store to ``tohost``; ``tinfo``, ``tdata1`` and ``hit0`` read back), ``ebreak`` i
 mode with ``stopcount`` 0 (it counts) and 1 (it stops); after the program's end, ``ndmreset``
 with halt-on-reset (cause 5 at the boot address, ``allhavereset`` until ``ackhavereset``) and
 ``dmactive`` = 0 (``data0`` refused, then 0). ``apb_idle`` accesses only addresses outside the
-register map. ``tb_cdc_reset`` resets each side of a reset-tolerant handshake alone.
+register map. ``tb_cdc_reset`` resets each side of a reset-tolerant handshake and of the
+reset-tolerant pulse crossing (both directions) alone.
 
 ``ib_test_debug_ops`` (``dv/env/ib_test_debug_ops.sv``, both configurations) runs
 ``dv/tests/cases/debug_target.S`` (loads and stores of each size, divides, AMOs, compressed
@@ -377,17 +401,24 @@ and ``debug_halts_noamo`` (halts at random points and in ``wfi``, with and witho
 and a bus access while running), ``debug_sysbus`` (8, 16 and 32 bits with auto-increment and
 read-on-data, ``sberror`` 3 and 4), ``debug_sbbusy`` (a peripheral read with up to 200 wait
 states outlasts the transfer: ``sbbusy``, ``sbbusyerror`` with ``PSLVERR``, an access refused
-while it is set), ``debug_steps`` (steps with ``stepie`` 0 and 1, of an ``ecall`` and of
-``wfi`` with the timer interrupt pending), ``debug_triggers`` (action 1: execute, load and
+while it is set, an abstract command written while such a read is in flight: ``cmderr`` 1 with
+``PSLVERR``), ``debug_steps`` (steps with ``stepie`` 0 and 1, of an ``ecall`` and of
+``wfi`` with the timer interrupt pending; ``mstatus`` read before and after a stepped
+``csrsi``), ``debug_triggers`` (action 1: execute, load and
 store address and store data with each match, a chain, a trigger with u only),
-``debug_trigger_amo``, ``debug_reset_dbg`` (the debug domain alone during a system-bus write)
-and ``debug_reset_core`` (the core domain alone during an abstract command, then halt-on-reset
-after ``rst_ni``). ``debug_trig_m`` (a program that sets triggers with action 0 itself; the
+``debug_trigger_amo`` (an execute trigger on an AMO: the AMO makes no access),
+``debug_reset_dbg`` (the debug domain alone during a system-bus write while halted: the core
+stays halted), ``debug_reset_core`` (the core domain alone during an abstract command, then
+halt-on-reset after ``rst_ni``; the TCMs keep their contents) and ``debug_stoptime`` (after the
+program's end: the ``time`` CSR counts while halted with ``dcsr.stoptime`` 0, holds with 1 and
+counts again after the resume). ``reset_ndm_dma`` (``doc/testplan.rst``) runs ``ndmreset``
+under host DMA. ``debug_trig_m`` (a program that sets triggers with action 0 itself; the
 reference model models them) runs execute, load, store and store-data triggers, a chain and a
 u-only trigger, each breakpoint exception checked on the retire port. The APB4 rules are
-checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``). Four of these fail
-(``doc/known-issues.rst``). Not run yet: triggers in U-mode, action 0 on an AMO, SC, peripheral
-or system-register access, ``stoptime``, a command while busy, debug during an NMI.
+checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``). Not run yet: triggers in
+U-mode, a trigger on an SC, peripheral or system-register access, action 0 on an AMO, a command
+while an abstract command is busy (not reachable from the port: every register access ends
+within ``WaitLimit``), debug during an NMI handler.
 
 Figures
 -------

@@ -28,7 +28,9 @@ Clocks and resets
 Port             Dir Width Description
 ================ === ===== ======================================================================
 ``clk_i``        in  1     core clock, 425 MHz: core, TCMs, AXI ports, peripheral port
-``rst_ni``       in  1     core reset, active low, asynchronous assertion
+``rst_ni``       in  1     core reset (warm reset), active low, asynchronous assertion
+``por_rst_ni``   in  1     power-on reset of the TCMs and the AXI slave (and of the core),
+                           active low, asynchronous assertion
 ``dbg_clk_i``    in  1     debug clock, 100 MHz: APB4 debug port
 ``dbg_rst_ni``   in  1     debug reset, active low, asynchronous assertion
 ``wdt_clk_i``    in  1     watchdog clock, 50 MHz: windowed watchdog
@@ -125,17 +127,38 @@ Clocking and reset sequence
 
 The three clocks are unrelated. Each reset input asserts asynchronously and is released
 synchronously inside the complex by an ``ib_rst_sync`` (two flops) of its domain, so the first
-active edge after release is the third edge of that clock. After the core reset is released the
-TCM initializers write a valid codeword to every word (``TcmBytes / 4 / TcmBanks`` cycles: 8192
-cycles in ftl, 1024 in channel); requests from the core and the AXI slave wait until then.
-The debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``) asserts the core domain's reset
-as ``rst_ni`` does (core, TCM controllers and their initializers, AXI slave); the debug domain
-keeps its state through any core reset, and ``dbg_rst_ni`` resets the debug domain alone.
+active edge after release is the third edge of that clock.
+
+The core clock domain has two resets:
+
+* ``por_rst_ni`` (power-on reset, synchronizer ``u_por_rst_sync`` on ``clk_i``) resets the ITCM
+  and DTCM controllers with their initializers and scrubbers and the AXI slave. After its
+  release the TCM initializers write a valid codeword to every word (``TcmBytes / 4 / TcmBanks``
+  cycles: 8192 cycles in ftl, 1024 in channel); requests from the core and the AXI slave wait
+  until then.
+* The core reset (synchronizer ``u_core_rst_sync`` on ``clk_i``) resets everything else of the
+  domain: core, caches, AXI masters, peripheral port, interrupt controller, fault collector and
+  the core-side half of the debug module. Its input is ``rst_ni && por_rst_ni && !ndmreset``:
+  ``rst_ni``, the debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``) or the power-on
+  reset assert it. A core reset alone keeps both TCMs' contents (no initialization) and lets
+  the AXI slave finish and answer every host transaction, also those in flight when it came;
+  the TCMs' core-side ports (fetch and data) take no request while the core is in reset and in
+  its first cycle after it, and a core reset ends an AMO's lock of a DTCM bank. Stores that the
+  core had retired but not yet written from its store buffer are lost (``doc/lsu.rst``).
+
+Ordering: assert ``por_rst_ni`` at power-on (with the other resets or alone; it asserts the core
+reset by itself) and release it no later than ``rst_ni``; the core reset's synchronizer cannot
+release before the power-on reset's, so the core never runs while the TCMs are held. Assert
+``rst_ni`` alone for a warm reset of the core at any time, with the host's DMA running. Do not
+assert ``por_rst_ni`` while the host has transactions in flight on the slave port (they are
+dropped: the slave drives no response while it is held). The debug domain keeps its state
+through any core reset, and ``dbg_rst_ni`` resets the debug domain alone; the watchdog domain is
+reset by ``wdt_rst_ni`` (``doc/fault.rst``).
 
 Boot flow
 ---------
 
-1. Hold ``fetch_enable_i`` low and release the resets.
+1. Hold ``fetch_enable_i`` low and release the resets (``por_rst_ni`` first or together).
 2. Load the firmware into ITCM and its initial data into DTCM through the AXI slave port
    (writes wait until the initializers finish).
 3. Raise ``fetch_enable_i``: the core fetches its first instruction at ``boot_addr_i``.

@@ -37,9 +37,6 @@ Features not yet complete
   row or a stuck address line is not detected), the all-zero and all-one codewords are valid
   codewords, and ``ib_tcm`` has no error-injection port, so the fault collector's TCM
   injection registers reach nothing (``fault_inj_tcm``, below).
-* Reset domains: a core reset (``rst_ni`` or the debug module's ``ndmreset``) runs both TCM
-  initializers again, which wipes the TCMs, and drops the AXI slave's outstanding host
-  transactions; only the power-on reset should do that.
 * ``nmi_latency_cycles`` is measured over ``nmi_wfi`` only, not over the interrupt workload of
   ``irq_work`` that ``irq_latency_cycles`` uses.
 * Not tested at the top level: the instruction master's missing response and its timeout, a
@@ -52,17 +49,6 @@ Failing tests
 
 Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail on it.
 
-* ``debug_steps`` (ftl, channel): a single-stepped ``csrsi mstatus, 8`` retires (its record is
-  checked) but ``mstatus.MIE`` stays 0, read by an abstract command before and after the step:
-  the CSR write of a stepped CSR instruction is lost.
-* ``debug_reset_dbg`` (ftl, channel): with the core halted, a reset of the debug domain alone
-  lets the core leave debug mode without ``resumereq`` (55 to 77 instructions retire within
-  100 cycles); the resume crossing (``ib_sync_pulse``) passes a pulse at the reset of its
-  source side.
-* ``debug_trigger_amo`` (ftl, channel): triggers are matched as the instruction enters
-  writeback, so an AMO (and an SC, a peripheral or system-register access) has already written
-  memory when its trigger fires; ``doc/debug.rst`` specifies that a firing trigger makes no
-  access.
 * ``fault_inj_tcm`` (ftl, channel): the TCMs have no injection input (above), so the fault
   collector's TCM injection never completes.
 * ``fault_axi``, ``fault_axi_unit``, ``fault_wdt`` (ftl, channel) and
@@ -116,6 +102,11 @@ Data loss and hangs that these leave open
   (``doc/dcache.rst``).
 * A late AXI response that never comes keeps its ID blocked in the timeout unit until reset
   (``doc/fault.rst``).
+* A core reset (``rst_ni`` or ``ndmreset``) keeps the TCMs and the host's transactions, but it
+  loses what the core domain itself holds: stores that have retired and still wait in the
+  store buffer, and the D-cache's dirty lines (``reset_core_dma`` and ``reset_ndm_dma`` accept
+  a TCM word that differs from the model only in the bytes of a store cut by the reset). A
+  power-on reset drops the host's transactions in flight (``doc/integration.rst``).
 
 Weaknesses found by tests, probes or reading
 --------------------------------------------
@@ -215,20 +206,23 @@ Weaknesses found by tests, probes or reading
   declarations included), past the coding standard's split point of about 600 lines of logic:
   the D-cache port selection and the peripheral and system-register ports are modules of their
   own, but the memory-stage state machine and its response multiplexer are still one module.
-* Debug crossings and one-sided resets: the two handshakes of the debug module are reset
-  tolerant (``doc/common.rst``) and a core reset during an operation ends it with ``cmderr`` 4
-  / ``sberror`` 7. A system-bus write that had reached the core before the reset may or may not
-  have been done. ``tb_cdc_reset`` tests the cell alone; ``debug_reset_dbg`` resets the debug
-  domain alone during a system-bus write (it fails, above) and ``debug_reset_core`` the core
-  domain alone during an abstract command (busy clears, cmderr 0 or 4); ``ib_sync_pulse``
-  (resume, resumed) and ``ib_sync_2ff`` still lose or show stale values across a reset of one
-  side (a resume pulse sent while the core is in reset is lost; the debugger sees
-  ``allresumeack`` stay 0).
-* Debug triggers on loads and stores with a side effect: triggers are matched as the
-  instruction enters writeback, so a peripheral-port or system-register access, an SC and an
-  AMO have already accessed memory when their trigger fires (the instruction still does not
-  retire). ``doc/debug.rst`` specifies that a firing trigger makes no access; TCM loads and
-  buffered stores meet it, these do not.
+* Debug crossings and one-sided resets (``doc/debug.rst``): a core reset during an operation
+  ends it with ``cmderr`` 4 / ``sberror`` 7, and a system-bus write that had reached the core
+  before the reset may or may not have been done. A resume request that a core reset meets is
+  dropped, not carried out after the reset (``allresumeack`` is set by the reset instead). A
+  pulse of the reset-tolerant ``ib_sync_pulse`` in flight when its destination is reset is
+  lost by design (never doubled). ``tb_cdc_reset`` tests the cells alone; at the top level
+  ``debug_reset_dbg`` resets the debug domain alone while halted and ``debug_reset_core`` the
+  core domain alone during an abstract command; a resume request met by a core reset is not
+  run by any test.
+* Debug triggers: a TCM load whose read was granted from the execute stage still reads its
+  word when a trigger on it fires in the memory stage (the word is dropped, as for a PMP
+  denial: no effect but a possible corrected-error event of the scrubber log). ``debug_triggers``
+  and ``debug_trigger_amo`` run action 1 only; a trigger on a peripheral, system-register,
+  SC or cache-block access is not run. The memory-stage compare reaches the load-store unit's
+  answer and its side-effect starts in the same cycle, beside the PMP's denial, instead of
+  being registered with the side effect held one cycle; it has not been timed (``make synth``
+  was not run on this change).
 * Debug triggers and the reference model: the model has the triggers with action 0 as M-mode
   software sets them (``doc/model.rst``; ``debug_trig_m`` runs execute, load, store, store data,
   each match but NAPOT on loads and >= on stores, and a chain), but no debug mode: ``dcsr``,
@@ -249,9 +243,9 @@ Weaknesses found by tests, probes or reading
   arrives (three core cycles after the core reset); it relies on no instruction reaching
   writeback within those cycles, which holds because fetch needs at least four. Tested through
   ``ndmreset`` (``debug_bringup``) and ``rst_ni`` alone (``debug_reset_core``). A command while
-  ``busy`` (cmderr 1) is not tested (``debug_sbbusy`` tests ``sbbusyerror``): every register
-  access ends within the transfer's ``WaitLimit``, so no test reaches ``busy`` from the port;
-  debug during an NMI and ``dcsr.stoptime`` are not tested either.
+  an abstract command is busy is not reachable from the port (every register access ends
+  within the transfer's ``WaitLimit``); ``debug_sbbusy`` reaches cmderr 1 with a command
+  written while a system-bus access is in flight. Debug during an NMI handler is not tested.
 * I-cache, found by reading: a tag bit stuck so that its entry always fails parity makes that
   way miss and be refilled on every lookup of its set, with a corrected event each time (no
   hang, but the events repeat and the way is lost); a stuck data bit alternates a refetch and

@@ -55,6 +55,10 @@ Port group                  Use
                             AMO a store access fault, with no store-buffer entry, peripheral
                             access or SC/AMO write; an operation waiting in memory answers
                             from the deny registered one cycle earlier (``doc/pmp.rst``)
+``trig_deny_i``             memory: a debug trigger fires on the operation or on the older
+                            instruction of its pair (``doc/debug.rst``, "Triggers"); answered
+                            like a PMP denial, without an access; writeback reports the trigger
+                            instead of the access fault
 ``lsu_user_i``              memory: data privilege is U (``mstatus.MPRV`` applied); for the
                             system-register bus and the D-cache, not used yet
 ``itcm_*`` / ``dtcm_*``     core data ports of the two TCM controllers (valid/ready; a read's
@@ -158,6 +162,9 @@ load that requested a TCM in execute and was granted finishes the read and ignor
 one still waiting for its TCM grant keeps its request until granted (TCM requests stay
 stable), then answers the fault. A cached or uncached load withdraws its D-cache request, or
 drops its response with ``dcache_kill_o``. ``fence`` and ``fence.i`` are never denied.
+``trig_deny_i`` (a firing debug trigger, from the memory stage's registers) is ORed with
+``pmp_deny_i`` and has the same effect; the access fault it answers never retires, because
+writeback turns the instruction into its trigger's breakpoint exception or debug-mode entry.
 
 Store buffer
 ------------

@@ -255,10 +255,15 @@ fields (``fatal``, ``way``, ``id``, ``be``, ``master``) are zero.
 Initializer
 -----------
 
-``ib_tcm_init`` runs from reset: in each of ``Bytes/4/TcmBanks`` cycles it writes the zero
+``ib_tcm_init`` runs from ``rst_ni``, which in ``ib_top`` is the power-on reset
+(``doc/integration.rst``): in each of ``Bytes/4/TcmBanks`` cycles it writes the zero
 codeword (data 0 with its check bits) to one row of every bank in parallel, 8192 cycles in
 ftl and 1024 in channel. Until it is done every ready output is low (requests wait, nothing is
-dropped) and the scrubber is idle; ``init_done_o`` then rises and stays high.
+dropped) and the scrubber is idle; ``init_done_o`` then rises and stays high. The core reset
+(``core_rst_ni``) resets only the lock of an AMO's locked read-modify-write, so that a core
+reset between the AMO's read and its write does not hold the AXI side off that bank; the
+words, the scrubber, the arbiters and the AXI side keep running. ``ib_top`` keeps the
+core-side requests (fetch and data) off while the core is in reset.
 
 Scrubber
 --------

@@ -217,11 +217,18 @@ read and its write                                            TCM's lock asserti
 Scrubber interval raised while a    ``scrub_intvl_raise``     model, self, sva (the
 scrub read waits behind host writes                           scrubber's a_req_held); fails
 to its bank                                                   (``doc/known-issues.rst``)
-Reset under traffic, then a clean   ``reset_traffic``         model, self, axi (no BVALID or
-run: the reset must meet a running                            RVALID during reset); fails
-program with DMA bursts in flight,                            unless the reset met retired
-and DMA must complete after it                                instructions and bursts in flight
-                                                              and DMA writes completed after it
+Power-on reset under traffic, then  ``reset_traffic``         model, self, axi (no BVALID or
+a clean run: the reset must meet a                            RVALID during reset); fails
+running program with DMA bursts in                            unless the reset met retired
+flight, the DMA window must hold                              instructions and bursts in
+zero codewords after it, and DMA                              flight, the window held data
+must complete after it                                        before, and DMA writes completed
+                                                              after it
+Core reset alone (rst_ni), and the  ``reset_core_dma``,       model (both TCMs and the AXI
+debug module's ndmreset, under DMA  ``reset_ndm_dma``         image compared with the model's
+that runs through it: both TCMs                               memory), axi (every burst
+keep their contents and every host                            answered, some during the
+burst gets its response                                       reset), self
 PMP in M-mode: WARL pmpcfg and      ``pmp_machine``           self, spike (trace continued
 pmpaddr, unlocked regions without                             past the model, which has no
 effect, locked NA4, NAPOT and TOR                             PMP yet: ``dv/known_failing.txt``)
@@ -437,9 +444,14 @@ CSRs, every cmderr but busy
 System bus 8, 16, 32 bits with      ``debug_sysbus``          dbgops, apb4, model, self,
 auto-increment, sberror 3, 4                                  memory
 sbbusy, sbbusyerror (a slow         ``debug_sbbusy``          dbgops, apb4, model, self
-peripheral read over the bus)
+peripheral read over the bus), a
+command while it is in flight
+(cmderr 1)
 Single step, stepie 0 and 1, step   ``debug_steps``           dbgops, apb4, model, self
-of ecall and wfi
+of ecall and wfi, a stepped CSR
+write of mstatus
+dcsr.stoptime: the timer holds      ``debug_stoptime``        dbgops, apb4, self
+while halted with stoptime 1
 Triggers, action 1: execute, load,  ``debug_triggers``,       dbgops, apb4, model, self
 store address, store data; each     ``debug_trigger_amo``
 match; chain; u only
@@ -448,6 +460,11 @@ Triggers, action 0 from M-mode      ``debug_trig_m``          model, self
 Reset of the debug domain alone,    ``debug_reset_dbg``,      dbgops, apb4, model, self
 of the core domain alone with       ``debug_reset_core``
 halt-on-reset, during operations
+Reset-tolerant crossings, one side  ``tb_cdc_reset``          self (no word twice, out of
+reset alone: handshake words,                                 order, corrupted or after a
+pulses in both directions                                     destination reset; no pulse from
+                                                              a reset, a pulse sent during a
+                                                              destination reset arrives once)
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle                  every test but the fault  idle
                                     tests

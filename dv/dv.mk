@@ -64,7 +64,7 @@ RANDOM_SEEDS := 1 2 3 4
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 # Debug operations on debug_target under DMA (ib_test_debug_ops, one +dbg_case each)
 DEBUG_OPS_CASES := halts halts_noamo regs sysbus sbbusy steps triggers trigger_amo reset_dbg \
-  reset_core
+  reset_core stoptime
 TESTS_DEBUG_OPS := $(foreach c,$(DEBUG_OPS_CASES),debug_$(c))
 # The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
 # <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
@@ -92,7 +92,8 @@ TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_
   icache_hit_ipc icache_miss branch_taken_icache branch_mispredict_align predictor
 ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
-TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
+TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic reset_core_dma reset_ndm_dma apb_idle \
+  dma_bank_stress \
   periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m dtcm_drain_force amo_dma \
   scrub_intvl_raise nmi_wfi nmi_fault_store irq_latency nmi_nest nmi_irq_entry irq_nest irq_amo \
   irq_work irq_random \
@@ -139,6 +140,10 @@ TB_ARGS_amo_dma := +dma_amo
 TB_TEST_scrub_intvl_raise := dma
 TB_ARGS_scrub_intvl_raise := +dma_one_bank +dma_partial_pct=30
 TB_ELF_reset_traffic := dtcm_stress
+# A core reset alone (rst_ni, or the debug module's ndmreset) under DMA: the TCMs keep their
+# contents and the AXI slave answers every burst (ib_test_reset, +reset_kind).
+$(foreach k,core ndm,$(eval TB_TEST_reset_$(k)_dma := reset)$(eval TB_ELF_reset_$(k)_dma := \
+  dtcm_stress)$(eval TB_ARGS_reset_$(k)_dma := +reset_kind=$(k)))
 TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
 TB_TEST_debug_bringup := debug

@@ -53,7 +53,7 @@ set_false_path -hold -from [get_clocks wdt_clk] -to [get_clocks dbg_clk]
 # OpenSTA (OpenROAD) has no remove_from_collection; delete_from_list is its command for
 # removing objects from a list of ports.
 set core_in [delete_from_list [all_inputs] \
-  [get_ports {clk_i dbg_clk_i wdt_clk_i rst_ni dbg_rst_ni wdt_rst_ni dbg_p*}]]
+  [get_ports {clk_i dbg_clk_i wdt_clk_i rst_ni por_rst_ni dbg_rst_ni wdt_rst_ni dbg_p*}]]
 set core_out [delete_from_list [all_outputs] [get_ports {dbg_p*}]]
 set_input_delay [expr 0.4 * $core_period] -clock core_clk $core_in
 set_output_delay [expr 0.4 * $core_period] -clock core_clk $core_out
@@ -64,6 +64,9 @@ set_output_delay [expr 0.4 * $dbg_period] -clock dbg_clk \
 # Reset inputs assert asynchronously and are released through ib_rst_sync in each domain; they
 # are constrained as inputs of their own domain.
 set_input_delay [expr 0.4 * $core_period] -clock core_clk [get_ports rst_ni]
+# The power-on reset feeds two synchronizers of the core clock (the TCMs and the AXI slave, and
+# through the core reset's input gate the core): an input of the core clock domain like rst_ni.
+set_input_delay [expr 0.4 * $core_period] -clock core_clk [get_ports por_rst_ni]
 set_input_delay [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports dbg_rst_ni]
 set_input_delay [expr 0.4 * $wdt_period] -clock wdt_clk [get_ports wdt_rst_ni]
 

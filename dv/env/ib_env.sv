@@ -131,10 +131,12 @@ class ib_env;
   // driven high for 1 ps first.
   task start();
     ctrl.rst_n = 1'b1;
+    ctrl.por_rst_n = 1'b1;
     ctrl.dbg_rst_n = 1'b1;
     ctrl.wdt_rst_n = 1'b1;
     #1;
     ctrl.rst_n = 1'b0;
+    ctrl.por_rst_n = 1'b0;
     ctrl.dbg_rst_n = 1'b0;
     ctrl.wdt_rst_n = 1'b0;
     ctrl.fetch_enable = 1'b0;
@@ -198,19 +200,22 @@ class ib_env;
     end
   endtask
 
-  // Asserts every reset at once, asynchronously, and holds the core.
+  // Asserts every reset at once (the power-on reset too), asynchronously, and holds the core.
   function void assert_reset();
     ctrl.rst_n = 1'b0;
+    ctrl.por_rst_n = 1'b0;
     ctrl.dbg_rst_n = 1'b0;
     ctrl.wdt_rst_n = 1'b0;
     ctrl.fetch_enable = 1'b0;
   endfunction
 
   // Holds the resets for hold_cycles core cycles, then releases them one by one at random
-  // points of the core clock period.
+  // points of the core clock period (the power-on reset first, doc/integration.rst).
   task reset_dut(int unsigned hold_cycles);
     assert_reset();
     repeat (hold_cycles) @(ctrl.cb);
+    #($urandom_range(2000, 1));
+    ctrl.por_rst_n = 1'b1;
     #($urandom_range(2000, 1));
     ctrl.rst_n = 1'b1;
     #($urandom_range(9000, 1));

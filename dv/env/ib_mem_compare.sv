@@ -58,6 +58,21 @@ class ib_mem_compare;
     return fixed[31:0];
   endfunction
 
+  // One TCM word through the backdoor (between clock edges); ok = 0 unless it is a codeword
+  // with at most one flipped bit.
+  task tcm_word(bit [31:0] addr, output bit [31:0] data, output bit ok);
+    bit          itcm;
+    int unsigned index;
+    bit [38:0]   cw;
+    itcm = addr < ib_tb_cfg::DtcmBase;
+    index = (addr - (itcm ? ib_tb_cfg::ItcmBase : ib_tb_cfg::DtcmBase)) / 4;
+    vif.bd_itcm = itcm;
+    vif.bd_row = index / vif.bd_banks;
+    #1;
+    cw = itcm ? vif.bd_itcm_rdata[index % vif.bd_banks] : vif.bd_dtcm_rdata[index % vif.bd_banks];
+    data = data_of(cw, ok);
+  endtask
+
   // One TCM through the backdoor, row by row (between clock edges).
   task compare_one_tcm(bit itcm);
     bit [31:0] base;

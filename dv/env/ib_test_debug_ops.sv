@@ -17,7 +17,7 @@
 //             a misaligned halfword (3), an access refused while sberror is set.
 //   sbbusy    a system-bus read of the peripheral port with long wait states: sbbusy after the
 //             transfer, an access while busy (sbbusyerror, PSLVERR), refused while sbbusyerror
-//             is set, W1C.
+//             is set, W1C; an abstract command while the read is in flight (cmderr 1, busy).
 //   steps     single steps with stepie 0 and 1: 24 steps from a halt, the step of an ecall (the
 //             core halts at the handler, dpc = mtvec), steps of the wfi with the timer interrupt
 //             pending and then enabled (with stepie 0 no interrupt is taken, with stepie 1 the
@@ -31,10 +31,13 @@
 //             halts; doc/known-issues.rst names the deviation).
 //   reset_dbg the debug domain reset alone during a system-bus write while the core is
 //             halted: the core stays halted, data0 reads 0, and the program resumes unaffected.
+//   stoptime  after the program's end: the time CSR counts while halted with dcsr.stoptime 0,
+//             holds with 1 and counts again after the resume.
 //   reset_core the core domain reset alone (rst_ni) during an abstract command (busy clears,
 //             cmderr 0 or 4, dmstatus unavailable) with halt-on-reset set: cause 5 at the boot
 //             address, allhavereset until ackhavereset, then the reloaded program runs to its
-//             end.
+//             end (the TCMs keep their contents through a core reset: the reloaded model takes
+//             the DMA window, outside the image, from the DTCM).
 // Expected values come from the reference model (records), from the test's own byte and
 // register models and from doc/debug.rst. Covergroups: halt cause x instruction kind at dpc x
 // slot of the last retirement; trigger kind x match; abstract command kind x result.
@@ -56,6 +59,9 @@ class ib_test_debug_ops extends ib_test_debug;
   localparam bit [15:0] RegMvendorid = 16'h0F11;
   localparam bit [31:0] DcsrStep = 32'h0000_0004;
   localparam bit [31:0] DcsrStepie = 32'h0000_0800;
+  localparam bit [31:0] DcsrStoptime = 32'h0000_0200;
+  localparam bit [15:0] RegTime = 16'h0C01;
+  localparam int unsigned DrainLimit = 20000;
   localparam bit [31:0] T1Select = 32'h0020_0000;
   localparam bit [31:0] T1U = 32'h0000_0008;
   localparam bit [31:0] T1Load = 32'h0000_0001;
@@ -609,6 +615,13 @@ class ib_test_debug_ops extends ib_test_debug;
     resume(dpc);
   endtask
 
+  // Polls sbcs (value: its last read) until the peripheral read has ended without sberror.
+  task sb_read_end(inout bit [31:0] value);
+    for (int unsigned n = 0; n < PollLimit && value[21]; n++) read_ok(ASbcs, value, "sbcs");
+    if (value[21]) fail("sbbusy still 1 after the peripheral read");
+    if (value[14:12] != 0) fail($sformatf("sberror %0d after a peripheral read", value[14:12]));
+  endtask
+
   // A system-bus read of the peripheral port with up to SlowPeriphWait wait states outlasts the
   // transfer's WaitLimit: sbbusy is then 1 after PREADY, and an access started while it is 1
   // sets sbbusyerror with PSLVERR. While sbbusyerror is set no access starts; W1C clears it.
@@ -635,9 +648,7 @@ class ib_test_debug_ops extends ib_test_debug;
       end else if (value[22]) begin
         fail($sformatf("sbcs 0x%08x: sbbusyerror without PSLVERR", value));
       end
-      for (int unsigned n = 0; n < PollLimit && value[21]; n++) read_ok(ASbcs, value, "sbcs");
-      if (value[21]) fail("sbbusy still 1 after the peripheral read");
-      if (value[14:12] != 0) fail($sformatf("sberror %0d after a peripheral read", value[14:12]));
+      sb_read_end(value);
     end
     cfg.periph_wait_max = 0;
     if (!busy_seen) fail("premise: no read was refused for sbbusy in 20 tries");
@@ -650,7 +661,36 @@ class ib_test_debug_ops extends ib_test_debug;
     if (value[22] || value[21]) fail($sformatf("sbcs 0x%08x after the sbbusyerror clear", value));
     sb_fill(2, 0, 2);
     sb_check(2, 0, 2);
+    command_while_busy();
     resume(dpc);
+  endtask
+
+  // An abstract command written while a system-bus read of the slow peripheral is in flight
+  // (sbbusy 1): the module has one operation at a time, so the command is refused with cmderr
+  // 1 (busy) and PSLVERR. A read that ended before the write lets the command run (cmderr 0).
+  task command_while_busy();
+    bit [31:0] value;
+    bit        slverr;
+    bit [2:0]  cmderr;
+    bit        refused;
+    refused = 1'b0;
+    cfg.periph_wait_max = SlowPeriphWait;
+    for (int unsigned i = 0; i < 20 && !refused && !failed; i++) begin
+      write_ok(ASbcs, sbcs_value(2, 1'b1, 1'b0, 1'b0), "sbcs");
+      apb_write(ASbaddress0, SlowPeriphAddr, slverr);
+      if (slverr) fail("a system-bus read of the slow peripheral got PSLVERR");
+      read_ok(ASbcs, value, "sbcs");
+      if (value[21]) begin
+        command(CmdRead | 32'(RegGpr0 + 16'd2), CmdGprRead, slverr, cmderr);
+        if (cmderr == 3'd1) refused = 1'b1;
+        else if (cmderr != 3'd0) fail($sformatf("a command during sbbusy gave cmderr %0d", cmderr));
+      end
+      sb_read_end(value);
+    end
+    cfg.periph_wait_max = 0;
+    if (!refused) fail("premise: no command met a system-bus access in flight in 20 tries");
+    // The command after the access: it runs
+    expect_cmderr(CmdRead | 32'(RegGpr0 + 16'd2), CmdGprRead, 3'd0, "a command after sbbusy");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -976,6 +1016,40 @@ class ib_test_debug_ops extends ib_test_debug;
     resume_current();
   endtask
 
+  // dcsr.stoptime after the program's end (the program reads the machine timer, which the
+  // model counts; nothing reads it after the end): halted with stoptime 0 the time CSR counts,
+  // with stoptime 1 it holds, and it counts again after the resume.
+  task case_stoptime();
+    bit [31:0] dpc;
+    bit [31:0] dcsr;
+    bit [31:0] t0;
+    bit [31:0] t1;
+    wait_end();
+    if (failed || env.scoreboard.failed) return;
+    halt();
+    check_halt(3'd3, dpc);
+    rd(RegDcsr, dcsr);
+    wr(RegDcsr, dcsr & ~DcsrStoptime);
+    rd(RegTime, t0);
+    repeat (200) @(env.ctrl.cb);
+    rd(RegTime, t1);
+    if (t1 == t0) fail($sformatf("time 0x%08x did not count while halted with stoptime 0", t0));
+    wr(RegDcsr, dcsr | DcsrStoptime);
+    rd(RegTime, t0);
+    repeat (200) @(env.ctrl.cb);
+    rd(RegTime, t1);
+    if (t1 != t0) fail($sformatf("time went from 0x%08x to 0x%08x with stoptime 1", t0, t1));
+    resume(dpc);
+    repeat (200) @(env.ctrl.cb);
+    halt();
+    check_halt(3'd3, dpc);
+    rd(RegTime, t1);
+    if (t1 == t0) fail("time did not count again after the resume");
+    rd(RegDcsr, dcsr);
+    wr(RegDcsr, dcsr & ~DcsrStoptime);
+    resume(dpc);
+  endtask
+
   // Clears ib_dbg_amo_on over the system bus: the program runs no AMO from then on.
   task amo_off();
     bit [31:0] dpc;
@@ -1081,6 +1155,15 @@ class ib_test_debug_ops extends ib_test_debug;
       fail($sformatf("program reload: %s", env.load_error));
       return;
     end
+    // The TCMs kept their contents through the core reset: the DMA window, outside the image,
+    // still holds the host's data, which the reloaded model takes once the host is idle.
+    env.host.wait_idle_for(64'(DrainLimit), ok);
+    if (!ok) fail("host bursts without a response after the core reset");
+    for (bit [31:0] a = cfg.dma_base; a < cfg.dma_base + cfg.dma_bytes; a += 4) begin
+      env.mem_cmp.tcm_word(a, value, ok);
+      if (!ok) fail($sformatf("DTCM word 0x%08x is no codeword after the core reset", a));
+      ib_model_mem_write(a, value, 32'hF);
+    end
     env.host.dma_on = 1'b1;
     env.start_core();
     wait_status(9, "allhalted after the core reset with halt-on-reset");
@@ -1099,7 +1182,7 @@ class ib_test_debug_ops extends ib_test_debug;
 
   task drain();
     longint unsigned limit;
-    limit = env.cycle() + 20000;
+    limit = env.cycle() + 64'(DrainLimit);
     while (!env.host.idle() && env.cycle() < limit) @(env.ctrl.cb);
     if (!env.host.idle()) fail("DMA bursts still outstanding 20000 cycles after the last one");
   endtask
@@ -1131,6 +1214,7 @@ class ib_test_debug_ops extends ib_test_debug;
         "trigger_amo": case_trigger_amo();
         "reset_dbg": case_reset_dbg();
         "reset_core": case_reset_core();
+        "stoptime": case_stoptime();
         default: fail($sformatf("unknown +dbg_case=%s", dbg_case));
       endcase
       wait_end();

@@ -5,6 +5,7 @@ interface ib_ctrl_if (
   input logic clk_i
 );
   logic        rst_n;
+  logic        por_rst_n;
   logic        dbg_rst_n;
   logic        wdt_rst_n;
   logic        fetch_enable;
@@ -14,5 +15,6 @@ interface ib_ctrl_if (
   clocking cb @(posedge clk_i);
     default input #1step output #100;
     input rst_n;
+    input por_rst_n;
   endclocking
 endinterface

@@ -76,9 +76,11 @@ module ib_tb_top;
   // Interfaces
   // ---------------------------------------------------------------------------------------------
   ib_ctrl_if u_ctrl (.clk_i(clk));
+  // The host's slave port lives on the power-on reset, as the AXI slave does: a core reset
+  // alone leaves its bursts in flight, and each must still be answered.
   ib_axi_if u_saxi (
     .clk_i (clk),
-    .rst_ni(u_ctrl.rst_n)
+    .rst_ni(u_ctrl.por_rst_n)
   );
   ib_axi_if u_iaxi (
     .clk_i (clk),
@@ -128,6 +130,7 @@ module ib_tb_top;
   ) dut (
     .clk_i         (clk),
     .rst_ni        (u_ctrl.rst_n),
+    .por_rst_ni    (u_ctrl.por_rst_n),
     .dbg_clk_i     (dbg_clk),
     .dbg_rst_ni    (u_ctrl.dbg_rst_n),
     .wdt_clk_i     (wdt_clk),

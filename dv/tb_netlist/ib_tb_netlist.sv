@@ -137,6 +137,7 @@ module ib_tb_netlist;
     // clocks and resets
     .clk_i         (clk),
     .rst_ni        (rst_n),
+    .por_rst_ni    (rst_n),
     .dbg_clk_i     (dbg_clk),
     .dbg_rst_ni    (rst_n),
     .wdt_clk_i     (wdt_clk),

@@ -3,7 +3,10 @@
 // For level signals or gray-coded multi-bit values only (at most one bit changes between two
 // source updates); a binary bus through this cell can be captured torn.
 // Latency: two to three cycles of clk_i from a change of d_i.
-// Handshakes: none. Both flops reset to ResetValue.
+// Handshakes: none. Both flops reset to ResetValue, so after a reset of this domain alone q_o
+// shows ResetValue, not the source, for two edges: a user that must not act on that carries
+// a constant 1 in one more bit (ResetValue 0 there), which reads 1 once every bit is sampled.
+// A level shorter than a clk_i period may be missed; the source holds what must be seen.
 // No assertion: input stability cannot be checked in the destination domain (a gray-coded
 // source may step several times between two edges); the source checks it (ib_fifo_async).
 module ib_sync_2ff #(

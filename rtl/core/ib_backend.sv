@@ -48,6 +48,7 @@ module ib_backend #(
   output logic                          lsu_commit_o,
   output logic                          lsu_flush_o,
   input  logic                          lsu_side_effect_i,  // started in MEM, cannot be undone
+  output logic                          lsu_trig_deny_o,    // a trigger fires: MEM makes no access
   // Interrupt controller (doc/irq.rst)
   input  logic                          irq_req_valid_i,
   input  ib_if_pkg::ib_irq_req_t        irq_req_i,
@@ -133,6 +134,8 @@ module ib_backend #(
   logic [1:0][31:0]    mem_fwd;
   // Memory -> writeback
   logic [1:0]          mem_wb_valid;
+  logic [1:0][31:0]    mem_stage_pc;      // memory-stage registers: the trigger match, which
+  logic [1:0]          mem_stage_is_lsu;  // gates the load-store unit, reads no response
   ib_pipe_slot_t [1:0] mem_wb_slot;
   ib_mem_rec_t         mem_wb_rec;
   ib_csr_rec_t         mem_wb_csr_rec;
@@ -367,6 +370,8 @@ module ib_backend #(
     .mem_prod_o     (mem_prod),
     .mem_late_o     (mem_late),
     .mem_fwd_o      (mem_fwd),
+    .mem_pc_o       (mem_stage_pc),
+    .mem_is_lsu_o   (mem_stage_is_lsu),
     .wb_valid_o     (mem_wb_valid),
     .wb_slot_o      (mem_wb_slot),
     .wb_mem_rec_o   (mem_wb_rec),
@@ -544,8 +549,8 @@ module ib_backend #(
     .priv_i        (priv),
     .capture_i     (mem_advance && !wb_hold),
     .mem_valid_i   (mem_wb_valid),
-    .mem_pc_i      ({mem_wb_slot[1].pc, mem_wb_slot[0].pc}),
-    .mem_is_lsu_i  ({mem_wb_slot[1].is_lsu, mem_wb_slot[0].is_lsu}),
+    .mem_pc_i      (mem_stage_pc),
+    .mem_is_lsu_i  (mem_stage_is_lsu),
     .mem_op_i      (mem_wb_rec.op),
     .mem_size_i    (mem_wb_rec.size),
     .mem_addr_i    (mem_wb_rec.addr),
@@ -553,6 +558,7 @@ module ib_backend #(
     .fire_exc_o    (trig_exc),
     .fire_dbg_o    (trig_dbg),
     .tval_o        (trig_tval),
+    .mem_deny_o    (lsu_trig_deny_o),
     .taken_i       (trig_taken),
     .rd_addr_i     (csr_raddr),
     .base_rdata_i  (base_csr_rdata),

@@ -140,6 +140,7 @@ module ib_core #(
   logic               lsu_commit;
   logic               lsu_flush;
   logic               lsu_side_effect;
+  logic               lsu_trig_deny;     // a debug trigger fires on the memory-stage operation
   // Load-store unit side of the debug memory mux
   logic               mux_req_valid;
   ib_lsu_req_t        mux_req;
@@ -213,6 +214,7 @@ module ib_core #(
     .lsu_commit_o     (lsu_commit),
     .lsu_flush_o      (lsu_flush),
     .lsu_side_effect_i(lsu_side_effect),
+    .lsu_trig_deny_o  (lsu_trig_deny),
     .irq_req_valid_i  (irq_req_valid_i),
     .irq_req_i        (irq_req_i),
     .irq_ack_o        (irq_ack_o),
@@ -291,6 +293,7 @@ module ib_core #(
     .lsu_nonspec_i    (mux_nonspec),
     .lsu_user_i       (!data_machine),
     .pmp_deny_i       (pmp_data_deny),
+    .trig_deny_i      (lsu_trig_deny),
     .lsu_commit_i     (mux_commit),
     .lsu_flush_i      (mux_flush),
     .lsu_side_effect_o(lsu_side_effect),

@@ -344,40 +344,49 @@ module ib_csr #(
   assign wr_minstret = wr_en_i && (wr_addr_i == CSR_MINSTRET);
   assign wr_minstreth = wr_en_i && (wr_addr_i == CSR_MINSTRETH);
 
-  // Privilege and mstatus
+  // Privilege. A debug-mode entry sets M and a resume restores dcsr.prv; neither ever comes
+  // in the cycle of a trap, mret, NMI entry or mnret.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       priv_q <= PRIV_M;
+    end else if (dbg_enter_i) begin
+      priv_q <= PRIV_M;
+    end else if (dbg_resume_i) begin
+      priv_q <= dbg_resume_priv_i;
+    end else if (trap_i || nmi_taken_i) begin
+      priv_q <= PRIV_M;
+    end else if (mret_i) begin
+      priv_q <= mstatus_mpp_q;
+    end else if (mnret_i) begin
+      priv_q <= mnpp;
+    end
+  end
+
+  // mstatus (an NMI entry leaves it alone). A CSR instruction that retires in the cycle of a
+  // debug-mode entry (a single step, or a halt request taken after it) still writes it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       mstatus_mie_q <= 1'b0;
       mstatus_mpie_q <= 1'b0;
       mstatus_mpp_q <= PRIV_U;
       mstatus_mprv_q <= 1'b0;
       mstatus_tw_q <= 1'b0;
-    end else if (dbg_enter_i) begin
-      priv_q <= PRIV_M;
-    end else if (dbg_resume_i) begin
-      priv_q <= dbg_resume_priv_i;
     end else if (trap_i) begin
-      priv_q <= PRIV_M;
       mstatus_mpie_q <= mstatus_mie_q;
       mstatus_mie_q <= trap_irq_ctrl_i;
       mstatus_mpp_q <= priv_q;
     end else if (mret_i) begin
-      priv_q <= mstatus_mpp_q;
       mstatus_mie_q <= mstatus_mpie_q;
       mstatus_mpie_q <= mret_pop_o ? irq_ctx_top_i.mpie : 1'b1;
       mstatus_mpp_q <= mret_pop_o ? legal_priv(irq_ctx_top_i.mpp) : PRIV_U;
       if (mstatus_mpp_q != PRIV_M) begin
         mstatus_mprv_q <= 1'b0;
       end
-    end else if (nmi_taken_i) begin
-      priv_q <= PRIV_M;
     end else if (mnret_i) begin
-      priv_q <= mnpp;
       if (mnpp != PRIV_M) begin
         mstatus_mprv_q <= 1'b0;
       end
-    end else if (wr_mstatus) begin
+    end else if (wr_mstatus && !nmi_taken_i) begin
       mstatus_mie_q <= wr_data_i[MSTATUS_MIE_BIT];
       mstatus_mpie_q <= wr_data_i[MSTATUS_MPIE_BIT];
       mstatus_mpp_q <= legal_priv(wr_data_i[MSTATUS_MPP_MSB:MSTATUS_MPP_LSB]);

@@ -8,6 +8,10 @@
 // triggers the address, or with select the store data (low bytes of the access size). Chains
 // fire only when every trigger of the chain matches the same instruction. hit0 is set for the
 // firing triggers of a slot when writeback takes its event (taken_i).
+// mem_deny_o: a trigger fires on the memory-stage memory operation or on the older instruction
+// of its pair, so the load-store unit answers it without an access (as a PMP denial); the
+// match is formed from the memory stage's registers, beside the PMP check, in every cycle of
+// the stage, so it is known before any side effect can start.
 // CSR reads combine the CSR unit's result (base_*); a trigger whose dmode is 1 is written only
 // in debug mode.
 // Latency: match to writeback one cycle (registered). Handshakes: none.
@@ -33,6 +37,7 @@ module ib_dbg_triggers #(
   output logic [1:0]                       fire_exc_o,
   output logic [1:0]                       fire_dbg_o,
   output logic [1:0][31:0]                 tval_o,
+  output logic                             mem_deny_o,     // no access for the memory slot
   input  logic [1:0]                       taken_i,        // the slot's trigger event is taken
   // CSR read port: the CSR unit's result in, the combined result out
   input  logic [11:0]                      rd_addr_i,
@@ -275,6 +280,9 @@ module ib_dbg_triggers #(
     assign dbg_d[s] = |(fired_d[s] & action_vec);
     assign exec_hit_d[s] = |(fired_d[s] & exec_match);
   end
+
+  // Slot 0 firing stops both slots; slot 1 firing stops its own memory operation only.
+  assign mem_deny_o = (|fired_d[0]) || (mem_is_lsu_i[1] && (|fired_d[1]));
 
   for (genvar t = 0; t < N; t++) begin : g_action
     assign action_vec[t] = trig_q[t].action;

@@ -428,7 +428,9 @@ module ib_dbg_apb #(
       if (resume_go) begin
         resumeack_q <= 1'b0;
         resume_wait_q <= 1'b1;
-      end else if (resume_wait_q && resumed_i) begin
+      end else if (resume_wait_q && (resumed_i || !alive_i)) begin
+        // A core reset also takes the core out of debug mode; the resume crossing drops a
+        // resume that the reset met, so the request ends here.
         resumeack_q <= 1'b1;
         resume_wait_q <= 1'b0;
       end

@@ -7,7 +7,9 @@
 // until the debug domain's value has arrived (SettleCycles), earlier than the first instruction
 // can reach writeback; the check ends when the core halts or the value is 0.
 // resume_req_o forwards the synchronized resume pulse; resumed_o pulses when the core leaves
-// debug mode.
+// debug mode. alive_o rises only once the check has settled, so that even the shortest core
+// reset (two edges of the reset synchronizer) holds it low for longer than a debug clock
+// period at the specified clocks, and the debug domain sees every core reset.
 // Operations: one request from the crossing (op_valid_i/op_ready_o) becomes an abstract
 // register access (reg_req_valid_o, one cycle) or a memory access (mem_req_valid_o until
 // mem_req_ready_i), or is answered at once with NOT_HALTED when the core is not halted (also
@@ -67,7 +69,7 @@ module ib_dbg_core_if #(
   logic       settled;
   logic       reset_check_q;   // halt-on-reset check pending since the core reset
   logic       halted_q;
-  logic       alive_q;
+  logic       alive_q;         // out of reset and settled: low at least SettleCycles + 1
 
   assign settled = (settle_q == 3'(SettleCycles));
 
@@ -78,7 +80,7 @@ module ib_dbg_core_if #(
       halted_q <= 1'b0;
       alive_q <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
+      alive_q <= settled;
       if (!settled) begin
         settle_q <= settle_q + 3'd1;
       end

@@ -5,8 +5,9 @@
 // Core domain: ib_dbg_core_if on clk_i / rst_ni. Crossings, all through common cells:
 // operation request and answer through ib_sync_handshake; haltreq and resethaltreq into the
 // core and halted, running and "core out of reset" out of it through ib_sync_2ff; resume in
-// and resumed out through ib_sync_pulse. ndmreset_o (debug domain register) asserts the core
-// domain's reset in front of its reset synchronizer.
+// and resumed out through ib_sync_pulse. Every crossing tolerates a reset of one side alone;
+// APB4 transfers wait after a debug reset until the core status is synchronized. ndmreset_o
+// (debug domain register) asserts the core domain's reset in front of its reset synchronizer.
 // Latency: an abstract register read answers on the APB4 port in about seven debug cycles.
 // Handshakes: APB4 completer; the core ports as in ib_core.
 module ib_dbg_module #(
@@ -48,6 +49,9 @@ module ib_dbg_module #(
   logic         d_running;
   logic         d_alive;
   logic         d_resumed;
+  logic         d_status_valid;   // the status synchronizer holds sampled values
+  apb_req_t     d_apb_req;
+  apb_rsp_t     d_apb_rsp;
   logic         d_haltreq;
   logic         d_resethaltreq;
   logic         d_resume;
@@ -75,8 +79,8 @@ module ib_dbg_module #(
   ) u_apb (
     .clk_i         (dbg_clk_i),
     .rst_ni        (dbg_rst_ni),
-    .apb_req_i     (apb_req_i),
-    .apb_rsp_o     (apb_rsp_o),
+    .apb_req_i     (d_apb_req),
+    .apb_rsp_o     (d_apb_rsp),
     .halted_i      (d_halted),
     .running_i     (d_running),
     .alive_i       (d_alive),
@@ -91,6 +95,15 @@ module ib_dbg_module #(
     .rsp_valid_i   (d_rsp_valid),
     .rsp_i         (d_rsp)
   );
+
+  // After a debug reset the status synchronizer shows its reset values for two edges: a
+  // transfer waits (PREADY low, not seen by the registers) until it holds the core's state.
+  always_comb begin
+    d_apb_req = apb_req_i;
+    d_apb_req.psel = apb_req_i.psel && d_status_valid;
+    apb_rsp_o = d_apb_rsp;
+    apb_rsp_o.pready = d_apb_rsp.pready && d_status_valid;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Crossings
@@ -149,16 +162,20 @@ module ib_dbg_module #(
     .q_o   (c_resethaltreq)
   );
 
+  // The constant 1 reads 1 once the other bits hold sampled values (doc/common.rst).
   ib_sync_2ff #(
-    .Width(3)
+    .Width(4)
   ) u_sync_status (
     .clk_i (dbg_clk_i),
     .rst_ni(dbg_rst_ni),
-    .d_i   ({halted_i, running_i, c_alive}),
-    .q_o   ({d_halted, d_running, d_alive})
+    .d_i   ({1'b1, halted_i, running_i, c_alive}),
+    .q_o   ({d_status_valid, d_halted, d_running, d_alive})
   );
 
-  ib_sync_pulse u_sync_resume (
+  // Reset tolerant: a reset of either side makes no resume and no "resumed" pulse.
+  ib_sync_pulse #(
+    .ResetTolerant(1'b1)
+  ) u_sync_resume (
     .src_clk_i  (dbg_clk_i),
     .src_rst_ni (dbg_rst_ni),
     .src_pulse_i(d_resume),
@@ -167,7 +184,9 @@ module ib_dbg_module #(
     .dst_pulse_o(c_resume)
   );
 
-  ib_sync_pulse u_sync_resumed (
+  ib_sync_pulse #(
+    .ResetTolerant(1'b1)
+  ) u_sync_resumed (
     .src_clk_i  (clk_i),
     .src_rst_ni (rst_ni),
     .src_pulse_i(c_resumed),

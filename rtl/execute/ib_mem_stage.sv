@@ -39,6 +39,8 @@ module ib_mem_stage #(
   output ib_backend_pkg::ib_prod_t [1:0]      mem_prod_o,
   output logic [1:0]                          mem_late_o,
   output logic [1:0][31:0]                    mem_fwd_o,
+  output logic [1:0][31:0]                    mem_pc_o,        // stage register (triggers)
+  output logic [1:0]                          mem_is_lsu_o,    // stage register (triggers)
   // Towards writeback, taken when mem_advance_o
   output logic [1:0]                          wb_valid_o,
   output ib_backend_pkg::ib_pipe_slot_t [1:0] wb_slot_o,
@@ -77,6 +79,8 @@ module ib_mem_stage #(
     assign mem_prod_o[s].rd = mem_q[s].rd;
     assign mem_late_o[s] = mem_q[s].late;
     assign mem_fwd_o[s] = mem_q[s].result;
+    assign mem_pc_o[s] = mem_q[s].pc;
+    assign mem_is_lsu_o[s] = mem_q[s].is_lsu;
   end
 
   // ---------------------------------------------------------------------------------------------

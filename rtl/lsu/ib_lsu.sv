@@ -17,7 +17,7 @@
 // latency); a request not granted is held, except a TCM drain (a load may take its port) and
 // an SC write in DTCM (withdrawn when it may not happen).
 // lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
-// every uncommitted store-buffer entry; pmp_deny_i makes it an access fault without access.
+// every uncommitted store-buffer entry; pmp_deny_i, trig_deny_i: an access fault, no access.
 // lsu_side_effect_o: the memory-stage access has started and cannot be undone.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -45,6 +45,7 @@ module ib_lsu #(
   input  logic        lsu_nonspec_i,       // nothing older can trap: side effects may start
   input  logic        lsu_user_i,          // effective privilege of data accesses is U
   input  logic        pmp_deny_i,          // the PMP denies the memory-stage operation
+  input  logic        trig_deny_i,         // a debug trigger fires on it: no access either
   // ---------------------------------------------------------------- backend: writeback
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
@@ -229,7 +230,7 @@ module ib_lsu #(
     endcase
   end
 
-  assign deny_now = pmp_deny_i && deny_state;
+  assign deny_now = (pmp_deny_i || trig_deny_i) && deny_state;
 
   // ---------------------------------------------------------------------------------------------
   // Store buffer

@@ -7,8 +7,9 @@
 // each bank with starvation counters. Reads return corrected data; a single error is written
 // back corrected, a double error is flagged (fetch: per word, core and AXI: ecc_err) and never
 // written back. Partial writes (core be != 4'hF, AXI words with some strobes) read, merge and
-// write in two consecutive cycles of the bank. After reset ib_tcm_init writes a zero codeword
-// to every word; all ready outputs stay low until init_done_o.
+// write in two consecutive cycles of the bank. After rst_ni (the power-on reset) ib_tcm_init
+// writes a zero codeword to every word; all ready outputs stay low until init_done_o. A core
+// reset alone (core_rst_ni, with rst_ni high) keeps every word and ends a core lock only.
 // Latency: every response (reads and writes) one cycle after the grant; err_event_o one
 // cycle after the response at the earliest (index 0 fetch, 1 core, 2 AXI, 3 scrubber).
 // snoop_valid_o/snoop_addr_o: the cycle after the grant of an AXI-side write, the 8-byte
@@ -30,7 +31,8 @@ module ib_tcm #(
 ) (
   // ---------------------------------------------------------------- clock and reset
   input  logic                           clk_i,              // core clock
-  input  logic                           rst_ni,             // asynchronous reset, active low
+  input  logic                           rst_ni,             // power-on reset, asynchronous
+  input  logic                           core_rst_ni,        // core reset: ends a core lock
   output logic                           init_done_o,        // every word initialized
   // ---------------------------------------------------------------- fetch port (64-bit)
   input  logic                           fetch_req_valid_i,
@@ -201,8 +203,13 @@ module ib_tcm #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // A core reset in the middle of an AMO ends its lock, so that the AXI side is not held.
+  logic lock_rst_n;
+
+  assign lock_rst_n = rst_ni && core_rst_ni;
+
+  always_ff @(posedge clk_i or negedge lock_rst_n) begin
+    if (!lock_rst_n) begin
       lock_q <= '0;
       lock_rsp_q <= 1'b0;
     end else begin

@@ -3,8 +3,11 @@
 // Instantiates the core, the ITCM and DTCM controllers, the AXI4 slave into both TCMs, the
 // D-cache and the I-cache with their AXI masters, the system-register bus with the interrupt
 // controller and the machine timer (doc/irq.rst), the fault collector and the debug module, and
-// synchronizes the three reset inputs (the core's with the debug module's ndmreset). Ports are
-// flat and grouped by interface
+// synchronizes the four reset inputs. The power-on reset holds the TCMs (with their
+// initializers and scrubbers) and the AXI slave; the core reset (rst_ni, the debug module's
+// ndmreset, or the power-on reset) all the rest of the core clock domain, so a core reset
+// keeps the TCMs' contents and lets the AXI slave answer the host. Ports are flat and grouped
+// by interface
 // (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
 // The peripheral port holds a request until pp_ready_i (high in the cycle after the request:
 // single cycle); read data and pp_err_i are sampled with pp_ready_i.
@@ -23,6 +26,7 @@ module ib_top #(
   // ---------------------------------------------------------------- clocks and resets
   input  logic               clk_i,            // core clock, 425 MHz
   input  logic               rst_ni,           // core reset, asynchronous, active low
+  input  logic               por_rst_ni,       // power-on reset: TCMs, AXI slave (and core)
   input  logic               dbg_clk_i,        // debug clock, 100 MHz
   input  logic               dbg_rst_ni,       // debug reset, asynchronous, active low
   input  logic               wdt_clk_i,        // watchdog clock, 50 MHz
@@ -165,13 +169,23 @@ module ib_top #(
   // Resets: asynchronous assertion, synchronized deassertion per domain
   // ---------------------------------------------------------------------------------------------
   logic core_rst_n;
+  logic por_rst_n;
   logic dbg_rst_n;
   logic wdt_rst_n;
   logic ndmreset;          // debug module: hold the core domain in reset (debug domain flop)
   logic core_rst_in_n;
 
-  // ndmreset asserts the core reset asynchronously; the synchronizer releases it on clk_i.
-  assign core_rst_in_n = rst_ni && !ndmreset;
+  // The power-on reset is released through its own synchronizer; it also resets the core, so
+  // the core never runs while the TCMs or the AXI slave are held.
+  ib_rst_sync u_por_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(por_rst_ni),
+    .rst_no(por_rst_n)
+  );
+
+  // ndmreset and the power-on reset assert the core reset asynchronously; the synchronizer
+  // releases it on clk_i, never before the power-on reset's own release.
+  assign core_rst_in_n = rst_ni && por_rst_ni && !ndmreset;
 
   ib_rst_sync u_core_rst_sync (
     .clk_i (clk_i),
@@ -474,6 +488,19 @@ module ib_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0]      scrub_interval;    // from the fault collector's register (16 bits)
 
+  // The TCMs and the AXI slave run on the power-on reset. Their core-side ports (fetch and
+  // data) take no request while the core is in reset and in the first cycle after it; a grant
+  // needs a request, so no handshake is left half done across a core reset.
+  logic core_ports_on_q;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      core_ports_on_q <= 1'b0;
+    end else begin
+      core_ports_on_q <= 1'b1;
+    end
+  end
+
   ib_tcm #(
     .Cfg         (Cfg),
     .Bytes       (Cfg.ItcmBytes),
@@ -482,14 +509,15 @@ module ib_top #(
     .IsItcm      (1'b1)
   ) u_itcm (
     .clk_i            (clk_i),
-    .rst_ni           (core_rst_n),
+    .rst_ni           (por_rst_n),
+    .core_rst_ni      (core_rst_n),
     .init_done_o      (itcm_init_done),
-    .fetch_req_valid_i(itcm_fetch_req_valid),
+    .fetch_req_valid_i(itcm_fetch_req_valid && core_ports_on_q),
     .fetch_req_i      (itcm_fetch_req),
     .fetch_req_ready_o(itcm_fetch_req_ready),
     .fetch_rsp_valid_o(itcm_fetch_rsp_valid),
     .fetch_rsp_o      (itcm_fetch_rsp),
-    .core_req_valid_i (itcm_data_req_valid),
+    .core_req_valid_i (itcm_data_req_valid && core_ports_on_q),
     .core_req_i       (itcm_data_req),
     .core_req_ready_o (itcm_data_req_ready),
     .core_rsp_valid_o (itcm_data_rsp_valid),
@@ -513,14 +541,15 @@ module ib_top #(
     .IsItcm      (1'b0)
   ) u_dtcm (
     .clk_i            (clk_i),
-    .rst_ni           (core_rst_n),
+    .rst_ni           (por_rst_n),
+    .core_rst_ni      (core_rst_n),
     .init_done_o      (dtcm_init_done),
     .fetch_req_valid_i(1'b0),
     .fetch_req_i      ('0),
     .fetch_req_ready_o(),
     .fetch_rsp_valid_o(),
     .fetch_rsp_o      (),
-    .core_req_valid_i (dtcm_data_req_valid),
+    .core_req_valid_i (dtcm_data_req_valid && core_ports_on_q),
     .core_req_i       (dtcm_data_req),
     .core_req_ready_o (dtcm_data_req_ready),
     .core_rsp_valid_o (dtcm_data_rsp_valid),
@@ -542,7 +571,7 @@ module ib_top #(
     .axi_rsp_t(axi_rsp_t)
   ) u_axi_slave (
     .clk_i           (clk_i),
-    .rst_ni          (core_rst_n),
+    .rst_ni          (por_rst_n),
     .axi_req_i       (saxi_req),
     .axi_rsp_o       (saxi_rsp),
     .itcm_req_valid_o(itcm_axi_req_valid),

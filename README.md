@@ -51,7 +51,9 @@ failing tests, the parts not built and the weaknesses found.
   error answers (`doc/lsu.rst`).
 - ITCM and DTCM with SECDED on every word, correction and write-back, read-modify-write,
   scrubber, initializer and bank arbitration with starvation counters; an AXI4 slave into
-  both (`doc/tcm.rst`).
+  both (`doc/tcm.rst`). The TCMs and the AXI slave have their own power-on reset
+  (`por_rst_ni`): a core reset (`rst_ni` or the debug module's `ndmreset`) keeps both TCMs'
+  contents and the slave answers every host transaction through it (`doc/integration.rst`).
 - Machine and user mode; precise exceptions in either slot; PMP with 16 regions (channel 4),
   OFF/TOR/NA4/NAPOT, locks and MPRV, checked beside the fetch ports and in the memory stage
   (`doc/pmp.rst`); resumable NMIs (Smrnmi); `mcounteren`, `menvcfg`, `mseccfg`
