@@ -182,8 +182,10 @@ module ib_mtimer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(sysreg_req_valid_i && sysreg_req_i.we) |=> (mtime_o == $past(
     mtime_o
-  ) + 64'd1))
-  else $error("ib_mtimer: mtime did not count");
+  ) + (64'(!$past(
+    stop_i
+  )))))
+  else $error("ib_mtimer: mtime did not count, or counted while stopped");
 `endif
 
 endmodule
