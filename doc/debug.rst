@@ -412,13 +412,17 @@ stays halted), ``debug_reset_core`` (the core domain alone during an abstract co
 halt-on-reset after ``rst_ni``; the TCMs keep their contents) and ``debug_stoptime`` (after the
 program's end: the ``time`` CSR counts while halted with ``dcsr.stoptime`` 0, holds with 1 and
 counts again after the resume). ``reset_ndm_dma`` (``doc/testplan.rst``) runs ``ndmreset``
-under host DMA. ``debug_trig_m`` (a program that sets triggers with action 0 itself; the
+under host DMA. ``debug_nmi`` (``dv/env/ib_test_debug_nmi.sv``, ``nmi_wfi.S``): a halt while
+the core sleeps in ``wfi``, an NMI that comes while halted (pending: ``dcsr.nmip`` 1, no entry)
+and is taken at once after the resume, an execute trigger that halts at the NMI handler's
+first instruction (``mnepc``, ``mnstatus`` read there), a step inside the handler, then every
+later ``wfi`` woken by an NMI; each pulse gives one NMI entry. ``debug_trig_m`` (a program that sets triggers with action 0 itself; the
 reference model models them) runs execute, load, store and store-data triggers, a chain and a
 u-only trigger, each breakpoint exception checked on the retire port. The APB4 rules are
 checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``). Not run yet: triggers in
 U-mode, a trigger on an SC, peripheral or system-register access, action 0 on an AMO, a command
 while an abstract command is busy (not reachable from the port: every register access ends
-within ``WaitLimit``), debug during an NMI handler.
+within ``WaitLimit``), an NMI that arrives while the core is stepping.
 
 Figures
 -------

@@ -245,7 +245,8 @@ Weaknesses found by tests, probes or reading
   ``ndmreset`` (``debug_bringup``) and ``rst_ni`` alone (``debug_reset_core``). A command while
   an abstract command is busy is not reachable from the port (every register access ends
   within the transfer's ``WaitLimit``); ``debug_sbbusy`` reaches cmderr 1 with a command
-  written while a system-bus access is in flight. Debug during an NMI handler is not tested.
+  written while a system-bus access is in flight. ``debug_nmi`` halts in an NMI handler and
+  with an NMI pending; an NMI that arrives during a single step is not tested.
 * I-cache, found by reading: a tag bit stuck so that its entry always fails parity makes that
   way miss and be refilled on every lookup of its set, with a corrected event each time (no
   hang, but the events repeat and the way is lost); a stuck data bit alternates a refetch and

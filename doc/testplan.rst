@@ -452,6 +452,10 @@ of ecall and wfi, a stepped CSR
 write of mstatus
 dcsr.stoptime: the timer holds      ``debug_stoptime``        dbgops, apb4, self
 while halted with stoptime 1
+Debug and the NMI: an NMI pending   ``debug_nmi``             model, apb4, self (one NMI entry
+while halted is taken after the                               per pulse; the program checks
+resume; a trigger halt and a step                             mnepc, mnstatus and the count)
+inside the NMI handler
 Triggers, action 1: execute, load,  ``debug_triggers``,       dbgops, apb4, model, self
 store address, store data; each     ``debug_trigger_amo``
 match; chain; u only

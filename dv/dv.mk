@@ -92,9 +92,9 @@ TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_
   icache_hit_ipc icache_miss branch_taken_icache branch_mispredict_align predictor
 ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
-TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic reset_core_dma reset_ndm_dma apb_idle \
-  dma_bank_stress \
-  periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m dtcm_drain_force amo_dma \
+TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic reset_core_dma reset_ndm_dma \
+  apb_idle dma_bank_stress periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m \
+  debug_nmi dtcm_drain_force amo_dma \
   scrub_intvl_raise nmi_wfi nmi_fault_store irq_latency nmi_nest nmi_irq_entry irq_nest irq_amo \
   irq_work irq_random \
   $(TESTS_RANDOM) \
@@ -147,6 +147,9 @@ $(foreach k,core ndm,$(eval TB_TEST_reset_$(k)_dma := reset)$(eval TB_ELF_reset_
 TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
 TB_TEST_debug_bringup := debug
+# Halts while the NMI is pending and inside the NMI handler (ib_test_debug_nmi)
+TB_TEST_debug_nmi := debug_nmi
+TB_ELF_debug_nmi := nmi_wfi
 TB_ELF_debug_bringup := alu_pairs
 # The debug operation tests: class, program and case of each
 $(foreach c,$(DEBUG_OPS_CASES),$(eval TB_TEST_debug_$(c) := debug_ops)\

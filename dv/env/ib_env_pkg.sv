@@ -52,4 +52,5 @@ package ib_env_pkg;
   `include "ib_test_fault.sv"
   `include "ib_test_icache.sv"
   `include "ib_test_debug_ops.sv"
+  `include "ib_test_debug_nmi.sv"
 endpackage

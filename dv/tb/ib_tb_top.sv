@@ -470,6 +470,7 @@ module ib_tb_top;
       `IB_TB_TEST("fault", ib_test_fault)
       `IB_TB_TEST("icache", ib_test_icache)
       `IB_TB_TEST("debug_ops", ib_test_debug_ops)
+      `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
