@@ -145,6 +145,10 @@ The core clock domain has two resets:
   the TCMs' core-side ports (fetch and data) take no request while the core is in reset and in
   its first cycle after it, and a core reset ends an AMO's lock of a DTCM bank. Stores that the
   core had retired but not yet written from its store buffer are lost (``doc/lsu.rst``).
+  ``reset_core_dma`` (``rst_ni``) and ``reset_ndm_dma`` (``ndmreset``) run a core reset under
+  host DMA in both configurations and compare both TCMs with the model's memory afterwards;
+  ``reset_traffic`` runs the power-on reset and checks that the TCMs hold zero codewords
+  after it (``doc/testplan.rst``).
 
 Ordering: assert ``por_rst_ni`` at power-on (with the other resets or alone; it asserts the core
 reset by itself) and release it no later than ``rst_ni``; the core reset's synchronizer cannot

@@ -187,6 +187,9 @@ Store buffer
   D-cache port as a ``DC_STORE`` with its byte enables, the size they imply, the attribute
   of its address and its privilege. It leaves when the port grants; a store to the D-cache
   gets no response (its acceptance is its completion). Entries drain strictly in order.
+* **Core reset.** The store buffer is core-domain state: a core reset (``rst_ni`` or
+  ``ndmreset``) empties it, so committed stores that have not drained yet are lost, although
+  the TCMs keep their contents (``doc/integration.rst``).
 
 Forwarding. In the execute cycle of a load the store buffer compares the load's word
 address with every valid entry and with the entry entering in that cycle, and registers the
