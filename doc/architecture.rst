@@ -350,8 +350,12 @@ Clock         Frequency Domain
 ============= ========= ===================================================================
 
 Each domain has an active-low reset input that asserts asynchronously and deasserts through an
-``ib_rst_sync`` of that domain. Crossings between the domains go through the common cells
-(``ib_sync_2ff``, ``ib_sync_pulse``, ``ib_sync_handshake``, ``ib_fifo_async``).
+``ib_rst_sync`` of that domain. The core clock domain has two: the power-on reset
+(``por_rst_ni``) of the TCMs and the AXI slave, and the core reset (``rst_ni``, the debug
+module's ``ndmreset`` or the power-on reset) of everything else, so a core reset keeps the TCMs'
+contents and the host's transactions (``doc/integration.rst``). Crossings between the domains
+go through the common cells (``ib_sync_2ff``, ``ib_sync_pulse``, ``ib_sync_handshake``,
+``ib_fifo_async``).
 
 Configuration
 -------------
