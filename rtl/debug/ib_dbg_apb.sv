@@ -7,7 +7,8 @@
 // access is one operation in the core domain: op_valid_o/op_ready_i (held until taken) and
 // one answer rsp_valid_i (always taken). One operation at a time; each carries a tag that
 // alternates, and an answer whose tag is not the pending operation's (the late answer of an
-// operation that a core reset ended) is dropped.
+// operation that a core reset ended) is dropped. A resume request ends when the core has
+// resumed (resumed_i) or is in reset (alive_i low).
 // APB4: PREADY high in the first access cycle, except for a transfer that starts an
 // operation: it waits until the answer, at most WaitLimit access cycles, then completes and
 // the operation stays busy. PSLVERR: unmapped address, partial PSTRB on a write, an access
