@@ -55,6 +55,10 @@ Port group                  Use
                             AMO a store access fault, with no store-buffer entry, peripheral
                             access or SC/AMO write; an operation waiting in memory answers
                             from the deny registered one cycle earlier (``doc/pmp.rst``)
+``trig_deny_i``             memory: a debug trigger fires on the operation or on the older
+                            instruction of its pair (``doc/debug.rst``, "Triggers"); answered
+                            like a PMP denial, without an access; writeback reports the trigger
+                            instead of the access fault
 ``lsu_user_i``              memory: data privilege is U (``mstatus.MPRV`` applied); for the
                             system-register bus and the D-cache, not used yet
 ``itcm_*`` / ``dtcm_*``     core data ports of the two TCM controllers (valid/ready; a read's
@@ -158,6 +162,9 @@ load that requested a TCM in execute and was granted finishes the read and ignor
 one still waiting for its TCM grant keeps its request until granted (TCM requests stay
 stable), then answers the fault. A cached or uncached load withdraws its D-cache request, or
 drops its response with ``dcache_kill_o``. ``fence`` and ``fence.i`` are never denied.
+``trig_deny_i`` (a firing debug trigger, from the memory stage's registers) is ORed with
+``pmp_deny_i`` and has the same effect; the access fault it answers never retires, because
+writeback turns the instruction into its trigger's breakpoint exception or debug-mode entry.
 
 Store buffer
 ------------
@@ -180,6 +187,9 @@ Store buffer
   D-cache port as a ``DC_STORE`` with its byte enables, the size they imply, the attribute
   of its address and its privilege. It leaves when the port grants; a store to the D-cache
   gets no response (its acceptance is its completion). Entries drain strictly in order.
+* **Core reset.** The store buffer is core-domain state: a core reset (``rst_ni`` or
+  ``ndmreset``) empties it, so committed stores that have not drained yet are lost, although
+  the TCMs keep their contents (``doc/integration.rst``).
 
 Forwarding. In the execute cycle of a load the store buffer compares the load's word
 address with every valid entry and with the entry entering in that cycle, and registers the

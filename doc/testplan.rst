@@ -218,11 +218,18 @@ read and its write                                            TCM's lock asserti
 Scrubber interval raised while a    ``scrub_intvl_raise``     model, self, sva (the
 scrub read waits behind host writes                           scrubber's a_req_held); fails
 to its bank                                                   (``doc/known-issues.rst``)
-Reset under traffic, then a clean   ``reset_traffic``         model, self, axi (no BVALID or
-run: the reset must meet a running                            RVALID during reset); fails
-program with DMA bursts in flight,                            unless the reset met retired
-and DMA must complete after it                                instructions and bursts in flight
-                                                              and DMA writes completed after it
+Power-on reset under traffic, then  ``reset_traffic``         model, self, axi (no BVALID or
+a clean run: the reset must meet a                            RVALID during reset); fails
+running program with DMA bursts in                            unless the reset met retired
+flight, the DMA window must hold                              instructions and bursts in
+zero codewords after it, and DMA                              flight, the window held data
+must complete after it                                        before, and DMA writes completed
+                                                              after it
+Core reset alone (rst_ni), and the  ``reset_core_dma``,       model (both TCMs and the AXI
+debug module's ndmreset, under DMA  ``reset_ndm_dma``         image compared with the model's
+that runs through it: both TCMs                               memory), axi (every burst
+keep their contents and every host                            answered, some during the
+burst gets its response                                       reset), self
 PMP in M-mode: WARL pmpcfg and      ``pmp_machine``           self, spike (trace continued
 pmpaddr, unlocked regions without                             past the model, which has no
 effect, locked NA4, NAPOT and TOR                             PMP yet: ``dv/known_failing.txt``)
@@ -438,9 +445,18 @@ CSRs, every cmderr but busy
 System bus 8, 16, 32 bits with      ``debug_sysbus``          dbgops, apb4, model, self,
 auto-increment, sberror 3, 4                                  memory
 sbbusy, sbbusyerror (a slow         ``debug_sbbusy``          dbgops, apb4, model, self
-peripheral read over the bus)
+peripheral read over the bus), a
+command while it is in flight
+(cmderr 1)
 Single step, stepie 0 and 1, step   ``debug_steps``           dbgops, apb4, model, self
-of ecall and wfi
+of ecall and wfi, a stepped CSR
+write of mstatus
+dcsr.stoptime: the timer holds      ``debug_stoptime``        dbgops, apb4, self
+while halted with stoptime 1
+Debug and the NMI: an NMI pending   ``debug_nmi``             model, apb4, self (one NMI entry
+while halted is taken after the                               per pulse; the program checks
+resume; a trigger halt and a step                             mnepc, mnstatus and the count)
+inside the NMI handler
 Triggers, action 1: execute, load,  ``debug_triggers``,       dbgops, apb4, model, self
 store address, store data; each     ``debug_trigger_amo``
 match; chain; u only
@@ -479,8 +495,8 @@ Instruction master: late response   ``icache_tmo``            model, self (cause
 past ``AXI_TMO_I`` on the correct                             NMI count), the test bench's NMI
 path and on a prefetch, with its                              bound (limit + 16 cycles from the
 NMI; ``INJ_AXI`` missing response;                            AR) and count of invalidations
-refill errors while ``fence.i``                               during a refill; fails
-waits                                                         (``doc/known-issues.rst``)
+refill errors while ``fence.i``                               during a refill
+waits
 The same with DECERR on the write-  ``dcache_wb_decerr``      as ``dcache_wb_err``
 back and SLVERR on the posted store
 A double-bit error in a dirty line  ``dcache_victim_ue``      model (the word marked), self
@@ -491,6 +507,11 @@ found by its victim copy                                      with the word's ad
 Core reset during an I-cache refill ``icache_reset``          model (every retirement of the
                                                               run after the reset), self, premise
                                                               (a refill in flight at the reset)
+Reset-tolerant crossings, one side  ``tb_cdc_reset``          self (no word twice, out of
+reset alone: handshake words,                                 order, corrupted or after a
+pulses in both directions                                     destination reset; no pulse from
+                                                              a reset, a pulse sent during a
+                                                              destination reset arrives once)
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle                  every test but the fault  idle
                                     tests
@@ -711,8 +732,7 @@ Test                        What it runs and checks
                             trap, the entry and an NMI within the limit + 16 cycles of the AR
                             handshake), refill errors arriving during the D-cache clean of
                             ``fence.i`` and after the invalidation was accepted (the line runs
-                            afterwards), the timeout unit's own missing response (``INJ_AXI``);
-                            fails (``doc/known-issues.rst``)
+                            afterwards), the timeout unit's own missing response (``INJ_AXI``)
 ``icache_reset``            a core reset while an instruction-master burst is in flight, then
                             the program again under a fresh model (``ib_test_icache_reset``)
 ``pmp_user_mem``            U-mode fetches from Memory under the PMP (miss and hit of a denied

@@ -53,4 +53,5 @@ package ib_env_pkg;
   `include "ib_test_icache.sv"
   `include "ib_test_icache_reset.sv"
   `include "ib_test_debug_ops.sv"
+  `include "ib_test_debug_nmi.sv"
 endpackage

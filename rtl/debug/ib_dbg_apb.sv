@@ -7,7 +7,8 @@
 // access is one operation in the core domain: op_valid_o/op_ready_i (held until taken) and
 // one answer rsp_valid_i (always taken). One operation at a time; each carries a tag that
 // alternates, and an answer whose tag is not the pending operation's (the late answer of an
-// operation that a core reset ended) is dropped.
+// operation that a core reset ended) is dropped. A resume request ends when the core has
+// resumed (resumed_i) or is in reset (alive_i low).
 // APB4: PREADY high in the first access cycle, except for a transfer that starts an
 // operation: it waits until the answer, at most WaitLimit access cycles, then completes and
 // the operation stays busy. PSLVERR: unmapped address, partial PSTRB on a write, an access
@@ -428,7 +429,9 @@ module ib_dbg_apb #(
       if (resume_go) begin
         resumeack_q <= 1'b0;
         resume_wait_q <= 1'b1;
-      end else if (resume_wait_q && resumed_i) begin
+      end else if (resume_wait_q && (resumed_i || !alive_i)) begin
+        // A core reset also takes the core out of debug mode; the resume crossing drops a
+        // resume that the reset met, so the request ends here.
         resumeack_q <= 1'b1;
         resume_wait_q <= 1'b0;
       end

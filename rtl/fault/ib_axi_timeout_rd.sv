@@ -76,7 +76,7 @@ module ib_axi_timeout_rd #(
   vec_t             port_done_q;   // the port's burst ended (RLAST) or will never come
   vec_t             cache_done_q;  // the cache got its last beat
   vec_t             expired_q;     // timed out
-  vec_t             noaddr_q;      // the AR is still waiting in the register
+  vec_t             noaddr_q;      // the port has not accepted the AR (a dropped one: never)
   vec_t             open_q;        // a beat without RLAST was given to the cache
   vec_t             err_seen_q;    // an error beat of this read was already reported
   vec_t             injected_q;    // an injection applies to this read

@@ -76,7 +76,7 @@ module ib_axi_timeout_wr #(
   vec_t             port_done_q;     // the port's B came, or never will (absorbed write)
   vec_t             cache_done_q;    // the cache got its B
   vec_t             expired_q;
-  vec_t             noaddr_q;        // the AW is still waiting in the register
+  vec_t             noaddr_q;        // the port has not accepted the AW (a dropped one: never)
   vec_t             absorbed_q;      // missing-response injection: nothing goes to the port
   vec_t             injected_q;
   vec_t             w_cache_done_q;  // the cache's last W beat was taken
