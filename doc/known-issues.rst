@@ -17,8 +17,7 @@ Features not yet complete
   ``ib_ram_1r1w`` register-file macros with a hardware initialization after reset.
 * The backend does not scale with the configuration (about 46,000 cells in both), and the
   multiplier and divider are not configuration fields.
-* The unit benches still build with ``-Wno-fatal -Wno-lint -Wno-style``, and some modules
-  keep whole-struct unused sinks (``unused_*``) that hide unused fields.
+* Some modules keep whole-struct unused sinks (``unused_*``) that hide unused fields.
 * The retire record's stored word of an AMO is still formed by a second AMO unit in
   writeback, not taken from the load-store unit's response.
 * Zicbom in U-mode: ``menvcfg.CBIE`` and ``CBCFE`` are stored (``doc/registers.rst``) but not
@@ -65,24 +64,17 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   access.
 * ``fault_inj_tcm`` (ftl, channel): the TCMs have no injection input (above), so the fault
   collector's TCM injection never completes.
-* ``fault_axi``, ``fault_axi_unit``, ``fault_wdt`` (ftl, channel) and
-  ``bench_axi_timeout_nmi_cycles`` (measured by ``fault_axi_unit``): the programs' NMI handlers
-  and log expectations were written before the NMI became resumable (Smrnmi) and before each
-  AXI error was logged once (by the timeout units, not also by the D-cache): they return with
-  ``mret`` and count the D-cache's entries, so they end with a wrong count or, for
-  ``fault_wdt``, never end (the test bench's cycle watchdog ends them). To be rewritten against
-  ``doc/fault.rst``.
-* ``directed_ftl``, ``directed_channel``, ``directed_ftl_asap7``, ``directed_channel_asap7``
-  (``dv/tb_dcache``) and ``icache_random``, ``icache_random_channel`` (``dv/tb_icache``): the
-  unit benches expect the caches' own AXI error events, which the caches no longer send (the
-  masters' timeout units log AXI errors, ``doc/fault.rst``).
-* ``model_selftest``: its detection check "a changed rd_wdata is reported" (a replay of
-  ``isa/traps`` with one record's ``rd_wdata`` changed) finds no mismatch since the start-up
-  code sets ``mnstatus.NMIE``; not analysed.
 * ``random_icache_5`` (ftl, channel): a program that starts from Memory at once after reset
-  stores into DTCM while the DTCM initializer still walks the array, and the core's DTCM wait
-  passes the four-cycle bound (``a_dtcm_core_wait_bound``); the bound does not cover the
-  initializer's walk, or the drain must wait for it.
+  stores into DTCM while the DTCM initializer still walks the array. The initializer holds
+  every request until it is done (``doc/tcm.rst``, "Initializer") and the specification's
+  four-cycle bound is the one of use case 2, under DMA, for an initialized TCM, so the test
+  bench's bound (``a_dtcm_core_wait_bound`` and ``a_itcm_core_wait_bound`` in
+  ``dv/tb/ib_probe_if.sv``, ``ib_dtcm_wait_monitor``) counts from the initializer's end. The
+  RTL's own assertions do not: ``a_drain_lock_bound`` (``rtl/lsu/ib_lsu_port_sel.sv`` line
+  237: a locked drain waits at most the TCM's bound) fires while the initializer runs (ftl at
+  958,848 ps, channel at 589,427 ps), and ``a_drain_wait_bound`` (line 239) and
+  ``a_load_wait_bound`` (``rtl/lsu/ib_lsu.sv`` line 966) count the same cycles; the
+  load-store unit has no input that says the TCM is initialized.
 
 Missed targets
 --------------
@@ -297,6 +289,24 @@ Weaknesses found by tests, probes or reading
     have not been timed (``make synth`` was not run with the D-cache);
   * not covered by the bench: an uncorrectable error in a victim copy.
 
+* Unit-bench waivers that stand for bench code still to be cleaned (each scoped to its bench's
+  files, with its reason, in ``dv/tb_<name>/tb_<name>.vlt``): ``tb_exec`` (bench variables given
+  a value at their declaration, random draws used as conditions, a 32-bit count added to a
+  64-bit total, the unused high word of the reference divider), ``tb_tcm`` (the clock's
+  declaration value, a random draw as a condition, and UNUSEDSIGNAL and UNDRIVEN over the
+  classes and interfaces, where Verilator does not follow class handles and virtual
+  interfaces) and ``tb_fault`` (blocking updates and two drivers of the stimulus, width
+  conversions, unused read data and constants: the waivers that were global ``-Wno-*`` flags,
+  now limited to ``dv/tb_fault``). The only RTL warning the unit-bench builds give is
+  UNUSEDPARAM of ``SecdedRows`` (``rtl/common/ib_secded_pkg.sv`` line 39) in every bench that
+  compiles ``rtl/common/common.f`` without the SECDED cells; it is waived there.
+* Found by reading: ``doc/dcache.rst`` ("Uncached and device paths": an RRESP error "is an
+  uncorrected event (``ERR_SRC_AXI_READ``)", a store's error response "an uncorrected event
+  (``ERR_SRC_AXI_WRITE``)"; "AXI4 data master": RREADY and BREADY drop while an error event
+  waits) and ``doc/icache.rst`` ("each buffer with an error beat reports one event,
+  ``ERR_SRC_AXI_READ``") still describe the caches' own AXI error events, which the caches no
+  longer send (``doc/fault.rst``, "Event sources"); ``doc/fault.rst``, "What was run", still
+  lists ``fault_axi``, ``fault_axi_err`` and ``fault_periph`` as failing.
 * Repeated code: ``duplicates --change`` over the units of this release lists several hundred
   pairs of repeated blocks, among them the event and state logic of the AXI timeout unit's
   read and write halves, the flat AXI port assigns of ``ib_top`` and many test programs;

@@ -350,8 +350,10 @@ addresses are ignored. A program passes when both exit with 0 and the traces mat
 runs with ``--isa=rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
 --priv=mu``, the ftl memory map and the platform tree ``dv/tests/cases/spike/ftl.dts`` with that ISA string
 (Spike takes the ISA from the tree). ``make model-check`` also runs ``ib_model_selftest``:
-replays of programs through the DPI checker (all must match; a changed PC, instruction,
-register value, store data, trap flag or cause must be reported), the platform checks below,
+replays of programs through the DPI checker with Smrnmi (the start-up code sets
+``mnstatus.NMIE``), where every record must match and the program must pass (``tohost`` = 1),
+and where a changed PC, instruction, register value, store data, trap flag or cause must be
+reported (a replay in which the field to change never occurs fails), the platform checks below,
 and the cases Spike has no counterpart for: the regions of the memory map built and not
 built (plain, volatile, fetch, LR/SC and AMO rules, the core-local registers in U-mode and
 their blocks without a target), ``cbo.*`` in and outside Memory and under ``menvcfg`` in

@@ -80,7 +80,9 @@ slot       a directed trap test's premise: every instruction the program names w
            (``ib_checker::trap_slot_error``)
 sva        the concurrent assertions of the RTL (``--assert``) and of the probe interface
            (``dv/tb/ib_probe_if.sv``): no core request of a TCM data port waits more than 4
-           cycles (``a_dtcm_core_wait_bound``, ``a_itcm_core_wait_bound``), and a DTCM port
+           cycles once the TCM is initialized (``a_dtcm_core_wait_bound``,
+           ``a_itcm_core_wait_bound``; the initializer's walk after a reset holds every
+           request, ``doc/tcm.rst``), and a DTCM port
            that lost 3 cycles in a row is granted next unless an RMW write or a write-back
            has its bank (``a_dtcm_starved_core_wins``); every top-level test
 sva        the concurrent assertions of the RTL (``--assert``)
@@ -398,15 +400,19 @@ counters and clearing, overflow,
 pop, clear, access errors, lock,
 SAFE_FORCE
 AXI SLVERR on a posted uncached     ``fault_axi_err``,        self (one entry each, ID and
-store, DECERR on an uncached load   ``fault_axi_err_unit``    address as the agent saw them),
-                                                              model
+store, DECERR on an uncached load;  ``fault_axi_err_unit``    address as the agent saw them),
+``fault_axi_err_unit`` with                                   model; ``fault_axi_err_unit``:
+NMI_EN.UNC                                                    one NMI each (program and test
+                                                              bench count them)
 Data-master timeouts: late read     ``fault_axi``,            self, model; the verdict of each
 responses 4 and 32 to 48 cycles     ``fault_axi_unit``        late response is computed by the
-after the address at limit 40 (one                            test bench from the pins (rules 4
-exactly at the limit), 190 cycles,                            and 5); ``fault_axi_unit`` also
-posted stores with NMI_EN.UNC,                                measures axi_timeout_nmi_cycles
-INJ_AXI missing response, SLVERR,
-DECERR, limit 0
+after the address at limit 40,                                test bench from the pins (rules 4
+38 to 41 again until one came                                 and 5); exactly one entry per
+exactly at the limit, 190 cycles;                             error or timeout; one NMI per
+posted stores with NMI_EN.UNC                                 late store, the handler returns
+(4, or 16 in ``fault_axi_unit``),                             with ``mnret``;
+INJ_AXI missing response, SLVERR,                             ``fault_axi_unit`` also measures
+DECERR, limit 0                                               axi_timeout_nmi_cycles
 D-cache refills around the limit    ``fault_axi_refill``      self, model (the verdict from the
 (20 to 60 cycles, limit 40)                                   pins, as above)
 Peripheral timeouts: answers after  ``fault_periph``,         self, model, periph
@@ -584,8 +590,9 @@ icache`` (<= 1)                                             bubbles``, on a loop
                                                             AXI_TMO_D = 40, doc/fault.rst rules
                                                             4 and 5) to the retirement of the NMI
                                                             handler's first instruction, over
-                                                            four posted stores whose B comes
-                                                            after the limit, NMI_EN.UNC set
+                                                            16 posted stores whose B comes 100
+                                                            to 160 cycles after the address,
+                                                            NMI_EN.UNC set
 ``fault_campaign_injected``,        ``fault_campaign``      faults injected (120 of 11 kinds),
 ``fault_campaign_logged``           (seed 7)                faults whose entry (source, address)
 (reported)                                                  was found in the log
@@ -618,7 +625,12 @@ data after it; then lines invalidated by address, which must give new data while
 may keep the old) and throughput (hit and miss-stream rates), on ftl and channel, each on one
 fixed seed. Every response is compared in order with an independent memory image (data, tag,
 ``bus_err``); the AXI memory model checks every AR (length, size, burst, alignment, ARCACHE,
-ARPROT, ID reuse). At the top level: "I-cache and fetch path" below.
+ARPROT, ID reuse). Its only error events are parity events: an event of another source, an
+AXI error response's included, fails the test (the instruction master's timeout unit logs
+those, ``doc/fault.rst``, "Event sources"); likewise ``directed`` of ``dv/tb_dcache`` requires
+that SLVERR and DECERR on a refill, an uncached load and a posted store give no D-cache event
+(no store was merged into the failing refill). At the top level: "I-cache and fetch path"
+below.
 
 I-cache and fetch path
 ~~~~~~~~~~~~~~~~~~~~~~

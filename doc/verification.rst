@@ -6,7 +6,10 @@ against the reference model. It is a class-based SystemVerilog environment of pl
 (transaction, agents with their drivers and monitors, a scoreboard, an environment, tests);
 there is no factory, no phasing and no configuration database. It runs in Verilator 5 with
 ``--binary --timing --assert -Wall``; waivers are in ``dv/tb/ib_tb.vlt``, each with its reason.
-The test plan is ``doc/testplan.rst``.
+The unit benches (``dv/tb_*``) build the same way, with every warning on and fatal:
+``lint/verilator.vlt`` waives for the design what ``make lint`` waives, and a ``.vlt`` file
+beside each bench (``dv/tb_<name>/tb_<name>.vlt``) holds the bench's own waivers, each scoped to
+its files and rule and with its reason. The test plan is ``doc/testplan.rst``.
 
 Structure
 ---------
@@ -127,7 +130,11 @@ Classes
 ``ib_dtcm_wait_monitor``
    The longest wait of a core DTCM access (request valid, not ready), the longest wait of a
    DTCM load from the cycle it leaves execute to the grant of its word, and how many core
-   accesses met an AXI-side request for their bank (the measurement needs some).
+   accesses met an AXI-side request for their bank (the measurement needs some). Both waits
+   count only cycles after the DTCM initializer has written every word: until then every
+   request waits (``doc/tcm.rst``, "Initializer"), and the specification's bound of four
+   cycles applies to an initialized TCM, as in the probe's ``a_dtcm_core_wait_bound`` and
+   ``a_itcm_core_wait_bound``.
 ``ib_nmi_monitor``
    Rising edges of nmi_i as the DUT samples them, NMI entries on the retire port (matched to
    the edges in order), and the cycles from each edge to the handler's first retirement.

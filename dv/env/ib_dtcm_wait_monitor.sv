@@ -13,6 +13,9 @@
 // cycle it leaves execute (the LSU presents it then unless a drain holds the port) to the grant
 // of a read of its word. A load that needs no read (forwarded from the store buffer), faults
 // or is flushed is dropped, not counted.
+// Both views count only cycles after the DTCM initializer has written every word: until then
+// every request waits (doc/tcm.rst, "Initializer"), outside the specification's bound, which
+// applies to an initialized TCM.
 class ib_dtcm_wait_monitor;
   localparam bit [3:0] DtcmRegion = 4'h2;  // address bits 31:28 of the DTCM base
 
@@ -74,7 +77,7 @@ class ib_dtcm_wait_monitor;
     end
     if (load_pending) begin
       if (load_granted()) load_done();
-      else load_wait++;
+      else if (vif.cb.dtcm_init_done) load_wait++;
     end
     if (vif.cb.lsu_load_start && vif.cb.lsu_load_addr[31:28] == DtcmRegion) begin
       load_pending = 1'b1;
@@ -82,7 +85,7 @@ class ib_dtcm_wait_monitor;
       load_wait = 0;
       // Each cycle without the grant, this one included, is a cycle of waiting.
       if (load_granted()) load_done();
-      else load_wait = 1;
+      else load_wait = vif.cb.dtcm_init_done ? 1 : 0;
     end
   endfunction
 
@@ -121,7 +124,7 @@ class ib_dtcm_wait_monitor;
       if (enabled) contended_cycles++;
     end
     if (!vif.cb.dtcm_req_ready) begin
-      current++;
+      if (vif.cb.dtcm_init_done) current++;
     end else begin
       if (enabled) begin
         accesses++;

@@ -29,6 +29,7 @@
 
 typedef unsigned char svBit;
 extern "C" {
+int ib_model_configure(const char* key, unsigned int value);
 int ib_model_init(const char* elf_path, unsigned int boot_addr, unsigned int hart_id,
                   unsigned int itcm_bytes, unsigned int dtcm_bytes);
 int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svBit rd_we, unsigned int rd,
@@ -114,9 +115,19 @@ int Retire(const ib::Retirement& r) {
                          r.mem_wdata, r.trap, r.cause, r.tval);
 }
 
+// The ISA options of the replays: the start-up code sets mnstatus.NMIE, which is illegal
+// without Smrnmi (the program would end in its first trap, before most records exist).
+ib::ModelConfig ReplayConfig() {
+  ib::ModelConfig c;
+  c.smrnmi = true;
+  return c;
+}
+
 // Runs the ELF in a second model and replays its records; corrupt >= 0 changes field
 // `corrupt` of the first record where that field applies. Returns the number of the first
-// record the checker rejected, or -1.
+// record the checker rejected, -1 when every record matched and the program passed (tohost
+// = 1), or -2 on any other end (the program failed, did not end, or the changed field never
+// applied).
 long Replay(const std::string& elf, int corrupt) {
   ib::ElfImage image;
   std::string error;
@@ -124,11 +135,14 @@ long Replay(const std::string& elf, int corrupt) {
     Expect(false, "load " + elf + ": " + error);
     return -2;
   }
-  if (ib_model_init(elf.c_str(), kItcm, 0, 0x20000, 0x20000) != 0) {
+  ib_model_configure("smrnmi", 1);
+  const int init = ib_model_init(elf.c_str(), kItcm, 0, 0x20000, 0x20000);
+  ib_model_configure("smrnmi", 0);
+  if (init != 0) {
     Expect(false, "ib_model_init " + elf);
     return -2;
   }
-  ib::IbModel rtl{ib::ModelConfig()};
+  ib::IbModel rtl{ReplayConfig()};
   for (const ib::ElfSegment& s : image.segments) {
     rtl.WriteMemory(s.paddr, s.data.data(), s.data.size());
   }
@@ -170,6 +184,11 @@ long Replay(const std::string& elf, int corrupt) {
     if (Retire(r) != 0) return n;
     if (!r.trap && r.mem_write && r.mem_addr == tohost && (r.store_value & 1u)) {
       Expect(ib_model_retired() == rtl.retired(), "retired count of " + elf);
+      if (corrupt >= 0 && !corrupted) {
+        Expect(false, elf + ": no record to change for field " + std::to_string(corrupt));
+        return -2;
+      }
+      if (corrupt < 0) Expect(r.store_value == 1u, elf + " passes in the replay");
       return -1;
     }
   }

@@ -154,6 +154,8 @@ interface ib_probe_if (
   logic [1:0][4:0]             ex_rs2;
   logic [1:0][4:0]             ex_sel_a;
   logic [1:0][4:0]             ex_sel_b;
+  logic                        itcm_init_done;  // the TCM initializers have written every word
+  logic                        dtcm_init_done;
 
   // SRAM backdoor of the TCM banks
   int unsigned                 bd_banks;                       // banks per TCM (harness)
@@ -201,21 +203,27 @@ interface ib_probe_if (
     input daxi_rvalid, daxi_rid, daxi_bvalid, daxi_bid, dcache_w_hs;
     input fault_events, fault_req_valid, fault_req_we, fault_req_addr, fault_rsp_rdata;
     input mem_inject_armed, daxi_inj_mode, iaxi_inj_mode, pp_inj_mode;
+    input itcm_init_done, dtcm_init_done;
   endclocking
 
   // The specification's bound (use case 2): no core access of a TCM data port waits more than
   // CoreWaitMax cycles for its grant, whatever the AXI-side, scrubber and ECC activity. The
   // port's request may change while it waits (a refused drain replaced by a load); the TCM
-  // counts the port's lost cycles, so the bound holds for the port's run of lost cycles.
+  // counts the port's lost cycles, so the bound holds for the port's run of lost cycles. The
+  // bound applies to an initialized TCM: until its initializer has written every word after a
+  // core reset, every request waits (doc/tcm.rst, "Initializer"), and the count of a request
+  // that waited through the initializer starts in the first cycle after it.
   localparam int unsigned CoreWaitMax = 4;
 
   a_dtcm_core_wait_bound :
   assert property (@(posedge clk_i) disable iff (!core_rst_n)
-      (dtcm_req_valid && !dtcm_req_ready) [* CoreWaitMax] |=> !(dtcm_req_valid && !dtcm_req_ready))
+      (dtcm_init_done && dtcm_req_valid && !dtcm_req_ready) [* CoreWaitMax] |=>
+      !(dtcm_req_valid && !dtcm_req_ready))
   else $error("ib_probe_if: a core DTCM request waited more than %0d cycles", CoreWaitMax);
   a_itcm_core_wait_bound :
   assert property (@(posedge clk_i) disable iff (!core_rst_n)
-      (itcm_req_valid && !itcm_req_ready) [* CoreWaitMax] |=> !(itcm_req_valid && !itcm_req_ready))
+      (itcm_init_done && itcm_req_valid && !itcm_req_ready) [* CoreWaitMax] |=>
+      !(itcm_req_valid && !itcm_req_ready))
   else $error("ib_probe_if: a core ITCM data request waited more than %0d cycles", CoreWaitMax);
 
   // A port that has lost StarveLimit cycles in a row is starved, and a starved core request

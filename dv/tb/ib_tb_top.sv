@@ -289,6 +289,8 @@ module ib_tb_top;
   assign u_probe.dtcm_req_we = dut.dtcm_data_req.we;
   assign u_probe.dtcm_req_be = dut.dtcm_data_req.be;
   assign u_probe.dtcm_req_wdata = dut.dtcm_data_req.wdata;
+  assign u_probe.itcm_init_done = dut.itcm_init_done;
+  assign u_probe.dtcm_init_done = dut.dtcm_init_done;
   assign u_probe.itcm_req_valid = dut.itcm_data_req_valid;
   assign u_probe.itcm_req_ready = dut.itcm_data_req_ready;
   assign u_probe.itcm_req_addr = dut.itcm_data_req.addr;

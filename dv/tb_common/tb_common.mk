@@ -14,12 +14,12 @@ RISCV_PREFIX ?= riscv64-unknown-elf-
 SPIKE ?= $(BUILD)/venv/bin/spike
 TB_COMMON_OUT := $(BUILD)/test/common
 
-# -Wno-SYNCASYNCNET: the cells' assertions use `disable iff (!rst_ni)` on the asynchronous reset.
-# -Wno-UNUSEDPARAM: ib_secded_pkg is in common.f, and its constants are unused by the tests
-#   that do not instantiate the SECDED cells.
+# Warnings are on and fatal: lint/verilator.vlt waives for the cells what make lint waives,
+# dv/tb_common/tb_common.vlt the benches' own (each with its reason).
 # --no-sched-zero-delay: the testbenches have no zero delays (faster scheduling).
-TB_COMMON_VFLAGS := --binary --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM \
-  --x-initial unique --x-assign unique --timescale 1ns/1ps --no-sched-zero-delay -j 2
+TB_COMMON_VFLAGS := --binary --assert --timing -Wall lint/verilator.vlt \
+  dv/tb_common/tb_common.vlt --x-initial unique --x-assign unique --timescale 1ns/1ps \
+  --no-sched-zero-delay -j 2
 TB_COMMON_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_COMMON_SEED)
 
 # Testbench files per test, after rtl/common/common.f; the top module is tb_ram for both RAM
@@ -35,10 +35,9 @@ TB_COMMON_FILES_tb_ram := $(TB_COMMON_DIR)/tb_ram_check.sv $(TB_COMMON_DIR)/tb_r
 TB_COMMON_FILES_tb_ram_asap7 := +define+IB_ASAP7 $(wildcard $(TB_COMMON_DIR)/asap7/*.sv) \
   $(TB_COMMON_FILES_tb_ram)
 TB_COMMON_TOP_tb_ram_asap7 := tb_ram
-# The instruction-stream generator (dv/env) with the GNU binutils and Spike. Its classes keep
-# full-width immediates of which the encoders drop bits, and Verilator reports the loop
-# variable of a foreach constraint as undriven: -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN for this test.
-TB_COMMON_FILES_tb_instr_gen := -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Irtl/pkg -Idv/env \
+# The instruction-stream generator (dv/env) with the GNU binutils and Spike; its classes take
+# the top-level bench's waivers (dv/tb/ib_tb.vlt).
+TB_COMMON_FILES_tb_instr_gen := dv/tb/ib_tb.vlt -Irtl/pkg -Idv/env \
   rtl/pkg/ib_pkg.sv rtl/pkg/ib_riscv_pkg.sv rtl/pkg/ib_if_pkg.sv $(TB_COMMON_DIR)/tb_instr_gen.sv
 TB_COMMON_RUN_tb_instr_gen := +work=$(TB_COMMON_OUT)/tb_instr_gen/work +spike=$(SPIKE) \
   +riscv_prefix=$(RISCV_PREFIX)

@@ -24,7 +24,8 @@ TB_DCACHE_RTL_F := rtl/pkg/pkg.f rtl/common/common.f rtl/dcache/dcache.f
 TB_DCACHE_RTL := $(shell cat $(TB_DCACHE_RTL_F) 2> /dev/null | grep -v '^+')
 TB_DCACHE_TB := dv/tb_dcache/tb_dcache_axi_mem.sv dv/tb_dcache/tb_dcache_top.sv
 TB_DCACHE_INC := $(wildcard dv/tb_dcache/*.svh)
-TB_DCACHE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+TB_DCACHE_VFLAGS := --binary --timing --assert -j 2 -Wall \
+  lint/verilator.vlt dv/tb_dcache/tb_dcache.vlt \
   --timescale 1ns/1ps --x-initial unique --x-assign unique -Idv/tb_dcache -Irtl/pkg
 TB_DCACHE_RUN_FLAGS := +verilator+seed+$(TB_DCACHE_SEED) +verilator+rand+reset+2
 
@@ -42,7 +43,8 @@ $(TB_DCACHE_OBJ)/ftl_asap7/Vtb: TB_DCACHE_DEFINES := +define+IB_ASAP7 $(TB_DCACH
 $(TB_DCACHE_OBJ)/channel_asap7/Vtb: TB_DCACHE_DEFINES := +define+IB_ASAP7 \
   +define+TB_DCACHE_CHANNEL $(TB_DCACHE_MACROS)
 
-$(TB_DCACHE_OBJ)/%/Vtb: $(TB_DCACHE_RTL) $(TB_DCACHE_TB) $(TB_DCACHE_INC) $(TB_DCACHE_MACROS)
+$(TB_DCACHE_OBJ)/%/Vtb: $(TB_DCACHE_RTL) $(TB_DCACHE_TB) $(TB_DCACHE_INC) $(TB_DCACHE_MACROS) \
+    dv/tb_dcache/tb_dcache.vlt
 	@mkdir -p $(@D)
 	@echo "verilator: tb_dcache ($*)"
 	@$(VERILATOR) $(TB_DCACHE_VFLAGS) $(TB_DCACHE_DEFINES) --Mdir $(@D) \

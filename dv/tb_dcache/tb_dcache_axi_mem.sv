@@ -153,10 +153,10 @@ module tb_dcache_axi_mem #(
         burst_t b;
         b.id = ar_id_i;
         b.addr = ar_addr_i;
-        b.len = ar_len_i;
-        b.size = ar_size_i;
+        b.len = 32'(ar_len_i);
+        b.size = 32'(ar_size_i);
         b.burst = ar_burst_i;
-        b.ready_at = cycle + rand_lat();
+        b.ready_at = cycle + longint'(rand_lat());
         rq.push_back(b);
         reads_accepted <= reads_accepted + 1;
       end
@@ -199,8 +199,8 @@ module tb_dcache_axi_mem #(
         burst_t b;
         b.id = aw_id_i;
         b.addr = aw_addr_i;
-        b.len = aw_len_i;
-        b.size = aw_size_i;
+        b.len = 32'(aw_len_i);
+        b.size = 32'(aw_size_i);
         b.burst = aw_burst_i;
         b.ready_at = 0;
         awq.push_back(b);
@@ -233,7 +233,7 @@ module tb_dcache_axi_mem #(
           $finish;
         end
         if (wb.last) begin
-          b.ready_at = cycle + rand_lat();
+          b.ready_at = cycle + longint'(rand_lat());
           b.burst = in_err(b.addr) ? (b.addr[7] ? 2'b11 : 2'b10) : 2'b00;  // the response
           bq.push_back(b);
           void'(awq.pop_front());

@@ -32,6 +32,10 @@ task automatic wait_status_idle();
   do begin
     sysreg(1'b0, 12'h008, 0, 1'b0, rdata, err);
     n++;
+    if (err !== 1'b0) begin
+      $display("ERROR STATUS read answered err");
+      errors++;
+    end
     if (n > 20000) begin
       $display("FAIL %s_%s (STATUS stays busy)", test, CfgName);
       $finish;

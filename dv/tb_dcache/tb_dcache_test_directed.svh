@@ -90,8 +90,11 @@ task automatic run_directed();
   push(DC_LOAD, 32'h6000_0005, SIZE_BYTE);
   push(DC_AMO, 32'hC000_0020, SIZE_WORD, 32'd1, AMO_ADD);
   wait_idle();
-  // Bus errors: a refill, an uncached load, an uncached store (imprecise event)
-  ev = evt_axi_read;
+  // Bus errors: a refill, an uncached load, an uncached store. The loads answer bus_err (the
+  // scoreboard checks it); the D-cache sends no event of the responses, which the data master's
+  // timeout unit logs (doc/fault.rst, "Event sources"), and no fatal event, since no store was
+  // merged into the failing refill.
+  ev = evt_axi_read + evt_axi_write + evt_fatal;
   push(DC_LOAD, ErrCached + 32'h40);
   push(DC_LOAD, ErrCached + 32'hC4);  // DECERR
   wait_idle();
@@ -101,8 +104,9 @@ task automatic run_directed();
   push(DC_STORE, ErrUncached + 32'h8, SIZE_WORD, 32'h1);
   wait_idle();
   repeat (40) @(posedge clk);
-  if (evt_axi_read < ev + 4 || evt_axi_write == 0) begin
-    $display("ERROR bus-error events: %0d read, %0d write", evt_axi_read - ev, evt_axi_write);
+  if (evt_axi_read + evt_axi_write + evt_fatal != ev) begin
+    $display("ERROR bus errors gave D-cache events: %0d read, %0d write, %0d fatal in all",
+             evt_axi_read, evt_axi_write, evt_fatal);
     errors++;
   end
   err_base = ErrCached;

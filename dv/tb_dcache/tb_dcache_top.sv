@@ -30,7 +30,8 @@ module tb_dcache_top;
   `include "ib_axi_typedef.svh"
   `IB_AXI_TYPEDEF(axi, 32, DataW, 4)
 
-  logic clk = 1'b0;
+  logic clk;
+  initial clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 

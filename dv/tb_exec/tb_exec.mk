@@ -17,7 +17,8 @@ TB_EXEC_RTL := rtl/pkg/ib_pkg.sv rtl/pkg/ib_riscv_pkg.sv rtl/pkg/ib_if_pkg.sv \
   rtl/execute/ib_alu.sv rtl/execute/ib_branch_unit.sv rtl/execute/ib_mul.sv \
   rtl/execute/ib_div.sv
 TB_EXEC_TB := dv/tb_exec/tb_exec_ref_pkg.sv
-TB_EXEC_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+TB_EXEC_VFLAGS := --binary --timing --assert -j 2 -Wall \
+  lint/verilator.vlt dv/tb_exec/tb_exec.vlt \
   --x-initial unique --x-assign unique -Irtl/pkg
 TB_EXEC_RUN_FLAGS := +verilator+seed+$(TB_EXEC_SEED) +verilator+rand+reset+2
 
@@ -30,7 +31,8 @@ TEST_RESULTS_UNITS += $(TESTS_EXEC:%=$(TB_EXEC_OUT)/%.result)
 test-exec: $(TESTS_EXEC:%=$(TB_EXEC_OUT)/%.result)
 	@cat $^
 
-$(TB_EXEC_OBJ)/%/Vtb: $(TB_EXEC_RTL) $(TB_EXEC_TB) dv/tb_exec/tb_%.sv
+$(TB_EXEC_OBJ)/%/Vtb: $(TB_EXEC_RTL) $(TB_EXEC_TB) dv/tb_exec/tb_%.sv \
+    dv/tb_exec/tb_exec.vlt
 	@mkdir -p $(@D)
 	@echo "verilator: tb_$*"
 	@$(VERILATOR) $(TB_EXEC_VFLAGS) --Mdir $(@D) --top-module tb_$* -o Vtb \

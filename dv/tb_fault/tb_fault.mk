@@ -11,15 +11,9 @@ VERILATOR ?= verilator
 TB_FAULT_SEED ?= 1
 TB_FAULT_OUT := $(BUILD)/test/fault
 
-# -Wno-SYNCASYNCNET: the RTL's assertions use `disable iff (!rst_ni)` on the asynchronous reset.
-# -Wno-UNUSEDPARAM: the packages' constants that a test does not use.
-# -Wno-PINCONNECTEMPTY: outputs left open on purpose (as in lint/verilator.vlt).
-# -Wno-MULTIDRIVEN -Wno-BLKSEQ: the benches drive their stimulus at the falling edge and clear
-#   a taken offer at the rising edge, in procedural blocks with blocking model updates.
-# -Wno-UNUSEDSIGNAL -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC: bench bookkeeping in int arithmetic.
-TB_FAULT_VFLAGS := --binary --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM \
-  -Wno-PINCONNECTEMPTY -Wno-MULTIDRIVEN -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-WIDTHEXPAND \
-  -Wno-WIDTHTRUNC \
+# Warnings are on and fatal: lint/verilator.vlt waives for the design what make lint waives,
+# dv/tb_fault/tb_fault.vlt the benches' own (each with its reason).
+TB_FAULT_VFLAGS := --binary --assert --timing -Wall lint/verilator.vlt dv/tb_fault/tb_fault.vlt \
   --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2
 TB_FAULT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_FAULT_SEED)
 TB_FAULT_FILES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/fault/fault.f

@@ -17,8 +17,9 @@ TB_FE_FILES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/frontend/frontend.
   dv/tb_frontend/fe_if.sv dv/tb_frontend/tb_frontend_pkg.sv dv/tb_frontend/fe_assertions.sv \
   dv/tb_frontend/tb_frontend.sv
 TB_FE_DEPS := $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/frontend/*.sv rtl/*/*.f \
-  dv/tb_frontend/*.sv dv/tb_frontend/*.svh)
-TB_FE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  dv/tb_frontend/*.sv dv/tb_frontend/*.svh dv/tb_frontend/*.vlt)
+TB_FE_VFLAGS := --binary --timing --assert -j 2 -Wall \
+  lint/verilator.vlt dv/tb_frontend/tb_frontend.vlt \
   --x-initial unique --x-assign unique -Irtl/pkg -Idv/tb_frontend
 TB_FE_RUN_FLAGS := +verilator+seed+$(TB_FE_SEED) +verilator+rand+reset+2
 

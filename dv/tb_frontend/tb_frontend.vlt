@@ -15,3 +15,6 @@ lint_off -rule VARHIDDEN -file "*dv/tb_frontend/fe_*.svh"
 // few fields.
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb_frontend/fe_*.svh"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb_frontend/fe_if.sv"
+
+// rtl/common/common.f brings the SECDED package, whose table sizes the frontend does not use.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/ib_secded_pkg.sv"

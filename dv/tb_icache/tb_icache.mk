@@ -12,8 +12,9 @@ TB_IC_OUT := $(BUILD)/test/icache
 TB_IC_FILES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/icache/icache.f \
   dv/tb_icache/tb_icache_pkg.sv dv/tb_icache/tb_icache_mem.sv dv/tb_icache/tb_icache.sv
 TB_IC_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*.svh rtl/common/*.sv rtl/icache/*.sv \
-  rtl/*/*.f dv/tb_icache/*.sv)
-TB_IC_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  rtl/*/*.f dv/tb_icache/*.sv dv/tb_icache/*.vlt)
+TB_IC_VFLAGS := --binary --timing --assert -j 2 -Wall \
+  lint/verilator.vlt dv/tb_icache/tb_icache.vlt \
   --x-initial unique --x-assign unique -Irtl/pkg
 TB_IC_RUN_FLAGS := +verilator+seed+$(TB_IC_SEED) +verilator+rand+reset+2
 

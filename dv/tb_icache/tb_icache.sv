@@ -24,7 +24,8 @@ module tb_icache;
   `include "ib_axi_typedef.svh"
   `IB_AXI_TYPEDEF(axi, 32, Cfg.AxiDataWidth, Cfg.AxiIdWidth)
 
-  logic clk = 1'b0;
+  logic clk;
+  initial clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
@@ -101,16 +102,26 @@ module tb_icache;
   bit            old_ok = 0;        // data of the previous image version accepted too
   bit            must_new[logic [26:0]];  // lines invalidated by address: new version only
   bit            err_ok[logic [26:0]];  // lines whose blocks may answer bus_err
-  longint        cycle = 0;
-  int unsigned   errors = 0;
-  int unsigned   responses = 0;
-  int unsigned   kills = 0;
-  int unsigned   bus_errs = 0;
-  int unsigned   ev_corrected = 0;
-  int unsigned   ev_uncorrected = 0;
-  int unsigned   ev_axi = 0;
-  int unsigned   inj_done_cnt = 0;
-  logic [1:0]    tag_cur = '0;
+  longint        cycle;
+  int unsigned errors;
+  int unsigned responses;
+  int unsigned kills;
+  int unsigned bus_errs;
+  int unsigned ev_corrected;
+  int unsigned ev_uncorrected;
+  int unsigned inj_done_cnt;
+  logic [1:0] tag_cur;
+  initial begin
+    cycle = 0;
+    errors = 0;
+    responses = 0;
+    kills = 0;
+    bus_errs = 0;
+    ev_corrected = 0;
+    ev_uncorrected = 0;
+    inj_done_cnt = 0;
+    tag_cur = '0;
+  end
 
   function automatic logic [31:0] pick_next(logic [31:0] prev);
     if ($urandom_range(0, 99) < 85) return prev + 8;
@@ -192,7 +203,7 @@ module tb_icache;
         if (!ib_pkg::in_mem(next)) next = base_addr;
         req_q.addr <= next;
         req_q.tag <= tag_next;
-        req_q.user <= $urandom_range(0, 1);
+        req_q.user <= 1'($urandom_range(0, 1));
         req_valid_q <= (expq.size() + 32'(!kill_q && accepted) < Credits);
         if (!(expq.size() + 32'(!kill_q && accepted) < Credits)) begin
           req_valid_q <= 1'b0;
@@ -206,19 +217,16 @@ module tb_icache;
         req_valid_q <= 1'b0;
       end
       kill_q <= random_mode && ($urandom_range(0, 999) < kill_permille);
-      // Error events
+      // Error events: parity only. SLVERR and DECERR on a refill are logged by the instruction
+      // master's timeout unit in the fault collector, not by the I-cache (doc/fault.rst, "Event
+      // sources"): an event of another source, ERR_SRC_AXI_READ included, is an error.
       if (err_event.corrected || err_event.uncorrected || err_event.fatal) begin
         if (err_event.src == ERR_SRC_ICACHE && err_event.corrected) ev_corrected++;
         else if (err_event.src == ERR_SRC_ICACHE && err_event.uncorrected) ev_uncorrected++;
-        else if (err_event.src == ERR_SRC_AXI_READ && err_event.uncorrected &&
-                 u_mem.bad_line.exists(
-            err_event.addr[31:5]
-          ) && err_event.master)
-          ev_axi++;
         else begin
           errors++;
-          $display("ERROR tb: unexpected error event src %0d addr %08h", err_event.src,
-                   err_event.addr);
+          $display("ERROR tb: unexpected error event src %0d addr %08h (event %h)", err_event.src,
+                   err_event.addr, err_event);
         end
       end
       if (inj_data_done) inj_data_q.armed <= 1'b0;
@@ -319,11 +327,11 @@ module tb_icache;
         rst_n = 1'b1;
         kill_permille = 5;
         run_random(20000);
-        $display("icache_random: %0d responses, %0d kills, %0d bus errors, %0d bursts, %0d AXI",
-                 responses, kills, bus_errs, u_mem.bursts, ev_axi);
+        $display("icache_random: %0d responses, %0d kills, %0d bus errors, %0d bursts", responses,
+                 kills, bus_errs, u_mem.bursts);
         $display("icache_random: max %0d bursts outstanding, %0d interleaved beats",
                  u_mem.max_outstanding, u_mem.interleaved);
-        ok = responses > 10000 && kills > 200 && bus_errs > 0 && ev_axi > 0 &&
+        ok = responses > 10000 && kills > 200 && bus_errs > 0 &&
              u_mem.max_outstanding >= 2 && u_mem.interleaved > 0 && ev_corrected == 0;
       end
       "parity": begin
@@ -442,7 +450,7 @@ module tb_icache;
         wait_idle();
         $display("icache_hit_blocks_per_cycle: %0.3f (target 1 block a cycle, minus 2 cycles)",
                  real'(responses - r0) / real'(cycle - t0));
-        ok = (responses - r0 == n) && (cycle - t0 <= n + 4);
+        ok = (responses - r0 == n) && (cycle - t0 <= longint'(n) + 4);
       end
       default: begin
         $display("ERROR tb: unknown test %s", test_name);

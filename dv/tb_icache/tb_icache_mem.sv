@@ -33,15 +33,24 @@ module tb_icache_mem #(
   int unsigned max_latency = 12;
   int unsigned version = 0;
   bit          bad_line[logic [26:0]];
-  int unsigned errors = 0;
-  int unsigned bursts = 0;
-  int unsigned max_outstanding = 0;
-  int unsigned interleaved = 0;  // beats of one burst sent between beats of another
+  int unsigned errors;
+  int unsigned bursts;
+  int unsigned max_outstanding;
+  int unsigned interleaved;  // beats of one burst sent between beats of another
   bit          trace = $test$plusargs("trace");
 
   burst_t  pending[16][$];
-  longint  cycle = 0;
-  logic [3:0] last_id = '0;
+  longint  cycle;
+  logic [3:0] last_id;
+  // Counters and bookkeeping start at zero (no reset of bench variables).
+  initial begin
+    errors = 0;
+    bursts = 0;
+    max_outstanding = 0;
+    interleaved = 0;
+    cycle = 0;
+    last_id = '0;
+  end
   logic    ar_ready_q;
   logic    r_valid_q;
   logic [3:0] r_id_q;
@@ -63,7 +72,7 @@ module tb_icache_mem #(
     logic [31:0] base;
     base = {b.addr[31:5], 5'b0};
     if (b.burst == 2'b10) begin
-      return base + ((b.addr[4:0] + b.beat * BeatBytes) % 32);
+      return base + ((32'(b.addr[4:0]) + b.beat * BeatBytes) % 32);
     end
     return b.addr + b.beat * BeatBytes;
   endfunction

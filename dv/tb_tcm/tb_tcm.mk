@@ -19,7 +19,8 @@ TB_TCM_TB := dv/tb_tcm/tb_tcm_types_pkg.sv dv/tb_tcm/tb_tcm_ctrl_if.sv \
   dv/tb_tcm/tb_tcm_axi_if.sv dv/tb_tcm/tb_tcm_port_if.sv dv/tb_tcm/tb_tcm_pkg.sv \
   dv/tb_tcm/tb_tcm_top.sv
 TB_TCM_CLASSES := $(wildcard dv/tb_tcm/tcm_*.sv)
-TB_TCM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+TB_TCM_VFLAGS := --binary --timing --assert -j 2 -Wall \
+  lint/verilator.vlt dv/tb_tcm/tb_tcm.vlt \
   --timescale 1ns/1ps --x-initial unique --x-assign unique -Idv/tb_tcm
 TB_TCM_RUN_FLAGS := +verilator+seed+$(TB_TCM_SEED) +verilator+rand+reset+2
 
@@ -34,7 +35,7 @@ test-tcm: $(TESTS_TCM:%=$(TB_TCM_OUT)/%.result)
 $(TB_TCM_OBJ)/ftl/Vtb: TB_TCM_DEFINES :=
 $(TB_TCM_OBJ)/channel/Vtb: TB_TCM_DEFINES := +define+TB_TCM_CHANNEL
 
-$(TB_TCM_OBJ)/%/Vtb: $(TB_TCM_RTL) $(TB_TCM_TB) $(TB_TCM_CLASSES)
+$(TB_TCM_OBJ)/%/Vtb: $(TB_TCM_RTL) $(TB_TCM_TB) $(TB_TCM_CLASSES) dv/tb_tcm/tb_tcm.vlt
 	@mkdir -p $(@D)
 	@echo "verilator: tb_tcm ($*)"
 	@$(VERILATOR) $(TB_TCM_VFLAGS) $(TB_TCM_DEFINES) --Mdir $(@D) --top-module tb_tcm_top \

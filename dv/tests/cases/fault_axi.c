@@ -5,11 +5,11 @@
 // reached wins); the program checks the outcome: the loaded value and no entry, or a precise
 // load access fault and one entry (AXI timeout, SLVERR to the cache, the transaction's ID and
 // address). Posted uncached stores whose B comes after the limit with NMI_EN.UNC: one entry
-// and one NMI each, whose arrival the test bench measures (axi_timeout_nmi_cycles). Then the
-// register injection INJ_AXI on the data master: missing response (load), SLVERR (load) and
-// DECERR (posted store), the field clearing when taken; and limit 0 (no timeout). Each AXI
-// error or timeout must give exactly one entry; fault_axi_unit.c tolerates the D-cache's second
-// one (doc/known-issues.rst).
+// and one NMI each (resumable: the handler returns with mnret), whose arrival the test bench
+// measures (axi_timeout_nmi_cycles). Then the register injection INJ_AXI on the data master:
+// missing response (load), SLVERR (load) and DECERR (posted store), the field clearing when
+// taken; and limit 0 (no timeout). Each AXI error or timeout gives exactly one entry, from the
+// timeout unit. fault_axi_unit.c sweeps the posted stores over more response latencies.
 #include "fault_mailbox.h"
 
 #define LIMIT 40u
@@ -17,6 +17,13 @@
 #define SWEEP_LO (LIMIT - 8u)
 #define SWEEP_HI (LIMIT + 8u)
 #define LATE_WAIT 400u
+#define AT_LIMIT_ROUNDS 8u
+// Posted stores that time out, their B LATE_WRITE_LAT0 + LATE_WRITE_STEP x k cycles late
+#ifndef LATE_WRITES
+#define LATE_WRITES 4u
+#define LATE_WRITE_STEP 7u
+#endif
+#define LATE_WRITE_LAT0 (LIMIT + 60u)
 
 static volatile uint32_t sink;
 
@@ -46,50 +53,17 @@ static uint32_t late_read(uint32_t a, uint32_t lat, uint32_t code) {
   return verdict;
 }
 
-// The NMI vector used while a posted store times out: it counts the NMI (s10) and jumps to
-// fault_nmi_resume without mret, so a second NMI that arrives inside it is harmless.
-extern void fault_nmi_vec(void);
-__asm__(
-    "  .text\n"
-    "  .align 2\n"
-    "  .globl fault_nmi_vec\n"
-    "fault_nmi_vec:\n"
-    "  addi s10, s10, 1\n"
-    "  la t6, fault_nmi_resume\n"
-    "  jr t6\n");
-
-// One posted store whose B comes after the limit: one entry, one NMI (NMI_EN.UNC). The NMI
-// is taken at fault_nmi_vec while the program polls; the test bench measures its arrival.
-static __attribute__((noinline)) void late_write(uint32_t a, uint32_t lat, uint32_t code) {
+// One posted store whose B comes after the limit: one entry, one NMI (NMI_EN.UNC), taken while
+// the program polls nmi_count; the test bench measures its arrival.
+static void late_write(uint32_t a, uint32_t lat, uint32_t code) {
   uint32_t nmis = nmi_count;
   mb_call(MB_OP_AXI_LATE, a, lat, LIMIT | (1u << 16) | (1u << 17));
   traps_clear();
-  register uint32_t taken __asm__("s10") = 0;
-  uint32_t old;
-  uint32_t n;
-  __asm__ volatile(
-      "csrr %[old], mtvec\n"
-      "csrw mtvec, %[vec]\n"
-      "sw %[v], 0(%[a])\n"
-      "li %[n], 20000\n"
-      "1: bnez %[taken], fault_nmi_resume\n"
-      "addi %[n], %[n], -1\n"
-      "bnez %[n], 1b\n"
-      "  .globl fault_nmi_resume\n"
-      "fault_nmi_resume:\n"
-      "csrw mtvec, %[old]\n"
-      : [old] "=&r"(old), [n] "=&r"(n), [taken] "+r"(taken)
-      : [vec] "r"(fault_nmi_vec), [v] "r"(word_value(a) + 1), [a] "r"(a)
-      : "t6", "memory");
+  store32(a, word_value(a) + 1);
+  for (uint32_t i = 0; i < 20000 && nmi_count == nmis; i++) {
+  }
   spin(100);
-  uint32_t nmi_total = taken + (nmi_count - nmis);
-#ifdef CACHE_AXI_EVENTS_TOLERATED
-  // Each of the two entries of the response requests the NMI.
-  check(nmi_total == 1 || nmi_total == 2, code);
-#else
-  expect_eq(nmi_total, 1, code);
-#endif
-  check(taken >= 1, code + 10);
+  expect_eq(nmi_count - nmis, 1, code);
   uint32_t verdict = mb_call(MB_OP_AXI_VERDICT, 0, 0, 0);
   expect_eq(verdict & (VERDICT_DECIDED | VERDICT_TIMED_OUT), VERDICT_DECIDED | VERDICT_TIMED_OUT,
             code + 1);
@@ -98,6 +72,7 @@ static __attribute__((noinline)) void late_write(uint32_t a, uint32_t lat, uint3
                    code + 3);
   spin(LATE_WAIT);
   expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, code + 7);
+  expect_eq(nmi_count - nmis, 1, code + 8);
   // The late B wrote the word at the pins: it reads back.
   expect_eq(load32(a), word_value(a) + 1, code + 9);
 }
@@ -121,9 +96,9 @@ static void inj_read(uint32_t a, uint32_t mode, uint32_t syndrome, uint32_t src,
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
-  uint32_t n_words = SWEEP_HI - SWEEP_LO + 1 + 16;
+  uint32_t n_words = SWEEP_HI - SWEEP_LO + 1 + 4 * AT_LIMIT_ROUNDS + 8 + LATE_WRITES;
   for (uint32_t i = 0; i < n_words; i++) {
     uint32_t a = WORDS_BASE + 16 * i;
     store32(a, word_value(a));
@@ -151,6 +126,14 @@ int main(void) {
       in_time++;
     }
   }
+  // The data agent's random backpressure may hold a response back by a cycle or more: until
+  // one has been offered exactly at the limit, the latencies next to it are tried again.
+  for (uint32_t round = 0; round < AT_LIMIT_ROUNDS && at_limit == 0; round++) {
+    for (uint32_t lat = LIMIT - 2; lat <= LIMIT + 1 && at_limit == 0; lat++) {
+      v = late_read(WORDS_BASE + 16 * idx++, lat, 0x380);
+      if (v & VERDICT_AT_LIMIT) at_limit++;
+    }
+  }
   v = late_read(WORDS_BASE + 16 * idx++, LIMIT + 150, 0x400);
   check(v & VERDICT_TIMED_OUT, 0x40f);
   check(in_time > 0 && timed_out > 0, 0x410);
@@ -159,8 +142,8 @@ int main(void) {
 
   // Posted stores that time out, with the NMI for uncorrected events.
   fw(IB_FAULT_NMI_EN, IB_FAULT_EN_UNC | IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
-  for (uint32_t k = 0; k < 4; k++) {
-    late_write(WORDS_BASE + 16 * idx++, LIMIT + 60 + 7 * k, 0x500 + 0x10 * k);
+  for (uint32_t k = 0; k < LATE_WRITES; k++) {
+    late_write(WORDS_BASE + 16 * idx++, LATE_WRITE_LAT0 + LATE_WRITE_STEP * k, 0x500 + 0x10 * k);
   }
   fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
 
@@ -196,5 +179,7 @@ int main(void) {
     expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, 0x703);
   }
   check(idx <= n_words, 0x7f0);
+  // Every NMI came from a posted store's timeout.
+  expect_eq(nmi_count, LATE_WRITES, 0x7f1);
   return 0;
 }

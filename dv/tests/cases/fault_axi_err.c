@@ -4,7 +4,8 @@
 // to an uncached load (precise load access fault). Each gives exactly one entry, from the
 // timeout unit: uncorrected, ERR_SRC_AXI_WRITE or ERR_SRC_AXI_READ, the response in the
 // syndrome, the transaction's AXI ID (as the agent saw it) and address, be = 0, master 0.
-// fault_axi_err_unit.c runs the same checks with the D-cache's second entry tolerated.
+// fault_axi_err_unit.c runs the same checks with NMI_EN.UNC set: each error gives one NMI too
+// (one entry, one NMI request), counted by the program and by the test bench.
 #include "fault_mailbox.h"
 
 static volatile uint32_t sink;
@@ -37,10 +38,19 @@ static void axi_err(void) {
   expect_eq(fr(IB_FAULT_CNT_UNC) >= 2, 1, 0x441);
 }
 
+#ifndef AXI_ERR_NMIS
+#define AXI_ERR_NMIS 0u
+#endif
+
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
+  mb_call(MB_OP_NMI_EXPECT, AXI_ERR_NMIS, 0, 0);
+  if (AXI_ERR_NMIS != 0) {
+    fw(IB_FAULT_NMI_EN, IB_FAULT_EN_UNC | IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
+  }
   axi_err();
-  expect_eq(nmi_count, 0, 0x500);
+  spin(100);
+  expect_eq(nmi_count, AXI_ERR_NMIS, 0x500);
   return 0;
 }

@@ -1,4 +1,5 @@
-// fault_axi_err_unit.c: fault_axi_err.c with the D-cache's own entry of each AXI error read and
-// ignored (doc/known-issues.rst): checks the timeout unit's entries only.
-#define CACHE_AXI_EVENTS_TOLERATED 1
+// fault_axi_err_unit.c: fault_axi_err.c with NMI_EN.UNC set: the SLVERR of the posted store
+// and the DECERR of the load each give one entry and one NMI (the load's NMI comes on top of its
+// precise access fault; both return).
+#define AXI_ERR_NMIS 2u
 #include "fault_axi_err.c"

@@ -2,10 +2,9 @@
 // ib_test_fault, doc/fault.rst, "AXI timeout unit"; doc/dcache.rst). A load of the first word
 // of a line of Memory that is not cached misses; the data agent answers the refill after 20 to
 // 60 cycles with the limit 40: the test bench decides from the pins whether the refill times
-// out; the program checks a precise load access fault and the timeout unit's entry (the
-// D-cache's own entry of the error is read and ignored, doc/known-issues.rst), or no trap (the
-// reference model checks every loaded value). A later load of the line refetches it.
-#define CACHE_AXI_EVENTS_TOLERATED 1
+// out; the program checks a precise load access fault and the timeout unit's entry, the only
+// one (the D-cache does not report AXI responses), or no trap (the reference model checks every
+// loaded value). A later load of the line refetches it.
 #include "fault_mailbox.h"
 
 #define LIMIT 40u
@@ -15,7 +14,7 @@
 static volatile uint32_t sink;
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
   fw(IB_FAULT_AXI_TMO_D, LIMIT);
   uint32_t timed_out = 0;

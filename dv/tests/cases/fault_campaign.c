@@ -165,7 +165,7 @@ static int fault(uint32_t k) {
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
   fw(IB_FAULT_AXI_TMO_D, AXI_LIMIT);
   fw(IB_FAULT_PP_TMO, PP_LIMIT);

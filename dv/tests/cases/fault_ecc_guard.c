@@ -70,7 +70,7 @@ static void guard(volatile uint32_t *p, uint32_t src, uint32_t gap, int byte, ui
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
   for (uint32_t g = 0; g < GAPS; g++) {
     guard(&dwords[2 * g], IB_FAULT_SRC_DTCM_CORE, g, 0, 0x100 + 0x10 * g);

@@ -93,7 +93,7 @@ static void no_target(void) {
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
   dcache();
   no_target();

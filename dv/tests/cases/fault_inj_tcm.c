@@ -33,7 +33,7 @@ static void expect_tcm_entry(uint32_t cls, uint32_t src, uint32_t addr, uint32_t
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
   uint32_t a = (uint32_t)(uintptr_t)&dwords[0];
   arm(IB_FAULT_INJ_DTCM, a, 7, 0, 0);

@@ -239,7 +239,7 @@ static void lock(void) {
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   reset_values();
   // No scrubbing: the scrubber would find the injected words first.
   fw(IB_FAULT_SCRUB_INTVL, 0);

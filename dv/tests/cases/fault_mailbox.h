@@ -2,9 +2,12 @@
 // which adds its operations to those of ib_test_ecc, dv/tests/cases/ecc_mailbox.h), a trap
 // hook that records every trap, and the checks of the fault programs (fault_*.c).
 //
-// A failed check ends the test with its code (ib_exit). Traps: the hook records the last
-// exception (cause, mepc, mtval) and resumes after the trapping instruction; an NMI
-// (mcause 0x8000_0000) is counted and resumes at mepc.
+// A failed check ends the test with its code (ib_exit). Traps (fault_traps_init): exceptions
+// and the NMI share the mtvec base (doc/backend.rst, "NMI"); the entry tells them apart by
+// mnstatus.NMIE (0 in the NMI handler). An exception goes to the start-up code's trap entry,
+// whose hook records it (cause, mepc, mtval) and resumes after the trapping instruction. The NMI
+// (resumable, Smrnmi) is counted, its mnepc kept, and the handler returns with mnret, so that
+// NMIs stay enabled and a later one is taken again.
 #ifndef FAULT_MAILBOX_H
 #define FAULT_MAILBOX_H
 
@@ -39,7 +42,6 @@
 
 #define CAUSE_LOAD_ACCESS 5u
 #define CAUSE_STORE_ACCESS 7u
-#define CAUSE_NMI 0x80000000u
 
 // Log classes (LOG_INFO.CLASS)
 #define CLASS_CORR 1u
@@ -61,8 +63,9 @@ static volatile uint32_t trap_count;
 static volatile uint32_t trap_cause;
 static volatile uint32_t trap_epc;
 static volatile uint32_t trap_tval;
-static volatile uint32_t nmi_count;
-static volatile uint32_t nmi_epc;
+// Written by the NMI handler (fault_trap_entry) as well.
+volatile uint32_t nmi_count;
+volatile uint32_t nmi_epc;
 static uint32_t mb_seq;
 
 static inline void mb_write(uint32_t off, uint32_t v) {
@@ -86,16 +89,51 @@ static uint32_t mb_call(uint32_t op, uint32_t a0, uint32_t a1, uint32_t a2) {
 }
 
 static uint32_t fault_hook(uint32_t mcause, uint32_t mepc, uint32_t mtval) {
-  if (mcause == CAUSE_NMI) {
-    nmi_count++;
-    nmi_epc = mepc;
-    return mepc;
-  }
   trap_count++;
   trap_cause = mcause;
   trap_epc = mepc;
   trap_tval = mtval;
   return mepc + ib_instr_length(mepc);
+}
+
+// The trap entry of the fault programs (mtvec, direct mode). mnstatus.NMIE = 1: an exception,
+// handled by the start-up code's entry (ib_trap_entry) and the hook. NMIE = 0: the NMI (the
+// handlers of these programs take no exception): nmi_count + 1, nmi_epc = mnepc, mnret. t0 and
+// t1 are saved on the stack, below the interrupted code's stack pointer; mnscratch is not used,
+// so an NMI taken inside the exception path loses nothing of it.
+extern void fault_trap_entry(void);
+__asm__(
+    "  .text\n"
+    "  .align 2\n"
+    "  .globl fault_trap_entry\n"
+    "fault_trap_entry:\n"
+    "  addi sp, sp, -16\n"
+    "  sw t0, 0(sp)\n"
+    "  sw t1, 4(sp)\n"
+    "  csrr t0, mnstatus\n"
+    "  andi t0, t0, 8\n"
+    "  beqz t0, 1f\n"
+    "  lw t0, 0(sp)\n"
+    "  lw t1, 4(sp)\n"
+    "  addi sp, sp, 16\n"
+    "  j ib_trap_entry\n"
+    "1:\n"
+    "  la t0, nmi_count\n"
+    "  lw t1, 0(t0)\n"
+    "  addi t1, t1, 1\n"
+    "  sw t1, 0(t0)\n"
+    "  csrr t1, mnepc\n"
+    "  la t0, nmi_epc\n"
+    "  sw t1, 0(t0)\n"
+    "  lw t0, 0(sp)\n"
+    "  lw t1, 4(sp)\n"
+    "  addi sp, sp, 16\n"
+    "  .word 0x70200073\n");  // mnret, which the toolchain does not assemble for this ISA string
+
+// Installs the hook and the trap entry above.
+static inline void fault_traps_init(void) {
+  ib_set_trap_hook(fault_hook);
+  __asm__ volatile("csrw mtvec, %0" : : "r"(fault_trap_entry));
 }
 
 static inline void check(int cond, uint32_t code) {
@@ -188,46 +226,24 @@ static inline void expect_entry(uint32_t info_want, uint32_t info_mask, uint32_t
 }
 
 // The entry of an AXI error or timeout of the data master at address a: the timeout unit
-// logs it with the transaction's address (within the 8-byte beat of a). Exactly one entry is
-// expected (doc/fault.rst: the caches do not report AXI responses). With
-// CACHE_AXI_EVENTS_TOLERATED, further entries of the D-cache's own report of the response
-// (ERR_SRC_AXI_READ or _WRITE; one per refill beat, doc/known-issues.rst) are read and ignored,
-// and the unit's entry must be among them.
+// logs it with the transaction's address (within the 8-byte beat of a), and it is the only
+// entry (doc/fault.rst, "Event sources": the caches do not report AXI responses).
 static inline void expect_axi_entry(uint32_t info_want, uint32_t info_mask, uint32_t a,
                                     uint32_t code) {
   wait_log(1, code);
   spin(60);
   uint32_t n = IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS));
-#ifdef CACHE_AXI_EVENTS_TOLERATED
-  if (n < 1 || n > 9) {
-#else
   if (n != 1) {
-#endif
     dump_log();
     ib_exit(code + 1);
   }
-  uint32_t found = 0;
-  for (uint32_t i = 0; i < n; i++) {
-    uint32_t info = fr(IB_FAULT_LOG_INFO);
-    uint32_t addr = fr(IB_FAULT_LOG_ADDR);
-    if ((info & info_mask) == (info_want & info_mask) && a - addr < 8) {
-      found++;
-    } else {
-      dump_log();
-#ifdef CACHE_AXI_EVENTS_TOLERATED
-      // Only the D-cache's own report of the response is tolerated.
-      uint32_t src = IB_FAULT_LOG_SRC(info);
-      check(src == SRC_AXI_READ || src == SRC_AXI_WRITE, code + 3);
-#endif
-    }
-    fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+  uint32_t info = fr(IB_FAULT_LOG_INFO);
+  uint32_t addr = fr(IB_FAULT_LOG_ADDR);
+  if ((info & info_mask) != (info_want & info_mask) || a - addr >= 8) {
+    dump_log();
+    ib_exit(code + 2);
   }
-#ifdef CACHE_AXI_EVENTS_TOLERATED
-  // The D-cache's entry of a read error may carry the same fields as the unit's.
-  check(found >= 1, code + 2);
-#else
-  expect_eq(found, 1, code + 2);
-#endif
+  fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
 }
 
 // LOG_INFO of an entry.

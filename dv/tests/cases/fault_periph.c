@@ -78,7 +78,7 @@ static void inj_load(uint32_t i, uint32_t mode, uint32_t syndrome, uint32_t code
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   for (uint32_t i = 0; i < WORDS; i++) store32(slow_word(i), word_value(slow_word(i)));
   for (uint32_t i = 0; i < WORDS; i++) expect_eq(load32(slow_word(i)), word_value(slow_word(i)), 1);
   fw(IB_FAULT_PP_TMO, LIMIT);

@@ -174,7 +174,7 @@ static void retire_wdt(void) {
 }
 
 int main(void) {
-  ib_set_trap_hook(fault_hook);
+  fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
   window_wdt();
   retire_wdt();

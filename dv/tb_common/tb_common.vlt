@@ -1,0 +1,7 @@
+// tb_common.vlt: Verilator waivers of the common-cell benches (dv/tb_common, with
+// lint/verilator.vlt for the design), each with its reason.
+`verilator_config
+
+// rtl/common/common.f brings the SECDED package to every cell bench; its table sizes are used
+// by the SECDED cells only.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/ib_secded_pkg.sv"
