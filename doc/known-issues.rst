@@ -53,7 +53,8 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
 
 * ``debug_steps`` (ftl, channel): a single-stepped ``csrsi mstatus, 8`` retires (its record is
   checked) but ``mstatus.MIE`` stays 0, read by an abstract command before and after the step:
-  the CSR write of a stepped CSR instruction is lost.
+  the CSR write of a stepped CSR instruction is lost. The reference model reports it first
+  (the abstract read of ``mstatus`` gives 0x80, the model's value is 0x88).
 * ``debug_reset_dbg`` (ftl, channel): with the core halted, a reset of the debug domain alone
   lets the core leave debug mode without ``resumereq`` (55 to 77 instructions retire within
   100 cycles); the resume crossing (``ib_sync_pulse``) passes a pulse at the reset of its
@@ -61,7 +62,9 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
 * ``debug_trigger_amo`` (ftl, channel): triggers are matched as the instruction enters
   writeback, so an AMO (and an SC, a peripheral or system-register access) has already written
   memory when its trigger fires; ``doc/debug.rst`` specifies that a firing trigger makes no
-  access.
+  access. The reference model reports it: after the resume the AMO runs again and its
+  record's loaded value is the one the first, triggered, execution wrote (channel: 5, the
+  model's 4).
 * ``fault_inj_tcm`` (ftl, channel): the TCMs have no injection input (above), so the fault
   collector's TCM injection never completes.
 * ``random_icache_5`` (ftl, channel): a program that starts from Memory at once after reset
@@ -222,21 +225,23 @@ Weaknesses found by tests, probes or reading
   retire). ``doc/debug.rst`` specifies that a firing trigger makes no access; TCM loads and
   buffered stores meet it, these do not.
 * Debug triggers and the reference model: the model has the triggers with action 0 as M-mode
-  software sets them (``doc/model.rst``; ``debug_trig_m`` runs execute, load, store, store data,
-  each match but NAPOT on loads and >= on stores, and a chain), but no debug mode: ``dcsr``,
-  ``dpc``, the halt causes, ``ebreak`` with ``ebreakm``/``ebreaku``, step and resume are checked
-  by the debug tests' own means (no record retires while halted; the first record after a
-  resume is at ``dpc``; a step gives one record), not by the model. Triggers in U-mode and
-  action 0 on an AMO, SC, peripheral or system-register access are not run; ``debug_triggers``
-  runs action 1 (set by abstract commands) with each kind and match.
+  software sets them and with action 1 as the debugger sets them (``doc/model.rst``;
+  ``debug_trig_m`` runs execute, load, store, store data, each match but NAPOT on loads and >=
+  on stores, and a chain; ``debug_triggers`` runs action 1 with each kind and match). Triggers
+  in U-mode and action 0 on an AMO, SC, peripheral or system-register access are not run.
+* Debug mode and the reference model: the model follows debug mode (entries with ``dpc`` and
+  the cause and privilege of ``dcsr``, resumes, single steps, ``ebreak`` with
+  ``ebreakm``/``ebreaku``, triggers with action 1, abstract register accesses) as the checker
+  tells it from the probe of the core's ``dpc``, ``dcsr``, ``dbg_halted_o`` and abstract
+  register port. The model is not told of system-bus writes outside the TCMs or of system-bus
+  writes while the core runs (the debug tests write only a buffer that the program does not
+  use), it does not compare the debugger's memory reads, and ``dcsr.stopcount`` and
+  ``stoptime`` have no effect in it (nothing retires while halted; cycle counts are the
+  RTL's). The checker sees ``dbg_halted_o`` once a cycle: a resume and a new halt within one
+  cycle would not be seen.
 * Debug, halt while the core is held (``fetch_enable_i`` low before its first fetch): the halt
   is taken only once the first instruction has reached decode, so ``allhalted`` stays 0 until
   fetch is enabled.
-* Debug mode and the reference model: the model does not model debug mode. While the core is
-  halted nothing retires, so the checker keeps working; a GPR, CSR or memory write by the
-  debugger that the program later reads would make the model disagree, so the bring-up test
-  restores every register it writes and writes memory only in the DMA buffer, which the
-  program does not use. Single-stepped instructions are checked like any other.
 * Debug, halt-on-reset: the core-domain check assumes the request until the synchronized value
   arrives (three core cycles after the core reset); it relies on no instruction reaching
   writeback within those cycles, which holds because fetch needs at least four. Tested through

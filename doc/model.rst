@@ -18,6 +18,9 @@ Files
                                           timer of ``doc/irq.rst`` (blocks 0 and 1)
 ``ib_elf.h``, ``ib_elf.cc``               ELF32 loader (``PT_LOAD`` segments at their physical
                                           address, symbol table)
+``ib_model_debug.cc``                     debug mode of ``IbModel``: ``dcsr``, ``dpc``,
+                                          ``dscratch0/1``, entry, resume, single step and
+                                          abstract register access
 ``ib_model_dpi.cc``                       DPI-C checker of ``dv/env/ib_model_dpi.svh``
 ``ib_model_run.cc``                       standalone driver: runs an ELF, writes a Spike-format
                                           commit trace
@@ -119,18 +122,39 @@ What the model implements
 * Triggers (``ModelConfig::triggers``, the number of ``mcontrol6`` triggers, 0 = none):
   ``tselect`` (a value past the last trigger is ignored), ``tdata1`` (type 6 read-only; hit0,
   select, chain (0 in the last trigger), match 0..3 (others read 0), m, u, execute, store,
-  load; dmode and action read 0, since only debug mode may set them and the model has no
-  debug mode), ``tdata2``, ``tdata3`` (0) and ``tinfo`` (0x0100_0040). A trigger whose
+  load; dmode and action: a write from debug mode (an abstract command) may set dmode and,
+  with dmode, action 1, other writes and other actions read 0; M-mode writes to the
+  ``tdata1`` and ``tdata2`` of a trigger with dmode are ignored), ``tdata2``, ``tdata3`` (0)
+  and ``tinfo`` (0x0100_0040). A trigger whose
   privilege bit (m or u) is set for the current privilege matches the instruction's address
   (execute, checked after the fetch), the access address (load, store; an LR is a load, an SC
   a store, an AMO both) or, with select, the store value zero-extended from its size; match
   equal, NAPOT (trailing ones of ``tdata2`` up to bit 30), greater or equal, less than
   (unsigned). A trigger with chain set fires only through the next one, which then needs both
-  to match. A firing trigger sets its hit0 and raises the breakpoint exception (``mcause`` 3,
-  ``mtval`` the instruction's or the access's address) before any other exception of the
-  instruction and before any effect (``doc/debug.rst``, "Triggers"). Debug mode (``dcsr``,
-  ``dpc``, halt causes, ``ebreak`` with ``ebreakm``/``ebreaku``, step and resume) is not
-  modelled: the test bench checks what a halted core does by its own means.
+  to match. A firing trigger sets its hit0 and, with action 0, raises the breakpoint
+  exception (``mcause`` 3, ``mtval`` the instruction's or the access's address) before any
+  other exception of the instruction and before any effect (``doc/debug.rst``, "Triggers");
+  when a firing trigger has action 1 the instruction enters debug mode instead (below).
+* Debug mode (``ib_model_debug.cc``, ``doc/debug.rst`` "Run control" and "Debug CSRs"):
+  ``dcsr`` (debugver 4; ebreakm, ebreaku, stepie, stopcount, stoptime, step written by the
+  debugger; cause read-only; prv WARL, 3 = M and any other value U; reset 0x4000_0003),
+  ``dpc`` (bit 0 reads 0), ``dscratch0/1``; a program's access to them is illegal. Entry:
+  the model enters debug mode by itself at an ``ebreak`` or ``c.ebreak`` in M-mode with
+  ``dcsr.ebreakm`` or in U-mode with ``dcsr.ebreaku`` (cause 1) and at an instruction that
+  fires a trigger with action 1 (cause 2): nothing of the instruction happens (hit0 is set),
+  it does not retire, ``dpc`` = its PC. A halt request (cause 3), halt-on-reset (cause 5) and
+  the end of a single step (cause 4) come from outside (``DebugHalt``): ``dpc`` must be the
+  model's next PC and ``dcsr.prv`` its privilege; a step halt only after the stepped record.
+  Entry sets ``dcsr.cause``, ``dcsr.prv`` = the privilege and M-mode. While halted no record
+  and no interrupt is accepted; abstract register accesses write GPRs and CSRs as debug-mode
+  writes (``dcsr``, ``dpc``, ``dscratch``, the trigger CSRs with dmode, every M-mode CSR with
+  its WARL rules) and reads are compared with the model's values (``dcsr.nmip`` and the values
+  from outside the model, ``mip``, the cycle counter and ``time``, are not). Resume
+  (``DebugResume``): PC = ``dpc``, privilege = ``dcsr.prv`` (``mstatus`` unchanged); with
+  ``dcsr.step`` exactly one record (an instruction, a trap or an interrupt entry) is accepted
+  before the step's halt, and with ``dcsr.stepie`` = 0 the step takes no interrupt but the NMI.
+  ``mcycle`` and ``minstret`` are not stopped by ``dcsr.stopcount`` in the model: nothing
+  retires while halted, and cycle counts come from the RTL.
 * Traps: ``mepc``, ``mcause``, ``mtval``; MPIE = MIE, MIE = 0, MPP = the privilege, M-mode;
   PC = ``mtvec`` base, or base + 4 x code for an interrupt in vectored mode.
 * NMI without Smrnmi (``mcause`` 0x8000_0000, ``doc/registers.rst``): taken in either mode
@@ -293,6 +317,19 @@ the source's ``VEC``. ``ib_model_irq_lines(cycle, lines)``, called every cycle b
 cycle's records, hands over ``irq_i`` as the controller captures it; ``ib_model_irq_pops``
 counts the model's pops, which the checker compares with the core's ``irq_mret_o`` pulses
 after every cycle.
+Debug mode: ``ib_model_debug_halt(dpc, dcsr)`` tells the model that the core entered debug
+mode with that ``dpc`` and ``dcsr`` (cause and prv are checked as above; for causes 1 and 2 the
+model's next instruction must enter debug mode so), ``ib_model_debug_resume()`` that it left
+it, and ``ib_model_debug_reg(we, is_csr, addr, data)`` passes an abstract register access that
+the core answered without error (a write is applied, a read compared). The checker
+(``dv/env/ib_checker.sv``) calls them from the probe: the core's ``dbg_halted_o`` rising (after
+that cycle's records) and falling (before them), ``dpc`` and ``dcsr`` as the core holds them,
+and the core's abstract register port (request and answer). The debugger's TCM writes while
+halted reach the model through the store monitor (``ib_model_mem_write``). While the model is
+in debug mode, or after a single step's record, ``ib_model_retire``, ``ib_model_interrupt``
+and ``ib_model_irq_entry`` report a mismatch; so does ``ib_model_retire`` for an instruction
+that enters debug mode in the model (an ``ebreak`` with ``ebreakm``, a trigger with action 1)
+when the RTL retires or traps it.
 ``ib_model_mem_write`` (DMA) writes one word of the model's memory with its byte enables and
 clears a reservation in the same 8-byte block; ``be`` = 0 only clears the reservation (a
 beat whose strobes miss this word). ``ib_model_poison`` sets or clears the mark of an
@@ -364,7 +401,11 @@ U-mode, every interrupt masked, ``mnret``, the RNMI exception handler, MPRV igno
 ``time`` with ``mcounteren.TM``, ``mseccfg``, every row of the uncorrectable-error table, the
 8-byte block of a slave write (at the reserved word, at the other word of its block with and
 without strobes, and at the next block), and the NMI with ``mstatus.MIE`` clear after a
-``wfi``, entering at the ``mtvec`` base in vectored mode.
+``wfi``, entering at the ``mtvec`` base in vectored mode, and debug mode (a halt request's
+``dpc``, cause and prv, wrong ``dpc``, prv and cause refused, no record or interrupt while
+halted, abstract GPR and CSR access, ``dcsr`` WARL, resume, a program's ``dcsr`` access
+illegal, halt-on-reset, single step with one record and the step halt, ``ebreak`` with and
+without ``ebreakm``, an execute trigger with dmode and action 1, hit0, M-mode writes ignored).
 
 The programs avoid what Spike does differently from this platform: its ``marchid`` is 5, it
 has no ``mcountinhibit``, it implements 16 PMP entries, triggers and ``time``, it allows LR,

@@ -28,7 +28,9 @@ Check      What it compares
 ========== ===================================================================================
 model      each retirement (PC, instruction, destination and value, memory effect, trap cause
            and mtval; privilege and CSR write where the record carries them, not in this
-           tree) against the reference model; the first mismatch ends the test
+           tree) against the reference model; the first mismatch ends the test. Across debug
+           mode too: each entry (dpc, dcsr cause and prv), each resume, the single step's one
+           record and every abstract register access the core answered (``doc/model.rst``)
 self       the program's own checks; a failed check ends the test with its code
 spike      the RTL retire trace (``+trace``) against Spike's ``--log-commits`` trace of the same
            ELF (``dv/scripts/spike_compare.py``: PC, instruction, register write, store address

@@ -117,7 +117,11 @@ Classes
    a directed trap test: a test that says an instruction faults in the younger slot checks
    that it did),
    writes the Spike-format trace, ends the test at the tohost store, and records the
-   measurement window (stores to 0x4000_0F00..0F08, ``sw/ib_drv.h``).
+   measurement window (stores to 0x4000_0F00..0F08, ``sw/ib_drv.h``). It also tells the
+   model of the core's debug mode from the probe (``doc/model.rst``, "DPI checker"): each
+   entry with the core's ``dpc`` and ``dcsr``, each resume, and each abstract register access
+   the core answered (a write applied, a read compared), so that the retire stream is
+   compared across halts and single steps.
 ``ib_store_monitor``
    Every write of the core into ITCM or DTCM (the handshakes of the LSU's data port of each
    TCM) and onto the peripheral port (as the peripheral agent took it) against the retired

@@ -16,6 +16,11 @@
 // record (last_slot), every record while rec_log_on is set (rec_log) and, for the first record
 // after a debug resume, the PC it must have (expect_pc while expect_pc_valid: the interrupted
 // PC of an interrupt record, else the instruction's PC).
+// Debug mode (debug_track, from the probe of store_mon): every entry of the core into debug
+// mode goes to the model with the core's dpc and dcsr (ib_model_debug_halt), every resume
+// (ib_model_debug_resume), and every abstract register access that the core answered without
+// error (ib_model_debug_reg: a write is applied, a read compared); the debugger's TCM writes
+// reach the model through the store monitor.
 class ib_checker;
   localparam bit [31:0] BenchCtrlAddr = 32'h4000_0F00;
   localparam bit [31:0] BenchCyclesAddr = 32'h4000_0F04;
@@ -80,6 +85,12 @@ class ib_checker;
   bit              rec_log_on;
   ib_if_pkg::ib_retire_t rec_log[$];
 
+  // Debug mode as the model was told: the core halted, and the abstract register request in
+  // flight
+  bit              dbg_halted;
+  bit              dbg_reg_pending;
+  ib_if_pkg::ib_dbg_reg_req_t dbg_reg_req;
+
   // NMI requests of the program (stores to NmiArmAddr), oldest first
   longint unsigned nmi_arm_cycle[$];
   int unsigned     nmi_arm_delay[$];
@@ -140,6 +151,9 @@ class ib_checker;
     expect_pc = '0;
     rec_log_on = 1'b0;
     rec_log.delete();
+    dbg_halted = 1'b0;
+    dbg_reg_pending = 1'b0;
+    dbg_reg_req = '0;
   endfunction
 
   // The premise of a directed trap test: each instruction that the program names with a
@@ -195,6 +209,7 @@ class ib_checker;
     int rc;
     longint unsigned pops_before;
     if (done) return;
+    debug_track(cycle, 1'b0);
     if (failed) begin
       if (cfg.trace_after_mismatch && !r.irq && !r.trap) begin
         write_trace(r);
@@ -332,9 +347,65 @@ class ib_checker;
     irq_ack_level.push_back(level);
   endfunction
 
+  // Debug mode of the core, for the model: a resume (halted falls) before the records of the
+  // cycle (end_of_cycle 0, from record) or after them; an entry (halted rises) and the answers
+  // of abstract register accesses after them (end_of_cycle 1, from check_irq_pops, which runs
+  // after every cycle's records).
+  function void debug_track(longint unsigned cycle, bit end_of_cycle);
+    virtual ib_probe_if vif;
+    ib_if_pkg::ib_dbg_reg_rsp_t rsp;
+    if (store_mon == null || done || failed) return;
+    vif = store_mon.vif;
+    if (dbg_halted && !vif.cb.dbg_halted) begin
+      dbg_halted = 1'b0;
+      if (ib_model_debug_resume() != 0) begin
+        fail($sformatf("resume at cycle %0d: the reference model disagrees", cycle));
+        return;
+      end
+    end
+    if (!end_of_cycle) return;
+    if (!dbg_halted && vif.cb.dbg_halted) begin
+      dbg_halted = 1'b1;
+      if (ib_model_debug_halt(vif.cb.dbg_dpc, vif.cb.dbg_dcsr) != 0) begin
+        fail($sformatf(
+             "debug-mode entry at cycle %0d (dpc 0x%08x, dcsr 0x%08x): %s",
+             cycle,
+             vif.cb.dbg_dpc,
+             vif.cb.dbg_dcsr,
+             "the reference model disagrees"
+             ));
+        return;
+      end
+    end
+    if (vif.cb.dbg_reg_rsp_valid && dbg_reg_pending) begin
+      dbg_reg_pending = 1'b0;
+      rsp = vif.cb.dbg_reg_rsp;
+      if (!rsp.err && ib_model_debug_reg(
+          dbg_reg_req.we,
+          dbg_reg_req.is_csr,
+          32'(dbg_reg_req.addr),
+          dbg_reg_req.we ? dbg_reg_req.wdata : rsp.rdata
+        ) != 0) begin
+        fail($sformatf(
+             "abstract %s of %s 0x%03x at cycle %0d: the reference model disagrees",
+             dbg_reg_req.we ? "write" : "read",
+             dbg_reg_req.is_csr ? "CSR" : "GPR",
+             dbg_reg_req.addr,
+             cycle
+             ));
+        return;
+      end
+    end
+    if (vif.cb.dbg_reg_req_valid) begin
+      dbg_reg_pending = 1'b1;
+      dbg_reg_req = vif.cb.dbg_reg_req;
+    end
+  endfunction
+
   // After the records of a cycle: the model popped the nesting stack exactly when the core did.
   function void check_irq_pops(longint unsigned cycle);
     longint unsigned pops;
+    debug_track(cycle, 1'b1);
     if (done || failed || !irq_ctrl_modelled()) return;
     pops = ib_model_irq_pops();
     if (pops != irq_mret_pulses) begin

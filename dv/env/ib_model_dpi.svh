@@ -134,6 +134,26 @@ import "DPI-C" function int ib_model_symbol_prefix(
   input int unsigned idx,
   output int unsigned addr
 );
+// Debug mode (doc/debug.rst): the core entered debug mode with dpc and dcsr (cause and prv);
+// 0 when the model agrees (its next instruction enters debug mode so: ebreak with
+// dcsr.ebreakm/ebreaku, a trigger with action 1; or the halt request, halt-on-reset or end of a
+// single step is at the model's next PC and privilege), and the model enters it too.
+import "DPI-C" function int ib_model_debug_halt(
+  input int unsigned dpc,
+  input int unsigned dcsr
+);
+// The core left debug mode: the model resumes at its dpc with dcsr.prv (a single step with
+// dcsr.step); 0 when the model was in debug mode.
+import "DPI-C" function int ib_model_debug_resume();
+// An abstract register access (GPR, or CSR with is_csr) that the core answered without error:
+// a write (we) of data is applied as a debug-mode write, a read of data is compared with the
+// model's value; 0 when the model agrees.
+import "DPI-C" function int ib_model_debug_reg(
+  input bit we,
+  input bit is_csr,
+  input int unsigned addr,
+  input int unsigned data
+);
 // Number of instructions the model has retired.
 import "DPI-C" function longint unsigned ib_model_retired();
 

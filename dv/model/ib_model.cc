@@ -84,6 +84,7 @@ constexpr uint32_t kCsrTdata3 = 0x7A3;
 constexpr uint32_t kCsrTinfo = 0x7A4;
 constexpr uint32_t kTinfoValue = 0x01000040u;   // version 1, type 6 only
 constexpr uint32_t kTdata1Type6 = 0x60000000u;  // type 6 (mcontrol6), read-only
+constexpr uint32_t kTdata1Dmode = 1u << 27;  // set by the debugger only
 constexpr uint32_t kTdata1Hit0 = 1u << 22;
 constexpr uint32_t kTdata1Select = 1u << 21;
 constexpr uint32_t kTdata1Chain = 1u << 11;
@@ -194,6 +195,13 @@ void IbModel::Reset(uint32_t boot_addr) {
   tselect_ = 0;
   for (uint32_t& t : tdata1_) t = 0;
   for (uint32_t& t : tdata2_) t = 0;
+  halted_ = false;
+  step_armed_ = false;
+  step_done_ = false;
+  dcsr_ = 3;  // prv = M; debugver is added by dcsr()
+  dpc_ = 0;
+  dscratch_[0] = 0;
+  dscratch_[1] = 0;
   pc_ = boot_addr;
   priv_ = Priv::kMachine;
   // mstatus: MIE = MPRV = 0 at reset (privileged specification); MPP, whose reset value is
@@ -674,6 +682,7 @@ bool IbModel::TriggerMatches(uint32_t index, uint32_t kind, bool data, uint32_t 
 void IbModel::CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t tval) {
   const uint32_t n = cfg_.triggers < kMaxTriggers ? cfg_.triggers : kMaxTriggers;
   bool fired = false;
+  bool to_debug = false;
   for (uint32_t i = 0; i < n; ++i) {
     if (tdata1_[i] & kTdata1Chain) continue;
     if (!TriggerMatches(i, kind, data, value)) continue;
@@ -682,17 +691,25 @@ void IbModel::CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t t
     }
     tdata1_[i] |= kTdata1Hit0;
     fired = true;
+    if (Bits(tdata1_[i], 15, 12) == 1) to_debug = true;
   }
+  // A firing trigger with action 1 enters debug mode (the highest halt cause).
+  if (to_debug) throw DebugSignal{kDebugCauseTrigger};
   if (fired) throw TrapSignal{kExcBreakpoint, tval};
 }
 
-// The fields M-mode software may set; action, dmode read 0; chain reads 0 in the last trigger;
-// match values other than 0..3 read 0.
-uint32_t IbModel::TriggerWarl(uint32_t index, uint32_t value) const {
+// The fields M-mode software may set; dmode and action read 0 unless the debugger writes them
+// (dmode, and action 1 with dmode); chain reads 0 in the last trigger; match values other than
+// 0..3 read 0.
+uint32_t IbModel::TriggerWarl(uint32_t index, uint32_t value, bool from_debug) const {
   uint32_t v = value & (kTdata1Hit0 | kTdata1Select | kTdata1Chain | (0xfu << 7) | kTdata1M |
                         kTdata1U | kTdata1Execute | kTdata1Store | kTdata1Load);
   if (index + 1 >= cfg_.triggers) v &= ~kTdata1Chain;
   if (Bits(v, 10, 7) > 3) v &= ~(0xfu << 7);
+  if (from_debug && (value & kTdata1Dmode)) {
+    v |= kTdata1Dmode;
+    if (Bits(value, 15, 12) == 1) v |= 1u << 12;
+  }
   return v;
 }
 
@@ -726,18 +743,20 @@ Retirement IbModel::Step(const uint32_t* external_value, const uint32_t* bus_wor
       CheckTriggers(kTdata1Execute, false, pc_, pc_);
       Exec16(low);
     }
+  } catch (const DebugSignal& d) {
+    // Debug mode instead of the instruction: nothing of it is visible (a firing trigger's hit0
+    // is set), the RTL gives no record.
+    RestartRecord();
+    cur_.debug_entry = true;
+    cur_.debug_cause = d.cause;
+    EnterDebug(d.cause);
+    external_ = nullptr;
+    bus_word_ = nullptr;
+    return cur_;
   } catch (const TrapSignal& t) {
     // Nothing of the instruction is architecturally visible: every helper checks before it
     // writes, so a thrown exception leaves the registers and memory unchanged.
-    const uint32_t raw = cur_.raw;
-    const bool rvc = cur_.rvc;
-    const bool fetched = cur_.fetched;
-    cur_ = Retirement();
-    cur_.pc = pc_;
-    cur_.priv = priv_;
-    cur_.raw = raw;
-    cur_.rvc = rvc;
-    cur_.fetched = fetched;
+    RestartRecord();
     cur_.trap = true;
     cur_.cause = t.cause;
     cur_.tval = t.tval;
@@ -752,6 +771,17 @@ Retirement IbModel::Step(const uint32_t* external_value, const uint32_t* bus_wor
   external_ = nullptr;
   bus_word_ = nullptr;
   return cur_;
+}
+
+// The record of an instruction that did not execute: its PC, privilege and bits only.
+void IbModel::RestartRecord() {
+  Retirement r;
+  r.pc = pc_;
+  r.priv = priv_;
+  r.raw = cur_.raw;
+  r.rvc = cur_.rvc;
+  r.fetched = cur_.fetched;
+  cur_ = r;
 }
 
 void IbModel::RetireCounters() {
@@ -798,7 +828,15 @@ bool IbModel::InterruptEnabled(uint32_t cause, std::string* reason) const {
     *reason = buf;
     return false;
   }
+  if (halted_) {
+    *reason = "the core is in debug mode, which takes no interrupt";
+    return false;
+  }
   if (cause == kCauseNmi) return true;  // not maskable: taken in either mode, any mstatus.MIE
+  if (step_armed_ && !(dcsr_ & kDcsrStepie)) {
+    *reason = "a single step with dcsr.stepie = 0 takes no interrupt but the NMI";
+    return false;
+  }
   const uint32_t code = cause & 0x7fffffffu;
   if (code >= 32 || !Bit(cfg_.mie_mask, static_cast<int>(code))) {
     std::snprintf(buf, sizeof buf, "interrupt code %u has no enable bit in mie", code);
@@ -1231,7 +1269,7 @@ void IbModel::ExecSystem(uint32_t in) {
       case 0x00000073:  // ECALL
         throw TrapSignal{priv_ == Priv::kUser ? kExcEcallU : kExcEcallM, 0};
       case 0x00100073:  // EBREAK
-        throw TrapSignal{kExcBreakpoint, cfg_.ebreak_tval_pc ? cur_.pc : 0};
+        Ebreak();
       case 0x30200073: {  // MRET
         if (priv_ != Priv::kMachine) Illegal();
         const uint32_t mpp = Bits(mstatus_, 12, 11);
@@ -1409,8 +1447,16 @@ void IbModel::CsrWrite(uint32_t csr, uint32_t value) {
     case kCsrTselect:
       if (value < cfg_.triggers && value < kMaxTriggers) tselect_ = value;
       return;
-    case kCsrTdata1: tdata1_[tselect_] = TriggerWarl(tselect_, value); return;
-    case kCsrTdata2: tdata2_[tselect_] = value; return;
+    // A trigger with dmode belongs to the debugger: M-mode writes to its tdata1 and tdata2 are
+    // ignored.
+    case kCsrTdata1:
+      if (!(tdata1_[tselect_] & kTdata1Dmode)) {
+        tdata1_[tselect_] = TriggerWarl(tselect_, value, false);
+      }
+      return;
+    case kCsrTdata2:
+      if (!(tdata1_[tselect_] & kTdata1Dmode)) tdata2_[tselect_] = value;
+      return;
     case kCsrTdata3: return;
     case kCsrTinfo: return;
     case kCsrMstatus: {
@@ -1598,9 +1644,7 @@ void IbModel::Exec16(uint32_t c) {
           WriteRd(rd, x_[rs2]);
         }
       } else {
-        if (rs2 == 0 && rd == 0) {  // C.EBREAK
-          throw TrapSignal{kExcBreakpoint, cfg_.ebreak_tval_pc ? cur_.pc : 0};
-        }
+        if (rs2 == 0 && rd == 0) Ebreak();  // C.EBREAK
         if (rs2 == 0) {  // C.JALR
           Jump(1, x_[rd] & ~1u);
         } else {  // C.ADD

@@ -152,7 +152,30 @@ struct Retirement {
   bool trap = false;         // took a synchronous exception instead of retiring
   uint32_t cause = 0;
   uint32_t tval = 0;
+  // Entered debug mode instead (ebreak with dcsr.ebreakm/ebreaku, a trigger with action 1):
+  // nothing retires, the RTL gives no record (debug_cause is dcsr.cause).
+  bool debug_entry = false;
+  uint32_t debug_cause = 0;
 };
+
+// dcsr.cause values (doc/debug.rst, "Run control").
+constexpr uint32_t kDebugCauseEbreak = 1;
+constexpr uint32_t kDebugCauseTrigger = 2;
+constexpr uint32_t kDebugCauseHaltReq = 3;
+constexpr uint32_t kDebugCauseStep = 4;
+constexpr uint32_t kDebugCauseResetHalt = 5;
+// dcsr fields (doc/debug.rst, "Debug CSRs"); debugver [31:28] = 4, nmip [3] is the RTL's.
+constexpr uint32_t kDcsrDebugver = 4u << 28;
+constexpr uint32_t kDcsrEbreakm = 1u << 15;
+constexpr uint32_t kDcsrEbreaku = 1u << 12;
+constexpr uint32_t kDcsrStepie = 1u << 11;
+constexpr uint32_t kDcsrStopcount = 1u << 10;
+constexpr uint32_t kDcsrStoptime = 1u << 9;
+constexpr uint32_t kDcsrCauseShift = 6;
+constexpr uint32_t kDcsrCause = 7u << kDcsrCauseShift;
+constexpr uint32_t kDcsrNmip = 1u << 3;
+constexpr uint32_t kDcsrStep = 1u << 2;
+constexpr uint32_t kDcsrPrv = 3u;
 
 class IbModel {
  public:
@@ -221,6 +244,31 @@ class IbModel {
   // impossible ("" when it is not); cleared by the next Step.
   const std::string& irq_error() const { return irq_error_; }
 
+  // Debug mode (doc/debug.rst, "Run control" and "Debug CSRs"). The model enters it by itself
+  // at an ebreak with dcsr.ebreakm (M) or dcsr.ebreaku (U) and at a trigger with action 1 (Step
+  // returns debug_entry); a halt request, a halt-on-reset, the end of a single step and a
+  // resume come from outside. dcsr, dpc and dscratch0/1 are reached only by the debugger's
+  // abstract commands (a program's access is illegal).
+  // DebugHalt: the RTL entered debug mode with dpc and dcsr.cause and dcsr.prv; "" when the
+  // model agrees (and enters debug mode too), else the reason and no change.
+  std::string DebugHalt(uint32_t dpc, uint32_t cause, uint32_t prv);
+  // DebugResume: leaves debug mode at dpc with the privilege dcsr.prv; with dcsr.step the next
+  // record (an instruction, a trap or an interrupt entry) is the step's, and a halt with cause
+  // 4 is due after it.
+  std::string DebugResume();
+  // Abstract register access while halted (GPR addr 0..31, or a CSR): a write the RTL accepted
+  // is applied as a debug-mode write; a read is compared with the model's value ("" when it
+  // agrees or the CSR's value comes from outside the model: counters, mip, time).
+  std::string DebugRegWrite(bool is_csr, uint32_t addr, uint32_t value);
+  std::string DebugRegRead(bool is_csr, uint32_t addr, uint32_t value) const;
+  // Why the RTL may not give a record now ("" when it may): the core is in debug mode, or a
+  // single step has had its record and must halt. DebugRecordDone marks the step's record.
+  std::string DebugRecordError() const;
+  void DebugRecordDone();
+  bool halted() const { return halted_; }
+  uint32_t dcsr() const;
+  uint32_t dpc() const { return dpc_; }
+
   // Counters: the standalone driver starts them where Spike's boot ROM leaves them.
   void SetCounters(uint64_t mcycle, uint64_t minstret);
   void SetMip(uint32_t mip) { mip_ = mip; }
@@ -243,6 +291,15 @@ class IbModel {
     uint32_t cause;
     uint32_t tval;
   };
+  // Debug-mode entry instead of the instruction (dcsr.cause); no effect of the instruction.
+  struct DebugSignal {
+    uint32_t cause;
+  };
+  // ebreak and c.ebreak: debug mode with dcsr.ebreakm/ebreaku for the privilege, else the
+  // breakpoint exception.
+  [[noreturn]] void Ebreak() const;
+  void EnterDebug(uint32_t cause);
+  uint32_t DcsrWarl(uint32_t value) const;
 
   // The region of addr; with built_only, a region whose unit is not built is kNone.
   Region RegionOf(uint32_t addr, bool built_only = true) const;
@@ -262,7 +319,8 @@ class IbModel {
   // value (select 1). Throws the breakpoint exception with tval when a trigger fires.
   bool TriggerMatches(uint32_t index, uint32_t kind, bool data, uint32_t value) const;
   void CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t tval);
-  uint32_t TriggerWarl(uint32_t index, uint32_t value) const;
+  // from_debug: a write by the debugger (debug mode), which may set dmode and action 1.
+  uint32_t TriggerWarl(uint32_t index, uint32_t value, bool from_debug) const;
   uint32_t LoadRaw(uint32_t addr, uint32_t size, bool* external);
   void StoreRaw(uint32_t addr, uint32_t size, uint32_t value);
 
@@ -286,6 +344,7 @@ class IbModel {
   void CsrWrite(uint32_t csr, uint32_t value);
 
   void EnterTrap(uint32_t cause, uint32_t tval, uint32_t epc);
+  void RestartRecord();
   void RetireCounters();
 
   // Word offset in the system-register window of an access to blocks 0 or 1 with irq_ctrl.
@@ -331,6 +390,13 @@ class IbModel {
   uint32_t tselect_ = 0;
   uint32_t tdata1_[kMaxTriggers] = {};
   uint32_t tdata2_[kMaxTriggers] = {};
+  // Debug mode
+  bool halted_ = false;
+  bool step_armed_ = false;  // resumed with dcsr.step: the next record is the step's
+  bool step_done_ = false;   // the step's record was seen: the halt is due
+  uint32_t dcsr_ = 0;        // ebreakm, ebreaku, stepie, stopcount, stoptime, cause, step, prv
+  uint32_t dpc_ = 0;
+  uint32_t dscratch_[2] = {};
 
   // Per-step state
   Retirement cur_;

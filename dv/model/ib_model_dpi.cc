@@ -280,11 +280,28 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
                          cause,      tval};
   const ib::Priv priv = g_model->priv();
   const uint64_t index = g_records++;
+  const std::string debug_error = g_model->DebugRecordError();
+  if (!debug_error.empty()) {
+    std::fprintf(stderr, "ib_model: MISMATCH at record %llu (pc 0x%08x): %s\n",
+                 static_cast<unsigned long long>(index), pc, debug_error.c_str());
+    g_ext = RtlRecordExt();
+    g_has_bus_word = false;
+    return 1;
+  }
   const uint32_t external = rd_wdata;
   const ib::Retirement m = g_model->Step(&external, g_has_bus_word ? &g_bus_word : nullptr);
   const RtlRecordExt ext = g_ext;
   g_ext = RtlRecordExt();
   g_has_bus_word = false;
+  if (m.debug_entry) {
+    std::fprintf(stderr,
+                 "ib_model: MISMATCH at record %llu (pc 0x%08x): the model enters debug mode "
+                 "with dcsr.cause %u at pc 0x%08x instead, the RTL %s\n",
+                 static_cast<unsigned long long>(index), pc, m.debug_cause, m.pc,
+                 rtl.trap ? "traps" : "retires");
+    return 1;
+  }
+  g_model->DebugRecordDone();
 
   Report rep;
   rep.Row("pc", Hex(rtl.pc), Hex(m.pc), rtl.pc != m.pc);
@@ -424,6 +441,11 @@ extern "C" int ib_model_irq_entry(unsigned int mepc, unsigned int id, unsigned i
     return 1;
   }
   ++g_records;
+  if (!g_model->DebugRecordError().empty()) {
+    std::fprintf(stderr, "ib_model: MISMATCH controller entry of source %u: %s\n", id,
+                 g_model->DebugRecordError().c_str());
+    return 1;
+  }
   if (mepc != g_model->pc()) {
     std::fprintf(stderr,
                  "ib_model: MISMATCH controller entry of source %u: rtl mepc 0x%08x, model next "
@@ -439,6 +461,7 @@ extern "C" int ib_model_irq_entry(unsigned int mepc, unsigned int id, unsigned i
                  id, level, mepc, reason.c_str());
     return 1;
   }
+  g_model->DebugRecordDone();
   return 0;
 }
 
@@ -462,6 +485,11 @@ extern "C" int ib_model_interrupt(unsigned int cause, unsigned int mepc) {
     return 1;
   }
   ++g_records;
+  if (!g_model->DebugRecordError().empty()) {
+    std::fprintf(stderr, "ib_model: MISMATCH interrupt (mcause 0x%08x, mepc 0x%08x): %s\n",
+                 cause, mepc, g_model->DebugRecordError().c_str());
+    return 1;
+  }
   if (mepc != g_model->pc()) {
     std::fprintf(stderr,
                  "ib_model: MISMATCH interrupt (mcause 0x%08x): rtl mepc 0x%08x, model next pc "
@@ -478,7 +506,43 @@ extern "C" int ib_model_interrupt(unsigned int cause, unsigned int mepc) {
     return 1;
   }
   g_model->TakeInterrupt(cause);
+  g_model->DebugRecordDone();
   return 0;
+}
+
+// Debug mode (doc/debug.rst): the RTL entered debug mode with dpc and dcsr (cause [8:6], prv
+// [1:0]); 0 when the model agrees and enters it too.
+extern "C" int ib_model_debug_halt(unsigned int dpc, unsigned int dcsr) {
+  if (!g_model) return 1;
+  const uint32_t cause = (dcsr & ib::kDcsrCause) >> ib::kDcsrCauseShift;
+  const std::string reason = g_model->DebugHalt(dpc, cause, dcsr & ib::kDcsrPrv);
+  if (reason.empty()) return 0;
+  std::fprintf(stderr,
+               "ib_model: MISMATCH debug-mode entry (dpc 0x%08x, dcsr 0x%08x) after %llu "
+               "records: %s\n",
+               dpc, dcsr, static_cast<unsigned long long>(g_records), reason.c_str());
+  return 1;
+}
+
+// The RTL left debug mode; 0 when the model was in it.
+extern "C" int ib_model_debug_resume() {
+  if (!g_model) return 1;
+  const std::string reason = g_model->DebugResume();
+  if (reason.empty()) return 0;
+  std::fprintf(stderr, "ib_model: MISMATCH resume: %s\n", reason.c_str());
+  return 1;
+}
+
+// An abstract register access that the RTL answered without error: a write (we) is applied,
+// a read is compared with data; 0 when the model agrees.
+extern "C" int ib_model_debug_reg(svBit we, svBit is_csr, unsigned int addr, unsigned int data) {
+  if (!g_model) return 1;
+  const std::string reason = we ? g_model->DebugRegWrite(is_csr != 0, addr, data)
+                                : g_model->DebugRegRead(is_csr != 0, addr, data);
+  if (reason.empty()) return 0;
+  std::fprintf(stderr, "ib_model: MISMATCH abstract register %s of %s 0x%03x (0x%08x): %s\n",
+               we ? "write" : "read", is_csr ? "CSR" : "GPR", addr, data, reason.c_str());
+  return 1;
 }
 
 extern "C" void ib_model_mem_write(unsigned int addr, unsigned int data, unsigned int be) {

@@ -12,7 +12,8 @@
 //    marks (ib_model_poison) on loads, LR, AMO, SC, stores, slave writes and fetch; the 8-byte
 //    block of a slave write that clears the reservation; the NMI; the regions of the memory
 //    map built and not built, Zicbom and menvcfg; the PMP; Smrnmi; time and mcounteren.TM;
-//    mseccfg.
+//    mseccfg; debug mode (halts, resume, step, ebreak with ebreakm, triggers with action 1,
+//    abstract register access).
 // 4. The interrupt controller and timer model (IrqModel) against doc/irq.rst: err answers,
 //    the edge and level pending rules, selection and its ranking, the threshold, entry, the
 //    pop and the timer's bounds.
@@ -729,6 +730,115 @@ void CheckSmrnmiAndCounters() {
 }
 
 // Uncorrectable-error marks (SetPoison), the DMA reservation block and the NMI.
+// Debug mode (doc/debug.rst, "Run control", "Debug CSRs", "Triggers"): halts, dpc, dcsr.cause
+// and prv, resume to dpc, single step, ebreak with dcsr.ebreakm, a trigger with action 1, and
+// abstract register access.
+void CheckDebug() {
+  constexpr uint32_t kEbreak = 0x00100073;
+  constexpr uint32_t kDcsr = 0x7B0;
+  constexpr uint32_t kDpc = 0x7B1;
+  {
+    // Halt request: dpc = the next instruction, cause 3, prv M; nothing retires while halted;
+    // a program cannot reach dcsr.
+    ib::IbModel m = Program({Addi(5, 0, 1), Addi(6, 0, 2), Addi(7, 0, 3), Csrrs(8, kDcsr, 0)});
+    StepN(m, 1);
+    Expect(m.DebugHalt(kItcm + 8, 3, 3) != "", "a halt with a dpc other than the next PC");
+    Expect(m.DebugHalt(kItcm + 4, 3, 0) != "", "a halt with a prv other than the privilege");
+    Expect(m.DebugHalt(kItcm + 4, 4, 3) != "", "a step halt without a single step");
+    Expect(m.DebugHalt(kItcm + 4, 3, 3) == "" && m.halted() && m.dpc() == kItcm + 4 &&
+               ((m.dcsr() >> 6) & 7) == 3 && (m.dcsr() & 3) == 3 && (m.dcsr() >> 28) == 4,
+           "halt request: dpc, dcsr.cause 3, prv M, debugver 4");
+    Expect(m.DebugRecordError() != "", "no record while halted");
+    std::string reason;
+    Expect(!m.InterruptEnabled(ib::kCauseNmi, &reason), "no interrupt in debug mode");
+    // Abstract access: GPR read compared, written; dpc moved; dcsr written (cause read-only,
+    // prv WARL over U and M)
+    Expect(m.DebugRegRead(false, 5, 1) == "" && m.DebugRegRead(false, 5, 2) != "",
+           "an abstract GPR read is compared");
+    Expect(m.DebugRegWrite(false, 6, 0x55) == "" && m.xreg(6) == 0x55, "abstract GPR write");
+    Expect(m.DebugRegWrite(true, kDpc, kItcm + 9) == "" && m.dpc() == kItcm + 8,
+           "dpc bit 0 reads 0");
+    Expect(m.DebugRegWrite(true, kDcsr, 0x1c6) == "" && ((m.dcsr() >> 6) & 7) == 3 &&
+               (m.dcsr() & 3) == 0 && (m.dcsr() & 4) != 0,
+           "dcsr: cause read-only, prv 2 reads U, step written");
+    Expect(m.DebugRegRead(true, kDcsr, m.dcsr() | 8) == "", "dcsr.nmip is the RTL's");
+    Expect(m.DebugRegWrite(true, kDcsr, 3) == "", "dcsr written back to prv M, no step");
+    Expect(m.DebugResume() == "" && !m.halted() && m.pc() == kItcm + 8 &&
+               m.priv() == ib::Priv::kMachine,
+           "resume at dpc with dcsr.prv");
+    Expect(m.DebugResume() != "", "a resume while running");
+    ib::Retirement r = m.Step(nullptr);
+    Expect(r.pc == kItcm + 8 && !r.trap && m.xreg(7) == 3, "the program goes on after the resume");
+    r = m.Step(nullptr);
+    Expect(r.trap && r.cause == 2, "a program's access to dcsr is illegal");
+  }
+  {
+    // Single step: one record, then the step halt at the next PC; a second record is refused
+    ib::IbModel m = Program({Addi(5, 0, 1), Addi(6, 0, 2), Addi(7, 0, 3)});
+    Expect(m.DebugHalt(kItcm, 5, 3) == "" && ((m.dcsr() >> 6) & 7) == 5,
+           "halt-on-reset at the boot address, cause 5");
+    Expect(m.DebugRegWrite(true, kDcsr, 0x40000007u) == "", "dcsr.step set");
+    Expect(m.DebugResume() == "", "resume with step");
+    Expect(m.DebugHalt(kItcm, 4, 3) != "", "a step halt before the stepped instruction");
+    std::string reason;
+    Expect(!m.InterruptEnabled(0x80000007u, &reason), "no interrupt in a step with stepie 0");
+    Expect(m.DebugRecordError() == "", "the stepped instruction's record is allowed");
+    m.Step(nullptr);
+    m.DebugRecordDone();
+    Expect(m.DebugRecordError() != "", "a second record after the step is refused");
+    Expect(m.DebugHalt(kItcm + 4, 4, 3) == "" && ((m.dcsr() >> 6) & 7) == 4 &&
+               m.dpc() == kItcm + 4,
+           "step halt: cause 4, dpc the next instruction");
+  }
+  {
+    // ebreak: the breakpoint exception, or debug mode with dcsr.ebreakm (cause 1, dpc the
+    // ebreak, nothing retires)
+    ib::IbModel m = Program({kEbreak, kEbreak, Addi(5, 0, 1)});
+    ib::Retirement r = m.Step(nullptr);
+    Expect(r.trap && r.cause == 3 && !r.debug_entry, "ebreak without ebreakm traps");
+    ib::IbModel d = Program({Addi(0, 0, 0), kEbreak, Addi(5, 0, 1)});
+    Expect(d.DebugHalt(kItcm, 3, 3) == "" &&
+               d.DebugRegWrite(true, kDcsr, (1u << 15) | 3u) == "" && d.DebugResume() == "",
+           "ebreakm set by the debugger");
+    Expect(d.DebugHalt(kItcm, 1, 3) != "", "an ebreak halt where no ebreak is");
+    d.Step(nullptr);
+    ib::IbModel probe = d;
+    r = probe.Step(nullptr);
+    Expect(r.debug_entry && r.debug_cause == 1 && probe.halted() && probe.dpc() == kItcm + 4,
+           "ebreak with ebreakm enters debug mode");
+    Expect(d.DebugHalt(kItcm + 4, 1, 3) == "" && d.halted() && ((d.dcsr() >> 6) & 7) == 1 &&
+               d.retired() == 1,
+           "the RTL's ebreak halt: cause 1, dpc the ebreak, it does not retire");
+  }
+  {
+    // A trigger with action 1 (dmode, set by the debugger): debug mode, cause 2, before the
+    // instruction; M-mode writes to its tdata1 and tdata2 are ignored
+    ib::ModelConfig c;
+    c.triggers = 4;
+    ib::IbModel m = Program({Addi(0, 0, 0), Addi(5, 0, 1), Addi(6, 0, 2)}, c);
+    Expect(m.DebugHalt(kItcm, 3, 3) == "", "halt");
+    const uint32_t exec_m_dmode = (1u << 27) | (1u << 12) | (1u << 6) | (1u << 2);
+    Expect(m.DebugRegWrite(true, 0x7A2, kItcm + 4) == "" &&
+               m.DebugRegWrite(true, 0x7A1, exec_m_dmode) == "",
+           "execute trigger with dmode and action 1 from the debugger");
+    uint32_t t1 = 0;
+    m.PeekCsr(0x7A1, &t1);
+    Expect(t1 == (0x60000000u | exec_m_dmode), "tdata1 keeps dmode and action 1");
+    Expect(m.DebugResume() == "", "resume");
+    ib::Retirement r = m.Step(nullptr);
+    Expect(!r.debug_entry && r.pc == kItcm, "no trigger on the first instruction");
+    Expect(m.DebugHalt(kItcm + 4, 2, 3) == "" && ((m.dcsr() >> 6) & 7) == 2 &&
+               m.xreg(5) == 0 && m.retired() == 1,
+           "trigger action 1: cause 2, dpc the instruction, no effect");
+    m.PeekCsr(0x7A1, &t1);
+    Expect((t1 & (1u << 22)) != 0, "the firing trigger's hit0 is set");
+    Expect(m.DebugRegWrite(true, 0x7A1, (1u << 12) | (1u << 6) | (1u << 2)) == "", "no dmode");
+    m.PeekCsr(0x7A1, &t1);
+    Expect((t1 & (0xfu << 12)) == 0 && (t1 & (1u << 27)) == 0,
+           "action 1 reads 0 without dmode");
+  }
+}
+
 void CheckPoisonAndNmi() {
   const uint32_t w = kDtcm + 0x40;  // the poisoned data word
   // Loads and LR of a poisoned word fault with cause 5, an AMO with 7; tval is the address
@@ -1244,6 +1354,7 @@ int main(int argc, char** argv) {
   CheckPmp();
   CheckSmrnmiAndCounters();
   CheckPoisonAndNmi();
+  CheckDebug();
   CheckDpiExternal(scratch);
   CheckRetireExt(scratch);
   CheckBusWordAndCounters(scratch);

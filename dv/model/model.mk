@@ -11,7 +11,8 @@ MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra
 MODEL_OUT := $(BUILD)/model
 MODEL_HDRS := dv/model/ib_model.h dv/model/ib_elf.h dv/model/ib_irq_model.h
-IB_MODEL_SRCS := dv/model/ib_model.cc dv/model/ib_irq_model.cc dv/model/ib_elf.cc
+IB_MODEL_SRCS := dv/model/ib_model.cc dv/model/ib_model_debug.cc dv/model/ib_irq_model.cc \
+  dv/model/ib_elf.cc
 IB_MODEL_DPI_SRCS := $(IB_MODEL_SRCS) dv/model/ib_model_dpi.cc
 MODEL_RUN := $(MODEL_OUT)/ib_model_run
 MODEL_SELFTEST := $(MODEL_OUT)/ib_model_selftest

@@ -156,6 +156,12 @@ interface ib_probe_if (
   logic [1:0][4:0]             ex_sel_b;
   logic                        itcm_init_done;  // the TCM initializers have written every word
   logic                        dtcm_init_done;
+  logic [31:0]                 dbg_dpc;         // dpc and dcsr as the core holds them
+  logic [31:0]                 dbg_dcsr;
+  logic                        dbg_reg_req_valid;  // abstract register access into the core
+  ib_if_pkg::ib_dbg_reg_req_t  dbg_reg_req;
+  logic                        dbg_reg_rsp_valid;
+  ib_if_pkg::ib_dbg_reg_rsp_t  dbg_reg_rsp;
 
   // SRAM backdoor of the TCM banks
   int unsigned                 bd_banks;                       // banks per TCM (harness)
@@ -204,6 +210,7 @@ interface ib_probe_if (
     input fault_events, fault_req_valid, fault_req_we, fault_req_addr, fault_rsp_rdata;
     input mem_inject_armed, daxi_inj_mode, iaxi_inj_mode, pp_inj_mode;
     input itcm_init_done, dtcm_init_done;
+    input dbg_dpc, dbg_dcsr, dbg_reg_req_valid, dbg_reg_req, dbg_reg_rsp_valid, dbg_reg_rsp;
   endclocking
 
   // The specification's bound (use case 2): no core access of a TCM data port waits more than
