@@ -3,9 +3,10 @@ Reference model
 
 ``dv/model/`` holds the project's transaction-level reference model: one hart of RV32IMAC
 with Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb, Zicond and Zicbom, machine and user mode, the
-machine-mode CSRs, PMP, Smrnmi and the memory map of ``doc/architecture.rst``. It is written in C++17 with no library
-beyond the standard one, from the RISC-V unprivileged and privileged specifications and this
-project's architecture document, not from the RTL.
+machine-mode CSRs, PMP, Smrnmi, the triggers and debug mode of ``doc/debug.rst``, and the
+memory map of ``doc/architecture.rst``. It is written in C++17 with no library beyond the
+standard one, from the RISC-V unprivileged and privileged specifications and this project's
+architecture and debug documents, not from the RTL.
 
 Files
 -----
