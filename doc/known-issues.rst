@@ -76,8 +76,9 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   RTL's own assertions do not: ``a_drain_lock_bound`` (``rtl/lsu/ib_lsu_port_sel.sv`` line
   237: a locked drain waits at most the TCM's bound) fires while the initializer runs (ftl at
   958,848 ps, channel at 589,427 ps), and ``a_drain_wait_bound`` (line 239) and
-  ``a_load_wait_bound`` (``rtl/lsu/ib_lsu.sv`` line 966) count the same cycles; the
-  load-store unit has no input that says the TCM is initialized.
+  ``a_load_wait_bound`` (``rtl/lsu/ib_lsu.sv`` line 967) count the same cycles; the
+  load-store unit has no input that says the TCM is initialized. On a copy of the source with
+  those three assertions made always true, ``random_icache_5`` passes on ftl.
 
 Missed targets
 --------------
