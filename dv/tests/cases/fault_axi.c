@@ -147,8 +147,10 @@ int main(void) {
   }
   fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
 
-  // Register injection on the data master.
-  inj_read(WORDS_BASE + 16 * idx++, IB_FAULT_INJ_AXI_NO_RESPONSE, 2 | 4, SRC_AXI_TIMEOUT, 0x600);
+  // Register injection on the data master (a dropped read never reaches the pins: syndrome
+  // bit 4, doc/fault.rst "Event sources").
+  inj_read(WORDS_BASE + 16 * idx++, IB_FAULT_INJ_AXI_NO_RESPONSE, 2 | 4 | 16, SRC_AXI_TIMEOUT,
+           0x600);
   inj_read(WORDS_BASE + 16 * idx++, IB_FAULT_INJ_AXI_SLVERR, 2 | 4, SRC_AXI_READ, 0x610);
   {
     // DECERR on a posted store: the port answers OKAY and the word is written, the cache gets
