@@ -168,21 +168,25 @@ ready travel beside the struct.
 ``ib_fe_instr_t`` (frontend to decode)
    Up to two instructions a cycle from the head of the instruction queue: PC, expanded
    instruction, raw bits, length, compressed-illegal flag, fetch fault and its address, and
-   ``ib_bp_meta_t`` (prediction and the history and return-stack checkpoints). ``fe_valid[i]``
-   and ``de_ready[i]``; ``de_ready[1]`` implies ``de_ready[0]``.
+   ``ib_bp_meta_t`` (prediction, and the checkpoint: the fetch block's history, whether a
+   BTB-hit branch precedes the instruction in its block, the return-stack pointer and top
+   entry). ``fe_valid[i]`` and ``de_ready[i]``; ``de_ready[1]`` implies ``de_ready[0]``.
 
 ``ib_redirect_t`` (backend to frontend)
-   A new PC and the reason: mispredict (from EX), trap entry or ``mret`` (from WB), refetch
-   after ``fence.i`` (from WB). The frontend flushes F1, F2, the realignment buffer and the
-   instruction queue and fetches from the new PC in the next cycle. ``bp_flush`` (a ``fence.i``
-   retired) also flushes the BTB; it is its own bit because an interrupt taken in the cycle a
-   ``fence.i`` retires redirects as a trap entry and must still flush.
+   A new PC, the reason (mispredict from EX, trap entry or ``mret`` from WB, refetch after
+   ``fence.i`` from WB, a direct jump that missed the BTB from D) and the predictor state of the
+   correct path (``ib_bp_ck_t``: history, return-stack pointer and top entry), which the
+   frontend loads (``doc/frontend.rst``, "Repair"). The frontend flushes F1, F2, the
+   realignment buffer and the instruction queue and fetches from the new PC in the next cycle.
+   ``bp_flush`` (a ``fence.i`` retired) also flushes the BTB; it is its own bit because an
+   interrupt taken in the cycle a ``fence.i`` retires redirects as a trap entry and must still
+   flush.
 
 ``ib_bp_update_t`` (backend to frontend)
-   One resolved control-transfer instruction a cycle from EX: PC, kind, direction, target,
-   mispredict flag and the metadata it carried. The predictor trains its counters, allocates or
-   corrects the BTB entry, and on a mispredict restores the global history and the return-stack
-   pointer from the checkpoint and applies the instruction's own effect.
+   One resolved control-transfer instruction a cycle from EX: PC, kind (including the
+   coroutine swap of the return-address hints), direction, target, mispredict flag and the
+   metadata it carried. The predictor registers it and trains its counters and allocates or
+   corrects the BTB entry one cycle later; the repair comes with the redirect.
 
 ``ib_uop_t`` (decode to issue and execute)
    One decoded instruction: functional unit, operation of that unit, register indices and

@@ -340,10 +340,37 @@ Redirects
 ---------
 
 ``redirect_o`` carries the writeback redirect (trap, interrupt, NMI, ``mret``: ``REDIRECT_TRAP``;
-``fence.i``: ``REDIRECT_FENCE_I``) when there is one, else the execute mispredict. With a
-correct prediction nothing is redirected. From a mispredict in execute in cycle t the frontend
-fetches the correct path in t+1 and its first instruction reaches execute in t+5: four bubble
-cycles, the bound of the requirements.
+``fence.i``: ``REDIRECT_FENCE_I``) when there is one, else the execute mispredict, else the
+decode redirect of a direct jump that missed the BTB (``REDIRECT_DECODE``, from
+``ib_decode_stage``; ``doc/frontend.rst``, "Decode redirect"). With a correct prediction
+nothing is redirected. From a mispredict in execute in cycle t the frontend fetches the correct
+path in t+1 and its first instruction reaches execute in t+5: four bubble cycles, the bound of
+the requirements.
+
+Every redirect carries the predictor checkpoint of the correct path (``ib_redirect_t.ck``;
+``doc/frontend.rst``, "Repair"): each pipe forms the state after its instruction
+(``ib_if_pkg::bp_ck_after``: history with the instruction's direction, return stack with its
+push, pop or swap) beside the resolution; execute sends the one of the mispredicting slot,
+decode the one of its jump, and writeback ``commit_ck_q``, the state after the youngest
+retired instruction, which every retirement updates from ``ib_pipe_slot_t.bp_after``.
+
+Structure of the execute redirect (the late paths into the frontend's fetch PC and predictor
+state):
+
+* the branch and ``jal`` target ``pc + imm`` and the link address are formed in issue (no
+  forwarding needed) and registered with the instruction; execute compares the forwarded
+  operands and selects between the two ready addresses (``taken ? target : link``). ``jalr``
+  is the exception: its target is ``rs1 + imm`` from the forwarded operand, added in execute
+  (``jalr`` issues alone);
+* the pair holds at most one control transfer, so the slot that resolves (registered state)
+  selects the redirect address and checkpoint; only ``redirect_valid_o`` and the taken select
+  wait for the compare;
+* the checkpoint's history bit is the compare's direction; its return-stack part depends on
+  registered fields only;
+* training (``bp_update_o``) reaches only registers in the frontend and writes the BTB and
+  gshare one cycle later; the frontend's repair does not use it.
+
+No timing of this structure has been measured (``make synth`` was not run for it).
 
 Retire port
 -----------

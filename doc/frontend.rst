@@ -26,7 +26,7 @@ ib_bpu.sv             F1 prediction of one block: BTB, gshare and return stack l
                       first-taken slot, speculative history and return stack, repair, training
 ib_btb.sv             set-associative BTB in flops, tree pseudo-LRU replacement
 ib_gshare.sv          gshare table of 2-bit counters in flops, read as rows of four
-ib_ras.sv             return-address stack (circular, pointer checkpoint)
+ib_ras.sv             return-address stack (circular; restore of pointer and top entry)
 ib_realign.sv         eight-halfword realignment buffer, assembly of the two oldest
                       instructions, room decision for F1, length refetch
 ib_rvc_expand.sv      RV32C to 32-bit expansion, reserved-encoding detection
@@ -86,8 +86,8 @@ redirect, refetch or boot PC and the held, repaired or restored history). The se
 (registers and ``fetch_enable_i``; the redirect is the late input) selects between the two
 decoded BTB sets in the last level, and between the two gshare row indices just before the
 small row decoders. The read in F1 is then an AND-OR of flops by the registers, without an
-index decoder or a fanout tree from ``pc_q``. A mispredict update always comes with the
-backend redirect (``a_repair_redirects``), so a block that advances never meets a repair.
+index decoder or a fanout tree from ``pc_q``. A repair always comes with a redirect or a
+refetch, so a block that advances never meets a repair (``a_advance_is_fire``).
 The registers reset to entry 0, the set and row of the reset PC and history;
 ``a_set_sel_matches`` and ``a_row_sel_matches`` check in every cycle that they name the block
 and history being looked up.
@@ -106,9 +106,20 @@ predictor's PC and all other cases in the last level.
 
 When a block is sent and nothing redirects fetch in that cycle, the history shifts in one bit
 if a BTB-hit conditional branch lay in the used slots (1 when the block ends with a taken
-branch), a predicted call pushes its return address and a predicted return pops. The block
-carries the history and return-stack pointer from before this update as its checkpoint
-(``ib_bp_meta_t.ghr``, ``ras_ptr``); every instruction of the block carries it to execute.
+branch), a predicted call pushes its return address, a predicted return pops and a predicted
+coroutine swap (below) pops and pushes, which replaces the top entry. The block carries the
+history, the return-stack pointer and the return-stack top entry from before this update as
+its checkpoint (``ib_bp_meta_t.ghr``, ``ras_ptr``, ``ras_top``), and per slot whether a
+BTB-hit conditional branch lies in an earlier used slot of the block (``cond_before``); every
+instruction of the block carries them to execute (``doc/architecture.rst``, "Interfaces
+between units"; the RAS pointer is 4 bits there, the top entry 31).
+
+Return-stack hints. The kind of a ``jal``/``jalr`` follows the table of return-address hints
+of the RISC-V unprivileged specification ("Unconditional Jumps"), with x1 and x5 as link
+registers: rd a link register and rs1 not (or ``jal``): call, push; rs1 a link register and
+rd not: return, pop; both link registers and equal: call, push; both link registers and
+different: coroutine swap (``CFI_COROUTINE``, BTB kind ``BTB_COROUTINE``), pop, then push.
+The decoder sets the kind; the BTB stores it in three bits.
 
 Fetch port and outstanding-fetch queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -213,19 +224,86 @@ arrivals of this cycle, so an empty queue is bypassed: an instruction reaches de
 cycle it is assembled. ``fe_valid_o`` depends on registers and the push count only, never on
 ``de_ready_i``; slot 1 is not offered after a predicted-taken instruction in slot 0.
 
-Redirect and repair timing
---------------------------
+Repair
+------
 
-A backend redirect (mispredict from execute, trap entry, ``mret`` or ``fence.i`` from
-writeback) in cycle *T*:
+Every backend redirect carries the predictor state of the correct path
+(``ib_redirect_t.ck``, an ``ib_bp_ck_t``: history, return-stack pointer, top entry and a
+valid bit for it). In the redirect cycle the frontend loads the history, loads the pointer and,
+when the valid bit is set, writes the top entry into the stack entry at that pointer; it
+predicts nothing else in that cycle. Writing the top entry undoes a wrong-path pop followed by
+a push, which overwrites the entry that was the top at the checkpoint. Entries below the top
+are not restored: a wrong path with two pops and a push still overwrites one of them.
+
+The backend forms the state with ``ib_if_pkg::bp_ck_after`` from the checkpoint an
+instruction carried and its own effect:
+
+* history: a conditional branch shifts its resolved direction into the block's history;
+  another instruction with ``cond_before`` shifts in the 0 that the block's prediction
+  shifted in for the earlier branch of its block (a mispredicted jump behind a not-taken
+  branch of its block keeps that branch's bit); otherwise the block's history is unchanged;
+* return stack: a call advances the pointer and its link address (pc + 2 or 4) is the new top;
+  a return moves the pointer back, and the new top (the entry below) is not written (valid
+  bit 0); a coroutine swap keeps the pointer and its link address replaces the top; any other
+  instruction keeps pointer and top.
+
+Sources, in priority order (``ib_backend``):
+
+=================== ======================================= ==================================
+Redirect            Cause                                   Checkpoint
+=================== ======================================= ==================================
+``REDIRECT_TRAP``,  trap entry, interrupt, NMI, ``mret``,   state after the youngest
+``REDIRECT_FENCE_I`` ``fence.i``, debug entry and resume,    instruction that retired: the
+                    PMP write (writeback)                   state before the oldest flushed
+                                                            one (``commit_ck_q``, updated at
+                                                            every retirement)
+``REDIRECT_         mispredict in execute                   state after the mispredicted
+MISPREDICT``                                                instruction
+``REDIRECT_DECODE`` direct jump that missed the BTB         state after the jump
+                    (decode, below)
+=================== ======================================= ==================================
+
+Each instruction's state after it travels with it to writeback (``ib_pipe_slot_t.bp_after``),
+where ``commit_ck_q`` takes the one of the youngest instruction retiring in the cycle. A
+redirect from writeback with nothing retired since the last one (an interrupt into an empty
+writeback) restores the state after the last retired instruction. A frontend length refetch
+restores the refetched halfword's block state (with the ``cond_before`` bit applied) in the
+same way.
+
+Decode redirect
+---------------
+
+A ``jal``, ``c.j`` or ``c.jal`` that reaches decode not predicted taken (the BTB did not hold
+it) redirects the frontend from the decode register (``ib_decode_stage``) in its first cycle
+there: target pc + imm (the decode stage's own adder from the register), checkpoint after the
+jump (a call pushes its link address). Decode drops the instructions behind it (taken from the
+queue in the cycle it entered or in the redirect cycle: the redirect flushes the queue) and
+shows the jump to issue as predicted taken to that target, so execute confirms it and trains
+the BTB as before. A mispredict in execute or a writeback redirect of the same cycle has
+priority; both flush decode. Execute still resolves every other missed transfer (a jump whose
+BTB entry holds the wrong target, ``jalr``, branches).
+
+Cost of a BTB-missed direct jump, from its retirement to its target's (the cycles without a
+retirement), measured with ``jump_decode`` (ftl; ``make run PROG=jump_decode
+TB_PLUSARGS="+bench=branch_taken_predicted_bubbles +bench_pc=<jump>"``, every one of its six
+jumps: ``jal``, ``c.j``, ``jal ra``, ``c.jal``): 4 bubbles before this redirect (resolved in
+execute), 3 with it; the whole program ran 2,607 cycles before and 2,216 with it. The redirect
+cannot come earlier without the decoder and a 32-bit add on the path from the instruction queue
+into the fetch PC: the jump enters the decode register in cycle *D*, redirects in *D*, and its
+target's first instruction is offered to decode in *D+3*, one cycle sooner than from execute.
+``jump_decode`` requires at most 3 bubbles for each of its jumps (``pred_decode_*``).
+
+Redirect timing
+---------------
+
+A backend redirect in cycle *T*:
 
 ========= ==============================================================================
 Cycle     Frontend
 ========= ==============================================================================
 T         flush the outstanding-fetch queue, the realignment buffer and the queue; raise
-          ``icache_kill_o``; a mispredict's ``bp_update`` restores the history and the
-          return-stack pointer from its checkpoint and applies the instruction's own effect
-          (its direction bit, its push or pop); the next PC is the redirect PC
+          ``icache_kill_o``; load the history and the return stack from the redirect's
+          checkpoint (Repair); the next PC is the redirect PC
 T+1       F1: the new block is requested and predicted with the repaired history
 T+2       F2: its data is appended to the realignment buffer (decode sees nothing in T+1
           and T+2; ``a_redirect_empties`` checks it)
@@ -247,7 +325,10 @@ fetch cycle for its second half.
 
 Training uses the update registered for one cycle: an update from execute in *T* writes the
 counter and the BTB entry at the end of *T+1*; a lookup in *T+2* sees it. A redirect in *T*
-fetches in *T+1* without that update.
+fetches in *T+1* without that update. The update (``bp_update_i``) reaches only registers in
+the frontend (the training register and the removal register); the repair comes from the
+redirect's checkpoint, so the late mispredict flag of execute feeds no history or return-stack
+logic through the update.
 
 BTB replacement
 ---------------
@@ -259,6 +340,17 @@ way named by the set's tree pseudo-LRU (``Ways - 1`` bits per set; each node bit
 half holding the next victim). A training hit or allocation makes its way the most recently
 used one; lookups do not change the LRU state. Training never holds two entries for one slot
 of one block (``a_slot_hit_onehot``). ``fence.i`` invalidates every entry.
+
+Training lags its lookup by the pipeline (about six cycles from F1 to the registered update
+after execute). In a loop of ``BtbWays`` + 1 jumps in one set that fetches one jump a cycle, a
+jump is evicted after its lookup and allocated again by its own training before its next
+lookup, so the set holds, at each lookup, the last ``BtbWays`` jumps trained, which are the
+next ones looked up: every jump is predicted (ftl: five in a set of four ways; channel: three
+in two). At ``BtbWays`` + 2 none is (each costs the decode redirect). This was traced on the
+set's ways, LRU bits and training order in a run of such a loop (a variant of ``predictor``
+with five jumps on ftl, not in the suite); the tree pseudo-LRU replaces as described above, and
+``ib_btb`` alone in a scratch harness (not in the suite), trained right after each lookup,
+evicted every entry of such a loop.
 
 An entry whose instruction is no longer a control transfer (code rewritten without
 ``fence.i``) is removed once it has done harm: the mispredict of an instruction that is no
@@ -286,6 +378,17 @@ The clock period is 2.353 ns at the ASAP7 slow corner (SS, 0.63 V, 100 C).
   buffer write multiplexer -> buffer. Logic: a few cells after the TCM's read path.
 * IQ: buffer -> length of instruction 0, position of instruction 1, expansion, queue bypass
   multiplexer -> ``fe_instr_o``; decode follows in the backend in the same cycle.
+
+Backend to frontend. The redirect enters F1 late (a mispredict's valid comes from the branch
+compare on forwarded operands in execute, ``doc/backend.rst``, "Redirects"). Its address and
+checkpoint are ready earlier: the target and link address come from issue and execute only
+selects between them, and the slot that resolves selects address and checkpoint from
+registered state. In the frontend the redirect's valid selects, near the end of each path, the
+next PC (then the BTB set and gshare row decoders of the next cycle), the history, the
+return-stack pointer and top entry, and it flushes the queues. Training is registered at the
+frontend's input and written one cycle later, so ``bp_update_i`` reaches no logic in the
+redirect cycle. Registered copies of the redirect for the state-only flushes are not built
+(``doc/known-issues.rst``); none of this has been timed by ``make synth``.
 
 The request address comes from ``pc_q`` or the replay register, so the prediction is not on
 the path into the ITCM. The late inputs (``redirect_valid_i`` and ``bp_update_i`` from
@@ -331,6 +434,26 @@ reservation count. The table above was measured before that change and was not r
 the grant still depends on the same-cycle core request inside the ITCM, which the frontend
 cannot change.
 
+Figures
+-------
+
+``make bench`` (ftl) before and after the repair on every redirect, the coroutine swap and the
+decode redirect; targets from the requirements:
+
+======================================= ========== ======== ======== ==========================
+Figure                                  target     before   after    program
+======================================= ========== ======== ======== ==========================
+``ftl_ipc``                             >= 1.25    1.314    1.315    ``ftl_bench``
+``branch_taken_predicted_bubbles``      <= 1       0        0        ``branch_taken_loop``
+``branch_mispredict_cycles`` (worst     <= 4       4        4        ``branch_mispredict_align``
+over target alignments)
+``branch_taken_predicted_bubbles_       <= 1       0        0        ``branch_taken_icache``
+icache``
+``icache_hit_fetch_ipc``                >= 1.9     1.933    1.962    ``icache_hit_ipc``
+======================================= ========== ======== ======== ==========================
+
+The BTB-missed direct jump (``jump_decode``, "Decode redirect"): 4 bubbles before, 3 after.
+
 Not built
 ---------
 
@@ -340,12 +463,18 @@ Not built
 Verification
 ------------
 
+The top-level programs ``predictor`` (BTB ways, return-stack repair after a mispredict,
+gshare), ``predictor_repair`` (the top-entry checkpoint, repair on a trap and ``mret``, the
+coroutine swap) and ``jump_decode`` (the decode redirect) check the predictor through retire
+timing (``doc/testplan.rst``, "I-cache and fetch path").
+
 The unit test bench ``dv/tb_frontend`` (``make test-frontend``, which fails when a test
 fails) runs the frontend against an
 ITCM model with double-bit and bus-error injection, an I-cache port model with random or fixed
 latency and tagged responses, random redirects, back-pressure from decode and a reference
-predictor; the top-level programs of ``dv/tests/cases`` run it inside
-the whole complex. The assertions at the end of each module check the fetch-port handshake
+predictor (its expectations follow this page: the return stack is restored on every redirect,
+the top entry included; the redirect driver forms the checkpoints as the backend does); the
+top-level programs of ``dv/tests/cases`` run it inside the whole complex. The assertions at the end of each module check the fetch-port handshake
 (``a_itcm_rsp_after_grant``, ``a_one_port``, ``a_icache_rsp_outstanding``: an I-cache response
 only for a queued, unanswered request), the reservation (``a_resv_range``, ``a_resv_itcm_only``,
 ``a_no_overflow``), the queue (``a_push_fits``, ``a_slot0_held``), the BTB (one way per slot)

@@ -24,10 +24,12 @@ Features not yet complete
 * Zicbom in U-mode: ``menvcfg.CBIE`` and ``CBCFE`` are stored (``doc/registers.rst``) but not
   applied: the decoder has no privilege input, so a ``cbo`` in U-mode executes whatever they
   say.
-* Frontend: predictor repair on traps, interrupts, ``mret`` and ``fence.i`` (global history
-  and return stack from the oldest flushed instruction's checkpoint), a checkpoint of the
-  return stack's top entry, the pop-then-push return-address hint and a decode-stage redirect
-  for a direct jump that missed the BTB are not built (``doc/frontend.rst``).
+* Backend-to-frontend redirect: the redirect's valid still reaches every flush of the
+  frontend (outstanding-fetch queue, realignment buffer, instruction queue, I-cache tag) in its
+  cycle; registered copies for the consumers that hold state only are not built (the queue and
+  the room decision of the next cycle would then have to see the registered copy to keep the
+  mispredict at four cycles), and the structure of ``doc/frontend.rst`` ("Backend to frontend")
+  has not been timed by ``make synth``.
 * Pairing: a memory operation still does not pair behind a control transfer in slot 0, and
   ``jalr`` still issues in slot 0 only. Removing the first was built and measured (``make
   bench``: ``ftl_ipc`` 1.329 before, 1.330 after) and taken back because ``make synth`` failed
@@ -166,8 +168,13 @@ Weaknesses found by tests, probes or reading
 * A BTB entry left over from code rewritten without ``fence.i`` costs one mispredict or
   refetch before it is removed; a wrong-length 32-bit entry that spans from the previous
   block is not found by the removal and stays until replaced (``doc/frontend.rst``).
-* After a mispredicted jump the global history drops the bit of an earlier branch of the same
-  fetch block (prediction accuracy only).
+* Return-stack repair writes back the top entry only: a wrong path with two pops and a push
+  overwrites an entry below it, and after a mispredicted call or a trap behind a return the
+  entry below the new top is not restored (prediction accuracy only, ``doc/frontend.rst``,
+  "Repair").
+* A BTB-missed direct jump costs three bubbles with the decode redirect (four from execute):
+  the redirect leaves from the decode register, one cycle after the instruction queue
+  (``doc/frontend.rst``, "Decode redirect").
 * The backend's writeback keeps a second AMO unit that forms the stored word for the retire
   record only; synthesis keeps it while the backend's hierarchy is kept. The load-store unit's
   response (``ib_lsu_rsp_t``) has no field for that word yet: a field that the backend's memory
@@ -260,16 +267,10 @@ Weaknesses found by tests, probes or reading
   (``icache_throughput``): the prefetch chain allocates only while two buffers are free, and a
   request accepted during a refill write whose line is in no buffer, or moved from the skid,
   costs one re-read cycle.
-* BTB, observed by a variant of ``predictor`` (not in the suite): jumps cycling through one
-  BTB set are all predicted after warm-up up to ``BtbWays`` + 1 of them (ftl: five in a set of
-  four ways; channel: three in two), and none is predicted at ``BtbWays`` + 2 (four bubbles
-  each). The geometry and the tree pseudo-LRU of ``doc/frontend.rst`` ("BTB replacement")
-  would evict every entry at ``BtbWays`` + 1; the cause (an entry held outside the set, or a
-  replacement that differs from the page) is not found. ``predictor`` checks ``BtbWays`` jumps
-  (predicted) and ``BtbWays`` + 2 (correctness only).
 * I-cache miss latency (``make bench``, ``icache_miss_first_instr_cycles``, zero-wait memory):
-  13 to 16 cycles from the request of a line that misses to its first instruction in decode,
-  of which the slowest spends 13 before its AR handshake and 3 after it. The AXI trace
+  14 to 17 cycles from the request of a line that misses to its first instruction in decode,
+  of which the slowest spends 14 before its AR handshake and 3 after it (13 to 16 and 13
+  on the design before the frontend's repair and decode redirect of ``doc/frontend.rst``). The AXI trace
   (``+icache_trace``) of ``icache_miss`` shows each demand AR eight cycles after the last beat
   of the previous line's two prefetches, i.e. after their two four-cycle line writes: the
   lookup of the request that misses appears to wait while refill writes hold the arrays'

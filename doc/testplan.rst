@@ -608,7 +608,10 @@ The frontend has its own bench (``dv/tb_frontend``, ``make test-frontend``): str
 throughput, backpressure, ecc, ecc_random, outside, icache, icache_rate1, icache_rate4,
 predictor, predictor_random and rewrite on ftl and channel, predictor_nested on ftl only (its
 four control-transfer sites need four BTB ways); what each checks is in the header of
-``dv/tb_frontend/fe_test_<name>.svh``.
+``dv/tb_frontend/fe_test_<name>.svh``. Its redirect driver plays the backend's checkpoints
+(the state after a mispredicted instruction, the state after the last resolved instruction
+for every other redirect), and its reference predictor restores the return stack on every
+redirect, the top entry included (``fe_ref_predictor.svh``, ``doc/frontend.rst``, "Repair").
 
 The I-cache has a smoke bench (``dv/tb_icache``, ``make test-icache``): random (hits, misses,
 set conflicts, refills killed by redirects, SLVERR and DECERR lines, fetches outside Memory, a
@@ -678,6 +681,23 @@ Test                        What it runs and checks
                             after 32 instances of warm-up, every ``pred_taken_*`` branch
                             predicted (at most one bubble) and every ``pred_dir_*`` branch
                             mispredicted in at most 5 % of its instances
+``predictor_repair``        (from ITCM) return-stack repair: a function returns on either side
+                            of a data-dependent branch and its caller calls right after the
+                            return site, so that a mispredict fetches a pop then a push (the
+                            top-entry checkpoint); an ``ecall`` before a return whose caller
+                            calls right after the return site, with a handler without calls
+                            that returns by ``mret`` (repair on the trap and the ``mret``);
+                            coroutine swaps (``jalr`` with rd and rs1 both link registers) from
+                            two call sites in turn (pop then push; the BTB's last target would
+                            be wrong every time). Every ``pred_taken_*`` return predicted (at
+                            most one bubble) after warm-up; each of the three parts failed
+                            before these were built (4 bubbles)
+``jump_decode``             (from ITCM) ``BtbWays`` + 2 direct jumps in one BTB set (``jal``,
+                            ``c.j``, ``jal ra``, ``c.jal``; every one evicted before it is used
+                            again): each ``pred_decode_*`` jump redirected from decode (at most
+                            three bubbles; from execute it cost four), the return of the
+                            called function predicted from the return stack that the decode
+                            redirect pushed
 ``icache_hit_ipc``,         the programs of ``make bench`` (below), also run as tests
 ``icache_miss``,
 ``branch_taken_icache``,

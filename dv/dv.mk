@@ -89,7 +89,8 @@ $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_co
 # Programs that run code from the Memory region through the I-cache (ib_test_icache), and
 # constrained-random streams whose text is at 0x8000_1000 (random_icache_<seed>).
 TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_parity \
-  icache_hit_ipc icache_miss branch_taken_icache branch_mispredict_align predictor
+  icache_hit_ipc icache_miss branch_taken_icache branch_mispredict_align predictor \
+  predictor_repair jump_decode
 ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \

@@ -25,7 +25,8 @@
 // icache_miss_first_instr_cycles (inside the window: from the I-cache request that misses to
 // the first instruction of that line taken by decode, the largest over the window's demand
 // misses), branch_taken_predicted_bubbles and branch_mispredict_cycles (ib_test_prog).
-// Predictor checks (programs with symbols pred_taken_* and pred_dir_*, predictor_checks).
+// Predictor checks (programs with symbols pred_taken_*, pred_decode_* and pred_dir_*,
+// predictor_checks).
 // Covergroups: cg_outcome (request outcome: hit, miss, hit in a prefetched line), cg_refill
 // (refill burst kind and first beat: the beat order of the WRAP burst), cg_parity (events of
 // the data and of the tag array, corrected and uncorrected), cg_overlap (a kill, i.e. a
@@ -480,33 +481,22 @@ class ib_test_icache extends ib_test_prog;
 
   // Predictor checks of the window, after warm-up (ib_bench_stats::Warmup instances of each
   // branch): a branch at a symbol pred_taken_* is predicted taken every time (at most one
-  // bubble); a branch at pred_dir_* mispredicts (a gap of at least two cycles more than its
-  // smallest) in at most 5 % of its instances. Programs without such symbols check nothing.
+  // bubble); a direct jump at pred_decode_* that misses the BTB is redirected from decode
+  // every time (at most DecodeRedirectBubbles, doc/frontend.rst, "Decode redirect"); a branch
+  // at pred_dir_* mispredicts (a gap of at least two cycles more than its smallest) in at most
+  // 5 % of its instances. Programs without such symbols check nothing.
   localparam int unsigned DirMissPctMax = 5;
+  localparam int DecodeRedirectBubbles = 3;
   function void predictor_checks();
     ib_bench_stats stats;
     bit [31:0] pc;
     int unsigned n;
     stats = new(env.scoreboard);
-    n = 0;
-    while (ib_model_symbol_prefix(
-      "pred_taken_", n, pc
-    ) != 0) begin
-      int bubbles;
-      int unsigned samples;
-      n++;
-      if (!stats.window_ok()) begin
-        fail($sformatf("predictor check: %s", stats.note));
-        return;
-      end
-      bubbles = stats.taken_bubbles(pc, samples);
-      $display("ib_tb: predictor: taken branch at 0x%08x: %0d instances, %0d bubbles at worst", pc,
-               samples, bubbles);
-      if (bubbles < 0) fail($sformatf("predictor check at 0x%08x: %s", pc, stats.note));
-      else if (bubbles > 1) begin
-        fail($sformatf(
-             "predictor: the taken branch at 0x%08x was not predicted (%0d bubbles)", pc, bubbles));
-      end
+    if (!taken_checks(stats, "pred_taken_", 1, "was not predicted")) begin
+      return;
+    end
+    if (!taken_checks(stats, "pred_decode_", DecodeRedirectBubbles, "was not redirected")) begin
+      return;
     end
     n = 0;
     while (ib_model_symbol_prefix(
@@ -524,6 +514,33 @@ class ib_test_icache extends ib_test_prog;
              "predictor: the branch at 0x%08x mispredicted %0d of %0d times", pc, misses, samples));
       end
     end
+  endfunction
+
+  // The taken-transfer checks of every symbol with the prefix: at most max_bubbles each. False
+  // when the window cannot be measured.
+  function bit taken_checks(ib_bench_stats stats, string prefix, int max_bubbles, string what);
+    bit [31:0] pc;
+    int unsigned n;
+    n = 0;
+    while (ib_model_symbol_prefix(
+      prefix, n, pc
+    ) != 0) begin
+      int bubbles;
+      int unsigned samples;
+      n++;
+      if (!stats.window_ok()) begin
+        fail($sformatf("predictor check: %s", stats.note));
+        return 1'b0;
+      end
+      bubbles = stats.taken_bubbles(pc, samples);
+      $display("ib_tb: predictor: %s transfer at 0x%08x: %0d instances, %0d bubbles at worst",
+               prefix, pc, samples, bubbles);
+      if (bubbles < 0) fail($sformatf("predictor check at 0x%08x: %s", pc, stats.note));
+      else if (bubbles > max_bubbles) begin
+        fail($sformatf("predictor: the transfer at 0x%08x %s (%0d bubbles)", pc, what, bubbles));
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Instances of the branch at pc after warm-up and those whose gap to the next retirement is

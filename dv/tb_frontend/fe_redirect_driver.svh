@@ -6,7 +6,10 @@
 // transfer sends a bp_update with its real outcome (from the program's oracle) and the metadata
 // it carried; when its next PC differs from the predicted one it also redirects (mispredict)
 // and flushes the younger instructions. An instruction that is not a control transfer but was
-// predicted taken redirects to its sequential PC with a CFI_NONE update. Optionally, random
+// predicted taken redirects to its sequential PC with a CFI_NONE update. Every redirect
+// carries the predictor checkpoint of the correct path, formed as the backend forms it
+// (ib_if_pkg::bp_ck_after): a mispredict the state after the instruction, any other redirect
+// the state after the last instruction resolved without a flush (commit_ck). Optionally, random
 // redirects of every kind to random instruction starts, some of them outside ITCM, some in
 // bursts of two or three consecutive cycles; with
 // rewrite_on_redirect, the program's rewritable slots change layout just before each of them
@@ -35,6 +38,7 @@ class fe_redirect_driver;
   ib_redirect_t      next_redirect;
   bit                next_update_valid;
   ib_bp_update_t     next_update;
+  ib_bp_ck_t         commit_ck;          // predictor state after the last resolved instruction
   int unsigned       mispredicts;
   int unsigned       updates;
   int unsigned       traps;
@@ -74,6 +78,7 @@ class fe_redirect_driver;
     next_update_valid = 1'b0;
     next_redirect = '0;
     next_update = '0;
+    commit_ck = '0;
   endfunction
 
   function void drive();
@@ -95,12 +100,20 @@ class fe_redirect_driver;
     pipe.push_back(p);
   endfunction
 
-  function void redirect_to(ib_redirect_kind_e kind, logic [31:0] target);
+  function void redirect_to(ib_redirect_kind_e kind, logic [31:0] target, ib_bp_ck_t ck);
     next_redirect_valid = 1'b1;
     next_redirect.kind = kind;
     next_redirect.pc = target;
     next_redirect.bp_flush = (kind == REDIRECT_FENCE_I);
+    next_redirect.ck = ck;
     pipe.delete();
+  endfunction
+
+  // Predictor state after a resolved instruction.
+  function ib_bp_ck_t ck_after(ib_fe_instr_t x, ib_cfi_kind_e kind, bit taken);
+    logic [31:0] link;
+    link = x.pc + (x.rvc ? 32'd2 : 32'd4);
+    return bp_ck_after(x.bp, kind, taken, link[31:1], refpred.ras_depth);
   endfunction
 
   // Decide the redirect and update of the next cycle.
@@ -126,7 +139,7 @@ class fe_redirect_driver;
       if (h.instr.fault != FE_FAULT_NONE) begin
         traps++;
         refpred.other_redirect(REDIRECT_TRAP, cycle + 1);
-        redirect_to(REDIRECT_TRAP, prog.random_start());
+        redirect_to(REDIRECT_TRAP, prog.random_start(), commit_ck);
         return;
       end
       prog.resolve(h.instr.pc, call_stack, is_cfi, kind, taken, target);
@@ -134,7 +147,7 @@ class fe_redirect_driver;
       if (!prog.sites.exists(h.instr.pc)) begin
         // not an instruction start of the program (the scoreboard reports it): resynchronize
         refpred.other_redirect(REDIRECT_TRAP, cycle + 1);
-        redirect_to(REDIRECT_TRAP, prog.start);
+        redirect_to(REDIRECT_TRAP, prog.start, commit_ck);
         return;
       end
       predicted = h.instr.bp.taken ? h.instr.bp.target : seq_pc;
@@ -157,10 +170,11 @@ class fe_redirect_driver;
         next_update.bp = h.instr.bp;
         updates++;
         refpred.train(h.instr.pc, kind, taken, target, cycle + 1);
+        commit_ck = ck_after(h.instr, kind, taken);
         if (mispredict) begin
           mispredicts++;
           refpred.mispredict(h.seq, kind);
-          redirect_to(REDIRECT_MISPREDICT, target);
+          redirect_to(REDIRECT_MISPREDICT, target, commit_ck);
           return;
         end
         refpred.retire(h.seq);
@@ -178,9 +192,11 @@ class fe_redirect_driver;
         mispredicts++;
         refpred.train(h.instr.pc, CFI_NONE, 1'b0, seq_pc, cycle + 1);
         refpred.mispredict(h.seq, CFI_NONE);
-        redirect_to(REDIRECT_MISPREDICT, seq_pc);
+        commit_ck = ck_after(h.instr, CFI_NONE, 1'b0);
+        redirect_to(REDIRECT_MISPREDICT, seq_pc, commit_ck);
         return;
       end else begin
+        commit_ck = ck_after(h.instr, CFI_NONE, 1'b0);
         refpred.retire(h.seq);
       end
       void'(pipe.pop_front());
@@ -202,9 +218,9 @@ class fe_redirect_driver;
         prog.rewrite_slots();
       end
       if ($urandom_range(0, 99) < outside_percent) begin
-        redirect_to(kind_r, ib_pkg::MemBase + ($urandom() & 32'h000F_FFFE));
+        redirect_to(kind_r, ib_pkg::MemBase + ($urandom() & 32'h000F_FFFE), commit_ck);
       end else begin
-        redirect_to(kind_r, prog.random_start());
+        redirect_to(kind_r, prog.random_start(), commit_ck);
       end
     end
   endfunction

@@ -1,20 +1,22 @@
 // fe_ref_predictor: reference model of the predictor, limited to what the specification fixes.
 //
-// The specification fixes: a BTB entry holds tag, target and kind, is allocated or corrected
-// at resolution, and a hit on a jump, call or return predicts taken; a return predicts the top
-// of the return-address stack, pushed by predicted calls and popped by predicted returns; on a
-// mispredict the stack pointer is restored from the instruction's checkpoint and the
-// instruction's own effect applied. It leaves open the BTB index, tag width and replacement,
-// the gshare hash and counter start values. So expectations are checked only when no BTB entry
-// can have been evicted (no more static control transfers than BTB ways), for a site trained
-// at least TrainDelay cycles before its delivery: jumps and calls predicted taken to their
-// target, returns predicted taken to the model's stack top when that entry is certain, taken
-// conditional branches to their trained target. The model stack restores whole snapshots; an
-// entry becomes uncertain where the flushed path popped below it and pushed again (the
-// hardware restores only the pointer), and the model stack drops its oldest entry past
-// RasDepth. Programs keep the flushed window from reaching a return and then a call. The BTB
-// is empty after reset and after fence.i until a taken transfer trains it: no instruction is
-// predicted taken in between (checked in every test).
+// The specification fixes: a BTB entry holds tag, target and kind, is allocated or corrected at
+// resolution, and a hit on a jump, call or return predicts taken; a return predicts the top of the
+// return-address stack, pushed by predicted calls and popped by predicted returns; on a mispredict
+// the stack pointer and top entry are restored from the instruction's checkpoint and the
+// instruction's own effect applied (a call's new top is its link address and the entry below it is
+// not restored); on any other redirect the pointer, and the top entry unless the last resolved
+// instruction was a return, are restored to the state before the oldest flushed instruction
+// (doc/frontend.rst, "Repair"). It leaves open the BTB index, tag width and replacement, the gshare
+// hash and counter start values. So expectations are checked only when no BTB entry can have been
+// evicted (no more static control transfers than BTB ways), for a site trained at least TrainDelay
+// cycles before its delivery: jumps and calls predicted taken to their target, returns predicted
+// taken to the model's stack top when that entry is certain, taken conditional branches to their
+// trained target. The model stack restores whole snapshots; an entry becomes uncertain where the
+// flushed path popped below it and pushed again, except the restored top entry, and the model stack
+// drops its oldest entry past RasDepth. Programs keep the flushed window from reaching a return and
+// then a call. The BTB is empty after reset and after fence.i until a taken transfer trains it: no
+// instruction is predicted taken in between (checked in every test).
 class fe_ref_predictor;
 
   localparam int unsigned TrainDelay = 8;
@@ -207,12 +209,39 @@ class fe_ref_predictor;
     while (records.size() > 0 && records[0].seq <= seq) void'(records.pop_front());
   endfunction
 
-  // The instruction seq mispredicted: restore, mark overwritten entries, apply its own effect.
-  function void mispredict(longint seq, ib_cfi_kind_e kind);
-    int idx;
+  // The snapshot of record idx with the entries that the flushed path from idx on overwrote
+  // marked uncertain; the top entry stays certain when keep_top (it is restored).
+  function void restore(int idx, bit keep_top);
     int depth;
     int base;
+    int top;
     ras_entry_t restored[$];
+    restored = records[idx].snapshot;
+    base = restored.size();
+    top = keep_top ? base - 1 : base;
+    depth = base;
+    for (int i = idx; i < records.size(); i++) begin
+      if (records[i].effect == EFFECT_PUSH) begin
+        depth++;
+        if (depth <= top && depth >= 1) restored[depth-1].certain = 1'b0;
+        if (depth > int'(ras_depth)) begin
+          foreach (restored[k]) if (k < top) restored[k].certain = 1'b0;
+        end
+      end else if (records[i].effect == EFFECT_POP) begin
+        depth--;
+        if (depth < 0) begin
+          foreach (restored[k]) if (k < top) restored[k].certain = 1'b0;
+          depth = 0;
+        end
+      end
+    end
+    ras = restored;
+  endfunction
+
+  // The instruction seq mispredicted: restore, mark overwritten entries, apply its own effect.
+  // A call's checkpoint restores its own new top only, not the entry below it.
+  function void mispredict(longint seq, ib_cfi_kind_e kind);
+    int idx;
     idx = -1;
     foreach (records[i]) if (records[i].seq == seq) idx = i;
     if (idx < 0) begin
@@ -220,36 +249,26 @@ class fe_ref_predictor;
       records.delete();
       return;
     end
-    restored = records[idx].snapshot;
-    base = restored.size();
-    depth = base;
-    for (int i = idx; i < records.size(); i++) begin
-      if (records[i].effect == EFFECT_PUSH) begin
-        depth++;
-        if (depth <= base && depth >= 1) restored[depth-1].certain = 1'b0;
-        if (depth > int'(ras_depth)) foreach (restored[k]) restored[k].certain = 1'b0;
-      end else if (records[i].effect == EFFECT_POP) begin
-        depth--;
-        if (depth < 0) begin
-          foreach (restored[k]) restored[k].certain = 1'b0;
-          depth = 0;
-        end
-      end
-    end
-    ras = restored;
+    restore(idx, kind != CFI_CALL);
     if (kind == CFI_CALL) push(records[idx].pc + records[idx].len);
     if (kind == CFI_RET) pop();
+    if (kind == CFI_COROUTINE) begin
+      pop();
+      push(records[idx].pc + records[idx].len);
+    end
     records.delete();
   endfunction
 
-  // A redirect that is not a mispredict (trap, fence.i, test stimulus): the specification
-  // does not say what the stack keeps, nor whether the refetch after fence.i keeps the BTB
-  // (instruction memory may have changed), so both are forgotten there.
-  // fence.i invalidates every BTB entry (doc/frontend.rst, "BTB replacement"); an update sent
-  // in the cycle of the fence.i redirect trains one cycle later and survives it.
+  // A redirect that is not a mispredict (trap, fence.i, test stimulus): the stack is restored to
+  // its state before the oldest flushed instruction (the oldest record; none: nothing was delivered
+  // past the resolved instructions), its top entry uncertain where the flushed path overwrote it
+  // (the hardware restores no top entry after a return). The specification does not say whether the
+  // refetch after fence.i keeps the BTB (instruction memory may have changed), so that is forgotten
+  // there. fence.i invalidates every BTB entry (doc/frontend.rst, "BTB replacement"); an update
+  // sent in the cycle of the fence.i redirect trains one cycle later and survives it.
   function void other_redirect(ib_redirect_kind_e kind, longint cycle);
     logic [31:0] drop[$];
-    foreach (ras[i]) ras[i].certain = 1'b0;
+    if (records.size() > 0) restore(0, 1'b0);
     records.delete();
     if (kind == REDIRECT_FENCE_I) begin
       btb_empty = 1'b1;

@@ -4,8 +4,8 @@
 // Stages: D (ib_decode_stage), IS (ib_issue, ib_regfile), EX (ib_ex_stage), MEM
 // (ib_mem_stage), WB (ib_wb_stage); CSRs in ib_csr. Up to two instructions a cycle, in order.
 // Frontend: fe_valid_i/de_ready_o per queue entry, in order. Redirect: from WB (trap,
-// interrupt, NMI, mret: REDIRECT_TRAP; fence.i: REDIRECT_FENCE_I) with priority over the EX
-// mispredict (REDIRECT_MISPREDICT); one predictor update a cycle from EX.
+// interrupt, NMI, mret: REDIRECT_TRAP; fence.i: REDIRECT_FENCE_I) over EX (REDIRECT_MISPREDICT)
+// over D (REDIRECT_DECODE), each with a predictor checkpoint; one EX predictor update a cycle.
 // Load-store unit: lsu_req_valid_o as the memory operation moves from EX to MEM (only into a
 // free MEM); MEM holds until lsu_rsp_valid_i and takes the response in that cycle;
 // lsu_nonspec_o, lsu_commit_o and lsu_flush_o from WB (doc/backend.rst, "Load-store unit").
@@ -116,6 +116,11 @@ module ib_backend #(
   logic [1:0]          ex_late;
   logic                ex_redirect_valid;
   logic [31:0]         ex_redirect_pc;
+  ib_bp_ck_t           ex_redirect_ck;
+  logic                dec_redirect_valid;
+  logic [31:0]         dec_redirect_pc;
+  ib_bp_ck_t           dec_redirect_ck;
+  ib_bp_ck_t [1:0]     retire_bp_after;
   // Execute -> memory
   logic [1:0]          ex_mem_valid;
   ib_pipe_slot_t [1:0] ex_mem_slot;
@@ -230,14 +235,43 @@ module ib_backend #(
   assign serial_busy = ex_serial || mem_serial || (wb_serial && wb_hold);
   assign d_flush = wb_flush || ex_redirect_valid;
 
-  assign redirect_valid_o = wb_redirect_valid || ex_redirect_valid;
+  // Predictor state after the youngest retired instruction: the checkpoint of the oldest
+  // instruction that a writeback redirect (trap, interrupt, mret, fence.i, debug) flushes.
+  ib_bp_ck_t commit_ck_q;
+  ib_bp_ck_t commit_ck;
+
+  always_comb begin
+    commit_ck = commit_ck_q;
+    if (retire_count[1]) begin
+      commit_ck = retire_bp_after[1];
+    end else if (retire_count[0]) begin
+      commit_ck = retire_bp_after[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_ck_q <= '0;
+    end else begin
+      commit_ck_q <= commit_ck;
+    end
+  end
+
+  assign redirect_valid_o = wb_redirect_valid || ex_redirect_valid || dec_redirect_valid;
   always_comb begin
     if (wb_redirect_valid) begin
       redirect_o = wb_redirect;
-    end else begin
+      redirect_o.ck = commit_ck;
+    end else if (ex_redirect_valid) begin
       redirect_o.kind = REDIRECT_MISPREDICT;
       redirect_o.pc = ex_redirect_pc;
       redirect_o.bp_flush = 1'b0;
+      redirect_o.ck = ex_redirect_ck;
+    end else begin
+      redirect_o.kind = REDIRECT_DECODE;
+      redirect_o.pc = dec_redirect_pc;
+      redirect_o.bp_flush = 1'b0;
+      redirect_o.ck = dec_redirect_ck;
     end
   end
 
@@ -255,7 +289,10 @@ module ib_backend #(
     .issue_i   (issue),
     .flush_i   (d_flush),
     .d_valid_o (d_valid),
-    .d_entry_o (d_entry)
+    .d_entry_o (d_entry),
+    .redirect_valid_o(dec_redirect_valid),
+    .redirect_pc_o   (dec_redirect_pc),
+    .redirect_ck_o   (dec_redirect_ck)
   );
 
   // A single step issues one instruction, alone in slot 0, then nothing until it halts.
@@ -339,6 +376,7 @@ module ib_backend #(
     .lsu_req_o        (lsu_req_o),
     .redirect_valid_o (ex_redirect_valid),
     .redirect_pc_o    (ex_redirect_pc),
+    .redirect_ck_o    (ex_redirect_ck),
     .bp_update_valid_o(bp_update_valid_o),
     .bp_update_o      (bp_update_o)
   );
@@ -438,6 +476,7 @@ module ib_backend #(
     .irq_ack_o       (irq_ack_o),
     .irq_mret_o      (irq_mret_o),
     .retire_count_o  (retire_count),
+    .retire_bp_after_o(retire_bp_after),
     .redirect_valid_o(wb_redirect_valid),
     .redirect_o      (wb_redirect),
     .lsu_nonspec_o   (lsu_nonspec_o),
@@ -605,6 +644,9 @@ module ib_backend #(
   // The controller's source and level are its own bookkeeping; the core needs the address.
   logic unused_irq_fields;
   assign unused_irq_fields = ^{irq_req_i.id, irq_req_i.level};
+  // The writeback stage leaves the checkpoint of its redirect to commit_ck.
+  logic unused_wb_ck;
+  assign unused_wb_ck = ^wb_redirect.ck;
 
 `ifndef SYNTHESIS
   // Redirect priority and handshake rules at the unit boundary.
@@ -613,7 +655,9 @@ module ib_backend #(
   else $error("ib_backend: de_ready[1] without de_ready[0]");
   a_wb_redirect_priority :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wb_redirect_valid |-> redirect_valid_o && (redirect_o == wb_redirect))
+    wb_redirect_valid |-> redirect_valid_o && (redirect_o.kind == wb_redirect.kind) &&
+                          (redirect_o.pc == wb_redirect.pc) &&
+                          (redirect_o.bp_flush == wb_redirect.bp_flush))
   else $error("ib_backend: writeback redirect lost");
   a_no_req_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_flush_o |-> !lsu_req_valid_o)

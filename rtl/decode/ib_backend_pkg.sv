@@ -81,6 +81,7 @@ package ib_backend_pkg;
     logic        mret;
     logic        wfi;
     logic        fence_i;
+    ib_bp_ck_t   bp_after;      // predictor state after this instruction (restored on a trap)
   } ib_pipe_slot_t;
 
   // Memory operation of a pair (at most one): for the retire port.

@@ -11,6 +11,11 @@
 // implies de_ready_o[0]. de_ready_o counts the slots free after this cycle's issue and does
 // not depend on a flush: in a redirect cycle the frontend empties its queue and this register
 // is cleared, so the handshake of that cycle has no effect on either side.
+// Decode redirect: a jal, c.j or c.jal that the frontend did not predict taken (a BTB miss)
+// redirects the frontend in its first cycle in the register (redirect_valid_o, target
+// pc + imm, checkpoint after the jump); it is then shown to issue as predicted taken to that
+// target, so execute confirms it. Instructions behind it, taken from the queue in the cycle it
+// enters or in the redirect cycle, are wrong path and dropped (the redirect flushes the queue).
 // Latency: one cycle (queue head to issue).
 module ib_decode_stage #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
@@ -27,7 +32,11 @@ module ib_decode_stage #(
   input  logic                               flush_i,     // redirect from execute or writeback
   // Decode register towards issue
   output logic [1:0]                         d_valid_o,
-  output ib_backend_pkg::ib_dec_t [1:0]      d_entry_o
+  output ib_backend_pkg::ib_dec_t [1:0]      d_entry_o,
+  // Redirect of a direct jump that missed the BTB (backend redirects have priority)
+  output logic                               redirect_valid_o,
+  output logic [31:0]                        redirect_pc_o,
+  output ib_if_pkg::ib_bp_ck_t               redirect_ck_o
 );
   import ib_if_pkg::*;
   import ib_riscv_pkg::*;
@@ -53,6 +62,7 @@ module ib_decode_stage #(
   // ---------------------------------------------------------------------------------------------
   ib_uop_t [1:0] uop;
   ib_dec_t [1:0] dec;
+  logic [1:0]    jump_miss;    // a direct jump not predicted taken
 
   for (genvar s = 0; s < 2; s++) begin : g_dec
     ib_fe_instr_t fe;
@@ -109,6 +119,9 @@ module ib_decode_stage #(
                                     (uop[s].fu == FU_CSR));
       dec[s].late = !dec[s].exc && uop[s].rd_we && ((uop[s].fu == FU_MUL) || (uop[s].fu == FU_LSU));
     end
+
+    assign jump_miss[s] = !dec[s].exc && (uop[s].fu == FU_BRANCH) && (uop[s].br_op == BR_JAL) &&
+                          !fe.bp.taken;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -116,52 +129,73 @@ module ib_decode_stage #(
   // ---------------------------------------------------------------------------------------------
   logic [1:0]    d_valid_q;
   ib_dec_t [1:0] d_q;
+  logic [1:0]    jump_q;       // entry is a direct jump redirected from decode
+  logic [1:0]    pend_q;       // its redirect is sent in this cycle
   logic [1:0]    keep_valid;
   ib_dec_t [1:0] keep_entry;
+  logic [1:0]    keep_jump;
   logic [1:0]    accept;
   logic [1:0]    d_valid_d;
   ib_dec_t [1:0] d_d;
+  logic [1:0]    jump_d;
+  logic [1:0]    pend_d;
+  logic          dec_redirect;
 
   always_comb begin
     keep_valid = d_valid_q;
     keep_entry = d_q;
+    keep_jump = jump_q;
     if (issue_i[1]) begin
       keep_valid = 2'b00;
     end else if (issue_i[0]) begin
       keep_valid = {1'b0, d_valid_q[1]};
       keep_entry[0] = d_q[1];
+      keep_jump[0] = jump_q[1];
     end
   end
 
-  // One slot is free unless two are kept; two are free when none is kept.
+  // One slot is free unless two are kept; two are free when none is kept. Nothing is taken in
+  // a decode-redirect cycle, nor behind a jump that will redirect: both are wrong path.
+  assign dec_redirect = |(d_valid_q & pend_q);
   assign de_ready_o[0] = !keep_valid[1];
   assign de_ready_o[1] = !keep_valid[0];
-  assign accept[0] = fe_valid_i[0] && de_ready_o[0];
-  assign accept[1] = fe_valid_i[1] && de_ready_o[1] && accept[0];
+  assign accept[0] = fe_valid_i[0] && de_ready_o[0] && !dec_redirect;
+  assign accept[1] = fe_valid_i[1] && de_ready_o[1] && accept[0] && !jump_miss[0];
 
   always_comb begin
     d_d = keep_entry;
     d_valid_d = keep_valid;
+    jump_d = keep_jump;
+    pend_d = 2'b00;
     if (keep_valid[0]) begin
       if (!keep_valid[1]) begin
         d_d[1] = dec[0];
         d_valid_d[1] = accept[0];
+        jump_d[1] = jump_miss[0];
+        pend_d[1] = accept[0] && jump_miss[0];
       end
     end else begin
       d_d[0] = dec[0];
       d_d[1] = dec[1];
       d_valid_d = accept;
+      jump_d = jump_miss;
+      pend_d = accept & jump_miss;
     end
     if (flush_i) begin
       d_valid_d = 2'b00;
+      pend_d = 2'b00;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d_valid_q <= 2'b00;
+      jump_q <= 2'b00;
+      pend_q <= 2'b00;
     end else begin
       d_valid_q <= d_valid_d;
+      jump_q <= jump_d & d_valid_d;
+      pend_q <= pend_d;
     end
   end
 
@@ -174,8 +208,38 @@ module ib_decode_stage #(
     end
   end
 
+  // A redirected jump is shown to issue as predicted taken to its target (pc + imm), which
+  // issue compares with its own sum: execute sees no mispredict.
+  logic [1:0][31:0] jump_target;
+  logic             redir_slot;
+  logic [31:0]      redir_link;
+
+  for (genvar s = 0; s < 2; s++) begin : g_jump_target
+    assign jump_target[s] = d_q[s].pc + d_q[s].uop.imm;
+  end
+
+  always_comb begin
+    d_entry_o = d_q;
+    for (int s = 0; s < 2; s++) begin
+      if (jump_q[s]) begin
+        d_entry_o[s].bp.taken = 1'b1;
+        d_entry_o[s].bp.target = jump_target[s];
+      end
+    end
+  end
+
   assign d_valid_o = d_valid_q;
-  assign d_entry_o = d_q;
+
+  // At most one entry redirects in a cycle (nothing is taken behind it).
+  assign redir_slot = !(d_valid_q[0] && pend_q[0]);
+  assign redir_link = d_q[redir_slot].pc + (d_q[redir_slot].rvc ? 32'd2 : 32'd4);
+  assign redirect_valid_o = dec_redirect;
+  assign redirect_pc_o = jump_target[redir_slot];
+  assign redirect_ck_o = bp_ck_after(d_q[redir_slot].bp, d_q[redir_slot].uop.cfi, 1'b1,
+                                     redir_link[31:1], Cfg.RasDepth);
+
+  logic unused_link_bit;
+  assign unused_link_bit = redir_link[0];
 
 `ifndef SYNTHESIS
   // In-order queue handshake and register occupancy.
@@ -197,6 +261,17 @@ module ib_decode_stage #(
   a_flush_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> d_valid_q == 2'b00)
   else $error("ib_decode_stage: decode register not cleared by a flush");
+  // A decode redirect names one entry, the youngest one, and is sent once.
+  a_redirect_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(d_valid_q & pend_q))
+  else $error("ib_decode_stage: two decode redirects in one cycle");
+  a_redirect_youngest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    d_valid_q[0] && pend_q[0] |-> !d_valid_q[1])
+  else $error("ib_decode_stage: an instruction behind a redirecting jump");
+  a_redirect_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_valid_o |=> !redirect_valid_o)
+  else $error("ib_decode_stage: decode redirect sent twice");
 `endif
 
 endmodule

@@ -410,8 +410,11 @@ module ib_decoder (
         uop.rd_we = rd_nonzero;
         uop.op_b_imm = 1'b1;
         uop.imm = imm_i_type;
-        // Return-address-stack hints: push when rd is a link register, pop when only rs1 is.
-        if (rd_is_link) begin
+        // Return-address-stack hints: push when rd is a link register, pop when only rs1 is,
+        // pop then push when both are and differ.
+        if (rd_is_link && rs1_is_link && (rd != rs1)) begin
+          uop.cfi = CFI_COROUTINE;
+        end else if (rd_is_link) begin
           uop.cfi = CFI_CALL;
         end else if (rs1_is_link) begin
           uop.cfi = CFI_RET;

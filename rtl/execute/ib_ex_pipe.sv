@@ -8,10 +8,13 @@
 // prediction, or when taken and its target (pc + imm, compared in issue) differs from the
 // predicted one; jal mispredicts from issue-time values alone; jalr compares the target from
 // the branch unit's adder; a predicted-taken instruction that is no control transfer always
-// mispredicts and redirects to its link address.
+// mispredicts and redirects to its link address. ck_after_o is the predictor state after the
+// instruction (ib_if_pkg::bp_ck_after): the checkpoint of its redirect and of a later trap.
 // Combinational, no latency, no handshake. The caller qualifies the outputs with the slot's
 // valid and resolution state.
-module ib_ex_pipe (
+module ib_ex_pipe #(
+  parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
+) (
   // Instruction
   input  ib_backend_pkg::ib_is_slot_t slot_i,
   // Operand registers and their registered source selects
@@ -31,7 +34,8 @@ module ib_ex_pipe (
   // Control transfer
   output logic                        mispredict_o,
   output logic [31:0]                 redirect_pc_o,
-  output ib_if_pkg::ib_bp_update_t    bp_update_o
+  output ib_if_pkg::ib_bp_update_t    bp_update_o,
+  output ib_if_pkg::ib_bp_ck_t        ck_after_o
 );
   import ib_if_pkg::*;
   import ib_backend_pkg::*;
@@ -109,6 +113,9 @@ module ib_ex_pipe (
   assign redirect_pc_o = npc_o;
   assign result_o = is_branch ? slot_i.link : alu_result;
 
+  assign ck_after_o = bp_ck_after(slot_i.dec.bp, is_branch ? uop.cfi : CFI_NONE, taken,
+                                 slot_i.link[31:1], Cfg.RasDepth);
+
   always_comb begin
     bp_update_o.pc = slot_i.dec.pc;
     bp_update_o.rvc = slot_i.dec.rvc;
@@ -122,6 +129,6 @@ module ib_ex_pipe (
   // The branch unit's own link equals the issue-stage incrementer; it is left unused.
   // uop is an alias of the instruction record; execute uses its other fields.
   logic unused_ok;
-  assign unused_ok = ^{bu_link, uop};
+  assign unused_ok = ^{bu_link, uop, slot_i.link[0]};
 
 endmodule

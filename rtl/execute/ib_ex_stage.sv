@@ -62,6 +62,7 @@ module ib_ex_stage #(
   // Mispredict redirect (writeback has priority) and predictor training
   output logic                                redirect_valid_o,
   output logic [31:0]                         redirect_pc_o,
+  output ib_if_pkg::ib_bp_ck_t                redirect_ck_o,
   output logic                                bp_update_valid_o,
   output ib_if_pkg::ib_bp_update_t            bp_update_o
 );
@@ -98,9 +99,12 @@ module ib_ex_stage #(
   logic [1:0]            pipe_mispredict;
   logic [1:0][31:0]      pipe_redirect_pc;
   ib_bp_update_t [1:0]   pipe_bp_update;
+  ib_bp_ck_t [1:0]       pipe_ck_after;
 
   for (genvar s = 0; s < 2; s++) begin : g_pipe
-    ib_ex_pipe u_pipe (
+    ib_ex_pipe #(
+      .Cfg(Cfg)
+    ) u_pipe (
       .slot_i       (ex_q[s]),
       .op_a_i       (op_a_q[s]),
       .op_b_i       (op_b_q[s]),
@@ -114,7 +118,8 @@ module ib_ex_stage #(
       .npc_o        (npc[s]),
       .mispredict_o (pipe_mispredict[s]),
       .redirect_pc_o(pipe_redirect_pc[s]),
-      .bp_update_o  (pipe_bp_update[s])
+      .bp_update_o  (pipe_bp_update[s]),
+      .ck_after_o   (pipe_ck_after[s])
     );
   end
 
@@ -150,9 +155,13 @@ module ib_ex_stage #(
     assign mispredict[s] = resolve[s] && pipe_mispredict[s];
   end
 
+  // The pair holds at most one control transfer (a_one_cfi): the slot that resolves, known
+  // from registers, selects the redirect's address and checkpoint; only the valid waits for
+  // the compare.
   assign kill_slot1 = mispredict[0];
   assign redirect_valid_o = mispredict[0] || mispredict[1];
-  assign redirect_pc_o = mispredict[0] ? pipe_redirect_pc[0] : pipe_redirect_pc[1];
+  assign redirect_pc_o = resolve[0] ? pipe_redirect_pc[0] : pipe_redirect_pc[1];
+  assign redirect_ck_o = resolve[0] ? pipe_ck_after[0] : pipe_ck_after[1];
   assign bp_update_valid_o = (resolve[0] || resolve[1]) && !wb_flush_i;
   assign bp_update_o = resolve[0] ? pipe_bp_update[0] : pipe_bp_update[1];
 
@@ -321,6 +330,7 @@ module ib_ex_stage #(
       mem_slot_o[s].mret = (s == 0) && sys_live && (uop0.sys_op == SYS_MRET) && !ex_exc;
       mem_slot_o[s].wfi = (s == 0) && sys_live && (uop0.sys_op == SYS_WFI) && !ex_exc;
       mem_slot_o[s].fence_i = ex_q[s].dec.is_mem && (ex_q[s].dec.uop.lsu_op == LSU_FENCE_I);
+      mem_slot_o[s].bp_after = pipe_ck_after[s];
     end
   end
 

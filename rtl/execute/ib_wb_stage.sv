@@ -100,6 +100,7 @@ module ib_wb_stage #(
   output logic                                irq_ack_o,       // controller entry
   output logic                                irq_mret_o,      // popping mret retires
   output logic [1:0]                          retire_count_o,
+  output ib_if_pkg::ib_bp_ck_t [1:0]          retire_bp_after_o, // per slot, with the count
   // Redirect to the frontend
   output logic                                redirect_valid_o,
   output ib_if_pkg::ib_redirect_t             redirect_o,
@@ -312,6 +313,7 @@ module ib_wb_stage #(
   always_comb begin
     redirect_valid_o = wb_flush_o;
     redirect_o.bp_flush = fencei_ret;
+    redirect_o.ck = '0;  // the predictor checkpoint is added by ib_backend
     if (dbg_resume_i) begin
       redirect_o.kind = REDIRECT_TRAP;
       redirect_o.pc = dpc_i;
@@ -351,6 +353,7 @@ module ib_wb_stage #(
   assign csr_waddr_o = csr_rec_q.addr;
   assign csr_wdata_o = csr_rec_q.wdata;
   assign retire_count_o = {ret0 && ret1, ret0 && !ret1};
+  assign retire_bp_after_o = {wb_q[1].bp_after, wb_q[0].bp_after};
 
   assign lsu_nonspec_o = !exc0 && !exc1 && !take_irq && !take_halt;
   assign lsu_commit_o = (ret0 && wb_q[0].is_lsu) || (ret1 && wb_q[1].is_lsu);
@@ -393,7 +396,7 @@ module ib_wb_stage #(
     logic        writes;
     logic [31:0] store_word;
     unused_fields = ^{s.npc, s.exc, s.is_mul, s.late, s.serial, s.csr_we, s.mret, s.wfi,
-                      s.fence_i, m.amo_op};
+                      s.fence_i, s.bp_after, m.amo_op};
     r = '0;
     r.valid = 1'b1;
     r.pc = s.pc;

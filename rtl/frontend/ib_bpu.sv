@@ -10,12 +10,13 @@
 // 32-bit transfer in slot 3 spans into the next block, fetched for its slot 0 only, then the
 // target. When the block is sent (fetch_fire_i), and nothing redirects fetch in that cycle,
 // the GHR shifts in one bit if a BTB-hit branch lay in the used slots (1 when the block ends
-// with a taken branch), a call pushes its return address and a return pops. block_o carries
-// the GHR and return-stack pointer from before that update as the block's checkpoint.
-// Repair: a mispredicted update (bp_update_i.mispredict) restores both from its checkpoint and
-// applies the instruction's own effect; a frontend refetch restores them from the refetched
-// halfword's checkpoint and predicts nothing in the next block sent. Training uses the update
-// registered one cycle: counters of conditional branches, BTB rewrite or allocation.
+// with a taken branch), a call pushes its return address, a return pops and a coroutine swap
+// does both. block_o carries the GHR, return-stack pointer and top entry from before that
+// update as the block's checkpoint, and per slot whether a BTB-hit branch precedes it.
+// Repair: every backend redirect (mispredict, decode redirect, trap, mret, fence.i) restores
+// the GHR, pointer and top entry from redirect_ck_i; a frontend refetch restores them from the
+// refetched halfword's checkpoint and predicts nothing in the next block sent. Training uses
+// the update registered one cycle: counters of conditional branches, BTB rewrite or allocation.
 module ib_bpu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
 ) (
@@ -34,9 +35,9 @@ module ib_bpu #(
   // Redirects of this cycle
   input  logic                            redirect_valid_i,   // from the backend
   input  logic                            redirect_fence_i,   // the redirect is a fence.i
+  input  ib_if_pkg::ib_bp_ck_t            redirect_ck_i,      // state of the correct path
   input  logic                            refetch_valid_i,    // frontend refetch
-  input  logic [ib_pkg::GhrMaxBits-1:0]   refetch_ghr_i,
-  input  logic [ib_pkg::RasPtrMaxBits-1:0] refetch_ras_ptr_i,
+  input  ib_if_pkg::ib_bp_ck_t            refetch_ck_i,
   input  ib_frontend_pkg::half_addr_t     refetch_pc_i,       // its 32-bit instruction
   // Resolved control transfers
   input  logic                            bp_update_valid_i,
@@ -69,6 +70,7 @@ module ib_bpu #(
   half_addr_t span_target_q;
   ghr_t       span_ghr_q;
   ras_ptr_t   span_ras_ptr_q;
+  half_addr_t span_ras_top_q;
   logic       no_predict_q;       // predict nothing in the next block sent (after a refetch)
   logic       upd_valid_q;        // registered update for training
   ib_bp_update_t upd_q;
@@ -142,6 +144,7 @@ module ib_bpu #(
   logic [Slots-1:0] candidate;
   logic [Slots-1:0] slot_taken;
   logic [Slots-1:0] before_first;  // slot is not after the first taken slot
+  slot_mask_t       cond_before;   // a candidate branch lies in an earlier slot
   logic [Slots-1:0] first_taken;   // one-hot: the first taken slot
   half_addr_t [Slots-1:0] slot_next;  // per slot: target if this slot is the first taken
   logic             found;
@@ -179,6 +182,7 @@ module ib_bpu #(
     end
     cond_seen = 1'b0;
     for (int unsigned s = 0; s < Slots; s++) begin
+      cond_before[s] = cond_seen;
       cond_seen |= candidate[s] && btb_kind[s] == BTB_BRANCH && before_first[s];
     end
   end
@@ -195,7 +199,8 @@ module ib_bpu #(
   always_comb begin
     taken_target = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
-      slot_next[s] = (btb_kind[s] == BTB_RET) ? ras_top : btb_target[s];
+      slot_next[s] = (btb_kind[s] == BTB_RET || btb_kind[s] == BTB_COROUTINE) ? ras_top
+                                                                               : btb_target[s];
       taken_target |= first_taken[s] ? slot_next[s] : '0;
     end
   end
@@ -221,8 +226,10 @@ module ib_bpu #(
       block_o.taken = 1'b1;
       block_o.target = span_target_q;
       block_o.btb_hit = '0;
+      block_o.cond_before = '0;
       block_o.ghr = GhrMaxBits'(span_ghr_q);
       block_o.ras_ptr = RasPtrMaxBits'(span_ras_ptr_q);
+      block_o.ras_top = span_ras_top_q;
       next_pc_o = span_target_q;
     end else begin
       block_o.last_slot = !found ? LastSlot :
@@ -230,22 +237,22 @@ module ib_bpu #(
       block_o.taken = found && !spans;
       block_o.target = taken_target;
       block_o.btb_hit = btb_hit;
+      block_o.cond_before = cond_before;
       block_o.ghr = GhrMaxBits'(ghr_q);
       block_o.ras_ptr = RasPtrMaxBits'(ras_ptr);
+      block_o.ras_top = ras_top;
       next_pc_o = (found && !spans) ? taken_target : {fetch_next_blk_i, SlotBits'(0)};
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Speculative update, repair and refetch restore. A mispredict update always comes with
-  // the backend redirect (a_repair_redirects), so a block that advances fetch (sent, no
-  // redirect, no refetch) never meets a repair: the GHR is computed for both outcomes and
-  // the late send decision selects last.
+  // Speculative update, repair and refetch restore. A block that advances fetch (sent, no
+  // redirect, no refetch) never meets a restore: the GHR is computed for both outcomes and
+  // the late send decision selects last. The checkpoint of a redirect is complete (the
+  // backend has applied the instruction's own effect), so a restore is a plain load.
   // ---------------------------------------------------------------------------------------------
-  logic repair;
-  logic speculate;          // the block is sent and nothing redirects fetch this cycle
+  logic speculate;  // the block is sent and nothing redirects fetch this cycle
 
-  assign repair = bp_update_valid_i && bp_update_i.mispredict;
   assign speculate = fetch_advance_i;
 
   always_comb begin
@@ -257,46 +264,28 @@ module ib_bpu #(
 
   always_comb begin
     ghr_hold = ghr_q;
-    if (repair) begin
-      ghr_hold = bp_update_i.bp.ghr[HistLen-1:0];
-      if (bp_update_i.kind == CFI_BRANCH) begin
-        ghr_hold = {bp_update_i.bp.ghr[HistLen-2:0], bp_update_i.taken};
-      end
+    if (redirect_valid_i) begin
+      ghr_hold = redirect_ck_i.ghr[HistLen-1:0];
     end else if (refetch_valid_i) begin
-      ghr_hold = refetch_ghr_i[HistLen-1:0];
+      ghr_hold = refetch_ck_i.ghr[HistLen-1:0];
     end
   end
 
   assign ghr_d = speculate ? ghr_adv : ghr_hold;
 
   // Return stack operations.
-  logic       ras_restore;
-  ras_ptr_t   ras_restore_ptr;
+  ib_bp_ck_t  restore_ck;
   logic       ras_push;
   logic       ras_pop;
-  half_addr_t ras_push_addr;
-  half_addr_t repair_return_addr;
 
-  assign repair_return_addr = bp_update_i.pc[31:1] + (bp_update_i.rvc ? 31'd1 : 31'd2);
+  assign restore_ck = redirect_valid_i ? redirect_ck_i : refetch_ck_i;
 
   always_comb begin
-    ras_restore = 1'b0;
-    ras_restore_ptr = ras_ptr;
     ras_push = 1'b0;
     ras_pop = 1'b0;
-    ras_push_addr = return_addr;
-    if (repair) begin
-      ras_restore = 1'b1;
-      ras_restore_ptr = bp_update_i.bp.ras_ptr[RasPtrBits-1:0];
-      ras_push = bp_update_i.kind == CFI_CALL;
-      ras_pop = bp_update_i.kind == CFI_RET;
-      ras_push_addr = repair_return_addr;
-    end else if (refetch_valid_i) begin
-      ras_restore = 1'b1;
-      ras_restore_ptr = refetch_ras_ptr_i[RasPtrBits-1:0];
-    end else if (speculate && !span_q && found) begin
-      ras_push = taken_kind == BTB_CALL;
-      ras_pop = taken_kind == BTB_RET;
+    if (speculate && !span_q && found) begin
+      ras_push = taken_kind == BTB_CALL || taken_kind == BTB_COROUTINE;
+      ras_pop = taken_kind == BTB_RET || taken_kind == BTB_COROUTINE;
     end
   end
 
@@ -307,10 +296,12 @@ module ib_bpu #(
     .rst_ni       (rst_ni),
     .top_o        (ras_top),
     .ptr_o        (ras_ptr),
-    .restore_i    (ras_restore),
-    .restore_ptr_i(ras_restore_ptr),
+    .restore_i    (redirect_valid_i || refetch_valid_i),
+    .restore_ptr_i(restore_ck.ras_ptr[RasPtrBits-1:0]),
+    .restore_top_valid_i(restore_ck.top_valid),
+    .restore_top_i(restore_ck.ras_top),
     .push_i       (ras_push),
-    .push_addr_i  (ras_push_addr),
+    .push_addr_i  (return_addr),
     .pop_i        (ras_pop)
   );
 
@@ -318,7 +309,7 @@ module ib_bpu #(
   // Registers
   // ---------------------------------------------------------------------------------------------
   logic kill;
-  assign kill = redirect_valid_i || refetch_valid_i || repair;
+  assign kill = redirect_valid_i || refetch_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,7 +328,7 @@ module ib_bpu #(
       upd_valid_q <= bp_update_valid_i && bp_update_i.kind != CFI_NONE;
       if (kill) begin
         span_q <= 1'b0;
-        no_predict_q <= refetch_valid_i && !redirect_valid_i && !repair;
+        no_predict_q <= refetch_valid_i && !redirect_valid_i;
       end else if (fetch_fire_i) begin
         span_q <= !span_q && spans;
         no_predict_q <= 1'b0;
@@ -351,6 +342,7 @@ module ib_bpu #(
       span_target_q <= taken_target;
       span_ghr_q <= ghr_q;
       span_ras_ptr_q <= ras_ptr;
+      span_ras_top_q <= ras_top;
     end
     if (bp_update_valid_i) begin
       upd_q <= bp_update_i;
@@ -373,6 +365,7 @@ module ib_bpu #(
       CFI_BRANCH: btb_train_kind = BTB_BRANCH;
       CFI_CALL: btb_train_kind = BTB_CALL;
       CFI_RET: btb_train_kind = BTB_RET;
+      CFI_COROUTINE: btb_train_kind = BTB_COROUTINE;
       default: btb_train_kind = BTB_JUMP;
     endcase
   end
@@ -381,17 +374,14 @@ module ib_bpu #(
   logic unused_upd;
   assign unused_upd = ^{upd_q.pc[0], upd_q.target[0], upd_q.mispredict, upd_q.bp.taken,
                         upd_q.bp.target, upd_q.bp.btb_hit, upd_q.bp.ras_ptr, upd_q.bp.ghr,
-                        bp_update_i.pc[0], bp_update_i.bp.ghr, bp_update_i.bp.ras_ptr,
-                        refetch_ghr_i, refetch_ras_ptr_i};
+                        upd_q.bp.cond_before, upd_q.bp.ras_top, bp_update_i.pc[0],
+                        restore_ck.ghr, restore_ck.ras_ptr};
 
 `ifndef SYNTHESIS
-  // Fetch advances only when the block is sent and nothing redirects it; a repair comes
-  // with a redirect.
+  // Fetch advances only when the block is sent and nothing redirects it.
   a_advance_is_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fetch_advance_i == (fetch_fire_i && !redirect_valid_i && !refetch_valid_i));
-  a_repair_redirects :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) repair |-> redirect_valid_i);
   a_first_taken_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(first_taken));
   // A spanning transfer is followed by the block that holds its second half.

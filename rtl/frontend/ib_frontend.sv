@@ -8,7 +8,8 @@
 // expanded (ib_rvc_expand) and offered to decode through the instruction queue (ib_iq), which
 // an empty queue bypasses; decode takes them in that cycle. A redirect in cycle T (backend)
 // flushes F1, F2, the buffer and the queue and fetches the new PC in T+1; its first
-// instruction is offered to decode in T+3. Handshakes: fetch ports valid/ready with responses
+// instruction is offered to decode in T+3; the redirect's checkpoint restores the global
+// history and the return stack in T. Handshakes: fetch ports valid/ready with responses
 // in order (ITCM exactly one cycle after the grant); decode fe_valid_o/de_ready_i per slot.
 module ib_frontend #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -82,8 +83,7 @@ module ib_frontend #(
   logic            refetch_req;
   logic            refetch_valid;
   half_addr_t      refetch_pc;
-  logic [GhrMaxBits-1:0]    refetch_ghr;
-  logic [RasPtrMaxBits-1:0] refetch_ras_ptr;
+  ib_bp_ck_t       refetch_ck;
   // Assembled instructions
   ib_fe_instr_t [1:0] raw_instr;
   ib_fe_instr_t [1:0] push_instr;
@@ -152,9 +152,9 @@ module ib_frontend #(
     .next_pc_o        (next_pc),
     .redirect_valid_i (redirect_valid_i),
     .redirect_fence_i (redirect_i.bp_flush),
+    .redirect_ck_i    (redirect_i.ck),
     .refetch_valid_i  (refetch_valid),
-    .refetch_ghr_i    (refetch_ghr),
-    .refetch_ras_ptr_i(refetch_ras_ptr),
+    .refetch_ck_i     (refetch_ck),
     .refetch_pc_i     (refetch_pc),
     .bp_update_valid_i(bp_update_valid_i),
     .bp_update_i      (bp_update_i)
@@ -180,8 +180,7 @@ module ib_frontend #(
     .iq_count_i       (iq_count),
     .refetch_valid_o  (refetch_req),
     .refetch_pc_o     (refetch_pc),
-    .refetch_ghr_o    (refetch_ghr),
-    .refetch_ras_ptr_o(refetch_ras_ptr)
+    .refetch_ck_o     (refetch_ck)
   );
 
   // Compressed expansion of both assembled instructions.

@@ -27,11 +27,12 @@ package ib_frontend_pkg;
   typedef logic [ResvBits-1:0] resv_count_t;  // halfwords of the outstanding blocks
 
   // Kind of control transfer held in a BTB entry.
-  typedef enum logic [1:0] {
-    BTB_BRANCH = 2'd0,    // conditional branch: direction from the gshare counter
-    BTB_JUMP   = 2'd1,    // jal or jalr that is neither call nor return
-    BTB_CALL   = 2'd2,    // pushes the return address
-    BTB_RET    = 2'd3     // target from the return stack
+  typedef enum logic [2:0] {
+    BTB_BRANCH    = 3'd0, // conditional branch: direction from the gshare counter
+    BTB_JUMP      = 3'd1, // jal or jalr that is neither call nor return
+    BTB_CALL      = 3'd2, // pushes the return address
+    BTB_RET       = 3'd3, // target from the return stack, pops
+    BTB_COROUTINE = 3'd4  // target from the return stack, pops, then pushes the return address
   } ib_btb_kind_e;
 
   // Prediction summary of one fetch block, from F1 to the realignment buffer.
@@ -42,8 +43,10 @@ package ib_frontend_pkg;
     logic                     taken;      // last_slot ends a predicted-taken transfer
     half_addr_t               target;     // predicted target when taken
     slot_mask_t               btb_hit;    // per slot: the BTB holds a transfer starting here
+    slot_mask_t               cond_before;// per slot: a BTB-hit branch of the block before it
     logic [GhrMaxBits-1:0]    ghr;        // history the block was predicted with
     logic [RasPtrMaxBits-1:0] ras_ptr;    // return-stack pointer before the block
+    half_addr_t               ras_top;    // return-stack top entry before the block
     logic                     icache;     // sent to the I-cache port, else to the ITCM port
   } ib_fetch_block_t;
 
@@ -55,8 +58,10 @@ package ib_frontend_pkg;
     logic                     btb_hit;
     half_addr_t               target;     // predicted target when this halfword ends a taken
                                           // transfer
+    logic                     cond_before;
     logic [GhrMaxBits-1:0]    ghr;
     logic [RasPtrMaxBits-1:0] ras_ptr;
+    half_addr_t               ras_top;
   } ib_halfword_t;
 
   // Control part of one realignment-buffer halfword.

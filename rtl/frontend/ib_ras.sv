@@ -1,13 +1,14 @@
 // ib_ras: return-address stack of Cfg.RasDepth entries, a circular buffer with a top pointer.
 //
-// top_o is the entry at the pointer (the predicted target of a return); ptr_o is the pointer,
-// which travels with every fetch block as the return-stack checkpoint. A push advances the
+// top_o is the entry at the pointer (the predicted target of a return); ptr_o is the pointer.
+// Both travel with every fetch block as the return-stack checkpoint. A push advances the
 // pointer (modulo RasDepth, overwriting the oldest entry when full) and writes the return
-// address there; a pop moves the pointer back. restore_i first replaces the pointer by
-// restore_ptr_i (repair after a mispredict, or after a frontend refetch); a push or pop of the
-// same cycle then applies to the restored pointer, so that a repaired call or return takes its
-// own effect. Entries are not restored: a repair restores the pointer only. One push or pop a
-// cycle; the new pointer and entry are seen the next cycle. Entries reset to 0.
+// address there; a pop moves the pointer back; a push and a pop together (coroutine swap)
+// keep the pointer and replace the top entry. restore_i first replaces the pointer by
+// restore_ptr_i and, with restore_top_valid_i, writes restore_top_i into the entry there
+// (repair after a redirect or a frontend refetch: a wrong-path pop then push has overwritten
+// that entry); a restore never meets a push or pop. One operation a cycle; the new pointer
+// and entries are seen the next cycle. Entries reset to 0.
 module ib_ras #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   localparam int unsigned PtrBits = (Cfg.RasDepth > 1) ? $clog2(Cfg.RasDepth) : 1
@@ -18,10 +19,12 @@ module ib_ras #(
   // Top of stack
   output ib_frontend_pkg::half_addr_t top_o,
   output logic [PtrBits-1:0]          ptr_o,
-  // Pointer restore
+  // Checkpoint restore
   input  logic                        restore_i,
   input  logic [PtrBits-1:0]          restore_ptr_i,
-  // Push or pop
+  input  logic                        restore_top_valid_i,
+  input  ib_frontend_pkg::half_addr_t restore_top_i,
+  // Push, pop, or both
   input  logic                        push_i,
   input  ib_frontend_pkg::half_addr_t push_addr_i,
   input  logic                        pop_i
@@ -48,22 +51,27 @@ module ib_ras #(
   ptr_t       ptr_q;
   ptr_t       base_ptr;
   ptr_t       ptr_d;
-  ptr_t       push_ptr;
+  ptr_t       write_ptr;
+  logic       top_write;
 
   assign top_o = entry_q[ptr_q];
   assign ptr_o = ptr_q;
 
   assign base_ptr = restore_i ? restore_ptr_i : ptr_q;
-  assign push_ptr = ptr_inc(base_ptr);
+  assign top_write = restore_i && restore_top_valid_i;
 
+  // Pointer: a push alone advances, a pop alone moves back, both keep it.
   always_comb begin
     ptr_d = base_ptr;
-    if (push_i) begin
-      ptr_d = push_ptr;
-    end else if (pop_i) begin
+    if (push_i && !pop_i) begin
+      ptr_d = ptr_inc(base_ptr);
+    end else if (pop_i && !push_i) begin
       ptr_d = ptr_dec(base_ptr);
     end
   end
+
+  // A push writes the entry the pointer names after it: the next one, or the top for a swap.
+  assign write_ptr = pop_i ? base_ptr : ptr_inc(base_ptr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,15 +81,25 @@ module ib_ras #(
       end
     end else begin
       ptr_q <= ptr_d;
+      if (top_write) begin
+        entry_q[base_ptr] <= restore_top_i;
+      end
       if (push_i) begin
-        entry_q[push_ptr] <= push_addr_i;
+        entry_q[write_ptr] <= push_addr_i;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  a_push_pop_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(push_i && pop_i));
+  // A restore comes from a redirect or refetch, which predicts nothing in its cycle: the
+  // only operations that meet it are none.
+  a_restore_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_i |-> !push_i && !pop_i);
+  // The pointer stays in range (a depth that is no power of two leaves codes unused).
+  if ((1 << PtrBits) != Depth) begin : g_ptr_range
+    a_ptr_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_q <= LastPtr);
+  end
 `endif
 
 endmodule

@@ -40,8 +40,7 @@ module ib_realign #(
   // Refetch after a wrongly predicted length
   output logic                             refetch_valid_o,
   output ib_frontend_pkg::half_addr_t      refetch_pc_o,
-  output logic [ib_pkg::GhrMaxBits-1:0]    refetch_ghr_o,
-  output logic [ib_pkg::RasPtrMaxBits-1:0] refetch_ras_ptr_o
+  output ib_if_pkg::ib_bp_ck_t             refetch_ck_o   // predictor state before it
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -91,7 +90,9 @@ module ib_realign #(
     r.bp.target = long_instr ? {b_target, 1'b0} : {a.target, 1'b0};
     r.bp.btb_hit = a.btb_hit;
     r.bp.ghr = a.ghr;
+    r.bp.cond_before = a.cond_before;
     r.bp.ras_ptr = a.ras_ptr;
+    r.bp.ras_top = a.ras_top;
     return r;
   endfunction
 
@@ -162,8 +163,17 @@ module ib_realign #(
   // Refetch: the oldest halfword ends a taken block but starts a 32-bit instruction.
   assign refetch_valid_o = wrong_len0;
   assign refetch_pc_o = hw_q[0].pc;
-  assign refetch_ghr_o = hw_q[0].ghr;
-  assign refetch_ras_ptr_o = hw_q[0].ras_ptr;
+  // The state before the refetched instruction: its block's history, with the not-taken bit
+  // of an earlier BTB-hit branch of the block, and the block's return-stack checkpoint.
+  always_comb begin
+    refetch_ck_o.ghr = hw_q[0].ghr;
+    if (hw_q[0].cond_before) begin
+      refetch_ck_o.ghr = {hw_q[0].ghr[GhrMaxBits-2:0], 1'b0};
+    end
+    refetch_ck_o.ras_ptr = hw_q[0].ras_ptr;
+    refetch_ck_o.ras_top = hw_q[0].ras_top;
+    refetch_ck_o.top_valid = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Write of the arriving block behind the remaining halfwords
@@ -188,8 +198,10 @@ module ib_realign #(
           wr_hw[k].pc = {wr_block_i.blk, slot_t'(s)};
           wr_hw[k].btb_hit = wr_block_i.btb_hit[s];
           wr_hw[k].target = wr_block_i.target;
+          wr_hw[k].cond_before = wr_block_i.cond_before[s];
           wr_hw[k].ghr = wr_block_i.ghr;
           wr_hw[k].ras_ptr = wr_block_i.ras_ptr;
+          wr_hw[k].ras_top = wr_block_i.ras_top;
           wr_ctrl[k].long_start = wr_data_i[16*s+:2] == 2'b11;
           wr_ctrl[k].taken = wr_block_i.taken && wr_block_i.last_slot == slot_t'(s);
           wr_ctrl[k].fault = wr_fault_i[s];
@@ -322,6 +334,7 @@ module ib_realign #(
   // first halfword (a wrong length there refetches, which needs no room).
   logic unused_fields;
   assign unused_fields = ^{wr_block_i.icache, hw1b.btb_hit, hw1b.ghr, hw1b.ras_ptr,
+                           hw1b.cond_before, hw1b.ras_top,
                            ctrl1b.long_start};
 
 `ifndef SYNTHESIS

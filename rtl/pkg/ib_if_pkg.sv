@@ -29,9 +29,22 @@ package ib_if_pkg;
     logic                     taken;  // predicted taken (jump or taken conditional branch)
     logic [31:0]              target; // predicted target when taken
     logic                     btb_hit;
-    logic [GhrMaxBits-1:0]    ghr;    // global history before this instruction's prediction
+    logic [GhrMaxBits-1:0]    ghr;    // global history before the fetch block's prediction
+    logic                     cond_before; // a BTB-hit branch precedes it in its fetch block
     logic [RasPtrMaxBits-1:0] ras_ptr;// return-stack top pointer before this instruction
+    logic [31:1]              ras_top;// return-stack top entry before this instruction
   } ib_bp_meta_t;
+
+  // Predictor state that a redirect restores (doc/frontend.rst, "Repair"): the global history,
+  // the return-stack pointer and, when top_valid, the entry at that pointer. The frontend
+  // writes ras_top into the entry at ras_ptr, so that a wrong-path pop then push cannot leave
+  // a wrong top behind.
+  typedef struct packed {
+    logic [GhrMaxBits-1:0]    ghr;
+    logic [RasPtrMaxBits-1:0] ras_ptr;
+    logic [31:1]              ras_top;
+    logic                     top_valid;
+  } ib_bp_ck_t;
 
   // =============================================================================================
   // Frontend -> decode: instruction-queue head, two entries a cycle.
@@ -61,13 +74,15 @@ package ib_if_pkg;
   typedef enum logic [1:0] {
     REDIRECT_MISPREDICT = 2'd0,       // from execute
     REDIRECT_TRAP       = 2'd1,       // trap entry or mret, from writeback
-    REDIRECT_FENCE_I    = 2'd2        // refetch after fence.i, from writeback
+    REDIRECT_FENCE_I    = 2'd2,       // refetch after fence.i, from writeback
+    REDIRECT_DECODE     = 2'd3        // direct jump that missed the BTB, from decode
   } ib_redirect_kind_e;
 
   typedef struct packed {
     ib_redirect_kind_e kind;
     logic [31:0]       pc;            // first instruction of the correct path
     logic              bp_flush;      // a fence.i retired: flush the BTB (also under a trap)
+    ib_bp_ck_t         ck;            // predictor state of the correct path
   } ib_redirect_t;
 
   typedef enum logic [2:0] {
@@ -75,7 +90,8 @@ package ib_if_pkg;
     CFI_BRANCH = 3'd1,                // conditional branch
     CFI_JUMP   = 3'd2,                // jal/jalr that is neither call nor return
     CFI_CALL   = 3'd3,                // jal/jalr with rd in {x1, x5}
-    CFI_RET    = 3'd4                 // jalr rs1 in {x1, x5}, rd not in {x1, x5}
+    CFI_RET    = 3'd4,                // jalr rs1 in {x1, x5}, rd not in {x1, x5}
+    CFI_COROUTINE = 3'd5              // jalr rd and rs1 in {x1, x5}, rd != rs1: pop, then push
   } ib_cfi_kind_e;
 
   // One resolved control-transfer instruction a cycle, from execute.
@@ -88,6 +104,53 @@ package ib_if_pkg;
     logic         mispredict;         // direction or target differs from bp.taken/bp.target
     ib_bp_meta_t  bp;                 // metadata the instruction carried
   } ib_bp_update_t;
+
+  // Return-stack pointer one entry up or down, modulo the configuration's depth.
+  function automatic logic [RasPtrMaxBits-1:0] ras_ptr_step(logic [RasPtrMaxBits-1:0] ptr, logic up,
+                                                            int unsigned depth);
+    logic [RasPtrMaxBits-1:0] last;
+    last = RasPtrMaxBits'(depth - 1);
+    if (up) begin
+      return (ptr == last) ? '0 : ptr + RasPtrMaxBits'(1);
+    end
+    return (ptr == '0) ? last : ptr - RasPtrMaxBits'(1);
+  endfunction
+
+  // Predictor state after an instruction that stays on the correct path, from the checkpoint
+  // it carried (doc/frontend.rst, "Repair"). History: a conditional branch shifts in its
+  // direction; another instruction behind a BTB-hit branch of its fetch block shifts in the
+  // not-taken bit that the fetch block's prediction shifted in; otherwise it is unchanged
+  // (bits above the configuration's history length are never used). Return stack: a call
+  // pushes its link address, a return pops (its new top is the entry below, not restored), a
+  // coroutine swap replaces the top by its link address.
+  function automatic ib_bp_ck_t bp_ck_after(ib_bp_meta_t bp, ib_cfi_kind_e kind, logic taken,
+                                            logic [31:1] link, int unsigned ras_depth);
+    ib_bp_ck_t ck;
+    logic      unused_prediction;
+    unused_prediction = ^{bp.taken, bp.target, bp.btb_hit};
+    ck.ghr = bp.ghr;
+    if (kind == CFI_BRANCH) begin
+      ck.ghr = {bp.ghr[GhrMaxBits-2:0], taken};
+    end else if (bp.cond_before) begin
+      ck.ghr = {bp.ghr[GhrMaxBits-2:0], 1'b0};
+    end
+    ck.ras_ptr = bp.ras_ptr;
+    ck.ras_top = bp.ras_top;
+    ck.top_valid = 1'b1;
+    unique case (kind)
+      CFI_CALL: begin
+        ck.ras_ptr = ras_ptr_step(bp.ras_ptr, 1'b1, ras_depth);
+        ck.ras_top = link;
+      end
+      CFI_RET: begin
+        ck.ras_ptr = ras_ptr_step(bp.ras_ptr, 1'b0, ras_depth);
+        ck.top_valid = 1'b0;
+      end
+      CFI_COROUTINE: ck.ras_top = link;
+      default: ;
+    endcase
+    return ck;
+  endfunction
 
   // =============================================================================================
   // Decoded micro-operation (decode -> issue -> execute)

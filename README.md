@@ -36,8 +36,10 @@ failing tests, the parts not built and the weaknesses found.
   execute, memory, writeback); pairing rules, scoreboard, forwarding from both pipes, a
   pipelined two-cycle multiplier and an early-out divider (`doc/backend.rst`).
 - Frontend: 64-bit fetch from ITCM or the I-cache, gshare, set-associative BTB and return
-  stack in F1, an eight-halfword realignment buffer, a six-entry instruction queue, a credited
-  and tagged fetch response path (`doc/frontend.rst`).
+  stack in F1 (history, return-stack pointer and top entry restored on every redirect; the
+  pop-then-push return-address hint; BTB-missed direct jumps redirected from decode), an
+  eight-halfword realignment buffer, a six-entry instruction queue, a credited and tagged
+  fetch response path (`doc/frontend.rst`).
 - I-cache (`doc/icache.rst`): 32 KiB 4-way (channel 4 KiB 2-way), 32-byte lines, tag walk
   after reset, critical-word-first WRAP refills served as beats arrive, next-line prefetch over
   several outstanding AXI reads, tag and data parity with invalidate and refetch, invalidate
@@ -107,9 +109,9 @@ with a target is also a test of `make test`):
 
 | figure | measured | target |
 |---|---|---|
-| `ftl_ipc` (FTL kernel from ITCM) | 1.314 | >= 1.25 |
+| `ftl_ipc` (FTL kernel from ITCM) | 1.315 | >= 1.25 |
 | `alu_pair_ipc` (independent ALU stream from ITCM) | 1.992 | >= 1.9 |
-| `icache_hit_fetch_ipc` (the same stream from cacheable memory, after warm-up) | 1.933 | >= 1.9 |
+| `icache_hit_fetch_ipc` (the same stream from cacheable memory, after warm-up) | 1.962 | >= 1.9 |
 | `branch_taken_predicted_bubbles` (ITCM; and `_icache`, a loop in Memory) | 0; 0 | <= 1 |
 | `branch_mispredict_cycles` (worst over target alignments) | 4 | <= 4 |
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
@@ -121,7 +123,7 @@ with a target is also a test of `make test`):
 | `fault_campaign_silent`, `fault_campaign_hangs` (120 injected faults, 120 logged) | 0, 0 | 0 |
 | `axi_timeout_nmi_cycles` | not measured (its test fails, `doc/known-issues.rst`) | <= 16 |
 
-Reported without a target: `icache_miss_first_instr_cycles` 16, `dcache_miss_first_use_cycles`
+Reported without a target: `icache_miss_first_instr_cycles` 17, `dcache_miss_first_use_cycles`
 7, `dcache_stream_read_bytes_per_cycle` 1.523, `debug_halt_latency_cycles` 1,
 `debug_abstract_read_dbg_cycles` 7.
 
