@@ -68,6 +68,15 @@ enters slot 1. ``de_ready_o`` reports the free entries after this cycle's issue
 cycle the frontend empties its queue and the decode register is cleared, so the handshake of
 that cycle has no effect on either side.
 
+Decode redirect: a ``jal``, ``c.j`` or ``c.jal`` taken from the queue without a taken
+prediction (the BTB did not hold it) redirects the frontend (``REDIRECT_DECODE``) in its first
+cycle in the register, to pc + imm from the decode stage's own adder, with the predictor
+checkpoint after the jump. Nothing is taken from the queue behind it in the cycle it enters
+(the instruction behind it in the queue is dropped) nor in the redirect cycle, and issue sees
+the jump as predicted taken to that target, so execute confirms it; a mispredict in execute or
+a writeback redirect of the same cycle takes priority (``doc/frontend.rst``, "Decode
+redirect").
+
 Exceptions known at decode travel with the entry, in this priority: a fetch fault
 (``FE_FAULT_ACCESS``: cause 1, ``FE_FAULT_ALIGN``: cause 0, tval the faulting address), then a
 reserved encoding (``rvc_illegal`` or ``uop.illegal``: cause 2, tval the instruction bits, the
@@ -398,7 +407,8 @@ Stall and flush rules
 ======= ========================================== ==========================================
 Stage   Holds while                                Flushed by
 ======= ========================================== ==========================================
-D       issue takes fewer entries than it holds    mispredict in EX, redirect from WB
+D       issue takes fewer entries than it holds    mispredict in EX, redirect from WB; its
+                                                   own redirect drops what is behind the jump
 IS      EX cannot take the pair, scoreboard busy,  mispredict in EX, redirect from WB
         serializing instruction ahead, waiting
         interrupt, serial instruction not drained
@@ -421,7 +431,8 @@ At 425 MHz a stage has 2.353 ns; a 32-bit add takes about 1.1 ns at the ASAP7 sl
 ===== =============================================================== =====================
 Stage Longest path                                                    Carry chains in series
 ===== =============================================================== =====================
-D     queue head to decoder tables to the decode register              none
+D     queue head to decoder tables to the decode register; decode     one (pc + imm of the
+      register to the redirect target (pc + imm) and checkpoint        redirecting jump)
 IS    decode register to register-file read (31:1 mux) and bypass;    one (pc + imm, then
       in parallel pc + imm and its 32-bit compare with the predicted  the compare)
       target; pairing and scoreboard compares to the issue decision

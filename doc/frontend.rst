@@ -230,8 +230,9 @@ Repair
 Every backend redirect carries the predictor state of the correct path
 (``ib_redirect_t.ck``, an ``ib_bp_ck_t``: history, return-stack pointer, top entry and a
 valid bit for it). In the redirect cycle the frontend loads the history, loads the pointer and,
-when the valid bit is set, writes the top entry into the stack entry at that pointer; it
-predicts nothing else in that cycle. Writing the top entry undoes a wrong-path pop followed by
+when the valid bit is set, makes the top entry the stack entry at that pointer (written in the
+next cycle, read from its register until then); it predicts nothing else in that cycle. Writing
+the top entry undoes a wrong-path pop followed by
 a push, which overwrites the entry that was the top at the checkpoint. Entries below the top
 are not restored: a wrong path with two pops and a push still overwrites one of them.
 
@@ -249,19 +250,19 @@ instruction carried and its own effect:
 
 Sources, in priority order (``ib_backend``):
 
-=================== ======================================= ==================================
-Redirect            Cause                                   Checkpoint
-=================== ======================================= ==================================
-``REDIRECT_TRAP``,  trap entry, interrupt, NMI, ``mret``,   state after the youngest
-``REDIRECT_FENCE_I`` ``fence.i``, debug entry and resume,    instruction that retired: the
-                    PMP write (writeback)                   state before the oldest flushed
-                                                            one (``commit_ck_q``, updated at
-                                                            every retirement)
-``REDIRECT_         mispredict in execute                   state after the mispredicted
-MISPREDICT``                                                instruction
-``REDIRECT_DECODE`` direct jump that missed the BTB         state after the jump
-                    (decode, below)
-=================== ======================================= ==================================
+======================= =================================== ===================================
+Redirect                Cause                               Checkpoint
+======================= =================================== ===================================
+``REDIRECT_TRAP``,      trap entry, interrupt, NMI,         state after the youngest
+``REDIRECT_FENCE_I``    ``mret``, ``fence.i``, debug entry  instruction that retired: the state
+                        and resume, PMP write (writeback)   before the oldest flushed one
+                                                            (``commit_ck_q``, updated at every
+                                                            retirement)
+``REDIRECT_MISPREDICT`` mispredict in execute               state after the mispredicted
+                                                            instruction
+``REDIRECT_DECODE``     direct jump that missed the BTB     state after the jump
+                        (decode, below)
+======================= =================================== ===================================
 
 Each instruction's state after it travels with it to writeback (``ib_pipe_slot_t.bp_after``),
 where ``commit_ck_q`` takes the one of the youngest instruction retiring in the cycle. A
@@ -385,9 +386,13 @@ checkpoint are ready earlier: the target and link address come from issue and ex
 selects between them, and the slot that resolves selects address and checkpoint from
 registered state. In the frontend the redirect's valid selects, near the end of each path, the
 next PC (then the BTB set and gshare row decoders of the next cycle), the history, the
-return-stack pointer and top entry, and it flushes the queues. Training is registered at the
-frontend's input and written one cycle later, so ``bp_update_i`` reaches no logic in the
-redirect cycle. Registered copies of the redirect for the state-only flushes are not built
+return-stack pointer and top entry, and it flushes the queues. The restored top entry loads
+one register (``ib_ras``: the entry is written in the next cycle and read from that register
+meanwhile) instead of the write enables of every stack entry, and the BTB flush of a
+``fence.i`` takes the redirect's ``bp_flush`` bit alone (set only on a writeback redirect,
+``a_fence_redirects``), not its valid. Training is registered at the frontend's input and
+written one cycle later, so ``bp_update_i`` reaches no logic in the redirect cycle. Registered
+copies of the redirect for the state-only flushes are not built
 (``doc/known-issues.rst``); none of this has been timed by ``make synth``.
 
 The request address comes from ``pc_q`` or the replay register, so the prediction is not on
@@ -440,17 +445,16 @@ Figures
 ``make bench`` (ftl) before and after the repair on every redirect, the coroutine swap and the
 decode redirect; targets from the requirements:
 
-======================================= ========== ======== ======== ==========================
-Figure                                  target     before   after    program
-======================================= ========== ======== ======== ==========================
-``ftl_ipc``                             >= 1.25    1.314    1.315    ``ftl_bench``
-``branch_taken_predicted_bubbles``      <= 1       0        0        ``branch_taken_loop``
-``branch_mispredict_cycles`` (worst     <= 4       4        4        ``branch_mispredict_align``
-over target alignments)
-``branch_taken_predicted_bubbles_       <= 1       0        0        ``branch_taken_icache``
-icache``
-``icache_hit_fetch_ipc``                >= 1.9     1.933    1.962    ``icache_hit_ipc``
-======================================= ========== ======== ======== ==========================
+============================================ ======== ======== ======== ==========================
+Figure                                       target   before   after    program
+============================================ ======== ======== ======== ==========================
+``ftl_ipc``                                  >= 1.25  1.314    1.315    ``ftl_bench``
+``branch_taken_predicted_bubbles``           <= 1     0        0        ``branch_taken_loop``
+``branch_mispredict_cycles`` (worst over     <= 4     4        4        ``branch_mispredict_align``
+target alignments)
+``branch_taken_predicted_bubbles_icache``    <= 1     0        0        ``branch_taken_icache``
+``icache_hit_fetch_ipc``                     >= 1.9   1.933    1.962    ``icache_hit_ipc``
+============================================ ======== ======== ======== ==========================
 
 The BTB-missed direct jump (``jump_decode``, "Decode redirect"): 4 bubbles before, 3 after.
 
@@ -474,7 +478,8 @@ ITCM model with double-bit and bus-error injection, an I-cache port model with r
 latency and tagged responses, random redirects, back-pressure from decode and a reference
 predictor (its expectations follow this page: the return stack is restored on every redirect,
 the top entry included; the redirect driver forms the checkpoints as the backend does); the
-top-level programs of ``dv/tests/cases`` run it inside the whole complex. The assertions at the end of each module check the fetch-port handshake
+top-level programs of ``dv/tests/cases`` run it inside the whole complex. The assertions at the
+end of each module check the fetch-port handshake
 (``a_itcm_rsp_after_grant``, ``a_one_port``, ``a_icache_rsp_outstanding``: an I-cache response
 only for a queued, unanswered request), the reservation (``a_resv_range``, ``a_resv_itcm_only``,
 ``a_no_overflow``), the queue (``a_push_fits``, ``a_slot0_held``), the BTB (one way per slot)

@@ -130,6 +130,7 @@ class fe_redirect_driver;
     bit mispredict;
     ib_redirect_kind_e kind_r;
     next_redirect_valid = 1'b0;
+    next_redirect.bp_flush = 1'b0;
     next_update_valid = 1'b0;
     if (!active) return;
     resolved = 0;

@@ -34,7 +34,7 @@ module ib_bpu #(
   output ib_frontend_pkg::half_addr_t     next_pc_o,          // fetch PC after this block
   // Redirects of this cycle
   input  logic                            redirect_valid_i,   // from the backend
-  input  logic                            redirect_fence_i,   // the redirect is a fence.i
+  input  logic                            redirect_fence_i,   // a fence.i: implies the valid
   input  ib_if_pkg::ib_bp_ck_t            redirect_ck_i,      // state of the correct path
   input  logic                            refetch_valid_i,    // frontend refetch
   input  ib_if_pkg::ib_bp_ck_t            refetch_ck_i,
@@ -118,7 +118,7 @@ module ib_bpu #(
     .train_target_i(upd_q.target[31:1]),
     .remove_valid_i(rm_valid_q),
     .remove_pc_i   (rm_pc_q),
-    .flush_i       (redirect_valid_i && redirect_fence_i)
+    .flush_i       (redirect_fence_i)
   );
 
   ib_gshare #(
@@ -378,6 +378,10 @@ module ib_bpu #(
                         restore_ck.ghr, restore_ck.ras_ptr};
 
 `ifndef SYNTHESIS
+  // The BTB flush of a fence.i comes with its redirect (it is set only on writeback
+  // redirects), so it needs no gate by the late redirect valid.
+  a_fence_redirects :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_fence_i |-> redirect_valid_i);
   // Fetch advances only when the block is sent and nothing redirects it.
   a_advance_is_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

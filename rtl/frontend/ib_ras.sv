@@ -5,10 +5,11 @@
 // pointer (modulo RasDepth, overwriting the oldest entry when full) and writes the return
 // address there; a pop moves the pointer back; a push and a pop together (coroutine swap)
 // keep the pointer and replace the top entry. restore_i first replaces the pointer by
-// restore_ptr_i and, with restore_top_valid_i, writes restore_top_i into the entry there
-// (repair after a redirect or a frontend refetch: a wrong-path pop then push has overwritten
-// that entry); a restore never meets a push or pop. One operation a cycle; the new pointer
-// and entries are seen the next cycle. Entries reset to 0.
+// restore_ptr_i and, with restore_top_valid_i, makes restore_top_i the entry there (repair
+// after a redirect or a frontend refetch: a wrong-path pop then push has overwritten that
+// entry; written one cycle later, read from its register meanwhile); a restore never meets a
+// push or pop. One operation a cycle; the new pointer and top are seen the next cycle.
+// Entries reset to 0.
 module ib_ras #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   localparam int unsigned PtrBits = (Cfg.RasDepth > 1) ? $clog2(Cfg.RasDepth) : 1
@@ -49,44 +50,55 @@ module ib_ras #(
 
   half_addr_t entry_q[Depth];
   ptr_t       ptr_q;
-  ptr_t       base_ptr;
   ptr_t       ptr_d;
   ptr_t       write_ptr;
-  logic       top_write;
+  logic       top_pend_q;       // the restored top entry waits in top_pend_data_q
+  half_addr_t top_pend_data_q;
 
-  assign top_o = entry_q[ptr_q];
+  // The restored top entry is written one cycle after its restore (the restore is a late
+  // input; it loads one register instead of enabling every entry) and read from its register
+  // until then: the pointer still names it in that cycle, since the restore loaded it.
+  assign top_o = top_pend_q ? top_pend_data_q : entry_q[ptr_q];
   assign ptr_o = ptr_q;
 
-  assign base_ptr = restore_i ? restore_ptr_i : ptr_q;
-  assign top_write = restore_i && restore_top_valid_i;
-
-  // Pointer: a push alone advances, a pop alone moves back, both keep it.
+  // Pointer: a restore loads it; a push alone advances, a pop alone moves back, both keep it.
   always_comb begin
-    ptr_d = base_ptr;
-    if (push_i && !pop_i) begin
-      ptr_d = ptr_inc(base_ptr);
+    ptr_d = ptr_q;
+    if (restore_i) begin
+      ptr_d = restore_ptr_i;
+    end else if (push_i && !pop_i) begin
+      ptr_d = ptr_inc(ptr_q);
     end else if (pop_i && !push_i) begin
-      ptr_d = ptr_dec(base_ptr);
+      ptr_d = ptr_dec(ptr_q);
     end
   end
 
   // A push writes the entry the pointer names after it: the next one, or the top for a swap.
-  assign write_ptr = pop_i ? base_ptr : ptr_inc(base_ptr);
+  assign write_ptr = pop_i ? ptr_q : ptr_inc(ptr_q);
 
+  // A push of the cycle after a restore takes precedence over the delayed top write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q <= '0;
+      top_pend_q <= 1'b0;
       for (int unsigned i = 0; i < Depth; i++) begin
         entry_q[i] <= '0;
       end
     end else begin
       ptr_q <= ptr_d;
-      if (top_write) begin
-        entry_q[base_ptr] <= restore_top_i;
+      top_pend_q <= restore_i && restore_top_valid_i;
+      if (top_pend_q) begin
+        entry_q[ptr_q] <= top_pend_data_q;
       end
       if (push_i) begin
         entry_q[write_ptr] <= push_addr_i;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restore_i) begin
+      top_pend_data_q <= restore_top_i;
     end
   end
 
