@@ -70,7 +70,7 @@ prediction. In the same cycle ``ib_bpu`` looks the block up:
 
 * the BTB set of the block (index = PC bits [3 +: log2(sets)]), a full-tag compare
   per way and a slot compare per way, giving per halfword slot a hit, the entry's length,
-  kind (branch, jump, call, return) and target;
+  kind (branch, jump, call, return, coroutine swap) and target;
 * the gshare row of the block: counter index = PC[log2(GshareEntries):1] XOR history, held as
   rows of four so that one row (row = block bits XOR history[H-1:2], column = slot XOR
   history[1:0]) gives the direction bits of all four slots;
@@ -93,10 +93,11 @@ The registers reset to entry 0, the set and row of the reset PC and history;
 and history being looked up.
 
 A slot at or after the fetch PC's slot predicts taken when the BTB hits there and the entry
-is a jump, call or return, or a branch whose counter is 2 or 3. The first such slot ends the
-block (``last_slot``, the slot after it for a 32-bit entry); its target is the BTB target, or
-the return-stack top for a return. A taken 32-bit transfer that starts in slot 3 spans into the
-next block: that block is fetched next for its slot 0 only, then the target. The next-PC
+is a jump, call, return or coroutine swap, or a branch whose counter is 2 or 3. The first such
+slot ends the block (``last_slot``, the slot after it for a 32-bit entry); its target is the BTB
+target, or the return-stack top for a return or a coroutine swap. A taken 32-bit transfer that
+starts in slot 3 spans into the next block: that block is fetched next for its slot 0 only,
+then the target. The next-PC
 multiplexer, highest priority first: start (``boot_addr_i``), backend redirect, frontend
 refetch, then for a block sent (``fetch_fire``) the predictor's next PC (the target of the
 first taken slot, or the next sequential block), else the held PC. The target is an AND-OR of

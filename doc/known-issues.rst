@@ -24,12 +24,14 @@ Features not yet complete
 * Zicbom in U-mode: ``menvcfg.CBIE`` and ``CBCFE`` are stored (``doc/registers.rst``) but not
   applied: the decoder has no privilege input, so a ``cbo`` in U-mode executes whatever they
   say.
-* Backend-to-frontend redirect: the redirect's valid still reaches every flush of the
-  frontend (outstanding-fetch queue, realignment buffer, instruction queue, I-cache tag) in its
-  cycle; registered copies for the consumers that hold state only are not built (the queue and
-  the room decision of the next cycle would then have to see the registered copy to keep the
-  mispredict at four cycles), and the structure of ``doc/frontend.rst`` ("Backend to frontend")
-  has not been timed by ``make synth``.
+* Backend-to-frontend redirect: the structure of ``doc/frontend.rst`` ("Backend to frontend")
+  and ``doc/backend.rst`` ("Redirects") has not been timed by ``make synth``, so whether it
+  closes the redirect and training paths of the last placement is not known. The late valid
+  still selects the next PC, the history, the return-stack pointer and the BTB and gshare
+  select registers, which the next cycle's fetch needs, and it still resets the counters of
+  the outstanding-fetch queue, the realignment buffer and the instruction queue in its cycle;
+  registered copies for those flushes are not built (the next cycle's room decision and queue
+  push would then have to see the copy to keep the mispredict at four cycles).
 * Pairing: a memory operation still does not pair behind a control transfer in slot 0, and
   ``jalr`` still issues in slot 0 only. Removing the first was built and measured (``make
   bench``: ``ftl_ipc`` 1.329 before, 1.330 after) and taken back because ``make synth`` failed
