@@ -691,13 +691,13 @@ Test                        What it runs and checks
                             two call sites in turn (pop then push; the BTB's last target would
                             be wrong every time). Every ``pred_taken_*`` return predicted (at
                             most one bubble) after warm-up; each of the three parts failed
-                            before these were built (4 bubbles)
+                            before these were built (4 bubbles); also compared with Spike
 ``jump_decode``             (from ITCM) ``BtbWays`` + 2 direct jumps in one BTB set (``jal``,
                             ``c.j``, ``jal ra``, ``c.jal``; every one evicted before it is used
                             again): each ``pred_decode_*`` jump redirected from decode (at most
                             three bubbles; from execute it cost four), the return of the
                             called function predicted from the return stack that the decode
-                            redirect pushed
+                            redirect pushed; also compared with Spike
 ``icache_hit_ipc``,         the programs of ``make bench`` (below), also run as tests
 ``icache_miss``,
 ``branch_taken_icache``,

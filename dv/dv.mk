@@ -122,7 +122,8 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
   timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err,\
   $(TESTS_PROG)) \
-  $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE))
+  $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE)) \
+  predictor_repair jump_decode
 TB_TEST_dma_poll := dma
 TB_TEST_dma_stress := dma
 TB_ELF_dma_stress := dtcm_stress
