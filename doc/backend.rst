@@ -68,6 +68,15 @@ enters slot 1. ``de_ready_o`` reports the free entries after this cycle's issue
 cycle the frontend empties its queue and the decode register is cleared, so the handshake of
 that cycle has no effect on either side.
 
+Decode redirect: a ``jal``, ``c.j`` or ``c.jal`` taken from the queue without a taken
+prediction (the BTB did not hold it) redirects the frontend (``REDIRECT_DECODE``) in its first
+cycle in the register, to pc + imm from the decode stage's own adder, with the predictor
+checkpoint after the jump. Nothing is taken from the queue behind it in the cycle it enters
+(the instruction behind it in the queue is dropped) nor in the redirect cycle, and issue sees
+the jump as predicted taken to that target, so execute confirms it; a mispredict in execute or
+a writeback redirect of the same cycle takes priority (``doc/frontend.rst``, "Decode
+redirect").
+
 Exceptions known at decode travel with the entry, in this priority: a fetch fault
 (``FE_FAULT_ACCESS``: cause 1, ``FE_FAULT_ALIGN``: cause 0, tval the faulting address), then a
 reserved encoding (``rvc_illegal`` or ``uop.illegal``: cause 2, tval the instruction bits, the
@@ -340,10 +349,37 @@ Redirects
 ---------
 
 ``redirect_o`` carries the writeback redirect (trap, interrupt, NMI, ``mret``: ``REDIRECT_TRAP``;
-``fence.i``: ``REDIRECT_FENCE_I``) when there is one, else the execute mispredict. With a
-correct prediction nothing is redirected. From a mispredict in execute in cycle t the frontend
-fetches the correct path in t+1 and its first instruction reaches execute in t+5: four bubble
-cycles, the bound of the requirements.
+``fence.i``: ``REDIRECT_FENCE_I``) when there is one, else the execute mispredict, else the
+decode redirect of a direct jump that missed the BTB (``REDIRECT_DECODE``, from
+``ib_decode_stage``; ``doc/frontend.rst``, "Decode redirect"). With a correct prediction
+nothing is redirected. From a mispredict in execute in cycle t the frontend fetches the correct
+path in t+1 and its first instruction reaches execute in t+5: four bubble cycles, the bound of
+the requirements.
+
+Every redirect carries the predictor checkpoint of the correct path (``ib_redirect_t.ck``;
+``doc/frontend.rst``, "Repair"): each pipe forms the state after its instruction
+(``ib_if_pkg::bp_ck_after``: history with the instruction's direction, return stack with its
+push, pop or swap) beside the resolution; execute sends the one of the mispredicting slot,
+decode the one of its jump, and writeback ``commit_ck_q``, the state after the youngest
+retired instruction, which every retirement updates from ``ib_pipe_slot_t.bp_after``.
+
+Structure of the execute redirect (the late paths into the frontend's fetch PC and predictor
+state):
+
+* the branch and ``jal`` target ``pc + imm`` and the link address are formed in issue (no
+  forwarding needed) and registered with the instruction; execute compares the forwarded
+  operands and selects between the two ready addresses (``taken ? target : link``). ``jalr``
+  is the exception: its target is ``rs1 + imm`` from the forwarded operand, added in execute
+  (``jalr`` issues alone);
+* the pair holds at most one control transfer, so the slot that resolves (registered state)
+  selects the redirect address and checkpoint; only ``redirect_valid_o`` and the taken select
+  wait for the compare;
+* the checkpoint's history bit is the compare's direction; its return-stack part depends on
+  registered fields only;
+* training (``bp_update_o``) reaches only registers in the frontend and writes the BTB and
+  gshare one cycle later; the frontend's repair does not use it.
+
+No timing of this structure has been measured (``make synth`` was not run for it).
 
 Retire port
 -----------
@@ -371,7 +407,8 @@ Stall and flush rules
 ======= ========================================== ==========================================
 Stage   Holds while                                Flushed by
 ======= ========================================== ==========================================
-D       issue takes fewer entries than it holds    mispredict in EX, redirect from WB
+D       issue takes fewer entries than it holds    mispredict in EX, redirect from WB; its
+                                                   own redirect drops what is behind the jump
 IS      EX cannot take the pair, scoreboard busy,  mispredict in EX, redirect from WB
         serializing instruction ahead, waiting
         interrupt, serial instruction not drained
@@ -394,7 +431,8 @@ At 425 MHz a stage has 2.353 ns; a 32-bit add takes about 1.1 ns at the ASAP7 sl
 ===== =============================================================== =====================
 Stage Longest path                                                    Carry chains in series
 ===== =============================================================== =====================
-D     queue head to decoder tables to the decode register              none
+D     queue head to decoder tables to the decode register; decode     one (pc + imm of the
+      register to the redirect target (pc + imm) and checkpoint        redirecting jump)
 IS    decode register to register-file read (31:1 mux) and bypass;    one (pc + imm, then
       in parallel pc + imm and its 32-bit compare with the predicted  the compare)
       target; pairing and scoreboard compares to the issue decision

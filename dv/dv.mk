@@ -89,7 +89,8 @@ $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_co
 # Programs that run code from the Memory region through the I-cache (ib_test_icache), and
 # constrained-random streams whose text is at 0x8000_1000 (random_icache_<seed>).
 TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_parity \
-  icache_hit_ipc icache_miss branch_taken_icache branch_mispredict_align predictor
+  icache_hit_ipc icache_miss branch_taken_icache branch_mispredict_align predictor \
+  predictor_repair jump_decode
 ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic reset_core_dma reset_ndm_dma \
@@ -170,7 +171,8 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
   timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err,\
   $(TESTS_PROG)) \
-  $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE))
+  $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE)) \
+  predictor_repair jump_decode
 # U-mode fetches from Memory under the PMP also run on Spike (its PMP and Memory).
 TESTS_SPIKE += pmp_user_mem
 TB_TEST_dma_poll := dma
