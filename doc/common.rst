@@ -66,16 +66,34 @@ Wrapper             Macros
 ``ib_ram_1p``       by ``Width``: fakeram7_2048x39 (39), fakeram7_256x256, fakeram7_64x256
                     (256), fakeram_256x128 (128), fakeram_256x64, fakeram7_128x64 (64),
                     fakeram7_256x34 (34), fakeram7_256x32 (32)
-``ib_ram_1r1w``     fakeregfile_128x64 (64), full write mask
+``ib_ram_1r1w``     fakeregfile_128x64 (275 um2), fakeregfile_64x64 (229 um2),
+                    fakeregfile_32x46 (82 um2), any ``Width``, write mask tied to all ones
 =================== ====================================================================
 
-The deepest macro of the width whose depth divides ``Depth`` is tiled by depth; the upper
-address bits select the tile, and a registered tile select picks the read data. A ``Depth``
-below every macro depth of that width uses one macro partly (for example the 1024-word banks
-of the smallest configuration's TCMs on a 2048-word macro). Arrays of 4096 bits or fewer, and
-widths no macro has, stay flops. The macros keep no read data over writes or idle cycles, so
-a hold register behind them keeps the wrapper's read data until the next read. The 1R1W macro
-is taken to read before writing on a shared clock; its Liberty file does not say.
+``ib_ram_1p``: the deepest macro of the width whose depth divides ``Depth`` is tiled by depth;
+the upper address bits select the tile, and a registered tile select picks the read data. A
+``Depth`` below every macro depth of that width uses one macro partly (for example the
+1024-word banks of the smallest configuration's TCMs on a 2048-word macro). Arrays of 4096
+bits or fewer, and widths no macro has, stay flops.
+
+``ib_ram_1r1w``: arrays of more than ``FlopMaxBits`` bits (a parameter, 4096 unless the
+instance sets it) go into the fakeregfile shape whose tiles take the least area (the larger
+macro on a tie), tiled by depth as above (``Depth`` need not be a multiple of the macro depth:
+the last tile is partly used) and by width (data bits past ``Width`` are written as 0 and not
+read). For example 64 x 32 takes two fakeregfile_32x46 by depth (164 um2, 14 bits a word
+unused) rather than one fakeregfile_64x64 (229 um2); 96 x 100 takes two fakeregfile_128x64 by
+width, 96 of their 128 words used. The predictor tables (``doc/frontend.rst``, "Predictor
+tables") set ``FlopMaxBits`` to 256: at 0.29 um2 a flop (``DFFHQNx1``), 256 bits with their
+write and read multiplexers take about the area of the smallest macro, so ftl's 2048-bit
+gshare and 496-bit target arrays go into macros and channel's arrays of 124 and 128 bits stay
+flops. Writes are whole words: the macros' Liberty files declare a bit write mask
+(``wmask_in``), which the wrapper ties to all ones, so a user that changes part of a word
+reads the word first.
+
+The macros keep no read data over writes or idle cycles, so a hold register behind them keeps
+the wrapper's read data until the next read. The 1R1W macros are taken to read before writing
+on a shared clock (a read and a write of one word at one edge return the old word, as the
+behavioral model does); their Liberty files do not say.
 
 Clock gate
 ----------
@@ -113,7 +131,9 @@ traffic, 40 one-sided resets of a reset-tolerant ``ib_sync_handshake`` (no word 
 order, corrupted or after a destination reset it crossed; traffic resumes after each), the
 throughput of ``ib_fifo``, ``ib_skid_buffer`` and ``ib_fifo_async``, every single and double
 bit error of the SECDED code for 306 data words, and the RAM wrappers both as behavioral
-models and as tiled macros (testbench models of the macros in ``dv/tb_common/asap7``).
+models and as tiled macros (testbench models of the macros in ``dv/tb_common/asap7``; for
+``ib_ram_1r1w`` the shapes 256 x 64, 64 x 32, 16 x 31, 64 x 64, 96 x 100 and, in flops,
+32 x 46, 64 x 64 and 4 x 31, each also checked for the macro the wrapper chose).
 ``make -f dv/formal/formal.mk build/formal/<cell>.result`` proves ``ib_fifo`` (Depth 3, with
 and without fall-through), ``ib_arb_rr`` (N = 3 and 4) and ``ib_credit_counter`` (5 and 4
 credits) against reference models with SymbiYosys (``abc pdr``). The ASAP7 mapping was

@@ -24,8 +24,10 @@ ib_fetch_pc.sv        F1 fetch PC, next-PC multiplexer, fetch requests, outstand
                       queue, reserved buffer space
 ib_bpu.sv             F1 prediction of one block: BTB, gshare and return stack lookup,
                       first-taken slot, speculative history and return stack, repair, training
-ib_btb.sv             set-associative BTB in flops, tree pseudo-LRU replacement
-ib_gshare.sv          gshare table of 2-bit counters in flops, read as rows of four
+ib_btb.sv             set-associative BTB: tags, slots, kinds in flops, targets in one
+                      ``ib_ram_1r1w`` per way, tree pseudo-LRU replacement
+ib_gshare.sv          gshare table of 2-bit counters in two ``ib_ram_1r1w`` (lookup and
+                      training copies), read as rows of four; initialization walk
 ib_ras.sv             return-address stack (circular, pointer checkpoint)
 ib_realign.sv         eight-halfword realignment buffer, assembly of the two oldest
                       instructions, room decision for F1, length refetch
@@ -76,21 +78,23 @@ prediction. In the same cycle ``ib_bpu`` looks the block up:
   history[1:0]) gives the direction bits of all four slots;
 * the return-stack top.
 
-The BTB set and the gshare row are not decoded from ``pc_q`` in F1. The BTB keeps a one-hot
-set register (16 bits in ftl, 4 in channel) and the gshare two one-hot registers for the low
-and high half of the row index (16 + 16 bits in ftl, 4 + 4 in channel); they are loaded at the
-end of every cycle with the decoded set or row of the next cycle's block and history. There
+The BTB set and the gshare row are not decoded from ``pc_q`` in F1. At the end of every cycle
+the set and row of the next cycle's block and history are formed: the BTB loads its one-hot
+set register (16 bits in ftl, 4 in channel, for the flops of tags, slots, lengths and kinds)
+and gives the set as read address to its target RAMs; the gshare gives the RAM word of the row
+(four rows a word) as read address to its lookup RAM and loads a one-hot register of the row
+within the word (4 bits) and the column order ("Predictor tables", below). There
 are two candidates: the block advances (it is sent and nothing redirects fetch: the
 predictor's next PC and the speculatively updated history) or it does not (the held,
 redirect, refetch or boot PC and the held, repaired or restored history). The send decision
 (registers and ``fetch_enable_i``; the redirect is the late input) selects between the two
 decoded BTB sets in the last level, and between the two gshare row indices just before the
-small row decoders. The read in F1 is then an AND-OR of flops by the registers, without an
-index decoder or a fanout tree from ``pc_q``. A mispredict update always comes with the
-backend redirect (``a_repair_redirects``), so a block that advances never meets a repair.
-The registers reset to entry 0, the set and row of the reset PC and history;
-``a_set_sel_matches`` and ``a_row_sel_matches`` check in every cycle that they name the block
-and history being looked up.
+read address and the small row decoder. The read in F1 is then the RAMs' read data and an
+AND-OR of flops by the registers, without an index decoder or a fanout tree from ``pc_q``. A
+mispredict update always comes with the backend redirect (``a_repair_redirects``), so a block
+that advances never meets a repair. The registers reset to entry 0, the set and row of the
+reset PC and history; ``a_set_sel_matches`` and ``a_row_sel_matches`` check in every cycle that
+they name the block and history being looked up.
 
 A slot at or after the fetch PC's slot predicts taken when the BTB hits there and the entry
 is a jump, call or return, or a branch whose counter is 2 or 3. The first such slot ends the
@@ -247,7 +251,102 @@ fetch cycle for its second half.
 
 Training uses the update registered for one cycle: an update from execute in *T* writes the
 counter and the BTB entry at the end of *T+1*; a lookup in *T+2* sees it. A redirect in *T*
-fetches in *T+1* without that update.
+fetches in *T+1* without that update. The gshare reads the word of the update's counter at
+the end of *T* ("Predictor tables").
+
+Predictor tables
+----------------
+
+Both tables are held in ``ib_ram_1r1w`` (``doc/common.rst``, "RAM macros") with
+``FlopMaxBits`` = 256; with ``IB_ASAP7`` (synthesis):
+
+============== ================================= ================================ ==========
+RAM            words x bits                      ftl                              channel
+============== ================================= ================================ ==========
+gshare lookup  ``GshareEntries`` / 16 x 32       64 x 32: 2 fakeregfile_32x46     4 x 32,
+                                                 (by depth, 14 bits unused)       flops
+gshare         same, same contents               2 fakeregfile_32x46              flops
+training
+BTB target,    sets x 31 (halfword address)      16 x 31: 1 fakeregfile_32x46     4 x 31,
+one per way                                      (16 of 32 words, 31 of 46 bits)  flops
+============== ================================= ================================ ==========
+
+ftl thus has eight fakeregfile_32x46 (659 um2). The BTB's valid bits, tags, slots, lengths,
+kinds and pseudo-LRU bits stay in flops: the tag and slot compares of the lookup, of training
+and of removals need every way of a set at once, and ``fence.i`` clears every valid bit in one
+cycle as before. A target is used only with a valid bit set by the training that wrote it,
+so the target RAMs need no initialization.
+
+Gshare word. A RAM word holds four rows (two below 32 entries) of four counters: the counter of
+row *r* of the word and column *c* is at bits [2(4r+c)+1 : 2(4r+c)]. The word address is the
+row index without its two low bits, that is (PC[log2(GshareEntries):1] XOR history) bits
+[H-1:4]; the row within the word is bits [3:2], the column bits [1:0].
+
+Order of a training. The RAMs have no write mask in use (``doc/common.rst``): changing one
+counter writes its whole word, so training reads the word first. The lookup RAM's read port
+is busy every cycle, so the gshare keeps a second RAM with the same contents for the training
+reads (both are written with every word):
+
+* *T*: the update from execute (``bp_update_i``, a conditional branch) gives the training RAM
+  its read address, the word of PC XOR the update's history;
+* *T+1*: the update registered in ``ib_bpu`` selects the counter in that word, which counts up
+  (taken) or down (not taken), saturating; the word is written into both RAMs at the end of
+  *T+1*.
+
+A BTB training writes a target only for a taken transfer (an allocation, or a hit that was
+taken), into the RAM of its way at the end of *T+1*, with the entry's flops; a hit that was not
+taken keeps its target, so the BTB reads nothing for training.
+
+Hazards. A read and a write of one word at one clock edge return the old word. Each table
+keeps the last word (gshare) or target (BTB) it wrote in a register, and sets a flag at that
+edge when a read address equals the write address (both lookup candidates are compared before
+the late select); the flag makes the data of that read come from the register:
+
+* a lookup of a row (or BTB set) being trained: the lookup read at the end of *T+1*, at the
+  same edge as the write, takes the new word from the register; a lookup in *T+2* thus sees the
+  training, as the flops did, and a lookup in *T+1* the old counter;
+* two trainings of one word (one row, or two rows of one word) in consecutive cycles: the
+  second one's training read at the end of *T+1* meets the first one's write, takes the
+  written word from the register and modifies it, so both counter changes apply in order. A
+  read two or more edges after a write finds the word in the RAM, so consecutive cycles are
+  the only case;
+* the walk uses the same write port and register, so a training whose word was read at the
+  edge of the walk's last write sees the walk's word.
+
+Initialization walk. No counter has a reset. After reset the gshare writes one word a cycle,
+words 0 to ``GshareEntries`` / 16 - 1, with every counter 1 (weakly not taken): the walk takes
+``GshareEntries`` / 16 cycles from the reset's release (64 in ftl, 4 in channel;
+``GshareEntries`` / 8 below 32 entries). While it runs (``init_busy_o``) the BPU predicts
+nothing: no BTB hit is a candidate, so no slot is predicted taken, the history does not shift
+and the return stack does not move; the gshare drops its training (the walk writes every word
+anyway), and the BTB trains as usual (its valid bits reset). The first lookup that predicts is
+in the cycle after the walk's last write. ``a_walk_once`` checks that the walk does not
+restart. This is a change of the specification: the reference predictor of the frontend bench
+expects no taken prediction for an instruction delivered before the walk's end and checks
+trained sites from ``TrainDelay`` cycles after it.
+
+Cells and figures. Yosys alone on the frontend (ftl), generic cells of ``synth``:
+``yosys -p "read_liberty -lib <the three fakeregfile Liberty files>; read_slang -DIB_ASAP7
+--ignore-assertions --top ib_frontend -f rtl/ftl.f; synth -top ib_frontend -flatten; stat"``
+(the Liberty files only declare the macros; the run before the change needs none):
+
+=============================== ======================== ================================
+                                tables in flops (before) tables in ``ib_ram_1r1w`` (after)
+=============================== ======================== ================================
+cells (without the macros)      52,058                   32,726
+flip-flops among them           9,252                    5,303
+macros                          none                     8 fakeregfile_32x46 (659 um2)
+=============================== ======================== ================================
+
+The 2,048 counter flops with their resets and write multiplexers, the 64 target fields and the
+AND-OR trees that read them are gone; what remains of the tables in flops is the BTB's tags,
+slots, lengths, kinds and valid bits, the registers of the last word and target written, and
+the wrappers' read-data hold registers (behind the macros, 188 bits in ftl, which these
+lookups, reading every cycle, do not need). ``make bench`` (ftl), before and after:
+``ftl_ipc`` 1.314 and 1.314, ``branch_taken_predicted_bubbles`` 0 and 0,
+``branch_mispredict_cycles`` 4 and 4. In the complex a program fetched from ITCM
+starts after the ITCM initializer (8,192 cycles in ftl, 1,024 in channel, ``doc/tcm.rst``),
+long after the walk; a program started from Memory at once after reset can meet it.
 
 BTB replacement
 ---------------
@@ -275,7 +374,8 @@ Timing budget at 425 MHz
 The clock period is 2.353 ns at the ASAP7 slow corner (SS, 0.63 V, 100 C).
 
 * F1, prediction loop: BTB set select register -> way AND-OR, tag and slot compare, per-slot
-  hit; beside it the gshare row AND-OR by its select registers; per-slot taken, one-hot first
+  hit; beside it the BTB target RAMs' and the gshare lookup RAM's read data through the
+  register bypass multiplexer and the gshare row AND-OR by its select register; per-slot taken, one-hot first
   taken slot, target AND-OR, next-PC multiplexer -> ``pc_q``, the history, the return stack,
   the fetch-queue input and, through the set and row decoders, the select registers. Logic:
   one 4-way tag compare, two AND-OR trees, the slot priority, the PC multiplexer and the small
@@ -314,6 +414,10 @@ registers to ``fe_instr_o``         1.326 ns           1.403 ns
 cells, area                         58,900, 7,810 um2  64,000, 8,200 um2
 =================================== ================== ==========================
 
+This table was measured with the predictor tables in flops; the RAMs of "Predictor tables"
+(read data after the macro's clock-to-output instead of a flop AND-OR, writes with the macro's
+setup) have not been timed.
+
 The one-hot select registers take the index decoders and their fanout trees out of the F1
 loop (in the variant, the worst path spent 0.5 ns in buffers and the index decode between
 ``pc_q`` and the BTB multiplexer), at the cost of the small decoders at the end of the loop
@@ -348,5 +452,8 @@ predictor; the top-level programs of ``dv/tests/cases`` run it inside
 the whole complex. The assertions at the end of each module check the fetch-port handshake
 (``a_itcm_rsp_after_grant``, ``a_one_port``, ``a_icache_rsp_outstanding``: an I-cache response
 only for a queued, unanswered request), the reservation (``a_resv_range``, ``a_resv_itcm_only``,
-``a_no_overflow``), the queue (``a_push_fits``, ``a_slot0_held``), the BTB (one way per slot)
-and the redirect timing (``a_redirect_empties``).
+``a_no_overflow``), the queue (``a_push_fits``, ``a_slot0_held``), the BTB (one way per slot),
+the gshare (``a_row_sel_matches``, ``a_sub_sel_onehot``, ``a_train_read_before``: a training is
+the one whose word was read in the cycle before, ``a_walk_once``) and the redirect timing
+(``a_redirect_empties``). The reference predictor checks in every test that nothing is
+predicted taken before the end of the initialization walk.

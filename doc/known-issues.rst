@@ -13,8 +13,6 @@ Features not yet complete
   in one cycle; the restructure (grants from registered state, selects from early address
   bits, no same-cycle feedback from a grant into fetch, scrubber or AXI-slave state) is not
   built. Its timing is under "Missed targets".
-* Predictor tables: the gshare counters and BTB entries are flops with per-entry resets, not
-  ``ib_ram_1r1w`` register-file macros with a hardware initialization after reset.
 * The backend does not scale with the configuration (about 46,000 cells in both), and the
   multiplier and divider are not configuration fields.
 * The unit benches still build with ``-Wno-fatal -Wno-lint -Wno-style``, and some modules
@@ -297,6 +295,12 @@ Weaknesses found by tests, probes or reading
     have not been timed (``make synth`` was not run with the D-cache);
   * not covered by the bench: an uncorrectable error in a victim copy.
 
+* Predictor tables (``doc/frontend.rst``, "Predictor tables"), found by reading: the macros'
+  write mask (``wmask_in`` in their Liberty files) is tied to all ones, as ``ib_ram_1r1w`` has
+  no mask port, so the gshare changes a counter by reading its word from a second RAM (two
+  more fakeregfile_32x46, 165 um2, in ftl); the wrappers' read-data hold registers behind the
+  macros (188 bits in ftl) stay although the lookups read every cycle and training uses its
+  read data in the next cycle only.
 * Repeated code: ``duplicates --change`` over the units of this release lists several hundred
   pairs of repeated blocks, among them the event and state logic of the AXI timeout unit's
   read and write halves, the flat AXI port assigns of ``ib_top`` and many test programs;
@@ -314,5 +318,10 @@ Checks not run
   on ftl (``doc/testplan.rst``).
 * ``make synth`` on the design with every unit (run 7 did not finish) and ``make
   netlist-test``: not run to a figure; ``doc/implementation.rst`` says what was run.
+* Predictor tables in register-file macros: F1 and the training write with the macros'
+  read and write timing have not been timed (no ``make synth`` or frontend layout since), and
+  the macros' read-before-write on a shared clock, which the tables' bypass registers rely on,
+  is taken from the behavioral reading of the macros, not from their Liberty files, which do not
+  say.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.

@@ -608,7 +608,10 @@ The frontend has its own bench (``dv/tb_frontend``, ``make test-frontend``): str
 throughput, backpressure, ecc, ecc_random, outside, icache, icache_rate1, icache_rate4,
 predictor, predictor_random and rewrite on ftl and channel, predictor_nested on ftl only (its
 four control-transfer sites need four BTB ways); what each checks is in the header of
-``dv/tb_frontend/fe_test_<name>.svh``.
+``dv/tb_frontend/fe_test_<name>.svh``. In every test the reference predictor
+(``fe_ref_predictor.svh``) also checks that no instruction delivered before the end of the
+gshare's initialization walk after reset is predicted taken (``doc/frontend.rst``, "Predictor
+tables").
 
 The I-cache has a smoke bench (``dv/tb_icache``, ``make test-icache``): random (hits, misses,
 set conflicts, refills killed by redirects, SLVERR and DECERR lines, fetches outside Memory, a

@@ -57,12 +57,15 @@ export SYNTH_KEEP_MODULES = ib_frontend$$ib_top.u_core.u_frontend \
 export ADDER_MAP_FILE :=
 
 # ------------------------------------------------------------------------------------------------
-# Macros: every ASAP7 RAM that ib_ram_1p (one-port, by width) and ib_ram_1r1w (fakeregfile
-# 128x64) can select for an array over 4096 bits. Today the TCM banks use fakeram7_2048x39 only
-# (ftl: 4 banks x 4 tiles per TCM, 32 macros; channel: 2 banks x 1 macro per TCM, 4 macros).
+# Macros: every ASAP7 RAM that ib_ram_1p (one-port, by width, arrays over 4096 bits) and
+# ib_ram_1r1w (the fakeregfile shape of least area, arrays over its FlopMaxBits) can select.
+# Today the TCM banks use fakeram7_2048x39 (ftl: 4 banks x 4 tiles per TCM, 32 macros;
+# channel: 2 banks x 1 macro per TCM, 4 macros), and ftl's predictor tables fakeregfile_32x46
+# (gshare: 2 RAMs of 2 tiles; BTB targets: 1 per way; 8 macros); channel's stay flops.
 # ------------------------------------------------------------------------------------------------
 IB_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
-  fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64
+  fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 \
+  fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(IB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(IB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

@@ -232,7 +232,8 @@ SYN_NETLIST ?= $(call syn_results,$(SYN_NETLIST_CFG))/1_2_yosys.v
 SYN_NETLIST_TB := $(SYN_ROOT)/dv/tb_netlist/ib_tb_netlist.sv
 SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 SYN_MACRO_MODELS := $(wildcard $(SYN_ROOT)/dv/tb_common/asap7/fake*.sv) \
-  $(SYN_ROOT)/dv/tb_common/asap7/tb_asap7_sram_model.sv
+  $(SYN_ROOT)/dv/tb_common/asap7/tb_asap7_sram_model.sv \
+  $(SYN_ROOT)/dv/tb_common/asap7/tb_asap7_regfile_model.sv
 SYN_NETLIST_DIR = $(SYN_BUILD)/$(SYN_NETLIST_CFG)/netlist
 SYN_NETLIST_ELF = $(BUILD)/sw/$(SYN_NETLIST_CFG)/$(SYN_NETLIST_PROG).elf
 SYN_NETLIST_NAME = $(subst /,_,$(SYN_NETLIST_PROG))

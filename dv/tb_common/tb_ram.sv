@@ -4,10 +4,14 @@
 // behavioral model and error injection into `mem` is tested. Built with +define+IB_ASAP7 and
 // the macro models of dv/tb_common/asap7 (test tb_ram_asap7), the same shapes map to tiled
 // fakeram7_2048x39 (4096x39: two tiles; 1024x39: one macro partly used), fakeram7_256x32,
-// fakeram_256x64 (512x64: two tiles), fakeregfile_128x64 (256x64: two tiles), and flops
-// (64x20, 32x46, 64x64). The clock gate is checked for a gated-clock pulse exactly in the
-// cycles whose enable (or test enable) was set at the rising edge, with the enable changed at
-// random times in both clock phases. Prints PASS or FAIL with the test name as its last line.
+// fakeram_256x64 (512x64: two tiles), and flops (64x20); the 1R1W shapes to
+// fakeregfile_128x64 (256x64: two tiles by depth; 96x100: two by width, partly deep),
+// fakeregfile_64x64 (64x64 with a 256-bit flop limit), fakeregfile_32x46 (64x32: two tiles
+// by depth, 14 bits unused; 16x31: one partly used) and flops (32x46, 64x64 at the default
+// limit; 4x31 under a 256-bit one); each check also compares the wrapper's choice. The clock
+// gate is checked for a gated-clock pulse exactly in the cycles whose enable (or test enable)
+// was set at the rising edge, with the enable changed at random times in both clock phases.
+// Prints PASS or FAIL with the test name as its last line.
 module tb_ram;
   import "DPI-C" function void exit(int code);  // non-zero exit status of a failing run
 
@@ -18,7 +22,11 @@ module tb_ram;
   localparam string TestName = "tb_ram";
   localparam bit Inject = 1'b1;
 `endif
-  localparam int unsigned NumChecks = 8;
+  localparam int unsigned NumChecks = 13;
+  // ib_ram_1r1w's macro indices (its MacroSel): fakeregfile_128x64, _64x64, _32x46.
+  localparam int RegFile128x64 = 0;
+  localparam int RegFile64x64 = 1;
+  localparam int RegFile32x46 = 2;
 
   logic        clk;
   logic        done[NumChecks];
@@ -76,10 +84,11 @@ module tb_ram;
     .errors_o(errors[4])
   );
   tb_ram_check #(
-    .Depth  (256),
-    .Width  (64),
-    .TwoPort(1'b1),
-    .Inject (Inject)
+    .Depth      (256),
+    .Width      (64),
+    .TwoPort    (1'b1),
+    .Inject     (Inject),
+    .ExpectMacro(RegFile128x64)
   ) u_2p_256x64 (
     .clk_i(clk),
     .done_o(done[5]),
@@ -104,6 +113,67 @@ module tb_ram;
     .clk_i(clk),
     .done_o(done[7]),
     .errors_o(errors[7])
+  );
+  // 1R1W shapes of the predictor tables (gshare words, BTB targets per way) and others
+  // under a 256-bit flop limit.
+  tb_ram_check #(
+    .Depth      (64),
+    .Width      (32),
+    .TwoPort    (1'b1),
+    .Inject     (Inject),
+    .FlopMaxBits(256),
+    .ExpectMacro(RegFile32x46)
+  ) u_2p_64x32 (
+    .clk_i(clk),
+    .done_o(done[8]),
+    .errors_o(errors[8])
+  );
+  tb_ram_check #(
+    .Depth      (16),
+    .Width      (31),
+    .TwoPort    (1'b1),
+    .Inject     (Inject),
+    .FlopMaxBits(256),
+    .ExpectMacro(RegFile32x46)
+  ) u_2p_16x31 (
+    .clk_i(clk),
+    .done_o(done[9]),
+    .errors_o(errors[9])
+  );
+  tb_ram_check #(
+    .Depth      (64),
+    .Width      (64),
+    .TwoPort    (1'b1),
+    .Inject     (Inject),
+    .FlopMaxBits(256),
+    .ExpectMacro(RegFile64x64)
+  ) u_2p_64x64_rf (
+    .clk_i(clk),
+    .done_o(done[10]),
+    .errors_o(errors[10])
+  );
+  tb_ram_check #(
+    .Depth      (96),
+    .Width      (100),
+    .TwoPort    (1'b1),
+    .Inject     (Inject),
+    .FlopMaxBits(256),
+    .ExpectMacro(RegFile128x64)
+  ) u_2p_96x100 (
+    .clk_i(clk),
+    .done_o(done[11]),
+    .errors_o(errors[11])
+  );
+  tb_ram_check #(
+    .Depth      (4),
+    .Width      (31),
+    .TwoPort    (1'b1),
+    .Inject     (1'b1),
+    .FlopMaxBits(256)
+  ) u_2p_4x31 (
+    .clk_i(clk),
+    .done_o(done[12]),
+    .errors_o(errors[12])
   );
 
   // ---------------------------------------------------------------- clock gate

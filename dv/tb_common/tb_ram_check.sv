@@ -6,13 +6,17 @@
 // word at the address one cycle after the read, the old word on a read during a write of the
 // same address, held on rdata until the next read. Words never written are not compared.
 // With Inject, words written into the behavioral model's array `mem` by hierarchical
-// reference (as testbenches inject errors) must read back.
+// reference (as testbenches inject errors) must read back. For ib_ram_1r1w the macro the
+// wrapper selected (its MacroSel) must be ExpectMacro when built with IB_ASAP7, the behavioral
+// model (-1) otherwise. Depth need not be a power of two: addresses stay below it.
 module tb_ram_check #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 32,
   parameter bit          TwoPort = 1'b0,   // ib_ram_1r1w instead of ib_ram_1p
   parameter bit          Inject = 1'b0,    // the behavioral model is built: test `mem`
-  parameter int unsigned Cycles = 6000
+  parameter int unsigned Cycles = 6000,
+  parameter int unsigned FlopMaxBits = 4096,  // ib_ram_1r1w: arrays kept in flops
+  parameter int          ExpectMacro = -1     // ib_ram_1r1w with IB_ASAP7: macro index
 ) (
   input  logic        clk_i,
   output logic        done_o,
@@ -32,8 +36,9 @@ module tb_ram_check #(
 
   if (TwoPort) begin : g_1r1w
     ib_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth      (Depth),
+      .Width      (Width),
+      .FlopMaxBits(FlopMaxBits)
     ) u_dut (
       .clk_i    (clk_i),
       .rd_req_i (rd_req),
@@ -69,9 +74,13 @@ module tb_ram_check #(
     end
   endtask
 
+  function automatic addr_t random_addr();
+    return addr_t'($urandom % Depth);
+  endfunction
+
   function automatic addr_t pick_addr(addr_t recent[4]);
     if ($urandom % 2 == 0) return recent[$urandom%4];
-    return addr_t'($urandom);
+    return random_addr();
   endfunction
 
   function automatic word_t random_word();
@@ -98,13 +107,28 @@ module tb_ram_check #(
   task automatic inject_and_check();
     if (Inject) begin
       for (int i = 0; i < 8; i++) begin
-        automatic addr_t a = addr_t'($urandom);
+        automatic addr_t a = random_addr();
         automatic word_t w = random_word();
         g_inject.poke(a, w);
         model[a] = w;
       end
     end
   endtask
+
+  // The shape the wrapper mapped the array to.
+`ifdef IB_ASAP7
+  localparam int ExpectSel = ExpectMacro;
+`else
+  localparam int ExpectSel = -1;
+`endif
+  if (TwoPort) begin : g_map_check
+    initial begin
+      #1;
+      if (g_1r1w.u_dut.MacroSel != ExpectSel) begin
+        error($sformatf("mapped to macro %0d, expected %0d", g_1r1w.u_dut.MacroSel, ExpectSel));
+      end
+    end
+  end
 
   initial begin : p_init
     errors_o = 0;
@@ -122,7 +146,7 @@ module tb_ram_check #(
     addr_t recent[4];
     int unsigned read_pct;
     int unsigned write_pct;
-    foreach (recent[i]) recent[i] = addr_t'($urandom);
+    foreach (recent[i]) recent[i] = random_addr();
     read_pct = 50;
     write_pct = 50;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
@@ -155,7 +179,7 @@ module tb_ram_check #(
       rd_addr <= pick_addr(recent);
       wr_addr <= pick_addr(recent);
       wr_data <= random_word();
-      recent[$urandom%4] = addr_t'($urandom);
+      recent[$urandom%4] = random_addr();
     end
     done_o = 1'b1;
   end

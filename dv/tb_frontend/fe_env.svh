@@ -60,7 +60,7 @@ class fe_env;
     prog = new(itcm_base, itcm_bytes);
     itcm = new(vif, prog);
     consumer = new(vif);
-    refpred = new(prog, btb_ways, ras_depth);
+    refpred = new(prog, btb_ways, ras_depth, gshare_entries);
     driver = new(vif, prog, refpred);
     sb = new(prog, refpred);
     cycle = 0;
@@ -111,7 +111,7 @@ class fe_env;
     drive_idle();
     itcm.reset();
     driver.reset();
-    refpred.reset();
+    refpred.reset(cycle);
     repeat (3) @(posedge vif.clk);
     #1 vif.rst_n = 1'b1;
     fetch_enable_now = 1'b0;
@@ -251,7 +251,8 @@ class fe_env;
              sb.rvc_checked, sb.rvc_illegal_checked, sb.faults_checked, sb.outside_faults);
     $display("frontend: reference predictor checks: %0d jump/call, %0d return, %0d branch, %s",
              refpred.checks_jump, refpred.checks_ret, refpred.checks_branch,
-             $sformatf("%0d with the BTB empty", refpred.checks_empty));
+             $sformatf("%0d with the BTB empty, %0d during the initialization walk",
+                       refpred.checks_empty, refpred.checks_walk));
     $display("frontend: %0d taken predictions without a control transfer", sb.spurious_taken);
     $display("frontend: %0d I-cache grants, %0d refetches, %0d redirect timings checked",
              itcm.icache_grants, refetches, lat_checked);

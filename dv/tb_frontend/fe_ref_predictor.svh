@@ -14,7 +14,10 @@
 // hardware restores only the pointer), and the model stack drops its oldest entry past
 // RasDepth. Programs keep the flushed window from reaching a return and then a call. The BTB
 // is empty after reset and after fence.i until a taken transfer trains it: no instruction is
-// predicted taken in between (checked in every test).
+// predicted taken in between (checked in every test). After reset the gshare initialization
+// walk (doc/frontend.rst, "Predictor tables": GshareEntries / 16 cycles, GshareEntries / 8
+// below 32 entries) predicts nothing: no instruction delivered before its end is predicted
+// taken, and a site trained before its end is checked from TrainDelay cycles after it.
 class fe_ref_predictor;
 
   localparam int unsigned TrainDelay = 8;
@@ -56,12 +59,19 @@ class fe_ref_predictor;
   int unsigned  checks_branch;
   int unsigned  checks_empty;
   bit           btb_empty;     // no taken transfer trained since reset or the last fence.i
+  int unsigned  walk_cycles;   // length of the initialization walk after reset
+  longint       walk_end;      // first cycle after the walk
+  int unsigned  checks_walk;
   int unsigned  errors;
 
-  function new(fe_program prog, int unsigned btb_ways, int unsigned ras_depth);
+  function new(fe_program prog, int unsigned btb_ways, int unsigned ras_depth,
+               int unsigned gshare_entries);
     this.prog = prog;
     this.btb_ways = btb_ways;
     this.ras_depth = ras_depth;
+    walk_cycles = (gshare_entries >= 32) ? gshare_entries / 16 : gshare_entries / 8;
+    walk_end = 0;
+    checks_walk = 0;
     checks_jump = 0;
     checks_ret = 0;
     checks_branch = 0;
@@ -76,11 +86,13 @@ class fe_ref_predictor;
     return prog.cfi_ever.size() <= btb_ways;
   endfunction
 
-  function void reset();
+  // Reset, released at the edge that ends cycle `cycle`: the walk runs from there.
+  function void reset(longint cycle);
     trained.delete();
     ras.delete();
     records.delete();
     btb_empty = 1'b1;
+    walk_end = cycle + longint'(walk_cycles);
   endfunction
 
   function void push(logic [31:0] value);
@@ -105,7 +117,16 @@ class fe_ref_predictor;
     bit is_trained;
     is_site = prog.sites.exists(x.pc);
     if (is_site) s = prog.sites[x.pc];
-    is_trained = trained.exists(x.pc) && (cycle >= trained[x.pc].cycle + longint'(TrainDelay));
+    is_trained = trained.exists(x.pc) && (cycle >= trained[x.pc].cycle + longint'(TrainDelay)) &&
+      (cycle >= walk_end + longint'(TrainDelay));
+    // The initialization walk predicts nothing.
+    if (cycle < walk_end) begin
+      checks_walk++;
+      if (x.bp.taken) begin
+        error($sformatf(
+              "pc %08h predicted taken during the initialization walk (cycle %0d)", x.pc, cycle));
+      end
+    end
     // The BTB is empty after reset and fence.i and fills only through taken transfers.
     if (btb_empty) begin
       checks_empty++;

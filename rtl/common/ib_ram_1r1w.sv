@@ -1,17 +1,23 @@
 // ib_ram_1r1w: synchronous RAM of Depth words of Width bits, one read and one write port.
 //
 // A read (rd_req_i) returns the word at rd_addr_i on rd_data_o in the next cycle; rd_data_o
-// then holds until the next read. A write (wr_req_i) stores wr_data_i at wr_addr_i. A read
-// and a write of the same address in one cycle return the old word.
-// Default: behavioral model in the unpacked array mem (testbenches inject errors there).
-// With `define IB_ASAP7: fakeregfile_128x64 macros for Width 64 (tiled by depth for a Depth
-// that is a multiple of 128, one macro partly used below 128 words), with the full write
-// mask, the read port taken as read-before-write on a shared clock. Other sizes, and arrays
-// of 4096 bits or fewer, keep the behavioral model (flops).
+// then holds until the next read. A write (wr_req_i) stores the whole word wr_data_i at
+// wr_addr_i (no write mask). A read and a write of the same address in one cycle return the
+// old word. Default: behavioral model in the unpacked array mem (testbenches inject errors).
+// With `define IB_ASAP7 and more than FlopMaxBits bits: the ASAP7 fakeregfile macro shape of
+// least total area, tiled by depth (the upper address bits select the tile, a registered tile
+// select picks the read data; a Depth below the macro's uses one macro partly, upper address
+// bits tied to 0) and by width (unused data bits written as 0, read and dropped); the macros'
+// write mask is tied to all ones, their read port taken as read-before-write on a shared clock.
+// Arrays of FlopMaxBits bits or fewer keep the behavioral model (flops).
 // Latency: one cycle. Handshakes: none (always ready).
 module ib_ram_1r1w #(
   parameter int unsigned  Depth = 32,
   parameter int unsigned  Width = 32,
+  // Arrays of at most this many bits stay flops (used with IB_ASAP7 only).
+  /* verilator lint_off UNUSEDPARAM */
+  parameter int unsigned  FlopMaxBits = 4096,
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
   // ---------------------------------------------------------------- clock
@@ -33,17 +39,42 @@ module ib_ram_1r1w #(
   end
 
 `ifdef IB_ASAP7
-  // The only ASAP7 1R1W macro above 4096 bits: fakeregfile_128x64.
-  localparam int unsigned MacroWords = 128;
-  localparam int unsigned MacroBits = 64;
-  localparam int unsigned FlopLimitBits = 4096;
-  localparam bit UseMacro = (Width == MacroBits) && (Depth * Width > FlopLimitBits) &&
-                            (Depth < MacroWords || Depth % MacroWords == 0);
+  // ASAP7 1R1W macros, words x bits, and their areas in 0.001 um2 (Liberty files).
+  localparam int unsigned NumMacros = 3;
+  localparam int unsigned MacroWords[NumMacros] = '{128, 64, 32};
+  localparam int unsigned MacroBits[NumMacros] = '{64, 64, 46};
+  localparam longint unsigned MacroArea[NumMacros] = '{275188, 229324, 82413};
+
+  function automatic int unsigned ceil_div(int unsigned num, int unsigned den);
+    return (num + den - 1) / den;
+  endfunction
+
+  // Index of the macro for Depth x Width, or -1 for the behavioral model: the shape whose
+  // tiles take the least area (the larger macro on a tie).
+  function automatic int macro_select();
+    int best;
+    longint unsigned best_area;
+    longint unsigned area;
+    best = -1;
+    best_area = 0;
+    if (Depth * Width <= FlopMaxBits) return -1;
+    for (int i = 0; i < NumMacros; i++) begin
+      area = longint'(ceil_div(Depth, MacroWords[i]) * ceil_div(Width, MacroBits[i])) *
+        MacroArea[i];
+      if (best < 0 || area < best_area) begin
+        best = i;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int MacroSel = macro_select();
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam int MacroSel = -1;
 `endif
 
-  if (!UseMacro) begin : g_model
+  if (MacroSel < 0) begin : g_model
     // ---------------------------------------------------------------- behavioral model
     logic [Width-1:0] mem[Depth];
     logic [Width-1:0] rd_data_q;
@@ -64,11 +95,17 @@ module ib_ram_1r1w #(
   end
 
 `ifdef IB_ASAP7
-  if (UseMacro) begin : g_macro
+  if (MacroSel >= 0) begin : g_macro
     // ---------------------------------------------------------------- tiled macros
-    localparam int unsigned Tiles = (Depth > MacroWords) ? Depth / MacroWords : 1;
-    localparam int unsigned TileAddrWidth = $clog2(MacroWords);
-    localparam int unsigned SelWidth = (Tiles > 1) ? $clog2(Tiles) : 1;
+    localparam int unsigned TileWords = MacroWords[MacroSel];
+    localparam int unsigned TileBits = MacroBits[MacroSel];
+    localparam int unsigned DepthTiles = ceil_div(Depth, TileWords);
+    localparam int unsigned WidthTiles = ceil_div(Width, TileBits);
+    localparam int unsigned PadWidth = WidthTiles * TileBits;
+    localparam int unsigned TileAddrWidth = $clog2(TileWords);
+    localparam int unsigned SelWidth = (DepthTiles > 1) ? AddrWidth - TileAddrWidth : 1;
+
+    typedef logic [PadWidth-1:0] pad_word_t;
 
     logic [TileAddrWidth-1:0] rd_tile_addr;
     logic [TileAddrWidth-1:0] wr_tile_addr;
@@ -77,34 +114,70 @@ module ib_ram_1r1w #(
     logic [SelWidth-1:0]      rd_tile_sel_q;   // tile of the last read
     logic                     read_q;          // macro output holds fresh read data
     logic [Width-1:0]         hold_q;          // read data kept over idle cycles
-    logic [Width-1:0]         tile_rdata[Tiles];
+    pad_word_t                wr_data_pad;     // write data, unused bits 0
+    pad_word_t [DepthTiles-1:0] tile_rdata;
+    pad_word_t                rd_data_pad;
 
-    assign rd_tile_addr = TileAddrWidth'(rd_addr_i);
-    assign wr_tile_addr = TileAddrWidth'(wr_addr_i);
-    if (Tiles > 1) begin : g_sel
-      assign rd_tile_sel = rd_addr_i[AddrWidth-1-:SelWidth];
-      assign wr_tile_sel = wr_addr_i[AddrWidth-1-:SelWidth];
+    if (DepthTiles > 1) begin : g_sel
+      assign rd_tile_addr = rd_addr_i[TileAddrWidth-1:0];
+      assign wr_tile_addr = wr_addr_i[TileAddrWidth-1:0];
+      assign rd_tile_sel = rd_addr_i[AddrWidth-1:TileAddrWidth];
+      assign wr_tile_sel = wr_addr_i[AddrWidth-1:TileAddrWidth];
     end else begin : g_no_sel
+      assign rd_tile_addr = TileAddrWidth'(rd_addr_i);
+      assign wr_tile_addr = TileAddrWidth'(wr_addr_i);
       assign rd_tile_sel = '0;
       assign wr_tile_sel = '0;
     end
 
-    for (genvar t = 0; t < Tiles; t++) begin : g_tile
+    assign wr_data_pad = PadWidth'(wr_data_i);
+
+    for (genvar d = 0; d < DepthTiles; d++) begin : g_row
       logic ren;
       logic wen;
-      assign ren = rd_req_i && (rd_tile_sel == SelWidth'(t));
-      assign wen = wr_req_i && (wr_tile_sel == SelWidth'(t));
-      fakeregfile_128x64 u_macro (
-        .rclk     (clk_i),
-        .ren_in   (ren),
-        .raddr_in (rd_tile_addr),
-        .rdata_out(tile_rdata[t]),
-        .wclk     (clk_i),
-        .wen_in   (wen),
-        .waddr_in (wr_tile_addr),
-        .wdata_in (wr_data_i),
-        .wmask_in ({MacroBits{1'b1}})
-      );
+      assign ren = rd_req_i && (rd_tile_sel == SelWidth'(d));
+      assign wen = wr_req_i && (wr_tile_sel == SelWidth'(d));
+      for (genvar w = 0; w < WidthTiles; w++) begin : g_col
+        logic [TileBits-1:0] rdata;
+        if (MacroSel == 0) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (rd_tile_addr),
+            .rdata_out(rdata),
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (wr_tile_addr),
+            .wdata_in (wr_data_pad[w*TileBits+:TileBits]),
+            .wmask_in ({TileBits{1'b1}})
+          );
+        end else if (MacroSel == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (rd_tile_addr),
+            .rdata_out(rdata),
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (wr_tile_addr),
+            .wdata_in (wr_data_pad[w*TileBits+:TileBits]),
+            .wmask_in ({TileBits{1'b1}})
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (ren),
+            .raddr_in (rd_tile_addr),
+            .rdata_out(rdata),
+            .wclk     (clk_i),
+            .wen_in   (wen),
+            .waddr_in (wr_tile_addr),
+            .wdata_in (wr_data_pad[w*TileBits+:TileBits]),
+            .wmask_in ({TileBits{1'b1}})
+          );
+        end
+        assign tile_rdata[d][w*TileBits+:TileBits] = rdata;
+      end
     end
 
     // Read bookkeeping: datapath flops, no reset (rd_data_o is undefined before a read).
@@ -118,7 +191,14 @@ module ib_ram_1r1w #(
       end
     end
 
-    assign rd_data_o = read_q ? tile_rdata[rd_tile_sel_q] : hold_q;
+    assign rd_data_pad = tile_rdata[rd_tile_sel_q];
+    assign rd_data_o = read_q ? rd_data_pad[Width-1:0] : hold_q;
+
+    // Data bits past Width (written as 0) are not read.
+    if (PadWidth > Width) begin : g_pad_unused
+      logic unused_pad;
+      assign unused_pad = ^rd_data_pad[PadWidth-1:Width];
+    end
   end
 `endif
 
@@ -132,6 +212,9 @@ module ib_ram_1r1w #(
   a_rdata_held : assert property (@(posedge clk_i) ##1 !read_q_chk |-> $stable(rd_data_o));
   a_rd_addr_known : assert property (@(posedge clk_i) rd_req_i |-> !$isunknown(rd_addr_i));
   a_wr_addr_known : assert property (@(posedge clk_i) wr_req_i |-> !$isunknown(wr_addr_i));
+  // Addresses name a word of the array (Depth need not be a power of two).
+  a_rd_addr_range : assert property (@(posedge clk_i) rd_req_i |-> 32'(rd_addr_i) < Depth);
+  a_wr_addr_range : assert property (@(posedge clk_i) wr_req_i |-> 32'(wr_addr_i) < Depth);
   // verilog_format: on
 `endif
 

@@ -90,6 +90,7 @@ module ib_bpu #(
 
   logic         btb_train_valid;
   logic         gshare_train_valid;
+  logic         gshare_init_busy;   // counters not yet initialized: predict nothing
   ib_btb_kind_e btb_train_kind;
 
   assign blk = fetch_pc_i[HalfBits-1:SlotBits];
@@ -132,10 +133,14 @@ module ib_bpu #(
     .lookup_next_hold_blk_i(fetch_blk_hold_i),
     .lookup_next_hold_ghr_i(ghr_hold),
     .slot_taken_o (counter_taken),
+    .train_next_valid_i(bp_update_valid_i && bp_update_i.kind == CFI_BRANCH),
+    .train_next_pc_i(bp_update_i.pc[31:1]),
+    .train_next_ghr_i(bp_update_i.bp.ghr[HistLen-1:0]),
     .train_valid_i(gshare_train_valid),
     .train_pc_i   (upd_q.pc[31:1]),
     .train_ghr_i  (upd_q.bp.ghr[HistLen-1:0]),
-    .train_taken_i(upd_q.taken)
+    .train_taken_i(upd_q.taken),
+    .init_busy_o  (gshare_init_busy)
   );
 
   // Per slot: candidate (BTB hit at or after the fetch slot), taken, and the first taken slot.
@@ -153,7 +158,8 @@ module ib_bpu #(
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      candidate[s] = !no_predict_q && btb_hit[s] && slot_t'(s) >= first_slot;
+      candidate[s] = !no_predict_q && !gshare_init_busy && btb_hit[s] &&
+                     slot_t'(s) >= first_slot;
       slot_taken[s] = candidate[s] && (btb_kind[s] != BTB_BRANCH || counter_taken[s]);
     end
   end

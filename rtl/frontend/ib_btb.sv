@@ -1,21 +1,22 @@
-// ib_btb: set-associative branch target buffer, Cfg.BtbEntries in Cfg.BtbWays ways, in flops.
+// ib_btb: set-associative branch target buffer, Cfg.BtbEntries in Cfg.BtbWays ways.
 //
 // The set is indexed by the fetch-block address (pc[3 +: IndexBits]), so that the four
 // halfword slots of a block share one set; an entry holds a valid bit, the full tag
 // pc[31:3+IndexBits], the slot pc[2:1] where its instruction starts, its length (compressed
-// or not), its kind (branch, jump, call, return) and its last target. F1 looks up one set a
-// cycle and gets, per slot, a hit and the hitting entry's length, kind and target. The set is
-// selected by a one-hot register loaded every cycle with the decoded set of the next cycle's
-// block (both candidates decoded, lookup_next_adv_i selects last; reset to set 0, the set of
-// the fetch PC's reset value): the read is an AND-OR of flops; the tag uses lookup_blk_i.
-// Training (one update a cycle) looks up the set of the update's PC: a hit rewrites
-// length and kind, and the target when the transfer was taken; a miss of a taken transfer
-// allocates the first invalid way of the set, else the way the set's tree pseudo-LRU names.
-// Hits and allocations by training make their way the most recently used one. A lookup sees
-// the training writes of earlier cycles. flush_i (fence.i) clears every valid bit. A removal
-// (remove_valid_i) clears the entry of the slot of remove_pc_i and a 32-bit entry of the slot
-// before it, in the cycle after an instruction that is no control transfer mispredicted on it
-// or a 32-bit instruction was refetched because of it.
+// or not) and its kind (branch, jump, call, return) in flops, and its last target in one
+// ib_ram_1r1w per way. F1 looks up one set a cycle and gets, per slot, a hit and the hitting
+// entry's length, kind and target. The set is selected by a one-hot register loaded every
+// cycle with the decoded set of the next cycle's block (both candidates decoded,
+// lookup_next_adv_i selects last; reset to set 0); the same next set is the read address of
+// the target RAMs, so their data arrives in F1; the tag uses lookup_blk_i. Training (one update
+// a cycle) looks up the set of the update's PC: a hit rewrites length and kind, and the target
+// when the transfer was taken; a miss of a taken transfer allocates the first invalid way of
+// the set, else the way the set's tree pseudo-LRU names; hits and allocations become most
+// recently used. A lookup sees the training writes of earlier cycles: a target written at the
+// edge of the lookup's read comes from a register. flush_i (fence.i) clears every valid bit.
+// A removal (remove_valid_i) clears the entry of the slot of remove_pc_i and a 32-bit entry of
+// the slot before it, in the cycle after an instruction that is no control transfer
+// mispredicted on it or a 32-bit instruction was refetched because of it.
 module ib_btb #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
 ) (
@@ -66,12 +67,17 @@ module ib_btb #(
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [WayBits-1:0] way_t;
 
+  // Arrays up to 256 bits stay flops: at 0.29 um2 a flop, 256 bits with their multiplexers
+  // take about the area of the smallest macro (fakeregfile_32x46, 82 um2).
+  localparam int unsigned TableFlopMaxBits = 256;
+  localparam int unsigned RamSets = 1 << IndexBits;  // at least 2 words
+
+  // Entry fields in flops; the target is in the way's target RAM.
   typedef struct packed {
     tag_t         tag;
     slot_t        slot;
     logic         rvc;
     ib_btb_kind_e kind;
-    half_addr_t   target;
   } entry_t;
 
   logic   valid_q[Sets][Ways];
@@ -123,15 +129,18 @@ module ib_btb #(
   index_t   lookup_index;
   index_t   adv_index;
   index_t   hold_index;
+  index_t   next_index;
   set_sel_t set_sel_q;
   tag_t     lookup_tag;
   logic [Ways-1:0] way_valid;
   entry_t   way_entry[Ways];
+  half_addr_t way_target[Ways];
   logic [Ways-1:0] lookup_match;
 
   assign lookup_index = (Sets > 1) ? lookup_blk_i[IndexBits-1:0] : '0;
   assign adv_index = (Sets > 1) ? lookup_next_adv_blk_i[IndexBits-1:0] : '0;
   assign hold_index = (Sets > 1) ? lookup_next_hold_blk_i[IndexBits-1:0] : '0;
+  assign next_index = lookup_next_adv_i ? adv_index : hold_index;
   assign lookup_tag = tag_of(lookup_blk_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,7 +181,7 @@ module ib_btb #(
         slot_rvc_o[s] |= slot_way_hit[s][w] && way_entry[w].rvc;
         slot_kind_o[s] = ib_btb_kind_e'(slot_kind_o[s] | (slot_way_hit[s][w] ? way_entry[w].kind
                                                                               : BTB_BRANCH));
-        slot_target_o[s] |= slot_way_hit[s][w] ? way_entry[w].target : '0;
+        slot_target_o[s] |= slot_way_hit[s][w] ? way_target[w] : '0;
       end
     end
   end
@@ -250,16 +259,10 @@ module ib_btb #(
   // when the transfer was taken.
   assign train_write = train_valid_i && (train_hit || train_taken_i);
 
-  always_comb begin
-    train_entry.tag = train_tag;
-    train_entry.slot = train_slot;
-    train_entry.rvc = train_rvc_i;
-    train_entry.kind = train_kind_i;
-    train_entry.target = train_target_i;
-    if (train_hit && !train_taken_i) begin
-      train_entry.target = entry_q[train_index][train_hit_way].target;
-    end
-  end
+  assign train_entry.tag = train_tag;
+  assign train_entry.slot = train_slot;
+  assign train_entry.rvc = train_rvc_i;
+  assign train_entry.kind = train_kind_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,6 +300,62 @@ module ib_btb #(
     if (train_write && !flush_i) begin
       entry_q[train_index][train_way] <= train_entry;
     end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Targets: one RAM per way, read at the next set, written by a taken training (a hit that was
+  // not taken keeps its target). A target written at the edge of the read that returns the
+  // old word comes from the register of the last target written.
+  // ---------------------------------------------------------------------------------------------
+  logic            target_write;
+  logic [Ways-1:0] target_way_write;
+  logic            adv_same_set;        // the advancing candidate's set is written at this edge
+  logic            hold_same_set;
+  logic [Ways-1:0] target_bypass_q;     // per way: the target read was written at its edge
+  half_addr_t      last_target_q;
+  half_addr_t      target_rdata[Ways];
+
+  assign target_write = train_valid_i && train_taken_i && !flush_i;
+  assign adv_same_set = adv_index == train_index;
+  assign hold_same_set = hold_index == train_index;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      target_way_write[w] = target_write && train_way == way_t'(w);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_bypass_q <= '0;
+    end else begin
+      target_bypass_q <= target_way_write & {Ways{lookup_next_adv_i ? adv_same_set :
+                                                                      hold_same_set}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (target_write) begin
+      last_target_q <= train_target_i;
+    end
+  end
+
+  for (genvar gw = 0; gw < Ways; gw++) begin : g_target
+    ib_ram_1r1w #(
+      .Depth      (RamSets),
+      .Width      (HalfBits),
+      .FlopMaxBits(TableFlopMaxBits)
+    ) u_target_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (1'b1),
+      .rd_addr_i(next_index),
+      .rd_data_o(target_rdata[gw]),
+      .wr_req_i (target_way_write[gw]),
+      .wr_addr_i(train_index),
+      .wr_data_i(train_target_i)
+    );
+
+    assign way_target[gw] = target_bypass_q[gw] ? last_target_q : target_rdata[gw];
   end
 
   // Block-address bits above the set index are not needed to select the next set.

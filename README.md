@@ -36,8 +36,9 @@ failing tests, the parts not built and the weaknesses found.
   execute, memory, writeback); pairing rules, scoreboard, forwarding from both pipes, a
   pipelined two-cycle multiplier and an early-out divider (`doc/backend.rst`).
 - Frontend: 64-bit fetch from ITCM or the I-cache, gshare, set-associative BTB and return
-  stack in F1, an eight-halfword realignment buffer, a six-entry instruction queue, a credited
-  and tagged fetch response path (`doc/frontend.rst`).
+  stack in F1 (gshare counters and BTB targets in register-file macros in ftl, the counters
+  initialized by a walk after reset), an eight-halfword realignment buffer, a six-entry
+  instruction queue, a credited and tagged fetch response path (`doc/frontend.rst`).
 - I-cache (`doc/icache.rst`): 32 KiB 4-way (channel 4 KiB 2-way), 32-byte lines, tag walk
   after reset, critical-word-first WRAP refills served as beats arrive, next-line prefetch over
   several outstanding AXI reads, tag and data parity with invalidate and refetch, invalidate
