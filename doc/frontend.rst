@@ -445,7 +445,8 @@ Verification
 ------------
 
 The unit test bench ``dv/tb_frontend`` (``make test-frontend``, which fails when a test
-fails) runs the frontend against an
+fails; ftl, channel, and ftl with ``IB_ASAP7``, whose predictor tables are then the macro
+models of ``dv/tb_common/asap7``) runs the frontend against an
 ITCM model with double-bit and bus-error injection, an I-cache port model with random or fixed
 latency and tagged responses, random redirects, back-pressure from decode and a reference
 predictor; the top-level programs of ``dv/tests/cases`` run it inside

@@ -607,7 +607,9 @@ exactly once and its SRAM codeword is clean afterwards.
 The frontend has its own bench (``dv/tb_frontend``, ``make test-frontend``): stream,
 throughput, backpressure, ecc, ecc_random, outside, icache, icache_rate1, icache_rate4,
 predictor, predictor_random and rewrite on ftl and channel, predictor_nested on ftl only (its
-four control-transfer sites need four BTB ways); what each checks is in the header of
+four control-transfer sites need four BTB ways), and every ftl test again with ``IB_ASAP7``
+(``frontend_<name>_asap7``: the gshare and BTB-target RAMs are the fakeregfile models of
+``dv/tb_common/asap7``); what each checks is in the header of
 ``dv/tb_frontend/fe_test_<name>.svh``. In every test the reference predictor
 (``fe_ref_predictor.svh``) also checks that no instruction delivered before the end of the
 gshare's initialization walk after reset is predicted taken (``doc/frontend.rst``, "Predictor

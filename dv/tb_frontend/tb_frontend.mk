@@ -3,10 +3,13 @@
 # "PASS <name>" or "FAIL <name>" line of its log to $(BUILD)/test/frontend/<name>.result.
 # Every test runs on both configurations, except predictor_nested: its four control-transfer
 # sites need four BTB ways for the reference predictor's expectations (channel has two).
+# Every ftl test also runs with IB_ASAP7 (<name>_asap7): the predictor tables are then the
+# fakeregfile models of dv/tb_common/asap7 behind ib_ram_1r1w (channel's stay flops).
 TB_FE_TESTS := stream throughput backpressure ecc ecc_random outside icache icache_rate1 \
   icache_rate4 predictor predictor_random rewrite
 TESTS_FRONTEND := $(TB_FE_TESTS:%=frontend_%) frontend_predictor_nested \
-  $(TB_FE_TESTS:%=frontend_%_channel)
+  $(TB_FE_TESTS:%=frontend_%_channel) $(TB_FE_TESTS:%=frontend_%_asap7) \
+  frontend_predictor_nested_asap7
 
 BUILD ?= build
 VERILATOR ?= verilator
@@ -30,7 +33,9 @@ test-frontend: $(TESTS_FRONTEND:%=$(TB_FE_OUT)/%.result)
 	@cat $^
 	@! grep -q -v '^PASS ' $^
 
-.PRECIOUS: $(TB_FE_OBJ)/ftl/Vtb $(TB_FE_OBJ)/channel/Vtb
+.PRECIOUS: $(TB_FE_OBJ)/ftl/Vtb $(TB_FE_OBJ)/channel/Vtb $(TB_FE_OBJ)/ftl_asap7/Vtb
+TB_FE_MACROS := $(wildcard dv/tb_common/asap7/fakeregfile_*.sv) \
+  dv/tb_common/asap7/tb_asap7_regfile_model.sv
 
 $(TB_FE_OBJ)/ftl/Vtb: $(TB_FE_DEPS)
 	@mkdir -p $(@D)
@@ -53,6 +58,15 @@ grep -E '^(PASS|FAIL) ' $(TB_FE_OUT)/$(3).log | tail -n 1 > $(TB_FE_OUT)/$(3).re
 [ -s $(TB_FE_OUT)/$(3).result ] \
   || echo "FAIL $(3) (no verdict, see $(TB_FE_OUT)/$(3).log)" > $(TB_FE_OUT)/$(3).result
 endef
+
+$(TB_FE_OBJ)/ftl_asap7/Vtb: $(TB_FE_DEPS) $(TB_FE_MACROS)
+	@mkdir -p $(@D)
+	@echo "verilator: tb_frontend (ftl, IB_ASAP7)"
+	@$(VERILATOR) $(TB_FE_VFLAGS) +define+IB_ASAP7 --Mdir $(@D) --top-module tb_frontend -o Vtb \
+	  $(TB_FE_FILES) $(TB_FE_MACROS) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+$(TB_FE_OUT)/frontend_%_asap7.result: $(TB_FE_OBJ)/ftl_asap7/Vtb FORCE
+	$(call tb_fe_run,$<,$*,frontend_$*_asap7)
 
 $(TB_FE_OUT)/frontend_%_channel.result: $(TB_FE_OBJ)/channel/Vtb FORCE
 	$(call tb_fe_run,$<,$*,frontend_$*_channel)

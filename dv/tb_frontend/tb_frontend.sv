@@ -1,9 +1,10 @@
 // tb_frontend: top of the frontend unit testbench. Instantiates ib_frontend in the ftl
-// configuration (channel with +define+TB_FRONTEND_CHANNEL), its port interface and the port
+// configuration (channel with +define+TB_FRONTEND_CHANNEL; ftl with the RAM macro models with
+// +define+IB_ASAP7, suffix _asap7), its port interface and the port
 // assertions, and runs the test named by +test=<name> (stream, throughput, backpressure, ecc,
 // ecc_random, outside, icache, icache_rate1, icache_rate4, predictor, predictor_nested,
 // predictor_random, rewrite). Prints
-// "PASS frontend_<name>[_channel]" or "FAIL ..." last.
+// "PASS frontend_<name>[_channel|_asap7]" or "FAIL ..." last.
 module tb_frontend;
   import ib_if_pkg::*;
   import tb_frontend_pkg::*;
@@ -11,6 +12,9 @@ module tb_frontend;
 `ifdef TB_FRONTEND_CHANNEL
   localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgChannel;
   localparam string CfgSuffix = "_channel";
+`elsif IB_ASAP7
+  localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl;
+  localparam string CfgSuffix = "_asap7";  // the predictor tables in the macro models
 `else
   localparam ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl;
   localparam string CfgSuffix = "";
