@@ -91,7 +91,9 @@ flops. Writes are whole words: the macros' Liberty files declare a bit write mas
 reads the word first.
 
 The macros keep no read data over writes or idle cycles, so a hold register behind them keeps
-the wrapper's read data until the next read. The 1R1W macros are taken to read before writing
+the wrapper's read data until the next read; ``ib_ram_1r1w`` leaves it out with ``HoldData`` =
+0, for a user that takes read data only in the cycle after its read (its read data is then
+undefined in other cycles behind macros; the behavioral model holds). The 1R1W macros are taken to read before writing
 on a shared clock (a read and a write of one word at one edge return the old word, as the
 behavioral model does); their Liberty files do not say.
 
@@ -132,8 +134,9 @@ order, corrupted or after a destination reset it crossed; traffic resumes after 
 throughput of ``ib_fifo``, ``ib_skid_buffer`` and ``ib_fifo_async``, every single and double
 bit error of the SECDED code for 306 data words, and the RAM wrappers both as behavioral
 models and as tiled macros (testbench models of the macros in ``dv/tb_common/asap7``; for
-``ib_ram_1r1w`` the shapes 256 x 64, 64 x 32, 16 x 31, 64 x 64, 96 x 100 and, in flops,
-32 x 46, 64 x 64 and 4 x 31, each also checked for the macro the wrapper chose).
+``ib_ram_1r1w`` the shapes 256 x 64, 64 x 32, 16 x 31, 64 x 64, 96 x 100, 64 x 32 and 16 x 31
+without ``HoldData`` and, in flops, 32 x 46, 64 x 64 and 4 x 31, each also checked for the macro
+the wrapper chose).
 ``make -f dv/formal/formal.mk build/formal/<cell>.result`` proves ``ib_fifo`` (Depth 3, with
 and without fall-through), ``ib_arb_rr`` (N = 3 and 4) and ``ib_credit_counter`` (5 and 4
 credits) against reference models with SymbiYosys (``abc pdr``). The ASAP7 mapping was

@@ -333,16 +333,17 @@ Cells and figures. Yosys alone on the frontend (ftl), generic cells of ``synth``
 =============================== ======================== ================================
                                 tables in flops (before) tables in ``ib_ram_1r1w`` (after)
 =============================== ======================== ================================
-cells (without the macros)      52,058                   32,726
-flip-flops among them           9,252                    5,303
+cells (without the macros)      52,058                   32,407
+flip-flops among them           9,252                    5,270
 macros                          none                     8 fakeregfile_32x46 (659 um2)
 =============================== ======================== ================================
 
 The 2,048 counter flops with their resets and write multiplexers, the 64 target fields and the
 AND-OR trees that read them are gone; what remains of the tables in flops is the BTB's tags,
-slots, lengths, kinds and valid bits, the registers of the last word and target written, and
-the wrappers' read-data hold registers (behind the macros, 188 bits in ftl, which these
-lookups, reading every cycle, do not need). ``make bench`` (ftl), before and after:
+slots, lengths, kinds and valid bits and the registers of the last word and target written.
+The RAMs are instantiated without read-data hold (``HoldData`` = 0, ``doc/common.rst``): the
+lookups read every cycle and a training uses its word only in the cycle after its read.
+``make bench`` (ftl), before and after:
 ``ftl_ipc`` 1.314 and 1.314, ``branch_taken_predicted_bubbles`` 0 and 0,
 ``branch_mispredict_cycles`` 4 and 4. In the complex a program fetched from ITCM
 starts after the ITCM initializer (8,192 cycles in ftl, 1,024 in channel, ``doc/tcm.rst``),

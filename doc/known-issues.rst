@@ -298,9 +298,7 @@ Weaknesses found by tests, probes or reading
 * Predictor tables (``doc/frontend.rst``, "Predictor tables"), found by reading: the macros'
   write mask (``wmask_in`` in their Liberty files) is tied to all ones, as ``ib_ram_1r1w`` has
   no mask port, so the gshare changes a counter by reading its word from a second RAM (two
-  more fakeregfile_32x46, 165 um2, in ftl); the wrappers' read-data hold registers behind the
-  macros (188 bits in ftl) stay although the lookups read every cycle and training uses its
-  read data in the next cycle only.
+  more fakeregfile_32x46, 165 um2, in ftl).
 * Repeated code: ``duplicates --change`` over the units of this release lists several hundred
   pairs of repeated blocks, among them the event and state logic of the AXI timeout unit's
   read and write halves, the flat AXI port assigns of ``ib_top`` and many test programs;

@@ -7,8 +7,9 @@
 // fakeram_256x64 (512x64: two tiles), and flops (64x20); the 1R1W shapes to
 // fakeregfile_128x64 (256x64: two tiles by depth; 96x100: two by width, partly deep),
 // fakeregfile_64x64 (64x64 with a 256-bit flop limit), fakeregfile_32x46 (64x32: two tiles
-// by depth, 14 bits unused; 16x31: one partly used) and flops (32x46, 64x64 at the default
-// limit; 4x31 under a 256-bit one); each check also compares the wrapper's choice. The clock
+// by depth, 14 bits unused; 16x31: one partly used; both also without HoldData) and flops
+// (32x46, 64x64 at the default limit; 4x31 under a 256-bit one); each check also compares the
+// wrapper's choice. The clock
 // gate is checked for a gated-clock pulse exactly in the cycles whose enable (or test enable)
 // was set at the rising edge, with the enable changed at random times in both clock phases.
 // Prints PASS or FAIL with the test name as its last line.
@@ -22,7 +23,7 @@ module tb_ram;
   localparam string TestName = "tb_ram";
   localparam bit Inject = 1'b1;
 `endif
-  localparam int unsigned NumChecks = 13;
+  localparam int unsigned NumChecks = 15;
   // ib_ram_1r1w's macro indices (its MacroSel): fakeregfile_128x64, _64x64, _32x46.
   localparam int RegFile128x64 = 0;
   localparam int RegFile64x64 = 1;
@@ -38,143 +39,43 @@ module tb_ram;
     forever #5 clk = !clk;
   end
 
-  tb_ram_check #(
-    .Depth (4096),
-    .Width (39),
-    .Inject(Inject)
-  ) u_1p_4096x39 (
-    .clk_i(clk),
-    .done_o(done[0]),
-    .errors_o(errors[0])
-  );
-  tb_ram_check #(
-    .Depth (1024),
-    .Width (39),
-    .Inject(Inject)
-  ) u_1p_1024x39 (
-    .clk_i(clk),
-    .done_o(done[1]),
-    .errors_o(errors[1])
-  );
-  tb_ram_check #(
-    .Depth (256),
-    .Width (32),
-    .Inject(Inject)
-  ) u_1p_256x32 (
-    .clk_i(clk),
-    .done_o(done[2]),
-    .errors_o(errors[2])
-  );
-  tb_ram_check #(
-    .Depth (512),
-    .Width (64),
-    .Inject(Inject)
-  ) u_1p_512x64 (
-    .clk_i(clk),
-    .done_o(done[3]),
-    .errors_o(errors[3])
-  );
-  tb_ram_check #(
-    .Depth (64),
-    .Width (20),
-    .Inject(1'b1)
-  ) u_1p_64x20 (
-    .clk_i(clk),
-    .done_o(done[4]),
-    .errors_o(errors[4])
-  );
-  tb_ram_check #(
-    .Depth      (256),
-    .Width      (64),
-    .TwoPort    (1'b1),
-    .Inject     (Inject),
-    .ExpectMacro(RegFile128x64)
-  ) u_2p_256x64 (
-    .clk_i(clk),
-    .done_o(done[5]),
-    .errors_o(errors[5])
-  );
-  tb_ram_check #(
-    .Depth  (32),
-    .Width  (46),
-    .TwoPort(1'b1),
-    .Inject (1'b1)
-  ) u_2p_32x46 (
-    .clk_i(clk),
-    .done_o(done[6]),
-    .errors_o(errors[6])
-  );
-  tb_ram_check #(
-    .Depth  (64),
-    .Width  (64),
-    .TwoPort(1'b1),
-    .Inject (1'b1)
-  ) u_2p_64x64 (
-    .clk_i(clk),
-    .done_o(done[7]),
-    .errors_o(errors[7])
-  );
-  // 1R1W shapes of the predictor tables (gshare words, BTB targets per way) and others
-  // under a 256-bit flop limit.
-  tb_ram_check #(
-    .Depth      (64),
-    .Width      (32),
-    .TwoPort    (1'b1),
-    .Inject     (Inject),
-    .FlopMaxBits(256),
-    .ExpectMacro(RegFile32x46)
-  ) u_2p_64x32 (
-    .clk_i(clk),
-    .done_o(done[8]),
-    .errors_o(errors[8])
-  );
-  tb_ram_check #(
-    .Depth      (16),
-    .Width      (31),
-    .TwoPort    (1'b1),
-    .Inject     (Inject),
-    .FlopMaxBits(256),
-    .ExpectMacro(RegFile32x46)
-  ) u_2p_16x31 (
-    .clk_i(clk),
-    .done_o(done[9]),
-    .errors_o(errors[9])
-  );
-  tb_ram_check #(
-    .Depth      (64),
-    .Width      (64),
-    .TwoPort    (1'b1),
-    .Inject     (Inject),
-    .FlopMaxBits(256),
-    .ExpectMacro(RegFile64x64)
-  ) u_2p_64x64_rf (
-    .clk_i(clk),
-    .done_o(done[10]),
-    .errors_o(errors[10])
-  );
-  tb_ram_check #(
-    .Depth      (96),
-    .Width      (100),
-    .TwoPort    (1'b1),
-    .Inject     (Inject),
-    .FlopMaxBits(256),
-    .ExpectMacro(RegFile128x64)
-  ) u_2p_96x100 (
-    .clk_i(clk),
-    .done_o(done[11]),
-    .errors_o(errors[11])
-  );
-  tb_ram_check #(
-    .Depth      (4),
-    .Width      (31),
-    .TwoPort    (1'b1),
-    .Inject     (1'b1),
-    .FlopMaxBits(256)
-  ) u_2p_4x31 (
-    .clk_i(clk),
-    .done_o(done[12]),
-    .errors_o(errors[12])
-  );
+  // The shapes: ib_ram_1p first, then ib_ram_1r1w; the predictor tables' shapes (gshare words,
+  // BTB targets per way) and others under a 256-bit flop limit, the last two without
+  // read-data hold. A shape that stays flops in every build always tests injection.
+  // verilog_format: off  (one row of the table per parameter)
+  localparam int unsigned Depths[NumChecks] = '{
+    4096, 1024, 256, 512, 64, 256, 32, 64, 64, 16, 64, 96, 4, 64, 16
+  };
+  localparam int unsigned Widths[NumChecks] = '{
+    39, 39, 32, 64, 20, 64, 46, 64, 32, 31, 64, 100, 31, 32, 31
+  };
+  localparam bit TwoPorts[NumChecks] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  localparam bit InFlops[NumChecks] = '{0, 0, 0, 0, 1, 0, 1, 1, 0, 0, 0, 0, 1, 0, 0};
+  localparam int unsigned FlopLimits[NumChecks] = '{
+    4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096, 256, 256, 256, 256, 256, 256, 256
+  };
+  localparam int ExpectMacros[NumChecks] = '{
+    -1, -1, -1, -1, -1, RegFile128x64, -1, -1, RegFile32x46, RegFile32x46, RegFile64x64,
+    RegFile128x64, -1, RegFile32x46, RegFile32x46
+  };
+  localparam bit Holds[NumChecks] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0};
+  // verilog_format: on
+
+  for (genvar i = 0; i < NumChecks; i++) begin : g_check
+    tb_ram_check #(
+      .Depth      (Depths[i]),
+      .Width      (Widths[i]),
+      .TwoPort    (TwoPorts[i]),
+      .Inject     (InFlops[i] || Inject),
+      .FlopMaxBits(FlopLimits[i]),
+      .ExpectMacro(ExpectMacros[i]),
+      .HoldData   (Holds[i])
+    ) u_check (
+      .clk_i   (clk),
+      .done_o  (done[i]),
+      .errors_o(errors[i])
+    );
+  end
 
   // ---------------------------------------------------------------- clock gate
   logic gate_en;

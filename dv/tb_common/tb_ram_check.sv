@@ -8,7 +8,8 @@
 // With Inject, words written into the behavioral model's array `mem` by hierarchical
 // reference (as testbenches inject errors) must read back. For ib_ram_1r1w the macro the
 // wrapper selected (its MacroSel) must be ExpectMacro when built with IB_ASAP7, the behavioral
-// model (-1) otherwise. Depth need not be a power of two: addresses stay below it.
+// model (-1) otherwise. Depth need not be a power of two: addresses stay below it. Without
+// HoldData (ib_ram_1r1w) read data is compared only in the cycle after its read.
 module tb_ram_check #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 32,
@@ -16,7 +17,8 @@ module tb_ram_check #(
   parameter bit          Inject = 1'b0,    // the behavioral model is built: test `mem`
   parameter int unsigned Cycles = 6000,
   parameter int unsigned FlopMaxBits = 4096,  // ib_ram_1r1w: arrays kept in flops
-  parameter int          ExpectMacro = -1     // ib_ram_1r1w with IB_ASAP7: macro index
+  parameter int          ExpectMacro = -1,    // ib_ram_1r1w with IB_ASAP7: macro index
+  parameter bit          HoldData = 1'b1      // ib_ram_1r1w: read data held until the next read
 ) (
   input  logic        clk_i,
   output logic        done_o,
@@ -38,7 +40,8 @@ module tb_ram_check #(
     ib_ram_1r1w #(
       .Depth      (Depth),
       .Width      (Width),
-      .FlopMaxBits(FlopMaxBits)
+      .FlopMaxBits(FlopMaxBits),
+      .HoldData   (HoldData)
     ) u_dut (
       .clk_i    (clk_i),
       .rd_req_i (rd_req),
@@ -159,6 +162,8 @@ module tb_ram_check #(
       if (rd_req && !(wr_req && !TwoPort)) begin
         expected_known = model.exists(rd_addr);
         if (expected_known) expected = model[rd_addr];
+      end else if (!HoldData) begin
+        expected_known = 1'b0;  // no read: the next cycle's read data is undefined
       end
       if (wr_req) model[wr_addr] = wr_data;
       // ---------------------------------------------------------------- next access
@@ -172,6 +177,7 @@ module tb_ram_check #(
         wr_req <= 1'b0;
         @(posedge clk_i);
         if (expected_known && rd_data !== expected) error("read data changed while idle");
+        if (!HoldData) expected_known = 1'b0;
         inject_and_check();
       end
       rd_req <= ($urandom % 100) < read_pct;

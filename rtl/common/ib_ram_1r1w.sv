@@ -1,15 +1,17 @@
 // ib_ram_1r1w: synchronous RAM of Depth words of Width bits, one read and one write port.
 //
-// A read (rd_req_i) returns the word at rd_addr_i on rd_data_o in the next cycle; rd_data_o
-// then holds until the next read. A write (wr_req_i) stores the whole word wr_data_i at
-// wr_addr_i (no write mask). A read and a write of the same address in one cycle return the
-// old word. Default: behavioral model in the unpacked array mem (testbenches inject errors).
+// A read (rd_req_i) returns the word at rd_addr_i on rd_data_o in the next cycle; with HoldData
+// rd_data_o then holds until the next read, without it rd_data_o is defined only in the cycle
+// after a read (for a user that uses read data only there). A write (wr_req_i) stores the
+// whole word wr_data_i at wr_addr_i (no write mask). A read and a write of one address in one
+// cycle return the old word. Default: behavioral model in the unpacked array mem.
 // With `define IB_ASAP7 and more than FlopMaxBits bits: the ASAP7 fakeregfile macro shape of
 // least total area, tiled by depth (the upper address bits select the tile, a registered tile
 // select picks the read data; a Depth below the macro's uses one macro partly, upper address
 // bits tied to 0) and by width (unused data bits written as 0, read and dropped); the macros'
-// write mask is tied to all ones, their read port taken as read-before-write on a shared clock.
-// Arrays of FlopMaxBits bits or fewer keep the behavioral model (flops).
+// write mask is tied to all ones, their read port taken as read-before-write on a shared clock,
+// a hold register behind them with HoldData. Arrays of FlopMaxBits bits or fewer keep the
+// behavioral model (flops), which always holds.
 // Latency: one cycle. Handshakes: none (always ready).
 module ib_ram_1r1w #(
   parameter int unsigned  Depth = 32,
@@ -18,6 +20,8 @@ module ib_ram_1r1w #(
   /* verilator lint_off UNUSEDPARAM */
   parameter int unsigned  FlopMaxBits = 4096,
   /* verilator lint_on UNUSEDPARAM */
+  // Read data held over cycles without a read (behind macros: a hold register).
+  parameter bit           HoldData = 1'b1,
   localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
   // ---------------------------------------------------------------- clock
@@ -112,8 +116,6 @@ module ib_ram_1r1w #(
     logic [SelWidth-1:0]      rd_tile_sel;
     logic [SelWidth-1:0]      wr_tile_sel;
     logic [SelWidth-1:0]      rd_tile_sel_q;   // tile of the last read
-    logic                     read_q;          // macro output holds fresh read data
-    logic [Width-1:0]         hold_q;          // read data kept over idle cycles
     pad_word_t                wr_data_pad;     // write data, unused bits 0
     pad_word_t [DepthTiles-1:0] tile_rdata;
     pad_word_t                rd_data_pad;
@@ -182,17 +184,26 @@ module ib_ram_1r1w #(
 
     // Read bookkeeping: datapath flops, no reset (rd_data_o is undefined before a read).
     always_ff @(posedge clk_i) begin
-      read_q <= rd_req_i;
       if (rd_req_i) begin
         rd_tile_sel_q <= rd_tile_sel;
-      end
-      if (read_q) begin
-        hold_q <= rd_data_o;
       end
     end
 
     assign rd_data_pad = tile_rdata[rd_tile_sel_q];
-    assign rd_data_o = read_q ? rd_data_pad[Width-1:0] : hold_q;
+
+    if (HoldData) begin : g_hold
+      logic             read_q;    // macro output holds fresh read data
+      logic [Width-1:0] hold_q;    // read data kept over idle cycles
+      always_ff @(posedge clk_i) begin
+        read_q <= rd_req_i;
+        if (read_q) begin
+          hold_q <= rd_data_o;
+        end
+      end
+      assign rd_data_o = read_q ? rd_data_pad[Width-1:0] : hold_q;
+    end else begin : g_no_hold
+      assign rd_data_o = rd_data_pad[Width-1:0];
+    end
 
     // Data bits past Width (written as 0) are not read.
     if (PadWidth > Width) begin : g_pad_unused
@@ -204,12 +215,14 @@ module ib_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
-  // Read data changes only in the cycle after a read.
-  logic read_q_chk;
-  always_ff @(posedge clk_i) begin
-    read_q_chk <= rd_req_i;
+  // With HoldData, read data changes only in the cycle after a read.
+  if (HoldData) begin : g_hold_chk
+    logic read_q_chk;
+    always_ff @(posedge clk_i) begin
+      read_q_chk <= rd_req_i;
+    end
+    a_rdata_held : assert property (@(posedge clk_i) ##1 !read_q_chk |-> $stable(rd_data_o));
   end
-  a_rdata_held : assert property (@(posedge clk_i) ##1 !read_q_chk |-> $stable(rd_data_o));
   a_rd_addr_known : assert property (@(posedge clk_i) rd_req_i |-> !$isunknown(rd_addr_i));
   a_wr_addr_known : assert property (@(posedge clk_i) wr_req_i |-> !$isunknown(wr_addr_i));
   // Addresses name a word of the array (Depth need not be a power of two).

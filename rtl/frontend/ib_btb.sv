@@ -344,7 +344,8 @@ module ib_btb #(
     ib_ram_1r1w #(
       .Depth      (RamSets),
       .Width      (HalfBits),
-      .FlopMaxBits(TableFlopMaxBits)
+      .FlopMaxBits(TableFlopMaxBits),
+      .HoldData   (1'b0)
     ) u_target_ram (
       .clk_i    (clk_i),
       .rd_req_i (1'b1),

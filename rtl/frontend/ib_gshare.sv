@@ -216,7 +216,8 @@ module ib_gshare #(
     ib_ram_1r1w #(
       .Depth      (Words),
       .Width      (WordWidth),
-      .FlopMaxBits(TableFlopMaxBits)
+      .FlopMaxBits(TableFlopMaxBits),
+      .HoldData   (1'b0)
     ) u_ram (
       .clk_i    (clk_i),
       .rd_req_i (ram_rd_req[g]),
