@@ -456,6 +456,12 @@ the whole complex. The assertions at the end of each module check the fetch-port
 only for a queued, unanswered request), the reservation (``a_resv_range``, ``a_resv_itcm_only``,
 ``a_no_overflow``), the queue (``a_push_fits``, ``a_slot0_held``), the BTB (one way per slot),
 the gshare (``a_row_sel_matches``, ``a_sub_sel_onehot``, ``a_train_read_before``: a training is
-the one whose word was read in the cycle before, ``a_walk_once``) and the redirect timing
-(``a_redirect_empties``). The reference predictor checks in every test that nothing is
-predicted taken before the end of the initialization walk.
+the one whose word was read in the cycle before, ``a_walk_once``), the predictor tables' RAMs
+and bypass registers (``a_lookup_word_matches``, ``a_train_word_matches``,
+``a_target_matches``: the word or target a lookup or training gets is the last one written,
+against a copy of the table in flops that applies every write at its edge;
+``a_target_write_onehot``) and the redirect timing (``a_redirect_empties``). The reference
+predictor checks in every test that nothing is predicted taken before the end of the
+initialization walk. ``frontend_gshare`` tests ``ib_gshare`` alone against a reference table
+(``doc/testplan.rst``); with the bypass of the training read or of the lookup removed it fails
+(tried once by hand, not kept as a mutant).

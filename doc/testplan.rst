@@ -610,7 +610,12 @@ predictor, predictor_random and rewrite on ftl and channel, predictor_nested on 
 four control-transfer sites need four BTB ways), and every ftl test again with ``IB_ASAP7``
 (``frontend_<name>_asap7``: the gshare and BTB-target RAMs are the fakeregfile models of
 ``dv/tb_common/asap7``); what each checks is in the header of
-``dv/tb_frontend/fe_test_<name>.svh``. In every test the reference predictor
+``dv/tb_frontend/fe_test_<name>.svh``. ``frontend_gshare`` (ftl, ``_channel``, ``_asap7``;
+``dv/tb_frontend/tb_gshare.sv``) runs ``ib_gshare`` alone against a reference table of
+counters written from ``doc/frontend.rst``: random lookups and trainings over a few blocks and
+histories, so that trainings of one word in consecutive cycles (at least 100 of one counter),
+lookups of a word being trained and trainings at the end of the walk are frequent, with the
+walk's length and the absence of predictions during it. In every test the reference predictor
 (``fe_ref_predictor.svh``) also checks that no instruction delivered before the end of the
 gshare's initialization walk after reset is predicted taken (``doc/frontend.rst``, "Predictor
 tables").

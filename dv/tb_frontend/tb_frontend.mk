@@ -5,11 +5,12 @@
 # sites need four BTB ways for the reference predictor's expectations (channel has two).
 # Every ftl test also runs with IB_ASAP7 (<name>_asap7): the predictor tables are then the
 # fakeregfile models of dv/tb_common/asap7 behind ib_ram_1r1w (channel's stay flops).
+# frontend_gshare[_channel|_asap7]: ib_gshare alone (dv/tb_frontend/tb_gshare.sv), its own build.
 TB_FE_TESTS := stream throughput backpressure ecc ecc_random outside icache icache_rate1 \
   icache_rate4 predictor predictor_random rewrite
 TESTS_FRONTEND := $(TB_FE_TESTS:%=frontend_%) frontend_predictor_nested \
   $(TB_FE_TESTS:%=frontend_%_channel) $(TB_FE_TESTS:%=frontend_%_asap7) \
-  frontend_predictor_nested_asap7
+  frontend_predictor_nested_asap7 frontend_gshare frontend_gshare_channel frontend_gshare_asap7
 
 BUILD ?= build
 VERILATOR ?= verilator
@@ -33,7 +34,8 @@ test-frontend: $(TESTS_FRONTEND:%=$(TB_FE_OUT)/%.result)
 	@cat $^
 	@! grep -q -v '^PASS ' $^
 
-.PRECIOUS: $(TB_FE_OBJ)/ftl/Vtb $(TB_FE_OBJ)/channel/Vtb $(TB_FE_OBJ)/ftl_asap7/Vtb
+.PRECIOUS: $(TB_FE_OBJ)/ftl/Vtb $(TB_FE_OBJ)/channel/Vtb $(TB_FE_OBJ)/ftl_asap7/Vtb \
+  $(TB_FE_OBJ)/gshare_%/Vtb
 TB_FE_MACROS := $(wildcard dv/tb_common/asap7/fakeregfile_*.sv) \
   dv/tb_common/asap7/tb_asap7_regfile_model.sv
 
@@ -64,6 +66,28 @@ $(TB_FE_OBJ)/ftl_asap7/Vtb: $(TB_FE_DEPS) $(TB_FE_MACROS)
 	@echo "verilator: tb_frontend (ftl, IB_ASAP7)"
 	@$(VERILATOR) $(TB_FE_VFLAGS) +define+IB_ASAP7 --Mdir $(@D) --top-module tb_frontend -o Vtb \
 	  $(TB_FE_FILES) $(TB_FE_MACROS) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+# ib_gshare alone: configuration ftl, channel or ftl with the macro models.
+TB_GSHARE_DEFINES_ftl :=
+TB_GSHARE_DEFINES_channel := +define+TB_FRONTEND_CHANNEL
+TB_GSHARE_DEFINES_asap7 := +define+IB_ASAP7 $(TB_FE_MACROS)
+TB_GSHARE_FILES := -f rtl/pkg/pkg.f -f rtl/common/common.f rtl/frontend/ib_frontend_pkg.sv \
+  rtl/frontend/ib_gshare.sv dv/tb_frontend/tb_gshare.sv
+
+$(TB_FE_OBJ)/gshare_%/Vtb: $(TB_FE_DEPS) $(TB_FE_MACROS)
+	@mkdir -p $(@D)
+	@echo "verilator: tb_gshare ($*)"
+	@$(VERILATOR) $(TB_FE_VFLAGS) $(TB_GSHARE_DEFINES_$*) --Mdir $(@D) --top-module tb_gshare \
+	  -o Vtb $(TB_GSHARE_FILES) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+$(TB_FE_OUT)/frontend_gshare.result: $(TB_FE_OBJ)/gshare_ftl/Vtb FORCE
+	$(call tb_fe_run,$<,gshare,frontend_gshare)
+
+$(TB_FE_OUT)/frontend_gshare_channel.result: $(TB_FE_OBJ)/gshare_channel/Vtb FORCE
+	$(call tb_fe_run,$<,gshare,frontend_gshare_channel)
+
+$(TB_FE_OUT)/frontend_gshare_asap7.result: $(TB_FE_OBJ)/gshare_asap7/Vtb FORCE
+	$(call tb_fe_run,$<,gshare,frontend_gshare_asap7)
 
 $(TB_FE_OUT)/frontend_%_asap7.result: $(TB_FE_OBJ)/ftl_asap7/Vtb FORCE
 	$(call tb_fe_run,$<,$*,frontend_$*_asap7)

@@ -373,6 +373,26 @@ module ib_btb #(
     a_slot_hit_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_way_hit[gs]));
   end
+  // One target RAM written a cycle.
+  a_target_write_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(target_way_write));
+  // A valid way's target, from its RAM or the register, is the one written last for it: the
+  // reference applies every target write at its edge.
+  half_addr_t target_ref_q[Sets][Ways];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (target_way_write[w]) begin
+        target_ref_q[train_index][w] <= train_target_i;
+      end
+    end
+  end
+
+  for (genvar gw = 0; gw < Ways; gw++) begin : g_target_chk
+    a_target_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     way_valid[gw] |-> way_target[gw] == target_ref_q[lookup_index][gw]);
+  end
 `endif
 
 endmodule

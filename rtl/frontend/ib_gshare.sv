@@ -297,6 +297,25 @@ module ib_gshare #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_valid_i |-> !$isunknown(
     {train_pc_i[HistLen-1:0], train_ghr_i, train_taken_i}
   ));
+  // The word a lookup or a training gets, from its RAM or the register, is the one written
+  // last at its address: the reference applies every write at its edge (the walk writes every
+  // word before the first lookup that predicts).
+  word_t      word_ref_q[Words];
+  word_addr_t lookup_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    lookup_addr_q <= next_addr;
+    if (wr_req) begin
+      word_ref_q[wr_addr] <= wr_data;
+    end
+  end
+
+  a_lookup_word_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !init_busy_q |-> lookup_word == word_ref_q[lookup_addr_q]);
+  a_train_word_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   train_valid_i && !init_busy_q |-> train_old_word == word_ref_q[train_addr]);
   // The walk ends GshareEntries / (4 * WordRows) cycles after reset and does not restart.
   a_walk_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_busy_q |=> !init_busy_q);
