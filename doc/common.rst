@@ -93,9 +93,9 @@ reads the word first.
 The macros keep no read data over writes or idle cycles, so a hold register behind them keeps
 the wrapper's read data until the next read; ``ib_ram_1r1w`` leaves it out with ``HoldData`` =
 0, for a user that takes read data only in the cycle after its read (its read data is then
-undefined in other cycles behind macros; the behavioral model holds). The 1R1W macros are taken to read before writing
-on a shared clock (a read and a write of one word at one edge return the old word, as the
-behavioral model does); their Liberty files do not say.
+undefined in other cycles behind macros; the behavioral model holds). The 1R1W macros are
+taken to read before writing on a shared clock (a read and a write of one word at one edge
+return the old word, as the behavioral model does); their Liberty files do not say.
 
 Clock gate
 ----------

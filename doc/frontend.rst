@@ -376,11 +376,11 @@ The clock period is 2.353 ns at the ASAP7 slow corner (SS, 0.63 V, 100 C).
 
 * F1, prediction loop: BTB set select register -> way AND-OR, tag and slot compare, per-slot
   hit; beside it the BTB target RAMs' and the gshare lookup RAM's read data through the
-  register bypass multiplexer and the gshare row AND-OR by its select register; per-slot taken, one-hot first
-  taken slot, target AND-OR, next-PC multiplexer -> ``pc_q``, the history, the return stack,
-  the fetch-queue input and, through the set and row decoders, the select registers. Logic:
-  one 4-way tag compare, two AND-OR trees, the slot priority, the PC multiplexer and the small
-  decoders.
+  register bypass multiplexer and the gshare row AND-OR by its select register; per-slot
+  taken, one-hot first taken slot, target AND-OR, next-PC multiplexer -> ``pc_q``, the
+  history, the return stack, the fetch-queue input and, through the set and row decoders,
+  the select registers and the RAMs' read addresses. Logic: one 4-way tag compare, two AND-OR
+  trees, the slot priority, the PC multiplexer and the small decoders.
 * F1, request valid: realignment-buffer room (occupancy, reservations, six consumption cases)
   -> fetch request valid (to the ITCM arbiter). Logic: two small adds and a compare per case.
 * F2: ITCM response (after the SECDED decode inside the ITCM) -> fault bits, halfword packing,

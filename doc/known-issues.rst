@@ -319,7 +319,6 @@ Checks not run
 * Predictor tables in register-file macros: F1 and the training write with the macros'
   read and write timing have not been timed (no ``make synth`` or frontend layout since), and
   the macros' read-before-write on a shared clock, which the tables' bypass registers rely on,
-  is taken from the behavioral reading of the macros, not from their Liberty files, which do not
-  say.
+  is an assumption: their Liberty files do not say (``doc/common.rst``, "RAM macros").
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.
