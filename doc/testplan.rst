@@ -692,11 +692,22 @@ exactly once and its SRAM codeword is clean afterwards.
 The frontend has its own bench (``dv/tb_frontend``, ``make test-frontend``): stream,
 throughput, backpressure, ecc, ecc_random, outside, icache, icache_rate1, icache_rate4,
 predictor, predictor_random and rewrite on ftl and channel, predictor_nested on ftl only (its
-four control-transfer sites need four BTB ways); what each checks is in the header of
+four control-transfer sites need four BTB ways), and every ftl test again with ``IB_ASAP7``
+(``frontend_<name>_asap7``: the gshare and BTB-target RAMs are the fakeregfile models of
+``dv/tb_common/asap7``); what each checks is in the header of
 ``dv/tb_frontend/fe_test_<name>.svh``. Its redirect driver plays the backend's checkpoints
 (the state after a mispredicted instruction, the state after the last resolved instruction
 for every other redirect), and its reference predictor restores the return stack on every
 redirect, the top entry included (``fe_ref_predictor.svh``, ``doc/frontend.rst``, "Repair").
+``frontend_gshare`` (ftl, ``_channel``, ``_asap7``;
+``dv/tb_frontend/tb_gshare.sv``) runs ``ib_gshare`` alone against a reference table of
+counters written from ``doc/frontend.rst``: random lookups and trainings over a few blocks and
+histories, so that trainings of one word in consecutive cycles (at least 100 of one counter),
+lookups of a word being trained and trainings at the end of the walk are frequent, with the
+walk's length and the absence of predictions during it. In every test the reference predictor
+(``fe_ref_predictor.svh``) also checks that no instruction delivered before the end of the
+gshare's initialization walk after reset is predicted taken (``doc/frontend.rst``, "Predictor
+tables").
 
 The I-cache has a smoke bench (``dv/tb_icache``, ``make test-icache``): random (hits, misses,
 set conflicts, refills killed by redirects, SLVERR and DECERR lines, fetches outside Memory, a
