@@ -62,8 +62,9 @@ IS        scoreboard and pairing check, intra-pair RAW/WAW split,         4-read
 EX        two ALU pipes, branch resolution in either pipe, address        one 32-bit add plus
           generation in the memory slot, multiplier first half, divider   forwarding and
           (iterative, holds EX), CSR read                                 result muxes
-MEM       load data from TCM, SECDED correct, align and extend, store     SECDED decode,
-          buffer forwarding, multiplier second half, exception collect    align, one mux
+MEM       load data from TCM (as read; a word with an error is answered   SECDED syndrome
+          corrected a cycle later), align and extend, store buffer        (detect), align,
+          forwarding, multiplier second half, exception collect           one mux
 WB        register-file write of both pipes, retire, trap and interrupt   trap priority and
           entry, CSR write, store commit                                  redirect mux
 ========= ============================================================== ====================
@@ -198,9 +199,10 @@ ready travel beside the struct.
    store-buffer entry.
 
 ``ib_tcm_req_t`` / ``ib_tcm_rsp_t`` (load-store unit to ITCM and DTCM controllers)
-   A 32-bit word access with byte enables, valid/ready; the corrected read data and a
-   double-bit-error flag one cycle after the grant. A partial write is a read-modify-write
-   inside the controller.
+   A 32-bit word access with byte enables, valid/ready; one cycle after the grant the word as
+   read with an error detect (``rdata``, ``err``), and the corrected word with a
+   double-bit-error flag (``rdata_corr``, ``ecc_err``). A partial write is a
+   read-modify-write inside the controller.
 
 ``ib_periph_req_t`` / ``ib_periph_rsp_t`` (load-store unit to the peripheral port)
    A read or write request, held until the peripheral answers ``ready``; with ``ready`` high in

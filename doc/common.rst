@@ -51,7 +51,11 @@ The parity-check matrix is ``H = [D | I7]``. ``ib_secded_pkg::SecdedDataColumn``
 ``7'h07``, ``7'h19`` and ``7'h62``. All columns have odd weight and differ, so a single error
 gives the syndrome of its column and a double error a nonzero even-weight syndrome. The rows
 hold 13 or 14 ones, so each check bit is an XOR of at most 14 data bits. The decoder flags an
-odd syndrome that matches no column (some triple errors) as uncorrectable.
+odd syndrome that matches no column (some triple errors) as uncorrectable. The check bits
+also take the word address of the word (``addr_i``, 16 bits; ``SecdedAddrColumn``) and an
+inversion (``SecdedInvert``), and the decoder flags the all-one codeword: ``doc/tcm.rst``,
+*SECDED code and word address*, defines them. ``err_o`` is the syndrome's OR, ahead of the
+correction.
 
 RAM macros
 ----------
@@ -112,7 +116,9 @@ traffic against reference models written from the rules above, a reset in the mi
 traffic, 40 one-sided resets of a reset-tolerant ``ib_sync_handshake`` (no word twice, out of
 order, corrupted or after a destination reset it crossed; traffic resumes after each), the
 throughput of ``ib_fifo``, ``ib_skid_buffer`` and ``ib_fifo_async``, every single and double
-bit error of the SECDED code for 306 data words, and the RAM wrappers both as behavioral
+bit error of the SECDED code for 318 data words at random word addresses, reads of 14 words
+at every address one and two bits away (uncorrectable, with the syndrome of the address
+difference), the all-zero and all-one codewords at 9,363 addresses, and the RAM wrappers both as behavioral
 models and as tiled macros (testbench models of the macros in ``dv/tb_common/asap7``).
 ``make -f dv/formal/formal.mk build/formal/<cell>.result`` proves ``ib_fifo`` (Depth 3, with
 and without fall-through), ``ib_arb_rr`` (N = 3 and 4) and ``ib_credit_counter`` (5 and 4

@@ -63,7 +63,9 @@ Arrays and line state
 ---------------------
 
 * Data: per way one ``ib_ram_1p`` of ``Sets x 8`` 39-bit Hsiao SECDED codewords (the TCMs'
-  code, ``ib_secded_enc``/``ib_secded_dec``), one 32-bit word per address
+  code, ``ib_secded_enc``/``ib_secded_dec``, with the address input at zero: the all-zero
+  and all-one codewords are invalid, a word read from a wrong set or way is not detected;
+  ``doc/tcm.rst``, *SECDED code and word address*), one 32-bit word per address
   (``{set, word}``).
 * Tags: per way one ``ib_ram_1p`` of ``Sets`` entries ``{parity, valid, tag}``, even parity
   over the whole entry (an all-zero entry is invalid with good parity). An array above 4,096

@@ -47,9 +47,10 @@ uncorrected, then corrected. The collector has 16 source inputs, numbered:
 ====== ==================================== ============================================ =======
 Input  Source                               Events (``src``)                             Class
 ====== ==================================== ============================================ =======
-0-3    ITCM fetch, core, AXI, scrubber      ``ERR_SRC_ITCM_*``                           as sent
-4-7    DTCM (fetch, unused), core, AXI,     ``ERR_SRC_DTCM_*``                           as sent
-       scrubber
+0-3    ITCM fetch, core, AXI, scrubber      ``ERR_SRC_ITCM_*``; ``ERR_SRC_TCM_RMW``      as sent
+                                            (core: a lost partial store, fatal)
+4-7    DTCM (fetch, unused), core, AXI,     ``ERR_SRC_DTCM_*``; ``ERR_SRC_TCM_RMW``      as sent
+       scrubber                             (core: a lost partial store, fatal)
 8      I-cache                              ``ERR_SRC_ICACHE``                           as sent
 9      D-cache                              ``ERR_SRC_DCACHE``                           as sent
 10     load-store unit (``lsu_err_event``)  as sent (a failed imprecise store)           as sent
@@ -70,8 +71,12 @@ write response is logged by them (with the transaction's address), so the caches
 report AXI responses themselves. Inputs whose unit is not built yet are tied to zero in
 ``ib_top``.
 
-Fields that a source does not have are zero. The fields the fault collector's own sources
-set:
+Fields that a source does not have are zero. A TCM's core port reports a byte or halfword
+store whose read-modify-write found a double-bit error (the store has retired and its bytes
+are lost) as a fatal event: ``src`` = ``ERR_SRC_TCM_RMW``, ``addr`` the word's byte address,
+``syndrome`` the SECDED syndrome, ``be`` the store's byte enables, ``uncorrected`` set as well
+(``doc/tcm.rst``, *Read-modify-write*). At reset it requests the NMI (``NMI_EN.FATAL``) and
+sets the safe state (``SAFE_EN.FATAL``). The fields the fault collector's own sources set:
 
 * AXI timeout units: ``addr`` = AxADDR of the transaction, ``id`` = its AxID, ``master`` = 1
   for the instruction master, 0 for the data master, ``be`` = 0, ``way`` = 0, ``syndrome``:
@@ -313,7 +318,10 @@ other outputs are not armed. The target's ``done`` pulse clears ``ARM`` in the n
 writing ``ARM`` = 0 disarms. The memory then flips those bits of the stored codeword of the
 next access of that kind to the word (``doc/architecture.rst``, ``ib_err_inject_t``); the
 resulting corrected or uncorrected error is reported by the memory as usual. A target that is
-not built never answers ``done``.
+not built never answers ``done``. The TCMs take the injection into any access of the word
+(``doc/tcm.rst``, *Error injection*): on read, the next read sees the flipped codeword and
+the stored one is unchanged; on write, the next full-word or read-modify-write write stores
+it flipped.
 
 Register map
 ------------
@@ -399,8 +407,8 @@ fault_nmi``). Until the units they connect to are built, these are tied off in `
 (``doc/known-issues.rst``): the caches' masters are idle, the system-register bus does not
 reach the registers (every register keeps its reset value: AXI timeouts 1024 cycles, the
 peripheral timeout 256 cycles, both watchdogs off), the cache and load-store unit events are
-zero, no memory takes an injection, and ``scrub_interval`` is not connected (the TCMs scrub
-at ``Cfg.TcmScrubInterval``). The TCMs' error events are logged.
+zero, and ``scrub_interval`` is not connected (the TCMs scrub at ``Cfg.TcmScrubInterval``).
+The TCMs' error events are logged, and both TCMs and both caches take the injection.
 
 What was run
 ------------
@@ -459,12 +467,17 @@ Top-level tests of the collector through its registers (``ib_test_fault``, progr
 lists what each checks): ``fault_log``, ``fault_axi_err`` and ``fault_axi_err_unit``,
 ``fault_axi``, ``fault_axi_unit`` and ``fault_axi_refill``, ``fault_periph`` and
 ``fault_periph_inj``,
-``fault_wdt``, ``fault_inj_mem``, ``fault_inj_tcm``, ``fault_ecc_guard`` and
-``fault_campaign_1`` to ``_3``. The expected entries come from what the test bench injected
+``fault_wdt``, ``fault_inj_mem``, ``fault_inj_tcm``, ``fault_ecc_guard``, ``fault_rmw_lost``
+(a DTCM byte store and an ITCM halfword store lost to an injected double-bit error: the fatal
+``ERR_SRC_TCM_RMW`` entry with address, syndrome and byte enables, ``CNT_FATAL``,
+``STATUS.FATAL`` and one NMI each, taken by the program's own trap entry with ``mnret``),
+``fault_load_cycles`` (*Loads from a word with an error* in ``doc/lsu.rst``) and
+``fault_campaign_1`` to ``_3``. ``fault_inj_tcm`` and ``fault_rmw_lost`` tell the test bench
+of each injection through the mailbox (``EXPECT_INJ``). The expected entries come from what the test bench injected
 (the ECC injector's syndrome, the data agent's AXI ID and address at the pins, the
 peripheral agent's wait states) and from the rules above (the test bench times every late AXI
 response at the pins and decides from rules 4 and 5 whether it times out). ``fault_axi``,
-``fault_axi_err``, ``fault_periph`` and ``fault_inj_tcm`` fail (``doc/known-issues.rst``).
+``fault_axi_err`` and ``fault_periph`` fail (``doc/known-issues.rst``).
 ``make bench`` measures ``axi_timeout_nmi_cycles`` (``fault_axi_unit``: from the expiry of
 the limit, as the test bench computes it from the pins, to the retirement of the NMI handler's
 first instruction) and the campaign's figures (``fault_campaign`` on seed 7).

@@ -33,10 +33,14 @@ Features not yet complete
   bench``: ``ftl_ipc`` 1.329 before, 1.330 after) and taken back because ``make synth`` failed
   by 179 ps on the branch compare into the TCM request; the second was not tried
   (``doc/backend.rst``).
-* TCM ECC hardening: the word address is not folded into the SECDED code (a read of a wrong
-  row or a stuck address line is not detected), the all-zero and all-one codewords are valid
-  codewords, and ``ib_tcm`` has no error-injection port, so the fault collector's TCM
-  injection registers reach nothing (``fault_inj_tcm``, below).
+* TCM read-modify-write timing: the merge of a partial write and its encoder still sit in the
+  bank's decode cycle, between the RAM's read data and its write data (``doc/tcm.rst``).
+  Writing the merge one cycle later from a register frees the bank in the decode cycle, so a
+  second partial write can be granted there and the starved core can then lose two cycles in a
+  row to RMW writes: its wait bound grows from ``TcmStarveLimit + 1`` to ``TcmStarveLimit + 2``
+  (5 cycles, past the specification's 4). It needs the arbiter to refuse a partial write in the
+  cycle after an RMW read, or ``TcmStarveLimit`` = 2; both are decisions of the arbitration,
+  which is being restructured with the request side.
 * Reset domains: a core reset (``rst_ni`` or the debug module's ``ndmreset``) runs both TCM
   initializers again, which wipes the TCMs, and drops the AXI slave's outstanding host
   transactions; only the power-on reset should do that.
@@ -63,8 +67,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   writeback, so an AMO (and an SC, a peripheral or system-register access) has already written
   memory when its trigger fires; ``doc/debug.rst`` specifies that a firing trigger makes no
   access.
-* ``fault_inj_tcm`` (ftl, channel): the TCMs have no injection input (above), so the fault
-  collector's TCM injection never completes.
 * ``fault_axi``, ``fault_axi_unit``, ``fault_wdt`` (ftl, channel) and
   ``bench_axi_timeout_nmi_cycles`` (measured by ``fault_axi_unit``): the programs' NMI handlers
   and log expectations were written before the NMI became resumable (Smrnmi) and before each
@@ -93,8 +95,12 @@ Missed targets
   the slow corner with placement parasitics and the SDC's 60 ps uncertainty (2,814 failing
   endpoints; +43 ps at the floorplan stage). The worst path, from ``fetch_enable_i`` through
   the fetch request into the ITCM macros, is registered now; the others (backend redirect
-  into the frontend, the execute-stage memory request into the TCMs, DTCM read data into
-  writeback and the AXI slave) need the memory-access restructure above. The runs on the
+  into the frontend, the execute-stage memory request into the TCMs) need the memory-access
+  restructure above. On the read side a load now takes the TCM word as read with the error
+  detect (the correction is off its path), the AXI slave and the reservation take registers,
+  but the RMW merge and encoder are unchanged (above); ``make synth`` was not run on it, so
+  whether the DTCM-to-writeback, DTCM-to-AXI-slave and reservation endpoints now fit is not
+  measured. The runs on the
   design with every unit did not finish (run 7), so the present design has no placement
   figure. A floorplan-stage run on the PMP's own tree missed by 55 ps at the execute-stage
   request into the DTCM macros (``doc/pmp.rst``).
@@ -106,10 +112,6 @@ Missed targets
 Data loss and hangs that these leave open
 -----------------------------------------
 
-* A byte or halfword store whose read-modify-write finds a double-bit error in its TCM word
-  writes nothing (the store has retired, so it cannot trap); the TCM reports it on its error
-  events and the fault collector logs it, but not as a fatal ``ERR_SRC_TCM_RMW`` event with
-  its byte enables (``doc/tcm.rst``).
 * A dirty D-cache line with a tag parity error is dropped (an uncorrected event, the access
   answers ``ecc_err``), a double-bit error in a dirty victim is written back as read (a fatal
   event), and stores merged into a refill that ends in a bus error are lost (a fatal event)
@@ -119,6 +121,18 @@ Data loss and hangs that these leave open
 
 Weaknesses found by tests, probes or reading
 --------------------------------------------
+
+* TCM code (``doc/tcm.rst``, *SECDED code and word address*): a read at a wrong address is
+  detected for addresses that differ in one or two bits; with seven check bits, rows that
+  differ in three or more bits can have the same address syndrome and go undetected. The
+  decoder flags the all-one codeword itself, so a valid codeword one bit away from all ones
+  whose single error makes it all ones is reported uncorrectable instead of corrected. The
+  D-cache's data words carry no address in their code (a wrong set or way is not detected).
+* The TCM's error detect (the syndrome's OR) now reaches the load-store unit's response valid
+  and so the memory stage's hold: a new path from the DTCM read data into the backend's stage
+  enables, shorter than the correction it replaces on the data path but not timed.
+* AXI slave: BVALID and the first RVALID come five cycles after the last W handshake and the
+  AR handshake (four before the TCMs registered their AXI-side response).
 
 * A load fully covered by a buffered full-word store into a DTCM word with a double-bit error
   still reads the TCM word and reports its uncorrected error again (one more log entry for a

@@ -83,13 +83,16 @@ forwarding match against the store buffer are computed in parallel and only reac
 
 Memory. ``lsu_rsp_valid_o`` is a multiplexer, by the registered memory-stage state, of
 registered signals (the store buffer's "not full" and "empty", its registered forwarding
-match) and of the TCM's ``rsp_valid``. The load data path is: TCM word (or forwarded word) ->
-byte/halfword select -> sign or zero extension.
+match), of the TCM's ``rsp_valid`` and, for a TCM load, of the TCM's error detect ``err``
+(the syndrome's OR, ahead of the correction). The load data path is: TCM word as read (or
+forwarded word) -> byte/halfword select -> sign or zero extension; the SECDED correction is
+not on it (*Loads from a word with an error*).
 
 ======================================= ===============================================
 Operation                               Cycles in the memory stage (no contention)
 ======================================= ===============================================
 load or LR hitting ITCM/DTCM            1 (granted in execute, answered in memory)
+load or LR of a TCM word with an error  2 (answered from the corrected word, or faults)
 load, TCM busy in execute               1 + cycles until the grant
 load fully covered by a buffered store  1 (the TCM read still happens; its data is unused)
 load partly covered by a buffered store until that store drains, then a TCM read
@@ -189,6 +192,32 @@ its data; otherwise (a partial overlap) the load waits until no overlapping entr
 then reads the TCM again. While a load waits in the memory stage no store can enter, so the
 match vector stays exact; drained entries drop out of it.
 
+Loads from a word with an error
+-------------------------------
+
+The TCM's core port gives the word as read with its error detect (``rdata``, ``err``) and
+the corrected word with the double-error flag (``rdata_corr``, ``ecc_err``) in the same cycle
+(``doc/tcm.rst``, *Access pipeline*). A load or LR in ``MEM_LOAD_RSP`` answers at once with
+``rdata`` when ``err`` is clear, or when a buffered store covers it (it then takes the
+store's bytes, as before). Otherwise it does not answer in that cycle: the corrected word and
+``ecc_err`` are loaded into the answer registers (``result_q``, ``exc_q``), and the next state
+``MEM_LOAD_FIX`` answers from them: the corrected, aligned and extended word, or, for a
+double-bit error, the load access fault (cause 5). A load whose word has a single or a double
+error thus spends one more cycle in the memory stage; a load without error still answers in
+the cycle after execute, so the load-use cost stays one bubble. ``fault_load_cycles`` measures
+it: a load and a dependent add between two ``mcycle`` reads take 8 cycles on a clean word and
+9 on the word with one flipped bit, in DTCM and in ITCM (ftl and channel; ``make
+build/test/top/<cfg>/fault_load_cycles.result``). An AMO's old word goes through a register
+already (``MEM_AMO_RSP``); it takes ``rdata_corr`` and ``ecc_err``.
+
+The LR reservation's word register takes the memory-stage address in every cycle an LR is in
+``MEM_LOAD_RSP`` or ``MEM_LOAD_FIX``, from registers only, and the reservation's valid bit is
+set when the LR answers without a fault. The word register may thus change while an older
+reservation is valid; that is harmless because the LR either answers and replaces the
+reservation or faults or is flushed, which clears it, and no SC can come between. An
+AXI-slave write snooped in the cycle of the LR's word, or in the cycle before its corrected
+answer, clears it.
+
 Buffered stores that meet a double-bit error
 --------------------------------------------
 
@@ -201,9 +230,9 @@ double-bit error:
 * nothing is written: the word keeps its uncorrectable codeword (it stays poisoned), because
   merging the store's bytes into data that cannot be corrected would turn a detected error
   into silent corruption of the other bytes;
-* the TCM reports an uncorrected event on its error-event interface (``err_event_o[1]``, the
-  core data port): the byte address of the word, the syndrome, and the source
-  ``ERR_SRC_DTCM_CORE`` (``ERR_SRC_ITCM_CORE`` for ITCM), two cycles after the drain's grant;
+* the TCM reports a fatal event on its error-event interface (``err_event_o[1]``, the core
+  data port): the byte address of the word, the syndrome, the store's byte enables and the
+  source ``ERR_SRC_TCM_RMW`` (both TCMs), two cycles after the drain's grant;
 * the store-buffer entry leaves as for any other grant; the LSU does not use the write's
   response, and no exception is taken;
 * every later load of the word that uses the TCM data takes a precise load access fault
@@ -211,8 +240,9 @@ double-bit error:
   fault (cause 7) and writes nothing; an SC of it writes a full word and repairs it; a load
   fully covered by a still-buffered store takes the store's data and does not fault.
 
-The store's data is lost; the error event is how the system learns of it: the fault
-collector logs it and raises the fault outputs (``doc/fault.rst``).
+The store's data is lost; the fatal event is how the system learns of it: the fault
+collector logs it, raises the fault outputs and, with ``NMI_EN.FATAL`` (set at reset), the NMI
+(``doc/fault.rst``). ``fault_rmw_lost`` tests it.
 
 TCM port selection
 ------------------

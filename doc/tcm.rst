@@ -31,8 +31,8 @@ Banks and address mapping
 -------------------------
 
 A TCM of ``Bytes`` bytes holds ``Bytes/4`` 32-bit words, each stored as a 39-bit Hsiao SECDED
-codeword (``ib_secded_enc``/``ib_secded_dec``, data in bits 31:0, check bits in 38:32). The
-words are interleaved over ``Cfg.TcmBanks`` banks: the bank of a word is the low
+codeword (``ib_secded_enc``/``ib_secded_dec``, data in bits 31:0, check bits in 38:32) with
+its word address folded in (*SECDED code and word address*). The words are interleaved over ``Cfg.TcmBanks`` banks: the bank of a word is the low
 ``log2(TcmBanks)`` bits of its word address (byte address bits ``[2+BankBits-1:2]``), the row
 inside the bank is the next ``log2(Bytes/4/TcmBanks)`` bits. A 64-bit block (fetch block or
 AXI beat, 8-byte aligned) occupies the same row of an even bank and the odd bank above it;
@@ -59,6 +59,51 @@ beat). With two banks every 64-bit block uses both banks, so a 64-bit fetch excl
 other access of that cycle, while a 32-bit AXI beat and a core access in the other bank
 proceed together.
 
+SECDED code and word address
+----------------------------
+
+The check bits of the data word ``d`` at word address ``a`` (the word's offset in its TCM
+divided by 4: ``{row, bank}``, at most 16 bits) are
+
+   ``check = D * d  XOR  A * a  XOR  7'h41``
+
+with every product over GF(2), bit ``r`` of a column being its contribution to check bit
+``r``:
+
+* ``D``: column ``j`` (data bit ``j``) is the ``j``-th of the weight-three vectors of seven
+  bits in ascending order, leaving out ``7'h07``, ``7'h19`` and ``7'h62`` (``doc/common.rst``,
+  *SECDED code*); the check bits have the unit vectors as their columns;
+* ``A``: column ``k`` (address bit ``k``) is the ``k``-th nonzero even-weight vector with
+  bit 6 clear, in ascending order: ``7'h03, 05, 06, 09, 0A, 0C, 0F, 11, 12, 14, 17, 18, 1B,
+  1D, 1E, 21``;
+* ``7'h41``: an inversion of even weight with bit 6 set, outside the span of ``A``.
+
+The decoder (``ib_secded_dec``) recomputes the check bits from the data bits and the address
+the word is read at; the syndrome is their XOR with the stored check bits. Zero: no error; a
+column of ``H = [D | I7]``: a single error in that bit, corrected; any other syndrome, and the
+all-one codeword whatever its syndrome, is uncorrectable (``double_err_o``). ``err_o`` is the
+syndrome's OR, available before the correction.
+
+What the address and the inversion detect:
+
+* A word written at ``a`` and read at ``b`` has the syndrome ``A * (a XOR b)``: of even weight
+  (uncorrectable, never miscorrected), and nonzero whenever ``a`` and ``b`` differ in one or two
+  bits (the columns of ``A`` are nonzero and distinct). So a stuck or flipped address line of
+  a bank, or a read of the neighbouring row, is detected as uncorrectable. Addresses that
+  differ in three or more bits can cancel (seven check bits cannot tell 2^16 rows apart); such
+  a pair goes undetected when ``A * (a XOR b)`` is zero.
+* The all-zero codeword has the syndrome ``A * a XOR 7'h41``: even weight and never zero
+  (bit 6), so uncorrectable at every address. The encoder never gives it.
+* The all-one codeword has an odd-weight syndrome that may equal a column; the decoder flags
+  it uncorrectable by itself (a 39-input AND beside the syndrome). The encoder never gives it
+  either (``D`` of the all-one data word has even weight). A valid codeword one bit away from
+  all ones whose single error makes it all ones is therefore reported uncorrectable instead of
+  corrected.
+
+The D-cache uses the same modules for its data words with the address input at zero
+(``doc/dcache.rst``): its all-zero and all-one codewords are invalid as well; a data word
+read from a wrong set or way is not detected by the code.
+
 Access pipeline
 ---------------
 
@@ -67,20 +112,41 @@ Every bank works in two overlapping steps:
 1. **Access cycle.** The arbiter (below) gives the bank to at most one user: the initializer,
    the RMW write of the previous cycle, a granted requester (read, full-word write or RMW
    read) or the correction write-back. Every write source is encoded before the bank's
-   selects: the core word and the two words of the AXI beat once per TCM, the RMW merge and
-   the correction word in the bank; the initializer writes the zero codeword, a constant.
+   selects: the core word and the two words of the AXI beat once per TCM (with their word
+   addresses), the RMW merge, the correction word and the initializer's zero word in the
+   bank (with the bank's word address of the row).
    The row and the codeword of every user but the core are chosen from registers and
    requests (the arbiter names, per bank, the one requester besides the core that can have
    it); the core's grant selects in the last multiplexer level only. The RAM ignores its write
    data on a read, so the core's codeword is a don't-care when the core reads.
-2. **Decode cycle** (the next cycle). The word read is decoded: corrected data, single-error
-   and double-error flags, syndrome. The result goes straight to the requester's response
-   (fetch, core and AXI responses are valid exactly one cycle after the grant, writes
-   included), to the RMW merge and to the error events.
+2. **Decode cycle** (the next cycle). The word read is decoded: the data bits as read and the
+   error detect (``err``: syndrome not zero) first, then corrected data, single-error and
+   double-error flags and syndrome. The result goes to the requester's response (fetch and
+   core responses are valid exactly one cycle after the grant, writes included), to the RMW
+   merge and to the error events. The AXI-side response (corrected block and ``ecc_err``) is
+   registered at the end of the decode cycle and valid two cycles after the grant.
 
-The core response path is RAM clock-to-output, SECDED decode and the bank multiplexer; the
-load alignment follows in the load-store unit in the same (memory) stage, as the
-architecture's pipeline table assigns it.
+The core port (``ib_tcm_rsp_t``) carries the word as read (``rdata``) and ``err`` from the
+RAM and the syndrome tree, and beside them the corrected word (``rdata_corr``) and
+``ecc_err``. A load uses ``rdata`` when ``err`` is clear; otherwise the load-store unit
+answers one cycle later from a register loaded with ``rdata_corr`` and ``ecc_err``
+(``doc/lsu.rst``, *Loads from a word with an error*). The core response path of a load
+without error is RAM clock-to-output, the bank multiplexer, the load alignment and the
+response multiplexer; the correction (syndrome compare per bit and the flip) is off it, and
+the error detect reaches the load-store unit's response valid after the syndrome's XOR tree
+and a 7-input OR. The AXI slave takes the TCM's response from that register, not through the
+correction logic; an AMO takes ``rdata_corr`` into a register of the load-store unit.
+
+**Read-side timing.** The endpoints that the last placed run (``doc/implementation.rst``, run
+6) found after the DTCM's read data were the backend's writeback register (through the
+correction, the load alignment and the response multiplexer), the DTCM macros' write data
+(through the correction, the RMW merge and the encoder), the load-store unit's reservation
+word (its enable came from the load's double-error flag) and the AXI slave (through the
+correction). Now: a load takes the word as read and the correction is off its path (a word
+with an error costs the load one cycle, ``doc/lsu.rst``); the reservation word loads from
+registers only; the AXI slave takes the registered response (one cycle more of AXI
+latency). The RMW merge and encoder are unchanged (``doc/known-issues.rst``). No ``make
+synth`` was run on this design, so the slack of these endpoints is not measured.
 
 Grants are combinational. ``core_req_ready_o`` depends on the core request's bank bits, on
 the AXI-side and scrubber requests (both from registers) and on registered bank state, never
@@ -172,6 +238,16 @@ the write multiplexer into the RAM's input, one cycle. A single error in the old
 repaired by this write; a double error drops the write (nothing is written), the response
 carries ``ecc_err`` (SLVERR for the AXI side) and an uncorrected event is reported.
 
+A core partial write (a byte or halfword store from the store buffer) that finds a double
+error has retired, so its bytes are lost: the bank reports it (``rmw_lost_o``) and the core
+port's event is fatal, with ``src`` = ``ERR_SRC_TCM_RMW``, the word's address, the syndrome
+and the store's byte enables (``doc/fault.rst``: a fatal event requests the NMI at reset). An
+AXI-side partial write that finds one is answered SLVERR and reported as an uncorrected
+``ERR_SRC_*_AXI`` event.
+
+The merge and its encoder are still in the decode cycle, on the path from the RAM's read data
+to its write data (``doc/known-issues.rst``).
+
 Cost: a partial write holds its bank for two cycles. A stream of partial writes to one bank
 runs at one every two cycles; a stream that alternates banks (an INCR burst of 64-bit beats
 over the bank pairs of four banks, or of 32-bit beats over two banks) runs at one a cycle,
@@ -224,8 +300,9 @@ event (double error) with the requester that read it. ``err_event_o[0..3]`` carr
 of the fetch port, core port, AXI side and scrubber, one a cycle each, registered: an event
 appears two cycles after the grant of the access that found it (later if queued). The event
 address is the byte address of the word (``Base`` included), the syndrome is the raw 7-bit
-syndrome, and ``src`` is ``ERR_SRC_ITCM_*`` or ``ERR_SRC_DTCM_*`` (``IsItcm``). The other
-fields (``fatal``, ``way``, ``id``, ``be``, ``master``) are zero.
+syndrome, and ``src`` is ``ERR_SRC_ITCM_*`` or ``ERR_SRC_DTCM_*`` (``IsItcm``), or
+``ERR_SRC_TCM_RMW`` for a lost core partial write (``fatal`` and ``be`` set). The other
+fields (``way``, ``id``, ``master``) are zero.
 
 * A single error is reported once: a second read of the same row while its correction is in
   the correction register is not reported again, and after the write-back the word is clean.
@@ -242,10 +319,10 @@ fields (``fatal``, ``way``, ``id``, ``be``, ``master``) are zero.
 * A partial write (core byte or halfword store from the store buffer, or an AXI word with
   some strobes) whose read finds a double error writes nothing: the word keeps its
   uncorrectable codeword, so that every later read reports it again and a later load traps
-  (``doc/lsu.rst``, *Buffered stores that meet a double-bit error*). The uncorrected event
-  carries the word's address, the syndrome and the writer as source (``ERR_SRC_DTCM_CORE``
-  for a store of the core, ``ERR_SRC_DTCM_AXI`` for the AXI side); the core's store has
-  retired, so this event is the only report of the lost store.
+  (``doc/lsu.rst``, *Buffered stores that meet a double-bit error*). For the AXI side the
+  uncorrected event carries ``ERR_SRC_*_AXI`` (and the beat SLVERR). The core's store has
+  retired, so its event is the fatal ``ERR_SRC_TCM_RMW`` event with ``be`` = the store's byte
+  enables (``uncorrected`` and ``fatal`` both set), on the core port's event output.
 * The 64-bit ports can find two errors in one access. Their queue (``ib_tcm_err_queue``,
   four entries, lower word first) takes two a cycle and gives one; the port is granted only
   while the queue holds at most two entries, which keeps room for the access in decode and
@@ -255,8 +332,9 @@ fields (``fatal``, ``way``, ``id``, ``be``, ``master``) are zero.
 Initializer
 -----------
 
-``ib_tcm_init`` runs from reset: in each of ``Bytes/4/TcmBanks`` cycles it writes the zero
-codeword (data 0 with its check bits) to one row of every bank in parallel, 8192 cycles in
+``ib_tcm_init`` runs from reset: in each of ``Bytes/4/TcmBanks`` cycles it writes the codeword
+of data 0 at that word's address (``A * a XOR 7'h41`` as check bits, encoded in each bank) to
+one row of every bank in parallel, 8192 cycles in
 ftl and 1024 in channel. Until it is done every ready output is low (requests wait, nothing is
 dropped) and the scrubber is idle; ``init_done_o`` then rises and stays high.
 
@@ -272,6 +350,25 @@ progresses under any traffic at a cost of one bank cycle per interval. Its reads
 reads: a single error is written back through the correction register, every error is
 reported with the scrubber as source. A full pass takes ``Bytes/4 * TcmScrubInterval``
 cycles: 33.6 M cycles (79 ms at 425 MHz) for a 128 KiB TCM with the interval of 1024.
+
+Error injection
+---------------
+
+``inject_i`` (``ib_err_inject_t``) comes from the fault collector's ``INJ_MEM_*`` registers
+(``doc/fault.rst``). While ``armed`` and ``addr`` lies in this TCM, the bank of the word flips
+the bits of ``mask`` in the codeword of the next access of the selected kind to its row:
+
+* ``on_write`` = 0: the next read of the word (fetch, core, AXI side, scrubber, or the read of
+  a partial write) decodes the codeword with ``mask`` flipped; the stored codeword is not
+  changed (a single error is corrected and written back as usual, so the word stays clean);
+* ``on_write`` = 1: the next full-word write by the core or the AXI side, or the RMW write of
+  a partial write, stores its codeword with ``mask`` flipped (the initializer and correction
+  write-backs are not taken).
+
+``inject_done_o`` pulses in the cycle after that access. The injection then acts no more
+until ``armed`` falls (the collector clears ``ARM`` one cycle after ``done``). The read flip is
+one XOR of a registered mask on the RAM's read data; the write flip follows the codeword
+select.
 
 AXI-side write snoop
 --------------------
@@ -330,7 +427,10 @@ Read path::
   overflow, though the TCM responses have no ready. A path sends requests to one TCM at a
   time: switching waits until the other TCM's responses are back, so responses return in
   request order whatever the TCM latency.
-* **Responses.** R carries the TCM data (64-bit, or the selected half) with OKAY or, for a
+* **Responses.** The TCM answers an AXI-side request two cycles after its grant (from a
+  register after the correction); the record and response FIFOs hold five entries and the
+  TCM port's tag FIFO four (two requests queued, two granted), so one beat a cycle still
+  flows. R carries the TCM data (64-bit, or the selected half) with OKAY or, for a
   double error in a word the beat reads, SLVERR; error beats carry zero data and their class.
   B carries the worst class of its burst: DECERR over SLVERR over OKAY; a double error in an
   RMW of the burst gives SLVERR.
@@ -356,8 +456,9 @@ Throughput and latency: one W beat and one R beat a cycle while the TCMs grant (
 cycle of each into different TCMs; into the same TCM the two paths share its port). Every
 AXI ready and valid output comes from a register (FIFO, skid buffer). With the TCM granting
 at once, a beat's request enters the port FIFO in the cycle after its handshake and is
-offered to the TCM in the cycle after that; BVALID and the first RVALID come four cycles
-after the last W handshake and the AR handshake. The port FIFO keeps one request a cycle
+offered to the TCM in the cycle after that; BVALID and the first RVALID come five cycles
+after the last W handshake and the AR handshake (four before the AXI-side response was
+registered). The port FIFO keeps one request a cycle
 flowing while the TCM grants at once: it holds one entry in the steady state and fills to
 two only while the TCM refuses. Up to two further bursts wait in each address FIFO behind the
 one being issued.

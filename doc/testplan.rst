@@ -424,6 +424,13 @@ Memory injection through the        ``fault_inj_mem``,        self, model
 registers: D-cache data on read     ``fault_inj_tcm``
 (single, double), on write, tag;
 targets 6, 7; the TCMs
+Partial stores lost to a double-bit ``fault_rmw_lost``        self (fatal ERR_SRC_TCM_RMW
+error: DTCM byte, ITCM halfword;                              entry, address, syndrome,
+the word still faults, a full                                 byte enables, CNT_FATAL,
+store repairs it                                              STATUS), model, NMI count
+Load of a TCM word with a single    ``fault_load_cycles``     self: data, exactly one
+error: one cycle more than clean,                             ``mcycle`` more than clean
+DTCM and ITCM
 TCM write-back guards: load, then   ``fault_ecc_guard``       model, self, CODE_CHECK (SRAM
 a full or byte store 0 to 3                                   codeword), sva
 instructions later, DTCM and ITCM                             (``ib_tcm_wb_guard`` in every
@@ -689,7 +696,13 @@ Not tested at the top level: the instruction master's missing response and the A
 fetches from Memory (ARPROT[0]), reset during a refill.
 
 The TCM controllers and the AXI slave have their own bench (``dv/tb_tcm``, ``make
-test-tcm``): axi_basic, axi_random, mixed, ecc, ecc_guard, reset and perf on ftl and channel.
+test-tcm``): axi_basic, axi_random, mixed, ecc, ecc_guard, ecc_addr, reset and perf on ftl
+and channel. ecc_addr swaps the codewords of two rows of one bank (one and two address bits
+apart) and stores the all-zero and the all-one codeword through the backdoor: every read is
+uncorrectable with the syndrome of the code's definition (``doc/tcm.rst``, *SECDED code and
+word address*), a byte write into the all-one word gives the fatal ``ERR_SRC_TCM_RMW``
+event; it also drives the TCMs' injection port (one and two bits on read, one on write, one
+``inject_done`` each).
 ecc_guard runs a core read of a word with a single-bit error followed by a full, byte or
 urgent write of it, and its assertions check every correction write-back against the last
 data written to its row (``doc/tcm.rst``, *What was run*).

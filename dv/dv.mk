@@ -69,7 +69,8 @@ TESTS_DEBUG_OPS := $(foreach c,$(DEBUG_OPS_CASES),debug_$(c))
 # The fault collector through its registers (ib_test_fault, dv/tests/cases/fault_*.c).
 # <name>_unit.c includes <name>.c and tolerates the D-cache's own entry of each AXI error.
 TESTS_TOP_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
-  fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm fault_axi_refill
+  fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm fault_axi_refill \
+  fault_rmw_lost fault_load_cycles
 # The fault campaign on fixed seeds: one program, the seed from the test bench.
 FAULT_CAMPAIGN_SEEDS := 1 2 3
 TESTS_TOP_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))

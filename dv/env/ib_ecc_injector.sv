@@ -4,11 +4,13 @@
 // row w / TcmBanks, as one 39-bit codeword of the bank's ib_ram_1p behavioral model; the
 // harness gives the backdoor to those arrays through ib_probe_if (bd_*). inject() reads the
 // codeword between two clock edges, requires it to be a clean codeword of the code, flips one
-// or two distinct bits and writes it back, then reads it again. The syndrome it expects is
-// worked out here from the code as doc/common.rst ("SECDED code") defines it, not from the
-// design's package: H = [D | I7], the data columns the weight-three 7-bit vectors in ascending
-// order without 7'h07, 7'h19 and 7'h62; the syndrome of a set of flipped bits is the XOR of
-// their columns. A double-bit word is reported to the reference model (ib_model_poison).
+// or two distinct bits and writes it back, then reads it again. The code is worked out here
+// as doc/tcm.rst ("SECDED code and word address") defines it, not from the design's package:
+// H = [D | I7], the data columns the weight-three 7-bit vectors in ascending order without
+// 7'h07, 7'h19 and 7'h62; the check bits also take, per word-address bit k (the word's offset
+// in its TCM / 4), the k-th nonzero even-weight vector with bit 6 clear, and 7'h41. The
+// syndrome of a set of flipped bits is the XOR of their columns. A double-bit word is
+// reported to the reference model (ib_model_poison).
 class ib_ecc_injector;
   localparam int unsigned CodeBits = 39;
   localparam int unsigned DataBits = 32;
@@ -17,7 +19,11 @@ class ib_ecc_injector;
 
   virtual ib_probe_if vif;
   ib_tb_cfg           cfg;
+  localparam int unsigned AddrBits = 16;
+  localparam bit [6:0] Invert = 7'h41;
+
   bit [6:0]           column[CodeBits];
+  bit [6:0]           addr_column[AddrBits];
   int unsigned        n_single;
   int unsigned        n_double;
   string              last_error;
@@ -37,21 +43,34 @@ class ib_ecc_injector;
       end
     end
     for (int unsigned k = 0; k < CheckBits; k++) column[DataBits+k] = 7'(1 << k);
+    j = 0;
+    for (int unsigned v = 1; v < 64 && j < AddrBits; v++) begin
+      if ($countones(7'(v)) % 2 == 0) begin
+        addr_column[j] = 7'(v);
+        j++;
+      end
+    end
   endfunction
 
-  // Syndrome of a codeword: the check bits recomputed from its data bits XOR its check bits.
-  function bit [6:0] syndrome_of(bit [CodeBits-1:0] code);
+  // Syndrome of the codeword of the TCM word at byte address addr: the check bits recomputed
+  // from its data bits and its word address, XOR its check bits.
+  function bit [6:0] syndrome_of(bit [31:0] addr, bit [CodeBits-1:0] code);
     bit [6:0] s;
-    s = code[CodeBits-1:DataBits];
+    bit [31:0] w;
+    w = word_index(addr);
+    s = code[CodeBits-1:DataBits] ^ Invert;
     for (int unsigned j = 0; j < DataBits; j++) begin
       if (code[j]) s = s ^ column[j];
+    end
+    for (int unsigned k = 0; k < AddrBits; k++) begin
+      if (w[k]) s = s ^ addr_column[k];
     end
     return s;
   endfunction
 
-  // Check bits of a data word (the clean codeword is {check_of(d), d}).
-  function bit [6:0] check_of(bit [31:0] data);
-    return syndrome_of({7'h00, data});
+  // Check bits of a data word at addr (the clean codeword is {check_of(addr, d), d}).
+  function bit [6:0] check_of(bit [31:0] addr, bit [31:0] data);
+    return syndrome_of(addr, {7'h00, data});
   endfunction
 
   function int unsigned banks();
@@ -101,13 +120,13 @@ class ib_ecc_injector;
     // Between edges: after the edge's updates, well before the next edge.
     #(BackdoorDelayPs);
     read_code(addr, code);
-    if ($isunknown(code) || syndrome_of(code) != 0) begin
+    if ($isunknown(code) || syndrome_of(addr, code) != 0) begin
       last_error = $sformatf(
         "word 0x%08x holds codeword 0x%010x (syndrome 0x%02x) before the injection",
         addr,
         code,
         syndrome_of(
-          code
+          addr, code
         )
       );
       return;

@@ -156,11 +156,14 @@ class ib_env;
   // collector logs every error event (doc/fault.rst): fault_o may rise only after a TCM, the
   // D-cache or the load-store unit has reported one or the peripheral agent has answered with
   // err; none of
-  // these is fatal and SAFE_EN resets to fatal events only, so the fatal and safe-state
-  // outputs must stay low.
+  // these is fatal but a TCM's partial store lost to a double-bit error (ERR_SRC_TCM_RMW), and
+  // SAFE_EN resets to fatal events only, so the fatal and safe-state outputs must stay low
+  // until such an event.
   task probe_thread();
     bit tcm_event_seen;
+    bit rmw_fatal_seen;
     tcm_event_seen = 1'b0;
+    rmw_fatal_seen = 1'b0;
     forever begin
       @(probe.cb);
       retire_mon.sample();
@@ -169,8 +172,17 @@ class ib_env;
       cov_dtcm.sample();
       nmi_mon.sample();
       cov_dcache.sample();
-      if (!probe.cb.core_rst_n) tcm_event_seen = 1'b0;
+      if (!probe.cb.core_rst_n) begin
+        tcm_event_seen = 1'b0;
+        rmw_fatal_seen = 1'b0;
+      end
       for (int p = 0; p < 4; p++) begin
+        if ((probe.cb.itcm_err_event[p].fatal &&
+             probe.cb.itcm_err_event[p].src == ib_if_pkg::ERR_SRC_TCM_RMW) ||
+            (probe.cb.dtcm_err_event[p].fatal &&
+             probe.cb.dtcm_err_event[p].src == ib_if_pkg::ERR_SRC_TCM_RMW)) begin
+          rmw_fatal_seen = 1'b1;
+        end
         if (probe.cb.itcm_err_event[p].corrected || probe.cb.itcm_err_event[p].uncorrected ||
             probe.cb.dtcm_err_event[p].corrected || probe.cb.dtcm_err_event[p].uncorrected) begin
           tcm_event_seen = 1'b1;
@@ -186,8 +198,8 @@ class ib_env;
       end
 
       if (fault_outputs_checked && probe.cb.core_rst_n && fault_error == "" &&
-          ((probe.cb.fault && !tcm_event_seen) || probe.cb.fault_fatal ||
-           probe.cb.safe_state)) begin
+          ((probe.cb.fault && !tcm_event_seen) ||
+           ((probe.cb.fault_fatal || probe.cb.safe_state) && !rmw_fatal_seen))) begin
         fault_error = $sformatf(
           "fault output raised (fault %0d, fatal %0d, safe state %0d)",
           probe.cb.fault,

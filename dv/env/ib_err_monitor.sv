@@ -4,7 +4,9 @@
 // AXI side, scrubber; doc/tcm.rst, "Error events"). Every event must
 // * flag either a corrected or an uncorrected error, not both;
 // * carry the source of its port (ITCM: ERR_SRC_ITCM_FETCH/CORE/AXI/SCRUB; DTCM:
-//   ERR_SRC_DTCM_CORE/AXI/SCRUB; the DTCM has no fetch port, so its port 0 stays idle);
+//   ERR_SRC_DTCM_CORE/AXI/SCRUB; the DTCM has no fetch port, so its port 0 stays idle), or,
+//   on a core port, be a fatal ERR_SRC_TCM_RMW event (a partial store lost to a double-bit
+//   error, with its byte enables; counted as the core port's uncorrected event);
 // * name, as a word-aligned byte address, a word in which an error was injected;
 // * carry the syndrome of the injected bits and the kind of the injection (one bit flipped:
 //   corrected; two: uncorrected).
@@ -52,6 +54,7 @@ class ib_err_monitor;
   longint unsigned    n_corrected;
   longint unsigned    n_uncorrected;
   longint unsigned    n_late;         // reports of replaced injections (see LateEventCycles)
+  longint unsigned    n_fatal;        // partial stores lost to a double-bit error
   int unsigned        errors;
   string              first_error;
 
@@ -64,6 +67,7 @@ class ib_err_monitor;
     n_corrected = 0;
     n_uncorrected = 0;
     n_late = 0;
+    n_fatal = 0;
     errors = 0;
     first_error = "";
   endfunction
@@ -159,7 +163,20 @@ class ib_err_monitor;
       error({"event on the DTCM's fetch port, which does not exist: ", where});
       return;
     end
-    if (int'(ev.src) != src) begin
+    if (ev.fatal) begin
+      if (p != 1 || ev.src != ib_if_pkg::ERR_SRC_TCM_RMW || !ev.uncorrected || ev.be == 4'h0 ||
+          ev.be == 4'hF) begin
+        error($sformatf(
+              "fatal event of source %s, byte enables %h: %s", src_name(int'(ev.src)), ev.be, where
+              ));
+        return;
+      end
+      if (words.exists(ev.addr) && !words[ev.addr].dbl) begin
+        error({"a partial store lost to a single-bit error: ", where});
+        return;
+      end
+      n_fatal++;
+    end else if (int'(ev.src) != src) begin
       error($sformatf("source %s, expected %s: %s", src_name(int'(ev.src)), src_name(src), where));
       return;
     end
@@ -258,7 +275,7 @@ class ib_err_monitor;
       // Written back: a clean codeword again (the injected one, or the merge of a later
       // partial write, whose data the program checks with a load).
       inj.read_code(addr, code);
-      if ($isunknown(code) || inj.syndrome_of(code) != 0) begin
+      if ($isunknown(code) || inj.syndrome_of(addr, code) != 0) begin
         msg = $sformatf(
           "word 0x%08x: corrected and reported, but the SRAM holds 0x%010x %s",
           addr,

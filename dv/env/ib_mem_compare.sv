@@ -40,12 +40,12 @@ class ib_mem_compare;
 
   // The data of a codeword: corrected for one flipped bit; ok = 0 when it is not a codeword
   // with at most one error.
-  function bit [31:0] data_of(bit [38:0] cw, output bit ok);
+  function bit [31:0] data_of(bit [31:0] addr, bit [38:0] cw, output bit ok);
     bit [6:0] s;
     bit [38:0] fixed;
     ok = 1'b0;
     if ($isunknown(cw)) return '0;
-    s = code.syndrome_of(cw);
+    s = code.syndrome_of(addr, cw);
     fixed = cw;
     if (s != 0) begin
       int hit;
@@ -79,7 +79,7 @@ class ib_mem_compare;
         addr = base + 4 * (row * banks + b);
         cw = itcm ? vif.bd_itcm_rdata[b] : vif.bd_dtcm_rdata[b];
         if (ib_model_is_poisoned(addr) != 0) continue;
-        rtl = data_of(cw, ok);
+        rtl = data_of(addr, cw, ok);
         void'(ib_model_read_word(addr, model));
         words_compared++;
         if (!ok) begin

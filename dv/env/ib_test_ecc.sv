@@ -414,7 +414,7 @@ class ib_test_ecc extends ib_test_base;
     end
     repeat (SettleCycles) @(env.ctrl.cb);
     inj.read_code(addr, code);
-    if (code != {inj.check_of(new_word), new_word}) begin
+    if (code != {inj.check_of(addr, new_word), new_word}) begin
       msg = $sformatf("race at 0x%08x: the SRAM holds 0x%010x, not the written word 0x%08x", addr,
                       code, new_word);
       return;

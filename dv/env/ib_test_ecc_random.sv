@@ -145,7 +145,7 @@ class ib_test_ecc_random extends ib_test_ecc;
       bit [38:0] code;
       bit [6:0]  s;
       inj.read_code(a, code);
-      s = inj.syndrome_of(code);
+      s = inj.syndrome_of(a, code);
       if (errmon.words[a].n_corr_total == 0 && s == errmon.words[a].syndrome) begin
         unread++;
       end else if ($isunknown(code) || s != 0) begin

@@ -29,6 +29,9 @@
 //   SEED        RESULT = +campaign_seed (default 1): the fault campaign's generator seed
 //   REPORT      ARG0 injected, ARG1 logged, ARG2 silent (no entry): the campaign's figures,
 //               printed as fault_campaign_* lines (make bench); silent faults fail the test
+//   EXPECT_INJ  ARG0 TCM word address, ARG1 INJ_MEM_BITS, ARG2 TWO: the program arms the
+//               collector's injection into that word; its events are expected with the
+//               syndrome of those bits (RESULT)
 // With +axi_nmi_bench the worst measured NMI arrival is reported as axi_timeout_nmi_cycles
 // against the requirement's bound (16 cycles beyond the timeout); a miss or no measurement
 // fails the test. The fault outputs are not checked by the environment (the program raises
@@ -46,6 +49,7 @@ class ib_test_fault extends ib_test_ecc;
   localparam bit [7:0] OpCodeCheck = 8'd21;
   localparam bit [7:0] OpSeed = 8'd22;
   localparam bit [7:0] OpReport = 8'd23;
+  localparam bit [7:0] OpExpectInj = 8'd24;
   localparam bit [31:0] NmiCause = 32'h8000_0000;
   localparam int unsigned NmiBound = 16;
   localparam bit [31:0] LineMask = 32'hffff_ffc0;
@@ -271,6 +275,17 @@ class ib_test_fault extends ib_test_ecc;
                    $time, arg0, arg1, b0, b1, syndrome);
         end
       end
+      OpExpectInj: begin
+        // The program arms the fault collector's injection into the TCM word arg0: bits
+        // arg1[5:0] and, when arg2 is set, arg1[13:8] (INJ_MEM_BITS). Its events are expected.
+        bit [38:0] code;
+        bit [6:0]  syndrome;
+        inj.read_code(arg0, code);
+        syndrome = inj.column[arg1[5:0]] ^ (arg2 != 0 ? inj.column[arg1[13:8]] : 7'h00);
+        errmon.add_word(arg0, arg2 != 0, syndrome, code, env.cycle());
+        errmon.mark_checked(arg0);
+        result = 32'(syndrome);
+      end
       OpNmiExpect: nmi_expected = int'(arg0);
       OpSeed: result = campaign_seed;
       OpReport: begin
@@ -283,7 +298,7 @@ class ib_test_fault extends ib_test_ecc;
         bit [38:0] code;
         repeat (SettleCycles) @(env.ctrl.cb);
         inj.read_code(arg0, code);
-        if (code != {inj.check_of(arg1), arg1}) begin
+        if (code != {inj.check_of(arg0, arg1), arg1}) begin
           msg = $sformatf("the SRAM holds 0x%010x at 0x%08x, not the clean codeword of 0x%08x",
                           code, arg0, arg1);
         end

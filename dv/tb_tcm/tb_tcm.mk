@@ -3,7 +3,7 @@
 # +test=<test> and writes the last "PASS <name>" or "FAIL <name>" line of its log to
 # $(BUILD)/test/tcm/<name>.result, <name> being <test>_<cfg>. The perf tests print the
 # measured dma_write_beats_per_cycle and dtcm_core_wait_max_cycles.
-TB_TCM_TESTS := axi_basic axi_random mixed ecc ecc_guard reset perf
+TB_TCM_TESTS := axi_basic axi_random mixed ecc ecc_guard ecc_addr reset perf
 TB_TCM_CFGS := ftl channel
 TESTS_TCM := $(foreach c,$(TB_TCM_CFGS),$(TB_TCM_TESTS:%=%_$(c)))
 

@@ -23,6 +23,7 @@ package tb_tcm_pkg;
   `include "tcm_test_mixed.sv"
   `include "tcm_test_ecc.sv"
   `include "tcm_test_ecc_guard.sv"
+  `include "tcm_test_ecc_addr.sv"
   `include "tcm_test_reset.sv"
   `include "tcm_test_perf.sv"
 

@@ -33,6 +33,9 @@ interface tb_tcm_port_if (
   logic                snoop_valid;
   logic [31:0]         snoop_addr;
   ib_err_event_t [3:0] err_event;
+  // error injection (driven by a test; none armed unless it sets armed)
+  ib_err_inject_t      inject = '0;
+  logic                inject_done;
   // backdoor into the SRAM models
   int unsigned         bd_bank;
   int unsigned         bd_row;

@@ -57,6 +57,8 @@ module tb_tcm_top;
     .snoop_valid_o    (itcm_if.snoop_valid),
     .snoop_addr_o     (itcm_if.snoop_addr),
     .err_event_o      (itcm_if.err_event),
+    .inject_i         (itcm_if.inject),
+    .inject_done_o    (itcm_if.inject_done),
     .scrub_interval_i (Cfg.TcmScrubInterval)
   );
 
@@ -88,6 +90,8 @@ module tb_tcm_top;
     .snoop_valid_o    (dtcm_if.snoop_valid),
     .snoop_addr_o     (dtcm_if.snoop_addr),
     .err_event_o      (dtcm_if.err_event),
+    .inject_i         (dtcm_if.inject),
+    .inject_done_o    (dtcm_if.inject_done),
     .scrub_interval_i (Cfg.TcmScrubInterval)
   );
 
@@ -213,6 +217,11 @@ module tb_tcm_top;
       end
       "ecc_guard": begin
         tcm_test_ecc_guard x;
+        x = new(name, ctrl, axi_if, itcm_if, dtcm_if);
+        t = x;
+      end
+      "ecc_addr": begin
+        tcm_test_ecc_addr x;
         x = new(name, ctrl, axi_if, itcm_if, dtcm_if);
         t = x;
       end

@@ -36,6 +36,7 @@ class tcm_err_checker;
   int unsigned n_events;
   int unsigned n_corrected;
   int unsigned n_uncorrected;
+  int unsigned n_fatal;
   int unsigned n_matched;
   int unsigned n_scrub;
   int unsigned n_written_back;
@@ -105,18 +106,28 @@ class tcm_err_checker;
     n_events++;
     if (ev.corrected) n_corrected++;
     if (ev.uncorrected) n_uncorrected++;
+    if (ev.fatal) n_fatal++;
     if (src == SrcScrub) n_scrub++;
     tcm_log::check(!(ev.corrected && ev.uncorrected), $sformatf(
                    "%s event both corrected and uncorrected", img[tcm].name));
-    tcm_log::check(ev.src == src_code(tcm, src), $sformatf(
-                   "%s event source %0d on index %0d, expected %0d",
-                   img[tcm].name,
-                   ev.src,
-                   src,
-                   src_code(
-                     tcm, src
-                   )
-                   ));
+    // A core partial write lost to a double error is a fatal ERR_SRC_TCM_RMW event with the
+    // write's byte enables (neither 0 nor all four).
+    if (ev.fatal) begin
+      tcm_log::check(
+        src == SrcCore && ev.uncorrected && ev.src == ib_if_pkg::ERR_SRC_TCM_RMW &&
+                     ev.be != 4'h0 && ev.be != 4'hF,
+        $sformatf(
+        "%s fatal event on index %0d: source %0d, be %h", img[tcm].name, src, ev.src, ev.be));
+    end else
+      tcm_log::check(ev.src == src_code(tcm, src), $sformatf(
+                     "%s event source %0d on index %0d, expected %0d",
+                     img[tcm].name,
+                     ev.src,
+                     src,
+                     src_code(
+                       tcm, src
+                     )
+                     ));
     if (!img[tcm].contains(ev.addr) || ev.addr[1:0] != 2'b00) begin
       tcm_log::error($sformatf(
                      "%s event address %h outside the TCM or not a word", img[tcm].name, ev.addr));

@@ -41,6 +41,7 @@ class tcm_port_monitor;
   pending_t    core_p;
   pending_t    fetch_p;
   pending_t    axi_p;
+  pending_t    axi_q;   // the AXI-side access granted two cycles ago (answered now)
   snoop_t      snoop_q[$];
   int unsigned last_grant[int unsigned];   // word index -> cycle of its last grant
 
@@ -68,6 +69,7 @@ class tcm_port_monitor;
     core_p.valid = 0;
     fetch_p.valid = 0;
     axi_p.valid = 0;
+    axi_q.valid = 0;
     snoop_q.delete();
     last_grant.delete();
     init_seen = 0;
@@ -148,8 +150,8 @@ class tcm_port_monitor;
                        img.base + 32'(4 * core_p.w0)
                        ));
       end else if (core_p.err[0] == tcm_mem_image::ERR_DOUBLE) begin
-        tcm_log::check(vif.core_rsp.ecc_err, $sformatf(
-                       "%s core read of %h: no ecc_err on a double-bit error",
+        tcm_log::check(vif.core_rsp.ecc_err && vif.core_rsp.err, $sformatf(
+                       "%s core read of %h: no ecc_err and err on a double-bit error",
                        img.name,
                        img.base + 32'(4 * core_p.w0)
                        ));
@@ -159,7 +161,16 @@ class tcm_port_monitor;
                        img.name,
                        img.base + 32'(4 * core_p.w0)
                        ));
-        check_word(core_p, 0, vif.core_rsp.rdata, "core");
+        // The corrected word is the image's; the word as read equals it unless err is set.
+        check_word(core_p, 0, vif.core_rsp.rdata_corr, "core");
+        tcm_log::check(vif.core_rsp.err || (vif.core_rsp.rdata == vif.core_rsp.rdata_corr),
+                       $sformatf(
+                       "%s core read of %h: word %h without err, corrected %h",
+                       img.name,
+                       img.base + 32'(4 * core_p.w0),
+                       vif.core_rsp.rdata,
+                       vif.core_rsp.rdata_corr
+                       ));
       end
     end else if (!core_p.valid) begin
       tcm_log::check(!vif.core_rsp_valid, $sformatf("%s core response without a grant", img.name));
@@ -193,54 +204,55 @@ class tcm_port_monitor;
                      ));
     end
     fetch_p.valid = 0;
-    // AXI side: reads and writes answer one cycle after the grant
-    if (axi_p.valid) begin
+    // AXI side: reads and writes answer two cycles after the grant
+    if (axi_q.valid) begin
       if (!vif.axi_rsp_valid) begin
         tcm_log::error($sformatf(
-                       "%s AXI-side %s of %h not answered one cycle after its grant",
+                       "%s AXI-side %s of %h not answered two cycles after its grant",
                        img.name,
-                       axi_p.we ? "write" : "read",
-                       img.base + 32'(4 * axi_p.w0)
+                       axi_q.we ? "write" : "read",
+                       img.base + 32'(4 * axi_q.w0)
                        ));
-      end else if (axi_p.we) begin
-        tcm_log::check(vif.axi_rsp.ecc_err == axi_p.exp_ecc, $sformatf(
+      end else if (axi_q.we) begin
+        tcm_log::check(vif.axi_rsp.ecc_err == axi_q.exp_ecc, $sformatf(
                        "%s AXI-side write of %h: ecc_err %0d, expected %0d",
                        img.name,
-                       img.base + 32'(4 * axi_p.w0),
+                       img.base + 32'(4 * axi_q.w0),
                        vif.axi_rsp.ecc_err,
-                       axi_p.exp_ecc
+                       axi_q.exp_ecc
                        ));
       end else begin
-        tcm_axi_txn t = axi_p.acc.txn;
+        tcm_axi_txn t = axi_q.acc.txn;
         bit         exp_ecc = 0;
         logic [1:0] dbl;
         for (int unsigned k = 0; k < 2; k++) begin
-          dbl[k] = (axi_p.err[k] == tcm_mem_image::ERR_DOUBLE);
-          if (axi_p.en[k] && dbl[k]) exp_ecc = 1;
+          dbl[k] = (axi_q.err[k] == tcm_mem_image::ERR_DOUBLE);
+          if (axi_q.en[k] && dbl[k]) exp_ecc = 1;
         end
         tcm_log::check(vif.axi_rsp.ecc_err == exp_ecc, $sformatf(
                        "%s AXI-side read of %h: ecc_err %0d, expected %0d",
                        img.name,
-                       img.base + 32'(4 * axi_p.w0),
+                       img.base + 32'(4 * axi_q.w0),
                        vif.axi_rsp.ecc_err,
                        exp_ecc
                        ));
         for (int unsigned k = 0; k < 2; k++) begin
-          if (axi_p.en[k] && !dbl[k]) check_word(axi_p, k, vif.axi_rsp.rdata[32*k+:32], "AXI-side");
+          if (axi_q.en[k] && !dbl[k]) check_word(axi_q, k, vif.axi_rsp.rdata[32*k+:32], "AXI-side");
         end
         // The beat's record for the R check: the image after learning
-        t.rd_seen[axi_p.acc.beat] = 1;
-        t.rd_double[axi_p.acc.beat] = dbl;
+        t.rd_seen[axi_q.acc.beat] = 1;
+        t.rd_double[axi_q.acc.beat] = dbl;
         for (int unsigned k = 0; k < 2; k++) begin
-          int unsigned w = axi_p.w0 + k;
-          t.rd_block[axi_p.acc.beat][32*k+:32] = (img.writes_of(w) == axi_p.writes[k]) ?
-            img.data_of(w) : axi_p.exp_data[k];
+          int unsigned w = axi_q.w0 + k;
+          t.rd_block[axi_q.acc.beat][32*k+:32] = (img.writes_of(w) == axi_q.writes[k]) ?
+            img.data_of(w) : axi_q.exp_data[k];
         end
       end
     end else begin
       tcm_log::check(!vif.axi_rsp_valid, $sformatf("%s AXI-side response without a grant", img.name
                      ));
     end
+    axi_q = axi_p;
     axi_p.valid = 0;
   endfunction
 

@@ -512,8 +512,11 @@ module ib_dcache #(
   assign inj_wr_tag = inject_tag_i.armed && inject_tag_i.on_write && inst_gnt &&
     inst_word == '0 && inject_tag_i.addr[31:OffsetBits] == inst_line;
 
+  // The D-cache's data words carry no address in their code (addr_i = 0): the all-zero and
+  // all-one codewords are still invalid, a word read from a wrong set or way is not detected.
   ib_secded_enc u_enc (
     .data_i(enc_data),
+    .addr_i('0),
     .code_o(enc_code)
   );
 

@@ -174,8 +174,10 @@ module ib_dcache_lookup #(
 
   ib_secded_dec u_dec (
     .code_i      (code),
+    .addr_i      ('0),
     .data_o      (dec_data),
     .syndrome_o  (syndrome),
+    .err_o       (),
     .single_err_o(dec_single),
     .double_err_o(dec_double)
   );

@@ -208,8 +208,10 @@ module ib_dcache_wbuf #(
 
   ib_secded_dec u_ev_dec (
     .code_i      (ev_code),
+    .addr_i      ('0),
     .data_o      (ev_data),
     .syndrome_o  (ev_syndrome),
+    .err_o       (),
     .single_err_o(ev_single),
     .double_err_o(ev_double)
   );

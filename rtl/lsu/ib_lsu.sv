@@ -8,17 +8,16 @@
 // take the memory's word, or the youngest buffered store that covers them; a partial overlap
 // waits for that store to drain. Stores enter the store buffer, are committed by lsu_commit_i
 // and drain in order to their TCM or to the D-cache port. Peripheral and system-register
-// accesses (ib_lsu_io; a peripheral store is posted), device loads,
-// D-cache LR, SC, AMO and cbo wait for an empty store buffer and lsu_nonspec_i. fence waits for
-// an empty buffer; fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM
-// bypass the buffer after it drains.
-// Latency: a TCM load or D-cache hit answers in the cycle after execute. Handshakes: TCM and
-// D-cache ports valid/ready (TCM read one cycle after the grant, D-cache in order, any
-// latency); a request not granted is held, except a TCM drain (a load may take its port) and
-// an SC write in DTCM (withdrawn when it may not happen).
-// lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
-// every uncommitted store-buffer entry; pmp_deny_i makes it an access fault without access.
-// lsu_side_effect_o: the memory-stage access has started and cannot be undone.
+// accesses (ib_lsu_io; a peripheral store is posted), device loads, D-cache LR, SC, AMO and
+// cbo wait for an empty store buffer and lsu_nonspec_i. fence waits for an empty buffer;
+// fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM bypass the buffer.
+// Latency: a TCM load or D-cache hit answers in the cycle after execute; a TCM word with an
+// error (the TCM's detect) one cycle later, corrected or faulting. Handshakes: TCM and D-cache
+// ports valid/ready (TCM read one cycle after the grant, D-cache in order, any latency); a
+// request not granted is held, except a TCM drain (a load may take its port) and an SC write
+// in DTCM (withdrawn when it may not happen). lsu_flush_i kills the memory-stage operation
+// (dcache_kill_o drops its D-cache response) and every uncommitted store-buffer entry;
+// pmp_deny_i makes it an access fault without access. lsu_side_effect_o: the access started.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
@@ -116,6 +115,7 @@ module ib_lsu #(
     MEM_IDLE,          // no operation
     MEM_LOAD_REQ,      // load or LR: request the TCM until granted
     MEM_LOAD_RSP,      // load or LR: TCM word arrives (granted last cycle)
+    MEM_LOAD_FIX,      // load or LR: the word had an error; answer its corrected word
     MEM_LOAD_WAIT,     // load overlaps a buffered store it cannot take: wait for its drain
     MEM_STORE,         // store: enter the store buffer when it has room
     MEM_IO_WAIT,       // peripheral or system-register access: wait for an empty store
@@ -222,8 +222,8 @@ module ib_lsu #(
 
   always_comb begin
     unique case (mem_state_q)
-      MEM_LOAD_RSP, MEM_LOAD_WAIT, MEM_STORE, MEM_IO_WAIT, MEM_DC_WAIT, MEM_SC_WAIT,
-      MEM_AMO_WAIT: deny_state = 1'b1;
+      MEM_LOAD_RSP, MEM_LOAD_FIX, MEM_LOAD_WAIT, MEM_STORE, MEM_IO_WAIT, MEM_DC_WAIT,
+      MEM_SC_WAIT, MEM_AMO_WAIT: deny_state = 1'b1;
       MEM_DC_REQ, MEM_DC_RSP: deny_state = (mem_op_q == LSU_LOAD);
       default: deny_state = 1'b0;
     endcase
@@ -310,6 +310,9 @@ module ib_lsu #(
   logic        resv_ok;           // the reservation is on the memory-stage word
   logic        snoop_hit_resv;
   logic        snoop_hit_mem;     // the snoop hits the memory-stage word's block
+  logic        snoop_fix_q;       // it hit in the cycle before an LR's corrected answer
+  logic        lr_state;          // an LR's word arrives or is answered now
+  logic        lr_done;           // the LR answers without a fault now
   logic        mem_granted;       // the memory-stage request was granted this cycle
 
   assign resv_ok = resv_valid_q && (resv_word_q == mem_addr_q[31:2]);
@@ -317,14 +320,19 @@ module ib_lsu #(
                           (dtcm_snoop_addr_i[31:3] == resv_word_q[29:1]);
   assign snoop_hit_mem = dtcm_snoop_valid_i && (dtcm_snoop_addr_i[31:3] == mem_addr_q[31:3]);
 
+  // The word register follows an LR's address from registers alone (not from its answer):
+  // the LR either answers and sets the reservation, or faults or is flushed, which clears it.
+  assign lr_state = ((mem_state_q == MEM_LOAD_RSP) || (mem_state_q == MEM_LOAD_FIX)) &&
+                    (mem_op_q == LSU_LR);
+  assign lr_done = mem_fire && lr_state && !lsu_rsp_o.exc && !lsu_flush_i;
+  assign resv_word_d = lr_state ? mem_addr_q[31:2] : resv_word_q;
+
   always_comb begin
     resv_valid_d = resv_valid_q;
-    resv_word_d = resv_word_q;
-    if (mem_fire && (mem_state_q == MEM_LOAD_RSP) && (mem_op_q == LSU_LR) &&
-        !lsu_rsp_o.exc && !lsu_flush_i) begin
-      // An AXI write accepted in this cycle comes after the LR's read in the TCM's order.
-      resv_valid_d = !snoop_hit_mem;
-      resv_word_d = mem_addr_q[31:2];
+    if (lr_done) begin
+      // An AXI write accepted in the cycle of the LR's word comes after the LR's read in the
+      // TCM's order; so does one accepted in the cycle before its corrected answer.
+      resv_valid_d = !snoop_hit_mem && !((mem_state_q == MEM_LOAD_FIX) && snoop_fix_q);
     end else if (lsu_flush_i || snoop_hit_resv ||
                  (mem_fire && (mem_op_q == LSU_SC)) ||
                  (mem_fire && (mem_state_q == MEM_STORE) && resv_ok) ||
@@ -336,8 +344,10 @@ module ib_lsu #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_valid_q <= 1'b0;
+      snoop_fix_q <= 1'b0;
     end else begin
       resv_valid_q <= resv_valid_d;
+      snoop_fix_q <= snoop_hit_mem;
     end
   end
 
@@ -602,15 +612,22 @@ module ib_lsu #(
   logic [31:0] load_word;
   logic        mem_load_like;    // load or LR in the memory stage
   logic        dc_rsp_use;       // the D-cache response answers the operation
+  logic        load_fix;         // the TCM word has an error: answer it corrected next cycle
 
   assign mem_load_like = (mem_op_q == LSU_LOAD) || (mem_op_q == LSU_LR);
   assign dc_rsp_use = dcache_rsp_valid_i && !(mem_load_like && fwd_partial);
 
   assign fwd_partial = sb_fwd_hit && !sb_fwd_full;
 
+  // A TCM word with an error (mem_rsp.err, the syndrome ahead of the correction) is answered
+  // in MEM_LOAD_FIX from the corrected word registered here, unless a buffered store covers
+  // the load; so the answer of this cycle takes the word as read.
+  assign load_fix = mem_rsp_valid && mem_rsp.err && !sb_fwd_full && !fwd_partial;
+
   always_comb begin
     unique case (mem_state_q)
-      MEM_LOAD_RSP:   lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial;
+      MEM_LOAD_RSP:   lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial && !load_fix;
+      MEM_LOAD_FIX:   lsu_rsp_valid_o = 1'b1;
       MEM_STORE:      lsu_rsp_valid_o = sb_enq_ready;
       MEM_FENCE:      lsu_rsp_valid_o = sb_empty && !io_busy && (mem_op_q == LSU_FENCE);
       MEM_FENCEI:     lsu_rsp_valid_o = fencei_done_i;
@@ -681,9 +698,14 @@ module ib_lsu #(
     lsu_rsp_o = '0;
     lsu_rsp_o.exc_tval = mem_addr_q;
     if (mem_state_q == MEM_LOAD_RSP) begin
+      // Answered only without an error in the word or with a buffered store covering it.
       lsu_rsp_o.rdata = load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
-      // A double-bit error faults only when the load uses the TCM word.
-      lsu_rsp_o.exc = mem_rsp.ecc_err && !sb_fwd_full;
+      lsu_rsp_o.exc = 1'b0;
+      lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
+    end else if (mem_state_q == MEM_LOAD_FIX) begin
+      // A double-bit error faults: the load uses the TCM word.
+      lsu_rsp_o.rdata = load_extend(result_q, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
+      lsu_rsp_o.exc = exc_q;
       lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
     end else if (mem_state_q == MEM_IO_RSP) begin
       lsu_rsp_o.rdata = (mem_op_q == LSU_STORE) ? '0 :
@@ -761,6 +783,8 @@ module ib_lsu #(
       MEM_LOAD_RSP: begin
         if (mem_rsp_valid && fwd_partial) begin
           mem_state_d = MEM_LOAD_WAIT;
+        end else if (load_fix) begin
+          mem_state_d = MEM_LOAD_FIX;
         end
       end
       MEM_LOAD_WAIT: begin
@@ -856,9 +880,18 @@ module ib_lsu #(
         MEM_SC_WRITE: begin
           result_d = mem_granted ? 32'd0 : 32'd1;
         end
+        MEM_LOAD_RSP: begin
+          // The corrected word and its fault, for MEM_LOAD_FIX (registers after the
+          // correction logic). exc_q keeps the execute-stage fault otherwise (MEM_LOAD_REQ).
+          if (load_fix) begin
+            result_d = mem_rsp.rdata_corr;
+            exc_d = mem_rsp.ecc_err;
+            cause_d = EXC_LOAD_ACCESS;
+          end
+        end
         MEM_AMO_RSP: begin
           if (mem_rsp_valid) begin
-            result_d = mem_rsp.rdata;
+            result_d = mem_rsp.rdata_corr;
             exc_d = mem_rsp.ecc_err;
             cause_d = EXC_STORE_ACCESS;
           end

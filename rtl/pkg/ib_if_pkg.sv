@@ -289,8 +289,12 @@ package ib_if_pkg;
                                       // the write, which follows within four cycles
   } ib_tcm_req_t;
 
+  // rdata and err come straight from the RAM and the syndrome; rdata_corr and ecc_err pass
+  // the correction logic. A load takes rdata when err is clear, else rdata_corr a cycle later.
   typedef struct packed {
-    logic [31:0] rdata;               // corrected word
+    logic [31:0] rdata;               // word as read (equals rdata_corr when err is clear)
+    logic        err;                 // any error in the word (nonzero syndrome)
+    logic [31:0] rdata_corr;          // corrected word
     logic        ecc_err;             // uncorrectable (double-bit) error
   } ib_tcm_rsp_t;
 

@@ -12,8 +12,8 @@
 // done as a normal one and answered OKAY, as the AXI4 specification allows).
 // Throughput: one W beat and one R beat a cycle while the TCMs grant.
 // Latency (TCM granting at once): a beat's TCM request two cycles after its AW/W (or AR)
-// handshake (the TCM port's request FIFO); BVALID four cycles after the last W handshake,
-// RVALID four after AR's.
+// handshake (the TCM port's request FIFO); BVALID five cycles after the last W handshake,
+// RVALID five after AR's (the TCM registers its AXI-side response after the correction).
 // Handshakes: AXI4 valid/ready on all five channels, every ready and valid output from a
 // register; TCM ports valid/ready (requests held stable while waiting), responses in order.
 module ib_axi_slave #(

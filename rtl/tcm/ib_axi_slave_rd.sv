@@ -4,7 +4,7 @@
 // a TCM becomes one TCM read request of the 8-byte block (byte enables = the beat's active
 // lanes, so only the words it needs are read and checked; a 32-bit bus uses the half
 // selected by address bit 2); a DECERR or SLVERR beat needs no request. Every beat leaves a
-// record (ID, last, class, half) in a four-entry FIFO; TCM data returns into a fall-through
+// record (ID, last, class, half) in a five-entry FIFO; TCM data returns into a fall-through
 // FIFO of the same depth, which cannot overflow because every response belongs to a held
 // record. Records leave in order: a TCM beat with its data (ecc_err: SLVERR), an error beat
 // with zero data, into a two-entry R FIFO. TCM requests of the path go to one TCM at a time:
@@ -51,7 +51,7 @@ module ib_axi_slave_rd #(
   import ib_if_pkg::*;
   import ib_axi_slave_pkg::*;
 
-  localparam int unsigned RecordDepth = 4;  // beats between issue and completion
+  localparam int unsigned RecordDepth = 5;  // beats between issue and completion
   localparam int unsigned OutstandingBits = $clog2(RecordDepth + 1);
 
   typedef struct packed {

@@ -5,7 +5,7 @@
 // TCM becomes one TCM write request (8-byte block address, byte enables = strobes masked by
 // the beat's active lanes; a 32-bit bus uses the half of the block selected by address bit
 // 2); a DECERR or SLVERR beat is consumed without a request. Every consumed beat leaves a
-// record (ID, last, response class) in a four-entry FIFO; records leave in order, a TCM beat
+// record (ID, last, response class) in a five-entry FIFO; records leave in order, a TCM beat
 // together with its TCM response (ecc_err: SLVERR). The worst response of a burst (DECERR
 // over SLVERR over OKAY) goes to the B FIFO with the last beat's record. TCM requests of the
 // path go to one TCM at a time: a switch waits until every response of the other is back, so
@@ -55,7 +55,7 @@ module ib_axi_slave_wr #(
   import ib_if_pkg::*;
   import ib_axi_slave_pkg::*;
 
-  localparam int unsigned RecordDepth = 4;  // beats between issue and completion
+  localparam int unsigned RecordDepth = 5;  // beats between issue and completion
   localparam int unsigned OutstandingBits = $clog2(RecordDepth + 1);
 
   typedef struct packed {

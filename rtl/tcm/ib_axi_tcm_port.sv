@@ -34,9 +34,10 @@ module ib_axi_tcm_port #(
   input  logic      tcm_ready_i,
   input  logic      tcm_rsp_valid_i
 );
-  // Requests taken and not yet answered: two in the request FIFO and one granted.
+  // Requests taken and not yet answered: two in the request FIFO and two granted (the TCM's
+  // AXI-side response comes two cycles after the grant).
   localparam int unsigned ReqDepth = 2;
-  localparam int unsigned TagDepth = ReqDepth + 1;
+  localparam int unsigned TagDepth = ReqDepth + 2;
 
   logic        hold_q;        // last cycle's offer was not taken: keep its path
   logic        sel_rd_q;      // path of that offer

@@ -9,8 +9,9 @@
 // written back. Partial writes (core be != 4'hF, AXI words with some strobes) read, merge and
 // write in two consecutive cycles of the bank. After reset ib_tcm_init writes a zero codeword
 // to every word; all ready outputs stay low until init_done_o.
-// Latency: every response (reads and writes) one cycle after the grant; err_event_o one
-// cycle after the response at the earliest (index 0 fetch, 1 core, 2 AXI, 3 scrubber).
+// Latency: fetch and core responses (reads and writes) one cycle after the grant, AXI-side
+// responses two (registered after the correction); err_event_o two cycles after the grant
+// at the earliest (index 0 fetch, 1 core, 2 AXI, 3 scrubber).
 // snoop_valid_o/snoop_addr_o: the cycle after the grant of an AXI-side write, the 8-byte
 // aligned address of its block. A core read with lock locks its bank against the AXI side
 // and the scrubber until the core port's next grant. Handshakes: valid/ready requests (ready
@@ -48,13 +49,16 @@ module ib_tcm #(
   input  logic                           axi_req_valid_i,
   input  wide_req_t                      axi_req_i,
   output logic                           axi_req_ready_o,
-  output logic                           axi_rsp_valid_o,    // one cycle after the grant
+  output logic                           axi_rsp_valid_o,    // two cycles after the grant
   output wide_rsp_t                      axi_rsp_o,
   // ---------------------------------------------------------------- AXI-side write snoop
   output logic                           snoop_valid_o,      // an AXI-side write landed
   output logic [31:0]                    snoop_addr_o,       // its 8-byte block address
   // ---------------------------------------------------------------- error events
   output ib_if_pkg::ib_err_event_t [3:0] err_event_o,        // fetch, core, AXI, scrubber
+  // ---------------------------------------------------------------- error injection
+  input  ib_if_pkg::ib_err_inject_t      inject_i,           // from the fault collector
+  output logic                           inject_done_o,      // the injection has acted
   // ---------------------------------------------------------------- scrubber
   input  logic [31:0]                    scrub_interval_i    // cycles between reads, 0: off
 );
@@ -67,6 +71,7 @@ module ib_tcm #(
   localparam int unsigned Rows = Words / Banks;
   localparam int unsigned RowBits = $clog2(Rows);
   localparam int unsigned RowLsb = 2 + BankBits;  // byte-address bit of row bit 0
+  localparam int unsigned WordBits = RowBits + BankBits;
 
   typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [BankBits-1:0] bank_t;
@@ -92,6 +97,14 @@ module ib_tcm #(
   end
   if (HasFetchPort && !IsItcm) begin : g_bad_fetch_port
     $fatal(1, "ib_tcm: a fetch port exists only on the ITCM (HasFetchPort needs IsItcm)");
+  end
+  if (WordBits > ib_secded_pkg::SecdedAddrBits) begin : g_bad_code_addr
+    $fatal(
+      1,
+      "ib_tcm: %0d word-address bits, the SECDED code folds in %0d",
+      WordBits,
+      ib_secded_pkg::SecdedAddrBits
+    );
   end
   if (Cfg.TcmStarveLimit < 1) begin : g_bad_starve
     $fatal(1, "ib_tcm: Cfg.TcmStarveLimit must be at least 1, is %0d", Cfg.TcmStarveLimit);
@@ -258,7 +271,11 @@ module ib_tcm #(
 
   // ---------------------------------------------------------------- banks
   logic [31:0]   bank_rdata[Banks];
+  logic [31:0]   bank_raw_data[Banks];
+  logic          bank_err[Banks];
   logic          bank_ecc_err[Banks];
+  logic          bank_rmw_lost[Banks];
+  logic [3:0]    bank_be[Banks];
   logic          bank_ev_corrected[Banks];
   logic          bank_ev_uncorrected[Banks];
   logic [6:0]    bank_syndrome[Banks];
@@ -270,20 +287,49 @@ module ib_tcm #(
   // the execute-stage load, see ib_lsu) and the two words of the AXI beat (from registers).
   localparam int unsigned CodeBits = EccCodeBits;
 
+  typedef logic [ib_secded_pkg::SecdedAddrBits-1:0] code_addr_t;
+
   logic [CodeBits-1:0] core_code;
   logic [CodeBits-1:0] axi_code[2];
   logic                core_rmw;
 
+  // The word address folded into a codeword: the word's offset in this TCM, divided by 4.
   ib_secded_enc u_core_enc (
     .data_i(core_req_i.wdata),
+    .addr_i(code_addr_t'(core_req_i.addr[2+:WordBits])),
     .code_o(core_code)
   );
 
   for (genvar w = 0; w < 2; w++) begin : g_axi_enc
     ib_secded_enc u_enc (
       .data_i(axi_req_i.wdata[32*w+:32]),
+      .addr_i(code_addr_t'({axi_req_i.addr[3+:WordBits-1], w == 1})),
       .code_o(axi_code[w])
     );
+  end
+
+  // ---------------------------------------------------------------- error injection
+  // The word of the injection, when it lies in this TCM. An injection acts once: after its
+  // access it waits until the fault collector drops armed (inj_used_q).
+  logic       inj_here;
+  bank_t      inj_bank;
+  row_t       inj_row;
+  bank_mask_t inj_hit;
+  logic       inj_used_q;
+
+  assign inj_here = inject_i.armed && !inj_used_q &&
+                    ((inject_i.addr & ~(Bytes - 1)) == Base);
+  assign inj_bank = inject_i.addr[RowLsb-1:2];
+  assign inj_row = inject_i.addr[RowLsb+:RowBits];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+      inject_done_o <= 1'b0;
+    end else begin
+      inj_used_q <= inject_i.armed && (inj_used_q || (inj_hit != '0));
+      inject_done_o <= inj_hit != '0;
+    end
   end
 
   assign core_rmw = core_req_i.we && (core_req_i.be != 4'hF);
@@ -335,6 +381,8 @@ module ib_tcm #(
 
     ib_tcm_bank #(
       .Rows    (Rows),
+      .Banks   (Banks),
+      .Bank    (b),
       .TagWidth(2)
     ) u_bank (
       .clk_i           (clk_i),
@@ -358,11 +406,20 @@ module ib_tcm #(
       .oth_tag_i       (oth_tag),
       .core_tag_i      (TAG_CORE),
       .wb_drain_i      (wb_drain[b]),
+      .inj_valid_i     (inj_here && (inj_bank == bank_t'(b))),
+      .inj_on_write_i  (inject_i.on_write),
+      .inj_row_i       (inj_row),
+      .inj_mask_i      (inject_i.mask),
+      .inj_hit_o       (inj_hit[b]),
       .rmw_busy_o      (rmw_busy[b]),
       .wb_pending_o    (wb_pending[b]),
       .plain_read_o    (plain_read[b]),
       .rdata_o         (bank_rdata[b]),
+      .raw_data_o      (bank_raw_data[b]),
+      .err_o           (bank_err[b]),
       .ecc_err_o       (bank_ecc_err[b]),
+      .rmw_lost_o      (bank_rmw_lost[b]),
+      .be_o            (bank_be[b]),
       .ev_corrected_o  (bank_ev_corrected[b]),
       .ev_uncorrected_o(bank_ev_uncorrected[b]),
       .syndrome_o      (bank_syndrome[b]),
@@ -383,13 +440,20 @@ module ib_tcm #(
 `endif
 
     always_comb begin
-      // Fields a TCM does not have (fatal, way, AXI ID, byte enables, master) are zero.
+      // Fields a TCM does not have (way, AXI ID, master) are zero.
       bank_event[b] = '0;
       bank_event[b].corrected = bank_ev_corrected[b];
       bank_event[b].uncorrected = bank_ev_uncorrected[b];
       bank_event[b].src = err_src(tcm_tag_e'(bank_tag[b]));
       bank_event[b].addr = Base | (32'({bank_row[b], bank_t'(b)}) << 2);
       bank_event[b].syndrome = bank_syndrome[b];
+      // A core partial write lost to a double error: its store has retired, so the data is
+      // lost (fatal), reported with the store's byte enables.
+      if (bank_rmw_lost[b] && (tcm_tag_e'(bank_tag[b]) == TAG_CORE)) begin
+        bank_event[b].fatal = 1'b1;
+        bank_event[b].src = ERR_SRC_TCM_RMW;
+        bank_event[b].be = bank_be[b];
+      end
     end
   end
 
@@ -446,24 +510,50 @@ module ib_tcm #(
     fetch_rsp_o.bus_err = 1'b0;
   end
 
+  // The core port gets the word as read and the error detect ahead of the correction, and the
+  // corrected word and double-error flag beside them (ib_tcm_rsp_t).
   always_comb begin
     core_rsp_o = '0;
-    core_rsp_o.rdata = bank_rdata[core_bank_q];
+    core_rsp_o.rdata = bank_raw_data[core_bank_q];
+    core_rsp_o.err = bank_err[core_bank_q];
+    core_rsp_o.rdata_corr = bank_rdata[core_bank_q];
     core_rsp_o.ecc_err = bank_ecc_err[core_bank_q];
   end
 
-  // Words of the block without an enabled byte were not read for this beat: zero, no error.
+  // AXI side: the corrected block is registered, so the AXI slave starts from a register (the
+  // response comes two cycles after the grant). Words of the block without an enabled byte
+  // were not read for this beat: zero, no error.
+  wide_rsp_t axi_rsp_d;
+  wide_rsp_t axi_rsp_data_q;
+  logic      axi_rsp_valid_q;
+
   always_comb begin
-    axi_rsp_o = '0;
-    axi_rsp_o.rdata = {axi_word_en_q[1] ? bank_rdata[axi_bank_q | bank_t'(1)] : 32'h0,
+    axi_rsp_d = '0;
+    axi_rsp_d.rdata = {axi_word_en_q[1] ? bank_rdata[axi_bank_q | bank_t'(1)] : 32'h0,
                        axi_word_en_q[0] ? bank_rdata[axi_bank_q] : 32'h0};
-    axi_rsp_o.ecc_err = (axi_word_en_q[1] && bank_ecc_err[axi_bank_q | bank_t'(1)]) ||
+    axi_rsp_d.ecc_err = (axi_word_en_q[1] && bank_ecc_err[axi_bank_q | bank_t'(1)]) ||
                         (axi_word_en_q[0] && bank_ecc_err[axi_bank_q]);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      axi_rsp_valid_q <= 1'b0;
+    end else begin
+      axi_rsp_valid_q <= axi_rsp_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (axi_rsp_q) begin
+      axi_rsp_data_q <= axi_rsp_d;
+    end
+  end
+
+  assign axi_rsp_o = axi_rsp_data_q;
+
   assign fetch_rsp_valid_o = HasFetchPort && fetch_rsp_q;
   assign core_rsp_valid_o = core_rsp_q;
-  assign axi_rsp_valid_o = axi_rsp_q;
+  assign axi_rsp_valid_o = axi_rsp_valid_q;
   assign snoop_valid_o = snoop_valid_q;
   assign snoop_addr_o = snoop_addr_q;
 
@@ -594,7 +684,7 @@ module ib_tcm #(
   a_core_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_taken |=> core_rsp_valid_o);
   a_axi_rsp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_taken |=> axi_rsp_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_taken |=> ##1 axi_rsp_valid_o);
   a_no_grant_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done |-> !any_ready);
   a_fetch_aligned :

@@ -1,23 +1,26 @@
-// ib_tcm_bank: one bank of a TCM: a one-port RAM of 39-bit SECDED codewords, the decode of the
-// word read in the previous cycle, the read-modify-write merge and the correction register.
-//
-// Access cycle: exactly one of the initializer, the read-modify-write (RMW) write, the core,
-// the other granted requester (fetch, AXI side or scrubber: the one of them that may have the
-// bank, chosen from requests only) and the correction write-back drives the RAM
-// (ib_tcm_bank_arb makes them exclusive). Every write source arrives encoded or is encoded
-// here from registers; the codeword and the row are chosen among the sources other than the
-// core from registers and requests, and the core's grant selects in the last multiplexer
-// level only (the RAM ignores its write data on a read).
-// Decode cycle (the next one): the word read is decoded (corrected data, flags, syndrome) and
-// returned with the row and requester tag of its read. An RMW read merges its enabled bytes
-// into the corrected word and writes the result back in this same cycle (rmw_busy_o keeps
-// the bank from every requester), unless the word holds a double error: then nothing is
-// written. A plain read that finds a single error loads the correction register (row and
-// corrected codeword); it is written back in a later free cycle (wb_pending_o, wb_drain_i).
-// A write to that row drops the register; an error found again on the row it holds is not
-// reported again. Latency: read data one cycle after the access. Handshakes: none.
+// ib_tcm_bank: one bank of a TCM: a one-port RAM of 39-bit SECDED codewords (each with its word
+// address {row, Bank} folded in, ib_secded_pkg), the decode of the word read in the previous
+// cycle, the read-modify-write merge and the correction register.
+// Access cycle: exactly one of the initializer, the RMW write, the core, the other granted
+// requester (fetch, AXI side or scrubber, chosen from requests only) and the correction
+// write-back drives the RAM (ib_tcm_bank_arb makes them exclusive). The codeword and row of
+// every source but the core are chosen from registers and requests; the core's grant selects
+// in the last multiplexer level only (the RAM ignores its write data on a read).
+// Decode cycle (the next one): the data bits as read and the error detect (syndrome not zero)
+// come out ahead of the correction, then the corrected data, flags and syndrome, with the row
+// and requester tag of the read. An RMW read merges its enabled bytes into the corrected word
+// and writes it back in this cycle (rmw_busy_o), unless the word holds a double error: then
+// nothing is written (rmw_lost_o). A plain read that finds a single error loads the
+// correction register, written back in a later free cycle (wb_pending_o, wb_drain_i); a write
+// to that row drops it; an error found again on the row it holds is not reported again.
+// Injection: while inj_valid_i, the next read of inj_row_i decodes its codeword with
+// inj_mask_i flipped, or (inj_on_write_i) the next requester or RMW write of that row stores
+// it flipped (inj_hit_o marks that access).
+// Latency: read data one cycle after the access. Handshakes: none.
 module ib_tcm_bank #(
   parameter int unsigned  Rows = 2048,
+  parameter int unsigned  Banks = 4,
+  parameter int unsigned  Bank = 0,
   parameter int unsigned  TagWidth = 2,
   localparam int unsigned RowBits = $clog2(Rows),
   localparam int unsigned CodeBits = ib_pkg::EccCodeBits
@@ -48,21 +51,52 @@ module ib_tcm_bank #(
   input  logic [TagWidth-1:0] core_tag_i,      // tag of the core (a constant)
   // ---------------------------------------------------------------- correction write-back
   input  logic                wb_drain_i,      // write the correction register back now
+  // ---------------------------------------------------------------- error injection
+  input  logic                inj_valid_i,     // an injection into this bank is armed
+  input  logic                inj_on_write_i,  // into the next write (else the next read)
+  input  logic [RowBits-1:0]  inj_row_i,
+  input  logic [CodeBits-1:0] inj_mask_i,      // codeword bits to flip
+  output logic                inj_hit_o,       // the injection acts on this cycle's access
   // ---------------------------------------------------------------- state for the arbiter
   output logic                rmw_busy_o,      // the RMW write of the last access is now
   output logic                wb_pending_o,    // the correction register is occupied
   output logic                plain_read_o,    // a plain read is decoded now (may load it)
   // ---------------------------------------------------------------- decode cycle
   output logic [31:0]         rdata_o,         // corrected word
+  output logic [31:0]         raw_data_o,      // data bits as read, before the correction
+  output logic                err_o,           // any error in that word (ahead of rdata_o)
   output logic                ecc_err_o,       // double error in that word
+  output logic                rmw_lost_o,      // an RMW read found it: its write is dropped
+  output logic [3:0]          be_o,            // byte enables of the access decoded
   output logic                ev_corrected_o,  // single error to report
   output logic                ev_uncorrected_o,// double error to report
   output logic [6:0]          syndrome_o,
   output logic [RowBits-1:0]  row_o,           // row of the word decoded
   output logic [TagWidth-1:0] tag_o            // requester of the word decoded
 );
-  // The Hsiao code of the zero word is zero: every check bit is an XOR of data bits.
-  localparam logic [CodeBits-1:0] ZeroCode = '0;
+  localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned WordBits = RowBits + BankBits;
+
+  if (WordBits > ib_secded_pkg::SecdedAddrBits) begin : g_bad_words
+    $fatal(
+      1,
+      "ib_tcm_bank: %0d word-address bits, the code folds in %0d",
+      WordBits,
+      ib_secded_pkg::SecdedAddrBits
+    );
+  end
+  if (Bank >= Banks || Banks < 2) begin : g_bad_bank
+    $fatal(1, "ib_tcm_bank: Bank %0d of Banks %0d", Bank, Banks);
+  end
+
+  typedef logic [ib_secded_pkg::SecdedAddrBits-1:0] code_addr_t;
+
+  localparam logic [BankBits-1:0] BankIdx = BankBits'(Bank);
+
+  // Word address of a row of this bank, as the code folds it in.
+  function automatic code_addr_t word_addr(logic [RowBits-1:0] row);
+    return code_addr_t'({row, BankIdx});
+  endfunction
 
   // ---------------------------------------------------------------- decode-cycle registers
   logic                s1_read_q;    // the RAM was read in the last cycle (plain or RMW)
@@ -101,19 +135,35 @@ module ib_tcm_bank #(
   logic [CodeBits-1:0] early_code;   // codeword of every writer but the core
   logic [CodeBits-1:0] ram_wcode;
   logic [CodeBits-1:0] ram_rcode;
+  logic [CodeBits-1:0] init_code;    // the zero word at the initializer's row
+  logic [CodeBits-1:0] rd_code;      // ram_rcode with a read injection applied
+
+  // ---------------------------------------------------------------- error injection
+  logic                inj_rd_q;     // the word decoded now takes the read injection
+  logic                inj_rd_now;
+  logic                inj_core_wr;  // the core's write now takes the write injection
+  logic                inj_early_wr; // the RMW or other requester's write now takes it
+  logic                acc_read;     // a requester reads the bank now (plain or RMW)
+  logic [CodeBits-1:0] core_wcode;
+  logic [CodeBits-1:0] early_wcode;
 
   // ---------------------------------------------------------------- decode
   logic [31:0]         dec_data;
   logic [6:0]          dec_syndrome;
+  logic                dec_err;
   logic                dec_single;
   logic                dec_double;
   logic [31:0]         merged;
   logic [CodeBits-1:0] merged_code;
 
+  assign rd_code = inj_rd_q ? (ram_rcode ^ inj_mask_i) : ram_rcode;
+
   ib_secded_dec u_dec (
-    .code_i      (ram_rcode),
+    .code_i      (rd_code),
+    .addr_i      (word_addr(s1_row_q)),
     .data_o      (dec_data),
     .syndrome_o  (dec_syndrome),
+    .err_o       (dec_err),
     .single_err_o(dec_single),
     .double_err_o(dec_double)
   );
@@ -127,12 +177,20 @@ module ib_tcm_bank #(
 
   ib_secded_enc u_merge_enc (
     .data_i(merged),
+    .addr_i(word_addr(s1_row_q)),
     .code_o(merged_code)
   );
 
   ib_secded_enc u_wb_enc (
     .data_i(dec_data),
+    .addr_i(word_addr(s1_row_q)),
     .code_o(wb_code_d)
+  );
+
+  ib_secded_enc u_init_enc (
+    .data_i(32'h0),
+    .addr_i(word_addr(init_row_i)),
+    .code_o(init_code)
   );
 
   assign acc_valid = core_sel_i || oth_sel_i;
@@ -148,7 +206,7 @@ module ib_tcm_bank #(
   always_comb begin
     if (init_i) begin
       early_addr = init_row_i;
-      early_code = ZeroCode;
+      early_code = init_code;
     end else if (s1_rmw_q) begin
       early_addr = s1_row_q;
       early_code = merged_code;
@@ -161,8 +219,24 @@ module ib_tcm_bank #(
     end
   end
 
+  // Write injection: the core's full write, an RMW write or the other requester's full write
+  // of the armed row (never the initializer or a correction write-back).
+  assign inj_core_wr = inj_valid_i && inj_on_write_i && core_full_write &&
+                       (core_row_i == inj_row_i);
+  assign inj_early_wr = inj_valid_i && inj_on_write_i && !init_i &&
+                        ((s1_rmw_q && !dec_double && (s1_row_q == inj_row_i)) ||
+                         (!s1_rmw_q && !wb_live && oth_full_write && (oth_row_i == inj_row_i)));
+  assign core_wcode = inj_core_wr ? (core_code_i ^ inj_mask_i) : core_code_i;
+  assign early_wcode = inj_early_wr ? (early_code ^ inj_mask_i) : early_code;
+
   assign ram_addr = core_sel_i ? core_row_i : early_addr;
-  assign ram_wcode = core_sel_i ? core_code_i : early_code;
+  assign ram_wcode = core_sel_i ? core_wcode : early_wcode;
+
+  // Read injection: the next read of the armed row by any requester, decoded next cycle.
+  assign acc_read = (core_sel_i && (!core_we_i || core_rmw_i)) ||
+                    (oth_sel_i && (!oth_we_i || oth_rmw_i));
+  assign inj_rd_now = inj_valid_i && !inj_on_write_i && acc_read && (acc_row == inj_row_i);
+  assign inj_hit_o = inj_rd_now || inj_core_wr || (inj_early_wr && !core_sel_i);
 
   // A double error drops the RMW write: the word is never rewritten from bad data.
   assign ram_req = init_i || (s1_rmw_q && !dec_double) || acc_valid || wb_drain_i;
@@ -186,9 +260,10 @@ module ib_tcm_bank #(
       s1_read_q <= 1'b0;
       s1_plain_q <= 1'b0;
       s1_rmw_q <= 1'b0;
+      inj_rd_q <= 1'b0;
     end else begin
-      s1_read_q <= (core_sel_i && (!core_we_i || core_rmw_i)) ||
-                   (oth_sel_i && (!oth_we_i || oth_rmw_i));
+      inj_rd_q <= inj_rd_now;
+      s1_read_q <= acc_read;
       s1_plain_q <= (core_sel_i && !core_we_i) || (oth_sel_i && !oth_we_i);
       s1_rmw_q <= (core_sel_i && core_we_i && core_rmw_i) || (oth_sel_i && oth_we_i && oth_rmw_i);
     end
@@ -244,7 +319,11 @@ module ib_tcm_bank #(
   assign plain_read_o = s1_plain_q;
 
   assign rdata_o = dec_data;
+  assign raw_data_o = rd_code[31:0];
+  assign err_o = s1_read_q && dec_err;
   assign ecc_err_o = s1_read_q && dec_double;
+  assign rmw_lost_o = s1_rmw_q && dec_double;
+  assign be_o = s1_be_q;
   assign ev_corrected_o = s1_read_q && dec_single && !wb_same_row;
   assign ev_uncorrected_o = s1_read_q && dec_double;
   assign syndrome_o = dec_syndrome;

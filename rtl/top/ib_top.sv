@@ -473,6 +473,10 @@ module ib_top #(
   logic [31:0]      itcm_snoop_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0]      scrub_interval;    // from the fault collector's register (16 bits)
+  ib_err_inject_t   itcm_inject;       // the fault collector's injection into each TCM
+  ib_err_inject_t   dtcm_inject;
+  logic             itcm_inject_done;
+  logic             dtcm_inject_done;
 
   ib_tcm #(
     .Cfg         (Cfg),
@@ -502,6 +506,8 @@ module ib_top #(
     .snoop_valid_o    (itcm_snoop_valid),
     .snoop_addr_o     (itcm_snoop_addr),
     .err_event_o      (itcm_err_event),
+    .inject_i         (itcm_inject),
+    .inject_done_o    (itcm_inject_done),
     .scrub_interval_i (scrub_interval)
   );
 
@@ -533,6 +539,8 @@ module ib_top #(
     .snoop_valid_o    (dtcm_snoop_valid),
     .snoop_addr_o     (dtcm_snoop_addr),
     .err_event_o      (dtcm_err_event),
+    .inject_i         (dtcm_inject),
+    .inject_done_o    (dtcm_inject_done),
     .scrub_interval_i (scrub_interval)
   );
 
@@ -879,20 +887,8 @@ module ib_top #(
   // ---------------------------------------------------------------------------------------------
   // Fault collector
   // ---------------------------------------------------------------------------------------------
-  // The TCMs have no injection input yet (doc/known-issues.rst): the fault collector's TCM
-  // injection registers reach nothing.
-  /* verilator lint_off UNUSEDSIGNAL */
-  ib_err_inject_t  itcm_inject;
-  ib_err_inject_t  dtcm_inject;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            itcm_inject_done;
-  logic            dtcm_inject_done;
   logic [ib_fault_pkg::ScrubBits-1:0] fault_scrub_interval;
   ib_err_event_t [ib_fault_pkg::SrcRetireWdt-1:0] fault_events;
-
-  // Until the TCMs take error injection: no injection completes.
-  assign itcm_inject_done = 1'b0;
-  assign dtcm_inject_done = 1'b0;
 
   // Event inputs in the order of doc/fault.rst, "Event sources".
   assign fault_events = {periph_err_event, daxi_err_event, iaxi_err_event, lsu_err_event,

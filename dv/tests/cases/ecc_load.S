@@ -25,6 +25,7 @@
   // relaxing their addresses fails.
   .option norelax
 
+#define FAULT_NMI_EN 0x50002008  // the fault collector's NMI_EN (doc/fault.rst)
 #define PAT_A 0x5a5a1234
 #define PAT_B 0x0badf00d
 #define PAT_C 0x13579bdf
@@ -162,6 +163,12 @@ resume_4b:
   lw t1, 0(s2)
   CHECK_EQ(t1, 0x89ab5cef, 82)
   CHECK_EVENTS(s2, SRC_DTCM_CORE, 1, 0, 0, 83)
+  // The dropped byte store is a fatal event (ERR_SRC_TCM_RMW), which requests the NMI at
+  // reset (the fault collector's NMI_EN, doc/fault.rst); this program checks the TCM's event
+  // only, so NMI_EN keeps WDT alone around it (fault_rmw_lost checks the NMI).
+  li t1, FAULT_NMI_EN
+  li t0, 0x8
+  sw t0, 0(t1)
   addi s2, s0, 40          // double-bit word, then a byte store (dropped)
   li t0, PAT_A
   sw t0, 0(s2)
@@ -170,6 +177,9 @@ resume_4b:
   sb t0, 1(s2)
   fence
   CHECK_EVENTS(s2, SRC_DTCM_CORE, 0, 1, 0, 85)
+  li t1, FAULT_NMI_EN
+  li t0, 0xC
+  sw t0, 0(t1)
   li t0, PAT_B             // a full word replaces it
   sw t0, 0(s2)
   fence

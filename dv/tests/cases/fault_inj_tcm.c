@@ -3,8 +3,7 @@
 // error on read of a DTCM word (corrected, one entry from ERR_SRC_DTCM_CORE with its address,
 // ARM cleared by the TCM's done), a double-bit error on read of a DTCM word (precise load
 // access fault), a single-bit error on write of an ITCM word (the next load corrects it).
-// The TCMs take no injection yet (their inject ports are tied off in ib_top): this test fails
-// until they do (dv/known_failing.txt).
+// Each injection is announced to the test bench (EXPECT_INJ), which expects its events.
 #include "fault_mailbox.h"
 
 static volatile uint32_t dwords[4] = {0x31313131u, 0x32323232u, 0x33333333u, 0x34343434u};
@@ -13,6 +12,7 @@ __attribute__((section(".itcm_data"))) static volatile uint32_t iwords[2] = {0x4
 static volatile uint32_t sink;
 
 static void arm(uint32_t target, uint32_t addr, uint32_t bit0, uint32_t bit1, uint32_t flags) {
+  mb_call(MB_OP_EXPECT_INJ, addr, (bit1 << 8) | bit0, (flags & IB_FAULT_INJ_MEM_TWO) ? 1u : 0u);
   fw(IB_FAULT_INJ_MEM_ADDR, addr);
   fw(IB_FAULT_INJ_MEM_BITS, (bit1 << 8) | bit0);
   fw(IB_FAULT_INJ_MEM_CTRL, IB_FAULT_INJ_MEM_ARM | flags | target);

@@ -31,6 +31,7 @@
 #define MB_OP_SLOW 18u
 #define MB_OP_INJECT_SYN 19u
 #define MB_OP_NMI_EXPECT 20u
+#define MB_OP_EXPECT_INJ 24u
 
 #define VERDICT_TIMED_OUT (1u << 0)
 #define VERDICT_DECIDED (1u << 1)

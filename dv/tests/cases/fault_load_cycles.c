@@ -1,0 +1,70 @@
+// fault_load_cycles.c: the cost of a TCM load whose word holds a single-bit error (run by
+// ib_test_fault; doc/lsu.rst, "Loads from a word with an error"). A load followed by a
+// dependent add is timed with mcycle, in DTCM and in ITCM: on a clean word, on the same word
+// with one bit flipped by the test bench's ECC injector (the load answers one cycle later,
+// with the corrected word), and on the word again (written back clean: the clean time).
+// Each figure is printed as load_fix_cycles_<tcm>_<clean|single>; the single-error load must
+// take exactly one cycle more than the clean one, and read the injected word's data.
+#include "fault_mailbox.h"
+
+static volatile uint32_t dwords[2] = {0x71717171u, 0x72727272u};
+__attribute__((section(".itcm_data"))) static volatile uint32_t iwords[2] = {0x81818181u,
+                                                                             0x82828282u};
+
+static uint32_t timed_load(uint32_t a, uint32_t *value) {
+  uint32_t t0;
+  uint32_t t1;
+  uint32_t v;
+  __asm__ volatile(
+      "fence\n"
+      "csrr %0, mcycle\n"
+      "lw %1, 0(%3)\n"
+      "add %1, %1, zero\n"
+      "csrr %2, mcycle\n"
+      : "=&r"(t0), "=&r"(v), "=&r"(t1)
+      : "r"(a)
+      : "memory");
+  *value = v;
+  return t1 - t0;
+}
+
+static void print_figure(const char *name, uint32_t v) {
+  ib_puts(name);
+  ib_puts(": ");
+  ib_puthex(v);
+  ib_putchar('\n');
+}
+
+static void measure(uint32_t a, uint32_t want, const char *clean_name, const char *single_name,
+                    uint32_t code) {
+  uint32_t v;
+  uint32_t clean;
+  uint32_t single;
+  uint32_t again;
+  (void)timed_load(a, &v);
+  clean = timed_load(a, &v);
+  expect_eq(v, want, code);
+  mb_call(MB_OP_INJECT_SYN, a, 1, 0);
+  single = timed_load(a, &v);
+  expect_eq(v, want, code + 1);
+  spin(40);
+  again = timed_load(a, &v);
+  expect_eq(v, want, code + 2);
+  print_figure(clean_name, clean);
+  print_figure(single_name, single);
+  expect_eq(again, clean, code + 3);
+  expect_eq(single, clean + 1, code + 4);
+  wait_log(1, code + 5);
+  expect_count(1, code + 6);
+  fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+}
+
+int main(void) {
+  ib_set_trap_hook(fault_hook);
+  fw(IB_FAULT_SCRUB_INTVL, 0);
+  measure((uint32_t)(uintptr_t)&dwords[1], 0x72727272u, "load_fix_cycles_dtcm_clean",
+          "load_fix_cycles_dtcm_single", 0x100);
+  measure((uint32_t)(uintptr_t)&iwords[1], 0x82828282u, "load_fix_cycles_itcm_clean",
+          "load_fix_cycles_itcm_single", 0x200);
+  return 0;
+}
