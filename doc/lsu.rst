@@ -210,6 +210,11 @@ it: a load and a dependent add between two ``mcycle`` reads take 8 cycles on a c
 build/test/top/<cfg>/fault_load_cycles.result``). An AMO's old word goes through a register
 already (``MEM_AMO_RSP``); it takes ``rdata_corr`` and ``ecc_err``.
 
+``make bench`` (ftl) gave the same load-related figures before and after this change:
+``ftl_ipc`` 1.314 (the FTL kernel, loads from DTCM), ``dcache_load_hit_use_cycles`` 3.00
+against DTCM's 3.00, ``dtcm_core_wait_max_cycles`` 2; ``load_use`` passes. The timing gain
+is not measured (no ``make synth`` on this design, ``doc/known-issues.rst``).
+
 The LR reservation's word register takes the memory-stage address in every cycle an LR is in
 ``MEM_LOAD_RSP`` or ``MEM_LOAD_FIX``, from registers only, and the reservation's valid bit is
 set when the LR answers without a fault. The word register may thus change while an older

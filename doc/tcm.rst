@@ -471,6 +471,24 @@ requests are held stable until taken.
 What was run
 ------------
 
+For the address-folded code, the injection port, the fatal RMW event and the read side of
+this page (raw word and error detect on the core port, registered AXI-side response): the
+unit bench's tests axi_basic, axi_random, mixed, ecc, ecc_guard, ecc_addr (new), reset and
+perf on ftl and channel, all passing (perf: 1.000 DMA write beats a cycle with the core idle
+and a longest core wait of 2 cycles under DMA, both configurations, as before); ``tb_secded``;
+at the top level, on ftl and channel, ecc_load, ecc_fetch, ecc_axi, ecc_scrub, ecc_burst,
+ecc_race, ecc_stress, fault_ecc_guard, fault_campaign_1 to _3, fault_log, fault_inj_mem,
+fault_inj_tcm (passing now), fault_rmw_lost and fault_load_cycles (new), load_use,
+dtcm_stress, dma_bank_stress, lrsc_dma, amo_dma and random_mem_1 to _4, all passing;
+Verilator ``--lint-only -Wall``, slang, Verible and the Yosys elaboration on both
+configurations. ``make bench`` (ftl) before and after gave the same figures but one:
+``ftl_ipc`` 1.314, ``alu_pair_ipc`` 1.992, ``dma_write_beats_per_cycle`` 1.000,
+``dtcm_core_wait_max_cycles`` 2, ``dcache_load_hit_use_cycles`` 3.00 (equal to DTCM's),
+``fault_campaign_logged`` 120 of 120; ``icache_hit_fetch_ipc`` went from 1.933 to 1.962
+(the program is loaded through the AXI slave before the core starts, so the start and with it
+the memory agent's random latencies moved; that program makes no TCM access in its window).
+No ``make synth`` was run: the slack of the read-side endpoints is not measured.
+
 For the guards of the correction register (the stale flag of a word loaded while a full-word
 write of its row is granted, and the two drop terms: an RMW write or a full-word write of the
 row held): the unit testbench's test ecc_guard on ftl and channel, passing. For words in

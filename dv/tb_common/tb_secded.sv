@@ -229,6 +229,7 @@ module tb_secded;
   // line) is uncorrectable, with the syndrome of the address difference.
   task automatic check_wrong_addr(logic [31:0] data, logic [15:0] addr);
     logic [15:0] other;
+    logic [6:0]  want;
     enc_data = data;
     enc_addr = addr;
     #1;
@@ -237,13 +238,10 @@ module tb_secded;
       for (int m = k; m < AddrBits; m++) begin
         other = addr ^ (16'(1) << k) ^ ((m != k) ? (16'(1) << m) : 16'h0);
         dec_addr = other;
+        want = addr_check(addr) ^ addr_check(other);
         #1;
-        if (!dec_double || dec_single || !dec_err || dec_data !== data ||
-            dec_syndrome != (addr_check(
-            addr
-          ) ^ addr_check(
-            other
-          ))) begin
+        if (!dec_double || dec_single || !dec_err || dec_data !== data || dec_syndrome != want)
+        begin
           error($sformatf(
                 "word %h of %h read at %h: single %b double %b syndrome %h",
                 data,

@@ -15,7 +15,7 @@
 //   inject_done pulse.
 // Expected syndromes come from the code's definition (tcm_err_injector::check_of), the
 // expected responses and events from the image, the monitors and the error checker.
-// It takes the knobs, the constructor and wait_idle of tcm_test_ecc_guard.
+// It takes the knobs, wait_idle, core_req and preload_windows of tcm_test_ecc_guard.
 class tcm_test_ecc_addr extends tcm_test_ecc_guard;
   int unsigned done_count[2];
 
@@ -191,7 +191,6 @@ class tcm_test_ecc_addr extends tcm_test_ecc_guard;
   endtask
 
   virtual task body();
-    logic [31:0] base[2] = '{ib_pkg::ItcmBase, ib_pkg::DtcmBase};
     int unsigned fatal_before;
     done_count = '{0, 0};
     fork
@@ -201,13 +200,7 @@ class tcm_test_ecc_addr extends tcm_test_ecc_guard;
       end
     join_none
     env.wait_init();
-    for (int t = 0; t < 2; t++) begin
-      for (int k = 0; k < cfg.win_bytes / (16 * BusBytes); k++) begin
-        env.axi.push(env.axi.make(
-                     1, base[t] + 32'(16 * BusBytes * k), 15, MaxSize, ib_if_pkg::AXI_BURST_INCR));
-      end
-    end
-    wait_idle();
+    preload_windows();
     for (int t = 0; t < 2; t++) begin
       // Rows 2 and 3 of bank 1 (one address bit apart), rows 4 and 7 (two bits apart).
       swap_rows(t, 2 * Banks + 1, 3 * Banks + 1);

@@ -74,9 +74,9 @@ class tcm_test_ecc_guard extends tcm_test_base;
     wait_idle();
   endtask
 
-  virtual task body();
+  // Writes the windows of both TCMs through the AXI slave, so the image knows every word.
+  task preload_windows();
     logic [31:0] base[2] = '{ib_pkg::ItcmBase, ib_pkg::DtcmBase};
-    env.wait_init();
     for (int t = 0; t < 2; t++) begin
       for (int k = 0; k < cfg.win_bytes / (16 * BusBytes); k++) begin
         env.axi.push(env.axi.make(
@@ -84,6 +84,11 @@ class tcm_test_ecc_guard extends tcm_test_base;
       end
     end
     wait_idle();
+  endtask
+
+  virtual task body();
+    env.wait_init();
+    preload_windows();
     for (int t = 0; t < 2; t++) begin
       for (int unsigned s = 0; s < Seqs; s++) begin
         for (int unsigned b = 0; b < Banks; b++) begin

@@ -1,8 +1,8 @@
 // ib_tcm_init: hardware initializer of one TCM.
 //
-// From reset it walks the rows 0..Rows-1, one a cycle; ib_tcm writes a zero codeword to that
-// row in every bank in parallel, so every word holds a valid codeword before any requester
-// reaches the TCM. done_o rises after the last row, Rows cycles after reset, and stays high.
+// From reset it walks the rows 0..Rows-1, one a cycle; every bank (ib_tcm_bank) writes the
+// codeword of zero at its word address of that row in parallel, so every word holds a valid
+// codeword before any requester reaches the TCM. done_o rises after the last row, Rows cycles after reset, and stays high.
 // Latency: Rows cycles. Handshakes: none (requests wait while busy_o).
 module ib_tcm_init #(
   parameter int unsigned  Rows = 2048,

@@ -49,9 +49,11 @@ failing tests, the parts not built and the weaknesses found.
 - Load-store unit: a store buffer with load forwarding, TCM, D-cache, peripheral and
   system-register ports, locked read-modify-write AMOs in DTCM, peripheral wait states and
   error answers (`doc/lsu.rst`).
-- ITCM and DTCM with SECDED on every word, correction and write-back, read-modify-write,
-  scrubber, initializer and bank arbitration with starvation counters; an AXI4 slave into
-  both (`doc/tcm.rst`).
+- ITCM and DTCM with SECDED on every word (the word address folded into the check bits, the
+  all-zero and all-one codewords invalid), correction and write-back, read-modify-write (a
+  partial store lost to a double-bit error is a fatal event), scrubber, initializer, error
+  injection and bank arbitration with starvation counters; an AXI4 slave into both
+  (`doc/tcm.rst`).
 - Machine and user mode; precise exceptions in either slot; PMP with 16 regions (channel 4),
   OFF/TOR/NA4/NAPOT, locks and MPRV, checked beside the fetch ports and in the memory stage
   (`doc/pmp.rst`); resumable NMIs (Smrnmi); `mcounteren`, `menvcfg`, `mseccfg`
@@ -63,7 +65,7 @@ failing tests, the parts not built and the weaknesses found.
   GPR and CSR access, system-bus memory access, four triggers, debug mode in the core.
 - Fault collector (`doc/fault.rst`): AXI timeouts per ID on both masters, a peripheral
   timeout, retire and windowed watchdogs, a severity-classed error log, error injection into
-  the caches, the NMI and the safe state.
+  the TCMs and the caches, the NMI and the safe state.
 - Verification (`doc/verification.rst`, `doc/testplan.rst`): a C++ reference model over DPI
   checks every retirement (PC, registers, memory effects, privilege, CSR writes) and models the
   PMP, Smrnmi, the interrupt controller and the triggers; Spike commit-log comparison;
@@ -109,7 +111,7 @@ with a target is also a test of `make test`):
 |---|---|---|
 | `ftl_ipc` (FTL kernel from ITCM) | 1.314 | >= 1.25 |
 | `alu_pair_ipc` (independent ALU stream from ITCM) | 1.992 | >= 1.9 |
-| `icache_hit_fetch_ipc` (the same stream from cacheable memory, after warm-up) | 1.933 | >= 1.9 |
+| `icache_hit_fetch_ipc` (the same stream from cacheable memory, after warm-up) | 1.962 | >= 1.9 |
 | `branch_taken_predicted_bubbles` (ITCM; and `_icache`, a loop in Memory) | 0; 0 | <= 1 |
 | `branch_mispredict_cycles` (worst over target alignments) | 4 | <= 4 |
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
