@@ -473,8 +473,8 @@ lists what each checks): ``fault_log``, ``fault_axi_err`` and ``fault_axi_err_un
 ``STATUS.FATAL`` and one NMI each, taken by the program's own trap entry with ``mnret``),
 ``fault_load_cycles`` (*Loads from a word with an error* in ``doc/lsu.rst``) and
 ``fault_campaign_1`` to ``_3``. ``fault_inj_tcm`` and ``fault_rmw_lost`` tell the test bench
-of each injection through the mailbox (``EXPECT_INJ``). The expected entries come from what the test bench injected
-(the ECC injector's syndrome, the data agent's AXI ID and address at the pins, the
+of each injection through the mailbox (``EXPECT_INJ``). The expected entries come from what
+the test bench injected (the ECC injector's syndrome, the data agent's AXI ID and address at the pins, the
 peripheral agent's wait states) and from the rules above (the test bench times every late AXI
 response at the pins and decides from rules 4 and 5 whether it times out). ``fault_axi``,
 ``fault_axi_err`` and ``fault_periph`` fail (``doc/known-issues.rst``).

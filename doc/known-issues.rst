@@ -33,8 +33,10 @@ Features not yet complete
   bench``: ``ftl_ipc`` 1.329 before, 1.330 after) and taken back because ``make synth`` failed
   by 179 ps on the branch compare into the TCM request; the second was not tried
   (``doc/backend.rst``).
-* TCM read-modify-write timing: the merge of a partial write and its encoder still sit in the
-  bank's decode cycle, between the RAM's read data and its write data (``doc/tcm.rst``).
+* TCM read-modify-write timing: the correction and the byte merge of a partial write still sit
+  in the bank's decode cycle, between the RAM's read data and its write data; only its encoder
+  was taken off that path (it encodes the word as read, corrected by the syndrome,
+  ``doc/tcm.rst``).
   Writing the merge one cycle later from a register frees the bank in the decode cycle, so a
   second partial write can be granted there and the starved core can then lose two cycles in a
   row to RMW writes: its wait bound grows from ``TcmStarveLimit + 1`` to ``TcmStarveLimit + 2``
@@ -98,7 +100,7 @@ Missed targets
   into the frontend, the execute-stage memory request into the TCMs) need the memory-access
   restructure above. On the read side a load now takes the TCM word as read with the error
   detect (the correction is off its path), the AXI slave and the reservation take registers,
-  but the RMW merge and encoder are unchanged (above); ``make synth`` was not run on it, so
+  but the RMW write's correction and merge are not (above); ``make synth`` was not run on it, so
   whether the DTCM-to-writeback, DTCM-to-AXI-slave and reservation endpoints now fit is not
   measured. The runs on the
   design with every unit did not finish (run 7), so the present design has no placement

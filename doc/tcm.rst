@@ -31,12 +31,13 @@ Banks and address mapping
 -------------------------
 
 A TCM of ``Bytes`` bytes holds ``Bytes/4`` 32-bit words, each stored as a 39-bit Hsiao SECDED
-codeword (``ib_secded_enc``/``ib_secded_dec``, data in bits 31:0, check bits in 38:32) with
-its word address folded in (*SECDED code and word address*). The words are interleaved over ``Cfg.TcmBanks`` banks: the bank of a word is the low
-``log2(TcmBanks)`` bits of its word address (byte address bits ``[2+BankBits-1:2]``), the row
-inside the bank is the next ``log2(Bytes/4/TcmBanks)`` bits. A 64-bit block (fetch block or
-AXI beat, 8-byte aligned) occupies the same row of an even bank and the odd bank above it;
-the bank's least significant bit is the word's position in the block.
+codeword (``ib_secded_enc``/``ib_secded_dec``, data in bits 31:0, check bits in 38:32) with its
+word address folded in (*SECDED code and word address*). The words are interleaved over
+``Cfg.TcmBanks`` banks: the bank of a word is the low ``log2(TcmBanks)`` bits of its word
+address (byte address bits ``[2+BankBits-1:2]``), the row inside the bank is the next
+``log2(Bytes/4/TcmBanks)`` bits. A 64-bit block (fetch block or AXI beat, 8-byte aligned)
+occupies the same row of an even bank and the odd bank above it; the bank's least significant
+bit is the word's position in the block.
 
 Each bank is one ``ib_ram_1p`` of ``Bytes/4/TcmBanks`` x 39 bits. Under ``IB_ASAP7`` the
 wrapper maps it to ``fakeram7_2048x39`` macros (one port, no write mask, read data 0.218 ns
@@ -145,7 +146,8 @@ word (its enable came from the load's double-error flag) and the AXI slave (thro
 correction). Now: a load takes the word as read and the correction is off its path (a word
 with an error costs the load one cycle, ``doc/lsu.rst``); the reservation word loads from
 registers only; the AXI slave takes the registered response (one cycle more of AXI
-latency). The RMW merge and encoder are unchanged (``doc/known-issues.rst``). No ``make
+latency); the RMW write's encoder works on the word as read, beside the syndrome, but its
+correction and byte merge stay on the path (``doc/known-issues.rst``). No ``make
 synth`` was run on this design, so the slack of these endpoints is not measured.
 
 Grants are combinational. ``core_req_ready_o`` depends on the core request's bank bits, on
@@ -232,9 +234,15 @@ Read-modify-write
 A core store with ``be != 4'hF``, or an AXI word with some but not all strobes set, is a
 partial write. Its grant is an RMW read; in the decode cycle the enabled bytes are merged
 into the corrected word, re-encoded and written back to the same row through the same bank
-port (the RMW write has the highest priority, so it always happens in that cycle). The RAM
-data path of the decode cycle is therefore clock-to-output, decode, byte merge, encode and
-the write multiplexer into the RAM's input, one cycle. A single error in the old word is
+port (the RMW write has the highest priority, so it always happens in that cycle). The check
+bits of the merge are encoded from the merge of the word as read (enabled bytes from the
+write, the others from the RAM), in parallel with the syndrome; because the code is linear, a
+single error in a kept data bit ``j`` changes them by column ``j``, which is the syndrome, so
+the syndrome is XORed in when the correction flips a kept bit (``a_merge_code`` checks the
+result against the encoding of the corrected merge). The RAM data path of the decode cycle is
+therefore clock-to-output, syndrome, correction and byte merge (data bits) or the flip select
+(check bits), and the write multiplexer into the RAM's input, one cycle; the encoder's XOR
+trees run beside the syndrome's. A single error in the old word is
 repaired by this write; a double error drops the write (nothing is written), the response
 carries ``ecc_err`` (SLVERR for the AXI side) and an uncorrected event is reported.
 
@@ -245,8 +253,8 @@ and the store's byte enables (``doc/fault.rst``: a fatal event requests the NMI 
 AXI-side partial write that finds one is answered SLVERR and reported as an uncorrected
 ``ERR_SRC_*_AXI`` event.
 
-The merge and its encoder are still in the decode cycle, on the path from the RAM's read data
-to its write data (``doc/known-issues.rst``).
+The correction and the merge are still in the decode cycle, on the path from the RAM's read
+data to its write data (``doc/known-issues.rst``).
 
 Cost: a partial write holds its bank for two cycles. A stream of partial writes to one bank
 runs at one every two cycles; a stream that alternates banks (an INCR burst of 64-bit beats
@@ -487,7 +495,12 @@ configurations. ``make bench`` (ftl) before and after gave the same figures but 
 ``fault_campaign_logged`` 120 of 120; ``icache_hit_fetch_ipc`` went from 1.933 to 1.962
 (the program is loaded through the AXI slave before the core starts, so the start and with it
 the memory agent's random latencies moved; that program makes no TCM access in its window).
-No ``make synth`` was run: the slack of the read-side endpoints is not measured.
+No ``make synth`` was run: the slack of the read-side endpoints is not measured. For the RMW
+write's check bits (encoded from the word as read, corrected by the syndrome) the unit bench's
+tests above ran with ``a_merge_code`` on; with the syndrome term forced to zero on a copy of
+the source, ecc failed on ftl on that assertion. The same top-level tests, dtcm_drain_force,
+dma_stress and random_memdma_1 passed on both configurations after it, and ``make bench``
+gave the figures above again.
 
 For the guards of the correction register (the stale flag of a word loaded while a full-word
 write of its row is granted, and the two drop terms: an RMW write or a full-word write of the

@@ -9,7 +9,8 @@
 // Decode cycle (the next one): the data bits as read and the error detect (syndrome not zero)
 // come out ahead of the correction, then the corrected data, flags and syndrome, with the row
 // and requester tag of the read. An RMW read merges its enabled bytes into the corrected word
-// and writes it back in this cycle (rmw_busy_o), unless the word holds a double error: then
+// and writes it back in this cycle (rmw_busy_o; its check bits are encoded from the word as
+// read and corrected by the syndrome), unless the word holds a double error: then
 // nothing is written (rmw_lost_o). A plain read that finds a single error loads the
 // correction register, written back in a later free cycle (wb_pending_o, wb_drain_i); a write
 // to that row drops it; an error found again on the row it holds is not reported again.
@@ -155,6 +156,13 @@ module ib_tcm_bank #(
   logic                dec_double;
   logic [31:0]         merged;
   logic [CodeBits-1:0] merged_code;
+  logic [31:0]         merged_raw;       // the merge with the word as read
+  // Its codeword: only the check bits are used (the data bits are merged_raw itself).
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CodeBits-1:0] merged_raw_code;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0]         keep_mask;        // data bits the partial write keeps
+  logic                fix_kept;         // the correction flips a kept data bit
 
   assign rd_code = inj_rd_q ? (ram_rcode ^ inj_mask_i) : ram_rcode;
 
@@ -168,18 +176,27 @@ module ib_tcm_bank #(
     .double_err_o(dec_double)
   );
 
-  // RMW merge: enabled bytes from the write, the others from the corrected word.
+  // RMW merge: enabled bytes from the write, the others from the corrected word. The check
+  // bits are encoded from the same merge of the word as read, in parallel with the syndrome,
+  // and then corrected: the code is linear, so a single error in data bit j outside the
+  // enabled bytes adds column j, which is the syndrome. The encoder is thus off the path
+  // from the correction to the RAM's write data; a double error drops the write anyway.
   always_comb begin
     for (int unsigned i = 0; i < 4; i++) begin
       merged[8*i+:8] = s1_be_q[i] ? s1_wdata_q[8*i+:8] : dec_data[8*i+:8];
+      merged_raw[8*i+:8] = s1_be_q[i] ? s1_wdata_q[8*i+:8] : rd_code[8*i+:8];
+      keep_mask[8*i+:8] = {8{!s1_be_q[i]}};
     end
   end
 
   ib_secded_enc u_merge_enc (
-    .data_i(merged),
+    .data_i(merged_raw),
     .addr_i(word_addr(s1_row_q)),
-    .code_o(merged_code)
+    .code_o(merged_raw_code)
   );
+
+  assign fix_kept = |((dec_data ^ rd_code[31:0]) & keep_mask);
+  assign merged_code = {merged_raw_code[CodeBits-1:32] ^ (fix_kept ? dec_syndrome : 7'h00), merged};
 
   ib_secded_enc u_wb_enc (
     .data_i(dec_data),
@@ -332,6 +349,19 @@ module ib_tcm_bank #(
 
 `ifndef SYNTHESIS
   logic [4:0] ram_users;  // users of the RAM port this cycle
+  logic [CodeBits-1:0] merged_ref_code;  // the merge encoded after the correction
+
+  ib_secded_enc u_merge_ref_enc (
+    .data_i(merged),
+    .addr_i(word_addr(s1_row_q)),
+    .code_o(merged_ref_code)
+  );
+
+  // The RMW write's codeword, encoded from the word as read and corrected by the syndrome, is
+  // the codeword of the corrected merge.
+  a_merge_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_rmw_q && !dec_double |-> merged_code == merged_ref_code);
 
   assign ram_users = {init_i, s1_rmw_q, core_sel_i, oth_sel_i, wb_drain_i};
 
