@@ -131,8 +131,10 @@ Weaknesses found by tests, probes or reading
   whose single error makes it all ones is reported uncorrectable instead of corrected. The
   D-cache's data words carry no address in their code (a wrong set or way is not detected).
 * The TCM's error detect (the syndrome's OR) now reaches the load-store unit's response valid
-  and so the memory stage's hold: a new path from the DTCM read data into the backend's stage
-  enables, shorter than the correction it replaces on the data path but not timed.
+  and so the memory stage's hold and the enables of the load-store unit's operation registers:
+  a new path from the DTCM read data into stage enables, shorter than the correction it
+  replaces on the data path but not timed. If it fails timing, the alternative is a replay of
+  the load from writeback, which needs the backend's redirect.
 * AXI slave: BVALID and the first RVALID come five cycles after the last W handshake and the
   AR handshake (four before the TCMs registered their AXI-side response).
 
