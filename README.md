@@ -52,9 +52,11 @@ failing tests, the parts not built and the weaknesses found.
 - Load-store unit: a store buffer with load forwarding, TCM, D-cache, peripheral and
   system-register ports, locked read-modify-write AMOs in DTCM, peripheral wait states and
   error answers (`doc/lsu.rst`).
-- ITCM and DTCM with SECDED on every word, correction and write-back, read-modify-write,
-  scrubber, initializer and bank arbitration with starvation counters; an AXI4 slave into
-  both (`doc/tcm.rst`). The TCMs and the AXI slave have their own power-on reset
+- ITCM and DTCM with SECDED on every word (the word address folded into the check bits, the
+  all-zero and all-one codewords invalid), correction and write-back, read-modify-write (a
+  partial store lost to a double-bit error is a fatal event), scrubber, initializer, error
+  injection and bank arbitration with starvation counters; an AXI4 slave into both
+  (`doc/tcm.rst`). The TCMs and the AXI slave have their own power-on reset
   (`por_rst_ni`): a core reset (`rst_ni` or the debug module's `ndmreset`) keeps both TCMs'
   contents and the slave answers every host transaction through it (`doc/integration.rst`).
 - Machine and user mode; precise exceptions in either slot; PMP with 16 regions (channel 4),
@@ -68,7 +70,7 @@ failing tests, the parts not built and the weaknesses found.
   GPR and CSR access, system-bus memory access, four triggers, debug mode in the core.
 - Fault collector (`doc/fault.rst`): AXI timeouts per ID on both masters, a peripheral
   timeout, retire and windowed watchdogs, a severity-classed error log, error injection into
-  the caches, the NMI and the safe state.
+  the TCMs and the caches, the NMI and the safe state.
 - Verification (`doc/verification.rst`, `doc/testplan.rst`): a C++ reference model over DPI
   checks every retirement (PC, registers, memory effects, privilege, CSR writes) and models the
   PMP, Smrnmi, the interrupt controller and the triggers; Spike commit-log comparison;
