@@ -98,7 +98,8 @@ Hazards, forwarding and the scoreboard
 
 Results are forwarded from the end of EX, MEM and WB of both pipes into both operands of both
 pipes in EX. ALU results are ready at the end of EX; load and multiply results at the end of
-MEM; divide results when the divider finishes in EX. The scoreboard marks a destination busy
+MEM; divide results, and multiply results of the iterative multiplier (``MulImpl`` = 1,
+channel), when the unit finishes in EX. The scoreboard marks a destination busy
 from issue until its result can be forwarded; an instruction whose operand is not yet
 forwardable waits in IS. A load followed by a dependent instruction costs one bubble.
 
@@ -386,6 +387,12 @@ BtbWays             4          2          BTB ways
 RasDepth            4          2          return-address stack entries
 RealignHalfwords    8          8          realignment buffer halfwords
 IqDepth             6          6          instruction-queue entries
+MulImpl             0          1          multiplier: 0 ``MulImplPipelined`` (``ib_mul``,
+                                          two cycles, one a cycle), 1 ``MulImplIterative``
+                                          (``ib_mul_iter`` in execute, 18 or 19 cycles)
+DivImpl             0          1          divider: 0 ``DivImplRadix4`` (two quotient bits a
+                                          cycle, at most 20 cycles), 1 ``DivImplRadix2``
+                                          (one bit a cycle, at most 36)
 StoreBufDepth       4          2          store-buffer entries
 PmpRegions          16         4          PMP regions
 IrqSources          64         16         interrupt inputs

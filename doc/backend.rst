@@ -73,6 +73,17 @@ Exceptions known at decode travel with the entry, in this priority: a fetch faul
 reserved encoding (``rvc_illegal`` or ``uop.illegal``: cause 2, tval the instruction bits, the
 16 bits zero-extended for a compressed one). An entry with an exception claims no register.
 
+Cache-block operations below M-mode. The CSR unit gives the decoders three levels formed from
+registers only: U-mode with ``menvcfg.CBCFE`` = 0 (``cbo.clean`` and ``cbo.flush`` are
+reserved encodings, cause 2), U-mode with ``CBIE`` = 00 (``cbo.inval`` is), and U-mode with
+``CBIE`` = 01 (``cbo.inval`` decodes as ``cbo.flush``); ``CBIE`` = 11 and M-mode leave the
+operations as they are. ``CBIE`` is WARL: a write of the reserved 10 stores 00 (the Zicbom
+chapter of the unprivileged specification and ``menvcfg`` in the privileged one; with no
+S-mode there is no ``senvcfg``). The privilege changes only at a trap, an interrupt, ``mret``
+or ``mnret``, each of which flushes the decode register and the frontend, and ``menvcfg`` is
+written only in M-mode, so every entry in decode was decoded under the state it issues with;
+the levels reach the decoders' legality and operation select, not a later stage.
+
 Pairing classes computed at decode:
 
 ============= =====================================================================
@@ -80,13 +91,13 @@ Class         Instructions
 ============= =====================================================================
 serial        CSR instructions, ``fence``, ``fence.i``, ``ecall``, ``ebreak``, ``mret``,
               ``wfi``, and every instruction with a decode exception
-solo          ``jalr``; an instruction predicted taken that is no control transfer
-              (a BTB alias)
+solo          an instruction predicted taken that is no control transfer (a BTB
+              alias); a CSR read that does not serialize
 memory        ``FU_LSU`` (loads, stores, LR, SC, AMOs, fences)
 mul/div       ``FU_MUL``, ``FU_DIV``
 control       ``FU_BRANCH``, or predicted taken
 late          writes rd with a value known at the end of MEM: loads, LR, SC, AMOs,
-              multiplies
+              multiplies of the pipelined multiplier (``MulImpl`` = 0)
 ============= =====================================================================
 
 Issue
@@ -112,11 +123,11 @@ Slot 1 issues with slot 0 when the pair obeys the pairing rules of ``doc/archite
 * no source of slot 1 is busy in the scoreboard.
 
 Otherwise slot 1 stays and pairs with the next entry. The younger never issues ahead of the
-older. A conditional branch or ``jal`` in slot 0 may pair with the instruction after it (the
-fall-through or, when the frontend predicted it taken, the target), unless that is a memory
-operation; ``jalr`` issues alone
-because its target needs an add in execute, and its mispredict would otherwise have to cancel
-the younger slot late in the cycle (see "Stage budgets").
+older. A conditional branch, ``jal`` or ``jalr`` in slot 0 may pair with the instruction after
+it (the fall-through or, when the frontend predicted it taken, the target), unless that is a
+memory operation or a second control transfer. A ``jalr`` resolves with the target add and
+compare in execute; its mispredict cancels the younger slot as a branch's does (see "Stage
+budgets").
 
 Serialization. A serializing instruction issues into a drained pipeline and nothing issues
 behind it until it has left writeback (or is retiring there in this cycle). CSR instructions
@@ -189,12 +200,19 @@ one per pair), with the resolved direction and target, the mispredict flag and t
 a BTB alias reports kind ``CFI_NONE``. Redirect and update are sent once even when execute
 holds afterwards. Neither is sent in a cycle where writeback flushes.
 
-Divider. Started once when its instruction is in execute and the divider is idle; execute
-holds until ``done_o``, then acknowledges as the pair moves to memory. A flush from writeback,
-an interrupt, or a slot-0 mispredict that cancels the divide in slot 1 kills it.
+Iterative units. The divider, and the iterative multiplier of a configuration with
+``MulImpl`` = ``MulImplIterative`` (channel), share one control: the unit of the pair's divide
+or multiply is started once when its instruction is in execute and the unit is idle; execute
+holds until ``done_o``, then acknowledges as the pair moves to memory, and the result goes to
+memory as an execute result (forwardable from memory, not late). A flush from writeback, an
+interrupt, or a slot-0 mispredict that cancels the instruction in slot 1 kills the unit.
 
-Multiplier. The partial products are registered as the pair moves to memory; the sum and word
-select are in memory.
+Multiplier. With ``MulImpl`` = ``MulImplPipelined`` (ftl) the partial products are
+registered as the pair moves to memory, also those of a multiply that a slot-0 mispredict
+cancels (its memory slot is invalid), so the mispredict compare does not reach the register
+enables; the sum and word select are in memory. With ``MulImplIterative`` ``ib_mul_iter``
+runs in execute: 18 cycles from its start to its result, 19 for ``mulh`` with a negative
+rs2 (``doc/execute.rst``).
 
 CSR instructions (slot 0 only) read the CSR and its access check in execute and form the new
 value (write, set or clear with rs1 or the 5-bit immediate); ``csrrs``/``csrrc`` with
@@ -225,7 +243,9 @@ Memory
 ``ib_mem_stage`` holds the pair while its memory operation has no response; it takes
 ``lsu_rsp_valid_i`` (registered inside the load-store unit) in the cycle it is valid, the load
 data, SC result or AMO old value becoming the slot's value and ``exc``/``exc_cause``/
-``exc_tval`` becoming its exception. The multiplier's result is selected here for a multiply.
+``exc_tval`` becoming its exception, and the response's byte enables and written data
+(``be``, ``wdata``, formed by the load-store unit) going with the pair's address to writeback
+for the retire record. The pipelined multiplier's result is selected here for a multiply.
 A mispredict never flushes memory: every instruction in memory is older than the branch in
 execute, and the younger slot of a mispredicting slot-0 branch was cancelled in execute before
 it could reach the load-store unit. Only a writeback flush (trap, interrupt) empties memory,
@@ -354,12 +374,14 @@ interrupt, in program order, slot 0 first (a record in slot 1 implies one in slo
 * retired: ``pc``, ``raw``, ``rvc``, ``rd_we``/``rd``/``rd_wdata`` (the value written), and for a
   memory access ``mem_valid``, ``mem_we``, ``mem_addr`` (the request address), ``mem_be`` (byte
   enables of the access, shifted to its byte lanes) and ``mem_wdata`` (for a write: the store
-  data shifted to its lanes, zero outside ``mem_be``). Loads and LR have ``mem_we`` = 0; an SC
-  has ``mem_we`` = 1 when it succeeded (rd = 0); an AMO has ``mem_we`` = 1 with ``rd_wdata``
-  the old memory value and ``mem_wdata`` the word it stored (the AMO of the old value and
-  rs2, recomputed for the record by an ``ib_lsu_amo`` in writeback from the old value and the
-  operand; the stored word itself comes from the load-store unit). Fences have no memory
-  fields.
+  data shifted to its lanes, zero outside ``mem_be``). ``mem_be`` and ``mem_wdata`` are the
+  load-store unit's, from its response (``ib_lsu_rsp_t.be``, ``.wdata``): the byte enables it
+  formed for the access and the data of its write, not recomputed in writeback. Loads and LR
+  have ``mem_we`` = 0; an SC has ``mem_we`` = 1 when it succeeded (rd = 0); an AMO has
+  ``mem_we`` = 1 with ``rd_wdata`` the old memory value and ``mem_wdata`` the word it stored
+  (for an AMO in DTCM the word the unit registered before its write, for one in Memory the
+  unit's AMO arithmetic on the D-cache's old word in the response cycle). Fences have no
+  memory fields.
 * trapped: ``trap`` = 1, ``cause`` and ``tval`` as written to ``mcause``/``mtval``; no register
   or memory fields.
 * interrupt: ``irq`` = 1, ``pc`` = ``mepc``, ``cause`` with bit 31 set (0x8000_0000 for the
@@ -404,7 +426,9 @@ EX    operand register, 5:1 one-hot forwarding mux, pc/imm mux, ALU   one
       mispredict to redirect and to the slot-1 cancel (never a
       memory operation); AGU (steering mux, one add; the region
       nibble from a 12-bit carry) to the load-store unit; ``jalr``
-      target add and compare (no younger slot to cancel)
+      target add and compare to the redirect, to the slot-1 cancel
+      and to the start of an iterative unit in slot 1 (the
+      multiplier's register enables do not see the cancel)
 MEM   load-store response data to the 3:1 final-value mux, multiplier one (the multiplier's
       partial-product sum                                             four-operand sum)
 WB    trap and interrupt priority, vector ``base + 4 * cause`` (one   one
@@ -429,6 +453,54 @@ at the end of the period. Results at the slow corner, for the RTL as it stands:
   0.51 ns. Only the flow's timing of the whole complex checks the paths through the
   load-store unit into the TCMs.
 
+Area
+----
+
+What was run: Yosys alone on the backend, with the hierarchy kept so that ``stat`` counts each
+module (``read_slang`` flattens by default), for each configuration (channel with
+``-G Cfg=ib_pkg::IbCfgChannel``)::
+
+  yosys -p "read_slang -DIB_ASAP7 -DSYNTHESIS --ignore-assertions --keep-hierarchy \
+    --top ib_backend -f rtl/ftl.f; synth -top ib_backend; stat"
+
+The counts are Yosys's generic gates and flops after ``synth`` (its ABC mapping), not ASAP7
+cells of ``make synth``. "Before" is the backend with the retire record's second AMO unit, the
+register file as a packed array indexed by address, and the pipelined multiplier and radix-4
+divider in both configurations; "now" is this tree.
+
+======================================== ========== ========== ========== ==========
+Unit                                     ftl was    ftl now    chan. was  chan. now
+======================================== ========== ========== ========== ==========
+two pipes (ALU, branch unit), AGU, CSR   11,012     11,040     11,006     11,200
+register file                            9,876      8,720      9,876      8,843
+multiplier                               7,647      7,647      7,647      1,044
+debug triggers                           5,362      5,367      5,371      5,362
+CSRs with PMP and Smrnmi CSRs            4,767      4,763      3,284      3,282
+writeback, retire port                   2,994      2,831      3,024      2,940
+divider                                  2,481      2,550      2,481      1,925
+decode stage                             2,408      2,399      2,415      2,400
+issue, scoreboard                        1,359      1,345      1,333      1,349
+writeback AMO unit (removed)             768        0          768        0
+memory stage                             706        702        706        702
+debug CSRs                               473        471        473        471
+ib_backend itself                        149        149        149        149
+abstract register access                 126        126        126        126
+total                                    50,128     48,110     48,659     39,793
+======================================== ========== ========== ========== ==========
+
+Where the cells were: the register file's four 32-bit read ports (read as a part-select of a
+packed array, each port was a Yosys shift cell over all 992 bits; read from an unpacked array,
+each port is a 32:1 multiplexer tree per bit: 1,156 cells fewer in ftl, 1,033 in channel), the
+pipelined multiplier's four 17x17 partial products and its 48-bit sum, the trigger unit (four
+triggers, address and data compares on both slots), and the two pipes (an ALU with bitmanip
+and a branch unit each). Differences of a few dozen cells in unchanged units come from ABC's
+mapping. Removed: the
+retire record's copy of the AMO arithmetic in writeback (the stored word comes from the
+load-store unit's response). Channel takes the iterative multiplier (``MulImpl``) and the
+radix-2 divider (``DivImpl``); ftl keeps the mission's latencies (multiply two cycles, divide
+at most 20). Every module is under 40,000 cells; the backend as one unit is under 40,000 in
+channel only (``doc/known-issues.rst``).
+
 CSR timing
 ----------
 
@@ -446,13 +518,13 @@ Performance notes
 -----------------
 
 * Independent ALU instructions issue two a cycle.
-* Load-use and multiply-use: one bubble. Divide: the divider's latency, then forwarding from
-  memory.
+* Load-use and multiply-use: one bubble. Divide, and multiply with the iterative multiplier
+  (channel): the unit's latency, then forwarding from memory.
 * Mispredict: four bubble cycles with the frontend's one-cycle redirect; a correct prediction
   costs execute nothing.
 * A pair holds at most one memory operation, one multiply/divide and one control transfer,
-  and no memory operation behind a slot-0 control transfer; ``jalr`` and serializing
-  instructions issue alone. The last pairing rule cost ``ftl_ipc`` 1.336 -> 1.322 in ``make
+  and no memory operation behind a slot-0 control transfer; serializing instructions issue
+  alone. The last pairing rule cost ``ftl_ipc`` 1.336 -> 1.322 in ``make
   bench`` (target 1.25). Pairing a memory operation behind a slot-0 control transfer was
   built and measured: with the request withdrawn on a mispredict (and no TCM read from
   execute for such a load) ``make bench`` gave ``ftl_ipc`` 1.330 against 1.329 with the rule,
@@ -460,5 +532,52 @@ Performance notes
   slack and 2204 failing endpoints, on the path from the forwarding select through the branch
   compare and the withdrawal into the load-store unit's TCM request and into the frontend's
   redirect. The withdrawal crosses the kept hierarchy into ``ib_lsu``, where synthesis cannot
-  use the fact that such a load never requests from execute. The rule stays; ``jalr`` stays
-  alone for the same reason (its target add and compare).
+  use the fact that such a load never requests from execute. The rule stays.
+* ``jalr`` pairs with a younger instruction that is no memory operation and no control
+  transfer. Execute's logic does not depend on the pairing classes: the path from the
+  ``jalr`` target add and compare through the mispredict into the slot-1 cancel (the memory
+  register's valid bit, the start of the divider or iterative multiplier) was in the netlist
+  before, since synthesis cannot see that issue never paired a younger instruction with it,
+  and so it was in the quick estimate of "Stage budgets". Pairing adds no path and no request
+  to the load-store unit (the memory operation still never pairs behind it); the
+  multiplier's register enables no longer see the cancel. ``make synth`` was not run.
+  ``make bench``: "Pairing figures".
+
+Pairing figures
+---------------
+
+``make bench`` on ftl before and after ``jalr`` pairs with a younger instruction (the tree
+before and this tree; each figure from a simulation, targets from the requirements):
+
+=========================================== ============== ============== ==============
+Figure                                      before         after          target
+=========================================== ============== ============== ==============
+``ftl_ipc``                                 1.314          1.314          >= 1.25
+``alu_pair_ipc``                            1.992          1.992          >= 1.9
+``branch_taken_predicted_bubbles``          0              0              <= 1
+``branch_mispredict_cycles``                4              4              <= 4
+``icache_hit_fetch_ipc``                    1.933          1.933          >= 1.9
+``icache_miss_first_instr_cycles``          16             16             none
+``branch_taken_predicted_bubbles_icache``   0              0              <= 1
+``dma_write_beats_per_cycle``               1.000          1.000          >= 0.9
+``dtcm_core_wait_max_cycles``               2              2              <= 4
+``nmi_latency_cycles``                      8              8              <= 20
+``irq_latency_cycles``                      14             14             <= 20
+``irq_preempt_latency_cycles``              13             13             <= 20
+``debug_halt_latency_cycles``               1              1              none
+``debug_abstract_read_dbg_cycles``          7              7              none
+``dcache_load_hit_use_cycles``              3.00           3.00           == DTCM 3.00
+``dcache_miss_first_use_cycles``            7.00           7.00           none
+``dcache_stream_read_bytes_per_cycle``      1.523          1.523          none
+``axi_timeout_nmi_cycles``                  not measured   not measured   <= 16
+``fault_campaign_injected``                 120            120            none
+``fault_campaign_logged``                   120            120            none
+``fault_campaign_silent``                   0              0              0
+``fault_campaign_hangs``                    0              0              0
+=========================================== ============== ============== ==============
+
+Every figure is the same before and after, and so are the cycle counts of ``calls`` and
+``branches`` (``jalr`` returns and computed jumps; 540 and 1,197 cycles on ftl). How often a
+``jalr`` in slot 0 found a partner in these runs was not counted (the issue covergroup was not
+read back). ``axi_timeout_nmi_cycles`` is not measured in either tree (its test fails,
+``doc/known-issues.rst``).

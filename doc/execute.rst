@@ -3,9 +3,11 @@ Decode and execute units
 
 This page describes the leaf units of the decode and execute stages: the instruction decoder
 (``rtl/decode/ib_decoder.sv``), the ALU (``rtl/execute/ib_alu.sv`` with ``ib_alu_bitmanip`` and
-``ib_alu_clz``), the branch unit (``ib_branch_unit``), the pipelined multiplier (``ib_mul``)
-and the iterative divider (``ib_div``). The backend instantiates two decoders, two ALUs and two
-branch units (one per pipe), and one multiplier and one divider reached from either slot. The
+``ib_alu_clz``), the branch unit (``ib_branch_unit``), the pipelined multiplier (``ib_mul``),
+the iterative multiplier (``ib_mul_iter``) and the iterative divider (``ib_div``). The backend
+instantiates two decoders, two ALUs and two branch units (one per pipe), and one multiplier
+(``ib_mul`` or ``ib_mul_iter``, by the configuration field ``MulImpl``) and one divider
+reached from either slot. The
 stage budgets are those of ``doc/architecture.rst``: at 425 MHz a stage has 2.353 ns, and holds
 at most one 32-bit carry chain with its forwarding and result multiplexers.
 
@@ -22,8 +24,10 @@ decodes RV32I, M, A (LR.W, SC.W, AMO*.W), Zicsr, Zifencei, Zba, Zbb, Zbs, Zbkb a
 ``fence``, ``fence.i``, ``ecall``, ``ebreak``, ``mret`` and ``wfi``, and the Zicbom operations
 ``cbo.clean``, ``cbo.flush`` and ``cbo.inval`` (MISC-MEM, funct3 010, the immediate 1, 2 or 0
 selects the operation, ``rd`` must be ``x0``; a memory-slot operation whose address is ``rs1``;
-their U-mode rule under ``menvcfg`` is not decoded, ``doc/known-issues.rst``). Conventions of
-the fields:
+below M-mode three inputs from the CSR unit apply ``menvcfg``: ``cbo_cf_illegal_i`` makes
+``cbo.clean`` and ``cbo.flush`` illegal, ``cbo_inval_illegal_i`` makes ``cbo.inval`` illegal,
+``cbo_inval_flush_i`` decodes ``cbo.inval`` as ``cbo.flush``; ``doc/backend.rst``,
+"Decode"). Conventions of the fields:
 
 * ``rs1``, ``rs2``, ``rd`` hold the instruction's fields; ``rs1_re``/``rs2_re`` are set only for
   operands that are read, ``rd_we`` only when ``rd`` is not ``x0``. ``lui`` has ``rs1 = x0``
@@ -106,6 +110,18 @@ to MEM (``ex_valid_i && ex_advance_i``); these datapath registers have that enab
 [63:16] are one 48-bit sum of four operands. ``mem_result_o`` selects bits [31:0] for ``mul``
 and [63:32] otherwise, combinationally from the stage register.
 
+Iterative multiplier (``MulImpl`` = ``MulImplIterative``, channel). ``ib_mul_iter`` has the
+divider's handshake (``start_i``, ``kill_i``, ``ack_i``; ``busy_o``, ``done_o``) and runs in
+execute, which holds until it is done. IDLE latches the operands as 33-bit signed values
+``A`` and ``B`` (the same extension as ``ib_mul``); PREP forms ``3A``; ITER runs 16 radix-4
+steps over ``B[31:0]``, each adding 0, ``A``, ``2A`` or ``3A`` to a 36-bit upper sum and
+shifting the sum and the multiplier register right by two bits (the low product bits take
+the multiplier's place); FIX subtracts ``A`` from the upper sum when ``B`` is negative (bit 32
+of ``B`` weighs ``-2^32``; only ``mulh``); DONE holds the low or high word until ``ack_i``.
+Latency from the start cycle to the first cycle of ``done_o``: 18 cycles, 19 for ``mulh``
+with a negative rs2. Each cycle holds one 36-bit carry chain. Its result is an execute
+result, forwardable from memory; a dependent instruction issues when it is done.
+
 Control: ``mem_valid_o`` loads ``ex_valid_i`` when ``ex_advance_i`` is high and holds otherwise;
 ``mem_flush_i`` empties it and has priority, because a flush of MEM also flushes every younger
 stage, EX included. Concurrent assertions check that the valid follows the advancing operation,
@@ -114,8 +130,10 @@ that a flush empties the stage and that a held stage keeps its valid and result.
 Divider
 -------
 
-``ib_div`` is an early-out radix-4 restoring divider for ``div``, ``divu``, ``rem`` and
-``remu``. Its states:
+``ib_div`` is an early-out restoring divider for ``div``, ``divu``, ``rem`` and ``remu``,
+radix 4 (parameter ``BitsPerIter`` = 2; configuration field ``DivImpl`` = ``DivImplRadix4``,
+ftl) or radix 2 (``BitsPerIter`` = 1, ``DivImplRadix2``, channel: one trial subtraction and
+no ``3B``, half the quotient bits a cycle). Its states (radix 4; radix 2 in brackets):
 
 ========= ===================================================================================
 State     Work
@@ -127,14 +145,21 @@ ABS       magnitudes of negative signed operands (one negation each); skipped wh
           operand is negative.
 NORM      leading-zero counts of both magnitudes (``ib_alu_clz``), the number of quotient bits
           that can be non-zero, ``n = clz(|b|) - clz(|a|) + 1``, and the pre-shift of the
-          dividend past the zero quotient bits by ``32 - 2*ceil(n/2)``; ``3|b|`` is formed.
+          dividend past the zero quotient bits by ``32 - 2*ceil(n/2)`` [``32 - n``]; ``3|b|``
+          is formed [not needed].
 ITER      ``ceil(n/2)`` radix-4 steps: the partial remainder shifted by two bits is compared
           with ``B``, ``2B`` and ``3B`` by three parallel 35-bit subtractions, and the largest
-          non-negative difference gives the two quotient bits.
+          non-negative difference gives the two quotient bits [``n`` radix-2 steps, one
+          34-bit subtraction of ``B`` each, one quotient bit].
 FIX       negates the selected result when its sign differs (remainder: dividend negative;
           quotient: operand signs differ).
 DONE      ``done_o`` and ``result_o`` hold until ``ack_i``.
 ========= ===================================================================================
+
+The concurrent assertions of the handshake that the divider and the iterative multiplier
+share (done and busy exclusive, start only when idle, idle after a kill, result held until
+``ack_i``, the latency bound, no unknown status) are one module, ``ib_iter_unit_sva``,
+instantiated in both.
 
 ``kill_i`` returns the divider to IDLE from any state in the next cycle (a flush or an
 interrupt abandons the division); a start in the same cycle as a kill is dropped. ``start_i``
@@ -145,13 +170,14 @@ The latency, in cycles from the start cycle to the first cycle of ``done_o``:
 
 * 1 for division by zero and signed overflow;
 * otherwise ``2 + N + I + F``, with ``N = 1`` if a signed operation has a negative operand,
-  ``I = ceil((clz(|b|) - clz(|a|) + 1) / 2)`` when ``clz(|b|) >= clz(|a|)`` and 0 otherwise, and
-  ``F = 1`` if the result is negated.
+  ``I = ceil((clz(|b|) - clz(|a|) + 1) / 2)`` [``clz(|b|) - clz(|a|) + 1``] when
+  ``clz(|b|) >= clz(|a|)`` and 0 otherwise, and ``F = 1`` if the result is negated.
 
-The bound is 19 cycles for the unsigned operations and 20 for the signed ones. Measured by the
-unit test (``make test``, seed 1): 3.5 cycles on average for uniformly random 32-bit operand
-pairs, and 15.0 cycles for random 32-bit dividends over divisors 1..255 (the values are printed
-as ``div_avg_cycles_uniform`` and ``div_avg_cycles_small_divisor``).
+The bound is 19 cycles for the unsigned operations and 20 for the signed ones [34 and 36].
+Measured by the unit tests (``make test``, seed 1): 3.5 [4.0] cycles on average for uniformly
+random 32-bit operand pairs, and 15.0 [27.0] cycles for random 32-bit dividends over divisors
+1..255 (printed as ``div_avg_cycles_uniform`` and ``div_avg_cycles_small_divisor`` by ``div``
+and ``div_r2``).
 
 Timing
 ------
@@ -199,9 +225,17 @@ model written from the specification (bit loops, 64-bit products, the language's
 * ``div``: every operation on every corner pair, 30,000 random operations with random ack
   delays, ack pulses while busy, kills while busy and in DONE, start with kill, and a reset
   during an operation; each result and each latency is checked against the stated formula.
+* ``div_r2``: the ``div`` test on the radix-2 divider (``BitsPerIter`` = 1), latencies against
+  the same formula with one quotient bit a cycle.
+* ``mul_iter``: every operation on every corner pair, then 20,000 random operations with
+  random ack delays, ack pulses while busy, kills while busy and in DONE, start with kill and
+  a reset during an operation; each result against ``ref_mul`` and each latency against the
+  stated 18 or 19 cycles.
 * ``decoder``: a table of hand-assembled encodings, each checked field by field, then 40,000
   random words classified by ``riscv64-unknown-elf-objdump`` for the project's ISA string; the
   expected micro-operation is built from the mnemonic and the word's fields. Where the
   disassembler and the specification differ the specification is followed, and the test
   counts those words: fences with non-zero reserved fields (legal here) and shift immediates
-  with ``shamt[5]`` set (reserved on RV32, accepted by the disassembler).
+  with ``shamt[5]`` set (reserved on RV32, accepted by the disassembler). The table also runs
+  the cache-block operations with each of the CSR unit's U-mode gates set (``cbo.clean`` and
+  ``cbo.flush`` illegal, ``cbo.inval`` illegal, ``cbo.inval`` decoded as a flush).

@@ -15,24 +15,28 @@ Features not yet complete
   built. Its timing is under "Missed targets".
 * Predictor tables: the gshare counters and BTB entries are flops with per-entry resets, not
   ``ib_ram_1r1w`` register-file macros with a hardware initialization after reset.
-* The backend does not scale with the configuration (about 46,000 cells in both), and the
-  multiplier and divider are not configuration fields.
-* The unit benches still build with ``-Wno-fatal -Wno-lint -Wno-style``, and some modules
-  keep whole-struct unused sinks (``unused_*``) that hide unused fields.
-* The retire record's stored word of an AMO is still formed by a second AMO unit in
-  writeback, not taken from the load-store unit's response.
-* Zicbom in U-mode: ``menvcfg.CBIE`` and ``CBCFE`` are stored (``doc/registers.rst``) but not
-  applied: the decoder has no privilege input, so a ``cbo`` in U-mode executes whatever they
-  say.
+* Backend size (``doc/backend.rst``, "Area"; Yosys ``synth`` with the hierarchy kept): ftl
+  48,110 cells, channel 39,793 (Yosys generic cells, not ASAP7 cells). Every module of the
+  backend is under 40,000 cells (the largest, the register file, 8,843), and channel's backend
+  as a whole is too; ftl's backend as one layout unit is not: it keeps the mission's pipelined
+  multiplier and radix-4 divider, and the trigger unit (``ib_dbg_triggers``, about 5,360 cells
+  in both) and the four-read, two-write register file do not scale with the configuration.
+* Channel's multiplier is iterative (``MulImpl``, 18 or 19 cycles) and its divider radix 2
+  (``DivImpl``, at most 36 cycles): the requirements list a pipelined two-cycle multiplier for
+  the execute unit without a configuration exception, so channel departs from that line for
+  area; ftl keeps it.
+* The unit benches still build with ``-Wno-fatal -Wno-lint -Wno-style``.
+* The backend's ``menvcfg_cbie_o`` and ``menvcfg_cbcfe_o`` reach ``ib_core`` only to be sunk
+  there (``unused_menvcfg``): the U-mode rule of the cache-block operations is applied at
+  decode from the CSR unit's own gates, and nothing outside the backend needs the fields.
 * Frontend: predictor repair on traps, interrupts, ``mret`` and ``fence.i`` (global history
   and return stack from the oldest flushed instruction's checkpoint), a checkpoint of the
   return stack's top entry, the pop-then-push return-address hint and a decode-stage redirect
   for a direct jump that missed the BTB are not built (``doc/frontend.rst``).
-* Pairing: a memory operation still does not pair behind a control transfer in slot 0, and
-  ``jalr`` still issues in slot 0 only. Removing the first was built and measured (``make
-  bench``: ``ftl_ipc`` 1.329 before, 1.330 after) and taken back because ``make synth`` failed
-  by 179 ps on the branch compare into the TCM request; the second was not tried
-  (``doc/backend.rst``).
+* Pairing: a memory operation still does not pair behind a control transfer in slot 0.
+  Removing that rule was built and measured (``make bench``: ``ftl_ipc`` 1.329 before, 1.330
+  after) and taken back because ``make synth`` failed by 179 ps on the branch compare into the
+  TCM request (``doc/backend.rst``).
 * TCM ECC hardening: the word address is not folded into the SECDED code (a read of a wrong
   row or a stuck address line is not detected), the all-zero and all-one codewords are valid
   codewords, and ``ib_tcm`` has no error-injection port, so the fault collector's TCM
@@ -168,10 +172,12 @@ Weaknesses found by tests, probes or reading
   block is not found by the removal and stays until replaced (``doc/frontend.rst``).
 * After a mispredicted jump the global history drops the bit of an earlier branch of the same
   fetch block (prediction accuracy only).
-* The backend's writeback keeps a second AMO unit that forms the stored word for the retire
-  record only; synthesis keeps it while the backend's hierarchy is kept. The load-store unit's
-  response (``ib_lsu_rsp_t``) has no field for that word yet: a field that the backend's memory
-  stage does not read fails ``make lint``, so it comes together with the backend's use of it.
+* The stored word of an AMO in Memory reaches the retire record through the load-store unit's
+  AMO arithmetic on the D-cache's old word in the response cycle (``doc/lsu.rst``); that path
+  ends in the backend's writeback register and has not been timed (no ``make synth``).
+* Spike and ``cbo_user``: with ``--priv=mu`` Spike still reads ``senvcfg.CBIE`` and ``CBCFE``
+  (zero; no S-mode sets them) for a cache-block operation in U-mode, so every one traps there;
+  ``cbo_user`` is checked by the reference model and its own checks, not against Spike.
 * The reference model's interrupt controller and machine timer (``dv/model/ib_irq_model.cc``,
   ``doc/model.rst``) do not model the RTL's cycle of entry. The checker takes each controller
   entry when the RTL reports it, with the source and priority of the core's acknowledge, and

@@ -86,6 +86,14 @@ registered signals (the store buffer's "not full" and "empty", its registered fo
 match) and of the TCM's ``rsp_valid``. The load data path is: TCM word (or forwarded word) ->
 byte/halfword select -> sign or zero extension.
 
+The response also reports the access as the unit performed it, for the backend's retire
+record: ``be`` (the byte enables formed in execute, in their lanes) and ``wdata`` (the data
+written, in its lanes and zero outside ``be``): a store's lane data, an SC's word (written
+only if it succeeds), an AMO's new word. For an AMO in DTCM that word is the register loaded
+before the write; for an AMO in Memory, which the D-cache performs, the unit's AMO
+arithmetic (``ib_lsu_amo``, the same instance) forms it from the D-cache's old word in the
+response cycle, a path that ends in the backend's writeback register.
+
 ======================================= ===============================================
 Operation                               Cycles in the memory stage (no contention)
 ======================================= ===============================================
@@ -478,8 +486,6 @@ Known limitations
 
 * Accesses to the core-local register window raise an access fault until the
   system-register bus fabric is built behind the port.
-* The privilege rule of the cache-block operations in U-mode (``menvcfg.CBIE`` and
-  ``CBCFE``) is not applied: the decoder has no privilege input (``doc/known-issues.rst``).
 * The reservation compares 8-byte blocks with the AXI-slave snoop: a DMA write to the other
   word of the block makes an SC fail.
 

@@ -33,11 +33,11 @@ Address   Name                  Access Reset      Fields
 0x306     ``mcounteren``        RW     0          CY [0], TM [1], IR [2]: U-mode access to
                                                   ``cycle[h]``, ``time[h]``, ``instret[h]``; other
                                                   bits 0
-0x30A     ``menvcfg``           RW     0          CBIE [5:4] and CBCFE [6] (Zicbom, stored as
-                                                  written: outputs ``menvcfg_cbie_o`` and
-                                                  ``menvcfg_cbcfe_o`` of ``ib_csr`` towards the
-                                                  load-store unit, which does not decode the
-                                                  cache-block operations yet); every other bit 0
+0x30A     ``menvcfg``           RW     0          CBIE [5:4] (WARL: 10 is written as 00) and
+                                                  CBCFE [6] (Zicbom): in U-mode CBCFE = 0 makes
+                                                  ``cbo.clean`` and ``cbo.flush`` illegal, CBIE
+                                                  = 00 makes ``cbo.inval`` illegal and 01 a
+                                                  flush (applied at decode); every other bit 0
 0x310     ``mstatush``          RW     0          reads 0, writes ignored (little-endian only)
 0x31A     ``menvcfgh``          RW     0          reads 0, writes ignored
 0x320     ``mcountinhibit``     RW     0          CY [0], IR [2]: stop ``mcycle``, ``minstret``

@@ -115,8 +115,10 @@ both operands, store data and
 address, branch operands, jalr
 Load-use, sign/zero extension,      ``load_use``              model, self, spike
 pointer chasing
-Pipelined multiplier, multiply-use  ``mul_use``               model, self, spike
-Divider results, divide then        ``div_redirect``          model, self, spike
+Multiplier (ftl pipelined, channel  ``mul_use``               model, self, spike
+iterative), multiply-use
+Divider results (ftl radix 4,       ``div_redirect``          model, self, spike
+channel radix 2), divide then
 redirect, divide on a wrong path,
 divide in flight at a trap
 Branches, loops, compressed         ``branches``              model, self, spike
@@ -173,6 +175,14 @@ racing cbo.clean, flush and inval of
 the victim, hit under miss and two
 misses in a row, code stored into
 Memory, fence.i, executed
+Cache-block operations in U-mode:   ``cbo_user``              model, self, memory (no
+every CBCFE (0, 1) with every CBIE                            Spike: in U-mode it also reads
+written (00, 01, 10, 11): menvcfg                             a senvcfg that no S-mode sets,
+read-back (10 reads 00), cbo.clean                            so every cbo traps there)
+and cbo.flush illegal with CBCFE =
+0, cbo.inval illegal with CBIE = 00,
+a flush with 01 (a dirty store
+reaches memory); M-mode not gated
 Device order and non-speculation:   ``dcache_device``         model, self, memory, axiproto,
 device loads and stores in program                            forbid (no AR or AW into the
 order among Uncached and Memory                               window of the wrong-path device

@@ -50,7 +50,7 @@ $(BUILD)/tb/%/obj/Vib_tb_top: $(TB_DEPS)
 # ------------------------------------------------------------------------------------------------
 TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls store_buffer \
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
-  dcache_port dcache_lines dcache_device dcache_bus_err \
+  dcache_port dcache_lines dcache_device dcache_bus_err cbo_user \
   alu_pair_ipc branch_taken_loop branch_mispredict timer_irq pmp_machine pmp_user \
   pmp_csr pmp_random_1 pmp_random_2 pmp_trap_slots user_tasks \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
@@ -117,9 +117,11 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 # minstret includes the five instructions of Spike's boot ROM); Spike has no machine timer in
 # the system-register window (timer_irq, user_tasks: preempted by the machine timer); the D-cache tests poll the cache-control STATUS
 # register in their final flush (a loop whose count Spike cannot follow), and Spike has no
-# Device region, no access faults of atomics outside Memory and no bus errors.
+# Device region, no access faults of atomics outside Memory and no bus errors. With --priv=mu
+# Spike still reads senvcfg.CBIE and CBCFE (zero, as no S-mode can set them) for a cache-block
+# operation in U-mode, so every one traps there (cbo_user).
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
-  timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err,\
+  timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err cbo_user,\
   $(TESTS_PROG)) \
   $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE))
 TB_TEST_dma_poll := dma

@@ -33,10 +33,18 @@ module tb_decoder;
 
   logic [31:0] instr;
   ib_uop_t     uop;
+  // The CSR unit's cache-block gates (U-mode with menvcfg); M-mode (all clear) unless a table
+  // entry below sets one.
+  logic        cbo_cf_illegal = 1'b0;
+  logic        cbo_inval_illegal = 1'b0;
+  logic        cbo_inval_flush = 1'b0;
 
   ib_decoder u_dut (
-    .instr_i(instr),
-    .uop_o  (uop)
+    .instr_i            (instr),
+    .cbo_cf_illegal_i   (cbo_cf_illegal),
+    .cbo_inval_illegal_i(cbo_inval_illegal),
+    .cbo_inval_flush_i  (cbo_inval_flush),
+    .uop_o              (uop)
   );
 
   typedef struct {
@@ -481,6 +489,21 @@ module tb_decoder;
     check_entry("cbo rd != x0", 32'h0015_208F, e_illegal());
     check_entry("cbo imm 3", 32'h0035_200F, e_illegal());
     check_entry("cbo.zero (Zicboz)", 32'h0045_200F, e_illegal());
+    // Below M-mode (Zicbom): CBCFE = 0 makes cbo.clean and cbo.flush illegal, CBIE = 00 makes
+    // cbo.inval illegal and CBIE = 01 makes it a flush; each gate leaves the others alone.
+    cbo_cf_illegal = 1'b1;
+    check_entry("U-mode cbo.clean, CBCFE 0", 32'h0015_200F, e_illegal());
+    check_entry("U-mode cbo.flush, CBCFE 0", 32'h002F_A00F, e_illegal());
+    check_entry("U-mode cbo.inval, CBCFE 0", 32'h0000_200F, e_cbo(LSU_CBO_INVAL, 0));
+    cbo_cf_illegal = 1'b0;
+    cbo_inval_illegal = 1'b1;
+    check_entry("U-mode cbo.inval, CBIE 00", 32'h0000_200F, e_illegal());
+    check_entry("U-mode cbo.clean, CBIE 00", 32'h0015_200F, e_cbo(LSU_CBO_CLEAN, 10));
+    cbo_inval_illegal = 1'b0;
+    cbo_inval_flush = 1'b1;
+    check_entry("U-mode cbo.inval, CBIE 01", 32'h0000_200F, e_cbo(LSU_CBO_FLUSH, 0));
+    check_entry("U-mode cbo.flush, CBIE 01", 32'h002F_A00F, e_cbo(LSU_CBO_FLUSH, 31));
+    cbo_inval_flush = 1'b0;
     check_entry("misc-mem f3=011", 32'h0000_300F, e_illegal());
     // SYSTEM
     check_entry("ecall", 32'h0000_0073, e_sys(SYS_ECALL));

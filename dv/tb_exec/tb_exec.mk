@@ -2,7 +2,7 @@
 # Each test builds with Verilator into $(BUILD)/tb/exec/<name>/ and writes the last
 # "PASS <name>" or "FAIL <name>" line of its log to $(BUILD)/test/exec/<name>.result.
 # The decoder test also needs riscv64-unknown-elf-as and -objdump; without them it fails.
-TESTS_EXEC := alu branch mul div decoder
+TESTS_EXEC := alu branch mul mul_iter div div_r2 decoder
 
 BUILD ?= build
 VERILATOR ?= verilator
@@ -15,7 +15,7 @@ TB_EXEC_OUT := $(BUILD)/test/exec
 TB_EXEC_RTL := rtl/pkg/ib_pkg.sv rtl/pkg/ib_riscv_pkg.sv rtl/pkg/ib_if_pkg.sv \
   rtl/decode/ib_decoder.sv rtl/execute/ib_alu_clz.sv rtl/execute/ib_alu_bitmanip.sv \
   rtl/execute/ib_alu.sv rtl/execute/ib_branch_unit.sv rtl/execute/ib_mul.sv \
-  rtl/execute/ib_div.sv
+  rtl/execute/ib_iter_unit_sva.sv rtl/execute/ib_mul_iter.sv rtl/execute/ib_div.sv
 TB_EXEC_TB := dv/tb_exec/tb_exec_ref_pkg.sv
 TB_EXEC_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique -Irtl/pkg
@@ -30,11 +30,17 @@ TEST_RESULTS_UNITS += $(TESTS_EXEC:%=$(TB_EXEC_OUT)/%.result)
 test-exec: $(TESTS_EXEC:%=$(TB_EXEC_OUT)/%.result)
 	@cat $^
 
+# A test may run another test's bench with other parameters (TB_EXEC_USES_<name>).
+TB_EXEC_USES_div_r2 := dv/tb_exec/tb_div.sv
+TB_EXEC_USES_mul_iter := dv/tb_exec/tb_div.sv
+$(TB_EXEC_OBJ)/div_r2/Vtb: $(TB_EXEC_USES_div_r2)
+$(TB_EXEC_OBJ)/mul_iter/Vtb: $(TB_EXEC_USES_mul_iter)
+
 $(TB_EXEC_OBJ)/%/Vtb: $(TB_EXEC_RTL) $(TB_EXEC_TB) dv/tb_exec/tb_%.sv
 	@mkdir -p $(@D)
 	@echo "verilator: tb_$*"
 	@$(VERILATOR) $(TB_EXEC_VFLAGS) --Mdir $(@D) --top-module tb_$* -o Vtb \
-	  $(TB_EXEC_RTL) $(TB_EXEC_TB) dv/tb_exec/tb_$*.sv > $(@D)/build.log 2>&1 \
+	  $(TB_EXEC_RTL) $(TB_EXEC_TB) $(TB_EXEC_USES_$*) dv/tb_exec/tb_$*.sv > $(@D)/build.log 2>&1 \
 	  || { tail -20 $(@D)/build.log; exit 1; }
 
 # Run one test; a crash or a log without a verdict is a failure.

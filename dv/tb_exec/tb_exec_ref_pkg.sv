@@ -232,8 +232,16 @@ package tb_exec_ref_pkg;
     return 0;
   endfunction
 
-  // The divider's stated latency: cycles from the start cycle to the first cycle of done.
-  function automatic int unsigned ref_div_cycles(ib_div_op_e op, logic [31:0] a, logic [31:0] b);
+  // The iterative multiplier's stated latency: 18 cycles from the start cycle to the first
+  // cycle of done, one more for mulh with a negative rs2 (its sign correction).
+  function automatic int unsigned ref_mul_iter_cycles(ib_mul_op_e op, logic [31:0] b);
+    return ((op == MUL_MULH) && b[31]) ? 19 : 18;
+  endfunction
+
+  // The divider's stated latency: cycles from the start cycle to the first cycle of done, for
+  // bits_per_iter quotient bits a cycle (2: radix 4, 1: radix 2).
+  function automatic int unsigned ref_div_cycles(ib_div_op_e op, logic [31:0] a, logic [31:0] b,
+                                                 int unsigned bits_per_iter = 2);
     bit          is_signed;
     bit          is_rem;
     bit          a_neg;
@@ -254,7 +262,7 @@ package tb_exec_ref_pkg;
     bits_q = int'(sig_bits(mag_a)) - int'(sig_bits(mag_b)) + 1;
     cycles = 2;
     if (a_neg || b_neg) cycles++;
-    if (bits_q > 0) cycles += (bits_q + 1) / 2;
+    if (bits_q > 0) cycles += (bits_q + int'(bits_per_iter) - 1) / int'(bits_per_iter);
     if (is_rem ? a_neg : (a_neg != b_neg)) cycles++;
     return cycles;
   endfunction

@@ -135,6 +135,7 @@ module ib_backend #(
   logic [1:0]          mem_wb_valid;
   ib_pipe_slot_t [1:0] mem_wb_slot;
   ib_mem_rec_t         mem_wb_rec;
+  ib_wb_mem_t          mem_wb_access;
   ib_csr_rec_t         mem_wb_csr_rec;
   // Writeback state
   logic                wb_valid;
@@ -172,6 +173,9 @@ module ib_backend #(
   logic                irq_wake;
   logic                nmi_pending;
   logic                mret_pop;
+  logic                cbo_cf_illegal;
+  logic                cbo_inval_illegal;
+  logic                cbo_inval_flush;
   // Debug mode
   logic                dbg_halted;
   logic                dbg_resume;
@@ -254,6 +258,9 @@ module ib_backend #(
     .de_ready_o(de_ready_o),
     .issue_i   (issue),
     .flush_i   (d_flush),
+    .cbo_cf_illegal_i(cbo_cf_illegal),
+    .cbo_inval_illegal_i(cbo_inval_illegal),
+    .cbo_inval_flush_i(cbo_inval_flush),
     .d_valid_o (d_valid),
     .d_entry_o (d_entry)
   );
@@ -370,6 +377,7 @@ module ib_backend #(
     .wb_valid_o     (mem_wb_valid),
     .wb_slot_o      (mem_wb_slot),
     .wb_mem_rec_o   (mem_wb_rec),
+    .wb_access_o    (mem_wb_access),
     .wb_csr_rec_o   (mem_wb_csr_rec)
   );
 
@@ -382,7 +390,7 @@ module ib_backend #(
     .mem_advance_i   (mem_advance),
     .mem_valid_i     (mem_wb_valid),
     .mem_slot_i      (mem_wb_slot),
-    .mem_rec_i       (mem_wb_rec),
+    .mem_access_i    (mem_wb_access),
     .mem_csr_rec_i   (mem_wb_csr_rec),
     .lsu_side_effect_i(lsu_side_effect_i),
     .first_valid_i   (fe_valid_i[0] && de_ready_o[0]),
@@ -487,6 +495,9 @@ module ib_backend #(
     .pmp_regions_o (pmp_regions_o),
     .menvcfg_cbie_o(menvcfg_cbie_o),
     .menvcfg_cbcfe_o(menvcfg_cbcfe_o),
+    .cbo_cf_illegal_o(cbo_cf_illegal),
+    .cbo_inval_illegal_o(cbo_inval_illegal),
+    .cbo_inval_flush_o(cbo_inval_flush),
     .irq_enabled_o (irq_enabled),
     .irq_cause_o   (irq_cause),
     .irq_wake_o    (irq_wake),

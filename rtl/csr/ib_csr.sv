@@ -73,6 +73,10 @@ module ib_csr #(
   // menvcfg towards the cache-block operations of the load-store unit
   output logic [1:0]           menvcfg_cbie_o,
   output logic                 menvcfg_cbcfe_o,
+  // The same fields applied to the current privilege, for decode (Zicbom: M-mode is not gated)
+  output logic                 cbo_cf_illegal_o,     // U-mode, CBCFE = 0: cbo.clean/flush
+  output logic                 cbo_inval_illegal_o,  // U-mode, CBIE = 00: cbo.inval
+  output logic                 cbo_inval_flush_o,    // U-mode, CBIE = 01: cbo.inval flushes
   output logic                 irq_enabled_o,   // an interrupt is pending, enabled, allowed
   output logic [4:0]           irq_cause_o,
   output logic                 irq_wake_o,      // mip & mie != 0 (wfi wake-up)
@@ -102,6 +106,10 @@ module ib_csr #(
   localparam int unsigned MenvcfgCbieLsb = 4;
   localparam int unsigned MenvcfgCbieMsb = 5;
   localparam int unsigned MenvcfgCbcfeBit = 6;
+  // CBIE encodings (Zicbom): below M-mode cbo.inval is illegal, a flush, or an invalidate
+  localparam logic [1:0] MenvcfgCbieIllegal = 2'b00;
+  localparam logic [1:0] MenvcfgCbieFlush = 2'b01;
+  localparam logic [1:0] MenvcfgCbieReserved = 2'b10;
   // Machine security configuration: present, reads zero (no enhanced PMP).
   localparam logic [11:0] CsrMseccfg = 12'h747;
   localparam logic [11:0] CsrMseccfgh = 12'h757;
@@ -294,6 +302,12 @@ module ib_csr #(
                           (priv_q == PRIV_M);
   assign menvcfg_cbie_o = menvcfg_cbie_q;
   assign menvcfg_cbcfe_o = menvcfg_cbcfe_q;
+  // From registers only: the privilege changes at a trap, mret or mnret and menvcfg only by an
+  // M-mode CSR write, so in U-mode both are stable, and every change of privilege flushes
+  // the instructions decoded before it.
+  assign cbo_cf_illegal_o = (priv_q == PRIV_U) && !menvcfg_cbcfe_q;
+  assign cbo_inval_illegal_o = (priv_q == PRIV_U) && (menvcfg_cbie_q == MenvcfgCbieIllegal);
+  assign cbo_inval_flush_o = (priv_q == PRIV_U) && (menvcfg_cbie_q == MenvcfgCbieFlush);
 
   assign priv_o = priv_q;
   assign tw_o = mstatus_tw_q;
@@ -447,7 +461,9 @@ module ib_csr #(
         mcounteren_ir_q <= wr_data_i[CntIr];
       end
       if (wr_menvcfg) begin
-        menvcfg_cbie_q <= wr_data_i[MenvcfgCbieMsb:MenvcfgCbieLsb];
+        // WARL: the reserved encoding 10 is written as 00.
+        menvcfg_cbie_q <= (wr_data_i[MenvcfgCbieMsb:MenvcfgCbieLsb] == MenvcfgCbieReserved) ?
+                          MenvcfgCbieIllegal : wr_data_i[MenvcfgCbieMsb:MenvcfgCbieLsb];
         menvcfg_cbcfe_q <= wr_data_i[MenvcfgCbcfeBit];
       end
       if (wr_inhibit) begin

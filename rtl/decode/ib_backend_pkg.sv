@@ -35,7 +35,7 @@ package ib_backend_pkg;
     logic [4:0]  exc_cause;
     logic [31:0] exc_tval;
     logic        serial;        // issues alone in slot 0 into a drained pipeline
-    logic        solo;          // issues in slot 0 without a partner (jalr, BTB alias)
+    logic        solo;          // issues in slot 0 without a partner (BTB alias, CSR read)
     logic        is_mem;        // uses the memory slot (FU_LSU, no exception)
     logic        is_muldiv;     // uses the multiplier or the divider
     logic        is_cfi;        // resolved in execute: FU_BRANCH or predicted taken
@@ -83,14 +83,22 @@ package ib_backend_pkg;
     logic        fence_i;
   } ib_pipe_slot_t;
 
-  // Memory operation of a pair (at most one): for the retire port.
+  // Memory operation of a pair (at most one) in memory: for the triggers and the retire port.
   typedef struct packed {
     ib_lsu_op_e  op;
-    ib_amo_op_e  amo_op;        // AMO kind: the retire port reports the word the AMO stores
     ib_size_e    size;
     logic [31:0] addr;
     logic [31:0] wdata;         // store data or AMO operand, in the low bits
   } ib_mem_rec_t;
+
+  // The same operation in writeback, for the retire port: byte enables and written data as the
+  // load-store unit formed them (ib_lsu_rsp_t).
+  typedef struct packed {
+    ib_lsu_op_e  op;
+    logic [31:0] addr;
+    logic [3:0]  be;            // byte enables of the access, in its lanes
+    logic [31:0] wdata;         // written data in its lanes, zero outside be
+  } ib_wb_mem_t;
 
   // CSR write of a CSR instruction (always slot 0): performed at retirement.
   typedef struct packed {

@@ -25,6 +25,10 @@ module ib_decode_stage #(
   // Issue: slot 0 issues; slot 1 issues (implies slot 0)
   input  logic [1:0]                         issue_i,
   input  logic                               flush_i,     // redirect from execute or writeback
+  // Cache-block operation rule of the current privilege (CSR unit, registered)
+  input  logic                               cbo_cf_illegal_i,
+  input  logic                               cbo_inval_illegal_i,
+  input  logic                               cbo_inval_flush_i,
   // Decode register towards issue
   output logic [1:0]                         d_valid_o,
   output ib_backend_pkg::ib_dec_t [1:0]      d_entry_o
@@ -59,8 +63,11 @@ module ib_decode_stage #(
     assign fe = fe_instr_i[s];
 
     ib_decoder u_decoder (
-      .instr_i(fe.instr),
-      .uop_o  (uop[s])
+      .instr_i            (fe.instr),
+      .cbo_cf_illegal_i   (cbo_cf_illegal_i),
+      .cbo_inval_illegal_i(cbo_inval_illegal_i),
+      .cbo_inval_flush_i  (cbo_inval_flush_i),
+      .uop_o              (uop[s])
     );
 
     always_comb begin
@@ -100,14 +107,15 @@ module ib_decode_stage #(
                       (uop[s].fu == FU_SYS) ||
                       ((uop[s].fu == FU_LSU) &&
                        ((uop[s].lsu_op == LSU_FENCE) || (uop[s].lsu_op == LSU_FENCE_I)));
-      // jalr resolves its target with an add in execute: it never shares execute with a
-      // younger instruction, so its mispredict does not have to cancel one. A predicted-taken
-      // instruction that is no control transfer (a BTB alias) always mispredicts: same rule.
-      // A CSR read that does not serialize issues alone too: the CSR unit serves slot 0 only.
-      dec[s].solo = !dec[s].exc && (((uop[s].fu == FU_BRANCH) && (uop[s].br_op == BR_JALR)) ||
-                                    ((uop[s].fu != FU_BRANCH) && fe.bp.taken) ||
+      // A predicted-taken instruction that is no control transfer (a BTB alias) always
+      // mispredicts: it issues alone. A CSR read that does not serialize issues alone too: the
+      // CSR unit serves slot 0 only.
+      dec[s].solo = !dec[s].exc && (((uop[s].fu != FU_BRANCH) && fe.bp.taken) ||
                                     (uop[s].fu == FU_CSR));
-      dec[s].late = !dec[s].exc && uop[s].rd_we && ((uop[s].fu == FU_MUL) || (uop[s].fu == FU_LSU));
+      // An iterative multiplier (MulImpl) has its result at the end of execute, like the divider.
+      dec[s].late = !dec[s].exc && uop[s].rd_we &&
+                    (((uop[s].fu == FU_MUL) && (Cfg.MulImpl == ib_pkg::MulImplPipelined)) ||
+                     (uop[s].fu == FU_LSU));
     end
   end
 

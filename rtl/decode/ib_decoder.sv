@@ -17,6 +17,10 @@
 module ib_decoder (
   // Expanded instruction (the RVC expander runs before this)
   input  logic [31:0]          instr_i,
+  // Cache-block operation rule of the current privilege (registered, from the CSR unit)
+  input  logic                 cbo_cf_illegal_i,     // cbo.clean and cbo.flush are illegal
+  input  logic                 cbo_inval_illegal_i,  // cbo.inval is illegal
+  input  logic                 cbo_inval_flush_i,    // cbo.inval performs a flush
   // Decoded micro-operation
   output ib_if_pkg::ib_uop_t   uop_o
 );
@@ -338,8 +342,8 @@ module ib_decoder (
 
   // ---------------------------------------------------------------------------------------------
   // Zicbom: cbo.inval, cbo.clean, cbo.flush (MISC-MEM, funct3 CBO, rd x0, imm selects).
-  // Their privilege rule (menvcfg.CBIE and CBCFE in U-mode) is not decoded here: this decoder
-  // has no privilege input (doc/known-issues.rst).
+  // Below M-mode menvcfg gates them (the CSR unit applies the privilege): CBCFE = 0 makes
+  // cbo.clean and cbo.flush illegal; CBIE = 00 makes cbo.inval illegal, 01 a flush.
   // ---------------------------------------------------------------------------------------------
   logic       cbo_legal;
   ib_lsu_op_e cbo_lsu_op;
@@ -347,9 +351,18 @@ module ib_decoder (
   always_comb begin
     cbo_legal = (funct3 == F3_CBO) && (rd == RegZero);
     unique case (instr_i[31:20])
-      CBO_INVAL: cbo_lsu_op = LSU_CBO_INVAL;
-      CBO_CLEAN: cbo_lsu_op = LSU_CBO_CLEAN;
-      CBO_FLUSH: cbo_lsu_op = LSU_CBO_FLUSH;
+      CBO_INVAL: begin
+        cbo_lsu_op = cbo_inval_flush_i ? LSU_CBO_FLUSH : LSU_CBO_INVAL;
+        cbo_legal = cbo_legal && !cbo_inval_illegal_i;
+      end
+      CBO_CLEAN: begin
+        cbo_lsu_op = LSU_CBO_CLEAN;
+        cbo_legal = cbo_legal && !cbo_cf_illegal_i;
+      end
+      CBO_FLUSH: begin
+        cbo_lsu_op = LSU_CBO_FLUSH;
+        cbo_legal = cbo_legal && !cbo_cf_illegal_i;
+      end
       default: begin
         cbo_lsu_op = LSU_CBO_INVAL;
         cbo_legal = 1'b0;

@@ -50,14 +50,6 @@ module ib_issue #(
     $fatal(1, "ib_issue: two decoded instructions needed, IqDepth is %0d", Cfg.IqDepth);
   end
 
-  ib_dec_t e0;
-  ib_dec_t e1;
-  assign e0 = d_entry_i[0];
-  assign e1 = d_entry_i[1];
-  // Aliases for the pairing checks; the whole record goes on to execute.
-  logic unused_alias_fields;
-  assign unused_alias_fields = ^{e0, e1};
-
   // ---------------------------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------------------------
@@ -91,20 +83,29 @@ module ib_issue #(
   logic pair_class_ok;
   logic slot0_go;
 
-  assign pair_raw = e0.uop.rd_we &&
-                    ((e1.uop.rs1_re && (e1.uop.rs1 == e0.uop.rd)) ||
-                     (e1.uop.rs2_re && (e1.uop.rs2 == e0.uop.rd)));
-  assign pair_waw = e0.uop.rd_we && e1.uop.rd_we && (e1.uop.rd == e0.uop.rd);
+  // The micro-operations of the pair: read here for their register and unit fields only (the
+  // whole entries go on to execute).
+  /* verilator lint_off UNUSEDSIGNAL */
+  ib_uop_t uop0;
+  ib_uop_t uop1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign uop0 = d_entry_i[0].uop;
+  assign uop1 = d_entry_i[1].uop;
+
+  assign pair_raw = uop0.rd_we && ((uop1.rs1_re && (uop1.rs1 == uop0.rd)) ||
+                                   (uop1.rs2_re && (uop1.rs2 == uop0.rd)));
+  assign pair_waw = uop0.rd_we && uop1.rd_we && (uop1.rd == uop0.rd);
   // The CSR unit serves slot 0 only: a CSR read that does not serialize is never the younger
   // (as the older it is solo).
-  assign pair_class_ok = !e0.serial && !e0.solo && !e1.serial && (e1.uop.fu != FU_CSR) &&
-                         !(e0.is_mem && e1.is_mem) &&
-                         !(e0.is_muldiv && e1.is_muldiv) &&
-                         !(e0.is_cfi && e1.is_cfi) &&
-                         !(e0.is_cfi && e1.is_mem);
+  assign pair_class_ok = !d_entry_i[0].serial && !d_entry_i[0].solo && !d_entry_i[1].serial &&
+                         (uop1.fu != FU_CSR) &&
+                         !(d_entry_i[0].is_mem && d_entry_i[1].is_mem) &&
+                         !(d_entry_i[0].is_muldiv && d_entry_i[1].is_muldiv) &&
+                         !(d_entry_i[0].is_cfi && d_entry_i[1].is_cfi) &&
+                         !(d_entry_i[0].is_cfi && d_entry_i[1].is_mem);
 
   assign slot0_go = d_valid_i[0] && ex_accept_i && !sb_busy[0] && !irq_stop_i &&
-                    !serial_busy_i && (!e0.serial || drained_i);
+                    !serial_busy_i && (!d_entry_i[0].serial || drained_i);
   assign issue_o[0] = slot0_go;
   assign issue_o[1] = slot0_go && d_valid_i[1] && pair_class_ok && !pair_raw && !pair_waw &&
                       !sb_busy[1];
@@ -114,10 +115,10 @@ module ib_issue #(
   // ---------------------------------------------------------------------------------------------
   logic [3:0][31:0] rd_val;
 
-  assign rf_raddr_o[0] = e0.uop.rs1;
-  assign rf_raddr_o[1] = e0.uop.rs2;
-  assign rf_raddr_o[2] = e1.uop.rs1;
-  assign rf_raddr_o[3] = e1.uop.rs2;
+  assign rf_raddr_o[0] = d_entry_i[0].uop.rs1;
+  assign rf_raddr_o[1] = d_entry_i[0].uop.rs2;
+  assign rf_raddr_o[2] = d_entry_i[1].uop.rs1;
+  assign rf_raddr_o[3] = d_entry_i[1].uop.rs2;
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
@@ -149,7 +150,7 @@ module ib_issue #(
   // ports are checked by ib_regfile at the clock edge, after reset.)
   always_comb begin
     if (issue_o[1] === 1'b1) begin
-      assert (!e1.serial && !e0.serial)
+      assert (!d_entry_i[1].serial && !d_entry_i[0].serial)
       else $error("ib_issue: serializing instruction issued in a pair");
     end
   end

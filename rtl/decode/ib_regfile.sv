@@ -26,24 +26,14 @@ module ib_regfile #(
     $fatal(1, "ib_regfile: ReadPorts and WritePorts must be at least 1");
   end
 
-  logic [NumRegs-1:1][31:0] regs_q;
+  // The array of flops (x0 is never written and reads zero). An unpacked array gives each read
+  // port a plain 32:1 multiplexer tree per bit in synthesis; its 1,024 bits stay flops.
+  logic [31:0] regs_q[NumRegs];
 
-  for (genvar r = 1; r < NumRegs; r++) begin : g_reg
-    logic        wr_en;
-    logic [31:0] wr_data;
-    always_comb begin
-      wr_en = 1'b0;
-      wr_data = '0;
-      for (int p = 0; p < int'(WritePorts); p++) begin
-        if (we_i[p] && (waddr_i[p] == 5'(r))) begin
-          wr_en = 1'b1;
-          wr_data = wdata_i[p];
-        end
-      end
-    end
-    always_ff @(posedge clk_i) begin
-      if (wr_en) begin
-        regs_q[r] <= wr_data;
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < int'(WritePorts); p++) begin
+      if (we_i[p] && (waddr_i[p] != 5'd0)) begin
+        regs_q[waddr_i[p]] <= wdata_i[p];
       end
     end
   end

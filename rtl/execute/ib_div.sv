@@ -1,21 +1,27 @@
-// ib_div: early-out iterative divider for div, divu, rem and remu, two quotient bits a cycle.
+// ib_div: early-out iterative divider for div, divu, rem and remu, BitsPerIter quotient bits a
+// cycle (2: radix 4; 1: radix 2, the configuration field DivImpl = DivImplRadix2).
 //
 // start_i in IDLE latches the operands; division by zero (quotient all ones, remainder the
 // dividend) and signed overflow (-2**31 / -1: quotient -2**31, remainder 0) finish there.
 // Otherwise: ABS takes the magnitudes of signed operands (skipped when neither is negative);
 // NORM counts the leading zeros of both magnitudes and pre-shifts the dividend past the
-// quotient bits that must be zero; ITER runs radix-4 restoring steps (three parallel trial
-// subtractions of B, 2B, 3B, 3B formed in NORM); FIX negates a result whose sign differs;
+// quotient bits that must be zero; ITER runs restoring steps (radix 4: three parallel trial
+// subtractions of B, 2B, 3B, 3B formed in NORM; radix 2: one of B); FIX negates a result whose
+// sign differs;
 // DONE holds done_o and result_o until ack_i. kill_i returns to IDLE at once from any state.
 // Cycles from the start cycle to the first cycle of done_o:
 //   1                     for division by zero and signed overflow, else
 //   2 + N + I + F, where  N = 1 if a signed operation has a negative operand,
-//                         I = ceil((clz(|b|) - clz(|a|) + 1) / 2) if clz(|b|) >= clz(|a|), else 0,
+//                         I = ceil((clz(|b|) - clz(|a|) + 1) / BitsPerIter) if
+//                             clz(|b|) >= clz(|a|), else 0,
 //                         F = 1 if the result is negated (rem: a < 0; div: sign(a) != sign(b)).
-// At most 20 (signed), 19 (unsigned). start_i is allowed only when neither busy_o nor done_o.
+// At most 20 (signed), 19 (unsigned) in radix 4; 36, 34 in radix 2. start_i is allowed only
+// when neither busy_o nor done_o.
 // Each cycle holds at most one 32-bit carry chain (ABS negation, 3B in NORM, the trial
 // subtractions in ITER, the FIX negation).
-module ib_div (
+module ib_div #(
+  parameter int unsigned BitsPerIter = 2  // quotient bits a cycle: 2 (radix 4) or 1 (radix 2)
+) (
   // Clock and reset
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -36,14 +42,13 @@ module ib_div (
   localparam int unsigned Width = 32;
   localparam int unsigned ClzWidth = $clog2(Width) + 1;  // 0..32
   localparam int unsigned ShiftWidth = $clog2(Width) + 1;  // pre-shift 0..32
-  localparam int unsigned BitsPerIter = 2;  // radix 4
   localparam int unsigned MaxIters = Width / BitsPerIter;
   localparam int unsigned CountWidth = $clog2(MaxIters + 1);
   localparam int unsigned TrialWidth = Width + BitsPerIter + 1;  // shifted remainder + sign
   localparam int unsigned MaxLatency = 4 + MaxIters;
 
-  if (Width != 32 || BitsPerIter != 2) begin : g_bad_width
-    $fatal(1, "ib_div: the step logic is written for Width == 32 and radix 4");
+  if (Width != 32 || !(BitsPerIter inside {1, 2})) begin : g_bad_width
+    $fatal(1, "ib_div: the step logic is written for Width == 32 and radix 4 or 2");
   end
 
   typedef enum logic [2:0] {
@@ -65,7 +70,6 @@ module ib_div (
   logic                  divisor_neg_q;
   logic [Width-1:0]      dividend_q;    // operand, then its magnitude
   logic [Width-1:0]      divisor_q;     // operand, then its magnitude (B)
-  logic [Width+1:0]      divisor3_q;    // 3B
   logic [Width-1:0]      rem_q;         // partial remainder, then the remainder
   logic [Width-1:0]      quo_q;         // dividend bits still to shift in above quotient bits
 
@@ -106,7 +110,8 @@ module ib_div (
   // NORM: leading zeros, iteration count and pre-shift. The first clz(|a|) steps shift in zero
   // dividend bits and the next 31 - clz(|b|) leave a partial remainder below 2**(31-clz(|b|)),
   // which is at most B: all of those quotient bits are zero. The remaining
-  // n = clz(|b|) - clz(|a|) + 1 steps run two at a time, so the pre-shift is 32 - 2*ceil(n/2).
+  // n = clz(|b|) - clz(|a|) + 1 steps run BitsPerIter at a time, so the pre-shift is
+  // 32 - BitsPerIter * ceil(n / BitsPerIter).
   // ---------------------------------------------------------------------------------------------
   logic [ClzWidth-1:0]   dividend_clz;
   logic [ClzWidth-1:0]   divisor_clz;
@@ -133,42 +138,66 @@ module ib_div (
     clz_diff = $signed({1'b0, divisor_clz}) - $signed({1'b0, dividend_clz});
     if (clz_diff < 0) begin
       norm_iters = '0;  // |a| < |b|: quotient 0, remainder |a|
-    end else begin
+    end else if (BitsPerIter == 2) begin
       norm_iters = CountWidth'((clz_diff + (ClzWidth + 1)'(2)) >>> 1);
+    end else begin
+      norm_iters = CountWidth'(clz_diff + (ClzWidth + 1)'(1));
     end
-    norm_shift = ShiftWidth'(Width) - ShiftWidth'({norm_iters, 1'b0});
+    norm_shift = ShiftWidth'(Width) - ShiftWidth'(norm_iters * BitsPerIter);
     norm_shifted = {{Width{1'b0}}, dividend_q} << norm_shift;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // ITER: radix-4 restoring step on the shifted-in partial remainder R' = 4R + next two bits.
-  // R < B on entry, so R' < 4B and the largest q in 0..3 with R' - qB >= 0 is the digit.
+  // ITER: restoring step on the shifted-in partial remainder R' = 2**BitsPerIter * R + the next
+  // dividend bits. R < B on entry, so R' < 2**BitsPerIter * B and the largest digit q with
+  // R' - qB >= 0 is the quotient digit: radix 4 tries 3B, 2B and B in parallel, radix 2 B.
   // ---------------------------------------------------------------------------------------------
-  logic [TrialWidth-1:0] trial_rem;
-  logic [TrialWidth-1:0] trial_1b;
-  logic [TrialWidth-1:0] trial_2b;
-  logic [TrialWidth-1:0] trial_3b;
-  logic [1:0]            step_digit;
-  logic [Width-1:0]      step_rem;
+  logic [TrialWidth-1:0]  trial_rem;
+  logic [TrialWidth-1:0]  trial_1b;
+  logic [BitsPerIter-1:0] step_digit;
+  logic [Width-1:0]       step_rem;
 
   assign trial_rem = {1'b0, rem_q, quo_q[Width-1-:BitsPerIter]};
   assign trial_1b = trial_rem - TrialWidth'(divisor_q);
-  assign trial_2b = trial_rem - TrialWidth'({divisor_q, 1'b0});
-  assign trial_3b = trial_rem - TrialWidth'(divisor3_q);
 
-  always_comb begin
-    if (!trial_3b[TrialWidth-1]) begin
-      step_digit = 2'd3;
-      step_rem = trial_3b[Width-1:0];
-    end else if (!trial_2b[TrialWidth-1]) begin
-      step_digit = 2'd2;
-      step_rem = trial_2b[Width-1:0];
-    end else if (!trial_1b[TrialWidth-1]) begin
-      step_digit = 2'd1;
-      step_rem = trial_1b[Width-1:0];
-    end else begin
-      step_digit = 2'd0;
-      step_rem = trial_rem[Width-1:0];
+  if (BitsPerIter == 2) begin : g_radix4
+    logic [Width+1:0]      divisor3_q;    // 3B
+    logic [TrialWidth-1:0] trial_2b;
+    logic [TrialWidth-1:0] trial_3b;
+
+    assign trial_2b = trial_rem - TrialWidth'({divisor_q, 1'b0});
+    assign trial_3b = trial_rem - TrialWidth'(divisor3_q);
+
+    always_comb begin
+      if (!trial_3b[TrialWidth-1]) begin
+        step_digit = 2'd3;
+        step_rem = trial_3b[Width-1:0];
+      end else if (!trial_2b[TrialWidth-1]) begin
+        step_digit = 2'd2;
+        step_rem = trial_2b[Width-1:0];
+      end else if (!trial_1b[TrialWidth-1]) begin
+        step_digit = 2'd1;
+        step_rem = trial_1b[Width-1:0];
+      end else begin
+        step_digit = 2'd0;
+        step_rem = trial_rem[Width-1:0];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (state_q == DIV_NORM) begin
+        divisor3_q <= {2'b0, divisor_q} + {1'b0, divisor_q, 1'b0};
+      end
+    end
+  end else begin : g_radix2
+    always_comb begin
+      if (!trial_1b[TrialWidth-1]) begin
+        step_digit = 1'b1;
+        step_rem = trial_1b[Width-1:0];
+      end else begin
+        step_digit = 1'b0;
+        step_rem = trial_rem[Width-1:0];
+      end
     end
   end
 
@@ -261,12 +290,6 @@ module ib_div (
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == DIV_NORM) begin
-      divisor3_q <= {2'b0, divisor_q} + {1'b0, divisor_q, 1'b0};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (accept) begin
       // Division by zero: quotient all ones, remainder a. Overflow: quotient a, remainder 0.
       rem_q <= start_div_zero ? a_i : '0;
@@ -291,31 +314,25 @@ module ib_div (
   assign result_o = result_word;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !busy_o)
-  else $error("ib_div: done while busy");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o && !done_o)
-  else $error("ib_div: start while not idle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_i |=> !busy_o && !done_o)
-  else $error("ib_div: not idle after kill");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_o && !ack_i && !kill_i |=> done_o && $stable(
-    result_o
-  ))
-  else $error("ib_div: result dropped or changed before ack");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-    busy_o
-  ) |-> ##[1:MaxLatency] !busy_o)
-  else $error("ib_div: operation exceeds the latency bound");
+  ib_iter_unit_sva #(
+    .MaxLatency(MaxLatency),
+    .Unit      ("ib_div")
+  ) u_sva (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .start_i (start_i),
+    .kill_i  (kill_i),
+    .ack_i   (ack_i),
+    .busy_i  (busy_o),
+    .done_i  (done_o),
+    .result_i(result_o)
+  );
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == DIV_ITER) |-> (iter_cnt_q != '0) && (iter_cnt_q <= CountWidth'(MaxIters)))
   else $error("ib_div: iteration count out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == DIV_ITER) |-> (rem_q < divisor_q))
   else $error("ib_div: partial remainder not below the divisor");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({busy_o, done_o}))
-  else $error("ib_div: status unknown");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !$isunknown(result_o))
-  else $error("ib_div: result unknown while done");
 `endif
 
 endmodule

@@ -36,7 +36,11 @@ module ib_ex_pipe (
   import ib_if_pkg::*;
   import ib_backend_pkg::*;
 
+  // The instruction's micro-operation: the pipe reads its ALU, branch and operand fields; the
+  // others (memory, multiply, divide, CSR, system) are for the shared units of execute.
+  /* verilator lint_off UNUSEDSIGNAL */
   ib_uop_t uop;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign uop = slot_i.dec.uop;
 
   // ---------------------------------------------------------------------------------------------
@@ -56,7 +60,6 @@ module ib_ex_pipe (
   logic [31:0] alu_result;
   logic        bu_taken;
   logic [31:0] bu_target;
-  logic [31:0] bu_link;
 
   ib_alu u_alu (
     .op_i    (uop.alu_op),
@@ -74,7 +77,7 @@ module ib_ex_pipe (
     .rvc_i   (slot_i.dec.rvc),
     .taken_o (bu_taken),
     .target_o(bu_target),
-    .link_o  (bu_link)
+    .link_o  ()
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -118,10 +121,5 @@ module ib_ex_pipe (
     bp_update_o.mispredict = mispredict_o;
     bp_update_o.bp = slot_i.dec.bp;
   end
-
-  // The branch unit's own link equals the issue-stage incrementer; it is left unused.
-  // uop is an alias of the instruction record; execute uses its other fields.
-  logic unused_ok;
-  assign unused_ok = ^{bu_link, uop};
 
 endmodule

@@ -4,9 +4,10 @@
 //
 // Steering: the pair holds at most one memory operation, one multiply or divide and one
 // control transfer; the shared unit takes its operands from the slot that needs it.
-// Hold: execute holds while the divider works (it holds its result until execute moves on) or
-// memory cannot take the pair. While held, each operand register captures its forwarded value
-// and the select is recomputed, so a producer that leaves writeback is not lost.
+// Hold: execute holds while the divider or the iterative multiplier (MulImpl) works (it holds
+// its result until execute moves on) or memory cannot take the pair. While held, each operand
+// register captures its forwarded value and the select is recomputed, so a producer that
+// leaves writeback is not lost.
 // Resolution: the control transfer of the pair resolves in the first cycle in execute; a
 // mispredict redirects the frontend, cancels issue and decode and, in slot 0, the younger
 // slot. Redirect and predictor update are sent once per instruction.
@@ -86,7 +87,7 @@ module ib_ex_stage #(
   ib_fwd_sel_t [1:0] sel_a_q;
   ib_fwd_sel_t [1:0] sel_b_q;
   logic              resolved_q;      // the pair's control transfer has resolved
-  logic              div_started_q;   // the divider runs for this pair
+  logic              div_started_q;   // the pair's iterative unit (divider, multiplier) runs
 
   // ---------------------------------------------------------------------------------------------
   // Pipes
@@ -125,8 +126,6 @@ module ib_ex_stage #(
   logic [1:0] fu_mul;
   logic [1:0] fu_div;
   logic       mem_sel;      // slot of the memory operation
-  logic       mul_sel;
-  logic       div_sel;
 
   for (genvar s = 0; s < 2; s++) begin : g_class
     assign live[s] = ex_valid_q[s] && !ex_q[s].dec.exc;
@@ -135,8 +134,6 @@ module ib_ex_stage #(
   end
 
   assign mem_sel = ex_valid_q[1] && ex_q[1].dec.is_mem;
-  assign mul_sel = fu_mul[1];
-  assign div_sel = fu_div[1];
 
   // ---------------------------------------------------------------------------------------------
   // Control-transfer resolution
@@ -157,59 +154,112 @@ module ib_ex_stage #(
   assign bp_update_o = resolve[0] ? pipe_bp_update[0] : pipe_bp_update[1];
 
   // ---------------------------------------------------------------------------------------------
-  // Divider: started once per instruction, execute holds until done
+  // Iterative units: the divider and, with MulImpl = MulImplIterative, the multiplier. The unit
+  // of the pair's divide or multiply starts once, execute holds until it is done, and its
+  // result goes to memory as an execute result (forwardable from memory, not late).
   // ---------------------------------------------------------------------------------------------
-  logic        div_live;
-  logic        div_kill;
-  logic        div_start;
+  localparam bit MulIter = (Cfg.MulImpl == ib_pkg::MulImplIterative);
+
+  logic [1:0]  fu_seq;       // the slot's instruction runs in an iterative unit
+  logic        seq_sel;
+  logic        seq_live;
+  logic        seq_is_div;
+  logic        seq_kill;
+  logic        seq_start;
+  logic        seq_busy;
+  logic        seq_done;
+  logic        seq_finished;
+  logic        seq_ack;
+  logic        ex_busy;
   logic        div_busy;
   logic        div_done;
-  logic        div_finished;
-  logic        div_ack;
   logic [31:0] div_result;
-  logic        ex_busy;
 
-  assign div_live = div_sel ? fu_div[1] : fu_div[0];
-  assign div_kill = wb_flush_i || (div_sel && kill_slot1);
-  assign div_start = div_live && !div_started_q && !div_busy && !div_done && !div_kill;
-  assign div_finished = div_live && div_started_q && div_done;
-  assign ex_busy = div_live && !div_finished;
-  assign div_ack = div_finished && ex_advance_o;
+  for (genvar s = 0; s < 2; s++) begin : g_seq
+    assign fu_seq[s] = fu_div[s] || (MulIter && fu_mul[s]);
+  end
 
-  ib_div u_div (
+  assign seq_sel = fu_seq[1];
+  assign seq_live = fu_seq[seq_sel];
+  assign seq_is_div = fu_div[seq_sel];
+  assign seq_kill = wb_flush_i || (seq_sel && kill_slot1);
+  assign seq_start = seq_live && !div_started_q && !seq_busy && !seq_done && !seq_kill;
+  assign seq_finished = seq_live && div_started_q && seq_done;
+  assign ex_busy = seq_live && !seq_finished;
+  assign seq_ack = seq_finished && ex_advance_o;
+
+  ib_div #(
+    .BitsPerIter((Cfg.DivImpl == ib_pkg::DivImplRadix2) ? 1 : 2)
+  ) u_div (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .start_i (div_start),
-    .op_i    (ex_q[div_sel].dec.uop.div_op),
-    .a_i     (rs1[div_sel]),
-    .b_i     (rs2[div_sel]),
-    .kill_i  (div_kill),
-    .ack_i   (div_ack),
+    .start_i (seq_start && seq_is_div),
+    .op_i    (ex_q[seq_sel].dec.uop.div_op),
+    .a_i     (rs1[seq_sel]),
+    .b_i     (rs2[seq_sel]),
+    .kill_i  (seq_kill),
+    .ack_i   (seq_ack),
     .busy_o  (div_busy),
     .done_o  (div_done),
     .result_o(div_result)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Multiplier: first half here, second half in memory
+  // Multiplier: pipelined (first half here, second half in memory) or iterative
   // ---------------------------------------------------------------------------------------------
-  logic mul_valid;
-  logic mul_mem_valid;
+  logic        mul_iter_busy;
+  logic        mul_iter_done;
+  logic [31:0] mul_iter_result;
 
-  assign mul_valid = mul_sel ? (fu_mul[1] && !kill_slot1) : fu_mul[0];
+  if (MulIter) begin : g_mul_iter
+    ib_mul_iter u_mul_iter (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (seq_start && !seq_is_div),
+      .op_i    (ex_q[seq_sel].dec.uop.mul_op),
+      .a_i     (rs1[seq_sel]),
+      .b_i     (rs2[seq_sel]),
+      .kill_i  (seq_kill),
+      .ack_i   (seq_ack),
+      .busy_o  (mul_iter_busy),
+      .done_o  (mul_iter_done),
+      .result_o(mul_iter_result)
+    );
+    assign mul_result_o = '0;
+  end else begin : g_mul_pipe
+    logic mul_valid;
+    logic mul_mem_valid;
+    logic mul_sel;
 
-  ib_mul u_mul (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .ex_valid_i  (mul_valid),
-    .ex_op_i     (ex_q[mul_sel].dec.uop.mul_op),
-    .ex_a_i      (rs1[mul_sel]),
-    .ex_b_i      (rs2[mul_sel]),
-    .ex_advance_i(ex_advance_o),
-    .mem_flush_i (wb_flush_i),
-    .mem_valid_o (mul_mem_valid),
-    .mem_result_o(mul_result_o)
-  );
+    // The partial products load whenever a multiply moves to memory, also one that a slot-0
+    // mispredict cancels (its memory slot is invalid): the mispredict compare does not reach
+    // the multiplier's register enables. The multiplier's own valid copy is not needed: the
+    // memory stage tracks the instruction.
+    assign mul_sel = fu_mul[1];
+    assign mul_valid = fu_mul[mul_sel];
+
+    ib_mul u_mul (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ex_valid_i  (mul_valid),
+      .ex_op_i     (ex_q[mul_sel].dec.uop.mul_op),
+      .ex_a_i      (rs1[mul_sel]),
+      .ex_b_i      (rs2[mul_sel]),
+      .ex_advance_i(ex_advance_o),
+      .mem_flush_i (wb_flush_i),
+      .mem_valid_o (mul_mem_valid),
+      .mem_result_o(mul_result_o)
+    );
+    assign mul_iter_busy = 1'b0;
+    assign mul_iter_done = 1'b0;
+    assign mul_iter_result = '0;
+
+    logic unused_mul_valid;
+    assign unused_mul_valid = mul_mem_valid;
+  end
+
+  assign seq_busy = div_busy || mul_iter_busy;
+  assign seq_done = div_done || mul_iter_done;
 
   // ---------------------------------------------------------------------------------------------
   // Stage flow
@@ -229,7 +279,10 @@ module ib_ex_stage #(
   // ---------------------------------------------------------------------------------------------
   // CSR instruction (slot 0 only): read, new value, access check
   // ---------------------------------------------------------------------------------------------
+  // Slot 0's micro-operation: read here for its CSR and system fields only.
+  /* verilator lint_off UNUSEDSIGNAL */
   ib_uop_t     uop0;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        csr_live;
   logic        csr_write;
   logic [31:0] csr_operand;
@@ -306,6 +359,8 @@ module ib_ex_stage #(
         mem_slot_o[s].result = csr_rdata_i;
       end else if (fu_div[s]) begin
         mem_slot_o[s].result = div_result;
+      end else if (MulIter && fu_mul[s]) begin
+        mem_slot_o[s].result = mul_iter_result;
       end else begin
         mem_slot_o[s].result = pipe_result[s];
       end
@@ -314,7 +369,7 @@ module ib_ex_stage #(
       mem_slot_o[s].exc_cause = ex_q[s].dec.exc ? ex_q[s].dec.exc_cause : ex_exc_cause;
       mem_slot_o[s].exc_tval = ex_q[s].dec.exc ? ex_q[s].dec.exc_tval : ex_exc_tval;
       mem_slot_o[s].is_lsu = ex_q[s].dec.is_mem;
-      mem_slot_o[s].is_mul = fu_mul[s];
+      mem_slot_o[s].is_mul = fu_mul[s] && !MulIter;
       mem_slot_o[s].late = ex_q[s].dec.late;
       mem_slot_o[s].serial = ex_q[s].dec.serial;
       mem_slot_o[s].csr_we = (s == 0) && csr_live && csr_write && !csr_illegal;
@@ -340,7 +395,10 @@ module ib_ex_stage #(
   localparam int unsigned AguImmBits = 12;
   localparam int unsigned AguTopLsb = 28;
 
+  // The memory slot's micro-operation: read here for its memory fields only.
+  /* verilator lint_off UNUSEDSIGNAL */
   ib_uop_t                   mem_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      mem_live;
   logic [31:0]               agu_base;
   logic [31:0]               agu_sum;
@@ -381,7 +439,6 @@ module ib_ex_stage #(
     lsu_req_o.wdata = rs2[mem_sel];
     lsu_req_o.pc = ex_q[mem_sel].dec.pc;
     mem_rec_o.op = mem_uop.lsu_op;
-    mem_rec_o.amo_op = mem_uop.amo_op;
     mem_rec_o.size = mem_uop.lsu_size;
     mem_rec_o.addr = agu_addr;
     mem_rec_o.wdata = rs2[mem_sel];
@@ -417,7 +474,7 @@ module ib_ex_stage #(
       div_started_d = 1'b0;
     end else begin
       resolved_d = resolved_q || resolve[0] || resolve[1];
-      div_started_d = (div_started_q || div_start) && !(div_sel && kill_slot1);
+      div_started_d = (div_started_q || seq_start) && !(seq_sel && kill_slot1);
     end
   end
 
@@ -487,11 +544,9 @@ module ib_ex_stage #(
     sel_b_q <= sel_b_d;
   end
 
-  // The multiplier's own valid copy is not needed: the memory stage tracks the instruction.
-  // uop0 and mem_uop are aliases; their other fields are used by the pipes.
   // Only bits [27:0] of the full sum are used; the top nibble comes from the fast path.
-  logic unused_ok;
-  assign unused_ok = ^{mul_mem_valid, uop0, mem_uop, agu_sum[31:AguTopLsb]};
+  logic unused_agu_top;
+  assign unused_agu_top = ^agu_sum[31:AguTopLsb];
 
 `ifndef SYNTHESIS
   // Pairing invariants of the execute pair.
@@ -536,10 +591,13 @@ module ib_ex_stage #(
     ))
     else $error("ib_ex_stage: operand select of slot %0d not one-hot", s);
   end
-  a_div_done_live :
+  a_seq_done_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    div_start |=> div_busy || div_done || !div_started_q)
-  else $error("ib_ex_stage: divider did not start");
+    seq_start |=> seq_busy || seq_done || !div_started_q)
+  else $error("ib_ex_stage: iterative unit did not start");
+  a_seq_one_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(div_busy && mul_iter_busy))
+  else $error("ib_ex_stage: divider and iterative multiplier busy together");
 `endif
 
 endmodule

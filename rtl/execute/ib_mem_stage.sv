@@ -42,7 +42,8 @@ module ib_mem_stage #(
   // Towards writeback, taken when mem_advance_o
   output logic [1:0]                          wb_valid_o,
   output ib_backend_pkg::ib_pipe_slot_t [1:0] wb_slot_o,
-  output ib_backend_pkg::ib_mem_rec_t         wb_mem_rec_o,
+  output ib_backend_pkg::ib_mem_rec_t         wb_mem_rec_o,    // for the triggers
+  output ib_backend_pkg::ib_wb_mem_t          wb_access_o,     // for the retire port
   output ib_backend_pkg::ib_csr_rec_t         wb_csr_rec_o
 );
   import ib_if_pkg::*;
@@ -101,6 +102,11 @@ module ib_mem_stage #(
 
   assign wb_valid_o = mem_valid_q;
   assign wb_mem_rec_o = mem_rec_q;
+  // The access as the load-store unit answers it; taken with a memory operation's response.
+  assign wb_access_o.op = mem_rec_q.op;
+  assign wb_access_o.addr = mem_rec_q.addr;
+  assign wb_access_o.be = lsu_rsp_i.be;
+  assign wb_access_o.wdata = lsu_rsp_i.wdata;
   assign wb_csr_rec_o = csr_rec_q;
 
   // ---------------------------------------------------------------------------------------------

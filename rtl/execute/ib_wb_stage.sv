@@ -38,7 +38,7 @@ module ib_wb_stage #(
   input  logic                                mem_advance_i,
   input  logic [1:0]                          mem_valid_i,
   input  ib_backend_pkg::ib_pipe_slot_t [1:0] mem_slot_i,
-  input  ib_backend_pkg::ib_mem_rec_t         mem_rec_i,
+  input  ib_backend_pkg::ib_wb_mem_t          mem_access_i,    // the pair's memory access
   input  ib_backend_pkg::ib_csr_rec_t         mem_csr_rec_i,
   input  logic                                lsu_side_effect_i, // started, cannot be undone
   // First instruction accepted after reset: initial architectural next PC
@@ -133,7 +133,7 @@ module ib_wb_stage #(
   // ---------------------------------------------------------------------------------------------
   logic [1:0]          wb_valid_q;
   ib_pipe_slot_t [1:0] wb_q;
-  ib_mem_rec_t         mem_rec_q;
+  ib_wb_mem_t          mem_access_q;
   ib_csr_rec_t         csr_rec_q;
   logic [31:0]         npc_q;         // architectural next PC
   logic                npc_valid_q;
@@ -359,41 +359,15 @@ module ib_wb_stage #(
   // ---------------------------------------------------------------------------------------------
   // Retire port
   // ---------------------------------------------------------------------------------------------
-  function automatic logic [3:0] lane_be(ib_size_e size, logic [1:0] offset);
-    unique case (size)
-      SIZE_BYTE: return 4'b0001 << offset;
-      SIZE_HALF: return 4'b0011 << offset;
-      default: return 4'b1111;
-    endcase
-  endfunction
-
-  // The word an AMO writes back, for the record's store data: the memory slot's result is
-  // the old word, the memory record holds rs2. The retire port is an observation port, so this
-  // copy of the AMO arithmetic sits on no pipeline path.
-  logic [31:0] amo_old;
-  logic [31:0] amo_new;
-
-  assign amo_old = (wb_valid_q[1] && wb_q[1].is_lsu) ? wb_q[1].result : wb_q[0].result;
-
-  ib_lsu_amo u_retire_amo (
-    .amo_op_i (mem_rec_q.amo_op),
-    .old_i    (amo_old),
-    .operand_i(mem_rec_q.wdata),
-    .new_o    (amo_new)
-  );
-
-  // s: the slot record, whose next-PC and control flags this port does not report; m.amo_op
-  // is already applied in amo_word.
-  // amo_word: the word an AMO stores (other writes store m.wdata).
-  function automatic retire_t instr_record(ib_pipe_slot_t s, logic trapped, ib_mem_rec_t m,
-                                           logic [31:0] amo_word);
+  // s: the slot record (its next PC and control flags are not reported); m: the pair's memory
+  // access, whose byte enables and written data come from the load-store unit's response.
+  function automatic retire_t instr_record(ib_pipe_slot_t s, logic trapped, ib_wb_mem_t m);
     retire_t     r;
-    logic        unused_fields;
     logic        accesses;
     logic        writes;
-    logic [31:0] store_word;
-    unused_fields = ^{s.npc, s.exc, s.is_mul, s.late, s.serial, s.csr_we, s.mret, s.wfi,
-                      s.fence_i, m.amo_op};
+    logic        unused_slot_fields;
+    unused_slot_fields = ^{s.npc, s.exc, s.is_mul, s.late, s.serial, s.csr_we, s.mret, s.wfi,
+                           s.fence_i};
     r = '0;
     r.valid = 1'b1;
     r.pc = s.pc;
@@ -409,17 +383,15 @@ module ib_wb_stage #(
       r.rd = s.rd;
       r.rd_wdata = s.result;
       accesses = s.is_lsu && (m.op != LSU_FENCE) && (m.op != LSU_FENCE_I);
-      store_word = (m.op == LSU_AMO) ? amo_word : m.wdata;
       writes = (m.op == LSU_STORE) || (m.op == LSU_AMO) ||
                ((m.op == LSU_SC) && (s.result == 32'd0));
       if (accesses) begin
         r.mem_valid = 1'b1;
         r.mem_we = writes;
         r.mem_addr = m.addr;
-        r.mem_be = lane_be(m.size, m.addr[1:0]);
+        r.mem_be = m.be;
         if (writes) begin
-          r.mem_wdata = (store_word << {m.addr[1:0], 3'b000}) &
-                        {{8{r.mem_be[3]}}, {8{r.mem_be[2]}}, {8{r.mem_be[1]}}, {8{r.mem_be[0]}}};
+          r.mem_wdata = m.wdata;
         end
       end
     end
@@ -440,7 +412,7 @@ module ib_wb_stage #(
   always_comb begin
     retire_o = '0;
     if (ret0 || trap0) begin
-      retire_o[0] = instr_record(wb_eff[0], trap0, mem_rec_q, amo_new);
+      retire_o[0] = instr_record(wb_eff[0], trap0, mem_access_q);
       // The CSR write of a CSR instruction (always slot 0), as the instruction formed it.
       retire_o[0].csr_we = csr_we_o;
       retire_o[0].csr_addr = csr_rec_q.addr;
@@ -449,7 +421,7 @@ module ib_wb_stage #(
       retire_o[0] = irq_record;
     end
     if (ret1 || trap1) begin
-      retire_o[1] = instr_record(wb_eff[1], trap1, mem_rec_q, amo_new);
+      retire_o[1] = instr_record(wb_eff[1], trap1, mem_access_q);
     end else if (take_irq && ok0) begin
       retire_o[1] = irq_record;
     end
@@ -506,7 +478,7 @@ module ib_wb_stage #(
   always_ff @(posedge clk_i) begin
     if (mem_advance_i && !wfi_wait) begin
       wb_q <= mem_slot_i;
-      mem_rec_q <= mem_rec_i;
+      mem_access_q <= mem_access_i;
       csr_rec_q <= mem_csr_rec_i;
     end
   end

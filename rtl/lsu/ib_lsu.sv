@@ -206,6 +206,7 @@ module ib_lsu #(
   logic [31:0] result_d;
   logic [31:0] amo_new_q;
   logic [31:0] amo_new;
+  logic [31:0] amo_old;          // a D-cache AMO's old word in its response, else result_q
 
   assign capture = lsu_req_valid_i && !lsu_flush_i;
 
@@ -677,6 +678,24 @@ module ib_lsu #(
     end
   end
 
+  // The write of the access as this unit performs it (the retire record reports it): a store's
+  // lanes, an SC's word, an AMO's new word. A DTCM AMO's word is registered before its write; a
+  // D-cache AMO's is formed from the old word in its response cycle (the D-cache performs the
+  // write) by the same AMO unit.
+  logic [31:0] rsp_wdata;
+
+  always_comb begin
+    unique case (mem_op_q)
+      LSU_STORE: begin
+        rsp_wdata = mem_lane_data_q & {{8{mem_be_q[3]}}, {8{mem_be_q[2]}}, {8{mem_be_q[1]}},
+                                       {8{mem_be_q[0]}}};
+      end
+      LSU_SC:  rsp_wdata = mem_operand_q;
+      LSU_AMO: rsp_wdata = (mem_state_q == MEM_DC_RSP) ? amo_new : amo_new_q;
+      default: rsp_wdata = '0;
+    endcase
+  end
+
   always_comb begin
     lsu_rsp_o = '0;
     lsu_rsp_o.exc_tval = mem_addr_q;
@@ -708,6 +727,8 @@ module ib_lsu #(
       lsu_rsp_o.exc = 1'b1;
       lsu_rsp_o.exc_cause = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
     end
+    lsu_rsp_o.be = mem_be_q;
+    lsu_rsp_o.wdata = rsp_wdata;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -868,9 +889,11 @@ module ib_lsu #(
     end
   end
 
+  assign amo_old = (mem_state_q == MEM_DC_RSP) ? dcache_rsp_i.rdata : result_q;
+
   ib_lsu_amo u_amo (
     .amo_op_i (mem_amo_op_q),
-    .old_i    (result_q),
+    .old_i    (amo_old),
     .operand_i(mem_operand_q),
     .new_o    (amo_new)
   );

@@ -83,6 +83,13 @@ module ib_cfg_check #(
   if (Cfg.IqDepth < 2 || Cfg.IqDepth > 16) begin : g_bad_iq
     $fatal(1, "ib_cfg_t.IqDepth must be 2..16, is %0d", Cfg.IqDepth);
   end
+  // Execute
+  if (!(Cfg.MulImpl inside {MulImplPipelined, MulImplIterative})) begin : g_bad_mul_impl
+    $fatal(1, "ib_cfg_t.MulImpl must be 0 (pipelined) or 1 (iterative), is %0d", Cfg.MulImpl);
+  end
+  if (!(Cfg.DivImpl inside {DivImplRadix4, DivImplRadix2})) begin : g_bad_div_impl
+    $fatal(1, "ib_cfg_t.DivImpl must be 0 (radix 4) or 1 (radix 2), is %0d", Cfg.DivImpl);
+  end
   // Load-store unit
   if (Cfg.StoreBufDepth < 1 || Cfg.StoreBufDepth > 8) begin : g_bad_store_buf
     $fatal(1, "ib_cfg_t.StoreBufDepth must be 1..8, is %0d", Cfg.StoreBufDepth);

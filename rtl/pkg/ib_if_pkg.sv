@@ -272,6 +272,9 @@ package ib_if_pkg;
     logic        exc;                 // exception
     logic [4:0]  exc_cause;           // ib_riscv_pkg::exc_cause_e
     logic [31:0] exc_tval;            // faulting address
+    logic [3:0]  be;                  // byte enables of the access, in its lanes
+    logic [31:0] wdata;               // what the access writes, in its lanes, zero outside be:
+                                      // store or SC data, an AMO's new word; zero for a read
   } ib_lsu_rsp_t;
 
   // =============================================================================================

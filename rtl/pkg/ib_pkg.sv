@@ -44,6 +44,13 @@ package ib_pkg;
   localparam logic [3:0] SysRegBlkFault = 4'h2;  // fault collector
   localparam logic [3:0] SysRegBlkCache = 4'h3;  // whole-cache maintenance and cache status
 
+  // Multiplier implementations (ib_cfg_t.MulImpl; doc/execute.rst, "Multiplier")
+  localparam int unsigned MulImplPipelined = 0;  // ib_mul: two cycles, one multiply a cycle
+  localparam int unsigned MulImplIterative = 1;  // ib_mul_iter: 18 or 19 cycles in execute
+  // Divider implementations (ib_cfg_t.DivImpl; doc/execute.rst, "Divider")
+  localparam int unsigned DivImplRadix4 = 0;  // ib_div, two quotient bits a cycle: 20 at most
+  localparam int unsigned DivImplRadix2 = 1;  // ib_div, one quotient bit a cycle: 36 at most
+
   // ---------------------------------------------------------------------------------------------
   // Configuration struct. All fields are 32-bit unsigned; switches are 0 or 1.
   // ---------------------------------------------------------------------------------------------
@@ -75,6 +82,9 @@ package ib_pkg;
     int unsigned RasDepth;          // return-address stack entries
     int unsigned RealignHalfwords;  // 8
     int unsigned IqDepth;           // instruction-queue entries, 6
+    // Execute
+    int unsigned MulImpl;           // MulImplPipelined or MulImplIterative
+    int unsigned DivImpl;           // DivImplRadix4 or DivImplRadix2
     // Load-store unit
     int unsigned StoreBufDepth;     // store-buffer entries
     // Protection, interrupts, debug
@@ -110,6 +120,8 @@ package ib_pkg;
     RasDepth: 4,
     RealignHalfwords: 8,
     IqDepth: 6,
+    MulImpl: MulImplPipelined,
+    DivImpl: DivImplRadix4,
     StoreBufDepth: 4,
     PmpRegions: 16,
     IrqSources: 64,
@@ -142,6 +154,8 @@ package ib_pkg;
     RasDepth: 2,
     RealignHalfwords: 8,
     IqDepth: 6,
+    MulImpl: MulImplIterative,
+    DivImpl: DivImplRadix2,
     StoreBufDepth: 2,
     PmpRegions: 4,
     IrqSources: 16,

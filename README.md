@@ -34,7 +34,8 @@ failing tests, the parts not built and the weaknesses found.
 
 - Dual-issue, in-order pipeline of seven stages (two fetch, decode, issue with register read,
   execute, memory, writeback); pairing rules, scoreboard, forwarding from both pipes, a
-  pipelined two-cycle multiplier and an early-out divider (`doc/backend.rst`).
+  pipelined two-cycle multiplier and an early-out radix-4 divider (channel: an iterative
+  multiplier and a radix-2 divider, `MulImpl` and `DivImpl`) (`doc/backend.rst`).
 - Frontend: 64-bit fetch from ITCM or the I-cache, gshare, set-associative BTB and return
   stack in F1, an eight-halfword realignment buffer, a six-entry instruction queue, a credited
   and tagged fetch response path (`doc/frontend.rst`).
@@ -81,6 +82,8 @@ failing tests, the parts not built and the weaknesses found.
 | I-cache / D-cache | 32 KiB 4-way / 32 KiB 4-way | 4 KiB 2-way / 4 KiB 2-way |
 | gshare / BTB / return stack | 1024 / 64 / 4 | 64 / 8 / 2 |
 | store buffer / MSHRs | 4 / 2 | 2 / 1 |
+| multiplier (`MulImpl`) | pipelined, 2 cycles | iterative, 18 or 19 cycles |
+| divider (`DivImpl`) | radix 4, at most 20 cycles | radix 2, at most 36 cycles |
 | PMP regions / interrupt sources | 16 / 64 | 4 / 16 |
 
 All fields: `rtl/pkg/ib_pkg.sv` and `doc/architecture.rst`.
