@@ -577,7 +577,12 @@ Figure                                      before         after          target
 =========================================== ============== ============== ==============
 
 Every figure is the same before and after, and so are the cycle counts of ``calls`` and
-``branches`` (``jalr`` returns and computed jumps; 540 and 1,197 cycles on ftl). How often a
-``jalr`` in slot 0 found a partner in these runs was not counted (the issue covergroup was not
-read back). ``axi_timeout_nmi_cycles`` is not measured in either tree (its test fails,
-``doc/known-issues.rst``).
+``branches`` (``jalr`` returns and computed jumps; 540 and 1,197 cycles on ftl). A count of
+the execute pairs with a ``jalr`` in slot 0, made once with a probe that is not part of the
+tree, found 4 in ``calls``, 1 in ``branches``, 5 in ``forwarding`` and 2 in ``ftl_bench``, each
+a mispredicted ``jalr`` whose partner was the wrong-path instruction after it, cancelled in
+execute; none paired a correctly predicted ``jalr`` with its target, which comes from the next
+fetch (a predicted-taken transfer ends its fetch group, ``doc/architecture.rst``, "Issue and
+pairing"). ``axi_timeout_nmi_cycles`` is not
+measured in either tree (its test fails, ``doc/known-issues.rst``). The figures "after" were
+measured again on the committed tree (``make bench``), with the same values.
