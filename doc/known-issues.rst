@@ -13,14 +13,23 @@ Features not yet complete
   in one cycle; the restructure (grants from registered state, selects from early address
   bits, no same-cycle feedback from a grant into fetch, scrubber or AXI-slave state) is not
   built. Its timing is under "Missed targets".
-* The backend does not scale with the configuration (about 46,000 cells in both), and the
-  multiplier and divider are not configuration fields.
-* Some modules keep whole-struct unused sinks (``unused_*``) that hide unused fields.
-* The retire record's stored word of an AMO is still formed by a second AMO unit in
-  writeback, not taken from the load-store unit's response.
-* Zicbom in U-mode: ``menvcfg.CBIE`` and ``CBCFE`` are stored (``doc/registers.rst``) but not
-  applied: the decoder has no privilege input, so a ``cbo`` in U-mode executes whatever they
-  say.
+* Backend size (``doc/backend.rst``, "Area"; Yosys ``synth`` with the hierarchy kept): ftl
+  48,110 cells, channel 39,793 (Yosys generic cells, not ASAP7 cells). Every module of the
+  backend is under 40,000 cells (the largest, the register file, 8,843), and channel's backend
+  as a whole is too; ftl's backend as one layout unit is not: it keeps the mission's pipelined
+  multiplier and radix-4 divider, and the trigger unit (``ib_dbg_triggers``, about 5,360 cells
+  in both) and the four-read, two-write register file do not scale with the configuration.
+* Channel's multiplier is iterative (``MulImpl``, 18 or 19 cycles) and its divider radix 2
+  (``DivImpl``, at most 36 cycles): the requirements list a pipelined two-cycle multiplier for
+  the execute unit without a configuration exception, so channel departs from that line for
+  area; ftl keeps it.
+* Pairing: a memory operation still does not pair behind a control transfer in slot 0.
+  Removing that rule was built and measured (``make bench``: ``ftl_ipc`` 1.329 before, 1.330
+  after) and taken back because ``make synth`` failed by 179 ps on the branch compare into the
+  TCM request (``doc/backend.rst``).
+* The backend's ``menvcfg_cbie_o`` and ``menvcfg_cbcfe_o`` reach ``ib_core`` only to be sunk
+  there (``unused_menvcfg``): the U-mode rule of the cache-block operations is applied at
+  decode from the CSR unit's own gates, and nothing outside the backend needs the fields.
 * Backend-to-frontend redirect: the structure of ``doc/frontend.rst`` ("Backend to frontend")
   and ``doc/backend.rst`` ("Redirects") has not been timed by ``make synth``, so whether it
   closes the redirect and training paths of the last placement is not known. The late valid
@@ -29,11 +38,6 @@ Features not yet complete
   the outstanding-fetch queue, the realignment buffer and the instruction queue in its cycle;
   registered copies for those flushes are not built (the next cycle's room decision and queue
   push would then have to see the copy to keep the mispredict at four cycles).
-* Pairing: a memory operation still does not pair behind a control transfer in slot 0, and
-  ``jalr`` still issues in slot 0 only. Removing the first was built and measured (``make
-  bench``: ``ftl_ipc`` 1.329 before, 1.330 after) and taken back because ``make synth`` failed
-  by 179 ps on the branch compare into the TCM request; the second was not tried
-  (``doc/backend.rst``).
 * TCM read-modify-write timing: the correction and the byte merge of a partial write still sit
   in the bank's decode cycle, between the RAM's read data and its write data; only its encoder
   was taken off that path (it encodes the word as read, corrected by the syndrome,
@@ -175,10 +179,13 @@ Weaknesses found by tests, probes or reading
 * A BTB-missed direct jump costs three bubbles with the decode redirect (four from execute):
   the redirect leaves from the decode register, one cycle after the instruction queue
   (``doc/frontend.rst``, "Decode redirect").
-* The backend's writeback keeps a second AMO unit that forms the stored word for the retire
-  record only; synthesis keeps it while the backend's hierarchy is kept. The load-store unit's
-  response (``ib_lsu_rsp_t``) has no field for that word yet: a field that the backend's memory
-  stage does not read fails ``make lint``, so it comes together with the backend's use of it.
+* The stored word of an AMO in Memory reaches the retire record through the load-store unit's
+  AMO arithmetic on the D-cache's old word in the response cycle (``doc/lsu.rst``); that path
+  ends in the backend's writeback register and has not been timed (no ``make synth``).
+* Spike and ``cbo_user``: with ``--priv=mu`` Spike still reads ``senvcfg.CBIE`` and ``CBCFE``
+  (zero; no S-mode sets them) for a cache-block operation in U-mode, so every one traps there;
+  ``cbo_user`` is checked by the reference model and its own checks, not against Spike.
+
 * The reference model's interrupt controller and machine timer (``dv/model/ib_irq_model.cc``,
   ``doc/model.rst``) do not model the RTL's cycle of entry. The checker takes each controller
   entry when the RTL reports it, with the source and priority of the core's acknowledge, and

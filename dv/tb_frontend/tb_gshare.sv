@@ -99,9 +99,15 @@ module tb_gshare;
     return ghr_t'($urandom_range(0, 3)) << ($urandom_range(0, 1) * 4);
   endfunction
 
+  // The counter index of halfword pc under history ghr; only pc's low HistLen bits enter (the
+  // upper bits of the argument are unused by design).
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned index_of(half_addr_t pc, ghr_t ghr);
-    return int'(pc[HistLen-1:0] ^ ghr);
+    ghr_t pc_low;
+    pc_low = ghr_t'(pc);
+    return int'(pc_low ^ ghr);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin : p_run
     block_addr_t next_blk;
