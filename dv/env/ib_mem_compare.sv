@@ -70,7 +70,7 @@ class ib_mem_compare;
     vif.bd_row = index / vif.bd_banks;
     #1;
     cw = itcm ? vif.bd_itcm_rdata[index % vif.bd_banks] : vif.bd_dtcm_rdata[index % vif.bd_banks];
-    data = data_of(cw, ok);
+    data = data_of(addr, cw, ok);
   endtask
 
   // One TCM through the backdoor, row by row (between clock edges).

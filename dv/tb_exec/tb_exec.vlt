@@ -21,3 +21,5 @@ lint_off -rule PROCASSINIT -file "*dv/tb_exec/tb_*.sv"
 // to a 64-bit per-class total.
 lint_off -rule WIDTHTRUNC -file "*dv/tb_exec/tb_decoder.sv" -match "*URANDOMRANGE*"
 lint_off -rule WIDTHEXPAND -file "*dv/tb_exec/tb_div.sv" -match "*'n'*"
+// The iterative multiplier's latency depends on the sign of rs2 only.
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb_exec/tb_exec_ref_pkg.sv" -match "*'b'[30:0]*"

@@ -104,8 +104,10 @@ module tb_gshare;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned index_of(half_addr_t pc, ghr_t ghr);
     ghr_t pc_low;
+    ghr_t index;
     pc_low = ghr_t'(pc);
-    return int'(pc_low ^ ghr);
+    index = pc_low ^ ghr;
+    return int'(index);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
