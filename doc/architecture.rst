@@ -191,7 +191,10 @@ ready travel beside the struct.
 ``ib_lsu_req_t`` / ``ib_lsu_rsp_t`` (backend to load-store unit)
    In EX, ``lsu_req_valid`` with the operation (``ib_lsu_op_e``: load, store, LR, SC, AMO,
    fence, fence.i and the Zicbom operations cbo.clean, cbo.flush and cbo.inval, whose address
-   is rs1), size, address and store data as the memory-slot instruction moves to MEM; the backend moves it only when MEM is free. In MEM,
+   is rs1), size, address and store data as the memory-slot instruction moves to MEM; the backend moves it only when MEM is free. ``live`` is
+   set, from the execute stage's registers, in every cycle the operation is in EX (also
+   while it is held there): the load-store unit presents a load's TCM read from it and the
+   address, before ``lsu_req_valid`` (``doc/lsu.rst``, *Speculative reads*). In MEM,
    ``lsu_rsp_valid`` with the load result or the exception; MEM holds until then and takes the
    response in that cycle. ``lsu_nonspec`` permits side effects; ``lsu_commit`` retires the
    memory operation in WB; ``lsu_flush`` kills the operation in MEM and every uncommitted

@@ -209,7 +209,9 @@ behind a slot-0 branch). ``ib_lsu_req_t.wdata`` is rs2
 in the low bits; LR, SC and AMOs use rs1 as the address.
 
 Address generation. The load-store unit decodes the TCM region from address bits [31:28] in
-the execute cycle, and that decode starts the TCM arbitration of a load. At the end of a
+the execute cycle, and that decode is the valid of a load's speculative TCM read, which
+leaves while ``ib_lsu_req_t.live`` (the memory slot is in execute, from registers), before
+``lsu_req_valid_o`` (``doc/lsu.rst``, *Speculative reads*). At the end of a
 32-bit carry chain those bits are the late ones, so the address generator forms them beside
 the adder from the carry of the low 12 bits. A memory operation's immediate is a
 sign-extended 12-bit value (zero for LR, SC and AMOs), so bits [27:12] of the sum only pass or

@@ -8,11 +8,6 @@ or hang; this list says why the current state is not a release.
 Features not yet complete
 -------------------------
 
-* Memory-access path: the execute-stage request still runs from the operand forwarding select
-  through the address add into the TCM and D-cache port selection and the TCM bank arbitration
-  in one cycle; the restructure (grants from registered state, selects from early address
-  bits, no same-cycle feedback from a grant into fetch, scrubber or AXI-slave state) is not
-  built. Its timing is under "Missed targets".
 * Predictor tables: the gshare counters and BTB entries are flops with per-entry resets, not
   ``ib_ram_1r1w`` register-file macros with a hardware initialization after reset.
 * The backend does not scale with the configuration (about 46,000 cells in both), and the
@@ -92,12 +87,14 @@ Missed targets
   controller, the debug module and the fault collector) gave -844 ps of worst setup slack at
   the slow corner with placement parasitics and the SDC's 60 ps uncertainty (2,814 failing
   endpoints; +43 ps at the floorplan stage). The worst path, from ``fetch_enable_i`` through
-  the fetch request into the ITCM macros, is registered now; the others (backend redirect
-  into the frontend, the execute-stage memory request into the TCMs, DTCM read data into
-  writeback and the AXI slave) need the memory-access restructure above. The runs on the
-  design with every unit did not finish (run 7), so the present design has no placement
-  figure. A floorplan-stage run on the PMP's own tree missed by 55 ps at the execute-stage
-  request into the DTCM macros (``doc/pmp.rst``).
+  the fetch request into the ITCM macros, is registered now. The execute-stage memory request
+  no longer enters the TCM arbitration, the fetch, AXI-slave or scrubber grants, or the
+  store-buffer drain's grant (``doc/lsu.rst``, *Speculative reads*; ``doc/tcm.rst``,
+  *Arbitration and the starvation bound*), but that design has no placement figure yet; the
+  backend redirect into the frontend and DTCM read data into writeback are not restructured.
+  The runs on the design with every unit did not finish (run 7), so the present design has no
+  placement figure. A floorplan-stage run on the PMP's own tree missed by 55 ps at the
+  execute-stage request into the DTCM macros (``doc/pmp.rst``).
 * ``make pnr`` (layout of the smallest configuration): not reached. channel synthesized to
   about 90,000 cells before the new units and about 99,000 with the debug module, past the
   40,000 of a whole layout; the unit-by-unit layout flow is not built, so the target stops
@@ -154,13 +151,24 @@ Weaknesses found by tests, probes or reading
   with no gap between them is not checked (``lrsc_dma`` leaves a gap). Telling the model at
   the write's TCM grant instead would order it correctly only if the model also knew when
   each SC's write was granted, which the retire record does not carry.
-* The DTCM arbiter's starvation count of the core port decides no grant in any test: with the
-  count held at 0 (tried on a copy of the source) the longest core DTCM wait in
-  ``dtcm_drain_force`` stays at 3 cycles, as with the real count, because the urgent flag of
-  forced drains and their loads does the count's work there. The test catches that fault
-  only through its premise check (the arbiter must count the core port starved), not through
-  a wait longer than 4 cycles; ``a_dtcm_starved_core_wins`` would catch a starved core that
-  loses to a starved AXI-side or scrubber request, which no run has produced.
+* The DTCM arbiter's starvation count of the core port is a backstop: a refused core request
+  has priority on its bank in the next cycle (a claim), so the count reaches its limit only
+  when successive requests of the port change bank; ``dtcm_drain_force`` takes a claimed
+  cycle or a starved one as its premise, and no test is known to reach the count's limit.
+* Speculative TCM reads (``doc/lsu.rst``, *Speculative reads*): a load that stays in execute
+  while the memory stage answers (a peripheral load's wait states, a divide beside it)
+  presents its read in every such cycle, so a double-bit error in its word is reported once
+  per read, not once per load, and the reads take bank cycles from the AXI side (bounded by
+  the AXI side's starvation count). Found by reading; no test counts the repeated events.
+* A core TCM access that meets a fetch, AXI-side or scrubber request on its bank is refused
+  once and granted in the next cycle (``doc/tcm.rst``): an ITCM load beside a fetch of the
+  same banks (always in channel, whose fetch takes both banks) and a DTCM load under DMA cost
+  one more cycle than before. The store buffer's drain waits while any load or LR is in
+  execute, also one of the other TCM or the D-cache.
+* D-cache port (``doc/lsu.rst``, *D-cache port*): a load of Memory directly behind another
+  D-cache operation of the memory stage is not presented from execute and costs one more
+  cycle; uncached loads request from the memory stage (one more cycle); a speculative load
+  that misses refills its line even when it does not leave execute (its response is killed).
 * The issue, forwarding and hazard covergroups are sampled by the random tests only, and 13
   of their bins were never hit in the last coverage report (``doc/testplan.rst``).
 * A BTB entry left over from code rewritten without ``fence.i`` costs one mispredict or

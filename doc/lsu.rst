@@ -73,13 +73,21 @@ Port group                  Use
 Timing
 ------
 
-Execute. The request arrives as the operation moves from execute to memory; its address
-comes straight from the execute-stage adder. Only short logic follows the adder in this
-cycle: a load or LR whose address bits [31:28] are those of ITCM (``0x1``) or DTCM (``0x2``)
-and that is aligned presents its TCM read request in this same cycle (the address goes
-through one two-input multiplexer; the valid is the nibble compare). The full region
-decode, the exception, the byte enables, the lane-replicated store data and the
-forwarding match against the store buffer are computed in parallel and only reach flops.
+Execute. A load's TCM read leaves in its execute cycle, speculatively: it is presented while
+``lsu_req_i.live`` (the memory-slot operation is in execute, from the execute stage's
+registers) and the memory-stage state allows it, from the address alone, whether or not the
+operation leaves execute in that cycle. ``lsu_req_valid_i``, which carries the pipeline's
+stall and flush terms (slot 0's branch resolution among them), enters no TCM or D-cache
+request; it only decides, at the clock edge, whether the memory stage takes the operation
+and with it the read granted in that cycle (*Speculative reads* below). Only short logic
+follows the adder in this cycle: a load or LR whose address bits [31:28] are those of ITCM
+(``0x1``) or DTCM (``0x2``) and that is aligned presents its TCM read (the valid is the
+nibble compare, from the fast path beside the adder, and the alignment, from bits [1:0]); the
+address goes through one multiplexer whose select comes from registers. The TCM uses the
+address's low bits (the bank) to select among the banks the core owns, and its row bits go
+through one more multiplexer, selected by that ownership, to the RAM pins (``doc/tcm.rst``).
+The full region decode, the exception, the byte enables, the lane-replicated store data and
+the forwarding match against the store buffer are computed in parallel and only reach flops.
 
 Memory. ``lsu_rsp_valid_o`` is a multiplexer, by the registered memory-stage state, of
 registered signals (the store buffer's "not full" and "empty", its registered forwarding
@@ -90,7 +98,8 @@ byte/halfword select -> sign or zero extension.
 Operation                               Cycles in the memory stage (no contention)
 ======================================= ===============================================
 load or LR hitting ITCM/DTCM            1 (granted in execute, answered in memory)
-load, TCM busy in execute               1 + cycles until the grant
+load, TCM bank taken in execute         2 (refused once, then granted with priority;
+                                        3 behind an RMW write or a write-back)
 load fully covered by a buffered store  1 (the TCM read still happens; its data is unused)
 load partly covered by a buffered store until that store drains, then a TCM read
 store to a TCM                          1 when the store buffer has a free entry
@@ -101,7 +110,9 @@ peripheral load                         3 + wait states after the buffer is empt
 system-register load or store           3 after the same
 fence                                   until the store buffer is empty (at least 1)
 fence.i                                 buffer empty and nonspec, then until fencei_done
-cached or uncached load (D-cache)       1 on a hit granted in execute; else until the
+cached load (D-cache)                   1 on a hit granted in execute; else until the
+                                        D-cache answers
+uncached load                           requested from the memory stage, until the
                                         D-cache answers
 device load, D-cache LR, SC, AMO, cbo   buffer empty and nonspec, then until the D-cache
                                         answers
@@ -218,11 +229,10 @@ TCM port selection
 ------------------
 
 Each TCM data port (``ib_lsu_port_sel``) has three requesters: the memory-stage operation
-(a load retrying after a
-lost grant, an AMO read, an SC or AMO write), the execute-stage load and the store-buffer
-drain. Loads come first; the drain uses every cycle in which no load wants the port, and a
-counter of the committed head's wait keeps it moving under a long run of loads. Priority,
-highest first:
+(a load retrying after a lost grant, an AMO read, an SC or AMO write), the execute-stage load
+and the store-buffer drain. Loads come first; the drain uses every cycle in which no load is
+in execute, and a counter of the committed head's wait keeps it moving under a long run of
+loads. Priority, highest first:
 
 == =================== ==========================================================================
 #  Requester           When
@@ -233,69 +243,99 @@ highest first:
                        write only in a cycle in which it may happen)
 3  forced drain        the committed head has waited ``DrainForceWait`` = 4 x
                        (``Cfg.TcmStarveLimit`` + 1) cycles (16 in both configurations)
-4  execute-stage load  an aligned load or LR whose address has a TCM nibble
-5  drain               the committed head
+4  drain               the committed head, while no load or LR is in execute
+5  execute-stage load  a load or LR in execute (``lsu_req_i.live``), aligned, whose address
+                       has the port's TCM nibble
 == =================== ==========================================================================
 
+Which of the requests 1 to 4 a port presents, and whether the execute-stage load may take it,
+is decided from registers (the memory-stage state, the store-buffer head, the drain's wait
+and lock, ``lsu_req_i.live``) and ``lsu_nonspec_i``; the execute-stage load's nibble compare
+then joins the valid in one gate, and its address enters a multiplexer whose select comes
+from those registers. The write data, byte enables, ``urgent`` and ``lock`` of a port are
+those of its registered request (zero for the execute-stage load). So the drain's grant,
+which moves the store buffer's pointers and count, does not wait for the execute-stage
+load's address.
+
 The head's wait counts every cycle in which a committed head is not granted, whether a load
-had the port or the TCM refused the drain; a grant clears it. The rules that follow from the
-table:
+was in execute, had the port or the TCM refused the drain; a grant clears it. The rules that
+follow from the table:
 
-* A load that was presented and not granted is presented again unchanged in the next cycle
-  (an execute-stage load continues from the memory-stage registers with the same request): a
-  lock starts only in a cycle in which the drain itself was presented, so nothing passes a
-  presented load. The TCM's starvation counter counts the cycles in which the *port* asked
-  and lost, whatever the request, so a load that takes the port from a refused drain
-  continues that count.
+* A load that left execute without its grant is presented again unchanged in the next cycle
+  from the memory-stage registers: a lock starts only in a cycle in which the drain itself
+  was presented, so nothing passes it. A load still in execute is presented in every cycle
+  the memory-stage state allows (*Speculative reads*); nothing is held for it.
 * A drain that was not granted may give the port to a load in the next cycle; it is
-  presented again when the port is free of loads, or forced.
-* A load with an access fault whose request already went out (its address has a TCM nibble
-  but lies outside the TCM) is held until granted and then answers with its exception.
+  presented again when no load is in execute or holds the port, or forced.
+* A load with an access fault whose request went out (its address has a TCM nibble but lies
+  outside the TCM) and that left execute without its grant is held until granted and then
+  answers with its exception.
 * SC and AMO states never meet a drain: they start with an empty store buffer, and no store
-  can enter while they hold the memory stage.
+  can enter while they hold the memory stage. No execute-stage load is presented while the
+  memory stage is in an SC or AMO state, so the lock of an AMO's read ends with its write.
 
-The only requests withdrawn before their grant are a drain replaced by a load, those of an
-operation killed by ``lsu_flush_i``, and an SC write that may no longer happen
-(``lsu_nonspec_i`` low, reservation lost).
+The only requests withdrawn before their grant are an execute-stage load that did not leave
+execute, a drain replaced by a load, those of an operation killed by ``lsu_flush_i``, and an
+SC write that may no longer happen (``lsu_nonspec_i`` low, reservation lost).
 
-**Wait bounds.** The TCM bounds the wait of a request held stable under any AXI-slave,
-scrubber and ECC activity to ``Cfg.TcmStarveLimit`` + 1 cycles, 4 in both configurations
-(``doc/tcm.rst``, *Arbitration and the starvation bound*). From this:
+**Wait bounds.** A core request that the TCM refuses has priority on its bank in the next
+cycle, and a request held stable waits at most 2 cycles under any AXI-slave, scrubber and
+ECC activity (``doc/tcm.rst``, *Arbitration and the starvation bound*). From this:
 
-* A load that is presented when it arrives (no forced or locked drain on its port) waits at
-  most 4 cycles for its grant: it keeps the port until granted. A store never waits for the
-  TCM; it waits only for a free store-buffer entry.
-* A forced drain needs a committed store that has waited 16 cycles: 16 cycles in a row in
-  which loads kept its port or the TCM refused it. The TCM's count of a port's lost cycles is
-  cleared by every grant, so a load that gives its port to a forced drain would start a new
-  count after the drain's grant (up to 2 x 4 + 1 = 9 cycles). Instead, both requests are
-  marked ``urgent`` (``ib_tcm_req_t``): a forced or locked drain, and the memory-stage retry
-  of a load that gave its port to one (until its grant). The TCM arbitrates an urgent request
-  as starved from its first cycle, and a starved request loses at most one cycle, to an RMW
-  write or a passing correction write-back (``doc/tcm.rst``, *Core bound*). The drain is
-  therefore granted in the load's execute cycle or the next, and the load one or two cycles
-  after that: such a load waits at most 3 cycles. The flag comes from registers (the drain's
-  force and lock state, the load's memory-stage register), not from the execute-stage
-  address.
+* A load that is presented when it leaves execute (no forced or locked drain on its port)
+  waits at most 2 cycles for its grant, counted from its execute cycle. A store never waits
+  for the TCM; it waits only for a free store-buffer entry.
+* A forced drain needs a committed store that has waited 16 cycles. A forced or locked drain,
+  and the memory-stage retry of a load that gave its port to one (until its grant), are
+  marked ``urgent`` (``ib_tcm_req_t``): the TCM gives an urgent request priority on every
+  bank of the port from its first cycle, so it loses at most one cycle, to an RMW write or a
+  passing correction write-back. The drain is therefore granted in the load's execute cycle
+  or the next, and the load one or two cycles after that: such a load waits at most 3
+  cycles. The flag comes from registers (the drain's force and lock state, the load's
+  memory-stage register), not from the execute-stage address.
 * Every load from execute therefore waits at most ``Cfg.TcmStarveLimit`` + 1 = 4 cycles for
-  its grant, counted from its execute cycle (``a_load_wait_bound``). The threshold of the
-  forced drain stays at four times the TCM's bound so that forced drains, which take the
-  port before execute-stage loads and give the AXI side urgent competition, stay rare; the
-  drain's own wait has no target beyond being bounded.
+  its grant, counted from its execute cycle (``a_load_wait_bound``), the specification's
+  bound. The threshold of the forced drain stays at four times that bound so that forced
+  drains, which take the port before execute-stage loads and give the AXI side urgent
+  competition, stay rare; the drain's own wait has no target beyond being bounded.
 * The committed head is granted at the latest ``DrainForceWait`` + 2 x
   (``Cfg.TcmStarveLimit`` + 1) + 1 = 25 cycles after it became the head: 16 cycles until it is
   forced, at most 4 + 1 until no presented load holds its port, and 4 once it is presented.
 
 Assertions check that a locked drain has its port and is granted within 4 cycles, that the
 head is granted within 25, that only a forced or locked drain and a memory-stage load are
-urgent, and that a load from execute is granted within 4 cycles.
+urgent, that the execute-stage load is presented only on a port without a registered request,
+and that a load from execute is granted within 4 cycles.
 
-**Timing.** The execute-stage load is the only requester that depends on the address adder.
-In ``ib_lsu_port_sel`` it enters the port's valid in one gate after the nibble compare (every
-other term of the valid comes from registers) and selects the address in the last
-multiplexer level. The write data and byte enables of a port are those of its memory-stage
-or drain request whatever is presented (a read ignores them), so the TCM can encode the core
-word before its bank selects (``doc/tcm.rst``, *Access pipeline*).
+Speculative reads
+-----------------
+
+A TCM read has no side effect that a later decision must undo, so the execute-stage load is
+presented from the address alone and without ``lsu_req_valid_i``: whether its word is used is
+decided at the clock edge, from the capture of the operation into the memory stage. A read
+granted in a cycle in which the load does not leave execute (the memory stage is busy, the
+pair waits for the divider, or writeback flushes) answers in the next cycle into a
+memory-stage state that does not take it; the load presents its read again in the next cycle
+the state allows. Such a read still does what every read does in the TCM: a single-bit error
+it finds is corrected, written back and reported, a double-bit error reported
+(``doc/tcm.rst``, *Error events*).
+
+The load is presented only while the memory stage is idle or in a state that can answer in
+this cycle (a TCM load's response, a store, a fence, an answer from registers, a peripheral
+or D-cache response, fence.i), so that a load that cannot leave execute does not take bank
+cycles from the AXI side in every cycle of a long wait; in the states that cannot answer (a
+load waiting for its grant or for a buffered store, a peripheral access or D-cache operation
+waiting to start, SC and AMO states) it is not presented and requests from the memory stage
+after it moves there.
+
+The choice, against a registered request: a request registered at the end of execute and
+presented from the memory stage would remove the adder from the TCM's inputs altogether, but
+the load's word would then arrive one stage later and a load-use pair would cost two bubbles
+instead of one. With the speculative read and the TCM's ownership (grants from registered
+state, the core's address selecting only among owned banks) the load-use cost stays at one
+bubble; the path that remains from the forwarding select through the adder is its row bits
+into one multiplexer before the RAM's address pins, its bank bits into the core's own grant,
+and its nibble into the core port's valid (``doc/tcm.rst``, *Access pipeline*).
 
 D-cache port
 ------------
@@ -313,17 +353,26 @@ Memory, ``PMA_UNCACHED`` for Uncached, ``PMA_DEVICE`` for Device) and ``user``
 2  memory stage        a load retry, or an LR, SC, AMO, cbo or device load once the store buffer
                        is empty and ``lsu_nonspec_i`` is high (then held until granted)
 3  forced drain        the committed head has waited 16 cycles
-4  execute-stage load  an aligned load whose address bit 31 is set (Memory or Uncached)
-5  drain               the committed head, when its target is the D-cache port
+4  drain               the committed head, when its target is the D-cache port, while no
+                       load is in execute
+5  execute-stage load  an aligned load of Memory in execute, while the D-cache is ready
 == =================== ==========================================================================
 
-* **Cached and uncached loads** are presented in execute, from the address adder, like a
-  TCM load, so that a hit granted there answers in the memory stage (load-use costs one
-  bubble, as for DTCM). Bit 31 alone selects both regions, so the execute-stage request needs
-  no further decode and cannot fault. A load not granted in execute retries from the memory
-  stage with the same payload. Store-buffer forwarding applies as for a TCM load: a load fully
-  covered by a buffered store takes the store's bytes (the D-cache's word and error flags are
-  unused), a partial overlap waits until the store drains and then requests again.
+* **Cached loads** (Memory) are presented in execute like a TCM read, speculatively: while
+  ``lsu_req_i.live``, from the address alone (bit 31 set, bit 30 clear), so that a hit granted
+  there answers in the memory stage (load-use costs one bubble, as for DTCM). The request
+  needs no further decode and cannot fault. It is presented only while the D-cache is ready
+  (its ready comes from its registers), so it is never refused and no rule of held requests
+  applies to it, and only while no D-cache operation of the memory stage owes a response. A
+  load granted in a cycle in which it does not leave execute has its response dropped by
+  ``dcache_kill_o`` in the next cycle, which then owes no other response; the D-cache takes
+  no request in that cycle. A load not granted in execute requests from the memory stage
+  with the same payload. A speculative miss still refills its line. Store-buffer forwarding
+  applies as for a TCM load: a load fully covered by a buffered store takes the store's bytes
+  (the D-cache's word and error flags are unused), a partial overlap waits until the store
+  drains and then requests again.
+* **Uncached loads** are requested from the memory stage (one cycle after execute), not
+  speculatively: a bus read is not made for a load that may not leave execute.
 * **Device loads**, and LR, SC, AMOs and cbo in Memory, wait in the memory stage for an empty
   store buffer (every older store accepted by its memory) and ``lsu_nonspec_i``: they are
   never speculative, and once presented they are never flushed. LR, SC and AMOs in Memory

@@ -71,8 +71,10 @@ Every bank works in two overlapping steps:
    the correction word in the bank; the initializer writes the zero codeword, a constant.
    The row and the codeword of every user but the core are chosen from registers and
    requests (the arbiter names, per bank, the one requester besides the core that can have
-   it); the core's grant selects in the last multiplexer level only. The RAM ignores its write
-   data on a read, so the core's codeword is a don't-care when the core reads.
+   it); the core's ownership of the bank (``core_own``, below) selects in the last
+   multiplexer level only, so the core's row, which comes from the execute-stage adder,
+   passes one multiplexer to the RAM's address pins. The RAM ignores its write data on a
+   read, so the core's codeword is a don't-care when the core reads.
 2. **Decode cycle** (the next cycle). The word read is decoded: corrected data, single-error
    and double-error flags, syndrome. The result goes straight to the requester's response
    (fetch, core and AXI responses are valid exactly one cycle after the grant, writes
@@ -82,13 +84,16 @@ The core response path is RAM clock-to-output, SECDED decode and the bank multip
 load alignment follows in the load-store unit in the same (memory) stage, as the
 architecture's pipeline table assigns it.
 
-Grants are combinational. ``core_req_ready_o`` depends on the core request's bank bits, on
-the AXI-side and scrubber requests (both from registers) and on registered bank state, never
-on the fetch request. ``fetch_req_ready_o`` and ``axi_req_ready_o`` depend on the core
-request, which enters each of them in the last gate. The AXI slave does not advance on
-``axi_req_ready_o``: its AXI-side port puts every request into a two-entry FIFO whose head
-is the TCM request, and only that FIFO's read pointer and count follow the grant (see *AXI
-slave*). All ready outputs are low until ``init_done_o``.
+Grants are combinational, and only the core's depends on the core's request.
+``fetch_req_ready_o``, ``axi_req_ready_o``, the scrubber's grant, the correction write-back
+and the core's ownership of each bank (``core_own``) are formed from registers (bank state,
+lock, starvation counters, the core's claims) and from the fetch, AXI-side and scrubber
+requests, which come from registers of their requesters; the core's request, whose address
+and valid come late from the execute-stage adder (``doc/lsu.rst``, *TCM port selection*),
+enters only ``core_req_ready_o``: its bank bits select among the banks it owns. So nothing
+that the fetch port, the AXI slave or the scrubber keep (fetch state, the AXI-side port's
+FIFO pointers, the scrubber's word pointer and timer) depends on the core's request of the
+same cycle. All ready outputs are low until ``init_done_o``.
 
 Arbitration and the starvation bound
 ------------------------------------
@@ -101,64 +106,67 @@ priority is, highest first:
 #  User                                  Note
 == ===================================== ===================================================
 1  RMW write                             the merge of a partial write granted last cycle
-2  core, starved                         lost ``TcmStarveLimit`` cycles in a row, or the
-                                         request is marked ``urgent``
-3  correction write-back                 passes the starved core only while a plain read is
-                                         decoded on the bank (see below)
+2  core with priority                    its request on the bank was refused last cycle (a
+                                         claim), or the request is marked ``urgent``, or
+                                         the core lost ``TcmStarveLimit`` cycles in a row
+                                         (the last two: on every bank)
+3  correction write-back                 passes the core with priority only while a plain
+                                         read is decoded on the bank (see below)
 4  AXI side, starved
 5  scrubber, starved
-6  core                                  default priority
-7  fetch                                 no counter (see below)
-8  AXI side
-9  scrubber
+6  fetch                                 no counter (see below)
+7  AXI side
+8  scrubber
+9  core                                  owns the bank when no user above takes it
 == ===================================== ===================================================
 
-A requester is blocked by the *requests* of the users above it, not by their grants, so each
-grant is an AND-OR of request masks and registers. A starvation counter (core, AXI side,
-scrubber) counts the cycles its requester asked and lost; a grant or a cycle without request
-clears it. A core request with ``urgent`` set (``ib_tcm_req_t``: the access already
-waited for the port behind another request of the same port, see ``doc/lsu.rst``) is
-arbitrated as starved from its first cycle; the flag comes from registers of the load-store
-unit. The fetch port yields only to the core, to the bank-internal writes and to
-starved requesters: core requests depend on fetched instructions (a load loop runs out of
-queued instructions, a store buffer runs empty), so the fetch cannot be held off for long,
-and leaving it out of the core's blocking mask keeps the fetch address off the core's
-ready path.
+A requester is blocked by the *requests* of the users above it, not by their grants, except
+the core: it owns a bank (``core_own``) when no RMW write, write-back, fetch, AXI-side or
+scrubber grant takes it, and its request is granted when its bank is one it owns. The core's
+priority is decided from registers only: a claim register per bank (``core_claim_q``, set by
+a core request refused on that bank) and the core's starvation counter, and the ``urgent``
+flag of the request, which the load-store unit forms from registers. None of them uses the
+core's bank or valid of the same cycle, so the other grants wait for no part of the core's
+request. A starvation counter (core, AXI side, scrubber) counts the cycles its requester
+asked and lost; a grant or a cycle without request clears it. The fetch port yields to the
+core with priority, to the bank-internal writes and to starved requesters: core requests
+depend on fetched instructions (a load loop runs out of queued instructions, a store buffer
+runs empty), so the fetch cannot be held off for long.
 
-**Core bound.** The starved core loses only to an RMW write or to a write-back that passes
-it. An RMW write in cycle *t* needs a partial write granted in *t-1*; a write-back passes the
-starved core in *t* only if a plain read was granted in *t-1*. In *t* the bank is taken by
-that write, so nothing is granted in *t*, and in *t+1* neither condition holds: the starved
-core wins. A core request held stable therefore waits at most ``TcmStarveLimit + 1`` cycles,
-4 in both shipped configurations, whatever the AXI, scrubber and ECC activity
-(``a_core_wait_bound`` in ``ib_tcm`` checks it in simulation); an urgent request is granted
-in its first or second cycle. The argument needs only the bank of the starved request in *t*
-and *t+1*, so it holds for an urgent request that follows another request of the port on a
-different bank.
+The price of taking the core's request out of the other grants is that a core request meets
+every other request of its bank at its lowest priority: a core read that collides with a
+fetch block, an AXI beat or a scrubber read on its bank is refused once and granted in the
+next cycle (the claim). Without a collision it is granted at once, so with the AXI side
+idle a DTCM load costs what it did before.
 
-Worked timing (one DTCM bank, ``TcmStarveLimit`` = 3, the longest wait seen in the design's
-smoke simulation):
+**Core bound.** A core request refused on a bank in cycle *t* has priority on it in *t+1*,
+where it loses only to an RMW write or to a write-back that passes it. An RMW write in *t+1*
+needs a partial write granted in *t*; a write-back passes it in *t+1* only if a plain read
+was granted in *t*. In *t+1* the bank is taken by that write, so nothing is granted in
+*t+1*, and in *t+2* neither condition holds: the core wins. A core request held stable
+therefore waits at most 2 cycles, whatever the AXI, scrubber and ECC activity, within the
+specification's 4 (``TcmStarveLimit + 1`` in both shipped configurations, which
+``a_core_wait_bound`` in ``ib_tcm`` checks in simulation); an urgent request is granted in
+its first or second cycle. The argument needs only the bank of the request in *t*, *t+1* and
+*t+2*.
+
+Worked timing (one DTCM bank, the longest wait):
 
 ===== ================================== ==================================== ============
-Cycle Bank user                          Core request                         Core count
+Cycle Bank user                          Core request                         Claim
 ===== ================================== ==================================== ============
-t-1   core: partial store (RMW read)     granted                              0
-t     RMW write of that store; the       new load loses                       0 -> 1
-      write-back of a single error found
-      by the core's read in t-2 waits
-t+1   correction write-back              loses                                1 -> 2
-t+2   AXI side (starved): partial write  loses                                2 -> 3
-t+3   RMW write of the AXI beat          loses although starved               3
-t+4   core                               granted: waited 4 cycles             3 -> 0
+t     AXI side: partial write (RMW read) new load, refused (lowest priority)  0 -> 1
+t+1   RMW write of that beat             loses although it has priority       1 -> 1
+t+2   core                               granted: waited 2 cycles             1 -> 0
 ===== ================================== ==================================== ============
 
-**AXI bound.** Once the AXI side is starved only the starved core, RMW writes and
-write-backs can take its banks, and the starved core comes back at most every
-``TcmStarveLimit + 1`` cycles; a request held stable waits at most ``TcmStarveLimit + 4``
-cycles, 8 more when it meets the lock of a core AMO (*Locked read-modify-write*;
-``a_axi_wait_bound``). A tight fetch or load loop therefore cannot starve the AXI
-side. With the core idle the AXI side loses its banks only to its own RMW writes, write-backs
-and the scrubber (one read per ``TcmScrubInterval`` cycles).
+**AXI bound.** Once the AXI side is starved only the core with priority, RMW writes and
+write-backs can take its banks. The core has priority on a bank only in the cycle after it
+lost it, or when urgent or starved; a request held stable waits at most ``TcmStarveLimit +
+4`` cycles, 8 more when it meets the lock of a core AMO (*Locked read-modify-write*;
+``a_axi_wait_bound``). A tight fetch or load loop therefore cannot starve the AXI side. With
+the core idle the AXI side loses its banks only to its own RMW writes, write-backs and the
+scrubber (one read per ``TcmScrubInterval`` cycles).
 
 Read-modify-write
 -----------------
@@ -213,7 +221,7 @@ as empty, so the stale word is neither written back nor reported as held.
 The register never overflows: it loads at the end of cycle *t* only after a plain read
 granted in *t-1*. If it is occupied in *t* and not written back in *t*, then either an RMW
 write has the bank in *t* (its partial write was granted in *t-1*, so no plain read was, and
-nothing loads) or the starved core has it, which the arbiter allows only when no plain read
+nothing loads) or the core with priority has it, which the arbiter allows only when no plain read
 is decoded in *t* (again nothing loads). ``a_wb_no_overflow`` in ``ib_tcm_bank`` checks it.
 
 Error events

@@ -204,11 +204,12 @@ DMA and the core on one DTCM bank,  ``dma_bank_stress``       model, self, axi
 byte stores (a read-modify-write in
 the TCM) and loads behind them
 Forced store-buffer drain and the   ``dtcm_drain_force``      model, self, axi, sva (the
-starved core port: full-rate host                             bounds of ``ib_probe_if``);
-single-beat writes into DTCM bank 0                           fails unless a drain was forced
-(30 % partial), the program's                                 and the DTCM arbiter counted the
-stores and runs of 20 loads there,                            core port starved
-the scrubber every 2 cycles
+core port's priority after lost                               bounds of ``ib_probe_if``);
+cycles: full-rate host                                        fails unless a drain was forced
+single-beat writes into DTCM bank 0                           and the DTCM arbiter gave the
+(30 % partial), the program's                                 core port priority after a lost
+stores and runs of 20 loads there,                            cycle (a claim of its bank or
+the scrubber every 2 cycles                                   the starved count)
 AMOs (amoadd, amoswap, amoxor) on a ``amo_dma``               model (the word is volatile),
 DTCM word the host writes at full                             self (each AMO finds the host's
 rate: the locked read-modify-write                            word or its previous AMO's; some
@@ -731,8 +732,10 @@ sampled by the random tests only; the retire covergroups by every test.
   coverage-report`` at the time of writing.
 * ``ib_cov_dtcm``: the kind of each core DTCM request cycle (plain, forced drain, locked
   drain, urgent load retry); the DTCM arbiter's count of the port's lost cycles (0, 1, 2,
-  starved); the wait of each grant (0 to 4 cycles). Sampled by every top-level test;
-  ``dtcm_drain_force`` fails unless the forced-drain and starved bins were hit in its run.
+  starved); the wait of each grant (0 to 4 cycles); it also counts the request cycles on a
+  bank the arbiter gives the port with priority after a refusal (a claim). Sampled by every
+  top-level test; ``dtcm_drain_force`` fails unless the forced-drain bin was hit in its run
+  and the starved bin or a claimed cycle was.
 * ``ib_cov_fault`` (the fault tests, ``ib_test_fault``): the fault collector's 14 event inputs
   x class (corrected, uncorrected, fatal; the classes a source never sends are excluded), the
   AXI ID of every data-master timeout (0 to 15), the log as STATUS reads show it (empty, one

@@ -7,8 +7,9 @@
 // DTCM arbiter's count of the port's lost cycles, up to the starved state at
 // Cfg.TcmStarveLimit (cp_lost); and, at each grant, the cycles the port waited for it, 0 to 4
 // (cp_wait, the bound of use case 2). It also counts the cycles of each kind, the starved
-// cycles and the grants after a wait of 4, which ib_test_dma checks to prove that a run
-// reached the forced drain and the starved core. Results are read from the coverage database
+// cycles, the cycles of a request on a bank it claimed by a refusal (the arbiter gives it
+// priority there) and the grants after a wait of 4, which ib_test_dma checks to prove that a
+// run reached the forced drain and the core's priority after lost cycles. Results are read from the coverage database
 // (verilator_coverage), as Verilator's get_coverage() returns 0.
 class ib_cov_dtcm;
   typedef enum int {
@@ -27,6 +28,7 @@ class ib_cov_dtcm;
   longint unsigned    n_locked;
   longint unsigned    n_urgent_load;
   longint unsigned    n_starved;  // request cycles with the arbiter's count at the limit
+  longint unsigned    n_claimed;  // request cycles on a bank claimed by a refusal
   longint unsigned    n_wait_max; // grants after a wait of 4 cycles
 
   covergroup cg_port;
@@ -55,6 +57,7 @@ class ib_cov_dtcm;
     n_locked = 0;
     n_urgent_load = 0;
     n_starved = 0;
+    n_claimed = 0;
     n_wait_max = 0;
     cg_port = new();
     cg_grant = new();
@@ -82,6 +85,7 @@ class ib_cov_dtcm;
       lost = vif.tcm_starve_limit;
       n_starved++;
     end
+    if (vif.cb.dtcm_core_claimed) n_claimed++;
     cg_port.sample();
     if (vif.cb.dtcm_req_ready) begin
       granted_wait = wait_run;

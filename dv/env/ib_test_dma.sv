@@ -11,8 +11,9 @@
 // host writes single 32-bit beats into DTCM bank 0 at full rate (+dma_partial_pct=N as above)
 // while the program (dtcm_drain_force) loads and stores there; with +dma_drain_checks the
 // run then fails unless the store buffer's drain was forced, a forced drain was refused and
-// kept its port (locked), and the DTCM arbiter counted the core port starved (ib_cov_dtcm),
-// so that the bounds of ib_probe_if were checked where they are hardest to keep. With
+// kept its port (locked), and the DTCM arbiter gave the core port priority after lost cycles
+// (a claim of its bank after a refusal, or the starved count; ib_cov_dtcm), so that the
+// bounds of ib_probe_if were checked where they are hardest to keep. With
 // +dma_amo the host writes FixedData at full rate into the one word at offset NoiseOffset of
 // the window, where the program (amo_dma) runs AMOs; the program checks that each AMO finds
 // FixedData or the word its previous AMO wrote.
@@ -169,11 +170,15 @@ class ib_test_dma extends ib_test_base;
              env.cov_dtcm.n_forced, env.cov_dtcm.n_locked, env.cov_dtcm.n_urgent_load,
              "request cycles; starved", env.cov_dtcm.n_starved, "grants after 4 cycles",
              env.cov_dtcm.n_wait_max);
+    $display("ib_tb: DTCM port: %0d request cycles on a bank claimed after a refusal",
+             env.cov_dtcm.n_claimed);
     if (drain_checks && !failed) begin
       if (env.dtcm_mon.contended_accesses == 0) fail("no core access met DMA on its bank");
       if (env.cov_dtcm.n_forced == 0) fail("the store buffer's drain was never forced");
       if (env.cov_dtcm.n_locked == 0) fail("no forced drain was refused and kept its port");
-      if (env.cov_dtcm.n_starved == 0) fail("the DTCM arbiter never counted the core starved");
+      if (env.cov_dtcm.n_starved + env.cov_dtcm.n_claimed == 0) begin
+        fail("the DTCM arbiter never gave the core priority after a lost cycle");
+      end
     end
     if (!bench) return;
     if (failed || env.dtcm_mon.accesses == 0) begin

@@ -72,11 +72,13 @@ interface ib_probe_if (
   logic [1:0]                  dc_mshr_err;
   // Store-buffer drain and DTCM arbitration (ib_cov_dtcm): the drain is forced (its head
   // waited DrainForceWait cycles) or locked on its port, the core DTCM request is urgent, the
-  // DTCM arbiter's count of the core port's lost cycles, and its limit (Cfg.TcmStarveLimit)
+  // DTCM arbiter's count of the core port's lost cycles, and its limit (Cfg.TcmStarveLimit);
+  // the request is on a bank the arbiter gives it with priority after a refusal (a claim)
   logic                        drain_force;
   logic                        drain_lock;
   logic                        dtcm_req_urgent;
   int unsigned                 dtcm_core_lost;
+  logic                        dtcm_core_claimed;
   int unsigned                 tcm_starve_limit;
   logic                        dtcm_core_bank_taken;  // RMW write or write-back on its bank
   // Fault tests (ib_test_fault): the collector's NMI, the data master's pins (address
@@ -192,6 +194,7 @@ interface ib_probe_if (
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;
     input dtcm_req_be, dtcm_req_wdata;
     input drain_force, drain_lock, dtcm_req_urgent, dtcm_core_lost, dtcm_core_bank_taken;
+    input dtcm_core_claimed;
     input itcm_req_valid, itcm_req_ready, itcm_req_addr, itcm_req_we, itcm_req_be, itcm_req_wdata;
     input is_valid, is_issue, is_raw, is_rvc, is_serial, is_solo, is_mem, is_muldiv, is_cfi;
     input is_busy, is_pair_raw, is_pair_waw, is_taken0;

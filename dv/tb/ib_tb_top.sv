@@ -334,6 +334,7 @@ module ib_tb_top;
   assign u_probe.drain_lock = dut.u_core.u_lsu.u_port_sel.drain_lock_q;
   assign u_probe.dtcm_req_urgent = dut.dtcm_data_req.urgent;
   assign u_probe.dtcm_core_lost = 32'(dut.u_dtcm.u_arb.core_count_q);
+  assign u_probe.dtcm_core_claimed = |(dut.u_dtcm.u_arb.core_claim_q & dut.u_dtcm.core_mask);
   assign u_probe.tcm_starve_limit = Cfg.TcmStarveLimit;
   assign u_probe.dtcm_core_bank_taken = |((dut.u_dtcm.rmw_busy | dut.u_dtcm.wb_drain) &
                                           dut.u_dtcm.core_mask);

@@ -28,6 +28,7 @@ class tcm_cfg;
   int unsigned core_write_pct = 40;
   int unsigned core_partial_pct = 40;  // writes with a partial byte enable
   int unsigned core_lock_pct = 0;      // reads that are the locked read of an AMO
+  int unsigned core_spec_pct = 0;      // reads that may be withdrawn after a refusal
   bit          fetch_enable = 1;
   int unsigned fetch_req_pct = 50;
   // Error injection

@@ -2,8 +2,10 @@
 // issues it: word reads (byte enables all set) and writes with full or partial byte
 // enables, inside the test window, with random gaps, after any directed requests a test
 // queued; with cfg.core_lock_pct, some reads are the locked read of an AMO, followed at once
-// by the full-word write of the same word. A request is held unchanged until granted. Counts
-// the cycles each request waits for its grant once init_done is high.
+// by the full-word write of the same word; with cfg.core_spec_pct, some reads are speculative,
+// as the execute-stage load's: after a refusal such a read is withdrawn or replaced by
+// another request half of the time. Every other request is held unchanged until granted.
+// Counts the cycles each request waits for its grant once init_done is high.
 class tcm_core_agent;
   virtual tb_tcm_port_if vif;
   tcm_cfg                cfg;
@@ -11,6 +13,8 @@ class tcm_core_agent;
   logic [31:0]           base;
 
   bit          busy;
+  bit          spec;            // the request held now is a speculative read
+  int unsigned n_withdrawn;     // speculative reads withdrawn after a refusal
   int unsigned wait_cycles;
   int unsigned max_wait;
   int unsigned n_granted;
@@ -30,6 +34,7 @@ class tcm_core_agent;
   function void reset_state();
     directed_q.delete();
     busy = 0;
+    spec = 0;
     wait_cycles = 0;
     vif.core_valid = 0;
     vif.core_req = '0;
@@ -43,6 +48,7 @@ class tcm_core_agent;
     max_wait = 0;
     n_granted = 0;
     n_locked = 0;
+    n_withdrawn = 0;
     n_waited_long = 0;
   endfunction
 
@@ -53,6 +59,7 @@ class tcm_core_agent;
       vif.core_req = directed_q.pop_front();
       vif.core_valid = 1;
       busy = 1;
+      spec = 0;
       wait_cycles = 0;
       return;
     end
@@ -90,6 +97,7 @@ class tcm_core_agent;
     vif.core_req = r;
     vif.core_valid = 1;
     busy = 1;
+    spec = !r.we && !r.lock && ($urandom_range(0, 99) < cfg.core_spec_pct);
     wait_cycles = 0;
   endfunction
 
@@ -104,6 +112,11 @@ class tcm_core_agent;
       busy = 0;
     end else if (vif.init_done) begin
       wait_cycles++;
+      // A speculative read that is refused may be withdrawn: the next cycle draws anew.
+      if (spec && $urandom_range(0, 1) == 1) begin
+        n_withdrawn++;
+        busy = 0;
+      end
     end
   endfunction
 

@@ -11,7 +11,8 @@
 // mispredict redirects the frontend, cancels issue and decode and, in slot 0, the younger
 // slot. Redirect and predictor update are sent once per instruction.
 // Load-store request: lsu_req_valid_o when the memory operation moves to memory (memory free);
-// the address's top nibble (the unit's region decode) comes from a 12-bit carry, early.
+// lsu_req_o.live (registers only) while it is in execute, for the speculative TCM read; the
+// address's top nibble (the unit's region decode) comes from a 12-bit carry, early.
 // CSR: read in execute (the instruction issued into a drained pipeline), written at
 // retirement; the new value is formed here. Latency: one cycle, more while held.
 module ib_ex_stage #(
@@ -330,13 +331,14 @@ module ib_ex_stage #(
   // Memory slot: address generation and load-store request
   // ---------------------------------------------------------------------------------------------
   // The load-store unit decodes the TCM region from address bits [31:28] in this cycle (a load
-  // requests its TCM from execute), and that decode starts the TCM arbitration: the top
-  // nibble is the late end of the 32-bit carry chain. It is therefore formed beside the adder
-  // from the 12-bit carry alone. A memory operation's immediate is a sign-extended 12-bit value
-  // (I or S format; zero for LR, SC and AMOs), so bits [27:12] of the sum only pass or absorb
-  // the low carry: with a non-negative immediate bit 28 sees a carry when the low 12 bits
-  // carry and base bits [27:12] are all ones; with a negative one (adding all ones above bit
-  // 11) unless the low 12 bits do not carry and base bits [27:12] are all zeros.
+  // reads its TCM from execute, speculatively, while lsu_req_o.live), and that decode is the
+  // valid of the TCM read: the top nibble is the late end of the 32-bit carry chain. It is
+  // therefore formed beside the adder from the 12-bit carry alone. A memory operation's
+  // immediate is a sign-extended 12-bit value (I or S format; zero for LR, SC and AMOs), so
+  // bits [27:12] of the sum only pass or absorb the low carry: with a non-negative immediate
+  // bit 28 sees a carry when the low 12 bits carry and base bits [27:12] are all ones; with a
+  // negative one (adding all ones above bit 11) unless the low 12 bits do not carry and base
+  // bits [27:12] are all zeros.
   localparam int unsigned AguImmBits = 12;
   localparam int unsigned AguTopLsb = 28;
 
@@ -373,6 +375,7 @@ module ib_ex_stage #(
   assign lsu_req_valid_o = mem_live && ex_advance_o && !wb_flush_i;
 
   always_comb begin
+    lsu_req_o.live = mem_live;
     lsu_req_o.op = mem_uop.lsu_op;
     lsu_req_o.amo_op = mem_uop.amo_op;
     lsu_req_o.size = mem_uop.lsu_size;

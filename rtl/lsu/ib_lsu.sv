@@ -1,23 +1,22 @@
 // ib_lsu: load-store unit of the memory slot: alignment, address decode, ITCM and DTCM data
 // ports, D-cache port, store buffer with load forwarding, peripheral and system-register
 // ports, LR/SC reservation of DTCM, AMOs in DTCM, fences and fence.i.
-// Execute: lsu_req_valid_i with the operation as it moves to memory. A load whose address has
-// the ITCM or DTCM top nibble requests that TCM in this cycle, an aligned load of Memory or
-// Uncached the D-cache port, so a grant returns the word in the memory stage; else the memory
-// stage requests it until granted. Memory: lsu_rsp_valid_o when the operation is done. Loads
-// take the memory's word, or the youngest buffered store that covers them; a partial overlap
-// waits for that store to drain. Stores enter the store buffer, are committed by lsu_commit_i
-// and drain in order to their TCM or to the D-cache port. Peripheral and system-register
-// accesses (ib_lsu_io; a peripheral store is posted), device loads,
-// D-cache LR, SC, AMO and cbo wait for an empty store buffer and lsu_nonspec_i. fence waits for
-// an empty buffer; fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM
-// bypass the buffer after it drains.
+// Execute: while lsu_req_i.live, a load whose address has the ITCM or DTCM top nibble reads
+// that TCM speculatively, and an aligned load of Memory the D-cache port, from registers and
+// the address alone; a read granted as the load moves to memory (lsu_req_valid_i) returns its
+// word in the memory stage, else the memory stage requests it until granted. Memory:
+// lsu_rsp_valid_o when the operation is done. Loads take the memory's word, or the youngest
+// buffered store that covers them; a partial overlap waits for that store to drain. Stores
+// enter the store buffer, are committed by lsu_commit_i and drain in order to their TCM or to
+// the D-cache port. Peripheral and system-register accesses (ib_lsu_io; a peripheral store is
+// posted), device loads, D-cache LR, SC, AMO and cbo wait for an empty store buffer and
+// lsu_nonspec_i; uncached loads request from the memory stage. fence waits for an empty
+// buffer; fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM bypass it.
 // Latency: a TCM load or D-cache hit answers in the cycle after execute. Handshakes: TCM and
 // D-cache ports valid/ready (TCM read one cycle after the grant, D-cache in order, any
-// latency); a request not granted is held, except a TCM drain (a load may take its port) and
-// an SC write in DTCM (withdrawn when it may not happen).
-// lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache response) and
-// every uncommitted store-buffer entry; pmp_deny_i makes it an access fault without access.
+// latency); a request not granted is held, except a speculative read, a TCM drain and an SC
+// write in DTCM. lsu_flush_i kills the memory-stage operation (dcache_kill_o drops its D-cache
+// response) and every uncommitted store-buffer entry; pmp_deny_i makes it an access fault.
 // lsu_side_effect_o: the memory-stage access has started and cannot be undone.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -389,6 +388,27 @@ module ib_lsu #(
                          resv_ok) || (mem_state_q == MEM_AMO_WRITE);
   assign mem_wdata = (mem_state_q == MEM_SC_WRITE) ? mem_operand_q : amo_new_q;
 
+  // The execute-stage load is presented from registers and the address alone: lsu_req_i.live
+  // and the memory-stage state (registers), not lsu_req_valid_i, which carries the stall and
+  // flush terms of the pipeline. A read has no side effect: whether its word is used is decided
+  // by the capture below. No load is presented while the memory stage holds an operation that
+  // cannot finish in this cycle (the load would not leave execute), nor during an SC or AMO,
+  // whose lock and write must not meet another grant of the port.
+  logic ex_spec_state;   // the memory-stage state lets an execute-stage load be presented
+  logic ex_live;         // a load or LR is in execute and may be presented
+  logic ex_spec_valid;   // and it is aligned
+
+  always_comb begin
+    unique case (mem_state_q)
+      MEM_IDLE, MEM_LOAD_RSP, MEM_STORE, MEM_FENCE, MEM_RESPOND, MEM_IO_RSP, MEM_DC_RSP,
+      MEM_FENCEI: ex_spec_state = 1'b1;
+      default: ex_spec_state = 1'b0;
+    endcase
+  end
+
+  assign ex_live = lsu_req_i.live && ex_load_like && ex_spec_state;
+  assign ex_spec_valid = ex_live && !ex_misaligned;
+
   ib_lsu_port_sel #(
     .Cfg      (Cfg),
     .tcm_req_t(tcm_req_t)
@@ -396,7 +416,9 @@ module ib_lsu #(
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .flush_i         (lsu_flush_i),
-    .ex_valid_i      (lsu_req_valid_i && ex_load_like && !ex_misaligned),
+    .ex_live_i       (ex_live),
+    .ex_valid_i      (ex_spec_valid),
+    .ex_move_i       (capture),
     .ex_nibble_i     ({ex_nibble_dtcm, ex_nibble_itcm}),
     .ex_word_i       (lsu_req_i.addr[31:2]),
     .ex_presented_o  (ex_presented),
@@ -473,7 +495,25 @@ module ib_lsu #(
   logic    dc_kill;
   ib_dc_op_e mem_dc_op;
 
-  assign dc_ex_valid = capture && (lsu_req_i.op == LSU_LOAD) && ex_in_dcache && !ex_misaligned;
+  // The execute-stage load of Memory is presented like a TCM read, from registers and the
+  // address alone (bit 31 set, bit 30 clear), while no D-cache operation of the memory stage
+  // owes a response; one that is granted and does not leave execute in that cycle has its
+  // response dropped by the kill of the next cycle, which then owes no other response.
+  // Uncached loads are requested from the memory stage: a bus read is not made speculatively.
+  logic dc_ex_live;       // a load is in execute and may be presented
+  logic dc_spec_drop_q;   // the execute-stage load granted last cycle did not leave execute
+
+  assign dc_ex_live = lsu_req_i.live && (lsu_req_i.op == LSU_LOAD) && ex_spec_state &&
+                      (mem_state_q != MEM_DC_RSP);
+  assign dc_ex_valid = dc_ex_live && lsu_req_i.addr[31] && !lsu_req_i.addr[30] && !ex_misaligned;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_spec_drop_q <= 1'b0;
+    end else begin
+      dc_spec_drop_q <= dc_ex_granted && !capture;
+    end
+  end
   assign dc_mem_valid = (mem_state_q == MEM_DC_REQ) ||
                         ((mem_state_q == MEM_DC_WAIT) && sb_empty && lsu_nonspec_i);
   assign dc_drain_valid = sb_drain_valid && sb_drain_dcache && (mem_state_q != MEM_DC_RSP);
@@ -529,6 +569,7 @@ module ib_lsu #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .kill_i        (dc_kill),
+    .ex_live_i     (dc_ex_live),
     .ex_valid_i    (dc_ex_valid),
     .ex_req_i      (dc_ex_req),
     .ex_presented_o(),
@@ -546,8 +587,9 @@ module ib_lsu #(
 
   // Only a load (cached or uncached) can be flushed or denied while its response is
   // outstanding: every other D-cache operation was presented with lsu_nonspec_i, after its
-  // first memory-stage cycle.
-  assign dcache_kill_o = dc_kill && (mem_state_q == MEM_DC_RSP);
+  // first memory-stage cycle. An execute-stage load that was granted and stayed in execute is
+  // killed in the next cycle.
+  assign dcache_kill_o = (dc_kill && (mem_state_q == MEM_DC_RSP)) || dc_spec_drop_q;
 
   // fence.i: the D-cache cleans and the I-cache invalidates once the buffer has drained.
   assign fencei_req_o = (mem_state_q == MEM_FENCEI);

@@ -1,13 +1,15 @@
 // ib_lsu_dc_sel: selection of the load-store unit's requests on the D-cache port.
 //
-// Three requesters, highest priority first: a locked drain (a store-buffer drain that was
-// presented and refused; it keeps the port until granted), the memory-stage operation (a load
-// retry, LR, SC, AMO, cbo or device load), a forced drain (the committed head has waited
-// DrainForceWait cycles), the execute-stage load (an aligned cached or uncached load), and the
-// drain. A request that is not granted is presented again unchanged in the next cycle: an
-// execute-stage load continues as the memory-stage retry with the same payload, a drain
-// locks. The only requests withdrawn before their grant are those of a memory-stage operation
-// that is killed (kill_i: a flush, or a PMP denial of the operation).
+// Requesters, highest priority first: a locked drain (a store-buffer drain that was presented
+// and refused; it keeps the port until granted), the memory-stage operation (a load retry,
+// uncached load, LR, SC, AMO, cbo or device load), a forced drain (the committed head has
+// waited DrainForceWait cycles), the drain while no load is in execute (ex_live_i), and the
+// execute-stage load (an aligned load of Memory). The execute-stage load is speculative: it is
+// presented from the address alone, only while the D-cache is ready (dc_ready_i comes from its
+// registers), so it is never refused; the load-store unit drops the response of one that did
+// not leave execute with the D-cache's kill. Which request is presented, and the selects of the
+// payload, come from registers. A refused request is presented again unchanged in the next
+// cycle, except that of a killed memory-stage operation (kill_i: a flush or a PMP denial).
 // Latency: combinational; the drain's wait counter and lock update at the clock edge.
 // Handshakes: valid/ready on the D-cache port; drain valid/ready towards the store buffer.
 module ib_lsu_dc_sel #(
@@ -18,7 +20,8 @@ module ib_lsu_dc_sel #(
   input  logic    rst_ni,            // asynchronous reset, active low
   input  logic    kill_i,            // the memory-stage operation is flushed or denied
   // ---------------------------------------------------------------- execute-stage load
-  input  logic    ex_valid_i,        // aligned cached or uncached load moves to memory
+  input  logic    ex_live_i,         // a load is in execute (registers)
+  input  logic    ex_valid_i,        // an aligned load of Memory is in execute
   input  dc_req_t ex_req_i,
   output logic    ex_presented_o,    // it requests the port now
   output logic    ex_granted_o,      // and is granted
@@ -56,18 +59,20 @@ module ib_lsu_dc_sel #(
   always_comb begin
     drain_first = drain_valid_i && (drain_force_q || drain_lock_q);
     sel_mem = mem_valid_i && !kill_i && !(drain_valid_i && drain_lock_q);
-    sel_ex = ex_valid_i && !kill_i && !mem_valid_i && !drain_first;
-    sel_drain = drain_valid_i && !sel_mem && !sel_ex;
+    sel_drain = drain_valid_i && !sel_mem && (drain_first || !ex_live_i);
+    sel_ex = ex_valid_i && dc_ready_i && !kill_i && !mem_valid_i && !sel_drain;
   end
 
+  // The payload is selected from registers: the execute-stage load only where neither the
+  // memory stage nor a drain is presented.
   always_comb begin
     dc_valid_o = sel_mem || sel_ex || sel_drain;
     if (sel_mem) begin
       dc_req_o = mem_req_i;
-    end else if (sel_ex) begin
-      dc_req_o = ex_req_i;
-    end else begin
+    end else if (sel_drain) begin
       dc_req_o = drain_req_i;
+    end else begin
+      dc_req_o = ex_req_i;
     end
   end
 
@@ -115,6 +120,9 @@ module ib_lsu_dc_sel #(
   // A refused drain keeps the port until granted.
   a_dc_drain_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_drain && !dc_ready_i |=> sel_drain);
+  // The execute-stage load is never refused.
+  a_dc_ex_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel_ex |-> dc_ready_i);
   a_dc_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({sel_mem, sel_ex, sel_drain}));
   a_dc_req_known :

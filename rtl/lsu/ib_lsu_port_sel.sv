@@ -1,20 +1,20 @@
 // ib_lsu_port_sel: selection of the load-store unit's requests on the ITCM and DTCM data ports.
 //
-// Each port has three requesters, highest priority first: a locked drain (a forced drain that
+// Each port has these requesters, highest priority first: a locked drain (a forced drain that
 // was presented and refused; it keeps the port until granted), the memory-stage operation
 // (load retry, LR, AMO read, SC or AMO write), a forced drain (the committed store-buffer head
-// has waited DrainForceWait cycles), the execute-stage load (an aligned load or LR whose
-// address has the port's TCM nibble), and the drain. The execute-stage load enters in the last
-// gate of the valid and the last multiplexer level of the address: every other term is a
-// register or comes from registers. The write data and byte enables of a port are those of
-// its memory-stage or drain request whatever is presented (a read ignores them), so they do
-// not depend on the execute-stage load. A request from a forced or locked drain, and the
-// memory-stage retry of a load that gave its port to one, is marked urgent: the TCM
-// arbitrates it as starved, which bounds the load's wait to the TCM's (see doc/lsu.rst).
+// has waited DrainForceWait cycles), the drain of the committed head while no load is in
+// execute (ex_live_i), and the execute-stage load (an aligned load or LR in execute whose
+// address has the port's TCM nibble). The execute-stage load is speculative: it is presented
+// from the address alone, whether or not it leaves execute in this cycle, and the memory stage
+// decides whether the word is used. Every other request, and which of them is presented, comes
+// from registers: the execute-stage load enters the valid in one gate after the nibble
+// compare and the address in a multiplexer selected from registers. A request from a forced
+// or locked drain, and the memory-stage retry of a load that gave its port to one, is urgent.
 // Latency: combinational; the drain's wait counter and lock update at the clock edge.
 // Handshakes: valid/ready per port; a request not granted is presented again unchanged, except
-// a drain (a load may take its port), a request of a flushed operation and an SC write that
-// may no longer happen (mem_write_ok_i low). The read of an AMO carries lock (mem_lock_i).
+// an execute-stage load that did not leave execute, a drain (a load may take its port), a
+// request of a flushed operation and an SC write that may no longer happen (mem_write_ok_i).
 module ib_lsu_port_sel #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type tcm_req_t = ib_if_pkg::ib_tcm_req_t,
@@ -25,7 +25,9 @@ module ib_lsu_port_sel #(
   input  logic                     rst_ni,           // asynchronous reset, active low
   input  logic                     flush_i,          // the memory-stage operation is killed
   // ---------------------------------------------------------------- execute-stage load
-  input  logic                     ex_valid_i,       // aligned load or LR moves to memory
+  input  logic                     ex_live_i,        // a load or LR is in execute (registers)
+  input  logic                     ex_valid_i,       // and it is aligned
+  input  logic                     ex_move_i,        // it moves to memory now (assertions)
   input  logic [NumPorts-1:0]      ex_nibble_i,      // its address has the port's nibble
   input  logic [29:0]              ex_word_i,        // its word address (from the adder)
   output logic                     ex_presented_o,   // it requests a port now
@@ -106,7 +108,8 @@ module ib_lsu_port_sel #(
 
   // Everything but sel_ex is a register or a function of registers and of lsu_nonspec_i (in
   // mem_write_ok_i): the execute-stage load joins the valid in one gate after the nibble
-  // compare and selects the address in the last multiplexer level.
+  // compare; which request is presented is decided without it. A drain that is not forced
+  // waits while a load is in execute, so that it never depends on that load's address.
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       mem_holds[p] = (mem_dtcm_i == (p == PortDtcm)) && (mem_read_i || mem_write_i);
@@ -114,8 +117,9 @@ module ib_lsu_port_sel #(
       drain_wants[p] = drain_valid_i && (drain_itcm_i == (p == PortItcm));
       drain_first[p] = drain_wants[p] && (drain_force_q || drain_lock_q);
       sel_mem[p] = mem_wants[p] && !(drain_wants[p] && drain_lock_q);
+      sel_drain[p] = !sel_mem[p] && drain_wants[p] && (drain_first[p] || !ex_live_i);
       ex_ok[p] = ex_valid_i && !mem_holds[p] && !drain_first[p];
-      base_valid[p] = sel_mem[p] || drain_wants[p];
+      base_valid[p] = sel_mem[p] || sel_drain[p];
       base_req[p] = sel_mem[p] ? mem_req : drain_req;
       // A forced or locked drain is urgent; an execute-stage load never is.
       base_req[p].urgent = sel_mem[p] ? mem_urgent_i : drain_first[p];
@@ -125,11 +129,13 @@ module ib_lsu_port_sel #(
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       sel_ex[p] = ex_ok[p] && ex_nibble_i[p];
-      sel_drain[p] = !sel_mem[p] && !sel_ex[p] && drain_wants[p];
       port_valid_o[p] = base_valid[p] || sel_ex[p];
-      port_req_o[p] = base_req[p];
-      port_req_o[p].addr = sel_ex[p] ? {ex_word_i, 2'b00} : base_req[p].addr;
-      port_req_o[p].we = base_req[p].we && !sel_ex[p];
+      port_req_o[p] = '0;
+      if (base_valid[p]) begin
+        port_req_o[p] = base_req[p];
+      end else begin
+        port_req_o[p].addr = {ex_word_i, 2'b00};
+      end
     end
   end
 
@@ -188,16 +194,19 @@ module ib_lsu_port_sel #(
     a_tcm_req_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_valid_o[p] && !port_ready_i[p] && !sel_drain[p] && !flush_i &&
-      !(sel_mem[p] && mem_write_i)
+      !(sel_mem[p] && mem_write_i) && !(sel_ex[p] && !ex_move_i)
       |=> port_valid_o[p] && $stable(
       port_key[p]
     ));
     a_drain_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       sel_drain[p] && !port_ready_i[p]
-      |=> sel_mem[p] || sel_ex[p] || (sel_drain[p] && $stable(
+      |=> sel_mem[p] || ex_live_i || (sel_drain[p] && $stable(
       port_key[p]
     )));
+    // The execute-stage load is presented only on a port without a registered request.
+    a_ex_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sel_ex[p] |-> !base_valid[p]);
     a_tcm_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {sel_mem[p], sel_ex[p], sel_drain[p]}

@@ -258,6 +258,9 @@ package ib_if_pkg;
   //          operation in the memory stage and every uncommitted store-buffer entry.
   // =============================================================================================
   typedef struct packed {
+    logic        live;                // the operation is in execute (from registers, with no
+                                      // stall or flush term): a load may read its TCM word
+                                      // from the address alone, before lsu_req_valid
     ib_lsu_op_e  op;
     ib_amo_op_e  amo_op;
     ib_size_e    size;

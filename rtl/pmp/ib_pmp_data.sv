@@ -69,7 +69,7 @@ module ib_pmp_data #(
   assign deny_o = deny && (need_r_q || need_w_q);
 
   logic unused_req;
-  assign unused_req = ^{lsu_req_i.addr[1:0], lsu_req_i.amo_op, lsu_req_i.size,
+  assign unused_req = ^{lsu_req_i.live, lsu_req_i.addr[1:0], lsu_req_i.amo_op, lsu_req_i.size,
                         lsu_req_i.unsigned_load, lsu_req_i.wdata, lsu_req_i.pc};
 
 endmodule

@@ -4,7 +4,9 @@
 // serve four requesters: the 64-bit fetch port (HasFetchPort), the 32-bit core data port, the
 // 64-bit AXI-side port and the scrubber (ib_tcm_scrub); a 64-bit block uses two adjacent
 // banks. Requests to different banks proceed in the same cycle; ib_tcm_bank_arb arbitrates
-// each bank with starvation counters. Reads return corrected data; a single error is written
+// each bank with starvation counters, from registers and the fetch, AXI-side and scrubber
+// requests: the core's request (late, from the execute-stage adder) only selects a bank it
+// owns, and no other grant depends on it. Reads return corrected data; a single error is written
 // back corrected, a double error is flagged (fetch: per word, core and AXI: ecc_err) and never
 // written back. Partial writes (core be != 4'hF, AXI words with some strobes) read, merge and
 // write in two consecutive cycles of the bank. After reset ib_tcm_init writes a zero codeword
@@ -219,6 +221,7 @@ module ib_tcm #(
   bank_mask_t wb_pending;
   bank_mask_t plain_read;
   bank_mask_t wb_drain;
+  bank_mask_t core_own;      // banks the core may use now (registers and other requests)
   bank_mask_t other_fetch;   // per bank: the requester besides the core that may have it
   bank_mask_t other_axi;
 
@@ -246,6 +249,7 @@ module ib_tcm #(
     .core_gnt_o   (core_gnt),
     .axi_gnt_o    (axi_gnt),
     .scrub_gnt_o  (scrub_gnt),
+    .core_own_o   (core_own),
     .wb_drain_o   (wb_drain),
     .other_fetch_o(other_fetch),
     .other_axi_o  (other_axi)
@@ -341,6 +345,7 @@ module ib_tcm #(
       .rst_ni          (rst_ni),
       .init_i          (init_busy),
       .init_row_i      (init_row),
+      .core_own_i      (core_own[b]),
       .core_sel_i      (sel_core),
       .core_we_i       (core_req_i.we),
       .core_rmw_i      (core_rmw),
@@ -572,10 +577,6 @@ module ib_tcm #(
     .event_o(err_event_o[3]),
     .space_o()
   );
-
-  // The locked read-modify-write of an AMO is not built yet: lock is ignored.
-  logic unused_core_lock;
-  assign unused_core_lock = core_req_i.lock;
 
 `ifndef SYNTHESIS
   // Every granted access answers in the next cycle; nothing is granted during initialization.

@@ -6,8 +6,8 @@
 // bank, chosen from requests only) and the correction write-back drives the RAM
 // (ib_tcm_bank_arb makes them exclusive). Every write source arrives encoded or is encoded
 // here from registers; the codeword and the row are chosen among the sources other than the
-// core from registers and requests, and the core's grant selects in the last multiplexer
-// level only (the RAM ignores its write data on a read).
+// core from registers and requests, and the core's ownership of the bank (core_own_i, from
+// registers and the other requests) selects in the last multiplexer level only.
 // Decode cycle (the next one): the word read is decoded (corrected data, flags, syndrome) and
 // returned with the row and requester tag of its read. An RMW read merges its enabled bytes
 // into the corrected word and writes the result back in this same cycle (rmw_busy_o keeps
@@ -29,6 +29,7 @@ module ib_tcm_bank #(
   input  logic                init_i,          // write a zero codeword to init_row_i
   input  logic [RowBits-1:0]  init_row_i,
   // ---------------------------------------------------------------- core data port
+  input  logic                core_own_i,      // the core owns the bank (no other user now)
   input  logic                core_sel_i,      // the core was granted this bank (arrives late)
   input  logic                core_we_i,       // write (full word or RMW)
   input  logic                core_rmw_i,      // partial write: read now, merge and write next
@@ -139,12 +140,13 @@ module ib_tcm_bank #(
   assign core_full_write = core_sel_i && core_we_i && !core_rmw_i;
   assign oth_full_write = oth_sel_i && oth_we_i && !oth_rmw_i;
   assign full_write = core_full_write || oth_full_write;
-  assign acc_row = core_sel_i ? core_row_i : oth_row_i;
+  assign acc_row = core_own_i ? core_row_i : oth_row_i;
 
   // RAM port. The users other than the core are ordered by registers: the initializer, the
-  // RMW write, the correction register (while it is occupied only the starved core can pass
-  // it, so no other requester writes), then the other requester. The core's grant selects
-  // last; the arbiter never grants the core beside the initializer or an RMW write.
+  // RMW write, the correction register (while it is occupied only the core with priority can
+  // pass it, so no other requester writes), then the other requester. The core's ownership
+  // selects last; the arbiter never gives the core a bank beside the initializer, an RMW
+  // write or a write-back.
   always_comb begin
     if (init_i) begin
       early_addr = init_row_i;
@@ -161,8 +163,10 @@ module ib_tcm_bank #(
     end
   end
 
-  assign ram_addr = core_sel_i ? core_row_i : early_addr;
-  assign ram_wcode = core_sel_i ? core_code_i : early_code;
+  // The select is the core's ownership, which depends on registers and on the other users'
+  // requests only: the core's row (from the execute-stage adder) passes one multiplexer.
+  assign ram_addr = core_own_i ? core_row_i : early_addr;
+  assign ram_wcode = core_own_i ? core_code_i : early_code;
 
   // A double error drops the RMW write: the word is never rewritten from bad data.
   assign ram_req = init_i || (s1_rmw_q && !dec_double) || acc_valid || wb_drain_i;
@@ -197,9 +201,9 @@ module ib_tcm_bank #(
   always_ff @(posedge clk_i) begin
     if (acc_valid) begin
       s1_row_q <= acc_row;
-      s1_wdata_q <= core_sel_i ? core_wdata_i : oth_wdata_i;
-      s1_be_q <= core_sel_i ? core_be_i : oth_be_i;
-      s1_tag_q <= core_sel_i ? core_tag_i : oth_tag_i;
+      s1_wdata_q <= core_own_i ? core_wdata_i : oth_wdata_i;
+      s1_be_q <= core_own_i ? core_be_i : oth_be_i;
+      s1_tag_q <= core_own_i ? core_tag_i : oth_tag_i;
     end
   end
 
@@ -214,7 +218,7 @@ module ib_tcm_bank #(
   assign wb_stale_d = wb_fill && full_write && (acc_row == s1_row_q);
 
   // A write to the row held drops it: the RMW write now (from an RMW read of that row), or a
-  // full-word write by the only requester that may pass the register (the starved core).
+  // full-word write by the only requester that may pass the register (the core with priority).
   assign wb_drop = wb_live &&
                    ((s1_rmw_q && (s1_row_q == wb_row_q)) ||
                     (full_write && (acc_row == wb_row_q)));
@@ -259,6 +263,12 @@ module ib_tcm_bank #(
   // One user of the RAM port a cycle.
   a_one_user :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ram_users));
+  // The core uses only a bank it owns, and an owned bank has no other user.
+  a_core_owns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_sel_i |-> core_own_i);
+  a_own_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_own_i |-> !init_i && !s1_rmw_q && !oth_sel_i && !wb_drain_i);
   // While the correction register is occupied, no requester but the core writes the bank, so
   // its codeword is the one selected.
   a_wb_writer :

@@ -2,22 +2,22 @@
 // the AXI-side port, the scrubber and the bank-internal writes, with starvation counters.
 //
 // Each requester asks for a set of banks (one bit per bank) and is granted all of them or
-// none. Priority on a bank, highest first: the RMW write of the last cycle's partial write;
-// the starved core; the correction write-back; the starved AXI side; the starved scrubber;
-// the core; the fetch; the AXI side; the scrubber. A requester is starved after it has lost
-// StarveLimit cycles in a row (the core also while core_urgent_i); a grant or a cycle without
-// request clears its count. A bank locked by the core (lock_i: an AMO between its read and its
-// write) takes no AXI-side or scrubber request, starved or not; their counts go on. The
-// correction write-back yields to the starved core only when no plain read is decoded on the
-// bank (so the one-entry correction register cannot overflow); the starved core then loses
-// at most one more cycle, to an RMW write or that write-back, and waits at most
-// StarveLimit + 1 cycles. The fetch has no counter: it yields only to the core, whose
-// requests depend on fetched instructions, and to starved requesters, which are bounded.
-// A requester is blocked by the requests (not the grants) of those above it; the core's
-// request, which comes last (from the execute-stage address), enters every grant in the last
-// gate. other_fetch_o/other_axi_o name, per bank, the one requester other than the core that
-// may have the bank (from requests only; neither: the scrubber), for the bank's selects.
-// Latency: combinational grants; counters update at the clock edge. Handshakes: none.
+// none. The fetch, AXI-side and scrubber grants and the core's ownership of each bank
+// (core_own_o) depend on registers and on those requesters' own requests only, never on the
+// core's request of the same cycle, whose address comes late from the execute-stage adder:
+// the core's request only selects among the banks it owns (core_gnt_o). Priority on a bank,
+// highest first: the RMW write of the last cycle's partial write; the core with priority
+// (its request on the bank was refused last cycle, or it is urgent, or starved after
+// StarveLimit lost cycles); the correction write-back; the starved AXI side; the starved
+// scrubber; the fetch; the AXI side; the scrubber; the core without priority, which owns a
+// bank only when no other user takes it. A bank locked by the core (lock_i) takes no AXI-side
+// or scrubber request; their counts go on. The write-back passes the core with priority only
+// while a plain read is decoded on the bank (the correction register cannot overflow). A core
+// request refused on a bank owns it in the next cycle unless an RMW write or that write-back
+// takes it, so a request held stable waits at most two cycles. other_fetch_o/other_axi_o
+// name, per bank, the one requester other than the core that may have it (neither: scrubber).
+// Latency: combinational grants; counters and claims update at the clock edge.
+// Handshakes: none.
 module ib_tcm_bank_arb #(
   parameter int unsigned Banks = 4,
   parameter int unsigned StarveLimit = 3
@@ -29,9 +29,9 @@ module ib_tcm_bank_arb #(
   // ---------------------------------------------------------------- requests
   input  logic             fetch_valid_i,
   input  logic [Banks-1:0] fetch_mask_i,   // banks of the fetch block
-  input  logic             core_valid_i,
-  input  logic [Banks-1:0] core_mask_i,    // bank of the core word (one-hot)
-  input  logic             core_urgent_i,  // the core request counts as starved now
+  input  logic             core_valid_i,   // arrives late (execute-stage address)
+  input  logic [Banks-1:0] core_mask_i,    // bank of the core word (one-hot), late
+  input  logic             core_urgent_i,  // the core has priority on every bank (registers)
   input  logic             axi_valid_i,
   input  logic [Banks-1:0] axi_mask_i,     // banks of the enabled words of the AXI beat
   input  logic             scrub_valid_i,
@@ -46,6 +46,7 @@ module ib_tcm_bank_arb #(
   output logic             core_gnt_o,
   output logic             axi_gnt_o,
   output logic             scrub_gnt_o,
+  output logic [Banks-1:0] core_own_o,     // banks free for the core's request this cycle
   output logic [Banks-1:0] wb_drain_o,     // write the correction register back
   // ---------------------------------------------------------------- other requester per bank
   output logic [Banks-1:0] other_fetch_o,  // the fetch may have the bank
@@ -65,89 +66,75 @@ module ib_tcm_bank_arb #(
   starve_count_t core_count_q;
   starve_count_t axi_count_q;
   starve_count_t scrub_count_q;
-  logic          core_starved;
+  bank_mask_t    core_claim_q;   // the core's request on the bank was refused last cycle
+  bank_mask_t    core_claim_d;
+  logic          core_prio_all;  // urgent or starved: priority on every bank
+  bank_mask_t    core_prio;      // banks on which the core has priority (registers only)
   logic          axi_starved;
   logic          scrub_starved;
 
   bank_mask_t    fetch_req;      // request masks, zero without a valid request
-  bank_mask_t    core_req;
   bank_mask_t    axi_req;
   bank_mask_t    scrub_req;
-  bank_mask_t    core_starved_req;
   bank_mask_t    axi_starved_req;
   bank_mask_t    scrub_starved_req;
-  bank_mask_t    core_block;     // banks taken by requests above the core
 
-  // An urgent core request (one that already waited behind another request of the port) is
-  // starved from its first cycle; the flag comes from registers of the load-store unit.
-  assign core_starved = (core_count_q == StarvedCount) || core_urgent_i;
+  // The core's priority comes from registers (its claims and count) and from the urgent flag,
+  // which the load-store unit sets from registers; the core's valid and bank are not used.
+  assign core_prio_all = core_urgent_i || (core_count_q == StarvedCount);
+  assign core_prio = core_claim_q | {Banks{core_prio_all}};
   assign axi_starved = axi_count_q == StarvedCount;
   assign scrub_starved = scrub_count_q == StarvedCount;
 
   assign fetch_req = (enable_i && fetch_valid_i) ? fetch_mask_i : '0;
-  assign core_req = (enable_i && core_valid_i) ? core_mask_i : '0;
   assign axi_req = (enable_i && axi_valid_i) ? axi_mask_i : '0;
   assign scrub_req = (enable_i && scrub_valid_i) ? scrub_mask_i : '0;
-  assign core_starved_req = core_starved ? core_req : '0;
   assign axi_starved_req = axi_starved ? axi_req : '0;
   assign scrub_starved_req = scrub_starved ? scrub_req : '0;
 
   // ---------------------------------------------------------------- blocking masks
-  // Each mask is split into the part from registers and from the other requesters (early)
-  // and the part the core's request adds (late), so that the core enters every grant last.
-  bank_mask_t fetch_block_early;
-  bank_mask_t axi_block_early;
-  bank_mask_t scrub_block_early;
-  logic       axi_yields_core;    // the core's request blocks the AXI side
-  logic       scrub_yields_core;  // the core's request blocks the scrubber
-  logic       fetch_gnt_early;
-  logic       axi_gnt_early;
-  logic       scrub_gnt_early;
+  bank_mask_t fetch_block;
+  bank_mask_t axi_block;
+  bank_mask_t scrub_block;
+  bank_mask_t bank_busy;       // RMW write, correction register or core priority
 
-  always_comb begin
-    if (core_starved) begin
-      core_block = rmw_busy_i | (wb_pending_i & plain_read_i);
-    end else begin
-      core_block = rmw_busy_i | wb_pending_i | axi_starved_req | scrub_starved_req;
-    end
-  end
-
-  assign fetch_block_early = rmw_busy_i | wb_pending_i | axi_starved_req | scrub_starved_req;
+  assign bank_busy = rmw_busy_i | wb_pending_i | core_prio;
+  assign fetch_block = bank_busy | axi_starved_req | scrub_starved_req;
 
   always_comb begin
     if (axi_starved) begin
-      axi_block_early = rmw_busy_i | wb_pending_i | lock_i;
-      axi_yields_core = core_starved;
+      axi_block = bank_busy | lock_i;
     end else begin
-      axi_block_early = rmw_busy_i | wb_pending_i | lock_i | scrub_starved_req | fetch_req;
-      axi_yields_core = 1'b1;
+      axi_block = bank_busy | lock_i | scrub_starved_req | fetch_req;
     end
   end
 
   always_comb begin
     if (scrub_starved) begin
-      scrub_block_early = rmw_busy_i | wb_pending_i | lock_i | axi_starved_req;
-      scrub_yields_core = core_starved;
+      scrub_block = bank_busy | lock_i | axi_starved_req;
     end else begin
-      scrub_block_early = rmw_busy_i | wb_pending_i | lock_i | fetch_req | axi_req;
-      scrub_yields_core = 1'b1;
+      scrub_block = bank_busy | lock_i | fetch_req | axi_req;
     end
   end
 
   // ---------------------------------------------------------------- grants
-  assign fetch_gnt_early = enable_i && fetch_valid_i &&
-                           ((fetch_mask_i & fetch_block_early) == '0);
-  assign axi_gnt_early = enable_i && axi_valid_i && ((axi_mask_i & axi_block_early) == '0);
-  assign scrub_gnt_early = enable_i && scrub_valid_i &&
-                           ((scrub_mask_i & scrub_block_early) == '0);
+  bank_mask_t other_used;  // banks granted to the fetch, the AXI side or the scrubber
 
-  assign core_gnt_o = enable_i && core_valid_i && ((core_mask_i & core_block) == '0);
-  assign fetch_gnt_o = fetch_gnt_early && !(core_valid_i && ((fetch_mask_i & core_mask_i) != '0));
-  assign axi_gnt_o = axi_gnt_early &&
-                     !(axi_yields_core && core_valid_i && ((axi_mask_i & core_mask_i) != '0));
-  assign scrub_gnt_o = scrub_gnt_early &&
-                       !(scrub_yields_core && core_valid_i &&
-                         ((scrub_mask_i & core_mask_i) != '0));
+  assign fetch_gnt_o = enable_i && fetch_valid_i && ((fetch_mask_i & fetch_block) == '0);
+  assign axi_gnt_o = enable_i && axi_valid_i && ((axi_mask_i & axi_block) == '0);
+  assign scrub_gnt_o = enable_i && scrub_valid_i && ((scrub_mask_i & scrub_block) == '0);
+
+  // The correction write-back takes its bank unless an RMW write or the core with priority has
+  // it; it passes the core when a plain read is decoded (the register may load again).
+  assign wb_drain_o = enable_i ? (wb_pending_i & ~rmw_busy_i & ~(core_prio & ~plain_read_i)) :
+                      '0;
+
+  assign other_used = (fetch_gnt_o ? fetch_mask_i : '0) | (axi_gnt_o ? axi_mask_i : '0) |
+                      (scrub_gnt_o ? scrub_mask_i : '0);
+  assign core_own_o = enable_i ? (~rmw_busy_i & ~wb_drain_o & ~other_used) : '0;
+
+  // The core's request enters here only: its bank selects among the banks it owns.
+  assign core_gnt_o = core_valid_i && ((core_mask_i & core_own_o) != '0);
 
   // The requesters other than the core are ordered by their requests alone (starved AXI side,
   // starved scrubber, fetch, AXI side, scrubber), so the only one of them that can have a bank
@@ -155,12 +142,10 @@ module ib_tcm_bank_arb #(
   assign other_axi_o = axi_starved_req | (~scrub_starved_req & ~fetch_req & axi_req);
   assign other_fetch_o = ~axi_starved_req & ~scrub_starved_req & fetch_req;
 
-  // The correction write-back takes its bank unless an RMW write or the starved core has it;
-  // it passes the starved core when a plain read is decoded (the register may load again).
-  assign wb_drain_o = enable_i ? (wb_pending_i & ~rmw_busy_i &
-                                  ~(core_starved_req & ~plain_read_i)) : '0;
+  // ---------------------------------------------------------------- claims and counters
+  // A refused core request claims its bank for the next cycle.
+  assign core_claim_d = (enable_i && core_valid_i) ? (core_mask_i & ~core_own_o) : '0;
 
-  // ---------------------------------------------------------------- starvation counters
   function automatic starve_count_t count_next(starve_count_t count, logic valid, logic gnt);
     if (!valid || gnt) begin
       return '0;
@@ -173,27 +158,32 @@ module ib_tcm_bank_arb #(
       core_count_q <= '0;
       axi_count_q <= '0;
       scrub_count_q <= '0;
+      core_claim_q <= '0;
     end else begin
       core_count_q <= count_next(core_count_q, enable_i && core_valid_i, core_gnt_o);
       axi_count_q <= count_next(axi_count_q, enable_i && axi_valid_i, axi_gnt_o);
       scrub_count_q <= count_next(scrub_count_q, enable_i && scrub_valid_i, scrub_gnt_o);
+      core_claim_q <= core_claim_d;
     end
   end
 
 `ifndef SYNTHESIS
   logic [4:0] grant_bank_users[Banks];
-  bank_mask_t core_starved_block;   // banks on which the starved core may lose
-  logic       core_starved_free;    // the starved core's bank is free of them
+  bank_mask_t core_prio_block;      // banks on which the core with priority may lose
+  logic       core_prio_free;       // the core's bank is free of them
+  logic       core_has_prio;        // the core has priority on its bank
   logic       core_mask_onehot;
   logic       scrub_mask_onehot;
 
-  assign core_starved_block = rmw_busy_i | (wb_pending_i & plain_read_i);
-  assign core_starved_free = (core_mask_i & core_starved_block) == '0;
+  assign core_prio_block = rmw_busy_i | (wb_pending_i & plain_read_i);
+  assign core_prio_free = (core_mask_i & core_prio_block) == '0;
+  assign core_has_prio = (core_mask_i & core_prio) != '0;
   assign core_mask_onehot = $onehot(core_mask_i);
   assign scrub_mask_onehot = $onehot(scrub_mask_i);
 
   for (genvar b = 0; b < Banks; b++) begin : g_check
     logic rmw_and_drain;
+    logic own_and_other;
 
     assign grant_bank_users[b] = {
       core_gnt_o && core_mask_i[b],
@@ -203,22 +193,29 @@ module ib_tcm_bank_arb #(
       wb_drain_o[b] || rmw_busy_i[b]
     };
     assign rmw_and_drain = wb_drain_o[b] && rmw_busy_i[b];
+    assign own_and_other = core_own_o[b] && (other_used[b] || wb_drain_o[b] || rmw_busy_i[b]);
 
-    // At most one user of a bank a cycle (the RMW write and the write-back never together).
+    // At most one user of a bank a cycle (the RMW write and the write-back never together);
+    // a bank the core owns has no other user.
     a_bank_exclusive :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_bank_users[b]));
     a_rmw_wb_exclusive :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !rmw_and_drain);
+    a_own_exclusive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !own_and_other);
   end
 
-  // The starved core wins unless an RMW write or a passing write-back holds its bank.
-  a_core_starved_wins :
+  // The core with priority on its bank wins unless an RMW write or a passing write-back holds
+  // it.
+  a_core_prio_wins :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enable_i && core_valid_i && core_starved && core_starved_free |-> core_gnt_o);
+      enable_i && core_valid_i && core_has_prio && core_prio_free |-> core_gnt_o);
   a_core_mask_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_valid_i |-> core_mask_onehot);
   a_scrub_mask_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_valid_i |-> scrub_mask_onehot);
+  a_core_gnt_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_gnt_o |-> enable_i);
 `endif
 
 endmodule
