@@ -332,8 +332,10 @@ retirement of the instruction after it, which uses the result. ``dcache_load_hit
 3.00, equal to a DTCM load's 3.00 in the same run (one bubble);
 ``dcache_miss_first_use_cycles`` 7.00, four cycles more than a hit, where the unit bench
 has three (the extra cycle lies between the cache and the port or in the memory model's
-answer; it has not been traced to its stage); ``dcache_stream_read_bytes_per_cycle`` 1.523
-over 64 KiB.
+answer; it has not been traced to its stage); ``dcache_stream_read_bytes_per_cycle`` 1.142
+over 64 KiB (1.523 while the load-store unit presented a load of Memory from execute also
+directly behind another D-cache load; it now requests it from the memory stage there,
+``doc/lsu.rst``, *D-cache port*).
 
 Verification
 ------------

@@ -535,6 +535,54 @@ Known limitations
 Verification status
 -------------------
 
+For the speculative execute-stage reads and the TCM's ownership arbitration (*Speculative
+reads*, *TCM port selection*, *D-cache port*; ``doc/tcm.rst``): Verilator ``--lint-only
+-Wall``, slang and the Yosys elaboration on ftl and channel (``make lint``, ``make elab``);
+the TCM unit testbench's tests axi_basic, axi_random, mixed, ecc, ecc_guard, reset and perf
+on ftl and channel (``make test-tcm``; mixed now also withdraws or replaces refused
+speculative core reads, 1000 and 644 of them in the ftl and channel runs); and the top-level
+tests dtcm_stress, dtcm_drain_force, dma_bank_stress, dma_stress, dma_poll, lrsc_dma,
+amo_dma, load_use, tcm_access, store_buffer, ecc_load, ecc_race, ecc_stress, ecc_burst,
+ecc_axi, scrub_intvl_raise, random_mem_1 to 4, random_memdma_1 to 4, random_dcache_1 and
+dcache_port on both configurations, all passing. dtcm_drain_force's longest core DTCM wait
+is 2 cycles on both (3 before), and its premise now takes a cycle in which the core
+requests a bank it claimed after a refusal (6,605 such cycles on ftl) or the starved count.
+
+``make bench`` (ftl) before and after this change, every figure:
+
+======================================== ============ ============ ===================
+Figure                                   Before       After        Target
+======================================== ============ ============ ===================
+ftl_ipc                                  1.314        1.314        >= 1.25
+alu_pair_ipc                             1.992        1.992        >= 1.9
+branch_taken_predicted_bubbles           0            0            <= 1
+branch_mispredict_cycles                 4            4            <= 4
+icache_hit_fetch_ipc                     1.933        1.933        >= 1.9
+icache_miss_first_instr_cycles           16           16           none stated
+branch_taken_predicted_bubbles_icache    0            0            <= 1
+dma_write_beats_per_cycle                1.000        1.000        >= 0.9
+dtcm_core_wait_max_cycles                2            2            <= 4
+nmi_latency_cycles                       8            8            <= 20
+irq_latency_cycles                       14           14           <= 20
+irq_preempt_latency_cycles               13           13           <= 20
+debug_halt_latency_cycles                1            1            none stated
+debug_abstract_read_dbg_cycles           7            7            none stated
+dcache_load_hit_use_cycles               3.00         3.00         == DTCM (3.00)
+dcache_miss_first_use_cycles             7.00         7.00         none stated
+dcache_stream_read_bytes_per_cycle       1.523        1.142        none stated
+axi_timeout_nmi_cycles                   not measured not measured <= 16
+fault_campaign_injected                  120          120          none stated
+fault_campaign_logged                    120          120          none stated
+fault_campaign_silent                    0            0            0
+fault_campaign_hangs                     0            0            0
+======================================== ============ ============ ===================
+
+The load-use cost stays at one bubble (``ftl_ipc`` and ``dcache_load_hit_use_cycles`` are
+unchanged), so the registered request was not needed. ``dcache_stream_read_bytes_per_cycle``
+falls because a load of Memory directly behind another D-cache load of the memory stage is
+no longer presented from execute (*D-cache port*). ``axi_timeout_nmi_cycles`` is not measured
+before or after (its test is in ``dv/known_failing.txt``).
+
 For the locked AMO in DTCM (``lock`` on the AMO's read, no retry): Verilator ``--lint-only
 -Wall``, slang and the Yosys elaboration on ftl and channel, and the tests listed in
 ``doc/tcm.rst`` (*What was run*, locked read-modify-write), all passing. amo_dma runs 600

@@ -378,6 +378,31 @@ requests are held stable until taken.
 What was run
 ------------
 
+For the ownership arbitration (the core's request only selects among the banks it owns; a
+refused core request has priority on its bank in the next cycle; the fetch, AXI-side and
+scrubber grants, the write-back and ``core_own`` from registers and the other requests
+only): Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on both
+configurations, and the unit testbench's tests axi_basic, axi_random, mixed (with
+speculative core reads that are withdrawn or replaced after a refusal), ecc, ecc_guard,
+reset and perf on ftl and channel, all passing, with the assertions of ``ib_tcm_bank_arb``
+(``a_own_exclusive``, ``a_core_prio_wins``) and ``ib_tcm_bank`` (``a_core_owns``,
+``a_own_alone``) on. The perf test's figures (``make build/test/tcm/perf_ftl.result``,
+``perf_channel``), before and after:
+
+=================================================== ============= =============
+Figure (unit bench)                                 ftl           channel
+=================================================== ============= =============
+DMA write beats per cycle, core idle                1.000, 1.000  1.000, 1.000
+longest core DTCM wait under DMA, cycles            2, 1          2, 1
+DMA write beats per cycle with core traffic         0.690, 0.930  0.700, 0.930
+DMA write beats per cycle, core request every cycle 0.493, 0.877  0.492, 0.845
+ITCM DMA beats per cycle with fetch and core        0.368, 0.396  0.269, 0.250
+=================================================== ============= =============
+
+The AXI side gains under core traffic because a core request no longer takes a bank from an
+AXI beat in its first cycle. The top-level runs are listed in ``doc/lsu.rst``
+(*Verification status*).
+
 For the guards of the correction register (the stale flag of a word loaded while a full-word
 write of its row is granted, and the two drop terms: an RMW write or a full-word write of the
 row held): the unit testbench's test ecc_guard on ftl and channel, passing. For words in

@@ -122,7 +122,7 @@ with a target is also a test of `make test`):
 | `axi_timeout_nmi_cycles` | not measured (its test fails, `doc/known-issues.rst`) | <= 16 |
 
 Reported without a target: `icache_miss_first_instr_cycles` 16, `dcache_miss_first_use_cycles`
-7, `dcache_stream_read_bytes_per_cycle` 1.523, `debug_halt_latency_cycles` 1,
+7, `dcache_stream_read_bytes_per_cycle` 1.142, `debug_halt_latency_cycles` 1,
 `debug_abstract_read_dbg_cycles` 7.
 
 Timing (`make synth`, `doc/implementation.rst`): 425 MHz is not met after placement. The last
