@@ -144,10 +144,10 @@ where it loses only to an RMW write or to a write-back that passes it. An RMW wr
 needs a partial write granted in *t*; a write-back passes it in *t+1* only if a plain read
 was granted in *t*. In *t+1* the bank is taken by that write, so nothing is granted in
 *t+1*, and in *t+2* neither condition holds: the core wins. A core request held stable
-therefore waits at most 2 cycles, whatever the AXI, scrubber and ECC activity, within the
-specification's 4 (``TcmStarveLimit + 1`` in both shipped configurations, which
-``a_core_wait_bound`` in ``ib_tcm`` checks in simulation); an urgent request is granted in
-its first or second cycle. The argument needs only the bank of the request in *t*, *t+1* and
+therefore waits at most 2 cycles, whatever the AXI, scrubber and ECC activity
+(``a_core_claim_wait_bound`` in ``ib_tcm``), within the specification's 4
+(``TcmStarveLimit + 1`` in both shipped configurations, ``a_core_wait_bound``); an urgent
+request is granted in its first or second cycle. The argument needs only the bank of the request in *t*, *t+1* and
 *t+2*.
 
 Worked timing (one DTCM bank, the longest wait):
@@ -298,8 +298,9 @@ request it; a path that is offered and not taken keeps its turn). The port takes
 into a two-entry FIFO while that FIFO and the FIFO of response tags have room (registered
 "not full"); the FIFO's head is the TCM request, held stable until granted. So the paths'
 FIFOs, skid buffers and burst counters advance from registers and never from the TCM's
-grant, which depends on the core's same-cycle request: the grant ends in the port FIFO's read
-pointer and count. Each path is in order: every burst is answered in order, which keeps the
+grant: the grant ends in the port FIFO's read pointer and count. (The grant no longer
+depends on the core's request of the same cycle, *Arbitration and the starvation bound*;
+the FIFO keeps the paths' state off the arbitration all the same.) Each path is in order: every burst is answered in order, which keeps the
 AXI order per ID.
 
 Write path::
@@ -400,7 +401,11 @@ ITCM DMA beats per cycle with fetch and core        0.368, 0.396  0.269, 0.250
 =================================================== ============= =============
 
 The AXI side gains under core traffic because a core request no longer takes a bank from an
-AXI beat in its first cycle. The top-level runs are listed in ``doc/lsu.rst``
+AXI beat in its first cycle. ``a_core_claim_wait_bound`` in ``ib_tcm`` checks the 2-cycle
+bound of *Core bound*. With the claim removed on a copy of the source (``core_claim_d`` tied
+to zero), the top-level tests dtcm_drain_force and dma_bank_stress (ftl) still passed before
+that assertion existed, with a longest core DTCM wait of 4 cycles held by the starvation
+count; with the assertion, mixed and perf of the unit testbench (ftl) fail on it. The top-level runs are listed in ``doc/lsu.rst``
 (*Verification status*).
 
 For the guards of the correction register (the stale flag of a word loaded while a full-word

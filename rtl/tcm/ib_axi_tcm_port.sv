@@ -4,8 +4,9 @@
 // Round robin between the read and the write path when both request; a path that is offered
 // and not taken keeps its turn. Taken requests enter a two-entry request FIFO whose head is
 // the TCM request (from registers, stable until granted). The paths see only the FIFO's
-// registered "not full", never the TCM's grant: the grant, which depends on the core's
-// same-cycle request, ends in the FIFO's read pointer and count. A second FIFO remembers, per
+// registered "not full", never the TCM's grant: the grant (from the TCM's registers and the
+// other requests, not from the core's request) ends in the FIFO's read pointer and count, so
+// the paths' state keeps off the TCM arbitration's path. A second FIFO remembers, per
 // request taken, the path it came from, and routes each TCM response (in request order) back
 // to that path; a request is taken only while both FIFOs have room.
 // Latency: a request taken in one cycle is offered to the TCM in the next; responses pass

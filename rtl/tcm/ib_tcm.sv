@@ -672,6 +672,11 @@ module ib_tcm #(
 
   a_core_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_wait_q <= CoreWaitMax);
+  // The design's own, tighter bound: a refused core request has priority on its bank in the
+  // next cycle and loses it at most once more, to an RMW write or a passing write-back.
+  localparam logic [7:0] CoreClaimWaitMax = 8'd2;
+  a_core_claim_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_wait_q <= CoreClaimWaitMax);
   // A locked bank serves no AXI-side or scrubber access, and a lock ends within LockMax cycles
   // (the AMO's write follows its read within four cycles, behind at most an RMW write or a
   // correction write-back of the bank).
