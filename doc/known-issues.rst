@@ -155,6 +155,9 @@ Weaknesses found by tests, probes or reading
   has priority on its bank in the next cycle (a claim), so the count reaches its limit only
   when successive requests of the port change bank; ``dtcm_drain_force`` takes a claimed
   cycle or a starved one as its premise, and no test is known to reach the count's limit.
+  With the claim removed on a copy of the source the count alone held the longest wait at 4
+  cycles and the top-level tests passed; only ``a_core_claim_wait_bound`` (``ib_tcm``, 2
+  cycles) catches that fault.
 * Speculative TCM reads (``doc/lsu.rst``, *Speculative reads*): a load that stays in execute
   while the memory stage answers (a peripheral load's wait states, a divide beside it)
   presents its read in every such cycle, so a double-bit error in its word is reported once
@@ -163,8 +166,9 @@ Weaknesses found by tests, probes or reading
 * A core TCM access that meets a fetch, AXI-side or scrubber request on its bank is refused
   once and granted in the next cycle (``doc/tcm.rst``): an ITCM load beside a fetch of the
   same banks (always in channel, whose fetch takes both banks) and a DTCM load under DMA cost
-  one more cycle than before. The store buffer's drain waits while any load or LR is in
-  execute, also one of the other TCM or the D-cache.
+  one more cycle than before (``dtcm_drain_force``, ftl: 5,699 of 10,333 core DTCM accesses
+  waited, 1,723 before). The store buffer's drain waits while any load or LR is in execute,
+  also one of the other TCM or the D-cache.
 * D-cache port (``doc/lsu.rst``, *D-cache port*): a load of Memory directly behind another
   D-cache operation of the memory stage is not presented from execute and costs one more
   cycle; uncached loads request from the memory stage (one more cycle); a speculative load

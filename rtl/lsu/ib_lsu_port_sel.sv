@@ -11,6 +11,7 @@
 // from registers: the execute-stage load enters the valid in one gate after the nibble
 // compare and the address in a multiplexer selected from registers. A request from a forced
 // or locked drain, and the memory-stage retry of a load that gave its port to one, is urgent.
+// The read of an AMO carries lock (mem_lock_i).
 // Latency: combinational; the drain's wait counter and lock update at the clock edge.
 // Handshakes: valid/ready per port; a request not granted is presented again unchanged, except
 // an execute-stage load that did not leave execute, a drain (a load may take its port), a
