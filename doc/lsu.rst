@@ -544,9 +544,10 @@ speculative core reads, 1000 and 644 of them in the ftl and channel runs); and t
 tests dtcm_stress, dtcm_drain_force, dma_bank_stress, dma_stress, dma_poll, lrsc_dma,
 amo_dma, load_use, tcm_access, store_buffer, ecc_load, ecc_race, ecc_stress, ecc_burst,
 ecc_axi, scrub_intvl_raise, random_mem_1 to 4, random_memdma_1 to 4, random_dcache_1 and
-dcache_port on both configurations, all passing; also isa/a, random_any_1, random_any_2,
-random_traps_1, pmp_random_1, irq_amo, periph_regs_wait, debug_bringup and debug_sbbusy on
-both, passing. dtcm_drain_force's longest core DTCM wait is 2 cycles on both (3 before, on
+dcache_port on both configurations, all passing; also isa/a, random_any_1 to 3,
+random_traps_1 and 2, pmp_random_1, irq_amo, periph_regs_wait, debug_bringup, debug_sbbusy,
+dcache_bus_err, dcache_device, dcache_lines, random_dcache_2 to 4 and random_icache_1 and 2
+on both, passing. dtcm_drain_force's longest core DTCM wait is 2 cycles on both (3 before, on
 ftl), and its premise now takes a cycle in which the core requests a bank it claimed after a
 refusal (6,605 such cycles on ftl) or the starved count. The price shows in the same run on
 ftl: 5,699 of its 10,333 core DTCM accesses waited (one or two cycles), against 1,723 before,
