@@ -223,7 +223,7 @@ Weaknesses found by tests, probes or reading
   space is not yet the expected-value source.
 * A host read is compared with the model only for words that no host write and no core store
   may have changed while it was in flight; the raced words are skipped, not checked.
-* ``rtl/lsu/ib_lsu.sv`` holds about 720 lines of code before its assertions (ports and
+* ``rtl/lsu/ib_lsu.sv`` holds about 760 lines of code before its assertions (ports and
   declarations included), past the coding standard's split point of about 600 lines of logic:
   the D-cache port selection and the peripheral and system-register ports are modules of their
   own, but the memory-stage state machine and its response multiplexer are still one module.
