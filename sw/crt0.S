@@ -6,9 +6,10 @@
 // the host loads .data in place into DTCM. main's return value r ends the test with tohost =
 // (r << 1) | 1 (r = 0 is a pass). The trap entry
 // saves the caller-saved registers and calls the hook in ib_trap_hook (sw/ib_drv.h) with mcause,
-// mepc and mtval; the hook returns the address to resume at. With no hook, the test ends with code
-// IB_EXIT_TRAP_BASE + mcause (IB_EXIT_IRQ_BASE + cause for an interrupt; both nonzero modulo
-// 256).
+// mepc and mtval; the hook returns the address to resume at. The NMI enters at the same address
+// (Smrnmi, mnstatus.NMIE = 0 there): the hook gets mncause, mnepc and 0, and the entry returns
+// with mnret. With no hook, the test ends with code IB_EXIT_TRAP_BASE + mcause
+// (IB_EXIT_IRQ_BASE + cause for an interrupt or the NMI; both nonzero modulo 256).
 #include "ib_regs.h"
 
   .section .text.init, "ax", @progbits
@@ -99,6 +100,27 @@ ib_exit_raw:
 3:
   j 3b
 
+// Restores the registers saved by the trap entry and frees its frame.
+  .macro IB_TRAP_RESTORE
+  lw ra, 0(sp)
+  lw t0, 4(sp)
+  lw t1, 8(sp)
+  lw t2, 12(sp)
+  lw a0, 16(sp)
+  lw a1, 20(sp)
+  lw a2, 24(sp)
+  lw a3, 28(sp)
+  lw a4, 32(sp)
+  lw a5, 36(sp)
+  lw a6, 40(sp)
+  lw a7, 44(sp)
+  lw t3, 48(sp)
+  lw t4, 52(sp)
+  lw t5, 56(sp)
+  lw t6, 60(sp)
+  addi sp, sp, 64
+  .endm
+
 // Default trap entry (direct mode: 4-byte aligned).
   .align 2
   .globl ib_trap_entry
@@ -120,6 +142,10 @@ ib_trap_entry:
   sw t4, 52(sp)
   sw t5, 56(sp)
   sw t6, 60(sp)
+  // mnstatus.NMIE is 0 only in the NMI handler (an exception there is not resumable).
+  csrr t1, mnstatus
+  andi t1, t1, 8
+  beqz t1, ib_nmi_entry
   csrr a0, mcause
   csrr a1, mepc
   csrr a2, mtval
@@ -128,24 +154,21 @@ ib_trap_entry:
   beqz t0, ib_trap_unhandled
   jalr t0
   csrw mepc, a0
-  lw ra, 0(sp)
-  lw t0, 4(sp)
-  lw t1, 8(sp)
-  lw t2, 12(sp)
-  lw a0, 16(sp)
-  lw a1, 20(sp)
-  lw a2, 24(sp)
-  lw a3, 28(sp)
-  lw a4, 32(sp)
-  lw a5, 36(sp)
-  lw a6, 40(sp)
-  lw a7, 44(sp)
-  lw t3, 48(sp)
-  lw t4, 52(sp)
-  lw t5, 56(sp)
-  lw t6, 60(sp)
-  addi sp, sp, 64
+  IB_TRAP_RESTORE
   mret
+
+ib_nmi_entry:
+  csrr a0, mncause
+  csrr a1, mnepc
+  li a2, 0
+  la t0, ib_trap_hook
+  lw t0, 0(t0)
+  beqz t0, ib_trap_unhandled
+  jalr t0
+  csrw mnepc, a0
+  IB_TRAP_RESTORE
+  .word 0x70200073  // mnret (Smrnmi), which the toolchain does not assemble for this ISA string
+
 
 ib_trap_unhandled:
   andi t1, a0, IB_EXIT_CAUSE_MASK

@@ -11,9 +11,10 @@
 
 #include "ib_regs.h"
 
-// Trap hook: called by the start-up code's trap entry with mcause, mepc and mtval; returns the
-// address to resume at. With no hook installed an exception ends the test with
-// IB_EXIT_TRAP_BASE + mcause (sw/include/ib_regs.h).
+// Trap hook: called by the start-up code's trap entry with mcause, mepc and mtval (for the NMI,
+// which enters there with mnstatus.NMIE = 0: mncause, mnepc and 0); returns the address to
+// resume at (mepc, or mnepc for the NMI). With no hook installed an exception ends the test
+// with IB_EXIT_TRAP_BASE + mcause (sw/include/ib_regs.h).
 typedef uint32_t (*ib_trap_hook_t)(uint32_t mcause, uint32_t mepc, uint32_t mtval);
 
 extern volatile ib_trap_hook_t ib_trap_hook;

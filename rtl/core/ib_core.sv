@@ -34,6 +34,7 @@ module ib_core #(
   // Clock and reset (core domain)
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic                tcm_init_done_i,     // both TCMs initialized (assertions only)
   // Boot control and identity
   input  logic                fetch_enable_i,      // core held while low
   input  logic [31:0]         boot_addr_i,         // first PC after reset
@@ -286,6 +287,7 @@ module ib_core #(
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .tcm_init_done_i  (tcm_init_done_i),
     .lsu_req_valid_i  (mux_req_valid),
     .lsu_req_i        (mux_req),
     .lsu_rsp_valid_o  (mux_rsp_valid),

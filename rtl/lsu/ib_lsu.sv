@@ -35,6 +35,7 @@ module ib_lsu #(
   // ---------------------------------------------------------------- clock and reset
   input  logic        clk_i,               // core clock
   input  logic        rst_ni,              // asynchronous reset, active low
+  input  logic        tcm_init_done_i,     // both TCMs initialized: wait bounds apply
   // ---------------------------------------------------------------- backend: execute
   input  logic        lsu_req_valid_i,     // memory-slot operation moves to memory
   input  lsu_req_t    lsu_req_i,
@@ -428,6 +429,7 @@ module ib_lsu #(
   ) u_port_sel (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .tcm_init_done_i (tcm_init_done_i),
     .flush_i         (lsu_flush_i),
     .ex_live_i       (ex_live),
     .ex_valid_i      (ex_spec_valid),
@@ -1045,14 +1047,15 @@ module ib_lsu #(
 
   // Port requests, their stability and the drain's bounds are checked in ib_lsu_port_sel.
   // A load from execute waits at most the TCM's bound for its grant, counted from its execute
-  // cycle, also when it gives its port to a forced drain (both are then urgent).
+  // cycle, also when it gives its port to a forced drain (both are then urgent). The bound
+  // applies to initialized TCMs: while an initializer runs every request waits (doc/tcm.rst).
   localparam int unsigned LoadWaitMax = Cfg.TcmStarveLimit + 1;
   int unsigned load_wait_q;  // cycles the load from execute has not been granted
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_wait_q <= 0;
-    end else if (lsu_flush_i) begin
+    end else if (lsu_flush_i || !tcm_init_done_i) begin
       load_wait_q <= 0;
     end else if (capture && (mem_fire || (mem_state_q == MEM_IDLE))) begin
       load_wait_q <= (ex_state == MEM_LOAD_REQ) ? 1 : 0;

@@ -24,6 +24,7 @@ module ib_lsu_port_sel #(
   // ---------------------------------------------------------------- clock and reset
   input  logic                     clk_i,            // core clock
   input  logic                     rst_ni,           // asynchronous reset, active low
+  input  logic                     tcm_init_done_i,  // TCMs initialized: wait bounds apply
   input  logic                     flush_i,          // the memory-stage operation is killed
   // ---------------------------------------------------------------- execute-stage load
   input  logic                     ex_live_i,        // a load or LR is in execute (registers)
@@ -227,12 +228,16 @@ module ib_lsu_port_sel #(
   // granted within the TCM's wait bound. The committed head is granted at the latest
   // DrainWaitMax cycles after it became the head: DrainForceWait cycles until it is forced,
   // a presented load's wait bound and one cycle until it is presented, the TCM's bound then.
+  // The bounds apply to initialized TCMs: while an initializer runs every request waits.
   localparam int unsigned DrainWaitMax = DrainForceWait + 2 * TcmWaitMax + 1;
   int unsigned lock_cycles_q;
   int unsigned head_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lock_cycles_q <= 0;
+      head_wait_q <= 0;
+    end else if (!tcm_init_done_i) begin
       lock_cycles_q <= 0;
       head_wait_q <= 0;
     end else begin

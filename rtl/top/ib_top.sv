@@ -290,11 +290,15 @@ module ib_top #(
   logic             dbg_mem_rsp_valid;
   ib_dbg_mem_rsp_t  dbg_mem_rsp;
 
+  logic             itcm_init_done;    // the TCM initializers are done
+  logic             dtcm_init_done;
+
   ib_core #(
     .Cfg(Cfg)
   ) u_core (
     .clk_i                 (clk_i),
     .rst_ni                (core_rst_n),
+    .tcm_init_done_i       (itcm_init_done && dtcm_init_done),
     .fetch_enable_i        (fetch_enable_q),
     .boot_addr_i           (boot_addr_q),
     .hart_id_i             (hart_id_i),
@@ -481,8 +485,6 @@ module ib_top #(
   // slave through the TCM's own ready signals, and no reservation lives in ITCM (LR and SC
   // reach DTCM and Memory only), so the ITCM's write snoop has no reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             itcm_init_done;
-  logic             dtcm_init_done;
   logic             itcm_snoop_valid;
   logic [31:0]      itcm_snoop_addr;
   /* verilator lint_on UNUSEDSIGNAL */
