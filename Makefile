@@ -1,4 +1,5 @@
-# Ibadan-CPU core complex. Targets: lint, test, elab, run, bench (README.md).
+# Ibadan-CPU core complex. Targets: lint, test, elab, run, bench, and the sign-off checks
+# coverage, formal and mutants (README.md, doc/verification.rst).
 SHELL := /bin/bash
 .DEFAULT_GOAL := help
 CFGS := ftl channel
@@ -10,9 +11,10 @@ VERIBLE_FORMAT ?= verible-verilog-format
 
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help lint lint-verilator lint-slang lint-format test elab run bench clean
+.PHONY: help lint lint-verilator lint-slang lint-format test elab run bench clean formal
 help:
 	@echo "make lint | test | elab | run [PROG=<name|elf>] [CFG=ftl|channel] | bench"
+	@echo "make coverage | formal | mutants   (sign-off checks, doc/verification.rst)"
 
 # ------------------------------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on each shipped configuration, Verible format check
@@ -67,6 +69,8 @@ $(BUILD)/elab/%.log: FORCE
 -include dv/model/model.mk
 -include dv/dv.mk
 -include syn/syn.mk
+include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 # Every figure of `make bench` that has a target from the requirements is a test: it passes
 # when the measured figure meets its target, and fails when it misses it or is not measured.
@@ -103,6 +107,14 @@ test:
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -k $(TEST_RESULTS) || true
 	@dv/scripts/summary.sh dv/known_failing.txt $(TEST_RESULTS)
+
+# ------------------------------------------------------------------------------------------------
+# Sign-off checks (doc/verification.rst): make coverage (dv/dv.mk), make mutants
+# (dv/mutants/mutants.mk) and make formal, every SymbiYosys proof of dv/formal; it fails on any
+# result that is not a proof.
+# ------------------------------------------------------------------------------------------------
+formal: $(FORMAL_RESULTS)
+	@for f in $^; do grep -q '^PASS ' $$f || { echo "formal: $$f is not a proof"; exit 1; }; done
 
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/test $(BUILD)/tb $(BUILD)/sw

@@ -4,6 +4,7 @@
 #   build/test/top/<cfg>/spike_<name>.result  the RTL retire trace against Spike's commit log
 #   make bench                                the measured figures and their targets
 #   make coverage-report                      covergroup bins of the COVERAGE=1 runs, unhit bins
+#   make coverage                             line and branch coverage of rtl/ and the bins
 CFG ?= ftl
 PROG ?= ftl_bench
 TRACE ?= 0
@@ -31,7 +32,8 @@ TB_DEPS := $(TB_SOURCES) $(wildcard dv/env/*.sv dv/env/*.svh) dv/tb/ib_tb.vlt \
   $(TB_MODEL_SOURCES) $(wildcard dv/model/*.h) $(shell find rtl -name '*.sv*' -o -name '*.f')
 TB_VFLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   --timescale 1ps/1ps --no-sched-zero-delay -O2 -j 2 --top-module ib_tb_top -Idv/env -Idv/tb \
-  $(wildcard lint/verilator.vlt) dv/tb/ib_tb.vlt $(if $(filter 1,$(COVERAGE)),--coverage-user)
+  $(wildcard lint/verilator.vlt) dv/tb/ib_tb.vlt $(if $(filter 1 line,$(COVERAGE)),--coverage-user) \
+  $(if $(filter line,$(COVERAGE)),--coverage-line -Wno-UNOPTFLAT)
 # IB_RETIRE_PRIV_CSR: ib_retire_t carries priv, csr_we, csr_addr and csr_wdata, which the
 # checker compares (dv/env/ib_checker.sv).
 TB_RETIRE_PRIV_CSR ?= 1
@@ -217,7 +219,7 @@ tb_sym = $$($(SW_NM) $(1) | awk '$$3 == "$(2)" { print "0x" $$1 }')
 tb_cmd = timeout $(TB_TIMEOUT_S) $(call tb_bin,$(1)) +test=$(3) +name=$(4) +elf=$(2) \
   +tohost=$(call tb_sym,$(2),tohost) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
   $(TB_ARGS_$(4)) $(TB_PLUSARGS) \
-  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(5:.log=.dat)) > $(5) 2>&1
+  $(if $(filter 1 line,$(COVERAGE)),+verilator+coverage+file+$(5:.log=.dat)) > $(5) 2>&1
 # The last PASS/FAIL line of a log, or a FAIL with the first error of a crashed run.
 tb_result = { grep -E '^(PASS|FAIL) ' $(1) | tail -n 1 | grep . || echo "FAIL $(2) (no result: \
   $$(grep -m 1 -E '%Error|%Fatal|Aborted|Segmentation' $(1) || echo 'crash or time-out'))"; } > $(3)
@@ -260,7 +262,7 @@ $(BUILD)/test/top/$(1)/random_%.result: $(call tb_bin,$(1)) FORCE
 	  +mix=$$(call random_mix,$$*) +seed=$$(call random_seed,$$*) +random_out=$$(@:.result=) \
 	  +tohost=$(RANDOM_TOHOST) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
 	  $$(TB_ARGS_random_$$*) $(TB_PLUSARGS) \
-	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$(@:.result=.dat)) \
+	  $(if $(filter 1 line,$(COVERAGE)),+verilator+coverage+file+$$(@:.result=.dat)) \
 	  +trace=$$(@:.result=.trace) > $$(@:.result=.log) 2>&1 || true
 	@$$(call tb_result,$$(@:.result=.log),random_$$*,$$@)
 	@cat $$@
@@ -289,6 +291,37 @@ $(foreach c,$(CFGS),$(eval $(call RANDOM_CFG_RULES,$(c))))
 coverage-report:
 	@dv/scripts/coverage_report.sh $(BUILD)/test/coverage_user.dat \
 	  $$(find $(BUILD)/test/top -name '*.dat' | sort)
+
+# ------------------------------------------------------------------------------------------------
+# make coverage: the top-level bench built with line coverage (COVERAGE=line: --coverage-line,
+# whose points are the basic blocks and branch arms, and --coverage-user for the covergroups;
+# -Wno-UNOPTFLAT as a counter in every block keeps Verilator from splitting the D-cache's and
+# the LSU's combinational blocks, which then look circular; make elab finds no loop there) in
+# its own build folder, every top-level test of both configurations run into its own .dat file
+# (in parallel under the make's -j), then dv/scripts/coverage_lines.sh merges them and reports
+# lines and branches of rtl/ per unit and in total with the exclusions applied, failing under
+# 90% or on a missing section, and coverage_report.sh lists the test plan's covergroup bins.
+# ------------------------------------------------------------------------------------------------
+COV_BUILD := $(BUILD)/coverage
+COV_MIN_PCT ?= 90
+COV_RESULTS = $(foreach c,$(CFGS),$(foreach t,$(call tests_top,$(c)),\
+  $(BUILD)/test/top/$(c)/$(t).result))
+
+.PHONY: coverage coverage-runs
+coverage:
+	@rm -rf $(COV_BUILD)/test/top
+	@$(MAKE) --no-print-directory -k BUILD=$(COV_BUILD) COVERAGE=line coverage-runs || true
+	@dv/scripts/coverage_lines.sh -m $(COV_MIN_PCT) $(COV_BUILD)/coverage_line.dat \
+	  $$(find $(COV_BUILD)/test/top -name '*.dat' ! -name 'coverage_*' | sort) \
+	  | tee $(COV_BUILD)/coverage_lines.txt; st=$${PIPESTATUS[0]}; \
+	  dv/scripts/coverage_report.sh $(COV_BUILD)/coverage_user.dat \
+	  $$(find $(COV_BUILD)/test/top -name '*.dat' | sort) > $(COV_BUILD)/coverage_user.txt; \
+	  u=$$?; tail -n 1 $(COV_BUILD)/coverage_user.txt; \
+	  echo "covergroup report: $(COV_BUILD)/coverage_user.txt"; \
+	  [ $$st -eq 0 ] && [ $$u -eq 0 ]
+
+coverage-runs: $(COV_RESULTS)
+	@cat $^ | awk '{ n[$$1]++ } END { printf "coverage runs: %d PASS, %d FAIL\n", n["PASS"], n["FAIL"] }'
 
 # ------------------------------------------------------------------------------------------------
 # Spike: ITCM, DTCM, 4 KiB of the peripheral window, 1 MiB of Memory and 4 KiB of Uncached

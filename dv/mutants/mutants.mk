@@ -1,0 +1,27 @@
+# make mutants: every row of dv/mutants/mutants.tsv applied to its own exported copy of HEAD
+# and run against its test (dv/mutants/run_mutant.sh), rows in parallel under the make's -j,
+# each row's make at -j1 under a wall-clock limit. Writes $(BUILD)/mutants/<id>.result (again
+# when the table or the script changes; rm -rf $(BUILD)/mutants runs every row again) and
+# fails unless every row is KILLED or EQUIVALENT, apart from at most two rows waived in the
+# table's note column with a reason.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_OUT := $(BUILD)/mutants
+MUTANT_TIMEOUT_S ?= 3600
+MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE))
+MUTANT_WAIVED := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$9 ~ /^waived ./ { print $$1 }' \
+  $(MUTANT_TABLE))
+
+.PHONY: mutants
+mutants: $(MUTANT_IDS:%=$(MUTANT_OUT)/%.result)
+	@cat $^ | awk -v waived=" $(MUTANT_WAIVED) " ' \
+	  { n[$$1]++ } \
+	  $$1 == "SURVIVED" && index(waived, " " $$2 " ") { w++; next } \
+	  $$1 != "KILLED" && $$1 != "EQUIVALENT" { bad++ } \
+	  END { printf "mutants: %d rows, %d killed, %d equivalent, %d survived (%d waived), %d errors\n", \
+	    NR, n["KILLED"], n["EQUIVALENT"], n["SURVIVED"], w, n["ERROR"]; \
+	    exit (bad > 0 || w > 2 || NR != 30) }'
+
+$(MUTANT_OUT)/%.result: $(MUTANT_TABLE) dv/mutants/run_mutant.sh
+	@mkdir -p $(MUTANT_OUT)
+	@dv/mutants/run_mutant.sh $(MUTANT_TABLE) $* $(MUTANT_OUT) $(MUTANT_TIMEOUT_S) > $@
+	@cat $@

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# One row of the mutant table (dv/mutants/mutants.tsv), run from the repository root by
+# make mutants. Exports HEAD into OUT/<id> (git archive), keeps the original of the row's file
+# under OUT/<id>/gold/, replaces the old text by the new one (the row fails unless the old text
+# occurs exactly once in the file), then runs the row's test target there with make -j1 under
+# a wall-clock limit. Prints one line:
+#   KILLED <id> (<the test's FAIL line>)      the test failed on the mutant
+#   SURVIVED <id> (<the test's PASS line>)    the test passed; with a note "equivalent <eqy>",
+#                                             eqy runs in OUT/<id> and an equivalence proof
+#                                             gives EQUIVALENT <id>
+#   ERROR <id> (<reason>)                     not applied, build error, crash or time-out
+# Usage: run_mutant.sh TABLE ID OUT TIMEOUT_S
+set -u
+table=$1
+id=$2
+out=$3
+limit=$4
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+if [ -z "$row" ]; then
+  echo "ERROR $id (no row $id in $table)"
+  exit 0
+fi
+IFS=$'\t' read -r _ file _ _ _ test old new note <<< "$row"
+dir=$out/$id
+rm -rf "$dir"
+mkdir -p "$dir/gold/$(dirname "$file")" "$dir/build"
+git archive HEAD | tar -x -C "$dir"
+cp "$dir/$file" "$dir/gold/$file"
+if [ -e build/venv ]; then
+  ln -s "$(readlink -f build/venv)" "$dir/build/venv"
+fi
+if ! python3 - "$dir/$file" "$old" "$new" <<'EOF'; then
+import sys
+path, old, new = sys.argv[1:4]
+text = open(path).read()
+n = text.count(old)
+if n != 1:
+    print(f"old text found {n} times in {path}")
+    sys.exit(1)
+open(path, "w").write(text.replace(old, new))
+EOF
+  echo "ERROR $id (not applied: old text not found exactly once)"
+  exit 0
+fi
+(cd "$dir" && timeout "$limit" make --no-print-directory -j1 "$test") > "$dir/make.log" 2>&1
+status=$?
+verdict=$(grep -E '^(PASS|FAIL) ' "$dir/$test" 2>/dev/null | tail -n 1)
+if [ $status -eq 124 ]; then
+  echo "ERROR $id (wall-clock limit of ${limit} s reached, see $dir/make.log)"
+elif [ -z "$verdict" ]; then
+  echo "ERROR $id (no result: build error, see $dir/make.log)"
+elif echo "$verdict" | grep -qE 'build failed|no verdict|no result|not measured'; then
+  echo "ERROR $id ($verdict)"
+elif [ "${verdict%% *}" = FAIL ]; then
+  echo "KILLED $id ($verdict)"
+elif [ "${note%% *}" = equivalent ]; then
+  eqy_file=$(readlink -f "${note#equivalent }")
+  if (cd "$dir" && timeout "$limit" eqy -f "$eqy_file" -d eqy) > "$dir/eqy.log" 2>&1 &&
+    grep -q 'PASS' "$dir/eqy/status" 2>/dev/null; then
+    echo "EQUIVALENT $id ($verdict; eqy proved the mutant equivalent)"
+  else
+    echo "SURVIVED $id ($verdict; eqy found no proof, see $dir/eqy.log)"
+  fi
+else
+  echo "SURVIVED $id ($verdict)"
+fi
