@@ -1,9 +1,10 @@
 # SymbiYosys proofs of the common control cells. From the repository root:
-#   make -f dv/formal/formal.mk build/formal/<cell>.result
+#   make -f dv/formal/formal.mk build/formal/<cell>.result     (or make formal: every result)
 # Each runs every task of dv/formal/<cell>.sby in prove mode under $(BUILD)/formal/ and writes
 # "PASS <cell>" when every task proved, else "FAIL <cell>" with the task statuses (a failed,
 # undecided, timed-out or crashed proof is a failure).
 FORMAL_COMMON := ib_fifo ib_arb_rr ib_credit_counter
+VERILATOR ?= verilator
 
 BUILD ?= build
 SBY ?= sby
@@ -23,6 +24,30 @@ $(FORMAL_OUT)/%.result: FORCE
 	  st="$$st $$(basename $$(dirname $$s))=$$(cut -d' ' -f1 $$s 2>/dev/null)"; done; \
 	if [ -n "$$st" ] && ! echo "$$st" | tr ' ' '\n' | grep -v '^$$' | grep -vq '=PASS$$'; then \
 	  echo "PASS $*" > $@; else echo "FAIL $* ($$st )" > $@; fi; \
+	cat $@
+
+# The same properties as concurrent SVA in Verilator: every harness of the proofs with random
+# inputs (dv/formal/tb_formal_sim.sv); "PASS tb_formal_sim" unless an assertion fails.
+# -Wno-SYNCASYNCNET: `disable iff (!rst_ni)` on the asynchronous reset. -Wno-PROCASSINIT: the
+# harnesses' start-in-reset flag has its initial value in its declaration, as the proof needs.
+# -Wno-CMPCONST: count <= Depth always holds in the count's width for Depth 3; it is checked
+# all the same.
+FORMAL_SIM_VFLAGS := --binary --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-PROCASSINIT \
+  -Wno-CMPCONST --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2
+FORMAL_SIM_FILES := rtl/common/ib_fifo.sv rtl/common/ib_arb_rr.sv rtl/common/ib_credit_counter.sv \
+  dv/formal/ib_fifo_formal.sv dv/formal/ib_arb_rr_formal.sv dv/formal/ib_credit_counter_formal.sv \
+  dv/formal/tb_formal_sim.sv
+FORMAL_RESULTS += $(FORMAL_OUT)/tb_formal_sim.result
+
+$(FORMAL_OUT)/tb_formal_sim.result: $(FORMAL_SIM_FILES) dv/formal/formal.mk
+	@mkdir -p $(FORMAL_OUT)/tb_formal_sim
+	@d=$(FORMAL_OUT)/tb_formal_sim; \
+	if $(VERILATOR) $(FORMAL_SIM_VFLAGS) $(FORMAL_SIM_FILES) --top-module tb_formal_sim \
+	    --Mdir $$d -o tb_formal_sim > $$d/build.log 2>&1; then \
+	  $$d/tb_formal_sim +verilator+rand+reset+2 +verilator+seed+1 > $$d/sim.log 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $$d/sim.log | tail -n 1 > $@; \
+	  [ -s $@ ] || echo "FAIL tb_formal_sim (an assertion failed, see $$d/sim.log)" > $@; \
+	else echo "FAIL tb_formal_sim (build failed, see $$d/build.log)" > $@; fi; \
 	cat $@
 
 FORCE:

@@ -95,4 +95,23 @@ module ib_arb_rr_formal #(
                                            gnt != '0);
   // verilog_format: on
 
+  // ---------------------------------------------------------------- the same, as concurrent SVA
+  // Run in simulation by dv/formal/tb_formal_sim.sv; the proof reads with -DSYNTHESIS.
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < N; i++) begin : g_fair_sva
+    // verilog_format: off  (keeps the properties laid out by hand)
+    s_fair : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                              req_i[i] && !gnt[i] |-> lost_q[i] < lost_t'(N));
+    // verilog_format: on
+  end
+  // verilog_format: off  (keeps the properties laid out by hand)
+  s_gnt_model : assert property (@(posedge clk_i) disable iff (!rst_ni) gnt == exp_gnt);
+  s_gnt_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
+  s_gnt_requested : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                     gnt != '0 |-> (gnt & ~req_i) == '0);
+  s_gnt_work_conserving : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                           req_i != '0 |-> gnt != '0);
+  // verilog_format: on
+`endif
+
 endmodule

@@ -68,4 +68,17 @@ module ib_credit_counter_formal #(
                                      credits == count_t'(MaxCredits) - out_q);
   // verilog_format: on
 
+  // ---------------------------------------------------------------- the same, as concurrent SVA
+  // Run in simulation by dv/formal/tb_formal_sim.sv; the proof reads with -DSYNTHESIS.
+`ifndef SYNTHESIS
+  // verilog_format: off  (keeps the properties laid out by hand)
+  s_credits_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                     credits <= count_t'(MaxCredits));
+  s_available : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                 available == (credits != '0));
+  s_credits_model : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                     legal_q |-> credits == count_t'(MaxCredits) - out_q);
+  // verilog_format: on
+`endif
+
 endmodule

@@ -108,4 +108,22 @@ module ib_fifo_formal #(
                                 (out_valid && out_data == stall_data_q));
   // verilog_format: on
 
+  // ---------------------------------------------------------------- the same, as concurrent SVA
+  // Run in simulation by dv/formal/tb_formal_sim.sv; the proof reads with -DSYNTHESIS.
+`ifndef SYNTHESIS
+  // verilog_format: off  (keeps the properties laid out by hand)
+  s_count : assert property (@(posedge clk_i) disable iff (!rst_ni) count == ref_count_q);
+  s_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   count <= count_t'(Depth));
+  s_in_ready : assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready == exp_in_ready);
+  s_out_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                 out_valid == exp_out_valid);
+  s_out_data : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                out_valid |-> out_data == exp_out_data);
+  s_out_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                out_valid && !out_ready_i && !flush_i |=>
+                                out_valid && $stable(out_data));
+  // verilog_format: on
+`endif
+
 endmodule

@@ -1,7 +1,7 @@
 # make mutants: every row of dv/mutants/mutants.tsv applied to its own exported copy of HEAD
 # and run against its test (dv/mutants/run_mutant.sh), rows in parallel under the make's -j,
-# each row's make at -j1 under a wall-clock limit. Writes $(BUILD)/mutants/<id>.result (again
-# when the table or the script changes; rm -rf $(BUILD)/mutants runs every row again) and
+# each row's make at -j1 under a wall-clock limit. Writes $(BUILD)/mutants/<id>.result once
+# (remove it to run the row again; rm -rf $(BUILD)/mutants runs every row again) and
 # fails unless every row is KILLED or EQUIVALENT, apart from at most two rows waived in the
 # table's note column with a reason.
 MUTANT_TABLE := dv/mutants/mutants.tsv
@@ -21,7 +21,8 @@ mutants: $(MUTANT_IDS:%=$(MUTANT_OUT)/%.result)
 	    NR, n["KILLED"], n["EQUIVALENT"], n["SURVIVED"], w, n["ERROR"]; \
 	    exit (bad > 0 || w > 2 || NR != 30) }'
 
-$(MUTANT_OUT)/%.result: $(MUTANT_TABLE) dv/mutants/run_mutant.sh
+$(MUTANT_OUT)/%.result:
 	@mkdir -p $(MUTANT_OUT)
-	@dv/mutants/run_mutant.sh $(MUTANT_TABLE) $* $(MUTANT_OUT) $(MUTANT_TIMEOUT_S) > $@
+	@dv/mutants/run_mutant.sh $(MUTANT_TABLE) $* $(MUTANT_OUT) $(MUTANT_TIMEOUT_S) > $@.tmp
+	@mv $@.tmp $@
 	@cat $@

@@ -56,7 +56,7 @@ elif [ "${verdict%% *}" = FAIL ]; then
 elif [ "${note%% *}" = equivalent ]; then
   eqy_file=$(readlink -f "${note#equivalent }")
   if (cd "$dir" && timeout "$limit" eqy -f "$eqy_file" -d eqy) > "$dir/eqy.log" 2>&1 &&
-    grep -q 'PASS' "$dir/eqy/status" 2>/dev/null; then
+    [ -e "$dir/eqy/PASS" ]; then
     echo "EQUIVALENT $id ($verdict; eqy proved the mutant equivalent)"
   else
     echo "SURVIVED $id ($verdict; eqy found no proof, see $dir/eqy.log)"
