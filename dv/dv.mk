@@ -96,8 +96,8 @@ ICACHE_RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM_ICACHE := $(foreach s,$(ICACHE_RANDOM_SEEDS),random_icache_$(s))
 TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic apb_idle dma_bank_stress \
   periph_regs_wait debug_bringup $(TESTS_DEBUG_OPS) debug_trig_m dtcm_drain_force amo_dma \
-  scrub_intvl_raise nmi_wfi nmi_csr nmi_fault_store irq_latency nmi_nest nmi_irq_entry irq_nest \
-  irq_amo irq_work irq_random \
+  scrub_intvl_raise nmi_wfi nmi_csr counter_csr nmi_fault_store irq_latency nmi_nest \
+  nmi_irq_entry irq_nest irq_amo irq_work irq_random \
   $(TESTS_RANDOM) \
   ecc_load ecc_fetch ecc_axi ecc_scrub ecc_burst ecc_race ecc_stress lrsc_dma \
   $(TESTS_TOP_FAULT) \
