@@ -4,11 +4,13 @@
 # under OUT/<id>/gold/, replaces the old text by the new one (the row fails unless the old text
 # occurs exactly once in the file), then runs the row's test target there with make -j1 under
 # a wall-clock limit. Prints one line:
-#   KILLED <id> (<the test's FAIL line>)      the test failed on the mutant
+#   KILLED <id> (<the test's FAIL line>)      the test failed on the mutant, by its own check,
+#                                             its cycle watchdog or a concurrent assertion
 #   SURVIVED <id> (<the test's PASS line>)    the test passed; with a note "equivalent <eqy>",
 #                                             eqy runs in OUT/<id> and an equivalence proof
 #                                             gives EQUIVALENT <id>
-#   ERROR <id> (<reason>)                     not applied, build error, crash or time-out
+#   ERROR <id> (<reason>)                     not applied, build error, a crash without a
+#                                             failed assertion, or the wall-clock limit
 # Usage: run_mutant.sh TABLE ID OUT TIMEOUT_S
 set -u
 table=$1
@@ -45,10 +47,22 @@ fi
 (cd "$dir" && timeout "$limit" make --no-print-directory -j1 "$test") > "$dir/make.log" 2>&1
 status=$?
 verdict=$(grep -E '^(PASS|FAIL) ' "$dir/$test" 2>/dev/null | tail -n 1)
+# A run that stopped without a verdict: a concurrent assertion that failed is the test's FAIL
+# (its first message, from the verdict or from the log it names); anything else is no kill.
+assertion=""
+if echo "$verdict" | grep -qE 'no verdict|no result'; then
+  assertion=$(echo "$verdict" | grep -oE '%Error: [^ ]+: Assertion failed in [^ :]+')
+  log=$(echo "$verdict" | sed -n 's/.*see \([^ )]*\)).*/\1/p')
+  if [ -z "$assertion" ] && [ -n "$log" ] && [ -f "$dir/$log" ]; then
+    assertion=$(grep -m 1 -oE '%Error: [^ ]+: Assertion failed in [^ :]+' "$dir/$log")
+  fi
+fi
 if [ $status -eq 124 ]; then
   echo "ERROR $id (wall-clock limit of ${limit} s reached, see $dir/make.log)"
 elif [ -z "$verdict" ]; then
   echo "ERROR $id (no result: build error, see $dir/make.log)"
+elif [ -n "$assertion" ]; then
+  echo "KILLED $id (FAIL by an assertion: $assertion)"
 elif echo "$verdict" | grep -qE 'build failed|no verdict|no result|not measured'; then
   echo "ERROR $id ($verdict)"
 elif [ "${verdict%% *}" = FAIL ]; then
