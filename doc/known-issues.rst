@@ -303,15 +303,25 @@ Weaknesses found by tests, probes or reading
   none is folded into a shared module or include yet. ``rtl/icache/ib_icache.sv`` is, like
   ``ib_lsu.sv``, a little past the 600-line split point.
 
+* Line and branch coverage per unit (``make coverage``): the D-cache's lines reach 89.6 % and
+  the fault collector's branches 87.0 %, under the 90 % that the whole RTL meets (96.2 % of
+  lines, 95.0 % of branches); the points never hit are in
+  ``build/coverage/coverage_line.dat.missed``.
+* ``tb_fault_log`` lets two one-line faults of ``ib_fault_regs`` pass (``make mutants``, rows 5
+  and 17): it never checks ``STATUS.FAULT`` while the safe state is clear, and it checks
+  ``INJ_PP`` after the injection was taken but not before; the top-level tests ``fault_log``
+  and ``fault_periph_inj`` catch both.
+
 Checks not run
 --------------
 
-* ``make coverage``, ``make formal`` and ``make mutants``: the sign-off section adds them to CI
-  once every unit runs at the top level; they are not part of CI. The proofs of
-  ``dv/formal`` and ``make coverage-report`` exist but are not run by CI; line and branch
-  coverage of the RTL is not measured. The covergroups added with the caches, the PMP, the
-  interrupt controller, the debug module and the fault collector were read back once at most,
-  on ftl (``doc/testplan.rst``).
+* ``make coverage``, ``make formal`` and ``make mutants`` were run once each and pass
+  (``doc/verification.rst``, "Sign-off checks", with figures and run times); they are not in
+  ``.ci/run``. The coverage run predates the tests ``nmi_csr`` and ``counter_csr``, and ran
+  the failing tests of ``dv/known_failing.txt``, whose runs write no coverage file. Of the
+  1,418 covergroup bins of that run, 247 were never hit and are not excluded (``make
+  coverage`` lists them in ``build/coverage/coverage_user.txt``); the test plan's cover points
+  have no target of their own.
 * ``make synth`` on the design with every unit (run 7 did not finish) and ``make
   netlist-test``: not run to a figure; ``doc/implementation.rst`` says what was run.
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM

@@ -294,6 +294,12 @@ machine software interrupt, 24                                the interrupt kept
 offsets, from M-mode (MIE = 1) and                            NMI, one interrupt and one NMI
 from U-mode (interrupt taken at the                           per trial), nmi
 mret into U-mode, mnret to U)
+Smrnmi CSRs as registers: mncause,  ``nmi_csr``               model, self (a write of one CSR
+mnscratch and mnepc (bit 0 zero)                              leaves the others); not compared
+each written at its own address                               with Spike
+only; mnstatus written back
+minstreth as a register: written,   ``counter_csr``           model, self; not compared with
+kept across a write of minstret                               Spike
 Interrupt controller bring-up: edge ``irq_latency``             model (every retirement; each
 and level sources from the main                               interrupt record enabled in the
 line at 24 and 8 offsets, a higher                            model), self (counts, B inside A,
@@ -705,7 +711,8 @@ log, counters, NMI, sticky outputs, lock, injection registers, retire watchdog),
 Cover points
 ------------
 
-The covergroups are built with ``COVERAGE=1`` and read back with ``make coverage-report``
+The covergroups are built with ``COVERAGE=1`` (or ``COVERAGE=line`` by ``make coverage``,
+which reads them back from its own runs) and read back with ``make coverage-report``
 (``dv/scripts/coverage_report.sh`` over ``verilator_coverage``; exclusions with their reasons
 in ``dv/scripts/coverage_exclusions.txt``). The issue, forwarding and hazard covergroups are
 sampled by the random tests only; the retire covergroups by every test.
@@ -819,6 +826,11 @@ The first list below is the plan the covergroups were written from.
 
 What CI runs
 ------------
+
+The sign-off checks ``make coverage`` (line and branch coverage of ``rtl/`` over every test of
+``TESTS_TOP`` on both configurations, with the cover points below), ``make formal`` and ``make
+mutants`` are not in CI yet; ``doc/verification.rst``, "Sign-off checks", says what each does
+and what it measured.
 
 ``make test`` runs every ``.result`` of ``TESTS_TOP`` and of the Spike comparison
 (``TESTS_SPIKE``) on ftl and channel, plus the unit tests and the model's own Spike check, and

@@ -192,6 +192,15 @@ Command                                           Does
 ``TB_RETIRE_PRIV_CSR=1``                          builds the checker for a retire record with
                                                   ``priv``, ``csr_we``, ``csr_addr`` and
                                                   ``csr_wdata`` (not this tree's)
+``make formal``                                   every SymbiYosys proof of ``dv/formal`` and
+                                                  the same properties as concurrent SVA in
+                                                  Verilator ("Sign-off checks" below)
+``make coverage``                                 line and branch coverage of ``rtl/`` over
+                                                  every top-level test of both configurations,
+                                                  and the covergroup bins
+``make mutants``                                  the 30 one-line faults of
+                                                  ``dv/mutants/mutants.tsv``, each against its
+                                                  test
 ================================================= ============================================
 
 Plusargs: ``+test=`` (prog, dma, reset, apb_idle, debug, nmi, ecc, lrsc_dma, random), ``+elf=``,
@@ -201,3 +210,200 @@ Plusargs: ``+test=`` (prog, dma, reset, apb_idle, debug, nmi, ecc, lrsc_dma, ran
 setting, ``doc/model.rst``), ``+no_compare_cached`` (the end-of-test comparison leaves Memory
 out); Verilator's ``+verilator+seed+N`` and
 ``+verilator+rand+reset+2``.
+
+Sign-off checks
+---------------
+
+Three make targets, one per check of the requirements' sign-off section; they are not in
+``.ci/run``. Each fails when its check cannot run (a missing tool, file or report section, a
+crash or a time-out is never a pass). The figures below name the target that measured them and
+were measured once, on a shared machine with other builds running (wall-clock times are
+therefore upper bounds).
+
+``make formal``
+~~~~~~~~~~~~~~~
+
+Runs every proof of ``dv/formal/formal.mk`` and fails on any result that is not a proof:
+``ib_fifo`` (Depth 3, with and without fall-through), ``ib_arb_rr`` (N = 4 and 3) and
+``ib_credit_counter`` (5 and 4 credits), each in SymbiYosys prove mode with ``abc pdr``
+(``build/formal/<cell>.result`` is ``PASS`` only when every task of the ``.sby`` file proved).
+The proof front end takes one clocked expression per property, so each harness property
+(``a_*``) is such an expression over the cell and a reference model written from the cell's
+rules. The same properties are written again as concurrent SVA (``s_*``, with ``disable iff``,
+``|->``, ``|=>`` and ``$stable``) at the end of each harness, in its ```ifndef SYNTHESIS`` part
+(the proofs read with ``-DSYNTHESIS``), and ``dv/formal/tb_formal_sim.sv`` runs all six proved
+configurations in Verilator (``--assert``, ``-Wall``) with random inputs and a reset about
+every 1,000 cycles for 200,000 cycles; ``build/formal/tb_formal_sim.result`` is part of
+``make formal``. The cells' own concurrent assertions run there too.
+
+Where each property is (``dv/formal``, the harness file named after the cell):
+
+``ib_fifo_formal.sv``
+   Proved: ``a_count``, ``a_count_range``, ``a_in_ready``, ``a_out_valid``, ``a_out_data``,
+   ``a_out_held``. Concurrent SVA: ``s_count``, ``s_count_range``, ``s_in_ready``,
+   ``s_out_valid``, ``s_out_data`` (``out_valid |->`` the reference head), ``s_out_held`` (a
+   stalled output stays valid with ``$stable`` data, ``|=>``). The cell's own, in
+   ``rtl/common/ib_fifo.sv``: ``a_count_range``, ``a_no_overflow``, ``a_no_underflow``,
+   ``a_push_space``, ``a_pop_stored``, ``a_out_valid_held``, ``a_out_data_stable``.
+``ib_arb_rr_formal.sv``
+   Proved: ``a_gnt_model``, ``a_gnt_onehot``, ``a_gnt_requested``,
+   ``a_gnt_work_conserving``, ``a_fair`` (per requester). Concurrent SVA: ``s_gnt_model``,
+   ``s_gnt_onehot`` (``$onehot0``), ``s_gnt_requested`` and ``s_gnt_work_conserving``
+   (``|->``), ``s_fair`` (a waiting requester ``|->`` fewer than N advances granted to
+   others). The cell's own: ``a_gnt_onehot``, ``a_gnt_requested``,
+   ``a_gnt_work_conserving``, ``a_fair``.
+``ib_credit_counter_formal.sv``
+   Proved: ``a_credits_range``, ``a_available``, ``a_credits_model``. Concurrent SVA:
+   ``s_credits_range``, ``s_available``, ``s_credits_model`` (``legal_q |->`` the reference
+   count). The cell's own: ``a_credits_range``, ``a_take_available``, ``a_give_below_max``.
+
+The unit benches of the same cells (``dv/tb_common/tb_fifo_check.sv``, ``tb_arb_check.sv``,
+``tb_credit_check.sv``) compare the cells with reference queues and counters in procedural
+code every cycle; they hold no concurrent SVA of their own, and the concurrent forms of the
+proved properties are the ``s_*`` assertions of ``dv/formal``.
+
+Measured with ``make formal``: every proof ``PASS`` (six tasks) and ``PASS tb_formal_sim``;
+wall clock 40.8 s (``make formal``, serial).
+
+``make coverage``
+~~~~~~~~~~~~~~~~~
+
+Builds the top-level bench of each configuration with ``COVERAGE=line`` (``--coverage-line``,
+whose points are the basic blocks and the arms of every ``if`` and ``case``, and
+``--coverage-user`` for the covergroups; ``-Wno-UNOPTFLAT`` because a counter in every block
+keeps Verilator from splitting the D-cache's and the load-store unit's combinational blocks,
+which then look circular, while ``make elab`` finds no loop) in its own build folder,
+``build/coverage/`` (bench, programs and runs), and runs every top-level test of both
+configurations (``TESTS_TOP``; the Spike comparisons add no RTL activity and are left out),
+each into its own ``.dat`` file, in parallel under the make's ``-j``. Then
+``dv/scripts/coverage_lines.sh`` merges them with ``verilator_coverage --write`` and counts the
+``line`` and ``branch`` points of files under ``rtl/`` (the test bench's are left out), once
+per source position (a point is hit when any instance in any run hit it), per unit
+(``rtl/<unit>/``) and in total; it writes the points never hit to
+``build/coverage/coverage_line.dat.missed``. Lines that match an exclusion of
+``dv/scripts/coverage_exclusions.txt`` (``<file glob>:<line glob> <reason>``; an exclusion
+without a reason fails the target) are left out and listed with their reason. The target fails
+when the lines or the branches of the total are under 90 % (``COV_MIN_PCT``), when either
+section has no point, or when ``verilator_coverage`` fails. Last,
+``dv/scripts/coverage_report.sh`` (``make coverage-report``'s script) reads the test plan's
+covergroup bins from the same runs into ``build/coverage/coverage_user.txt`` and prints its
+totals; it fails when no bin is found. A failing test does not fail the target; a run that
+stops on a failure writes no coverage file, so its points are not counted.
+
+Measured once with ``make -j2 coverage`` (wall clock 1,604 s with other builds on the machine;
+285 runs, 143 on ftl and 142 on channel, of which 269 passed and 16 failed: the tests of
+``dv/known_failing.txt`` that run at the top level, ``debug_steps``, ``debug_reset_dbg``,
+``debug_trigger_amo``, ``fault_axi``, ``fault_axi_unit``, ``fault_inj_tcm``, ``fault_wdt`` and
+``random_icache_5`` on both configurations); no line or branch is excluded:
+
+========= ================== ======= ==================== =======
+Unit      Lines hit/total    %       Branches hit/total   %
+========= ================== ======= ==================== =======
+common    48/48              100.0   47/48                97.9
+core      1/1                100.0   12/12                100.0
+csr       107/111            96.4    100/106              94.3
+dcache    207/231            89.6    266/286              93.0
+debug     91/93              97.8    110/114              96.5
+decode    158/162            97.5    47/48                97.9
+execute   204/211            96.7    162/162              100.0
+fault     219/227            96.5    247/284              87.0
+frontend  154/156            98.7    179/192              93.2
+icache    84/85              98.8    124/128              96.9
+irq       66/67              98.5    94/94                100.0
+lsu       173/179            96.6    194/200              97.0
+pmp       13/13              100.0   10/10                100.0
+sysreg    7/7                100.0   6/6                  100.0
+tcm       81/86              94.2    187/190              98.4
+top       2/2                100.0   2/2                  100.0
+**total** **1615/1679**      96.2    **1787/1882**        95.0
+========= ================== ======= ==================== =======
+
+Both totals meet the requirements' 90 %; the D-cache's lines (89.6 %) and the fault
+collector's branches (87.0 %) are under it as units (``doc/known-issues.rst``). The files with
+the most points never hit are ``ib_window_wdt.sv`` and ``ib_dcache_pkg.sv`` (15 each; the
+windowed watchdog's test ``fault_wdt`` fails before its end; no run reached the arms of the
+package's ``amo_result``) and ``ib_lsu.sv`` (11). Covergroups of the same runs: 1,418
+bins, 1,036 hit, 135 never hit and excluded with a reason, 247 never hit and not excluded.
+``nmi_csr`` and ``counter_csr`` were added after this run and are not in it.
+
+``make mutants``
+~~~~~~~~~~~~~~~~
+
+The table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line test bugs: file, line, kind
+(control or datapath, 15 each), configuration, test, old text, new text and a note. They are
+applied to an exported copy of the source and are never a switch of the product. Its header
+gives the command that drew the lines, once, with ``shuf`` over the RTL's logic lines (the
+assignments and conditions of every ``rtl/**/*.sv`` file, without declarations, comments and
+generate checks) with a fixed random source, the commit the line numbers come from
+(``1d35216``), the rule that took them in order (15 of each kind; a line whose text is not
+unique in its file was passed over) and the meaning of the kinds. The lines in files that
+other work changes at the same time (``ib_wb_stage.sv``, the debug module, ``ib_dbg_triggers.sv``)
+keep their old text as the key, so a row still applies after its line moves; a row whose old
+text is no longer found exactly once fails, and its line number must then be drawn again from
+the row's commit.
+
+For each row, ``dv/mutants/run_mutant.sh`` exports HEAD with ``git archive`` into
+``build/mutants/<id>``, keeps the original file under ``gold/``, replaces the old text (the row
+fails unless it occurs exactly once), and runs the row's test target there with ``make -j1``
+under a wall-clock limit (``MUTANT_TIMEOUT_S``, default 3,600 s). The configuration is the
+smallest that has the line: a unit bench where one has it (its own parameters), else channel
+at the top level. A kill is the test's FAIL: its own checks, its cycle watchdog, or a
+concurrent assertion that stopped the run. A build error, a crash without a failed assertion
+or the wall-clock limit is no kill and fails the row. A survivor passes only with a note
+``equivalent <eqy file>`` whose ``eqy`` run proves the mutated module equivalent to the
+original, or with a note ``waived <reason>`` (at most two). ``make mutants`` runs the rows in
+parallel under the make's ``-j`` and prints the counts; it fails unless all 30 rows are killed
+or proved equivalent, apart from the waived ones. A row's result is written once
+(``build/mutants/<id>.result``); remove it to run the row again.
+
+Measured once with ``make -j3 mutants`` from an empty ``build/mutants``: wall clock 965 s with
+other builds on the machine (a top-level row takes about three minutes with its channel bench
+build, a unit bench's row 10 to 70 s); 29 rows killed, row 36 proved equivalent, none
+survived, none waived, no row failed. The test column names the test that judged each row
+(a unit bench's test, or ``channel/<name>`` at the top level); the result is what killed it:
+the reference model's retirement check, the program's own check (its exit code), the bench's
+error count or watchdog, or the concurrent assertion that stopped the run.
+
+=== =============================== ======== ========================== ==========================
+Row Line                            Kind     Test                       Result
+=== =============================== ======== ========================== ==========================
+1   dcache/ib_dcache_lookup.sv:340  control  dcache/directed_channel    killed: 2 errors
+2   debug/ib_dbg_core_if.sv:185     datapath channel/debug_regs         killed: PSLVERR
+3   csr/ib_csr.sv:260               datapath channel/pmp_csr            killed: model mismatch
+4   dcache/ib_dcache_wbuf.sv:255    control  dcache/random_channel      killed: a_aw_held
+5   fault/ib_fault_regs.sv:312      datapath channel/fault_log          killed: exit code 0x203
+7   csr/ib_csr_nmi.sv:77            control  channel/nmi_csr            killed: model mismatch
+8   csr/ib_csr_pmp.sv:133           datapath channel/pmp_machine        killed: model mismatch
+9   dcache/ib_dcache.sv:558         control  dcache/random_channel      killed: bench watchdog
+10  csr/ib_csr_pmp.sv:122           control  channel/pmp_csr            killed: model mismatch
+11  fault/ib_axi_timeout.sv:165     control  fault/tb_fault_axi         killed: a_one_ack
+12  common/ib_arb_rr.sv:43          control  common/tb_arb              killed: 208 errors
+13  csr/ib_csr_nmi.sv:103           datapath channel/nmi_wfi            killed: model mismatch
+14  fault/ib_axi_timeout_wr.sv:500  datapath fault/tb_fault_axi         killed: 4822 errors
+15  csr/ib_csr.sv:336               control  channel/ecall              killed: model mismatch
+17  fault/ib_fault_regs.sv:244      control  channel/fault_periph_inj   killed: exit code 0x400
+18  dcache/ib_dcache_lookup.sv:411  datapath dcache/directed_channel    killed: 15 errors
+19  execute/ib_div.sv:90            control  exec/div                   killed: FAIL
+20  csr/ib_csr.sv:345               control  channel/counter_csr        killed: model mismatch
+21  debug/ib_dbg_apb.sv:416         control  channel/debug_bringup      killed: no halt
+22  fault/ib_fault_regs.sv:351      datapath fault/tb_fault_log         killed: 1 error
+23  execute/ib_wb_stage.sv:275      control  channel/debug_triggers     killed: hit0 not set
+24  common/ib_fifo_async.sv:79      control  common/tb_cdc              killed: a_wr_gray_one_bit
+26  decode/ib_issue.sv:124          datapath channel/alu_pairs          killed: model mismatch
+27  csr/ib_csr.sv:362               control  channel/isa/traps          killed: model mismatch
+30  csr/ib_dbg_triggers.sv:118      datapath channel/debug_triggers     killed: tdata1 value
+34  fault/ib_fault_regs.sv:268      datapath fault/tb_fault_log         killed: 2 errors
+36  csr/ib_dbg_triggers.sv:161      datapath channel/debug_triggers     equivalent (eqy)
+39  csr/ib_csr.sv:401               datapath channel/irq_nest           killed: mret pop count
+44  csr/ib_csr.sv:404               datapath channel/ecall              killed: model mismatch
+55  fault/ib_axi_timeout_wr.sv:501  datapath fault/tb_fault_axi         killed: 4822 errors
+=== =============================== ======== ========================== ==========================
+
+Row 36 changes the default of the ``tdata1`` write value in ``ib_dbg_triggers`` from zeros to
+ones; every field of the value is assigned after that default, so no fault of that line can
+change behaviour. ``dv/mutants/ib_dbg_triggers_36.eqy`` proves the mutated module equivalent
+to the original with ``eqy`` (SymbiYosys, ``smtbmc`` with bitwuzla, about 5 minutes); the same
+script on a change that is not equivalent (a trigger's load bit taken from the store bit of the
+write) reports a failed proof. Rows 7 and 20 pass ``nmi_nest`` and ``isa/csr``, which never
+write ``mncause`` or a non-zero ``minstreth``; ``nmi_csr`` and ``counter_csr`` kill them. Rows 5
+and 17 pass ``tb_fault_log`` (``doc/known-issues.rst``) and are judged at the top level.

@@ -32,7 +32,8 @@ TB_DEPS := $(TB_SOURCES) $(wildcard dv/env/*.sv dv/env/*.svh) dv/tb/ib_tb.vlt \
   $(TB_MODEL_SOURCES) $(wildcard dv/model/*.h) $(shell find rtl -name '*.sv*' -o -name '*.f')
 TB_VFLAGS := --binary --timing --assert -Wall --x-initial unique --x-assign unique \
   --timescale 1ps/1ps --no-sched-zero-delay -O2 -j 2 --top-module ib_tb_top -Idv/env -Idv/tb \
-  $(wildcard lint/verilator.vlt) dv/tb/ib_tb.vlt $(if $(filter 1 line,$(COVERAGE)),--coverage-user) \
+  $(wildcard lint/verilator.vlt) dv/tb/ib_tb.vlt \
+  $(if $(filter 1 line,$(COVERAGE)),--coverage-user) \
   $(if $(filter line,$(COVERAGE)),--coverage-line -Wno-UNOPTFLAT)
 # IB_RETIRE_PRIV_CSR: ib_retire_t carries priv, csr_we, csr_addr and csr_wdata, which the
 # checker compares (dv/env/ib_checker.sv).
@@ -321,7 +322,8 @@ coverage:
 	  [ $$st -eq 0 ] && [ $$u -eq 0 ]
 
 coverage-runs: $(COV_RESULTS)
-	@cat $^ | awk '{ n[$$1]++ } END { printf "coverage runs: %d PASS, %d FAIL\n", n["PASS"], n["FAIL"] }'
+	@cat $^ | awk '{ n[$$1]++ } \
+	  END { printf "coverage runs: %d PASS, %d FAIL\n", n["PASS"], n["FAIL"] }'
 
 # ------------------------------------------------------------------------------------------------
 # Spike: ITCM, DTCM, 4 KiB of the peripheral window, 1 MiB of Memory and 4 KiB of Uncached

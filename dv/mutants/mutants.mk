@@ -17,8 +17,8 @@ mutants: $(MUTANT_IDS:%=$(MUTANT_OUT)/%.result)
 	  { n[$$1]++ } \
 	  $$1 == "SURVIVED" && index(waived, " " $$2 " ") { w++; next } \
 	  $$1 != "KILLED" && $$1 != "EQUIVALENT" { bad++ } \
-	  END { printf "mutants: %d rows, %d killed, %d equivalent, %d survived (%d waived), %d errors\n", \
-	    NR, n["KILLED"], n["EQUIVALENT"], n["SURVIVED"], w, n["ERROR"]; \
+	  END { printf "mutants: %d rows, %d killed, %d equivalent, %d survived (%d waived), " \
+	    "%d errors\n", NR, n["KILLED"], n["EQUIVALENT"], n["SURVIVED"], w, n["ERROR"]; \
 	    exit (bad > 0 || w > 2 || NR != 30) }'
 
 $(MUTANT_OUT)/%.result:
