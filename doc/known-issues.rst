@@ -305,7 +305,7 @@ Weaknesses found by tests, probes or reading
 
 * Line and branch coverage per unit (``make coverage``): the D-cache's lines reach 89.6 % and
   the fault collector's branches 87.0 %, under the 90 % that the whole RTL meets (96.2 % of
-  lines, 95.0 % of branches); the points never hit are in
+  lines, 95.1 % of branches); the points never hit are in
   ``build/coverage/coverage_line.dat.missed``.
 * ``tb_fault_log`` lets two one-line faults of ``ib_fault_regs`` pass (``make mutants``, rows 5
   and 17): it never checks ``STATUS.FAULT`` while the safe state is clear, and it checks
@@ -317,9 +317,9 @@ Checks not run
 
 * ``make coverage``, ``make formal`` and ``make mutants`` were run once each and pass
   (``doc/verification.rst``, "Sign-off checks", with figures and run times); they are not in
-  ``.ci/run``. The coverage run predates the tests ``nmi_csr`` and ``counter_csr``, and ran
-  the failing tests of ``dv/known_failing.txt``, whose runs write no coverage file. Of the
-  1,418 covergroup bins of that run, 247 were never hit and are not excluded (``make
+  ``.ci/run``. The coverage run counts nothing of the failing tests of
+  ``dv/known_failing.txt``, whose runs write no coverage file. Of the 1,418 covergroup bins of
+  that run, 247 were never hit and are not excluded (``make
   coverage`` lists them in ``build/coverage/coverage_user.txt``); the test plan's cover points
   have no target of their own.
 * ``make synth`` on the design with every unit (run 7 did not finish) and ``make

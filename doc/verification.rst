@@ -290,18 +290,20 @@ covergroup bins from the same runs into ``build/coverage/coverage_user.txt`` and
 totals; it fails when no bin is found. A failing test does not fail the target; a run that
 stops on a failure writes no coverage file, so its points are not counted.
 
-Measured once with ``make -j2 coverage`` (wall clock 1,604 s with other builds on the machine;
-285 runs, 143 on ftl and 142 on channel, of which 269 passed and 16 failed: the tests of
-``dv/known_failing.txt`` that run at the top level, ``debug_steps``, ``debug_reset_dbg``,
+Measured with ``make -j3 coverage`` on this tree: 289 runs, 145 on ftl and 144 on channel
+(``ftl_bench`` is ftl only), of which 273 passed and 16 failed, the tests of
+``dv/known_failing.txt`` that run at the top level (``debug_steps``, ``debug_reset_dbg``,
 ``debug_trigger_amo``, ``fault_axi``, ``fault_axi_unit``, ``fault_inj_tcm``, ``fault_wdt`` and
-``random_icache_5`` on both configurations); no line or branch is excluded:
+``random_icache_5``, on both configurations); wall clock 609 s with other builds on the
+machine and both benches already built (the first run, which built them, took 1,604 s at
+``-j2``). No line or branch is excluded:
 
 ========= ================== ======= ==================== =======
 Unit      Lines hit/total    %       Branches hit/total   %
 ========= ================== ======= ==================== =======
 common    48/48              100.0   47/48                97.9
 core      1/1                100.0   12/12                100.0
-csr       107/111            96.4    100/106              94.3
+csr       107/111            96.4    103/106              97.2
 dcache    207/231            89.6    266/286              93.0
 debug     91/93              97.8    110/114              96.5
 decode    158/162            97.5    47/48                97.9
@@ -315,7 +317,7 @@ pmp       13/13              100.0   10/10                100.0
 sysreg    7/7                100.0   6/6                  100.0
 tcm       81/86              94.2    187/190              98.4
 top       2/2                100.0   2/2                  100.0
-**total** **1615/1679**      96.2    **1787/1882**        95.0
+**total** **1615/1679**      96.2    **1790/1882**        95.1
 ========= ================== ======= ==================== =======
 
 Both totals meet the requirements' 90 %; the D-cache's lines (89.6 %) and the fault
@@ -324,7 +326,6 @@ the most points never hit are ``ib_window_wdt.sv`` and ``ib_dcache_pkg.sv`` (15 
 windowed watchdog's test ``fault_wdt`` fails before its end; no run reached the arms of the
 package's ``amo_result``) and ``ib_lsu.sv`` (11). Covergroups of the same runs: 1,418
 bins, 1,036 hit, 135 never hit and excluded with a reason, 247 never hit and not excluded.
-``nmi_csr`` and ``counter_csr`` were added after this run and are not in it.
 
 ``make mutants``
 ~~~~~~~~~~~~~~~~
