@@ -90,8 +90,12 @@ Missed targets
   the fetch request into the ITCM macros, is registered now. The execute-stage memory request
   no longer enters the TCM arbitration, the fetch, AXI-slave or scrubber grants, or the
   store-buffer drain's grant (``doc/lsu.rst``, *Speculative reads*; ``doc/tcm.rst``,
-  *Arbitration and the starvation bound*), but that design has no placement figure yet; the
-  backend redirect into the frontend and DTCM read data into writeback are not restructured.
+  *Arbitration and the starvation bound*); ``make synth`` on it reached the floorplan stage
+  only (-612 ps, 2,513 failing endpoints, none in the TCMs, their macros, the AXI slave or
+  the scrubber; ``doc/lsu.rst``, *Verification status*), and the worst of those run from the
+  memory-stage PMP check through the load-store unit's response and the backend's advance into
+  the frontend's queue and the memory-stage registers. The backend redirect into the frontend
+  and DTCM read data into writeback are not restructured.
   The runs on the design with every unit did not finish (run 7), so the present design has no
   placement figure. A floorplan-stage run on the PMP's own tree missed by 55 ps at the
   execute-stage request into the DTCM macros (``doc/pmp.rst``).

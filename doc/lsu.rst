@@ -582,6 +582,17 @@ fault_campaign_silent                    0            0            0
 fault_campaign_hangs                     0            0            0
 ======================================== ============ ============ ===================
 
+``make synth`` (ftl) on this design reached the floorplan stage (slow corner, zero wire
+capacitance, so not a figure to close on): worst setup slack -612 ps, 2,513 failing
+endpoints (2,221 inside the backend, 155 backend to load-store unit, 58 backend to the top
+level's cells, 73 among those, 6 backend to frontend). None ends in the TCMs, their macros,
+the AXI slave, the scrubber or the D-cache, and none of the load-store unit's runs through
+the TCM arbitration: its failing endpoints are the memory-stage operation registers, the
+store buffer's registered forwarding match and ``dc_spec_drop_q``, all behind the capture
+(``lsu_req_valid_i``), whose worst path starts at the PMP's region registers and runs through
+the memory-stage PMP check, the load-store unit's response and the backend's advance. The
+placement stage had not finished when this was written.
+
 The load-use cost stays at one bubble (``ftl_ipc`` and ``dcache_load_hit_use_cycles`` are
 unchanged), so the registered request was not needed. ``dcache_stream_read_bytes_per_cycle``
 falls because a load of Memory directly behind another D-cache load of the memory stage is
