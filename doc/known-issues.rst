@@ -91,7 +91,7 @@ Missed targets
   no longer enters the TCM arbitration, the fetch, AXI-slave or scrubber grants, or the
   store-buffer drain's grant (``doc/lsu.rst``, *Speculative reads*; ``doc/tcm.rst``,
   *Arbitration and the starvation bound*); ``make synth`` on it reached the floorplan stage
-  only (-612 ps, 2,513 failing endpoints, none in the TCMs, their macros, the AXI slave or
+  only (stopped by a termination signal in global placement; -612 ps, 2,513 failing endpoints, none in the TCMs, their macros, the AXI slave or
   the scrubber; ``doc/lsu.rst``, *Verification status*), and the worst of those run from the
   memory-stage PMP check through the load-store unit's response and the backend's advance into
   the frontend's queue and the memory-stage registers. The backend redirect into the frontend

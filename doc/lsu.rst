@@ -591,7 +591,8 @@ the TCM arbitration: its failing endpoints are the memory-stage operation regist
 store buffer's registered forwarding match and ``dc_spec_drop_q``, all behind the capture
 (``lsu_req_valid_i``), whose worst path starts at the PMP's region registers and runs through
 the memory-stage PMP check, the load-store unit's response and the backend's advance. The
-placement stage had not finished when this was written.
+run was stopped by a termination signal during global placement (the flow reported no
+error before it), so this design has no placement figure.
 
 The load-use cost stays at one bubble (``ftl_ipc`` and ``dcache_load_hit_use_cycles`` are
 unchanged), so the registered request was not needed. ``dcache_stream_read_bytes_per_cycle``
