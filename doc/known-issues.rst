@@ -52,18 +52,7 @@ Failing tests
 
 Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail on it.
 
-* ``random_icache_5`` (ftl, channel): a program that starts from Memory at once after reset
-  stores into DTCM while the DTCM initializer still walks the array. The initializer holds
-  every request until it is done (``doc/tcm.rst``, "Initializer") and the specification's
-  four-cycle bound is the one of use case 2, under DMA, for an initialized TCM, so the test
-  bench's bound (``a_dtcm_core_wait_bound`` and ``a_itcm_core_wait_bound`` in
-  ``dv/tb/ib_probe_if.sv``, ``ib_dtcm_wait_monitor``) counts from the initializer's end. The
-  RTL's own assertions do not: ``a_drain_lock_bound`` (``rtl/lsu/ib_lsu_port_sel.sv`` line
-  237: a locked drain waits at most the TCM's bound) fires while the initializer runs (ftl at
-  958,848 ps, channel at 589,427 ps), and ``a_drain_wait_bound`` (line 239) and
-  ``a_load_wait_bound`` (``rtl/lsu/ib_lsu.sv`` line 967) count the same cycles; the
-  load-store unit has no input that says the TCM is initialized. On a copy of the source with
-  those three assertions made always true, ``random_icache_5`` passes on ftl.
+None: every test of ``make test`` passes (``dv/known_failing.txt`` lists no test).
 
 Missed targets
 --------------

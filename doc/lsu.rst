@@ -358,7 +358,11 @@ ECC activity (``doc/tcm.rst``, *Arbitration and the starvation bound*). From thi
 Assertions check that a locked drain has its port and is granted within 4 cycles, that the
 head is granted within 25, that only a forced or locked drain and a memory-stage load are
 urgent, that the execute-stage load is presented only on a port without a registered request,
-and that a load from execute is granted within 4 cycles.
+and that a load from execute is granted within 4 cycles. These bounds are those of
+initialized TCMs: while an initializer runs after the power-on reset every request waits
+(``doc/tcm.rst``, *Initializer*), so the assertions count from the end of both initializers
+(``tcm_init_done_i``, from ``ib_top``; it has no other use). ``random_icache_5`` starts a
+program from Memory at once after reset, whose stores into DTCM wait for the initializer.
 
 Speculative reads
 -----------------

@@ -245,9 +245,9 @@ debug module's ndmreset, under DMA  ``reset_ndm_dma``         image compared wit
 that runs through it: both TCMs                               memory), axi (every burst
 keep their contents and every host                            answered, some during the
 burst gets its response                                       reset), self
-PMP in M-mode: WARL pmpcfg and      ``pmp_machine``           self, spike (trace continued
-pmpaddr, unlocked regions without                             past the model, which has no
-effect, locked NA4, NAPOT and TOR                             PMP yet: ``dv/known_failing.txt``)
+PMP in M-mode: WARL pmpcfg and      ``pmp_machine``           model (PMP), self, spike
+pmpaddr, unlocked regions without
+effect, locked NA4, NAPOT and TOR
 regions (stores and AMOs fault,
 locked CSRs and the pmpaddr below a
 locked TOR ignore writes), fetch
@@ -297,11 +297,11 @@ read stepped over
 wfi woken by the NMI (mie = 0,      ``nmi_wfi``               self (mncause, mnepc,
 mstatus.MIE 0 and 1, direct and                               mnstatus, mstatus untouched,
 vectored mtvec), NMI latency                                  mnret sets NMIE), nmi (one entry
-                                                              per pulse, latency); model fails
-                                                              (no Smrnmi yet)
+                                                              per pulse, latency), model
+                                                              (Smrnmi)
 Resumable NMI (Smrnmi) nesting: a   ``nmi_nest``              self (mnstatus, mnepc, counts),
-second NMI pending while NMIE = 0,                            nmi; model fails (no Smrnmi
-taken after mnret with the same                               yet: ``dv/known_failing.txt``)
+second NMI pending while NMIE = 0,                            nmi, model (Smrnmi)
+taken after mnret with the same
 mnepc; an ecall inside the NMI
 handler; an NMI in U-mode (MNPP =
 U, mnret back to U)
@@ -808,7 +808,8 @@ Test                        What it runs and checks
                             the code) with text at 0x8000_1000 (``+boot_addr``), model on every
                             retirement, Spike's commit log (Memory in Spike's ``-m`` list)
 ``random_icache_5``         the same mix, started at once after reset (``+no_init_wait``):
-                            known failing (``doc/known-issues.rst``)
+                            its stores into DTCM wait for the DTCM initializer; the wait
+                            bounds count from the initializers' end (``doc/lsu.rst``)
 ``predictor``               (from ITCM) as many jumps in one BTB set as it has ways, then one
                             more (conflict); a return after a data-dependent branch that puts a
                             call or a return on the wrong path (return-stack repair); a branch
