@@ -213,11 +213,12 @@ Uncached and device paths
 * Loads: one read of the request's size (``ARSIZE`` = size, ``ARLEN`` = 0, INCR) at the
   request's byte address, ID 2; the response takes the 32-bit half of the beat that holds the
   address (lane-aligned word, bytes outside the access undefined). ``RRESP`` SLVERR or
-  DECERR answers ``bus_err`` and is an uncorrected event (``ERR_SRC_AXI_READ``).
+  DECERR answers ``bus_err``; the data master's timeout unit logs the error response
+  (``ERR_SRC_AXI_READ``, ``doc/fault.rst``), the cache sends no event for it.
 * Stores: posted (granted means complete): one beat at the address of the lowest enabled
   byte, ``AWSIZE`` = size, ``WSTRB`` = the byte enables in the beat's lanes, ID 8. An error
-  response is an uncorrected event (``ERR_SRC_AXI_WRITE``, address and byte enables of the
-  store). Up to two posted stores wait for their responses.
+  response is logged by the data master's timeout unit (``ERR_SRC_AXI_WRITE``, the address
+  of the transaction, ``doc/fault.rst``), not by the cache. Up to two posted stores wait for their responses.
 * Order: the loads and stores of both regions are done in grant order with the waits of
   step 3 above; device accesses are therefore one at a time.
 
@@ -274,8 +275,9 @@ Errors and injection
 ``err_event_o`` carries one event a cycle, registered, in this priority: lookup (never
 waits), write side (copy ECC, write responses), read side, maintenance. Sources:
 ``ERR_SRC_DCACHE`` (data ECC, tag parity; ``way`` set, ``syndrome`` the SECDED syndrome or
-1 for parity), ``ERR_SRC_AXI_READ`` and ``ERR_SRC_AXI_WRITE`` (``syndrome[1:0]`` the response,
-``id`` the AXI ID). Injection (``inject_data_i``, ``inject_tag_i``, held armed until the
+1 for parity) and the fatal ``ERR_SRC_AXI_READ`` event of stores merged into a refill that
+ended with a bus error (the line's address, the refill's ``id``). The AXI error responses
+themselves are logged by the masters' timeout units (``doc/fault.rst``), not here. Injection (``inject_data_i``, ``inject_tag_i``, held armed until the
 matching ``*_done_o``): data on read flips the codeword of the hit word at ``addr`` in a
 lookup; data on write flips the codeword written to the word at ``addr`` (store, AMO, scrub
 or install); tag on read flips the entry of the way holding the line of ``addr`` in a

@@ -476,11 +476,11 @@ lists what each checks): ``fault_log``, ``fault_axi_err`` and ``fault_axi_err_un
 of each injection through the mailbox (``EXPECT_INJ``). The expected entries come from what
 the test bench injected (the ECC injector's syndrome, the data agent's AXI ID and address at the pins, the
 peripheral agent's wait states) and from the rules above (the test bench times every late AXI
-response at the pins and decides from rules 4 and 5 whether it times out). ``fault_axi``,
-``fault_axi_err`` and ``fault_periph`` fail (``doc/known-issues.rst``).
+response at the pins and decides from rules 4 and 5 whether it times out). Every one of them
+passes on both configurations (``make test``).
 ``make bench`` measures ``axi_timeout_nmi_cycles`` (``fault_axi_unit``: from the expiry of
 the limit, as the test bench computes it from the pins, to the retirement of the NMI handler's
 first instruction) and the campaign's figures (``fault_campaign`` on seed 7).
 
-Not run: the instruction master's timeouts at the top level (no test fetches from Memory),
-formal proofs, and a coverage run of ``ib_cov_fault``.
+The instruction master's timeouts run at the top level in ``icache_tmo`` (``make bench``:
+``iaxi_timeout_nmi_cycles``). Not run: formal proofs of the collector's blocks.

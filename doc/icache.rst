@@ -118,9 +118,9 @@ ARLOCK     0; ARQOS 0
 SLVERR or DECERR on any beat: the line is not written into the arrays and the buffer is freed
 once the burst is complete; every fetch answered from it gets ``bus_err`` for the words of an
 error beat, a precise instruction access fault only if such an instruction reaches writeback.
-A later fetch of the line misses and reads it again. Each buffer with an error beat reports
-one event, ``ERR_SRC_AXI_READ``, uncorrected, with the line address, the response in
-``syndrome[1:0]``, the ID and ``master`` = 1.
+A later fetch of the line misses and reads it again. The error response is logged by the
+instruction master's timeout unit (``ERR_SRC_AXI_READ``, ``master`` = 1, ``doc/fault.rst``);
+the I-cache sends no event for it.
 
 Parity and recovery
 -------------------

@@ -327,13 +327,6 @@ Weaknesses found by tests, probes or reading
   now limited to ``dv/tb_fault``). The only RTL warning the unit-bench builds give is
   UNUSEDPARAM of ``SecdedRows`` (``rtl/common/ib_secded_pkg.sv`` line 39) in every bench that
   compiles ``rtl/common/common.f`` without the SECDED cells; it is waived there.
-* Found by reading: ``doc/dcache.rst`` ("Uncached and device paths": an RRESP error "is an
-  uncorrected event (``ERR_SRC_AXI_READ``)", a store's error response "an uncorrected event
-  (``ERR_SRC_AXI_WRITE``)"; "AXI4 data master": RREADY and BREADY drop while an error event
-  waits) and ``doc/icache.rst`` ("each buffer with an error beat reports one event,
-  ``ERR_SRC_AXI_READ``") still describe the caches' own AXI error events, which the caches no
-  longer send (``doc/fault.rst``, "Event sources"); ``doc/fault.rst``, "What was run", still
-  lists ``fault_axi``, ``fault_axi_err`` and ``fault_periph`` as failing.
 * Predictor tables (``doc/frontend.rst``, "Predictor tables"), found by reading: the macros'
   write mask (``wmask_in`` in their Liberty files) is tied to all ones, as ``ib_ram_1r1w`` has
   no mask port, so the gshare changes a counter by reading its word from a second RAM (two

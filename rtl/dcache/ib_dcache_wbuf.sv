@@ -380,7 +380,8 @@ module ib_dcache_wbuf #(
 
   // ---------------------------------------------------------------- error events
   // Copy errors: corrected, or fatal for a double-bit error (the line is written back as it
-  // was read). Write responses with SLVERR or DECERR: uncorrected, ERR_SRC_AXI_WRITE.
+  // was read). Write responses with SLVERR or DECERR are logged by the data master's timeout
+  // unit, not here.
   ib_err_event_t ev_evt;
   ib_err_event_t ev_evt_head;
   logic          ev_evt_valid;
