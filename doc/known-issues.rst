@@ -258,10 +258,18 @@ Weaknesses found by tests, probes or reading
   word when a trigger on it fires in the memory stage (the word is dropped, as for a PMP
   denial: no effect but a possible corrected-error event of the scrubber log). ``debug_triggers``
   and ``debug_trigger_amo`` run action 1 only; a trigger on a peripheral, system-register,
-  SC or cache-block access is not run. The memory-stage compare reaches the load-store unit's
-  answer and its side-effect starts in the same cycle, beside the PMP's denial, instead of
-  being registered with the side effect held one cycle; it has not been timed (``make synth``
-  was not run on this change).
+  SC or cache-block access is not run.
+* PMP and trigger denial in the memory stage: the denial reaches only the load-store unit's
+  response exception fields, register inputs and access enables, not its response valid, the
+  memory-stage hold or the backend's advance (``doc/lsu.rst``, *PMP denial*). This
+  structure has not been timed: ``make synth`` was not run on it, neither at the floorplan
+  stage nor after placement, so the removal of the path from the PMP region registers to the
+  instruction-queue count is by construction only. The comparators of ``ib_pmp_data`` (about
+  1.3 ns) into the state and answer registers remain in one cycle, and the denial still gates
+  the D-cache request valid of the memory stage, which the D-cache ANDs into its RAM enables
+  (an enable path of about 1.3 ns plus the macro's setup, not timed either). Which of the
+  waiting states the top-level tests deny in (``doc/lsu.rst``, *What was run*) is not
+  measured: no cover point counts the answers from ``MEM_RESPOND`` after a denial.
 * Debug triggers and the reference model: the model has the triggers with action 0 as M-mode
   software sets them and with action 1 as the debugger sets them (``doc/model.rst``;
   ``debug_trig_m`` runs execute, load, store, store data, each match but NAPOT on loads and >=

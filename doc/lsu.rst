@@ -45,16 +45,14 @@ Port group                  Use
 ``lsu_nonspec_i``           memory: nothing older can trap; side effects may start
 ``lsu_user_i``              effective privilege of data accesses is U (the D-cache request's
                             ``user``); tied to 0 in ``ib_core`` until the PMP is built
-``pmp_deny_i``              memory: the PMP denies the operation (valid in every cycle it is
-                            in the memory stage); tied to 0 in ``ib_core`` until the PMP is
-                            built
 ``lsu_commit_i``            writeback: the memory operation in writeback retires
 ``lsu_flush_i``             writeback: kill the memory-stage operation and uncommitted stores
 ``pmp_deny_i``              memory: the PMP denies the operation in memory (every cycle it is
                             there): a load or LR answers a load access fault, a store, SC or
                             AMO a store access fault, with no store-buffer entry, peripheral
-                            access or SC/AMO write; an operation waiting in memory answers
-                            from the deny registered one cycle earlier (``doc/pmp.rst``)
+                            access or SC/AMO write; reaches the response's exception fields,
+                            register inputs and enables only, never ``lsu_rsp_valid_o``
+                            (*PMP denial*)
 ``trig_deny_i``             memory: a debug trigger fires on the operation or on the older
                             instruction of its pair (``doc/debug.rst``, "Triggers"); answered
                             like a PMP denial, without an access; writeback reports the trigger
@@ -176,17 +174,66 @@ PMP denial
 ``pmp_deny_i`` comes from the PMP checker of the memory stage and is valid in every cycle
 the operation is there. A denied operation performs no access and answers an access fault
 with ``mtval`` the address: cause 5 for a load or LR, 7 for a store, SC, AMO or cbo (after the
-alignment and memory-map checks of execute, whose exceptions take priority). It answers in
-the first cycle of a state that has not yet had an effect: a store enters no store-buffer
-entry, a peripheral or system-register access is not issued, a device load, LR, SC, AMO or
-cbo of the D-cache port is not presented, an SC or AMO of DTCM neither reads nor writes. A
-load that requested a TCM in execute and was granted finishes the read and ignores the word;
-one still waiting for its TCM grant keeps its request until granted (TCM requests stay
-stable), then answers the fault. A cached or uncached load withdraws its D-cache request, or
-drops its response with ``dcache_kill_o``. ``fence`` and ``fence.i`` are never denied.
-``trig_deny_i`` (a firing debug trigger, from the memory stage's registers) is ORed with
-``pmp_deny_i`` and has the same effect; the access fault it answers never retires, because
-writeback turns the instruction into its trigger's breakpoint exception or debug-mode entry.
+alignment and memory-map checks of execute, whose exceptions take priority). ``trig_deny_i``
+(a firing debug trigger, from the memory stage's registers) is ORed with ``pmp_deny_i`` and
+has the same effect; the access fault it answers never retires, because writeback turns the
+instruction into its trigger's breakpoint exception or debug-mode entry. ``fence`` and
+``fence.i`` are never denied.
+
+Timing. Both inputs come late in the cycle (the PMP's 32-bit compares and lowest-match priority
+over its regions, or the trigger compares), so the denial reaches only the response's exception
+fields (``exc``, ``exc_cause``, ``rdata``, which the memory stage registers into writeback),
+the state, answer and reservation registers and the enables of the accesses it stops. It never
+reaches ``lsu_rsp_valid_o``, so the backend's memory-stage hold, its pipeline advance and the
+frontend's instruction-queue count behind it do not depend on it, and it never reaches
+``dcache_kill_o`` (whose kill also gates the D-cache's ready and response valid). The
+assertions ``a_deny_no_access``, ``a_deny_answer_next``, ``a_deny_no_start_next`` and
+``a_deny_kill_in_respond`` check the rules below.
+
+The denial takes effect in the states ``MEM_LOAD_RSP``, ``MEM_LOAD_FIX``, ``MEM_LOAD_WAIT``,
+``MEM_STORE``, ``MEM_IO_WAIT``, ``MEM_DC_WAIT``, ``MEM_SC_WAIT``, ``MEM_AMO_WAIT`` and, for a
+load, ``MEM_DC_REQ`` and ``MEM_DC_RSP``: every state before an access has started.
+
+* **A cycle that answers anyway.** A TCM load whose word arrives without an error and without
+  a partial overlap with a buffered store, a load's corrected word (``MEM_LOAD_FIX``), a store
+  with a free store-buffer entry and a D-cache load whose response arrives answer in that cycle
+  as if allowed; the denial only makes the answer an access fault (``rdata`` 0) and gates the
+  store buffer's enqueue and the store's writeback flag. An LR answered so sets no reservation.
+* **Any other cycle.** The denial gates every start of the cycle (the store buffer's enqueue,
+  the peripheral or system-register issue, the D-cache request of the memory stage through the
+  D-cache port selector's kill, the DTCM read of an AMO and the write of an SC, which wait for
+  states that the operation does not reach) and moves the operation to ``MEM_RESPOND`` with the
+  fault in the answer registers. ``MEM_RESPOND`` answers in the next cycle from registers and
+  starts nothing. A D-cache load denied in ``MEM_DC_RSP`` before its response still owes that
+  response: ``dcache_kill_o`` drops it in the ``MEM_RESPOND`` cycle, from a register set in the
+  denial's cycle (the D-cache takes no request in that cycle).
+
+A TCM load that was granted from execute finishes the read and ignores the word; one still
+waiting for its grant (``MEM_LOAD_REQ``) keeps its request until granted (TCM requests stay
+stable) and is denied in ``MEM_LOAD_RSP``. A cached or uncached load denied in
+``MEM_DC_REQ`` withdraws its request through the port selector's kill.
+
+Cycles in the memory stage of a denied operation (the cycle it enters memory counts as 1):
+
+=============================================================== ============= ============
+Operation                                                       allowed       denied
+=============================================================== ============= ============
+TCM load granted in execute, word without error                 1             1
+TCM load granted in execute, word with an error                 2             2
+TCM load or D-cache load with a partial store overlap           waits         2
+Store with a free store-buffer entry                            1             1
+Store facing a full store buffer                                waits         2
+D-cache load granted in execute, answered in its first cycle    1             1
+D-cache load requested from memory, or a miss                   waits         2
+Peripheral, system-register, device, LR/SC/AMO/cbo (D-cache)    waits         2
+SC or AMO of DTCM                                               waits         2
+=============================================================== ============= ============
+
+"waits" is the access's own latency. A TCM load still waiting for its grant answers the
+fault in the cycle after its grant, as an allowed one answers its word. The denial is stable
+over the operation's memory cycles (it comes from the memory stage's registers and the PMP
+and trigger registers), so an operation is denied in the first cycle of the first state of
+the list above that it reaches.
 
 Store buffer
 ------------
@@ -410,6 +457,14 @@ Memory, ``PMA_UNCACHED`` for Uncached, ``PMA_DEVICE`` for Device) and ``user``
                        load is in execute
 5  execute-stage load  an aligned load of Memory in execute, while the D-cache is ready
 == =================== ==========================================================================
+
+The choice and the payload's selects come from registers and the memory-stage state. The kill
+of the memory-stage operation (``lsu_flush_i``, or a PMP or trigger denial, which arrive late in
+the cycle) gates only the valid and the grants of the memory-stage and execute-stage requests:
+in a cycle in which the memory stage's request is killed the port stays idle (the drain does not
+take it), and the request's payload, the D-cache's address multiplexer and its select do not
+depend on the kill. The D-cache's RAM enables are its request valid AND that select, so the
+denial reaches them (an enable).
 
 * **Cached loads** (Memory) are presented in execute like a TCM read, speculatively: while
   ``lsu_req_i.live``, from the address alone (bit 31 set, bit 30 clear), so that a hit granted
@@ -647,12 +702,15 @@ host writes into that word per run), on ftl and channel, passing: every AMO fini
 each found the host's word or the word of its previous AMO (the program's check; the word
 is volatile for the reference model, which takes the old word from the RTL).
 
-For the PMP denial: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on ftl
-and channel, and the top-level tests store_buffer, tcm_access, dcache_port, periph_err,
-periph_regs, dtcm_stress, lrsc_dma, dma_bank_stress, ecc_load, ecc_race, isa/a,
-random_mem_1, random_memdma_2, random_traps_2, random_any_3, load_use and align_traps on both
-configurations with ``pmp_deny_i`` tied to 0: no test raises a denial until the PMP is built,
-so the denial itself has been run by no test (``doc/known-issues.rst``).
+For the PMP and trigger denial (the denial off ``lsu_rsp_valid_o``, answered from
+``MEM_RESPOND`` in the waiting states; the port selector's kill on the valid only):
+``make lint`` and ``make elab`` on ftl and channel, and the top-level tests pmp_machine,
+pmp_user, pmp_csr, pmp_random_1, pmp_random_2, pmp_trap_slots, pmp_user_local, pmp_user_mem,
+user_tasks, debug_triggers, debug_trigger_amo, debug_trig_m, periph_regs, periph_err,
+dcache_device, dcache_port, lrsc_dma, amo_dma, load_use, random_mem_1, random_any_1,
+random_traps_1, fault_periph and ecc_load on both configurations, all passing with the
+assertions above on, and ``make bench``. ``make synth`` was not run on this structure
+(``doc/known-issues.rst``).
 
 For the peripheral and system-register ports (``ib_lsu_io``, the states ``MEM_IO_WAIT`` and
 ``MEM_IO_RSP``) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys

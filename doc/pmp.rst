@@ -117,10 +117,20 @@ In the load-store unit a denied operation:
 * SC, AMO: performs no write and answers a store access fault;
 * peripheral access: never reaches the port.
 
-An operation that waits in memory (peripheral, SC, AMO, or a store facing a full store
-buffer) answers from the deny registered in its previous memory cycle, so the response valid
-of the load-store unit still comes from registers. A misaligned access keeps its
-address-misaligned exception (higher priority).
+The check's result arrives late in the cycle (one 32-bit compare per region and the
+lowest-match priority over all regions), so in the load-store unit it reaches only the
+response's exception fields, register inputs and the enables of the accesses it stops, never
+the response valid: the backend's memory-stage hold and pipeline advance do not wait for it.
+An operation whose answer is due in the cycle anyway (a TCM load's word, a store entering the
+store buffer, a D-cache load's response) answers the fault in that cycle; one that waits in
+memory (peripheral, system-register, device, D-cache, SC, AMO, or a store facing a full store
+buffer) has every start of the cycle gated and answers the fault from registers in the next
+cycle, starting nothing then either; a D-cache load that still owes its response has it
+dropped in that next cycle (``doc/lsu.rst``, *PMP denial*, with the cycle count of each case).
+A denied access therefore makes no access, reports ``mtval`` = the address, and keeps the
+precise-trap order of both slots (the older instruction of a pair retires or traps first, as
+for any memory-stage exception). A misaligned access keeps its address-misaligned exception
+(higher priority).
 
 What was run
 ------------
@@ -144,3 +154,9 @@ the PMP. ``make synth`` (ftl) was run once with the checkers in place: it misses
 corner by 55 ps on the execute-to-DTCM load request path (``doc/known-issues.rst``); no
 failing path starts or ends in a PMP checker, but the fix of that miss is not done, so the
 checkers' own margin is not known.
+
+With the memory-stage denial off the load-store unit's response valid (*Memory-stage check*
+above), ``make lint``, ``make elab``, every PMP and trigger test named above and in
+``doc/lsu.rst`` (*What was run*) on both configurations and ``make bench`` were run, passing;
+``make synth`` was not run on it, so the path from the region registers through the data
+check is not timed (``doc/known-issues.rst``).

@@ -213,15 +213,23 @@ module ib_lsu #(
   assign capture = lsu_req_valid_i && !lsu_flush_i;
 
   // ---------------------------------------------------------------------------------------------
-  // PMP denial. pmp_deny_i is valid in every cycle of the memory stage, so a denied operation
-  // answers an access fault in the first cycle of a state that has not yet had an effect: no
-  // store-buffer entry, no peripheral, system-register, device, SC, AMO or cbo access. A TCM
-  // load already granted finishes its read and ignores the word; a TCM read still waiting is
-  // held until granted (TCM requests stay stable), then answers the fault. A D-cache load
-  // withdraws its request, or drops its response with dcache_kill_o.
+  // PMP and trigger denial. pmp_deny_i and trig_deny_i are valid in every cycle of the memory
+  // stage and arrive late in the cycle (region compare and priority), so they reach only
+  // register inputs, enables and the response's exception fields, never lsu_rsp_valid_o: the
+  // backend's memory-stage hold and advance stay free of them. In a state that answers anyway
+  // (a TCM word without a fault, a corrected word, a store with room in the buffer, a D-cache
+  // load's response) the denial turns the answer into an access fault and gates the store
+  // buffer's enqueue. In any other state of deny_state the denial gates every start of the
+  // cycle (store-buffer entry, peripheral, system-register, device, SC, AMO, cbo or D-cache
+  // request) and moves the operation to MEM_RESPOND, which answers the fault in the next cycle
+  // from registers. A TCM load already granted finishes its read and ignores the word; a TCM
+  // read still waiting is held until granted (TCM requests stay stable), then denied. A D-cache
+  // load denied before its response withdraws its request, or drops its response with
+  // dcache_kill_o from dc_deny_kill_q in its MEM_RESPOND cycle.
   // ---------------------------------------------------------------------------------------------
   logic deny_now;
-  logic deny_state;  // a state in which a denied operation answers at once
+  logic deny_state;  // a state in which a denial takes effect
+  logic deny_wait;   // denied and not answered in this cycle: answer from MEM_RESPOND next
 
   always_comb begin
     unique case (mem_state_q)
@@ -233,6 +241,7 @@ module ib_lsu #(
   end
 
   assign deny_now = (pmp_deny_i || trig_deny_i) && deny_state;
+  assign deny_wait = deny_now && !mem_fire && !lsu_flush_i;
 
   // ---------------------------------------------------------------------------------------------
   // Store buffer
@@ -338,7 +347,7 @@ module ib_lsu #(
       resv_valid_d = !snoop_hit_mem && !((mem_state_q == MEM_LOAD_FIX) && snoop_fix_q);
     end else if (lsu_flush_i || snoop_hit_resv ||
                  (mem_fire && (mem_op_q == LSU_SC)) ||
-                 (mem_fire && (mem_state_q == MEM_STORE) && resv_ok) ||
+                 ((mem_fire || deny_wait) && (mem_state_q == MEM_STORE) && resv_ok) ||
                  ((mem_state_q == MEM_AMO_WRITE) && mem_granted && resv_ok)) begin
       resv_valid_d = 1'b0;
     end
@@ -534,6 +543,19 @@ module ib_lsu #(
   assign dc_drain_valid = sb_drain_valid && sb_drain_dcache && (mem_state_q != MEM_DC_RSP);
   assign dc_kill = lsu_flush_i || deny_now;
 
+  // A D-cache load denied in MEM_DC_RSP before its response still owes that response: the
+  // kill that drops it is registered and given in the load's MEM_RESPOND cycle, so the
+  // D-cache's ready and response valid do not depend on the denial in its own cycle.
+  logic dc_deny_kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_deny_kill_q <= 1'b0;
+    end else begin
+      dc_deny_kill_q <= deny_wait && (mem_state_q == MEM_DC_RSP) && !dcache_rsp_valid_i;
+    end
+  end
+
   always_comb begin
     unique case (mem_op_q)
       LSU_LR:        mem_dc_op = DC_LR;
@@ -602,9 +624,10 @@ module ib_lsu #(
 
   // Only a load (cached or uncached) can be flushed or denied while its response is
   // outstanding: every other D-cache operation was presented with lsu_nonspec_i, after its
-  // first memory-stage cycle. An execute-stage load that was granted and stayed in execute is
-  // killed in the next cycle.
-  assign dcache_kill_o = (dc_kill && (mem_state_q == MEM_DC_RSP)) || dc_spec_drop_q;
+  // first memory-stage cycle. A flush kills in its own cycle, a denial one cycle later. An
+  // execute-stage load that was granted and stayed in execute is killed in the next cycle.
+  assign dcache_kill_o = (lsu_flush_i && (mem_state_q == MEM_DC_RSP)) || dc_deny_kill_q ||
+                         dc_spec_drop_q;
 
   // fence.i: the D-cache cleans and the I-cache invalidates once the buffer has drained.
   assign fencei_req_o = (mem_state_q == MEM_FENCEI);
@@ -652,8 +675,8 @@ module ib_lsu #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Response. Valid comes from the registered state, the TCM response valid and the store
-  // buffer's registered status and forwarding match.
+  // Response. Valid comes from the registered state, the TCM and D-cache response valids and
+  // the store buffer's registered status and forwarding match; never from a denial.
   // ---------------------------------------------------------------------------------------------
   logic        fwd_partial;
   logic [31:0] load_word;
@@ -683,9 +706,6 @@ module ib_lsu #(
       MEM_RESPOND:    lsu_rsp_valid_o = 1'b1;
       default:        lsu_rsp_valid_o = 1'b0;
     endcase
-    if (deny_now) begin
-      lsu_rsp_valid_o = 1'b1;
-    end
   end
 
   assign mem_fire = lsu_rsp_valid_o;
@@ -925,6 +945,9 @@ module ib_lsu #(
     if (mem_fire || (mem_state_q == MEM_IDLE)) begin
       mem_state_d = capture ? ex_state : MEM_IDLE;
     end
+    if (deny_wait) begin
+      mem_state_d = MEM_RESPOND;
+    end
     if (lsu_flush_i) begin
       mem_state_d = MEM_IDLE;
     end
@@ -965,6 +988,12 @@ module ib_lsu #(
         end
         default: ;
       endcase
+      // A denial not answered now is answered from these registers in MEM_RESPOND.
+      if (deny_wait) begin
+        result_d = '0;
+        exc_d = 1'b1;
+        cause_d = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+      end
     end
   end
 
@@ -1071,11 +1100,20 @@ module ib_lsu #(
 
   // A peripheral or system-register access starts only with an empty store buffer, after
   // every older store; its port rules are checked in ib_lsu_io.
-  // A denied operation performs no access.
+  // A denied operation performs no access, and answers an access fault in its cycle or, from
+  // MEM_RESPOND, in the next.
   a_deny_no_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    deny_now |-> !sb_enq_valid && !io_issue && !dc_mem_granted && lsu_rsp_valid_o &&
-                 lsu_rsp_o.exc);
+    deny_now |-> !sb_enq_valid && !io_issue && !dc_mem_granted && lsu_rsp_o.exc);
+  a_deny_answer_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deny_wait |=> (mem_state_q == MEM_RESPOND) && lsu_rsp_valid_o && lsu_rsp_o.exc);
+  a_deny_no_start_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deny_wait |=> !io_issue && !dc_mem_granted && !mem_granted && !sb_enq_valid);
+  a_deny_kill_in_respond :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dc_deny_kill_q |-> (mem_state_q == MEM_RESPOND));
   a_io_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) io_issue |-> sb_empty && lsu_nonspec_i);
 

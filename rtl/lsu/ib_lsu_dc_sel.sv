@@ -8,8 +8,11 @@
 // presented from the address alone, only while the D-cache is ready (dc_ready_i comes from its
 // registers), so it is never refused; the load-store unit drops the response of one that did
 // not leave execute with the D-cache's kill. Which request is presented, and the selects of the
-// payload, come from registers. A refused request is presented again unchanged in the next
-// cycle, except that of a killed memory-stage operation (kill_i: a flush or a PMP denial).
+// payload, come from registers. kill_i (a flush, or a PMP or trigger denial late in the cycle)
+// gates only the valid and the grants of the memory-stage and execute-stage requests, never the
+// selects or the payload; the drain does not take the port in a cycle that the memory stage
+// would have. A refused request is presented again unchanged in the next cycle, except that of
+// a killed memory-stage operation.
 // Latency: combinational; the drain's wait counter and lock update at the clock edge.
 // Handshakes: valid/ready on the D-cache port; drain valid/ready towards the store buffer.
 module ib_lsu_dc_sel #(
@@ -58,15 +61,15 @@ module ib_lsu_dc_sel #(
   // ---------------------------------------------------------------- selection
   always_comb begin
     drain_first = drain_valid_i && (drain_force_q || drain_lock_q);
-    sel_mem = mem_valid_i && !kill_i && !(drain_valid_i && drain_lock_q);
+    sel_mem = mem_valid_i && !(drain_valid_i && drain_lock_q);
     sel_drain = drain_valid_i && !sel_mem && (drain_first || !ex_live_i);
-    sel_ex = ex_valid_i && dc_ready_i && !kill_i && !mem_valid_i && !sel_drain;
+    sel_ex = ex_valid_i && dc_ready_i && !mem_valid_i && !sel_drain;
   end
 
   // The payload is selected from registers: the execute-stage load only where neither the
   // memory stage nor a drain is presented.
   always_comb begin
-    dc_valid_o = sel_mem || sel_ex || sel_drain;
+    dc_valid_o = ((sel_mem || sel_ex) && !kill_i) || sel_drain;
     if (sel_mem) begin
       dc_req_o = mem_req_i;
     end else if (sel_drain) begin
@@ -76,9 +79,9 @@ module ib_lsu_dc_sel #(
     end
   end
 
-  assign ex_presented_o = sel_ex;
-  assign ex_granted_o = sel_ex && dc_ready_i;
-  assign mem_granted_o = sel_mem && dc_ready_i;
+  assign ex_presented_o = sel_ex && !kill_i;
+  assign ex_granted_o = sel_ex && !kill_i && dc_ready_i;
+  assign mem_granted_o = sel_mem && !kill_i && dc_ready_i;
   assign drain_ready_o = sel_drain && dc_ready_i;
 
   // ---------------------------------------------------------------- drain wait and lock
