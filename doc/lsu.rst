@@ -709,8 +709,14 @@ pmp_user, pmp_csr, pmp_random_1, pmp_random_2, pmp_trap_slots, pmp_user_local, p
 user_tasks, debug_triggers, debug_trigger_amo, debug_trig_m, periph_regs, periph_err,
 dcache_device, dcache_port, lrsc_dma, amo_dma, load_use, random_mem_1, random_any_1,
 random_traps_1, fault_periph and ecc_load on both configurations, all passing with the
-assertions above on, and ``make bench``. ``make synth`` was not run on this structure
-(``doc/known-issues.rst``).
+assertions above on, and ``make bench`` (every figure meets its target; ``ftl_ipc`` 1.315).
+A count of denials by memory-stage state, added to ``ib_lsu`` for one run and not kept, over
+pmp_machine, pmp_user, pmp_user_local, pmp_user_mem, pmp_random_1, pmp_random_2,
+pmp_trap_slots, user_tasks and the three trigger tests on ftl, found denials answered in
+their cycle in ``MEM_LOAD_RSP`` and ``MEM_STORE`` (a free entry) and answered from
+``MEM_RESPOND`` after ``MEM_SC_WAIT``, ``MEM_AMO_WAIT`` and ``MEM_IO_WAIT``; none in the
+D-cache states, ``MEM_LOAD_FIX``, ``MEM_LOAD_WAIT`` or a store facing a full buffer.
+``make synth`` was not run on this structure (``doc/known-issues.rst``).
 
 For the peripheral and system-register ports (``ib_lsu_io``, the states ``MEM_IO_WAIT`` and
 ``MEM_IO_RSP``) the following was run: Verilator ``--lint-only -Wall``, slang and the Yosys
