@@ -268,10 +268,10 @@ Weaknesses found by tests, probes or reading
   1.3 ns) into the state and answer registers remain in one cycle, and the denial still gates
   the D-cache request valid of the memory stage, which the D-cache ANDs into its RAM enables
   (an enable path of about 1.3 ns plus the macro's setup, not timed either). No test denies a
-  D-cache access (``MEM_DC_WAIT``, ``MEM_DC_REQ``, ``MEM_DC_RSP``), a load with a corrected
-  word or a partial store overlap (``MEM_LOAD_FIX``, ``MEM_LOAD_WAIT``) or a store facing a
-  full store buffer (``doc/lsu.rst``, *What was run*), and no cover point counts denials by
-  state.
+  load with a corrected word or a partial store overlap (``MEM_LOAD_FIX``, ``MEM_LOAD_WAIT``)
+  or a store facing a full store buffer (``pmp_dcache_deny`` places one behind four uncached
+  stores, but the buffer had room when it was denied), and no cover point counts denials by
+  state (``doc/lsu.rst``, *What was run*).
 * Debug triggers and the reference model: the model has the triggers with action 0 as M-mode
   software sets them and with action 1 as the debugger sets them (``doc/model.rst``;
   ``debug_trig_m`` runs execute, load, store, store data, each match but NAPOT on loads and >=

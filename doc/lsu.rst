@@ -714,8 +714,12 @@ A count of denials by memory-stage state, added to ``ib_lsu`` for one run and no
 pmp_machine, pmp_user, pmp_user_local, pmp_user_mem, pmp_random_1, pmp_random_2,
 pmp_trap_slots, user_tasks and the three trigger tests on ftl, found denials answered in
 their cycle in ``MEM_LOAD_RSP`` and ``MEM_STORE`` (a free entry) and answered from
-``MEM_RESPOND`` after ``MEM_SC_WAIT``, ``MEM_AMO_WAIT`` and ``MEM_IO_WAIT``; none in the
-D-cache states, ``MEM_LOAD_FIX``, ``MEM_LOAD_WAIT`` or a store facing a full buffer.
+``MEM_RESPOND`` after ``MEM_SC_WAIT``, ``MEM_AMO_WAIT`` and ``MEM_IO_WAIT``. pmp_dcache_deny
+(ftl and channel, passing) adds the D-cache states: the same count on ftl found denials
+answered from ``MEM_RESPOND`` after ``MEM_DC_WAIT`` (device load, LR, SC, AMO), ``MEM_DC_REQ``
+(uncached load) and ``MEM_DC_RSP`` (a miss, whose response the registered kill dropped), and
+in their cycle in ``MEM_DC_RSP`` (hits) and ``MEM_STORE``. No run denied in ``MEM_LOAD_FIX``,
+``MEM_LOAD_WAIT`` or a store facing a full buffer.
 ``make synth`` was not run on this structure (``doc/known-issues.rst``).
 
 For the peripheral and system-register ports (``ib_lsu_io``, the states ``MEM_IO_WAIT`` and

@@ -287,6 +287,11 @@ U-mode: load and store in slot 0
 and 1, fetch fault and the upper
 half of a straddling instruction
 (fetch faults issue alone: slot 0)
+PMP denial of D-cache port accesses ``pmp_dcache_deny``       model, self (cause, mepc, mtval,
+under locked M-mode regions: cached                           count, allowed words kept); no
+load hit and miss, uncached and                               Spike (Device region)
+device load, LR, SC, AMO, stores to
+Memory and Device
 Task switcher: three U-mode tasks,  ``user_tasks``            model, self (each task's end,
 per-task PMP regions, mcounteren                              fault cause and mtval, counts,
 and mstatus.TW switched by the                                block contents); no Spike (the

@@ -52,7 +52,7 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
   periph_regs periph_counter periph_err align_traps illegal_instr ecall tcm_access dtcm_stress \
   dcache_port dcache_lines dcache_device dcache_bus_err cbo_user \
   alu_pair_ipc branch_taken_loop branch_mispredict timer_irq pmp_machine pmp_user \
-  pmp_csr pmp_random_1 pmp_random_2 pmp_trap_slots user_tasks \
+  pmp_csr pmp_random_1 pmp_random_2 pmp_trap_slots pmp_dcache_deny user_tasks \
   $(sort $(patsubst dv/tests/cases/%.S,%,$(wildcard dv/tests/cases/isa/*.S))) \
   $(if $(wildcard dv/tests/cases/ftl_bench.[cS]),ftl_bench)
 # Constrained-random instruction streams (ib_test_random): random_<mix>_<seed>, the knob set
@@ -172,7 +172,8 @@ tests_spike = $(filter $(call tests_top,$(1)),$(TESTS_SPIKE))
 # Spike still reads senvcfg.CBIE and CBCFE (zero, as no S-mode can set them) for a cache-block
 # operation in U-mode, so every one traps there (cbo_user).
 TESTS_SPIKE := $(filter-out periph_counter periph_err alu_pair_ipc ftl_bench isa/csr isa/traps \
-  timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err cbo_user,\
+  timer_irq user_tasks dcache_port dcache_lines dcache_device dcache_bus_err cbo_user \
+  pmp_dcache_deny,\
   $(TESTS_PROG)) \
   $(TESTS_RANDOM) icache_basic $(filter-out random_icache_5,$(TESTS_RANDOM_ICACHE)) \
   predictor_repair jump_decode
