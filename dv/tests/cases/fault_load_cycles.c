@@ -4,7 +4,8 @@
 // with one bit flipped by the test bench's ECC injector (the load answers one cycle later,
 // with the corrected word), and on the word again (written back clean: the clean time).
 // Each figure is printed as load_fix_cycles_<tcm>_<clean|single>; the single-error load must
-// take exactly one cycle more than the clean one, and read the injected word's data.
+// take exactly one cycle more than the clean one, and read the injected word's data; each
+// injection gives one log entry.
 #include "fault_mailbox.h"
 
 static volatile uint32_t dwords[2] = {0x71717171u, 0x72727272u};
@@ -35,28 +36,43 @@ static void print_figure(const char *name, uint32_t v) {
   ib_putchar('\n');
 }
 
+// Each figure is the least of Trials timed loads: an ITCM load can also wait one cycle for a
+// fetch request on its bank (doc/tcm.rst, "Arbitration and the starvation bound"), which only
+// adds cycles, so the least count is the load's own latency.
+#define TRIALS 4u
+
 static void measure(uint32_t a, uint32_t want, const char *clean_name, const char *single_name,
                     uint32_t code) {
   uint32_t v;
-  uint32_t clean;
-  uint32_t single;
-  uint32_t again;
+  uint32_t clean = ~0u;
+  uint32_t single = ~0u;
+  uint32_t again = ~0u;
   (void)timed_load(a, &v);
-  clean = timed_load(a, &v);
-  expect_eq(v, want, code);
-  mb_call(MB_OP_INJECT_SYN, a, 1, 0);
-  single = timed_load(a, &v);
-  expect_eq(v, want, code + 1);
-  spin(40);
-  again = timed_load(a, &v);
-  expect_eq(v, want, code + 2);
+  for (uint32_t k = 0; k < TRIALS; k++) {
+    uint32_t t = timed_load(a, &v);
+    expect_eq(v, want, code);
+    if (t < clean) clean = t;
+  }
+  for (uint32_t k = 0; k < TRIALS; k++) {
+    uint32_t t;
+    mb_call(MB_OP_INJECT_SYN, a, 1, 0);
+    t = timed_load(a, &v);
+    expect_eq(v, want, code + 1);
+    if (t < single) single = t;
+    spin(40);
+    wait_log(1, code + 5);
+    expect_count(1, code + 6);
+    fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+  }
+  for (uint32_t k = 0; k < TRIALS; k++) {
+    uint32_t t = timed_load(a, &v);
+    expect_eq(v, want, code + 2);
+    if (t < again) again = t;
+  }
   print_figure(clean_name, clean);
   print_figure(single_name, single);
   expect_eq(again, clean, code + 3);
   expect_eq(single, clean + 1, code + 4);
-  wait_log(1, code + 5);
-  expect_count(1, code + 6);
-  fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
 }
 
 int main(void) {
