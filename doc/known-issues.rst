@@ -94,6 +94,12 @@ Data loss and hangs that these leave open
 Weaknesses found by tests, probes or reading
 --------------------------------------------
 
+* ``fault_load_cycles`` in its first form (one timed load each) failed on both configurations
+  on the tree with the ownership arbitration of the TCMs: the ITCM reload after the corrected
+  load took one cycle more than the clean load (code 0x203), while the same RTL passes with the
+  least of four trials and after a change of the program's code placement. Whether a fetch on
+  the bank, or a correction write-back not yet done after the 40-cycle wait, caused the extra
+  cycle was not analysed.
 * TCM code (``doc/tcm.rst``, *SECDED code and word address*): a read at a wrong address is
   detected for addresses that differ in one or two bits; with seven check bits, rows that
   differ in three or more bits can have the same address syndrome and go undetected. The

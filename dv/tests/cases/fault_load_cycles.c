@@ -3,7 +3,8 @@
 // dependent add is timed with mcycle, in DTCM and in ITCM: on a clean word, on the same word
 // with one bit flipped by the test bench's ECC injector (the load answers one cycle later,
 // with the corrected word), and on the word again (written back clean: the clean time).
-// Each figure is printed as load_fix_cycles_<tcm>_<clean|single>; the single-error load must
+// Each figure is printed as load_fix_cycles_<tcm>_<clean|single> (and the reload after the
+// correction as load_fix_cycles_again); the single-error load must
 // take exactly one cycle more than the clean one, and read the injected word's data; each
 // injection gives one log entry.
 #include "fault_mailbox.h"
@@ -71,6 +72,7 @@ static void measure(uint32_t a, uint32_t want, const char *clean_name, const cha
   }
   print_figure(clean_name, clean);
   print_figure(single_name, single);
+  print_figure("load_fix_cycles_again", again);
   expect_eq(again, clean, code + 3);
   expect_eq(single, clean + 1, code + 4);
 }
