@@ -992,8 +992,8 @@ What CI runs
 
 The sign-off checks ``make coverage`` (line and branch coverage of ``rtl/`` over every test of
 ``TESTS_TOP`` on both configurations, with the cover points below), ``make formal`` and ``make
-mutants`` are not in CI yet; ``doc/verification.rst``, "Sign-off checks", says what each does
-and what it measured.
+mutants`` are part of CI (the README's test command, which ``.ci/run`` runs);
+``doc/verification.rst``, "Sign-off checks", says what each does and what it measured.
 
 ``make test`` runs every ``.result`` of ``TESTS_TOP`` and of the Spike comparison
 (``TESTS_SPIKE``) on ftl and channel, plus the unit tests and the model's own Spike check, and

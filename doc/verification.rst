@@ -228,8 +228,8 @@ Verilator's ``+verilator+seed+N`` and ``+verilator+rand+reset+2``.
 Sign-off checks
 ---------------
 
-Three make targets, one per check of the requirements' sign-off section; they are not in
-``.ci/run``. Each fails when its check cannot run (a missing tool, file or report section, a
+Three make targets, one per check of the requirements' sign-off section; they are part of the
+README's test command, which ``.ci/run`` runs. Each fails when its check cannot run (a missing tool, file or report section, a
 crash or a time-out is never a pass). The figures below name the target that measured them and
 were measured once, on a shared machine with other builds running (wall-clock times are
 therefore upper bounds).

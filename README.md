@@ -99,8 +99,10 @@ All fields: `rtl/pkg/ib_pkg.sv` and `doc/architecture.rst`.
 
 ```
 make run                 # the main job: FTL benchmark kernel on ftl (PROG=, CFG= choose others)
-make lint test elab      # the test command (CI runs it through .ci/run); every bench figure
-                         # with a target is one of its tests
+make lint test elab formal coverage mutants
+                         # the test command (CI runs it through .ci/run); every bench figure
+                         # with a target is one of its tests; formal, coverage and mutants are
+                         # the sign-off checks (doc/verification.rst)
 make bench               # measured cycle figures against the targets
 make synth               # ASAP7 synthesis, floorplan and placement timing of ftl (OpenROAD
                          # flow, not part of CI)
