@@ -60,9 +60,13 @@ Frontend                    ``SYNTH_HDL_FRONTEND = slang`` (the flow adds ``--ig
                             and ``-D SYNTHESIS``); defines from ``rtl/<cfg>.f`` plus ``IB_ASAP7``,
                             which selects the macros behind ``ib_ram_1p`` and ``ib_ram_1r1w``
 ``SYNTH_ARGS``              ``-noabc``: the flow's own ABC call maps the logic after the flops
-``SYNTH_KEEP_MODULES``      ``ib_frontend``, ``ib_backend``, ``ib_lsu``, both ``ib_tcm`` and
-                            ``ib_axi_slave`` keep their hierarchy, so that cells and area are
-                            reported per unit; everything else is flattened
+``SYNTH_KEEP_MODULES``      ``ib_frontend``, ``ib_backend`` with its ``ib_ex_stage``,
+                            ``ib_regfile``, ``ib_csr`` and ``ib_dbg_triggers``, ``ib_lsu``,
+                            both ``ib_tcm``, ``ib_axi_slave``, ``ib_icache``, ``ib_dcache``,
+                            ``ib_dbg_module``, ``ib_fault`` and ``ib_irq_ctrl`` keep their
+                            hierarchy, so that cells and area are reported per unit and each
+                            unit of a unit-by-unit layout stays under 40,000 cells (channel,
+                            run 10); everything else is flattened
 ``ADDER_MAP_FILE``          empty: no full-adder extraction, ABC maps the adders
 Macros                      the ASAP7 fakeram and fakeregfile macros that the RAM wrappers can
                             select, in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``; only
@@ -130,10 +134,28 @@ Each run took the sources of the working tree at its start; the RTL changed betw
    builds: both were still in ABC mapping after 90 minutes and were stopped unfinished; they
    gave no figure.
 
-Not run: ``make pnr`` (channel has about 90,000 cells, past 40,000); clock tree, routing or
-extraction; hold repair; the netlist test on the netlists of runs 4 to 7; any synthesis of the
-tree with the D-cache, the I-cache, the PMP, the interrupt controller, the debug module (ftl)
-and the fault collector that reached a figure.
+8. ``make synth`` on ftl on an export of commit 1d35216 (every unit in, before the
+   memory-access restructure, the predictor macros and the smaller backend), on a machine
+   shared with many simulation builds: synthesis, floorplan and the place stage took about 2
+   hours 40 minutes (global placement alone 56 minutes).
+9. ``make synth`` on ftl and ``make synth SYN_CFG=channel`` on exports of commit 04c8e37 (the
+   memory-access restructure of both sides, the predictor tables in register-file macros, the
+   smaller backend and the redirect restructure; not yet the PMP-denial change of
+   ``doc/lsu.rst``, *PMP denial*, which came after), started together on the shared machine.
+   An earlier run on the request-side restructure alone reached the floorplan stage (-612 ps
+   WC setup, 2,513 failing endpoints) and was stopped in global placement.
+10. The flow's synthesis step alone (``make -f $FLOW_HOME/Makefile ... CFG=channel synth``) on
+    channel with the kept hierarchy of ``syn/config.mk`` extended to the execute stage, the
+    register file, the CSR unit, the trigger unit, both caches, the debug module, the fault
+    collector and the interrupt controller (the setting of this tree), to size the units of a
+    unit-by-unit layout.
+11. ``make synth SYN_CFG=channel`` on an export of commit 1637db9 (run 9 plus the PMP-denial
+    change) with that kept hierarchy: stopped in global placement after the floorplan stage's
+    report, to leave the machine to run 9's ftl placement.
+
+Not run: ``make pnr`` (no unit-by-unit layout flow exists; the whole channel design has about
+200,000 cells); clock tree, routing or extraction; hold repair; the netlist test on the
+netlists of runs 4 to 11.
 
 Results
 -------
@@ -219,8 +241,57 @@ this run), backend to ITCM 396, DTCM to DTCM 373, DTCM to the AXI slave 233, DTC
 140, DTCM to the load-store unit 66. Worst endpoints besides the ``fetch_enable_i`` path: the
 writeback register of the backend -574 ps, DTCM macro write data -507 ps, the load-store
 unit's reservation -484 ps, the AXI slave's write response -360 ps, the fetch PC -286 ps. So
-425 MHz is missed after placement by 844 ps on the design of that run; no run since has
-reached the place stage.
+425 MHz is missed after placement by 844 ps on the design of that run; runs 8 and 9 below
+are the next to reach the place stage.
+
+Runs 8 to 10, the design with every unit (``synth_figures.txt``, ``synth_stat.txt``,
+``{floorplan,place}_timing_summary.txt``; WC setup with the SDC's 60 ps uncertainty):
+
+================ ========= ======= ============== ================ ===============
+Run              cells     um2     floorplan WC   place WC setup   place BC hold
+                                   setup          (endpoints)
+================ ========= ======= ============== ================ ===============
+ftl, run 8       267,222   169,636 -1380 ps       -2939 ps         +12 ps
+                                                  (11,320)
+ftl, run 9       254,724   168,574 -389 ps        running (below)
+channel, run 9   190,603   47,232  -168 ps        -533 ps (6,418)  +12 ps
+================ ========= ======= ============== ================ ===============
+
+Run 9's ftl place stage was still in detailed placement when this page was written: it has
+no placement figure here.
+
+Run 8's worst paths start at the PMP region registers of the CSR unit and run through the
+memory-stage PMP check (about 1.4 ns of comparators), the load-store unit's answer, the
+backend's advance and the execute-stage request into the TCM macros (5.2 ns after
+placement); its failing endpoints by unit: top-level logic to itself 2,429 (the caches and
+the other flattened units), backend to backend 2,224, backend to top level 2,003, top level
+to frontend 1,153, backend to DTCM 1,149 and to ITCM 1,140, backend to frontend 740. In run 9
+no failing endpoint ends in a TCM, its macros, the AXI slave or the scrubber at the floorplan
+stage; the worst paths there run from the PMP region registers through the memory-stage check
+and the load-store unit's response into the backend's advance and the frontend's instruction
+queue (ftl 1,570 endpoints backend to backend, 187 backend to LSU; channel 571 top level to
+backend, 153 top level to LSU). After channel's placement the worst path starts at the
+trigger unit's registers and runs through the memory-stage trigger match and the load-store
+unit's response into the execute-stage pipeline register (``u_ex_stage.ex_q``); its failing
+endpoints: backend to top level 3,118, backend to backend 2,329, top level to frontend 662,
+backend to LSU 154. Both are the denial paths (PMP and trigger) that the change after run 9
+takes off the response valid (``doc/lsu.rst``, *PMP denial*).
+
+Run 11 (channel with that change, floorplan stage only): -403 ps WC setup, 1,499 failing
+endpoints (1,236 top level to backend, 184 top level to LSU). The denial paths are gone from
+the worst; the worst path now starts at the input port ``daxi_rid_i`` (40 % input delay) and
+runs through the data master's timeout unit, the D-cache's refill response, the load-store
+unit's response valid and the backend's advance into the frontend's instruction queue: a
+refill's critical word reaches the pipeline's advance in the cycle it arrives at the pins.
+
+Cells of the layout units of channel with the kept hierarchy of this tree (run 10, Yosys
+cells after ABC; the parent's count excludes its kept children): ib_frontend 32,601, ib_dcache
+28,637, ib_icache 26,765, ib_ex_stage 16,685, ib_backend 14,819, ib_regfile 12,423, ib_top
+12,249, ib_fault 9,856, ib_irq_ctrl 8,255, ib_axi_slave 7,421, ITCM 7,285, DTCM 6,603,
+ib_lsu 5,315, ib_dbg_triggers 4,767, ib_csr 4,310, ib_dbg_module 2,650; 200,641 in all
+(190,603 with the shorter list of run 9). The largest layout unit of channel is
+``ib_frontend`` with 32,601 cells, under the 40,000 of a layout unit. In ftl (run 9) the
+frontend has 46,833 cells and the backend 57,748 (shorter list).
 
 Netlist test, Icarus Verilog 13, through ``make netlist-test`` with ``SYN_NETLIST_TB`` pointing
 at the test bench outside the repository, on the channel netlists of run 1 and run 3: ``reset``

@@ -9,11 +9,12 @@ Features not yet complete
 -------------------------
 
 * Backend size (``doc/backend.rst``, "Area"; Yosys ``synth`` with the hierarchy kept): ftl
-  48,110 cells, channel 39,793 (Yosys generic cells, not ASAP7 cells). Every module of the
-  backend is under 40,000 cells (the largest, the register file, 8,843), and channel's backend
-  as a whole is too; ftl's backend as one layout unit is not: it keeps the mission's pipelined
-  multiplier and radix-4 divider, and the trigger unit (``ib_dbg_triggers``, about 5,360 cells
-  in both) and the four-read, two-write register file do not scale with the configuration.
+  48,110 cells, channel 39,793 (Yosys generic cells). After ASAP7 mapping (``make synth``,
+  ``doc/implementation.rst`` run 9) the backend as one unit has 57,748 cells in ftl and 49,745
+  in channel; with its execute stage, register file, CSR unit and trigger unit kept as units
+  of their own (run 10, channel) the largest is 16,685 (``ib_ex_stage``). The trigger unit
+  (about 4,800 cells) and the four-read, two-write register file do not scale with the
+  configuration.
 * Channel's multiplier is iterative (``MulImpl``, 18 or 19 cycles) and its divider radix 2
   (``DivImpl``, at most 36 cycles): the requirements list a pipelined two-cycle multiplier for
   the execute unit without a configuration exception, so channel departs from that line for
@@ -57,24 +58,26 @@ None: every test of ``make test`` passes (``dv/known_failing.txt`` lists no test
 Missed targets
 --------------
 
-* 425 MHz after placement: the last ``make synth`` that reached the place stage (run 6 of
-  ``doc/implementation.rst``, on the design before the caches, the PMP, the interrupt
-  controller, the debug module and the fault collector) gave -844 ps of worst setup slack at
-  the slow corner with placement parasitics and the SDC's 60 ps uncertainty (2,814 failing
-  endpoints; +43 ps at the floorplan stage). The worst path, from ``fetch_enable_i`` through
-  the fetch request into the ITCM macros, is registered now. The execute-stage memory request
-  no longer enters the TCM arbitration, the fetch, AXI-slave or scrubber grants, or the
-  store-buffer drain's grant (``doc/lsu.rst``, *Speculative reads*; ``doc/tcm.rst``,
-  *Arbitration and the starvation bound*). On the read side a load takes the TCM word as read
-  with the error detect (the correction is off its path), the AXI slave and the reservation
-  take registers, but the RMW write's correction and merge do not (above). The backend
-  redirect into the frontend is restructured as ``doc/frontend.rst`` describes. The runs on the
-  design with every unit did not finish (run 7). A floorplan-stage run on the PMP's own tree
-  missed by 55 ps at the execute-stage request into the DTCM macros (``doc/pmp.rst``).
-* ``make pnr`` (layout of the smallest configuration): not reached. channel synthesized to
-  about 90,000 cells before the new units and about 99,000 with the debug module, past the
-  40,000 of a whole layout; the unit-by-unit layout flow is not built, so the target stops
-  with an error (``doc/implementation.rst``).
+* 425 MHz after placement (``make synth``, ``doc/implementation.rst`` runs 6 to 9, WC setup
+  with placement parasitics and the SDC's 60 ps uncertainty): run 6 (the design before the
+  caches and the other units) -844 ps; run 8 (every unit, before the restructures) -2939 ps
+  (-1380 ps at the floorplan stage); run 9 (the memory-access restructure of both sides, the
+  predictor macros, the smaller backend and the redirect restructure) -533 ps on channel
+  (-168 ps at the floorplan stage); ftl -389 ps at the floorplan stage, its place stage not
+  finished when this list was written. The worst paths of
+  run 9 at the floorplan stage start at the PMP region registers and run through the
+  memory-stage PMP check and the load-store unit's response into the backend's advance; the
+  PMP-denial change that takes the denial off that response (``doc/lsu.rst``, *PMP denial*)
+  came after run 9; with it, channel's floorplan stage (run 11, not placed) gives -403 ps, and
+  the worst path runs from the ``daxi_rid_i`` input through the data master's timeout unit,
+  the D-cache's refill response and the load-store unit's response valid into the backend's
+  advance (a refill's critical word is not registered between the pins and the pipeline's
+  control). The TCM read-modify-write merge is still in the bank's decode cycle (above).
+* ``make pnr`` (layout of the smallest configuration): not reached. channel has about 200,000
+  cells, past the 40,000 of a whole layout; with the kept hierarchy of ``syn/config.mk`` every
+  unit of channel is under 40,000 cells (the largest, ``ib_frontend``, 32,601; run 10), but
+  the unit-by-unit layout flow is not built, so the target stops with an error
+  (``doc/implementation.rst``).
 
 Data loss and hangs that these leave open
 -----------------------------------------
@@ -352,11 +355,6 @@ Weaknesses found by tests, probes or reading
   read and write halves, the flat AXI port assigns of ``ib_top`` and many test programs;
   none is folded into a shared module or include yet. ``rtl/icache/ib_icache.sv`` is, like
   ``ib_lsu.sv``, a little past the 600-line split point.
-
-* Line and branch coverage per unit (``make coverage``): the D-cache's lines reach 89.6 % and
-  the fault collector's branches 87.0 %, under the 90 % that the whole RTL meets (96.2 % of
-  lines, 95.1 % of branches); the points never hit are in
-  ``build/coverage/coverage_line.dat.missed``.
 * ``tb_fault_log`` lets two one-line faults of ``ib_fault_regs`` pass (``make mutants``, rows 5
   and 17): it never checks ``STATUS.FAULT`` while the safe state is clear, and it checks
   ``INJ_PP`` after the injection was taken but not before; the top-level tests ``fault_log``
@@ -368,14 +366,14 @@ Checks not run
 * ``make coverage``, ``make formal`` and ``make mutants`` are part of the test command that
   ``.ci/run`` runs (``doc/verification.rst``, "Sign-off checks", with figures and run times).
   A failing test's run writes no coverage file, so it would count nothing. Of the 1,418
-  covergroup bins of the measured run, 247 were never hit and are not excluded (``make
+  covergroup bins of the measured run, 222 were never hit and are not excluded (``make
   coverage`` lists them in ``build/coverage/coverage_user.txt``); the test plan's cover points
   have no target of their own.
-* ``make synth`` on the design with every unit (run 7 did not finish) and ``make
-  netlist-test``: not run to a figure; ``doc/implementation.rst`` says what was run.
-* Predictor tables in register-file macros: F1 and the training write with the macros'
-  read and write timing have not been timed (no ``make synth`` or frontend layout since), and
-  the macros' read-before-write on a shared clock, which the tables' bypass registers rely on,
+* ``make synth`` after the PMP-denial change reached the floorplan stage only (channel, run
+  11; ftl not run), and ``make netlist-test`` was not run on the netlists of runs 4 to 11;
+  ``doc/implementation.rst`` says what was run.
+* Predictor tables in register-file macros: run 9 places them; their paths are not among the
+  worst listed there, but no report of them was read. The macros' read-before-write on a shared clock, which the tables' bypass registers rely on,
   is an assumption: their Liberty files do not say (``doc/common.rst``, "RAM macros").
 * The test benches are not linted by ``make lint``; slang flags the top-level bench's SRAM
   backdoor (a second writer of the RAM model's array), which Verilator accepts.

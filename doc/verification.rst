@@ -304,42 +304,36 @@ covergroup bins from the same runs into ``build/coverage/coverage_user.txt`` and
 totals; it fails when no bin is found. A failing test does not fail the target; a run that
 stops on a failure writes no coverage file, so its points are not counted.
 
-Measured with ``make -j3 coverage`` on this tree: 289 runs, 145 on ftl and 144 on channel
-(``ftl_bench`` is ftl only), of which 273 passed and 16 failed, the tests of
-``dv/known_failing.txt`` that run at the top level (``debug_steps``, ``debug_reset_dbg``,
-``debug_trigger_amo``, ``fault_axi``, ``fault_axi_unit``, ``fault_inj_tcm``, ``fault_wdt`` and
-``random_icache_5``, on both configurations); wall clock 609 s with other builds on the
-machine and both benches already built (the first run, which built them, took 1,604 s at
-``-j2``). No line or branch is excluded:
+Measured by ``make coverage`` in the ``.ci/run`` of this tree (``make lint test elab formal
+coverage mutants -j8`` on a clean clone, 8 cores; the whole run took 29 minutes): 329 runs
+on both configurations (``ftl_bench`` is ftl only), all passing. No line or branch is
+excluded:
 
 ========= ================== ======= ==================== =======
 Unit      Lines hit/total    %       Branches hit/total   %
 ========= ================== ======= ==================== =======
-common    48/48              100.0   47/48                97.9
-core      1/1                100.0   12/12                100.0
-csr       107/111            96.4    103/106              97.2
-dcache    207/231            89.6    266/286              93.0
-debug     91/93              97.8    110/114              96.5
-decode    158/162            97.5    47/48                97.9
-execute   204/211            96.7    162/162              100.0
-fault     219/227            96.5    247/284              87.0
-frontend  154/156            98.7    179/192              93.2
+common    54/54              100.0   58/60                96.7
+core      7/7                100.0   14/14                100.0
+csr       110/114            96.5    108/110              98.2
+dcache    210/231            90.9    268/286              93.7
+debug     93/94              98.9    111/114              97.4
+decode    161/164            98.2    49/50                98.0
+execute   224/230            97.4    178/178              100.0
+fault     224/227            98.7    271/284              95.4
+frontend  165/166            99.4    215/228              94.3
 icache    84/85              98.8    124/128              96.9
 irq       66/67              98.5    94/94                100.0
-lsu       173/179            96.6    194/200              97.0
+lsu       190/196            96.9    209/214              97.7
 pmp       13/13              100.0   10/10                100.0
 sysreg    7/7                100.0   6/6                  100.0
-tcm       81/86              94.2    187/190              98.4
-top       2/2                100.0   2/2                  100.0
-**total** **1615/1679**      96.2    **1790/1882**        95.1
+tcm       84/89              94.4    200/204              98.0
+top       3/3                100.0   4/4                  100.0
+**total** **1695/1747**      97.0    **1919/1984**        96.7
 ========= ================== ======= ==================== =======
 
-Both totals meet the requirements' 90 %; the D-cache's lines (89.6 %) and the fault
-collector's branches (87.0 %) are under it as units (``doc/known-issues.rst``). The files with
-the most points never hit are ``ib_window_wdt.sv`` and ``ib_dcache_pkg.sv`` (15 each; the
-windowed watchdog's test ``fault_wdt`` fails before its end; no run reached the arms of the
-package's ``amo_result``) and ``ib_lsu.sv`` (11). Covergroups of the same runs: 1,418
-bins, 1,036 hit, 135 never hit and excluded with a reason, 247 never hit and not excluded.
+Both totals meet the requirements' 90 %, and so does every unit; 117 points were never hit
+(``build/coverage/coverage_line.dat.missed``). Covergroups of the same runs: 1,418 bins, 1,063
+hit, 133 never hit and excluded with a reason, 222 never hit and not excluded.
 
 ``make mutants``
 ~~~~~~~~~~~~~~~~
@@ -371,10 +365,13 @@ parallel under the make's ``-j`` and prints the counts; it fails unless all 30 r
 or proved equivalent, apart from the waived ones. A row's result is written once
 (``build/mutants/<id>.result``); remove it to run the row again.
 
-Measured once with ``make -j3 mutants`` from an empty ``build/mutants``: wall clock 965 s with
+Measured with ``make -j3 mutants`` from an empty ``build/mutants``: wall clock 965 s with
 other builds on the machine (a top-level row takes about three minutes with its channel bench
 build, a unit bench's row 10 to 70 s); 29 rows killed, row 36 proved equivalent, none
-survived, none waived, no row failed. The test column names the test that judged each row
+survived, none waived, no row failed. Row 19's fault was rewritten afterwards
+(``start_overflow && a_i[0]`` in place of dropping ``start_overflow``), as the unit benches now
+stop on an unused signal; the ``.ci/run`` of this tree ran all 30 rows again: ``mutants: 30
+rows, 29 killed, 1 equivalent, 0 survived (0 waived), 0 errors``. The test column names the test that judged each row
 (a unit bench's test, or ``channel/<name>`` at the top level); the result is what killed it:
 the reference model's retirement check, the program's own check (its exit code), the bench's
 error count or watchdog, or the concurrent assertion that stopped the run.

@@ -49,10 +49,19 @@ export SYNTH_ARGS = -noabc
 # Module names are those of the slang frontend: <module>$<instance path>.
 export SYNTH_KEEP_MODULES = ib_frontend$$ib_top.u_core.u_frontend \
   ib_backend$$ib_top.u_core.u_backend \
+  ib_ex_stage$$ib_top.u_core.u_backend.u_ex_stage \
+  ib_regfile$$ib_top.u_core.u_backend.u_regfile \
+  ib_csr$$ib_top.u_core.u_backend.u_csr \
+  ib_dbg_triggers$$ib_top.u_core.u_backend.u_dbg_triggers \
   ib_lsu$$ib_top.u_core.u_lsu \
   ib_tcm$$ib_top.u_itcm \
   ib_tcm$$ib_top.u_dtcm \
-  ib_axi_slave$$ib_top.u_axi_slave
+  ib_axi_slave$$ib_top.u_axi_slave \
+  ib_icache$$ib_top.u_icache \
+  ib_dcache$$ib_top.u_dcache \
+  ib_dbg_module$$ib_top.u_dbg_module \
+  ib_fault$$ib_top.u_fault \
+  ib_irq_ctrl$$ib_top.u_irq_ctrl
 # No full-adder extraction: ABC maps the adders (the platform's adder map is not used).
 export ADDER_MAP_FILE :=
 
