@@ -253,12 +253,16 @@ Run              cells     um2     floorplan WC   place WC setup   place BC hold
 ================ ========= ======= ============== ================ ===============
 ftl, run 8       267,222   169,636 -1380 ps       -2939 ps         +12 ps
                                                   (11,320)
-ftl, run 9       254,724   168,574 -389 ps        running (below)
+ftl, run 9       254,724   168,574 -389 ps        -3564 ps         +12 ps
+                                                  (11,775)
 channel, run 9   190,603   47,232  -168 ps        -533 ps (6,418)  +12 ps
 ================ ========= ======= ============== ================ ===============
 
-Run 9's ftl place stage was still in detailed placement when this page was written: it has
-no placement figure here.
+Run 9 on ftl after placement: worst setup -3564 ps (total -5,090 ns against run 8's -10,595
+ns); its worst path starts at the I-cache fill buffer's discard flag (``u_icache.u_lfb``) and
+ends at the I-cache data macros; failing endpoints by unit: backend to top level 2,893,
+backend to backend 2,546, top level to itself 1,595, top level to frontend 1,413, backend to
+DTCM 857 and to ITCM 834, frontend to frontend 792.
 
 Run 8's worst paths start at the PMP region registers of the CSR unit and run through the
 memory-stage PMP check (about 1.4 ns of comparators), the load-store unit's answer, the

@@ -62,9 +62,10 @@ Missed targets
   with placement parasitics and the SDC's 60 ps uncertainty): run 6 (the design before the
   caches and the other units) -844 ps; run 8 (every unit, before the restructures) -2939 ps
   (-1380 ps at the floorplan stage); run 9 (the memory-access restructure of both sides, the
-  predictor macros, the smaller backend and the redirect restructure) -533 ps on channel
-  (-168 ps at the floorplan stage); ftl -389 ps at the floorplan stage, its place stage not
-  finished when this list was written. The worst paths of
+  predictor macros, the smaller backend and the redirect restructure) -3564 ps on ftl (its
+  worst path from the I-cache fill buffer's discard flag into the I-cache data macros; -389
+  ps at the floorplan stage) and -533 ps on channel (-168 ps at the floorplan stage), the best
+  figure after placement. The worst paths of
   run 9 at the floorplan stage start at the PMP region registers and run through the
   memory-stage PMP check and the load-store unit's response into the backend's advance; the
   PMP-denial change that takes the denial off that response (``doc/lsu.rst``, *PMP denial*)

@@ -150,9 +150,9 @@ passes.
 Timing (`make synth`, `doc/implementation.rst`): 425 MHz is not met after placement. With
 every unit in, the worst setup slack at the slow corner with placement parasitics and 60 ps of
 clock uncertainty was -2939 ps before the memory-access, predictor and backend restructures
-(run 8); after them (run 9) channel gave -533 ps (-168 ps at the floorplan stage), and ftl
--389 ps at the floorplan stage (254,724 cells, 168,574 um2; its place stage had not finished
-when this was written). Its worst paths run
+(run 8); after them (run 9) ftl gave -3564 ps (worst path from the I-cache fill buffer into
+its data macros; -389 ps at the floorplan stage; 254,724 cells, 168,574 um2) and channel
+-533 ps (-168 ps at the floorplan stage). Its worst paths run
 from the PMP and trigger registers through the memory-stage checks into the backend's advance;
 with the change that takes that denial off the response (after run 9), channel's floorplan
 stage gives -403 ps, now on the D-cache refill response from the `daxi_r` pins into the
