@@ -113,6 +113,33 @@ TESTS_TOP := $(TESTS_PROG) dma_poll dma_stress reset_traffic reset_core_dma rese
 TESTS_TOP_UNTESTED := irq_work_nmi irq_work_amo irq_cached pmp_user_local pmp_user_mem \
   dcache_wb_err dcache_wb_decerr dcache_victim_ue icache_tmo icache_reset
 TESTS_TOP += $(TESTS_TOP_UNTESTED)
+
+# Memory events in the pipeline: loads that miss, wait or need correction, and interrupts
+# taken while they wait (doc/backend.rst).
+TESTS_TOP_MEMEV :=
+TESTS_TOP += $(TESTS_TOP_MEMEV)
+
+# Bus masters: warm resets with traffic in flight, lost responses, ports that stop
+# accepting, write ordering at the pins (doc/integration.rst, doc/fault.rst).
+TESTS_TOP_BUS :=
+TESTS_TOP += $(TESTS_TOP_BUS)
+
+# Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
+TESTS_TOP_IRQ :=
+TESTS_TOP += $(TESTS_TOP_IRQ)
+
+# Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
+TESTS_TOP_FAULTC :=
+TESTS_TOP += $(TESTS_TOP_FAULTC)
+
+# Debug module driven by a standard debugger (doc/debug.rst).
+TESTS_TOP_DBG :=
+TESTS_TOP += $(TESTS_TOP_DBG)
+
+# D-cache ordering, write-backs and restartable maintenance (doc/dcache.rst).
+TESTS_TOP_DCACHE :=
+TESTS_TOP += $(TESTS_TOP_DCACHE)
+
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq
 TB_ARGS_irq_work_nmi := +nmi_latency

@@ -63,6 +63,7 @@ module ib_backend #(
   input  logic                          irq_m_timer_i,
   input  logic                          irq_m_soft_i,
   input  logic                          nmi_i,
+  input  logic                          fault_nmi_i,
   // PMP and privilege state towards the fetch and memory-stage checkers
   output ib_if_pkg::ib_pmp_region_t [ib_pkg::PmpMaxRegions-1:0] pmp_regions_o,
   output ib_riscv_pkg::priv_e           priv_o,          // fetch privilege
@@ -510,6 +511,7 @@ module ib_backend #(
     .irq_m_timer_i (irq_m_timer_i),
     .irq_m_soft_i  (irq_m_soft_i),
     .nmi_i         (nmi_i),
+    .fault_nmi_i   (fault_nmi_i),
     .irq_nested_i  (irq_ctx_top_valid_i),
     .irq_ctx_top_i (irq_ctx_top_i),
     .irq_ctx_o     (irq_ack_ctx_o),

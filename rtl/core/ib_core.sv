@@ -99,7 +99,8 @@ module ib_core #(
   // Interrupt requests (levels, core domain)
   input  logic                irq_m_timer_i,
   input  logic                irq_m_soft_i,
-  input  logic                nmi_i,
+  input  logic                nmi_i,               // NMI pin: its rising edge
+  input  logic                fault_nmi_i,         // fault collector's NMI
   // Debug module (core-domain half): run control, abstract register and memory access
   input  logic                dbg_halt_req_i,      // level
   input  logic                dbg_halt_on_reset_i, // the halt request is a halt-on-reset
@@ -227,6 +228,7 @@ module ib_core #(
     .irq_m_timer_i    (irq_m_timer_i),
     .irq_m_soft_i     (irq_m_soft_i),
     .nmi_i            (nmi_i),
+    .fault_nmi_i      (fault_nmi_i),
     .pmp_regions_o    (pmp_regions),
     .priv_o           (priv),
     .data_machine_o   (data_machine),

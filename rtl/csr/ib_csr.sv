@@ -37,7 +37,8 @@ module ib_csr #(
   input  logic                 irq_m_ext_i,
   input  logic                 irq_m_timer_i,
   input  logic                 irq_m_soft_i,
-  input  logic                 nmi_i,
+  input  logic                 nmi_i,           // NMI pin
+  input  logic                 fault_nmi_i,     // fault collector's NMI
   // Interrupt controller nesting (doc/irq.rst)
   input  logic                 irq_nested_i,    // the nesting stack is not empty
   input  ib_if_pkg::ib_irq_ctx_t irq_ctx_top_i, // its top entry, restored by a popping mret
@@ -538,6 +539,10 @@ module ib_csr #(
   // ---------------------------------------------------------------------------------------------
   // Interrupt inputs and NMI edge
   // ---------------------------------------------------------------------------------------------
+  // The pin and the fault collector's NMI share one edge detector.
+  logic nmi_in;
+  assign nmi_in = nmi_i || fault_nmi_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mip_timer_q <= 1'b0;
@@ -547,8 +552,8 @@ module ib_csr #(
     end else begin
       mip_timer_q <= irq_m_timer_i;
       mip_soft_q <= irq_m_soft_i;
-      nmi_q <= nmi_i;
-      if (nmi_i && !nmi_q) begin
+      nmi_q <= nmi_in;
+      if (nmi_in && !nmi_q) begin
         nmi_pending_q <= 1'b1;
       end else if (nmi_taken_i) begin
         nmi_pending_q <= 1'b0;
