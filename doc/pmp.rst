@@ -3,7 +3,7 @@ Physical memory protection
 
 The PMP of the RISC-V privileged specification (chapter "Physical Memory Protection"), for
 machine and user mode, with ``Cfg.PmpRegions`` regions (16 in ftl, 4 in channel). RTL:
-``rtl/csr/ib_csr_pmp.sv`` (the CSRs), ``rtl/pmp/ib_pmp_check.sv`` (one word check),
+``rtl/csr/ib_csr_pmp.sv`` (the CSRs), ``rtl/pmp/ib_pmp_check.sv`` (one word or block check),
 ``rtl/pmp/ib_pmp_fetch.sv`` (fetch), ``rtl/pmp/ib_pmp_data.sv`` (memory stage); the checkers
 sit in ``ib_core`` around the frontend's fetch ports and beside the load-store unit.
 
@@ -38,6 +38,9 @@ every region boundary is word aligned and every access the core checks lies in o
 32-bit word (data accesses are aligned or fault as misaligned before the check matters; a
 fetch is checked word by word), a word lies wholly inside or wholly outside each region, and
 the rule that an access must lie wholly in one region holds without a partial-match check.
+The exception is a cache-block operation (``cbo.clean``, ``cbo.flush``, ``cbo.inval``), which
+acts on the whole 32-byte block of its address: it is checked as a block (below), with the
+partial-match rule.
 
 Matching and permissions
 ------------------------
@@ -56,6 +59,20 @@ hold every permission the access needs, or, in M-mode, when the region is not lo
 matching region an M-mode access is allowed and a U-mode access is denied. Permissions needed:
 fetch X; load and LR R; store and SC W; AMO R and W (denied AMOs report a store access fault).
 Fences need none.
+
+Cache-block operations (``ib_pmp_data``'s ``block_i``, given by the load-store unit with the
+request): the access is the 32-byte block that holds the address, words ``b`` to ``b + 7``
+with ``b`` = ``a`` with its three low bits cleared. A region matches the block when it holds
+any of its words: TOR when ``pmpaddr[i-1] < b + 8`` and ``b < pmpaddr[i]``; NA4 when
+``pmpaddr[i]`` lies in the block; NAPOT when the region and the block overlap (for a region of
+8 or 16 bytes: the region lies in the block). The lowest-numbered matching region decides, and
+it must hold all eight words (TOR: ``pmpaddr[i-1] <= b`` and ``b + 8 <= pmpaddr[i]``; NAPOT:
+a region of at least 32 bytes; NA4 never), else the operation is denied whatever the
+region's bits: a region that covers part of a block never lets an operation reach the rest
+of it. The block needs R or W (Zicbom: an operation is allowed where a load or a store is),
+M-mode ignores unlocked regions as for any access, and with no matching region M-mode is
+allowed and U-mode denied. A denied operation is a store/AMO access fault (cause 7,
+``mtval`` = the address), raised by the load-store unit without touching the cache.
 
 Lock: a locked region (L = 1) applies to M-mode as to U-mode, and writes to its ``pmpcfg``
 byte and its ``pmpaddr`` are ignored until reset; a locked TOR region also makes the

@@ -367,6 +367,7 @@ module ib_core #(
     .machine_i      (data_machine),
     .lsu_req_valid_i(lsu_req_valid),
     .lsu_req_i      (lsu_req),
+    .block_i        (1'b0),  // driven by the load-store unit: cbo.clean/flush/inval
     .lsu_flush_i    (lsu_flush),
     .deny_o         (pmp_data_deny)
   );

@@ -4,7 +4,10 @@
 // without lsu_flush_i: the backend moves it only into a free memory stage) and held until the
 // next one. Its word address and kind are checked against the regions at the data privilege
 // (the current privilege, or mstatus.MPP while mstatus.MPRV is set): loads and LR need R,
-// stores and SC need W, AMOs need R and W; fences need nothing. deny_o is valid in every cycle
+// stores and SC need W, AMOs need R and W; fences need nothing; with block_i (a cache-block
+// operation) the whole 32-byte block of addr is checked and needs R or W, and a region that
+// covers only part of it denies (the load-store unit answers a store access fault, cause 7).
+// deny_o is valid in every cycle
 // of the operation in the memory stage; an access lies in one word because misaligned
 // accesses fault before they reach memory (that fault takes priority in the load-store unit).
 // Latency: combinational from the captured request and the registered CSR state.
@@ -22,6 +25,7 @@ module ib_pmp_data #(
   // Memory-slot request from execute
   input  logic                                lsu_req_valid_i,
   input  lsu_req_t                            lsu_req_i,
+  input  logic                                block_i,       // cbo.clean/flush/inval
   input  logic                                lsu_flush_i,
   // Memory stage
   output logic                                deny_o
@@ -30,17 +34,20 @@ module ib_pmp_data #(
 
   logic        need_r_q;
   logic        need_w_q;
+  logic        block_q;
   logic [31:2] word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       need_r_q <= 1'b0;
       need_w_q <= 1'b0;
+      block_q <= 1'b0;
     end else if (lsu_req_valid_i && !lsu_flush_i) begin
       need_r_q <= (lsu_req_i.op == LSU_LOAD) || (lsu_req_i.op == LSU_LR) ||
                   (lsu_req_i.op == LSU_AMO);
       need_w_q <= (lsu_req_i.op == LSU_STORE) || (lsu_req_i.op == LSU_SC) ||
                   (lsu_req_i.op == LSU_AMO);
+      block_q <= block_i;
     end
   end
 
@@ -62,11 +69,12 @@ module ib_pmp_data #(
     .need_r_i (need_r_q),
     .need_w_i (need_w_q),
     .need_x_i (1'b0),
+    .block_i  (block_q),
     .deny_o   (deny)
   );
 
   // A fence needs no permission.
-  assign deny_o = deny && (need_r_q || need_w_q);
+  assign deny_o = deny && (need_r_q || need_w_q || block_q);
 
   logic unused_req;
   assign unused_req = ^{lsu_req_i.live, lsu_req_i.addr[1:0], lsu_req_i.amo_op, lsu_req_i.size,

@@ -62,6 +62,7 @@ module ib_pmp_fetch #(
       .need_r_i (1'b0),
       .need_w_i (1'b0),
       .need_x_i (1'b1),
+      .block_i  (1'b0),
       .deny_o   (deny[w])
     );
   end
