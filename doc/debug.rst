@@ -257,22 +257,28 @@ Address   Name         Fields
                        larger value leaves it unchanged
 0x7A1     ``tdata1``   ``mcontrol6``: type [31:28] = 6 RO; dmode [27] (writable only in debug
                        mode; when 1, M-mode writes to this trigger's tdata1..2 are ignored);
-                       hit0 [22] (set when the trigger fires, written by software); select [21];
+                       hit0 [22] (set when the trigger fires, written by software); select [21]
+                       (kept only with store = 1, load = 0 and execute = 0, else reads 0);
                        action [15:12] (0 breakpoint exception, 1 enter debug mode; 1 only with
                        dmode = 1, else it reads 0; other values read 0); chain [11] (reads 0 in
-                       the last trigger); match [10:7] (0 equal, 1 NAPOT, 2 greater or equal,
+                       the last trigger, and with dmode = 0 when the next trigger has dmode =
+                       1; a debugger write that sets dmode behind a trigger with dmode = 0 and
+                       chain = 1 is ignored); match [10:7] (0 equal, 1 NAPOT, 2 greater or equal,
                        3 less than; other values read 0); m [6]; u [3]; execute [2]; store [1];
                        load [0]. Reset 0x6000_0000. Every other field reads 0.
 0x7A2     ``tdata2``   compare value (reset 0)
 0x7A3     ``tdata3``   reads 0, writes ignored
 0x7A4     ``tinfo``    RO 0x0100_0040: version 1, type 6 only
+0x7A5     ``tcontrol`` mte [3], mpte [7]; other bits 0. Reset: mte = 1, mpte = 0. A trap
+                       into M-mode sets mpte = mte and mte = 0, ``mret`` sets mte = mpte
 ========= ============ =========================================================================
 
 Matching, for a trigger with m (M-mode) or u (U-mode) set for the current privilege:
 
 * execute: the address of an instruction (``select`` = 0). With ``select`` = 1 execute does not
   match.
-* load, store with ``select`` = 0: the byte address of the access.
+* load, store with ``select`` = 0: the byte address of the access. An AMO is a load and a
+  store; a cache-block operation (``cbo.*``) is a store, matched on its address (rs1) only.
 * store with ``select`` = 1: the store data, right-aligned as in the register (``sb`` compares
   the low byte zero-extended). Load data is not compared (load with ``select`` = 1 does not
   match).
@@ -285,8 +291,9 @@ Matching, for a trigger with m (M-mode) or u (U-mode) set for the current privil
   for a load or store, makes no access. action 0: breakpoint exception, ``mcause`` = 3,
   ``mtval`` = the instruction's address (execute) or the access address (load, store).
   action 1: debug mode, ``dcsr.cause`` = 2, ``dpc`` = the instruction. ``hit0`` of each firing
-  trigger is set. A trigger with action 0 and m = 1 also fires in the trap handler: ``tcontrol``
-  is not implemented, firmware clears m before it returns to such code or uses action 1.
+  trigger is set. Native M-mode triggers (the debug specification's ``tcontrol`` solution): a
+  trigger with action 0 does not fire in M-mode while ``tcontrol.mte`` = 0, so a breakpoint
+  trigger does not fire again inside its own trap handler; ``mret`` re-enables it.
 * Priority: a trigger of the instruction in slot 0 before one of slot 1; triggers before every
   other exception of the same instruction.
 * Implementation (``rtl/csr/ib_dbg_triggers.sv``): the compare is made in every cycle of the

@@ -246,9 +246,10 @@ Interrupt controller and machine timer
   block-0 write, entry or pop happened in them. Then it pushes the context, sets the level, the
   source in service and ``act``, clears ``ip`` (an edge in the same cycle keeps it), and the
   core enters at ``VEC`` with ``mstatus.MIE`` = 1.
-* ``mret``: while the stack is not empty and ``mcause`` is 0x8000_000B, after the ordinary
-  ``mret`` the model restores ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` from the top entry and
-  pops it.
+* ``mret``: while the stack is not empty and no exception entered since the top entry's entry
+  is open (the model counts exception entries and the ``mret`` that return from them, and
+  saves the count with each entry), after the ordinary ``mret`` the model restores ``mepc``,
+  ``mcause``, ``MPIE``, ``MPP`` and the count from the top entry and pops it.
 * Timer: ``mtime`` is the model's count, ``cycle`` plus an offset learned at the first
   ``MTIME`` read and set by every ``MTIME``/``MTIMEH`` write; reads must be within 64 of it.
 
@@ -306,10 +307,11 @@ other CSR value is the model's own. ``ib_model_interrupt`` accepts an interrupt 
 interrupts are enabled (``mstatus.MIE`` in M-mode, always in U-mode); the NMI (cause
 0x8000_0000) only needs ``mepc`` to be the next PC. Then it enters the trap.
 With ``irq_ctrl`` the machine timer and software interrupts (causes 7 and 3) are accepted only
-while the controller's nesting stack is empty, with ``MSIP`` set (cause 3), with the model's
-``mtime`` at most 64 below ``mtimecmp`` (cause 7), when the software interrupt has not been
-pending and enabled for 12 cycles (cause 7), and when no controller source has been offered
-for 12 cycles. A controller entry goes to ``ib_model_irq_entry(mepc, id, level)`` instead, with
+when their ``CPRIO`` level is above the current level and the stack is not full, with ``MSIP``
+set (cause 3), with the model's ``mtime`` at most 64 below ``mtimecmp`` (cause 7), when the
+software interrupt of no lower level has not been pending and enabled for 12 cycles (cause
+7), and when no controller source of no lower level has been offered for 12 cycles; the entry
+pushes like a controller entry and sets ``mstatus.MIE``. A controller entry goes to ``ib_model_irq_entry(mepc, id, level)`` instead, with
 the source and priority of the core's acknowledge (``irq_ack_o``, sampled by the retire
 monitor): ``mepc`` must be the model's next PC, ``mie.MEIE`` and ``mstatus.MIE`` (M-mode) must
 allow it, and the controller model must agree (below); then the model pushes ``mepc``,

@@ -84,9 +84,10 @@ Privilege of a check
 * Fetch: the current privilege. Every privilege change (trap entry, ``mret``) redirects fetch,
   so a fetch is never checked at the privilege of an older instruction.
 * Data: the effective data privilege, ``mstatus.MPP`` while ``mstatus.MPRV`` is set, else the
-  current privilege (``data_machine`` from ``ib_csr``). ``mret`` clears MPRV when it returns to
-  U. The same privilege goes to the load-store unit as ``lsu_user_i`` (for the
-  system-register bus and the D-cache).
+  current privilege (``data_machine`` from ``ib_csr``). ``mret``, ``mnret`` and a resume from
+  debug mode clear MPRV when they return to U. MPRV does not apply while ``mnstatus.NMIE`` is
+  0 (Smrnmi) or in debug mode (``dcsr.mprven`` is 0). The same privilege goes to the
+  load-store unit as ``lsu_user_i`` (for the system-register bus and the D-cache).
 
 CSR writes take effect for the next instruction: a PMP CSR write is a serializing CSR
 instruction (nothing younger is in execute or memory when it retires), and its retirement

@@ -41,6 +41,8 @@ Address   Name                  Access Reset      Fields
 0x310     ``mstatush``          RW     0          reads 0, writes ignored (little-endian only)
 0x31A     ``menvcfgh``          RW     0          reads 0, writes ignored
 0x320     ``mcountinhibit``     RW     0          CY [0], IR [2]: stop ``mcycle``, ``minstret``
+                                                  (the writing instruction's cycle and
+                                                  retirement already count under the new value)
 0x323-33F ``mhpmevent3-31``     RW     0          read 0, writes ignored
 0x340     ``mscratch``          RW     0          32-bit scratch
 0x341     ``mepc``              RW     0          [31:1]; bit 0 reads 0
@@ -66,6 +68,11 @@ Address   Name                  Access Reset      Fields
                                                   M, any other value reads 00 = U); other bits 0
 0x747     ``mseccfg``           RW     0          reads 0, writes ignored (no enhanced PMP)
 0x757     ``mseccfgh``          RW     0          reads 0, writes ignored
+0x7C8     ``mnevec``            RW     0          [31:2] RNMI exception trap handler address
+                                                  (Smrnmi: an exception in M-mode while
+                                                  ``mnstatus.NMIE`` = 0 goes here instead of
+                                                  the ``mtvec`` base); [1:0] read 0. Custom
+                                                  machine CSR
 0xB00     ``mcycle``            RW     0          cycle counter, low word
 0xB02     ``minstret``          RW     0          retired instructions (both slots), low word
 0xB03-B1F ``mhpmcounter3-31``   RW     0          read 0, writes ignored
@@ -122,19 +129,25 @@ Behaviour
   other half keeps its value.
 * Trap entry: ``mepc`` = the trapping or interrupted PC, ``mcause``, ``mtval`` (0 for
   interrupts, ``ecall`` and the NMI), ``mstatus.MPIE`` = ``MIE``, ``MIE`` = 0, ``MPP`` = the
-  privilege, privilege = M. An entry through the interrupt controller (``mcause``
-  0x8000_000B) sets ``MIE`` = 1 instead and pushes the previous ``mepc``, ``mcause``,
+  privilege, privilege = M. An exception in M-mode while ``mnstatus.NMIE`` = 0 goes to
+  ``mnevec``, every other trap to ``mtvec``. An interrupt entry (cause 11 through the
+  controller, 7 or 3) sets ``MIE`` = 1 instead and pushes the previous ``mepc``, ``mcause``,
   ``MPIE`` and ``MPP`` onto the controller's nesting stack (``doc/irq.rst``).
 * ``mret``: privilege = ``MPP``, ``MIE`` = ``MPIE``, ``MPIE`` = 1, ``MPP`` = U, ``MPRV`` = 0 when
-  the new privilege is U. While ``MPRV`` is set, loads and stores are checked by the PMP at the
-  privilege in ``MPP`` (``doc/pmp.rst``); fetches are not affected.
+  the new privilege is U; the ``mret`` that ends a pushed handler restores ``mepc``,
+  ``mcause``, ``MPIE`` and ``MPP`` from the nesting stack (``doc/irq.rst``, "Return"). A resume
+  from debug mode to U also clears ``MPRV``; in debug mode ``MPRV`` does not apply. While
+  ``MPRV`` is set, loads and stores are checked by the PMP at the privilege in ``MPP``
+  (``doc/pmp.rst``); fetches are not affected.
 * ``mstatus.TW`` = 1 makes ``wfi`` in U-mode an illegal instruction; with TW = 0 ``wfi`` is
   allowed in both modes.
-* Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external, priority
-  11, 3, 7; interrupts also need ``mnstatus.NMIE``. The NMI (``nmi_i`` rising edge, Smrnmi)
-  waits while ``mnstatus.NMIE`` is 0 (its reset value), has priority over the three, is masked
-  by neither ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in both modes, in
-  vectored mode too; it writes ``mnepc`` (the next instruction), ``mncause`` (0x8000_0000)
+* Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external, ranked by
+  level (the controller's offer, and the ``CPRIO`` levels of 7 and 3), among equal levels 11,
+  3, 7 (``doc/irq.rst``, "Ranking"); interrupts also need ``mnstatus.NMIE``. The NMI
+  (``nmi_i`` rising edge, or ``fault_nmi_i`` while high, Smrnmi) waits while
+  ``mnstatus.NMIE`` is 0 (its reset value), has priority over the three, is masked by neither
+  ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in both modes, in vectored mode
+  too; it writes ``mnepc`` (the next instruction), ``mncause`` (0x8000_0000)
   and ``mnstatus`` (``MNPP`` = the privilege, ``NMIE`` = 0) and leaves ``mepc``, ``mcause``,
   ``mtval`` and ``mstatus`` alone (``doc/backend.rst``, "Interrupts" and "NMI").
 * ``mnret``: privilege = ``MNPP``, ``NMIE`` = 1, ``MPRV`` = 0 when the new privilege is U;

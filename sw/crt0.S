@@ -8,7 +8,9 @@
 // saves the caller-saved registers and calls the hook in ib_trap_hook (sw/ib_drv.h) with mcause,
 // mepc and mtval; the hook returns the address to resume at. The NMI enters at the same address
 // (Smrnmi, mnstatus.NMIE = 0 there): the hook gets mncause, mnepc and 0, and the entry returns
-// with mnret. With no hook, the test ends with code IB_EXIT_TRAP_BASE + mcause
+// with mnret; it first points mnevec at an entry of its own, so that an exception inside the
+// NMI handler (which goes to mnevec) is handled as an exception and returns into it with mret.
+// With no hook, the test ends with code IB_EXIT_TRAP_BASE + mcause
 // (IB_EXIT_IRQ_BASE + cause for an interrupt or the NMI; both nonzero modulo 256).
 #include "ib_regs.h"
 
@@ -121,10 +123,8 @@ ib_exit_raw:
   addi sp, sp, 64
   .endm
 
-// Default trap entry (direct mode: 4-byte aligned).
-  .align 2
-  .globl ib_trap_entry
-ib_trap_entry:
+// Saves the caller-saved registers in a new frame.
+  .macro IB_TRAP_SAVE
   addi sp, sp, -64
   sw ra, 0(sp)
   sw t0, 4(sp)
@@ -142,10 +142,18 @@ ib_trap_entry:
   sw t4, 52(sp)
   sw t5, 56(sp)
   sw t6, 60(sp)
-  // mnstatus.NMIE is 0 only in the NMI handler (an exception there is not resumable).
+  .endm
+
+// Default trap entry (direct mode: 4-byte aligned).
+  .align 2
+  .globl ib_trap_entry
+ib_trap_entry:
+  IB_TRAP_SAVE
+  // mnstatus.NMIE is 0 here only for the NMI: an exception while NMIE is 0 goes to mnevec.
   csrr t1, mnstatus
   andi t1, t1, 8
   beqz t1, ib_nmi_entry
+ib_trap_exception:
   csrr a0, mcause
   csrr a1, mepc
   csrr a2, mtval
@@ -158,6 +166,10 @@ ib_trap_entry:
   mret
 
 ib_nmi_entry:
+  // An exception inside the NMI handler (hook included) enters at ib_rnmi_exc_entry. Written
+  // here, not at start-up: only the NMI path needs it (mnevec, 0x7C8, doc/irq.rst "NMI").
+  la t0, ib_rnmi_exc_entry
+  csrw 0x7C8, t0
   csrr a0, mncause
   csrr a1, mnepc
   li a2, 0
@@ -168,6 +180,14 @@ ib_nmi_entry:
   csrw mnepc, a0
   IB_TRAP_RESTORE
   .word 0x70200073  // mnret (Smrnmi), which the toolchain does not assemble for this ISA string
+
+// RNMI exception entry (mnevec): an exception while mnstatus.NMIE is 0, handled as any
+// exception; its mret returns into the NMI handler.
+  .align 2
+  .globl ib_rnmi_exc_entry
+ib_rnmi_exc_entry:
+  IB_TRAP_SAVE
+  j ib_trap_exception
 
 
 ib_trap_unhandled:

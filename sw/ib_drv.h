@@ -63,8 +63,14 @@ void ib_irq_clear_pending(uint32_t source);
 void ib_irq_set_threshold(uint32_t threshold);
 // ME and HIE of MER; with hardware = 0 the controller is polled (no entries).
 void ib_irq_master_enable(int enable, int hardware);
-// The source in service, or -1 when no handler is in service.
+// The source in service, or -1 when no handler is in service, -2 when the machine timer's and
+// -3 when the machine software interrupt's handler is the one in service.
 int32_t ib_irq_current(void);
+// Levels of the machine timer and software interrupts in the controller's ranking (CPRIO; 0:
+// never taken), and the instructions a handler entered from U-mode retires before any other
+// interrupt enters (UGUARD: its stack switch, doc/irq.rst).
+void ib_irq_set_core_levels(uint32_t timer_level, uint32_t soft_level);
+void ib_irq_set_user_guard(uint32_t instructions);
 
 // Machine timer: 64-bit mtime (read high, low, high), mtimecmp (written so that no spurious
 // compare happens between the halves), msip.

@@ -46,8 +46,18 @@ void ib_irq_master_enable(int enable, int hardware) {
 
 int32_t ib_irq_current(void) {
   const uint32_t ivr = ib_reg_read(IB_IRQC_IVR);
-  return (ivr & IB_IRQC_IVR_NONE) ? -1 : (int32_t)(ivr & 0x3fu);
+  if (ivr & IB_IRQC_IVR_NONE) return -1;
+  if (ivr & IB_IRQC_IVR_KIND_TIMER) return -2;
+  if (ivr & IB_IRQC_IVR_KIND_SOFT) return -3;
+  return (int32_t)(ivr & 0x3fu);
 }
+
+void ib_irq_set_core_levels(uint32_t timer_level, uint32_t soft_level) {
+  ib_reg_write(IB_IRQC_CPRIO, (timer_level << IB_IRQC_CPRIO_TIMER_SHIFT) |
+                                  (soft_level << IB_IRQC_CPRIO_SOFT_SHIFT));
+}
+
+void ib_irq_set_user_guard(uint32_t instructions) { ib_reg_write(IB_IRQC_UGUARD, instructions); }
 
 uint64_t ib_timer_read(void) {
   uint32_t hi;

@@ -49,9 +49,9 @@ class ib_tb_cfg;
   localparam int unsigned DmaBufferBytes = 1024;
   // Reference-model settings and their defaults, which describe the RTL of this tree: the
   // system-register bus with its four blocks, the Device, Memory and Uncached regions behind
-  // the D-cache, Zicbom, the PMP (4-byte granularity), Smrnmi with the NMI at the mtvec base,
-  // time and mseccfg, the interrupt controller and machine timer of blocks 0 and 1 (irq_ctrl),
-  // and four triggers (doc/debug.rst) are built.
+  // the D-cache, Zicbom, the PMP (4-byte granularity), Smrnmi with the NMI at the mtvec base
+  // and its exception handler at mnevec, time and mseccfg, the interrupt controller and
+  // machine timer of blocks 0 and 1 (irq_ctrl), and four triggers (doc/debug.rst) are built.
   localparam int unsigned ModelKeyCount = 14;
   localparam string ModelKeys[ModelKeyCount] = '{
     "sysreg",
@@ -79,7 +79,7 @@ class ib_tb_cfg;
     0,
     1,
     32'hffff_ffff,
-    32'hffff_ffff,
+    32'hffff_fffe,
     1,
     1,
     1,

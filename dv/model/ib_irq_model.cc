@@ -22,6 +22,8 @@ constexpr uint32_t kMer = 0x04C;
 constexpr uint32_t kLevel = 0x050;
 constexpr uint32_t kThresh = 0x054;
 constexpr uint32_t kWin = 0x058;
+constexpr uint32_t kCprio = 0x060;
+constexpr uint32_t kUguard = 0x064;
 constexpr uint32_t kPrio = 0x080;
 constexpr uint32_t kVec = 0x100;
 constexpr uint32_t kVecEnd = 0x200;
@@ -63,6 +65,10 @@ void IrqModel::Reset() {
   level_ = 0;
   cur_src_ = 0;
   cur_valid_ = false;
+  cur_kind_ = kKindSource;
+  timer_level_ = 1;
+  soft_level_ = 1;
+  uguard_ = 1;
   now_ = 0;
   changed_ = 0;
   mtime_known_ = false;
@@ -77,7 +83,7 @@ bool IrqModel::Accepts(uint32_t offset, bool write, uint32_t be) const {
   if (offset >= kTimer) return offset <= kMsip;
   const bool ro = offset <= kIpr + 4 || PairBase(offset, kAct) || offset == kIvr ||
                   offset == kLevel || offset == kWin;
-  if (offset <= kWin) return !(write && ro);
+  if (offset <= kWin || offset == kCprio || offset == kUguard) return !(write && ro);
   const uint32_t prio_words = (n_ + 7) / 8;
   if (offset >= kPrio && offset < kPrio + 4 * prio_words) return true;
   if (offset >= kVec && offset < kVec + 4 * n_) return true;
@@ -104,13 +110,17 @@ bool IrqModel::Read(uint32_t offset, uint32_t* value) const {
   } else if (PairBase(offset, kAct)) {
     *value = Word(first, &Source::act);
   } else if (offset == kIvr) {
-    *value = cur_valid_ ? cur_src_ : kIvrNone;
+    *value = cur_valid_ ? (cur_src_ | (cur_kind_ << 8)) : kIvrNone;
   } else if (offset == kMer) {
     *value = mer_;
   } else if (offset == kLevel) {
     *value = level_ | (static_cast<uint32_t>(stack_.size()) << 8);
   } else if (offset == kThresh) {
     *value = thresh_;
+  } else if (offset == kCprio) {
+    *value = timer_level_ | (soft_level_ << 8);
+  } else if (offset == kUguard) {
+    *value = uguard_;
   } else if (offset >= kPrio && offset < kVec) {
     const uint32_t base = 8 * ((offset - kPrio) / 4);
     for (uint32_t j = 0; j < 8 && base + j < n_; ++j) *value |= src_[base + j].prio << (4 * j);
@@ -246,6 +256,11 @@ void IrqModel::Write(uint32_t offset, uint32_t value) {
     mer_ = value & (kMerMe | kMerHie);
   } else if (offset == kThresh) {
     thresh_ = value & ((1u << prio_bits_) - 1u);
+  } else if (offset == kCprio) {
+    timer_level_ = value & ((1u << prio_bits_) - 1u);
+    soft_level_ = (value >> 8) & ((1u << prio_bits_) - 1u);
+  } else if (offset == kUguard) {
+    uguard_ = value & 0xfu;
   } else if (offset >= kPrio && offset < kVec) {
     const uint32_t base = 8 * ((offset - kPrio) / 4);
     for (uint32_t j = 0; j < 8 && base + j < n_; ++j) {
@@ -318,11 +333,12 @@ std::string IrqModel::CheckEntry(uint32_t id, uint32_t level) const {
 }
 
 void IrqModel::Enter(uint32_t id, const IrqCtx& ctx) {
-  stack_.push_back(StackEntry{ctx, level_, cur_src_, cur_valid_});
+  stack_.push_back(StackEntry{ctx, level_, cur_src_, cur_valid_, cur_kind_});
   Source& s = src_[id];
   level_ = s.prio;
   cur_src_ = id;
   cur_valid_ = true;
+  cur_kind_ = kKindSource;
   s.act = true;
   // A rising edge in the cycle of the acknowledge is a new request.
   if (!(s.edge && s.edge_cycle == now_)) SetIp(id, false);
@@ -330,35 +346,49 @@ void IrqModel::Enter(uint32_t id, const IrqCtx& ctx) {
   Changed();
 }
 
+void IrqModel::EnterCore(uint32_t code, const IrqCtx& ctx) {
+  stack_.push_back(StackEntry{ctx, level_, cur_src_, cur_valid_, cur_kind_});
+  level_ = CoreLevel(code);
+  cur_src_ = 0;
+  cur_valid_ = true;
+  cur_kind_ = code == 7 ? kKindTimer : kKindSoft;
+  Changed();
+}
+
 void IrqModel::Pop() {
   if (stack_.empty()) return;
-  if (cur_valid_) src_[cur_src_].act = false;
+  if (cur_valid_ && cur_kind_ == kKindSource) src_[cur_src_].act = false;
   const StackEntry e = stack_.back();
   stack_.pop_back();
   level_ = e.level;
   cur_src_ = e.src;
   cur_valid_ = e.src_valid;
+  cur_kind_ = e.kind;
   Changed();
 }
 
 std::string IrqModel::CheckCoreInterrupt(uint32_t cause, uint32_t mie) const {
   const uint32_t code = cause & 0x7fffffffu;
-  if (!stack_.empty()) {
-    return Fmt("cause %u taken while a controller handler is in service (depth %u)", code,
-               static_cast<unsigned>(stack_.size()));
+  const uint32_t lvl = CoreLevel(code);
+  if (lvl <= level_) {
+    return Fmt("cause %u at level %u taken at the current level %u (depth %u)", code, lvl,
+               level_, static_cast<unsigned>(stack_.size()));
   }
+  if (stack_.size() >= (1u << prio_bits_) - 1u) return "the nesting stack is full";
   if (code == 3 && !msip_) return "MSIP is clear";
   if (code == 7) {
     const uint64_t upper = (mtime_known_ ? MtimeAt(now_) : now_) + kTimeSlack;
     if (upper < mtimecmp_) return "mtime is below mtimecmp";
-    if (msip_ && (mie & kMieMsie) && now_ - msip_changed_ >= kSettleCycles) {
+    if (msip_ && (mie & kMieMsie) && soft_level_ >= timer_level_ && soft_level_ > level_ &&
+        now_ - msip_changed_ >= kSettleCycles) {
       return "the software interrupt is pending and ranks above the timer";
     }
   }
   if ((mie & kMieMeie) && (mer_ & (kMerMe | kMerHie)) == (kMerMe | kMerHie) &&
       now_ - changed_ >= kSettleCycles) {
     for (uint32_t c = 0; c < n_; ++c) {
-      if (Eligible(c) && now_ - src_[c].ip_since >= kSettleCycles) {
+      if (Eligible(c) && src_[c].prio > level_ && src_[c].prio >= lvl &&
+          now_ - src_[c].ip_since >= kSettleCycles) {
         return Fmt("controller source %u (priority %u) has been offered for %u cycles", c,
                    src_[c].prio, static_cast<unsigned>(now_ - src_[c].ip_since));
       }

@@ -26,6 +26,7 @@ struct IrqCtx {
   uint32_t mcause = 0;
   uint32_t mpie = 0;
   uint32_t mpp = 0;
+  uint32_t exc = 0;  // exceptions open at the entry, restored by the pop
 };
 
 class IrqModel {
@@ -66,12 +67,16 @@ class IrqModel {
   std::string CheckEntry(uint32_t id, uint32_t level) const;
   uint32_t Vector(uint32_t id) const { return vec_[id] & ~1u; }
   void Enter(uint32_t id, const IrqCtx& ctx);
+  // Entry of the machine software (code 3) or timer (code 7) interrupt at its CPRIO level.
+  void EnterCore(uint32_t code, const IrqCtx& ctx);
+  uint32_t CoreLevel(uint32_t code) const { return code == 7 ? timer_level_ : soft_level_; }
   bool StackValid() const { return !stack_.empty(); }
   const IrqCtx& Top() const { return stack_.back().ctx; }
   void Pop();
 
   // Machine software and timer interrupts: "" when an entry of cause (3 or 7) may be taken
-  // now (stack empty, the request present, no controller source or higher-ranked request).
+  // now (the request present, its level above the current level, no controller source or
+  // other request of a higher rank).
   std::string CheckCoreInterrupt(uint32_t cause, uint32_t mie) const;
   bool Msip() const { return msip_ != 0; }
 
@@ -102,7 +107,11 @@ class IrqModel {
     uint32_t level;
     uint32_t src;
     bool src_valid;
+    uint32_t kind;
   };
+  static constexpr uint32_t kKindSource = 0;
+  static constexpr uint32_t kKindTimer = 1;
+  static constexpr uint32_t kKindSoft = 2;
 
   uint32_t Word(uint32_t first, bool Source::*field) const;  // bitmap word of sources
   void SetIp(uint32_t i, bool v);
@@ -122,6 +131,10 @@ class IrqModel {
   uint32_t level_ = 0;
   uint32_t cur_src_ = 0;
   bool cur_valid_ = false;
+  uint32_t cur_kind_ = 0;
+  uint32_t timer_level_ = 1;  // CPRIO
+  uint32_t soft_level_ = 1;
+  uint32_t uguard_ = 1;       // UGUARD
   uint64_t now_ = 0;
   uint64_t changed_ = 0;  // cycle of the last register write, entry or pop
 

@@ -73,6 +73,7 @@ constexpr uint32_t kCsrMnscratch = 0x740;
 constexpr uint32_t kCsrMnepc = 0x741;
 constexpr uint32_t kCsrMncause = 0x742;
 constexpr uint32_t kCsrMnstatus = 0x744;
+constexpr uint32_t kCsrMnevec = 0x7C8;
 constexpr uint32_t kCsrMseccfg = 0x747;
 constexpr uint32_t kCsrMseccfgh = 0x757;
 constexpr uint32_t kCsrPmpcfg0 = 0x3A0;
@@ -82,6 +83,9 @@ constexpr uint32_t kCsrTdata1 = 0x7A1;
 constexpr uint32_t kCsrTdata2 = 0x7A2;
 constexpr uint32_t kCsrTdata3 = 0x7A3;
 constexpr uint32_t kCsrTinfo = 0x7A4;
+constexpr uint32_t kCsrTcontrol = 0x7A5;
+constexpr uint32_t kTcontrolMte = 1u << 3;
+constexpr uint32_t kTcontrolMpte = 1u << 7;
 constexpr uint32_t kTinfoValue = 0x01000040u;   // version 1, type 6 only
 constexpr uint32_t kTdata1Type6 = 0x60000000u;  // type 6 (mcontrol6), read-only
 constexpr uint32_t kTdata1Dmode = 1u << 27;  // set by the debugger only
@@ -220,6 +224,9 @@ void IbModel::Reset(uint32_t boot_addr) {
   for (uint8_t& c : pmpcfg_) c = 0;  // A = OFF and L = 0 at reset (privileged specification)
   for (uint32_t& a : pmpaddr_) a = 0;
   mnscratch_ = 0;
+  mnevec_ = 0;
+  exc_open_ = 0;
+  tcontrol_ = kTcontrolMte;
   mnepc_ = 0;
   mncause_ = 0;
   mnstatus_ = 0;  // NMIE = 0: RNMIs are masked out of reset
@@ -264,7 +271,8 @@ IbModel::Region IbModel::RegionOf(uint32_t addr, bool built_only) const {
 // Smrnmi, MPRV counts as clear while mnstatus.NMIE is clear.
 Priv IbModel::DataPriv() const {
   const bool nmi_handler = cfg_.smrnmi && !(mnstatus_ & kMnstatusNmie);
-  if ((mstatus_ & kMstatusMprv) && !nmi_handler) {
+  // MPRV does not apply in debug mode either (dcsr.mprven = 0).
+  if ((mstatus_ & kMstatusMprv) && !nmi_handler && !halted_) {
     return Bits(mstatus_, 12, 11) == 3 ? Priv::kMachine : Priv::kUser;
   }
   return priv_;
@@ -658,6 +666,10 @@ bool IbModel::TriggerMatches(uint32_t index, uint32_t kind, bool data, uint32_t 
   const uint32_t t1 = tdata1_[index];
   if (!(t1 & kind)) return false;
   if (!(t1 & (priv_ == Priv::kMachine ? kTdata1M : kTdata1U))) return false;
+  // Native M-mode triggers (Sdtrig tcontrol): action 0 does not fire in M-mode while mte = 0.
+  if (priv_ == Priv::kMachine && Bits(t1, 15, 12) == 0 && !(tcontrol_ & kTcontrolMte)) {
+    return false;
+  }
   const bool select = (t1 & kTdata1Select) != 0;
   // select 1 compares store data only; execute and load with select 1 never match
   if (select != data) return false;
@@ -706,9 +718,19 @@ uint32_t IbModel::TriggerWarl(uint32_t index, uint32_t value, bool from_debug) c
                         kTdata1U | kTdata1Execute | kTdata1Store | kTdata1Load);
   if (index + 1 >= cfg_.triggers) v &= ~kTdata1Chain;
   if (Bits(v, 10, 7) > 3) v &= ~(0xfu << 7);
-  if (from_debug && (value & kTdata1Dmode)) {
+  // select 1 is kept only where it can fire: a store-only trigger (data match).
+  if ((v & kTdata1Select) && ((v & (kTdata1Load | kTdata1Execute)) || !(v & kTdata1Store))) {
+    v &= ~kTdata1Select;
+  }
+  const bool dmode = from_debug && (value & kTdata1Dmode);
+  if (dmode) {
     v |= kTdata1Dmode;
     if (Bits(value, 15, 12) == 1) v |= 1u << 12;
+  }
+  // Sdtrig: a trigger with dmode 0 does not chain into one with dmode 1.
+  if (!dmode && index + 1 < cfg_.triggers && index + 1 < kMaxTriggers &&
+      (tdata1_[index + 1] & kTdata1Dmode)) {
+    v &= ~kTdata1Chain;
   }
   return v;
 }
@@ -795,6 +817,8 @@ void IbModel::SetCounters(uint64_t mcycle, uint64_t minstret) {
 }
 
 void IbModel::EnterTrap(uint32_t cause, uint32_t tval, uint32_t epc) {
+  // tcontrol: a trap into M-mode saves mte in mpte and clears it.
+  tcontrol_ = (tcontrol_ & kTcontrolMte) ? kTcontrolMpte : 0u;
   mepc_ = epc & ~1u;
   mcause_ = cause;
   mtval_ = tval;
@@ -806,9 +830,15 @@ void IbModel::EnterTrap(uint32_t cause, uint32_t tval, uint32_t epc) {
   priv_ = Priv::kMachine;
   const uint32_t base = mtvec_ & ~3u;
   const bool vectored = (mtvec_ & 3u) == 1u;
+  // An exception is open until the mret that returns from it (the pop rule of mret).
+  if (!(cause & kCauseInterrupt) && exc_open_ < kExcOpenMax) ++exc_open_;
   // Smrnmi: an exception in M-mode while NMIE is clear goes to the RNMI exception handler.
   if (in_nmi_handler && !(cause & kCauseInterrupt)) {
-    pc_ = cfg_.rnmi_exc_handler == kMtvecBase ? base : cfg_.rnmi_exc_handler;
+    if (cfg_.rnmi_exc_handler == kMnevecCsr) {
+      pc_ = mnevec_;
+    } else {
+      pc_ = cfg_.rnmi_exc_handler == kMtvecBase ? base : cfg_.rnmi_exc_handler;
+    }
     return;
   }
   // Vectored mode offsets an interrupt by 4 x its code; the NMI (code 0) goes to the base.
@@ -874,7 +904,9 @@ std::string IbModel::TakeControllerInterrupt(uint32_t id, uint32_t level) {
   ctx.mcause = mcause_;
   ctx.mpie = Bit(mstatus_, 7);
   ctx.mpp = Bits(mstatus_, 12, 11);
+  ctx.exc = exc_open_;
   irq_.Enter(id, ctx);
+  exc_open_ = 0;
   EnterTrap(IrqModel::kCauseExternal, 0, pc_);
   // A handler entered through the controller runs with interrupts enabled, from its VEC.
   mstatus_ |= kMstatusMie;
@@ -893,6 +925,22 @@ void IbModel::TakeInterrupt(uint32_t cause) {
                 (static_cast<uint32_t>(priv_) << kMnstatusMnppShift);
     priv_ = Priv::kMachine;
     pc_ = cfg_.rnmi_handler == kMtvecBase ? (mtvec_ & ~3u) : cfg_.rnmi_handler;
+    return;
+  }
+  // With the controller, the timer and software interrupts are ranked by their levels (CPRIO),
+  // pushed like a controller entry and run with interrupts enabled (doc/irq.rst, Ranking).
+  const uint32_t code = cause & 0x7fffffffu;
+  if (cfg_.irq_ctrl && (code == 3 || code == 7)) {
+    IrqCtx ctx;
+    ctx.mepc = mepc_;
+    ctx.mcause = mcause_;
+    ctx.mpie = Bit(mstatus_, 7);
+    ctx.mpp = Bits(mstatus_, 12, 11);
+    ctx.exc = exc_open_;
+    irq_.EnterCore(code, ctx);
+    exc_open_ = 0;
+    EnterTrap(cause, 0, pc_);
+    mstatus_ |= kMstatusMie;
     return;
   }
   EnterTrap(cause, 0, pc_);
@@ -1252,6 +1300,8 @@ void IbModel::ExecCbo(uint32_t in) {
   const uint32_t addr = x_[Bits(in, 19, 15)];
   const uint32_t block = addr & ~(cfg_.cbo_block_bytes - 1u);
   if (RegionOf(block) != Region::kMem) throw TrapSignal{kExcStoreAccess, addr};
+  // A cache-block operation is a store for the address triggers (no data match).
+  CheckTriggers(kTdata1Store, false, addr, addr);
   CheckCboPmp(block, addr);
   cur_.cbo = true;
   cur_.mem_addr = addr;
@@ -1279,19 +1329,26 @@ void IbModel::ExecSystem(uint32_t in) {
         mstatus_ |= (mpie << 3) | kMstatusMpie;  // MPP becomes U, the least-privileged mode
         if (target != Priv::kMachine) mstatus_ &= ~kMstatusMprv;
         priv_ = target;
+        // tcontrol: mret restores mte from mpte.
+        tcontrol_ = (tcontrol_ & kTcontrolMpte) ? (tcontrol_ | kTcontrolMte)
+                                                : (tcontrol_ & ~kTcontrolMte);
         // An xRET may clear the LR reservation (privileged specification); this one does.
         reservation_valid_ = false;
         next_pc_ = mepc_;
-        // The return from a controller handler restores the context of the nesting stack's top
-        // entry instead of MPIE = 1 and MPP = U, and pops it (doc/irq.rst, Return: mret).
-        if (cfg_.irq_ctrl && irq_.StackValid() && mcause_ == IrqModel::kCauseExternal) {
+        // The return from a pushed handler (no exception entered since its entry is open)
+        // restores the context of the nesting stack's top entry instead of MPIE = 1 and
+        // MPP = U, and pops it (doc/irq.rst, Return: mret); else it returns from an exception.
+        if (cfg_.irq_ctrl && irq_.StackValid() && exc_open_ == 0) {
           const IrqCtx& ctx = irq_.Top();
           mepc_ = ctx.mepc & ~1u;
           mcause_ = ctx.mcause;
           mstatus_ &= ~(kMstatusMpie | kMstatusMpp);
           mstatus_ |= ((ctx.mpie & 1u) << 7) | ((ctx.mpp & 3u) << kMstatusMppShift);
+          exc_open_ = ctx.exc;
           irq_.Pop();
           ++irq_pops_;
+        } else if (exc_open_ > 0) {
+          --exc_open_;
         }
         return;
       }
@@ -1362,11 +1419,12 @@ bool IbModel::CsrExists(uint32_t csr) const {
   }
   if ((csr == kCsrTime || csr == kCsrTimeh) && cfg_.time_csr) return true;
   if ((csr == kCsrMseccfg || csr == kCsrMseccfgh) && cfg_.mseccfg) return true;
-  if (csr >= kCsrTselect && csr <= kCsrTinfo && cfg_.triggers != 0) return true;
+  if (csr >= kCsrTselect && csr <= kCsrTcontrol && cfg_.triggers != 0) return true;
   if ((csr == kCsrMnscratch || csr == kCsrMnepc || csr == kCsrMncause || csr == kCsrMnstatus) &&
       cfg_.smrnmi) {
     return true;
   }
+  if (csr == kCsrMnevec && cfg_.smrnmi && cfg_.rnmi_exc_handler == kMnevecCsr) return true;
   // mhpmcounter3..31, mhpmcounter3h..31h and mhpmevent3..31: read-only zero counters and
   // events (the privileged specification lets all of them be hardwired to zero).
   if (csr >= 0xB03 && csr <= 0xB1F) return true;
@@ -1386,6 +1444,7 @@ uint32_t IbModel::CsrRead(uint32_t csr, bool* external) const {
     case kCsrTdata2: return tdata2_[tselect_];
     case kCsrTdata3: return 0;
     case kCsrTinfo: return kTinfoValue;
+    case kCsrTcontrol: return tcontrol_;
     case kCsrMvendorid: return 0;
     case kCsrMarchid: return 0;
     case kCsrMimpid: return 0;
@@ -1402,6 +1461,7 @@ uint32_t IbModel::CsrRead(uint32_t csr, bool* external) const {
     case kCsrMnepc: return mnepc_;
     case kCsrMncause: return mncause_;
     case kCsrMnstatus: return mnstatus_;
+    case kCsrMnevec: return mnevec_;
     case kCsrTime: case kCsrTimeh:
       if (external_ != nullptr) {
         *external = true;
@@ -1459,6 +1519,7 @@ void IbModel::CsrWrite(uint32_t csr, uint32_t value) {
       return;
     case kCsrTdata3: return;
     case kCsrTinfo: return;
+    case kCsrTcontrol: tcontrol_ = value & (kTcontrolMte | kTcontrolMpte); return;
     case kCsrMstatus: {
       uint32_t v = value & kMstatusWritable;
       // MPP is WARL over {U, M}: the unsupported S and reserved encodings become U.
@@ -1474,6 +1535,7 @@ void IbModel::CsrWrite(uint32_t csr, uint32_t value) {
       mcounteren_ = value & (cfg_.counter_mask | (cfg_.time_csr ? kCounterTm : 0u));
       return;
     case kCsrMnscratch: mnscratch_ = value; return;
+    case kCsrMnevec: mnevec_ = value & ~3u; return;
     case kCsrMnepc: mnepc_ = value & ~1u; return;
     case kCsrMncause: mncause_ = value; return;
     case kCsrMnstatus: {

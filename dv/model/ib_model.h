@@ -42,6 +42,8 @@ constexpr uint32_t kCauseInterrupt = 0x80000000u;
 constexpr uint32_t kCauseNmi = 0x80000000u;
 // A handler address of ModelConfig that stands for the mtvec base.
 constexpr uint32_t kMtvecBase = 0xffffffffu;
+// RNMI exception handler address held in the custom machine CSR mnevec (0x7C8).
+constexpr uint32_t kMnevecCsr = 0xfffffffeu;
 
 enum class Priv : uint32_t { kUser = 0, kMachine = 3 };
 
@@ -98,7 +100,8 @@ struct ModelConfig {
   // Smrnmi: the NMI is resumable (mnepc, mncause, mnstatus, mnscratch, mnret) and writes
   // neither mepc nor mcause; without it the NMI enters like any trap (doc/registers.rst). The
   // RNMI handler and the RNMI exception handler (an exception in M-mode while mnstatus.NMIE is
-  // clear) are implementation-defined addresses; kMtvecBase stands for the mtvec base.
+  // clear) are implementation-defined addresses; kMtvecBase stands for the mtvec base and
+  // kMnevecCsr for the custom CSR mnevec (0x7C8), which then exists.
   bool smrnmi = false;
   uint32_t rnmi_handler = kMtvecBase;
   uint32_t rnmi_exc_handler = kMtvecBase;
@@ -379,6 +382,12 @@ class IbModel {
   uint8_t pmpcfg_[64] = {};
   uint32_t pmpaddr_[64] = {};
   uint32_t mnscratch_ = 0;
+  uint32_t mnevec_ = 0;
+  // Exceptions entered and not yet returned from at the current interrupt level: an mret
+  // with none open ends the handler on top of the controller's stack and pops it.
+  uint32_t exc_open_ = 0;
+  uint32_t tcontrol_ = 1u << 3;  // Sdtrig tcontrol: mte [3], mpte [7]
+  static constexpr uint32_t kExcOpenMax = 7;
   uint32_t mnepc_ = 0;
   uint32_t mncause_ = 0;
   uint32_t mnstatus_ = 0;

@@ -24,6 +24,7 @@ constexpr uint32_t kCsrCycle = 0xC00;
 constexpr uint32_t kCsrCycleh = 0xC80;
 constexpr uint32_t kCsrTime = 0xC01;
 constexpr uint32_t kCsrTimeh = 0xC81;
+constexpr uint32_t kMstatusMprv = 1u << 17;
 // The dcsr fields a debugger write sets (cause is read-only, prv is WARL over U and M).
 constexpr uint32_t kDcsrWritable =
     kDcsrEbreakm | kDcsrEbreaku | kDcsrStepie | kDcsrStopcount | kDcsrStoptime | kDcsrStep;
@@ -111,6 +112,8 @@ std::string IbModel::DebugResume() {
   if (!halted_) return "a resume while the model is not in debug mode";
   pc_ = dpc_;
   priv_ = (dcsr_ & kDcsrPrv) == 3u ? Priv::kMachine : Priv::kUser;
+  // A resume to a privilege below M clears mstatus.MPRV (debug specification, dret).
+  if (priv_ != Priv::kMachine) mstatus_ &= ~kMstatusMprv;
   halted_ = false;
   step_armed_ = (dcsr_ & kDcsrStep) != 0;
   step_done_ = false;
@@ -143,7 +146,14 @@ std::string IbModel::DebugRegWrite(bool is_csr, uint32_t addr, uint32_t value) {
     case kCsrDscratch0: dscratch_[0] = value; return "";
     case kCsrDscratch1: dscratch_[1] = value; return "";
     // The debugger may set dmode and action 1; its writes reach a trigger with dmode.
-    case kCsrTdata1: tdata1_[tselect_] = TriggerWarl(tselect_, value, true); return "";
+    case kCsrTdata1:
+      // Sdtrig: a write that sets dmode behind a trigger with dmode 0 and chain 1 is ignored.
+      if ((value & (1u << 27)) && tselect_ > 0 && !(tdata1_[tselect_ - 1] & (1u << 27)) &&
+          (tdata1_[tselect_ - 1] & (1u << 11))) {
+        return "";
+      }
+      tdata1_[tselect_] = TriggerWarl(tselect_, value, true);
+      return "";
     case kCsrTdata2: tdata2_[tselect_] = value; return "";
     default: break;
   }

@@ -378,7 +378,9 @@ module ib_tb_top;
   assign u_probe.iaxi_inj_mode = 2'(dut.iaxi_inj_mode);
   assign u_probe.pp_inj_mode = 2'(dut.pp_inj_mode);
   assign u_probe.irq = u_irq.irq;
-  assign u_probe.irq_ack = dut.irq_ack;
+  // Entries of a controller source (the timer's and software interrupt's entries are
+  // acknowledged to the controller too, with their own kind).
+  assign u_probe.irq_ack = dut.irq_ack && (dut.irq_ack_kind == 2'd0);
   assign u_probe.irq_ack_id = dut.irq_req.id;
   assign u_probe.irq_ack_level = dut.irq_req.level;
   assign u_probe.irq_mret = dut.irq_mret;

@@ -57,6 +57,13 @@ module ib_backend #(
   output logic                          irq_mret_o,
   input  logic                          irq_ctx_top_valid_i,
   input  ib_if_pkg::ib_irq_ctx_t        irq_ctx_top_i,
+  input  logic [2:0]                    irq_ctx_top_exc_i,  // exceptions open at its entry
+  output logic [1:0]                    irq_ack_kind_o,     // controller source, timer, soft
+  output logic [2:0]                    irq_ack_exc_o,      // exceptions open now: pushed
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_level_i,       // current level
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_timer_level_i, // machine timer's level
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_soft_level_i,  // software interrupt's
+  input  logic [3:0]                    irq_uguard_i,       // entry guard after U-mode
   // Machine timer
   input  logic [63:0]                   mtime_i,
   // Interrupt requests (levels, core domain) and NMI
@@ -182,6 +189,8 @@ module ib_backend #(
   logic                irq_wake;
   logic                nmi_pending;
   logic                mret_pop;
+  logic                wb_irq_ack;      // writeback's own controller entry (not used)
+  logic                wb_irq_mret;     // writeback's own popping mret (not used)
   logic                cbo_cf_illegal;
   logic                cbo_inval_illegal;
   logic                cbo_inval_flush;
@@ -487,8 +496,8 @@ module ib_backend #(
     .mret_o          (mret),
     .mnret_o         (mnret),
     .nmi_taken_o     (nmi_taken),
-    .irq_ack_o       (irq_ack_o),
-    .irq_mret_o      (irq_mret_o),
+    .irq_ack_o       (wb_irq_ack),
+    .irq_mret_o      (wb_irq_mret),
     .retire_count_o  (retire_count),
     .retire_bp_after_o(retire_bp_after),
     .redirect_valid_o(wb_redirect_valid),
@@ -512,9 +521,19 @@ module ib_backend #(
     .irq_m_soft_i  (irq_m_soft_i),
     .nmi_i         (nmi_i),
     .fault_nmi_i   (fault_nmi_i),
+    .irq_ext_level_i(irq_req_i.level),
+    .irq_level_i   (irq_level_i),
+    .irq_timer_level_i(irq_timer_level_i),
+    .irq_soft_level_i(irq_soft_level_i),
+    .irq_uguard_i  (irq_uguard_i),
     .irq_nested_i  (irq_ctx_top_valid_i),
     .irq_ctx_top_i (irq_ctx_top_i),
+    .irq_ctx_top_exc_i(irq_ctx_top_exc_i),
     .irq_ctx_o     (irq_ack_ctx_o),
+    .irq_ack_o     (irq_ack_o),
+    .irq_ack_kind_o(irq_ack_kind_o),
+    .irq_ack_exc_o (irq_ack_exc_o),
+    .irq_pop_o     (irq_mret_o),
     .mret_pop_o    (mret_pop),
     .rd_addr_i     (csr_raddr),
     .rd_write_i    (csr_rwrite),
@@ -524,7 +543,6 @@ module ib_backend #(
     .wr_addr_i     (csr_waddr),
     .wr_data_i     (csr_wdata),
     .trap_i        (trap),
-    .trap_irq_ctrl_i(irq_ack_o),
     .trap_cause_i  (trap_cause),
     .trap_epc_i    (trap_epc),
     .trap_tval_i   (trap_tval),
@@ -599,6 +617,8 @@ module ib_backend #(
     .rst_ni        (rst_ni),
     .halted_i      (dbg_halted),
     .priv_i        (priv),
+    .trap_i        (trap),
+    .mret_i        (mret),
     .capture_i     (mem_advance && !wb_hold),
     .mem_valid_i   (mem_wb_valid),
     .mem_pc_i      (mem_stage_pc),
@@ -662,7 +682,11 @@ module ib_backend #(
   assign unused_wb_valid = wb_valid;
   // The controller's source and level are its own bookkeeping; the core needs the address.
   logic unused_irq_fields;
-  assign unused_irq_fields = ^{irq_req_i.id, irq_req_i.level};
+  assign unused_irq_fields = ^irq_req_i.id;
+  // Every prioritized entry and its pop are signalled by the CSR unit (any interrupt cause);
+  // the writeback stage's own controller-entry and pop outputs are not used.
+  logic unused_wb_irq;
+  assign unused_wb_irq = wb_irq_ack ^ wb_irq_mret;
   // The writeback stage leaves the checkpoint of its redirect to commit_ck.
   logic unused_wb_ck;
   assign unused_wb_ck = ^wb_redirect.ck;

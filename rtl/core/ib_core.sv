@@ -94,6 +94,13 @@ module ib_core #(
   output logic                irq_mret_o,
   input  logic                irq_ctx_top_valid_i,
   input  ib_if_pkg::ib_irq_ctx_t irq_ctx_top_i,
+  input  logic [2:0]          irq_ctx_top_exc_i,   // exceptions open at the top entry's entry
+  output logic [1:0]          irq_ack_kind_o,      // entry of a source, the timer or software
+  output logic [2:0]          irq_ack_exc_o,       // exceptions open now: pushed on entry
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_level_i,       // current level
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_timer_level_i, // machine timer's level
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_soft_level_i,  // software interrupt's
+  input  logic [3:0]          irq_uguard_i,        // entry guard after U-mode
   // Machine timer value (time, timeh)
   input  logic [63:0]         mtime_i,
   // Interrupt requests (levels, core domain)
@@ -224,6 +231,13 @@ module ib_core #(
     .irq_mret_o       (irq_mret_o),
     .irq_ctx_top_valid_i(irq_ctx_top_valid_i),
     .irq_ctx_top_i    (irq_ctx_top_i),
+    .irq_ctx_top_exc_i(irq_ctx_top_exc_i),
+    .irq_ack_kind_o   (irq_ack_kind_o),
+    .irq_ack_exc_o    (irq_ack_exc_o),
+    .irq_level_i      (irq_level_i),
+    .irq_timer_level_i(irq_timer_level_i),
+    .irq_soft_level_i (irq_soft_level_i),
+    .irq_uguard_i     (irq_uguard_i),
     .mtime_i          (mtime_i),
     .irq_m_timer_i    (irq_m_timer_i),
     .irq_m_soft_i     (irq_m_soft_i),

@@ -1,27 +1,21 @@
 // ib_csr: machine-mode CSRs, privilege level, counters and interrupt pending state.
 //
-// Read port (execute): combinational data and access check of one CSR. An access is illegal
-// when the CSR does not exist, when it writes a read-only CSR (address bits [11:10] = 11),
-// when the current privilege is below the CSR's (address bits [9:8]), and in U-mode when
-// mcounteren does not enable the user counter. Read as zero, writes ignored:
-// mhpmcounter3..31[h], mhpmevent3..31, menvcfgh, mseccfg[h]. PMP CSRs: ib_csr_pmp; Smrnmi
-// CSRs: ib_csr_nmi. Field list, reset values and U-mode access: doc/registers.rst.
-// Write port (writeback): performed when the CSR instruction retires; the write replaces the
-// counter increment of that cycle.
-// Trap entry and mret (writeback): mepc, mcause, mtval, mstatus.MPIE/MIE/MPP and the privilege.
-// NMI entry and mnret: mnepc, mncause, mnstatus (ib_csr_nmi) and the privilege; mstatus keeps
-// its value except MPRV, which mnret clears when it returns below M. The NMI is taken once per
-// rising edge of nmi_i: the edge sets a pending bit that NMI entry clears; it is offered
-// (nmi_pending_o) only while mnstatus.NMIE is set.
-// Interrupts (only while mnstatus.NMIE is set): mip.MTIP/MSIP are the registered timer and
-// software inputs, mip.MEIP the controller's registered offer used live (the entry
-// acknowledges its own cycle's offer); timer and software wait while the controller's stack is
-// not empty. A controller entry sets mstatus.MIE; a popping mret restores mepc, mcause, MPIE
-// and MPP (doc/irq.rst).
-// Counters: mcycle counts every cycle, minstret the instructions retired in both slots; each
-// stops while its mcountinhibit bit is set. Field list and reset values: doc/registers.rst.
-// Debug mode (ib_csr_debug): entry sets the privilege to M, a resume restores dcsr.prv; both
-// counters stop while dbg_stopcount_i is high.
+// Read port (execute): combinational data and access check of one CSR: illegal when the CSR
+// does not exist, when it writes a read-only CSR (address bits [11:10] = 11), below the CSR's
+// privilege (bits [9:8]), and in U-mode for a counter mcounteren does not enable. Read as
+// zero: mhpmcounter3..31[h], mhpmevent3..31, menvcfgh, mseccfg[h]. PMP CSRs: ib_csr_pmp; Smrnmi
+// CSRs: ib_csr_nmi. Fields, reset values and U-mode access: doc/registers.rst.
+// Write port (writeback): when the CSR instruction retires; it replaces the counter increment
+// of that cycle, and a write of mcountinhibit already applies to that cycle.
+// Traps (writeback): mepc, mcause, mtval, mstatus, privilege; an exception in M-mode while
+// mnstatus.NMIE is 0 goes to mnevec (Smrnmi). The NMI is pending from a rising edge of nmi_i
+// and while fault_nmi_i is high. Interrupts (doc/irq.rst): the controller's offer, the timer
+// and the software interrupt are ranked by level; each entry sets mstatus.MIE and is
+// acknowledged to the controller (kind, context, open exceptions), and the mret that ends it
+// (no exception entered since still open) pops. Nothing is taken in the cycle after an entry
+// or a pop, nor after an entry from U-mode until the handler has retired UGUARD instructions.
+// Counters stop while their mcountinhibit bit is set or the debug module stops them. Debug
+// mode: entry sets M and MPRV does not apply; a resume to U clears MPRV.
 // Latency: reads combinational, writes and trap updates visible in the next cycle.
 module ib_csr #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
@@ -39,11 +33,21 @@ module ib_csr #(
   input  logic                 irq_m_soft_i,
   input  logic                 nmi_i,           // NMI pin
   input  logic                 fault_nmi_i,     // fault collector's NMI
-  // Interrupt controller nesting (doc/irq.rst)
+  // Interrupt controller levels and nesting (doc/irq.rst)
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_ext_level_i,   // level of the offer
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_level_i,       // current level
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_timer_level_i,
+  input  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_soft_level_i,
+  input  logic [3:0]           irq_uguard_i,    // instructions before nesting after U-mode
   input  logic                 irq_nested_i,    // the nesting stack is not empty
   input  ib_if_pkg::ib_irq_ctx_t irq_ctx_top_i, // its top entry, restored by a popping mret
+  input  logic [2:0]           irq_ctx_top_exc_i,
   output ib_if_pkg::ib_irq_ctx_t irq_ctx_o,     // mepc, mcause, MPIE, MPP now: pushed on entry
-  output logic                 mret_pop_o,      // an mret now returns from a controller handler
+  output logic                 irq_ack_o,       // prioritized interrupt entry now
+  output logic [1:0]           irq_ack_kind_o,  // 0 controller source, 1 timer, 2 software
+  output logic [2:0]           irq_ack_exc_o,   // exceptions open now: pushed on entry
+  output logic                 irq_pop_o,       // a popping mret retires now
+  output logic                 mret_pop_o,      // an mret now returns from a pushed handler
   // Read port (execute)
   input  logic [11:0]          rd_addr_i,
   input  logic                 rd_write_i,      // the instruction also writes the CSR
@@ -55,7 +59,6 @@ module ib_csr #(
   input  logic [31:0]          wr_data_i,
   // Trap entry, return and retirement (writeback)
   input  logic                 trap_i,
-  input  logic                 trap_irq_ctrl_i, // the trap is an entry through the controller
   input  logic [31:0]          trap_cause_i,
   input  logic [31:0]          trap_epc_i,
   input  logic [31:0]          trap_tval_i,
@@ -119,6 +122,8 @@ module ib_csr #(
   localparam logic [11:0] CsrMnepc = 12'h741;
   localparam logic [11:0] CsrMncause = 12'h742;
   localparam logic [11:0] CsrMnstatus = 12'h744;
+  // RNMI exception trap handler address (Smrnmi), custom machine read/write CSR
+  localparam logic [11:0] CsrMnevec = 12'h7C8;
   // User timer shadows
   localparam logic [11:0] CsrTime = 12'hC01;
   localparam logic [11:0] CsrTimeh = 12'hC81;
@@ -131,9 +136,13 @@ module ib_csr #(
   localparam int unsigned CntCy = 0;
   localparam int unsigned CntTm = 1;
   localparam int unsigned CntIr = 2;
-  // mcause of an entry through the interrupt controller: machine external interrupt
-  localparam logic [31:0] IrqCtrlCause = 32'h8000_000B;
   localparam int unsigned MstatusTwBit = 21;
+  // Entry kinds towards the controller
+  localparam logic [1:0] KindSource = 2'd0;
+  localparam logic [1:0] KindTimer = 2'd1;
+  localparam logic [1:0] KindSoft = 2'd2;
+  localparam int unsigned ExcW = 3;
+  localparam logic [ExcW-1:0] ExcMax = '1;
 
   // ---------------------------------------------------------------------------------------------
   // State
@@ -166,6 +175,12 @@ module ib_csr #(
   logic        nmi_pending_q;
   logic [1:0]  menvcfg_cbie_q;
   logic        menvcfg_cbcfe_q;
+  logic [31:2] mnevec_q;
+  logic        fault_nmi_q;
+  logic        halted_q;          // debug mode
+  logic        irq_hold_q;        // an entry or a pop was applied in this cycle's predecessor
+  logic [3:0]  uguard_q;          // handler instructions still to retire before nesting
+  logic [ExcW-1:0] exc_open_q;    // exceptions entered and not returned at the current level
 
   // ---------------------------------------------------------------------------------------------
   // Read port
@@ -262,6 +277,7 @@ module ib_csr #(
       end
       CsrMenvcfgh, CsrMseccfg, CsrMseccfgh: rd_data_o = '0;
       CsrMnscratch, CsrMnepc, CsrMncause, CsrMnstatus: rd_data_o = nmi_rdata;
+      CsrMnevec: rd_data_o = {mnevec_q, 2'b00};
       default: begin
         // CSRs found by address range: the PMP CSRs, and the hardwired-zero performance
         // counters 3..31 and their events.
@@ -284,22 +300,33 @@ module ib_csr #(
   // ---------------------------------------------------------------------------------------------
   logic  nmie;
   priv_e mnpp;
-  logic  pend_ext;
-  logic pend_timer;
-  logic pend_soft;
+  logic  ok_ext;
+  logic  ok_timer;
+  logic  ok_soft;
+  logic  win_ext;
+  logic  win_soft;
 
-  assign pend_ext = irq_m_ext_i && mie_ext_q;
-  assign pend_timer = mip_timer_q && mie_timer_q && !irq_nested_i;
-  assign pend_soft = mip_soft_q && mie_soft_q && !irq_nested_i;
-  assign irq_wake_o = pend_ext || (mip_timer_q && mie_timer_q) || (mip_soft_q && mie_soft_q);
-  assign irq_enabled_o = (pend_ext || pend_timer || pend_soft) &&
-                         ((priv_q == PRIV_U) || mstatus_mie_q) && nmie;
-  // Priority of the privileged specification: external, software, timer.
-  assign irq_cause_o = pend_ext ? IRQ_CAUSE_M_EXT :
-                       (pend_soft ? IRQ_CAUSE_M_SOFT : IRQ_CAUSE_M_TIMER);
-  assign nmi_pending_o = nmi_pending_q && nmie;
-  // Smrnmi: while mnstatus.NMIE is clear the hart behaves as though mstatus.MPRV were clear.
-  assign data_machine_o = (mstatus_mprv_q && nmie) ? (mstatus_mpp_q == PRIV_M) :
+  // Ranking by level (doc/irq.rst, "Ranking"): the offer is above the current level by
+  // construction, the timer and software interrupts when their level is; among equal levels
+  // the order of the privileged specification: external, software, timer. All inputs come
+  // from registers.
+  assign ok_ext = irq_m_ext_i && mie_ext_q;
+  assign ok_timer = mip_timer_q && mie_timer_q && (irq_timer_level_i > irq_level_i);
+  assign ok_soft = mip_soft_q && mie_soft_q && (irq_soft_level_i > irq_level_i);
+  assign win_ext = ok_ext && (!ok_soft || (irq_ext_level_i >= irq_soft_level_i)) &&
+                   (!ok_timer || (irq_ext_level_i >= irq_timer_level_i));
+  assign win_soft = !win_ext && ok_soft &&
+                    (!ok_timer || (irq_soft_level_i >= irq_timer_level_i));
+  assign irq_wake_o = ok_ext || (mip_timer_q && mie_timer_q) || (mip_soft_q && mie_soft_q);
+  assign irq_enabled_o = (ok_ext || ok_timer || ok_soft) &&
+                         ((priv_q == PRIV_U) || mstatus_mie_q) && nmie && !irq_hold_q &&
+                         (uguard_q == '0);
+  assign irq_cause_o = win_ext ? IRQ_CAUSE_M_EXT :
+                       (win_soft ? IRQ_CAUSE_M_SOFT : IRQ_CAUSE_M_TIMER);
+  assign nmi_pending_o = (nmi_pending_q || fault_nmi_q) && nmie;
+  // Smrnmi: while mnstatus.NMIE is clear the hart behaves as though mstatus.MPRV were clear;
+  // in debug mode MPRV does not apply either (dcsr.mprven is 0).
+  assign data_machine_o = (mstatus_mprv_q && nmie && !halted_q) ? (mstatus_mpp_q == PRIV_M) :
                           (priv_q == PRIV_M);
   assign menvcfg_cbie_o = menvcfg_cbie_q;
   assign menvcfg_cbcfe_o = menvcfg_cbcfe_q;
@@ -312,7 +339,11 @@ module ib_csr #(
 
   assign priv_o = priv_q;
   assign tw_o = mstatus_tw_q;
-  assign mtvec_o = {mtvec_base_q, 1'b0, mtvec_mode_q};
+  // Smrnmi: an exception in M-mode while NMIE is 0 (in the NMI handler, or before software
+  // has set NMIE after reset) goes to the RNMI exception trap handler address. No interrupt is
+  // taken while NMIE is 0, so only exceptions see this value.
+  assign mtvec_o = (!nmie && (priv_q == PRIV_M)) ? {mnevec_q, 2'b00} :
+                   {mtvec_base_q, 1'b0, mtvec_mode_q};
   assign mepc_o = {mepc_q, 1'b0};
 
   // Nesting: the context an entry pushes, and whether an mret now pops it.
@@ -320,7 +351,72 @@ module ib_csr #(
   assign irq_ctx_o.mcause = mcause_q;
   assign irq_ctx_o.mpie = mstatus_mpie_q;
   assign irq_ctx_o.mpp = mstatus_mpp_q;
-  assign mret_pop_o = irq_nested_i && (mcause_q == IrqCtrlCause);
+
+  // Entries and the pop. A prioritized entry is a trap with an interrupt cause (the NMI is
+  // not a trap here). An mret pops when the stack is not empty and every exception entered
+  // since the handler's entry has returned; else it returns from an exception.
+  logic int_entry;
+  logic exc_entry;
+  logic mret_pop;
+
+  assign int_entry = trap_i && trap_cause_i[31];
+  assign exc_entry = trap_i && !trap_cause_i[31];
+  assign mret_pop = irq_nested_i && (exc_open_q == '0);
+  assign mret_pop_o = mret_pop;
+  assign irq_ack_o = int_entry;
+  assign irq_pop_o = mret_i && mret_pop;
+  assign irq_ack_exc_o = exc_open_q;
+  always_comb begin
+    unique case (trap_cause_i[4:0])
+      IRQ_CAUSE_M_TIMER: irq_ack_kind_o = KindTimer;
+      IRQ_CAUSE_M_SOFT: irq_ack_kind_o = KindSoft;
+      default: irq_ack_kind_o = KindSource;
+    endcase
+  end
+
+  // Open exceptions of the current level: pushed with an entry (which starts at 0), restored
+  // by the pop, counted up by an exception entry and down by the mret that returns from it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exc_open_q <= '0;
+    end else if (int_entry) begin
+      exc_open_q <= '0;
+    end else if (exc_entry) begin
+      if (exc_open_q != ExcMax) begin
+        exc_open_q <= exc_open_q + ExcW'(1);
+      end
+    end else if (mret_i) begin
+      if (mret_pop) begin
+        exc_open_q <= irq_ctx_top_exc_i;
+      end else if (exc_open_q != '0) begin
+        exc_open_q <= exc_open_q - ExcW'(1);
+      end
+    end
+  end
+
+  // The controller applies an entry or pop one cycle after it (registered there): hold
+  // interrupts off in that cycle, so that nothing is taken under its stale level or offer.
+  // Entry guard: after an entry from U-mode, sp is still the U-mode stack pointer until the
+  // handler's prologue has switched it; no other interrupt enters until the handler has
+  // retired UGUARD instructions (or has left with mret).
+  logic [3:0] uguard_dec;
+  assign uguard_dec = (uguard_q > 4'(retire_count_i)) ? (uguard_q - 4'(retire_count_i)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_hold_q <= 1'b0;
+      uguard_q <= '0;
+    end else begin
+      irq_hold_q <= int_entry || (mret_i && mret_pop);
+      if (int_entry) begin
+        uguard_q <= (priv_q == PRIV_U) ? irq_uguard_i : '0;
+      end else if (mret_i || mnret_i) begin
+        uguard_q <= '0;
+      end else begin
+        uguard_q <= uguard_dec;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Trap, return and CSR writes
@@ -343,6 +439,7 @@ module ib_csr #(
   logic wr_mcycleh;
   logic wr_minstret;
   logic wr_minstreth;
+  logic wr_mnevec;
 
   assign wr_mstatus = wr_en_i && (wr_addr_i == CSR_MSTATUS);
   assign wr_mie = wr_en_i && (wr_addr_i == CSR_MIE);
@@ -358,6 +455,7 @@ module ib_csr #(
   assign wr_mcycleh = wr_en_i && (wr_addr_i == CSR_MCYCLEH);
   assign wr_minstret = wr_en_i && (wr_addr_i == CSR_MINSTRET);
   assign wr_minstreth = wr_en_i && (wr_addr_i == CSR_MINSTRETH);
+  assign wr_mnevec = wr_en_i && (wr_addr_i == CsrMnevec);
 
   // Privilege. A debug-mode entry sets M and a resume restores dcsr.prv; neither ever comes
   // in the cycle of a trap, mret, NMI entry or mnret.
@@ -386,14 +484,17 @@ module ib_csr #(
       mstatus_mpp_q <= PRIV_U;
       mstatus_mprv_q <= 1'b0;
       mstatus_tw_q <= 1'b0;
+    end else if (dbg_resume_i && (dbg_resume_priv_i != PRIV_M)) begin
+      // Debug specification: a resume to a privilege below M clears MPRV.
+      mstatus_mprv_q <= 1'b0;
     end else if (trap_i) begin
       mstatus_mpie_q <= mstatus_mie_q;
-      mstatus_mie_q <= trap_irq_ctrl_i;
+      mstatus_mie_q <= int_entry;
       mstatus_mpp_q <= priv_q;
     end else if (mret_i) begin
       mstatus_mie_q <= mstatus_mpie_q;
-      mstatus_mpie_q <= mret_pop_o ? irq_ctx_top_i.mpie : 1'b1;
-      mstatus_mpp_q <= mret_pop_o ? legal_priv(irq_ctx_top_i.mpp) : PRIV_U;
+      mstatus_mpie_q <= mret_pop ? irq_ctx_top_i.mpie : 1'b1;
+      mstatus_mpp_q <= mret_pop ? legal_priv(irq_ctx_top_i.mpp) : PRIV_U;
       if (mstatus_mpp_q != PRIV_M) begin
         mstatus_mprv_q <= 1'b0;
       end
@@ -420,7 +521,7 @@ module ib_csr #(
       mepc_q <= trap_epc_i[31:1];
       mcause_q <= trap_cause_i;
       mtval_q <= trap_tval_i;
-    end else if (mret_i && mret_pop_o) begin
+    end else if (mret_i && mret_pop) begin
       mepc_q <= irq_ctx_top_i.mepc[31:1];
       mcause_q <= irq_ctx_top_i.mcause;
     end else begin
@@ -452,6 +553,7 @@ module ib_csr #(
       menvcfg_cbcfe_q <= 1'b0;
       inhibit_cy_q <= 1'b0;
       inhibit_ir_q <= 1'b0;
+      mnevec_q <= '0;
     end else begin
       if (wr_mie) begin
         mie_ext_q <= wr_data_i[IRQ_M_EXT_BIT];
@@ -480,6 +582,9 @@ module ib_csr #(
         inhibit_cy_q <= wr_data_i[CntCy];
         inhibit_ir_q <= wr_data_i[CntIr];
       end
+      if (wr_mnevec) begin
+        mnevec_q <= wr_data_i[31:2];
+      end
     end
   end
 
@@ -500,12 +605,18 @@ module ib_csr #(
   logic [63:0]         mcycle_d;
   logic [63:0]         minstret_d;
 
-  assign mcycle_lo_sum = {1'b0, mcycle_q[HalfBits-1:0]} + (HalfBits + 1)'(!inhibit_cy_q && !dbg_stopcount_i);
+  // The instruction that writes mcountinhibit is counted under the value it writes.
+  logic inhibit_cy;
+  logic inhibit_ir;
+  assign inhibit_cy = wr_inhibit ? wr_data_i[CntCy] : inhibit_cy_q;
+  assign inhibit_ir = wr_inhibit ? wr_data_i[CntIr] : inhibit_ir_q;
+  assign mcycle_lo_sum = {1'b0, mcycle_q[HalfBits-1:0]} +
+                         (HalfBits + 1)'(!inhibit_cy && !dbg_stopcount_i);
   assign mcycle_hi_inc = mcycle_q[63:HalfBits] + HalfBits'(1);
   assign mcycle_next = {(mcycle_lo_sum[HalfBits] ? mcycle_hi_inc : mcycle_q[63:HalfBits]),
                         mcycle_lo_sum[HalfBits-1:0]};
   assign minstret_lo_sum = {1'b0, minstret_q[HalfBits-1:0]} +
-                           ((inhibit_ir_q || dbg_stopcount_i) ? '0 :
+                           ((inhibit_ir || dbg_stopcount_i) ? '0 :
                             (HalfBits + 1)'(retire_count_i));
   assign minstret_hi_inc = minstret_q[63:HalfBits] + HalfBits'(1);
   assign minstret_next = {(minstret_lo_sum[HalfBits] ? minstret_hi_inc :
@@ -539,24 +650,31 @@ module ib_csr #(
   // ---------------------------------------------------------------------------------------------
   // Interrupt inputs and NMI edge
   // ---------------------------------------------------------------------------------------------
-  // The pin and the fault collector's NMI share one edge detector.
-  logic nmi_in;
-  assign nmi_in = nmi_i || fault_nmi_i;
-
+  // The NMI pin is taken once per rising edge (a pending bit that NMI entry clears); the fault
+  // collector's NMI is a level, registered here, taken while it is high and NMIE is set (again
+  // after mnret if software has not acknowledged the event in the collector).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mip_timer_q <= 1'b0;
       mip_soft_q <= 1'b0;
       nmi_q <= 1'b0;
       nmi_pending_q <= 1'b0;
+      fault_nmi_q <= 1'b0;
+      halted_q <= 1'b0;
     end else begin
       mip_timer_q <= irq_m_timer_i;
       mip_soft_q <= irq_m_soft_i;
-      nmi_q <= nmi_in;
-      if (nmi_in && !nmi_q) begin
+      nmi_q <= nmi_i;
+      fault_nmi_q <= fault_nmi_i;
+      if (nmi_i && !nmi_q) begin
         nmi_pending_q <= 1'b1;
       end else if (nmi_taken_i) begin
         nmi_pending_q <= 1'b0;
+      end
+      if (dbg_enter_i) begin
+        halted_q <= 1'b1;
+      end else if (dbg_resume_i) begin
+        halted_q <= 1'b0;
       end
     end
   end
@@ -611,11 +729,16 @@ module ib_csr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (mstatus_mpp_q == PRIV_M) || (mstatus_mpp_q == PRIV_U))
   else $error("ib_csr: illegal mstatus.MPP");
-  a_ctrl_entry_is_trap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_irq_ctrl_i |-> trap_i)
-  else $error("ib_csr: controller entry outside a trap entry");
+  a_entry_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int_entry |-> !irq_hold_q && nmie)
+  else $error("ib_csr: interrupt entry in a held cycle or with NMIE clear");
+  a_ext_entry_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (int_entry && (irq_ack_kind_o == KindSource)) |-> irq_m_ext_i)
+  else $error("ib_csr: controller entry without an offer");
   a_nmi_taken_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nmi_taken_i |-> nmi_pending_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nmi_taken_i |-> (nmi_pending_q || fault_nmi_q))
   else $error("ib_csr: NMI taken while none pending");
 `endif
 

@@ -1,19 +1,21 @@
 // ib_dbg_triggers: the hardware triggers (Sdtrig mcontrol6, Cfg.DbgTriggers of them) and their
-// CSRs tselect, tdata1, tdata2, tdata3 and tinfo (doc/debug.rst, "Triggers").
+// CSRs tselect, tdata1, tdata2, tdata3, tinfo and tcontrol (doc/debug.rst, "Triggers").
 //
-// Matching is done on the instructions as they move from memory to writeback (mem_*_i, taken
-// when capture_i is high) and registered beside writeback's own record, so writeback sees per
-// slot whether a trigger fires and with which action: fire_exc_o (breakpoint exception, with
-// tval_o) or fire_dbg_o (enter debug mode). Execute triggers compare the PC; load and store
-// triggers the address, or with select the store data (low bytes of the access size). Chains
-// fire only when every trigger of the chain matches the same instruction. hit0 is set for the
-// firing triggers of a slot when writeback takes its event (taken_i).
-// mem_deny_o: a trigger fires on the memory-stage memory operation or on the older instruction
-// of its pair, so the load-store unit answers it without an access (as a PMP denial); the
-// match is formed from the memory stage's registers, beside the PMP check, in every cycle of
-// the stage, so it is known before any side effect can start.
-// CSR reads combine the CSR unit's result (base_*); a trigger whose dmode is 1 is written only
-// in debug mode.
+// Matching is done on the instructions moving from memory to writeback (mem_*_i, taken when
+// capture_i is high) and registered beside writeback's record: per slot fire_exc_o
+// (breakpoint exception, with tval_o) or fire_dbg_o (enter debug mode). Execute triggers
+// compare the PC; load and store triggers the address, or with select the store data (only a
+// store-only trigger keeps select); an AMO is a load and a store, a cbo.* a store (address).
+// A chain fires only when every trigger of it matches the same instruction; a dmode 0 trigger
+// cannot chain into a dmode 1 one (chain written 0, a dmode write behind such a chain ignored).
+// hit0 is set for the firing triggers of a slot when writeback takes its event (taken_i).
+// mem_deny_o: a trigger fires on the memory-stage operation or on the older instruction of its
+// pair; formed from the memory stage's registers in every cycle of the stage, beside the PMP
+// check, so the load-store unit answers without an access before any side effect starts.
+// tcontrol (native M-mode triggers): while mte is 0 no action 0 trigger fires in M-mode; a
+// trap saves mte in mpte and clears it, mret restores it, so a breakpoint trigger does not
+// fire again in its own handler; mte resets to 1. A dmode 1 trigger is written only in debug
+// mode. CSR reads combine the CSR unit's result (base_*).
 // Latency: match to writeback one cycle (registered). Handshakes: none.
 module ib_dbg_triggers #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
@@ -24,6 +26,8 @@ module ib_dbg_triggers #(
   // State
   input  logic                             halted_i,       // debug mode
   input  ib_riscv_pkg::priv_e              priv_i,
+  input  logic                             trap_i,         // trap entry into M-mode
+  input  logic                             mret_i,         // mret retires
   // Instructions moving from memory to writeback
   input  logic                             capture_i,
   input  logic [1:0]                       mem_valid_i,
@@ -56,6 +60,9 @@ module ib_dbg_triggers #(
 
   localparam int unsigned N = Cfg.DbgTriggers;
   localparam int unsigned IdxBits = (N > 1) ? $clog2(N) : 1;
+  localparam logic [11:0] CsrTcontrol = 12'h7A5;
+  localparam int unsigned TcontrolMte = 3;
+  localparam int unsigned TcontrolMpte = 7;
 
   if (N < 1 || N > 16) begin : g_bad_triggers
     $fatal(1, "ib_dbg_triggers: DbgTriggers must be 1..16, is %0d", N);
@@ -104,6 +111,8 @@ module ib_dbg_triggers #(
   logic [N-1:0][31:0] care_q;      // NAPOT: bits of tdata2 that take part in the compare
   logic [1:0][N-1:0]  fired_q;     // triggers that fired, per slot in writeback
   logic [N-1:0]       action_vec;
+  logic               mte_q;       // tcontrol.mte
+  logic               mpte_q;      // tcontrol.mpte
 
   // ---------------------------------------------------------------------------------------------
   // CSR read
@@ -132,7 +141,7 @@ module ib_dbg_triggers #(
 
   assign trig_csr = (rd_addr_i == CsrTselect) || (rd_addr_i == CsrTdata1) ||
                     (rd_addr_i == CsrTdata2) || (rd_addr_i == CsrTdata3) ||
-                    (rd_addr_i == CsrTinfo);
+                    (rd_addr_i == CsrTinfo) || (rd_addr_i == CsrTcontrol);
 
   always_comb begin
     rd_data_o = base_rdata_i;
@@ -144,6 +153,11 @@ module ib_dbg_triggers #(
         CsrTdata1: rd_data_o = tdata1_val;
         CsrTdata2: rd_data_o = tdata2_q[tselect_q];
         CsrTinfo: rd_data_o = TinfoValue;
+        CsrTcontrol: begin
+          rd_data_o = '0;
+          rd_data_o[TcontrolMte] = mte_q;
+          rd_data_o[TcontrolMpte] = mpte_q;
+        end
         default: rd_data_o = '0;
       endcase
     end
@@ -158,17 +172,35 @@ module ib_dbg_triggers #(
   logic  new_dmode;
 
   assign wr_tselect = wr_en_i && (wr_addr_i == CsrTselect) && (wr_data_i < 32'(N));
-  assign wr_allowed = !sel.dmode || halted_i;
+  // Sdtrig: a write that would set dmode behind a trigger with dmode 0 and chain 1 is ignored.
+  logic prev_chains_in;
+  logic next_dmode;
+  always_comb begin
+    prev_chains_in = 1'b0;
+    next_dmode = 1'b0;
+    for (int unsigned t = 0; t < N; t++) begin
+      if ((t + 1 == 32'(tselect_q)) && !trig_q[t].dmode && trig_q[t].chain) begin
+        prev_chains_in = 1'b1;
+      end
+      if (t == 32'(tselect_q) + 1) begin
+        next_dmode = trig_q[t].dmode;
+      end
+    end
+  end
+
   assign new_dmode = wr_data_i[T1Dmode] && halted_i;
+  assign wr_allowed = (!sel.dmode || halted_i) && !(new_dmode && prev_chains_in);
 
   // Legal values of a tdata1 write
   always_comb begin
     wr_trig = '0;
     wr_trig.dmode = new_dmode;
     wr_trig.hit0 = wr_data_i[T1Hit0];
-    wr_trig.select = wr_data_i[T1Select];
+    wr_trig.select = wr_data_i[T1Select] && wr_data_i[T1Store] && !wr_data_i[T1Load] &&
+                     !wr_data_i[T1Execute];
     wr_trig.action = new_dmode && (wr_data_i[T1ActionLsb+:4] == 4'd1);
-    wr_trig.chain = wr_data_i[T1Chain] && (32'(tselect_q) != 32'(N - 1));
+    wr_trig.chain = wr_data_i[T1Chain] && (32'(tselect_q) != 32'(N - 1)) &&
+                    (new_dmode || !next_dmode);
     wr_trig.match = (wr_data_i[T1MatchLsb+:4] <= 4'd3) ? match_e'(wr_data_i[T1MatchLsb+:2]) :
                     MATCH_EQ;
     wr_trig.m = wr_data_i[T1M];
@@ -176,6 +208,22 @@ module ib_dbg_triggers #(
     wr_trig.execute = wr_data_i[T1Execute];
     wr_trig.store = wr_data_i[T1Store];
     wr_trig.load = wr_data_i[T1Load];
+  end
+
+  // tcontrol: trap entry and mret never come with a CSR write in one cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mte_q <= 1'b1;
+      mpte_q <= 1'b0;
+    end else if (trap_i) begin
+      mpte_q <= mte_q;
+      mte_q <= 1'b0;
+    end else if (mret_i) begin
+      mte_q <= mpte_q;
+    end else if (wr_en_i && (wr_addr_i == CsrTcontrol)) begin
+      mte_q <= wr_data_i[TcontrolMte];
+      mpte_q <= wr_data_i[TcontrolMpte];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,11 +272,15 @@ module ib_dbg_triggers #(
   logic        priv_ok_m;
   logic        is_load;
   logic        is_store;
+  logic        is_cbo;
   logic [31:0] store_value;
 
   assign priv_ok_m = (priv_i == PRIV_M);
-  assign is_load = (mem_op_i == LSU_LOAD) || (mem_op_i == LSU_LR);
-  assign is_store = (mem_op_i == LSU_STORE) || (mem_op_i == LSU_SC) || (mem_op_i == LSU_AMO);
+  assign is_load = (mem_op_i == LSU_LOAD) || (mem_op_i == LSU_LR) || (mem_op_i == LSU_AMO);
+  assign is_cbo = (mem_op_i == LSU_CBO_CLEAN) || (mem_op_i == LSU_CBO_FLUSH) ||
+                  (mem_op_i == LSU_CBO_INVAL);
+  assign is_store = (mem_op_i == LSU_STORE) || (mem_op_i == LSU_SC) || (mem_op_i == LSU_AMO) ||
+                    is_cbo;
 
   always_comb begin
     unique case (mem_size_i)
@@ -259,12 +311,12 @@ module ib_dbg_triggers #(
       logic exec_m;
       logic load_m;
       logic store_m;
-      assign priv_ok = priv_ok_m ? trig_q[t].m : trig_q[t].u;
+      assign priv_ok = priv_ok_m ? (trig_q[t].m && (mte_q || trig_q[t].action)) : trig_q[t].u;
       assign exec_m = trig_q[t].execute && !trig_q[t].select &&
                       compare(trig_q[t].match, mem_pc_i[s], tdata2_q[t], care_q[t]);
       assign load_m = trig_q[t].load && !trig_q[t].select && mem_slot && is_load &&
                       compare(trig_q[t].match, mem_addr_i, tdata2_q[t], care_q[t]);
-      assign store_m = trig_q[t].store && mem_slot && is_store &&
+      assign store_m = trig_q[t].store && mem_slot && is_store && !(is_cbo && trig_q[t].select) &&
                        compare(trig_q[t].match, trig_q[t].select ? store_value : mem_addr_i,
                                tdata2_q[t], care_q[t]);
       assign match[t] = mem_valid_i[s] && priv_ok && !halted_i && (exec_m || load_m || store_m);

@@ -5,13 +5,14 @@
 // rising edge, of a level source it follows the line while the source is not in service; both
 // take software set (ISP) and clear (IAR) and are cleared by the acknowledge. Selection: a
 // registered two-stage tree (ib_irq_prio_tree) picks the eligible source of highest priority,
-// lowest number among equals; a third register stage reads its handler address and forms the
-// offer to the core (valid when master-enabled, hardware-enabled and above the current level).
-// Ack (irq_ack_i, only while the offer is valid): the interrupted context, the current level and
-// the source in service are pushed (ib_irq_stack), the offer becomes the current level and
-// source. Pop (irq_mret_i, only with a non-empty stack): the source in service completes and the
-// popped level and source return. After an ack, a pop or a register write the offer is held
-// invalid for three cycles, until the tree has seen the new state.
+// lowest number among equals; the offer stage checks that winner against the registers of its
+// own cycle (pending, enabled, not in service, same priority, above threshold and level) and
+// registers it with its handler address. The machine timer and software interrupts have
+// levels here (CPRIO) and are ranked against the offer in the core (ib_csr).
+// Entry (irq_ack_i, any prioritized interrupt entry, with its kind, context and exception
+// count) and pop (irq_mret_i) come from writeback and are registered here: each is applied in
+// the cycle after the core's, and the offer is not valid in the cycle after a register write
+// and in the two cycles after an entry or a pop (the core takes nothing in the first one).
 // Latency: irq_i to the offer four cycles. Register port: one-cycle request, response
 // registered in the next cycle; err for a U-mode access, an unmapped offset, a write to a
 // read-only register or a write with partial byte enables (the write then has no effect).
@@ -34,11 +35,19 @@ module ib_irq_ctrl #(
   // Core: offer, acknowledge with the interrupted context, mret and the top of the stack
   output logic                      irq_req_valid_o,
   output irq_req_t                  irq_req_o,
-  input  logic                      irq_ack_i,
+  input  logic                      irq_ack_i,            // prioritized interrupt entry
+  input  logic [1:0]                irq_ack_kind_i,       // ib_irq_ctrl kinds, below
   input  irq_ctx_t                  irq_ack_ctx_i,
-  input  logic                      irq_mret_i,
+  input  logic [2:0]                irq_ack_exc_i,        // exceptions open at the entry
+  input  logic                      irq_mret_i,           // the mret that pops retires
   output logic                      irq_ctx_top_valid_o,
-  output irq_ctx_t                  irq_ctx_top_o
+  output irq_ctx_t                  irq_ctx_top_o,
+  output logic [2:0]                irq_ctx_top_exc_o,
+  // Core: current level, levels of the machine timer and software interrupts, entry guard
+  output logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_level_o,
+  output logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_timer_level_o,
+  output logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_soft_level_o,
+  output logic [3:0]                irq_uguard_o
 );
   import ib_if_pkg::IrqIdBits;
   import ib_if_pkg::IrqPrioMaxBits;
@@ -50,7 +59,11 @@ module ib_irq_ctrl #(
   localparam int unsigned IdW = IrqIdBits;
   localparam int unsigned PrioWords = (N + 7) / 8;
   localparam int unsigned DepthW = $clog2(Levels + 1);
-  localparam int unsigned SettleCycles = 2;  // cycles after the event cycle (three in all)
+  // Kind of a prioritized entry (irq_ack_kind_i) and of the handler in service (IVR[9:8])
+  localparam logic [1:0] KindSource = 2'd0;
+  localparam logic [1:0] KindTimer = 2'd1;
+  localparam logic [1:0] KindSoft = 2'd2;
+  localparam int unsigned ExcW = 3;
 
   if (N < 1 || N > 64) begin : g_bad_sources
     $fatal(1, "ib_irq_ctrl: ib_cfg_t.IrqSources must be 1..64, is %0d", N);
@@ -74,12 +87,19 @@ module ib_irq_ctrl #(
   localparam logic [9:0] RegLevel = 10'h014;
   localparam logic [9:0] RegThresh = 10'h015;
   localparam logic [9:0] RegWin = 10'h016;
+  localparam logic [9:0] RegCprio = 10'h018;
+  localparam logic [9:0] RegUguard = 10'h019;
   localparam logic [9:0] RegPrio = 10'h020;
   localparam logic [9:0] RegVec = 10'h040;
   localparam int unsigned MerMe = 0;
   localparam int unsigned MerHie = 1;
   localparam int unsigned IvrIdle = 31;
   localparam int unsigned WinValid = 31;
+  localparam int unsigned IvrKindLsb = 8;
+  localparam int unsigned CprioSoftLsb = 8;
+  localparam int unsigned UguardBits = 4;
+  localparam logic [P-1:0] CprioReset = P'(1);
+  localparam logic [UguardBits-1:0] UguardReset = UguardBits'(1);
 
   // ---------------------------------------------------------------------------------------------
   // Register request decode
@@ -105,7 +125,8 @@ module ib_irq_ctrl #(
   assign vec_reg = (word >= RegVec) && (word < RegVec + 10'(N));
   assign vec_index = 6'(word - RegVec);
   assign prio_index = 3'(word - RegPrio);
-  assign known = pair_reg || prio_reg || vec_reg || ((word >= RegIvr) && (word <= RegWin));
+  assign known = pair_reg || prio_reg || vec_reg || ((word >= RegIvr) && (word <= RegWin)) ||
+                 (word == RegCprio) || (word == RegUguard);
   always_comb begin
     writable = 1'b1;
     if ((pair_reg && ((pair == RegIsr) || (pair == RegIpr) || (pair == RegAct))) ||
@@ -130,6 +151,8 @@ module ib_irq_ctrl #(
   logic wr_thresh;
   logic wr_prio;
   logic wr_vec;
+  logic wr_cprio;
+  logic wr_uguard;
 
   assign wr_ier = wr && pair_reg && (pair == RegIer);
   assign wr_iar = wr && pair_reg && (pair == RegIar);
@@ -141,6 +164,8 @@ module ib_irq_ctrl #(
   assign wr_thresh = wr && (word == RegThresh);
   assign wr_prio = wr && prio_reg;
   assign wr_vec = wr && vec_reg;
+  assign wr_cprio = wr && (word == RegCprio);
+  assign wr_uguard = wr && (word == RegUguard);
 
   // ---------------------------------------------------------------------------------------------
   // State
@@ -159,7 +184,19 @@ module ib_irq_ctrl #(
   logic [LvlW-1:0]       cur_level_q; // level of the handler in service, 0 at base
   logic [IdW-1:0]        cur_id_q;    // source in service
   logic                  cur_valid_q; // a handler is in service
-  logic [1:0]            settle_q;
+  logic [1:0]            cur_kind_q;  // its kind: a source, the timer or the software interrupt
+  logic [P-1:0]          timer_level_q;
+  logic [P-1:0]          soft_level_q;
+  logic [UguardBits-1:0] uguard_q;
+
+  // Entry and pop from writeback, registered: applied in the cycle after the core's
+  logic                  ack_q;
+  logic [1:0]            ack_kind_q;
+  irq_ctx_t              ack_ctx_q;
+  logic [ExcW-1:0]       ack_exc_q;
+  logic [IdW-1:0]        ack_id_q;
+  logic [LvlW-1:0]       ack_level_q;
+  logic                  pop_q;
 
   // Offer register
   logic                  offer_valid_q;
@@ -174,20 +211,22 @@ module ib_irq_ctrl #(
   logic [N-1:0] sw_d;
 
   for (genvar i = 0; i < N; i++) begin : g_src
-    assign ack_hit[i] = irq_ack_i && (offer_q.id == IdW'(i));
-    assign done_hit[i] = irq_mret_i && cur_valid_q && (cur_id_q == IdW'(i));
+    assign ack_hit[i] = ack_q && (ack_kind_q == KindSource) && (ack_id_q == IdW'(i));
+    assign done_hit[i] = pop_q && cur_valid_q && (cur_kind_q == KindSource) &&
+                         (cur_id_q == IdW'(i));
 
     always_comb begin
       ip_d[i] = ip_q[i];
       sw_d[i] = 1'b0;
       if (trig_q[i]) begin
-        // Edge: precedence IAR, ISP, rising edge, acknowledge.
-        if (wr_iar && wbits[i]) begin
-          ip_d[i] = 1'b0;
-        end else if (wr_isp && wbits[i]) begin
+        // Edge: precedence ISP, rising edge, IAR, acknowledge: a rising edge in the cycle of
+        // an IAR write or of the acknowledge is a new request and keeps the bit set.
+        if (wr_isp && wbits[i]) begin
           ip_d[i] = 1'b1;
         end else if (irq_i[i] && !line_q[i]) begin
           ip_d[i] = 1'b1;
+        end else if (wr_iar && wbits[i]) begin
+          ip_d[i] = 1'b0;
         end else if (ack_hit[i]) begin
           ip_d[i] = 1'b0;
         end
@@ -237,6 +276,9 @@ module ib_irq_ctrl #(
       hie_q <= 1'b0;
       thresh_q <= '0;
       prio_q <= '0;
+      timer_level_q <= CprioReset;
+      soft_level_q <= CprioReset;
+      uguard_q <= UguardReset;
     end else begin
       if (wr_ier) begin
         ie_q <= (ie_q & ~whalf[N-1:0]) | wbits[N-1:0];
@@ -255,6 +297,13 @@ module ib_irq_ctrl #(
       if (wr_thresh) begin
         thresh_q <= sysreg_req_i.wdata[P-1:0];
       end
+      if (wr_cprio) begin
+        timer_level_q <= sysreg_req_i.wdata[P-1:0];
+        soft_level_q <= sysreg_req_i.wdata[CprioSoftLsb+:P];
+      end
+      if (wr_uguard) begin
+        uguard_q <= sysreg_req_i.wdata[UguardBits-1:0];
+      end
       for (int unsigned i = 0; i < N; i++) begin
         if (wr_prio && (prio_index == 3'(i / 8))) begin
           prio_q[i] <= sysreg_req_i.wdata[4*(i%8)+:P];
@@ -263,11 +312,15 @@ module ib_irq_ctrl #(
     end
   end
 
-  // Handler addresses: datapath registers, written by software only
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < N; i++) begin
-      if (wr_vec && (vec_index == 6'(i))) begin
-        vec_q[i] <= sysreg_req_i.wdata[31:1];
+  // Handler addresses, reset to 0 (a source entered before its VEC is written goes to 0)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (wr_vec && (vec_index == 6'(i))) begin
+          vec_q[i] <= sysreg_req_i.wdata[31:1];
+        end
       end
     end
   end
@@ -277,8 +330,10 @@ module ib_irq_ctrl #(
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     irq_ctx_t        ctx;
+    logic [ExcW-1:0] exc;
     logic [LvlW-1:0] level;
     logic [IdW-1:0]  id;
+    logic [1:0]      kind;
     logic            in_service;
   } stack_entry_t;
 
@@ -287,9 +342,11 @@ module ib_irq_ctrl #(
   logic              top_valid;
   logic [DepthW-1:0] depth;
 
-  assign push_entry.ctx = irq_ack_ctx_i;
+  assign push_entry.ctx = ack_ctx_q;
+  assign push_entry.exc = ack_exc_q;
   assign push_entry.level = cur_level_q;
   assign push_entry.id = cur_id_q;
+  assign push_entry.kind = cur_kind_q;
   assign push_entry.in_service = cur_valid_q;
 
   ib_irq_stack #(
@@ -298,9 +355,9 @@ module ib_irq_ctrl #(
   ) u_stack (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_i      (irq_ack_i),
+    .push_i      (ack_q),
     .push_entry_i(push_entry),
-    .pop_i       (irq_mret_i),
+    .pop_i       (pop_q),
     .top_valid_o (top_valid),
     .top_o       (top),
     .depth_o     (depth)
@@ -308,22 +365,63 @@ module ib_irq_ctrl #(
 
   assign irq_ctx_top_valid_o = top_valid;
   assign irq_ctx_top_o = top.ctx;
+  assign irq_ctx_top_exc_o = top.exc;
+
+  // The entry's source and level are those of the cycle in which the core took it: the offer
+  // register, or the timer's or software interrupt's level.
+  logic [LvlW-1:0] ack_level;
+
+  always_comb begin
+    unique case (irq_ack_kind_i)
+      KindTimer: ack_level = LvlW'(timer_level_q);
+      KindSoft: ack_level = LvlW'(soft_level_q);
+      default: ack_level = offer_q.level;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= 1'b0;
+      pop_q <= 1'b0;
+    end else begin
+      ack_q <= irq_ack_i;
+      pop_q <= irq_mret_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (irq_ack_i) begin
+      ack_kind_q <= irq_ack_kind_i;
+      ack_ctx_q <= irq_ack_ctx_i;
+      ack_exc_q <= irq_ack_exc_i;
+      ack_id_q <= offer_q.id;
+      ack_level_q <= ack_level;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_level_q <= '0;
       cur_id_q <= '0;
+      cur_kind_q <= KindSource;
       cur_valid_q <= 1'b0;
-    end else if (irq_ack_i) begin
-      cur_level_q <= offer_q.level;
-      cur_id_q <= offer_q.id;
+    end else if (ack_q) begin
+      cur_level_q <= ack_level_q;
+      cur_id_q <= (ack_kind_q == KindSource) ? ack_id_q : '0;
+      cur_kind_q <= ack_kind_q;
       cur_valid_q <= 1'b1;
-    end else if (irq_mret_i) begin
+    end else if (pop_q) begin
       cur_level_q <= top.level;
       cur_id_q <= top.id;
+      cur_kind_q <= top.kind;
       cur_valid_q <= top.in_service;
     end
   end
+
+  assign irq_level_o = cur_level_q;
+  assign irq_timer_level_o = LvlW'(timer_level_q);
+  assign irq_soft_level_o = LvlW'(soft_level_q);
+  assign irq_uguard_o = uguard_q;
 
   // ---------------------------------------------------------------------------------------------
   // Selection: eligible keys, registered tree, offer stage
@@ -351,17 +449,41 @@ module ib_irq_ctrl #(
     .win_key_o  (win_key)
   );
 
-  // Settling: the tree sees a change of its inputs two register stages later; the offer is
-  // held invalid in the cycle of an ack, a pop or a register write and in the next
-  // SettleCycles cycles, so a winner computed from the old state is never offered.
-  logic settle_event;
-  logic settling;
-  logic offer_ok;
+  // Offer stage. The winner in WIN was computed from the state of two cycles earlier; it is
+  // offered only if it is still eligible with the same priority under the registers of this
+  // cycle, so a source disabled, cleared, reprioritized, masked by THRESH or entered since is
+  // never offered. In a cycle with a register write, or with the entry or pop being applied,
+  // nothing is registered as valid, so the offer never lags those changes.
+  logic          offer_event;
+  logic          win_still_ok;
+  logic          offer_ok;
+  logic [P-1:0]  win_prio_now;
   logic [63:0][31:1] vec_pad;
+  logic [63:0]   ip_pad;
+  logic [63:0]   ie_pad;
+  logic [63:0]   act_pad;
+  logic [63:0][P-1:0] prio_pad;
 
-  assign settle_event = irq_ack_i || irq_mret_i || (sysreg_req_valid_i && sysreg_req_i.we);
-  assign settling = settle_event || (settle_q != 2'd0);
-  assign offer_ok = me_q && hie_q && win_valid && (LvlW'(win_key) > cur_level_q) && !settling;
+  for (genvar i = 0; i < 64; i++) begin : g_state_pad
+    if (i < N) begin : g_src
+      assign ip_pad[i] = ip_q[i];
+      assign ie_pad[i] = ie_q[i];
+      assign act_pad[i] = act_q[i];
+      assign prio_pad[i] = prio_q[i];
+    end else begin : g_none
+      assign ip_pad[i] = 1'b0;
+      assign ie_pad[i] = 1'b0;
+      assign act_pad[i] = 1'b0;
+      assign prio_pad[i] = '0;
+    end
+  end
+
+  assign win_prio_now = prio_pad[win_id];
+  assign win_still_ok = ip_pad[win_id] && ie_pad[win_id] && !act_pad[win_id] &&
+                        (win_prio_now == win_key) && (win_key > thresh_q);
+  assign offer_event = (sysreg_req_valid_i && sysreg_req_i.we) || ack_q || pop_q;
+  assign offer_ok = me_q && hie_q && win_valid && win_still_ok &&
+                    (LvlW'(win_key) > cur_level_q) && !offer_event;
 
   for (genvar i = 0; i < 64; i++) begin : g_vec_pad
     if (i < N) begin : g_vec
@@ -373,14 +495,8 @@ module ib_irq_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_q <= 2'd0;
       offer_valid_q <= 1'b0;
     end else begin
-      if (settle_event) begin
-        settle_q <= 2'(SettleCycles);
-      end else if (settle_q != 2'd0) begin
-        settle_q <= settle_q - 2'd1;
-      end
       offer_valid_q <= offer_ok;
     end
   end
@@ -444,6 +560,7 @@ module ib_irq_ctrl #(
         RegIvr: begin
           rdata[IvrIdle] = !cur_valid_q;
           rdata[IdW-1:0] = cur_id_q;
+          rdata[IvrKindLsb+:2] = cur_valid_q ? cur_kind_q : KindSource;
         end
         RegMer: begin
           rdata[MerMe] = me_q;
@@ -459,6 +576,11 @@ module ib_irq_ctrl #(
           rdata[IdW-1:0] = win_valid ? win_id : '0;
           rdata[8+:P] = win_key;
         end
+        RegCprio: begin
+          rdata[P-1:0] = timer_level_q;
+          rdata[CprioSoftLsb+:P] = soft_level_q;
+        end
+        RegUguard: rdata[UguardBits-1:0] = uguard_q;
         default: rdata = '0;
       endcase
     end
@@ -487,24 +609,39 @@ module ib_irq_ctrl #(
 
 `ifndef SYNTHESIS
   a_ack_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i |-> irq_req_valid_o)
-  else $error("ib_irq_ctrl: acknowledge without an offer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (irq_ack_i && (irq_ack_kind_i == KindSource)) |-> irq_req_valid_o)
+  else $error("ib_irq_ctrl: acknowledge of a source without an offer");
+  a_ack_kind_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i |-> (irq_ack_kind_i != 2'd3))
+  else $error("ib_irq_ctrl: acknowledge of an unknown kind");
+  a_ack_above_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_q |-> (ack_level_q > cur_level_q))
+  else $error("ib_irq_ctrl: entry at or below the current level");
   a_mret_nested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_mret_i |-> top_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_q |-> top_valid)
   else $error("ib_irq_ctrl: mret pop with an empty stack");
   a_ack_not_mret :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(irq_ack_i && irq_mret_i))
   else $error("ib_irq_ctrl: acknowledge and pop in one cycle");
+  a_no_event_back_to_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ack_q || pop_q) |-> !(irq_ack_i || irq_mret_i))
+  else $error("ib_irq_ctrl: entry or pop in the cycle after an entry or pop");
   a_offer_above_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     irq_req_valid_o |-> (irq_req_o.level > cur_level_q) && (32'(irq_req_o.id) < N))
   else $error("ib_irq_ctrl: offer at or below the current level");
+  a_offer_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (irq_req_valid_o && !ack_q && !pop_q) |-> ie_pad[irq_req_o.id] && !act_pad[irq_req_o.id])
+  else $error("ib_irq_ctrl: offer of a disabled or in-service source");
   a_in_service_matches_stack :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cur_valid_q == top_valid)
   else $error("ib_irq_ctrl: in-service state and nesting stack disagree");
-  a_ack_settles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i |=> !irq_req_valid_o [* 3])
-  else $error("ib_irq_ctrl: offer valid while settling after an acknowledge");
+  a_ack_blanks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_q |=> !irq_req_valid_o)
+  else $error("ib_irq_ctrl: offer valid in the cycle after an entry was applied");
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sysreg_req_valid_i |-> !$isunknown(
     sysreg_req_i

@@ -254,6 +254,13 @@ module ib_top #(
   logic             irq_mret;
   logic             irq_ctx_top_valid;
   ib_irq_ctx_t      irq_ctx_top;
+  logic [2:0]       irq_ctx_top_exc;
+  logic [1:0]       irq_ack_kind;
+  logic [2:0]       irq_ack_exc;
+  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_level;
+  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_timer_level;
+  logic [ib_if_pkg::IrqPrioMaxBits-1:0] irq_soft_level;
+  logic [3:0]       irq_uguard;
   logic [63:0]      mtime;
   logic             irq_m_timer;
   logic             irq_m_soft;
@@ -346,6 +353,13 @@ module ib_top #(
     .irq_mret_o            (irq_mret),
     .irq_ctx_top_valid_i   (irq_ctx_top_valid),
     .irq_ctx_top_i         (irq_ctx_top),
+    .irq_ctx_top_exc_i     (irq_ctx_top_exc),
+    .irq_ack_kind_o        (irq_ack_kind),
+    .irq_ack_exc_o         (irq_ack_exc),
+    .irq_level_i           (irq_level),
+    .irq_timer_level_i     (irq_timer_level),
+    .irq_soft_level_i      (irq_soft_level),
+    .irq_uguard_i          (irq_uguard),
     .mtime_i               (mtime),
     .irq_m_timer_i         (irq_m_timer),
     .irq_m_soft_i          (irq_m_soft),
@@ -415,10 +429,17 @@ module ib_top #(
     .irq_req_valid_o    (irq_req_valid),
     .irq_req_o          (irq_req),
     .irq_ack_i          (irq_ack),
+    .irq_ack_kind_i     (irq_ack_kind),
     .irq_ack_ctx_i      (irq_ack_ctx),
+    .irq_ack_exc_i      (irq_ack_exc),
     .irq_mret_i         (irq_mret),
     .irq_ctx_top_valid_o(irq_ctx_top_valid),
-    .irq_ctx_top_o      (irq_ctx_top)
+    .irq_ctx_top_o      (irq_ctx_top),
+    .irq_ctx_top_exc_o  (irq_ctx_top_exc),
+    .irq_level_o        (irq_level),
+    .irq_timer_level_o  (irq_timer_level),
+    .irq_soft_level_o   (irq_soft_level),
+    .irq_uguard_o       (irq_uguard)
   );
 
   ib_mtimer u_mtimer (

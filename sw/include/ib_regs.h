@@ -101,6 +101,7 @@
 #define IB_CSR_MCAUSE 0x342
 #define IB_CSR_MTVAL 0x343
 #define IB_CSR_MIP 0x344
+#define IB_CSR_MNEVEC 0x7C8   // RNMI exception handler address (exceptions in M-mode, NMIE = 0)
 #define IB_CSR_MCYCLE 0xB00
 #define IB_CSR_MINSTRET 0xB02
 #define IB_CSR_MCYCLEH 0xB80
@@ -157,12 +158,20 @@
 #define IB_IRQC_LEVEL (IB_IRQC_BASE + 0x050)              // RO [3:0] level, [11:8] depth
 #define IB_IRQC_THRESH (IB_IRQC_BASE + 0x054)             // RW threshold
 #define IB_IRQC_WIN (IB_IRQC_BASE + 0x058)                // RO winner [5:0], prio [11:8], [31]
+#define IB_IRQC_CPRIO (IB_IRQC_BASE + 0x060)   // RW levels: [3:0] machine timer, [11:8] software
+#define IB_IRQC_UGUARD (IB_IRQC_BASE + 0x064)  // RW [3:0] handler instructions before nesting
+                                               // after an entry from U-mode
 #define IB_IRQC_PRIO(n) (IB_IRQC_BASE + 0x080 + 4 * ((n) / 8))  // 4-bit field per source
 #define IB_IRQC_PRIO_SHIFT(n) (4 * ((n) % 8))
 #define IB_IRQC_VEC(n) (IB_IRQC_BASE + 0x100 + 4 * (n))   // RW handler address
 #define IB_IRQC_MER_ME (1 << 0)
 #define IB_IRQC_MER_HIE (1 << 1)
 #define IB_IRQC_IVR_NONE (1 << 31)
+#define IB_IRQC_IVR_KIND_SHIFT 8    // IVR [9:8]: 0 a source, 1 machine timer, 2 software
+#define IB_IRQC_IVR_KIND_TIMER (1 << 8)
+#define IB_IRQC_IVR_KIND_SOFT (2 << 8)
+#define IB_IRQC_CPRIO_TIMER_SHIFT 0
+#define IB_IRQC_CPRIO_SOFT_SHIFT 8
 #define IB_IRQC_WIN_VALID (1 << 31)
 // Entries through the controller: mcause of the machine external interrupt.
 #define IB_MCAUSE_IRQC 0x8000000B

@@ -7,10 +7,10 @@
 //    NMI is taken at once, with the same mnepc as the first.
 // 2. In U-mode an NMI enters with MNPP = U and mnret returns to U-mode; an ecall brings the
 //    program back to M-mode.
-// Exceptions and the NMI share the mtvec base: mnstatus.NMIE = 1 means an exception; NMIE = 0
-// with s9 set (inside the NMI handler) an exception there; else an NMI. Registers: s8 NMI
-// entries, s9 inside the NMI handler, s10/s11/tp NMI-handler scratch and the first mnepc, a6
-// exceptions taken, a3/a4 exception-handler scratch.
+// Exceptions and the NMI share one entry (mtvec and mnevec): mnstatus.NMIE = 1 means an
+// exception; NMIE = 0 with s9 set (inside the NMI handler) an exception there; else an NMI.
+// Registers: s8 NMI entries, s9 inside the NMI handler, s10/s11/tp NMI-handler scratch and the
+// first mnepc, a6 exceptions taken, a3/a4 exception-handler scratch.
 #include "ib_test.h"
 
 #define MNSTATUS_NMIE 0x8
@@ -26,6 +26,9 @@
 main:
   la t0, trap_entry
   csrw mtvec, t0
+  // Exceptions in M-mode while NMIE = 0 go to mnevec (0x7C8, the RNMI exception handler):
+  // the same entry, which tells them apart by s9.
+  csrw 0x7C8, t0
   li s8, 0
   li s9, 0
   li a6, 0
