@@ -125,8 +125,10 @@ TESTS_TOP_BUS :=
 TESTS_TOP += $(TESTS_TOP_BUS)
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
-TESTS_TOP_IRQ :=
+TESTS_TOP_IRQ := irq_user_sp
 TESTS_TOP += $(TESTS_TOP_IRQ)
+# A hostile U-mode sp against nested entries before the handler's stack switch (ib_test_irq).
+TB_TEST_irq_user_sp := irq
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC :=
