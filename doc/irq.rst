@@ -347,14 +347,15 @@ whatever the levels.
 NMI
 ---
 
-The NMI is pending from a rising edge of ``nmi_i`` (a pending bit, cleared by the NMI entry)
-and while ``fault_nmi_i`` (the fault collector's NMI, a level, registered once in the core) is
-high. It is taken while ``mnstatus.NMIE`` = 1 (Smrnmi) at the ``mtvec`` base, in direct and
-vectored mode: ``mnepc`` = the interrupted PC, ``mncause`` = 0x8000_0000, ``mnstatus.MNPP`` =
-the privilege, ``NMIE`` = 0. ``mnret`` sets ``NMIE`` again, so a fault NMI whose event software
-has not acknowledged in the fault collector is entered again at once: the handler
-acknowledges the event (``IB_FAULT_NMI_ACK``) and lets the collector's level fall before its
-``mnret`` (the core sees the level one cycle late).
+The NMI is pending from a rising edge of ``nmi_i`` or of ``fault_nmi_i`` (a pending bit,
+cleared by the NMI entry) and while ``fault_nmi_i`` (the fault collector's NMI, a level held
+until software acknowledges the event, registered once in the core) is high; the edge keeps a
+one-cycle request until it is taken. It is taken while ``mnstatus.NMIE`` = 1 (Smrnmi) at the
+``mtvec`` base, in direct and vectored mode: ``mnepc`` = the interrupted PC, ``mncause`` =
+0x8000_0000, ``mnstatus.MNPP`` = the privilege, ``NMIE`` = 0. ``mnret`` sets ``NMIE`` again, so
+a fault NMI whose event software has not acknowledged in the fault collector is entered again
+at once: the handler acknowledges the event (``IB_FAULT_NMI_ACK``) and lets the collector's
+level fall before its ``mnret`` (the core sees the level one cycle late).
 
 An exception in M-mode while ``NMIE`` = 0 (in the NMI handler, or after reset before software
 has set ``NMIE``) is taken as every exception (``mepc``, ``mcause``, ``mtval``, ``mstatus``,

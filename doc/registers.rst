@@ -144,7 +144,7 @@ Behaviour
 * Interrupt causes (``mcause`` with bit 31 set): 3 software, 7 timer, 11 external, ranked by
   level (the controller's offer, and the ``CPRIO`` levels of 7 and 3), among equal levels 11,
   3, 7 (``doc/irq.rst``, "Ranking"); interrupts also need ``mnstatus.NMIE``. The NMI
-  (``nmi_i`` rising edge, or ``fault_nmi_i`` while high, Smrnmi) waits while
+  (``nmi_i`` rising edge, ``fault_nmi_i`` rising edge or high, Smrnmi) waits while
   ``mnstatus.NMIE`` is 0 (its reset value), has priority over the three, is masked by neither
   ``mstatus.MIE`` nor ``mie``, and goes to the ``mtvec`` base in both modes, in vectored mode
   too; it writes ``mnepc`` (the next instruction), ``mncause`` (0x8000_0000)

@@ -9,11 +9,11 @@
 // of that cycle, and a write of mcountinhibit already applies to that cycle.
 // Traps (writeback): mepc, mcause, mtval, mstatus, privilege; an exception in M-mode while
 // mnstatus.NMIE is 0 goes to mnevec (Smrnmi). The NMI is pending from a rising edge of nmi_i
-// and while fault_nmi_i is high. Interrupts (doc/irq.rst): the controller's offer, the timer
-// and the software interrupt are ranked by level; each entry sets mstatus.MIE and is
-// acknowledged to the controller (kind, context, open exceptions), and the mret that ends it
-// (no exception entered since still open) pops. Nothing is taken in the cycle after an entry
-// or a pop, nor after an entry from U-mode until the handler has retired UGUARD instructions.
+// or fault_nmi_i and while fault_nmi_i is high. Interrupts (doc/irq.rst): the offer, the
+// timer and the software interrupt are ranked by level; each entry sets mstatus.MIE and is
+// acknowledged to the controller (kind, context, open exceptions); the mret that ends it (no
+// exception entered since still open) pops. Nothing is taken in the cycle after an entry or
+// a pop, nor after an entry from U-mode until the handler has retired UGUARD instructions.
 // Counters stop while their mcountinhibit bit is set or the debug module stops them. Debug
 // mode: entry sets M and MPRV does not apply; a resume to U clears MPRV.
 // Latency: reads combinational, writes and trap updates visible in the next cycle.
@@ -650,9 +650,10 @@ module ib_csr #(
   // ---------------------------------------------------------------------------------------------
   // Interrupt inputs and NMI edge
   // ---------------------------------------------------------------------------------------------
-  // The NMI pin is taken once per rising edge (a pending bit that NMI entry clears); the fault
-  // collector's NMI is a level, registered here, taken while it is high and NMIE is set (again
-  // after mnret if software has not acknowledged the event in the collector).
+  // The NMI pin is taken once per rising edge (a pending bit that NMI entry clears). The fault
+  // collector's NMI, registered here, is taken while it is high and NMIE is set (again after
+  // mnret if software has not acknowledged the event in the collector); its rising edge also
+  // sets the pending bit, so a request of one cycle is kept until it is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mip_timer_q <= 1'b0;
@@ -666,7 +667,7 @@ module ib_csr #(
       mip_soft_q <= irq_m_soft_i;
       nmi_q <= nmi_i;
       fault_nmi_q <= fault_nmi_i;
-      if (nmi_i && !nmi_q) begin
+      if ((nmi_i && !nmi_q) || (fault_nmi_i && !fault_nmi_q)) begin
         nmi_pending_q <= 1'b1;
       end else if (nmi_taken_i) begin
         nmi_pending_q <= 1'b0;
