@@ -297,8 +297,9 @@ Any other ``mret`` is the ordinary ``mret`` and leaves the stack alone. Conseque
 software relies on:
 
 * An exception inside a handler overwrites ``mepc``, ``mcause``, ``mstatus.MPP`` and
-  ``MPIE`` (as any trap does); an exception handler saves and restores them around any
-  further trap, as on any RISC-V hart, and returns with ``mret``.
+  ``MPIE`` (as any trap does): a handler that can take an exception saves ``mepc`` and
+  ``mstatus`` before it and restores them before its own ``mret``, as on any RISC-V hart;
+  ``mcause`` need not be restored. The exception handler returns with ``mret``.
 * The NMI leaves ``mepc``, ``mcause`` and the count alone.
 * A handler leaves only through ``mret``; an exception handler that does not return with
   ``mret`` leaves the count raised, and the handler's ``mret`` then does not pop. More than 7

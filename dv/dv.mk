@@ -125,10 +125,12 @@ TESTS_TOP_BUS :=
 TESTS_TOP += $(TESTS_TOP_BUS)
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
-TESTS_TOP_IRQ := irq_user_sp
+TESTS_TOP_IRQ := irq_user_sp irq_pop_exc
 TESTS_TOP += $(TESTS_TOP_IRQ)
 # A hostile U-mode sp against nested entries before the handler's stack switch (ib_test_irq).
 TB_TEST_irq_user_sp := irq
+# The pop on the mret that ends a controller handler with an exception taken inside it.
+TB_TEST_irq_pop_exc := irq
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC :=
