@@ -3,7 +3,7 @@ Physical memory protection
 
 The PMP of the RISC-V privileged specification (chapter "Physical Memory Protection"), for
 machine and user mode, with ``Cfg.PmpRegions`` regions (16 in ftl, 4 in channel). RTL:
-``rtl/csr/ib_csr_pmp.sv`` (the CSRs), ``rtl/pmp/ib_pmp_check.sv`` (one word check),
+``rtl/csr/ib_csr_pmp.sv`` (the CSRs), ``rtl/pmp/ib_pmp_check.sv`` (one word or block check),
 ``rtl/pmp/ib_pmp_fetch.sv`` (fetch), ``rtl/pmp/ib_pmp_data.sv`` (memory stage); the checkers
 sit in ``ib_core`` around the frontend's fetch ports and beside the load-store unit.
 
@@ -38,6 +38,9 @@ every region boundary is word aligned and every access the core checks lies in o
 32-bit word (data accesses are aligned or fault as misaligned before the check matters; a
 fetch is checked word by word), a word lies wholly inside or wholly outside each region, and
 the rule that an access must lie wholly in one region holds without a partial-match check.
+The exception is a cache-block operation (``cbo.clean``, ``cbo.flush``, ``cbo.inval``), which
+acts on the whole 32-byte block of its address: it is checked as a block (below), with the
+partial-match rule.
 
 Matching and permissions
 ------------------------
@@ -57,6 +60,20 @@ matching region an M-mode access is allowed and a U-mode access is denied. Permi
 fetch X; load and LR R; store and SC W; AMO R and W (denied AMOs report a store access fault).
 Fences need none.
 
+Cache-block operations (``ib_pmp_data``'s ``block_i``, given by the load-store unit with the
+request): the access is the 32-byte block that holds the address, words ``b`` to ``b + 7``
+with ``b`` = ``a`` with its three low bits cleared. A region matches the block when it holds
+any of its words: TOR when ``pmpaddr[i-1] < b + 8`` and ``b < pmpaddr[i]``; NA4 when
+``pmpaddr[i]`` lies in the block; NAPOT when the region and the block overlap (for a region of
+8 or 16 bytes: the region lies in the block). The lowest-numbered matching region decides, and
+it must hold all eight words (TOR: ``pmpaddr[i-1] <= b`` and ``b + 8 <= pmpaddr[i]``; NAPOT:
+a region of at least 32 bytes; NA4 never), else the operation is denied whatever the
+region's bits: a region that covers part of a block never lets an operation reach the rest
+of it. The block needs R or W (Zicbom: an operation is allowed where a load or a store is),
+M-mode ignores unlocked regions as for any access, and with no matching region M-mode is
+allowed and U-mode denied. A denied operation is a store/AMO access fault (cause 7,
+``mtval`` = the address), raised by the load-store unit without touching the cache.
+
 Lock: a locked region (L = 1) applies to M-mode as to U-mode, and writes to its ``pmpcfg``
 byte and its ``pmpaddr`` are ignored until reset; a locked TOR region also makes the
 ``pmpaddr`` below it ignore writes. There is no other way to clear L.
@@ -67,9 +84,10 @@ Privilege of a check
 * Fetch: the current privilege. Every privilege change (trap entry, ``mret``) redirects fetch,
   so a fetch is never checked at the privilege of an older instruction.
 * Data: the effective data privilege, ``mstatus.MPP`` while ``mstatus.MPRV`` is set, else the
-  current privilege (``data_machine`` from ``ib_csr``). ``mret`` clears MPRV when it returns to
-  U. The same privilege goes to the load-store unit as ``lsu_user_i`` (for the
-  system-register bus and the D-cache).
+  current privilege (``data_machine`` from ``ib_csr``). ``mret``, ``mnret`` and a resume from
+  debug mode clear MPRV when they return to U. MPRV does not apply while ``mnstatus.NMIE`` is
+  0 (Smrnmi) or in debug mode (``dcsr.mprven`` is 0). The same privilege goes to the
+  load-store unit as ``lsu_user_i`` (for the system-register bus and the D-cache).
 
 CSR writes take effect for the next instruction: a PMP CSR write is a serializing CSR
 instruction (nothing younger is in execute or memory when it retires), and its retirement
