@@ -63,7 +63,7 @@ TESTS_PROG := alu_pairs forwarding load_use mul_use div_redirect branches calls 
 # over the D-cache, muldiv, traps, any) on a fixed generator seed (memdma's programs differ from
 # mem's: ib_test_random offsets its seed).
 RANDOM_MIXES := alu branchy mem memdma dcache muldiv traps any
-RANDOM_SEEDS := 1 2 3 4
+RANDOM_SEEDS := 1 2 3 4 5
 TESTS_RANDOM := $(foreach m,$(RANDOM_MIXES),$(foreach s,$(RANDOM_SEEDS),random_$(m)_$(s)))
 # Debug operations on debug_target under DMA (ib_test_debug_ops, one +dbg_case each)
 DEBUG_OPS_CASES := halts halts_noamo regs sysbus sbbusy steps triggers trigger_amo reset_dbg \

@@ -60,6 +60,20 @@ module ib_tb_top;
     end
   end
 
+  // Power-up of the core reset synchronizer. Its input is the AND of the test bench's resets
+  // and the debug module's ndmreset flop, which random initial state can start at 1: the input
+  // is then low from time 0 and never falls. In the circuit the asynchronous clear holds the
+  // synchronizer's flops at 0 while its input is low; the simulation's edge-triggered flops
+  // keep their random values until the first clock edge instead, so that the core's flops
+  // (random too) leave reset for that edge and its assertions see them. The bench holds the
+  // input high until the test bench's resets have fallen (ib_env::start, 1 ps), so that it
+  // falls like theirs.
+  initial begin
+    force dut.core_rst_in_n = 1'b1;
+    #2;
+    release dut.core_rst_in_n;
+  end
+
   initial begin
     dbg_clk = 1'b0;
     #(DbgPhasePs);
