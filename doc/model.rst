@@ -241,14 +241,18 @@ Interrupt controller and machine timer
 * Entry (``TakeControllerInterrupt``): the model does not choose the cycle. It checks the
   source the RTL acknowledged: ``MER.ME`` and ``HIE`` set, the offered priority equal to its
   ``PRIO``, enabled, above ``THRESH`` and the current level, not in service, the stack not
-  full, pending now or within the last 12 cycles (``kSettleCycles``), and no source of higher
-  rank (higher priority, then the lower number) pending and eligible for 12 cycles while no
-  block-0 write, entry or pop happened in them. Then it pushes the context, sets the level, the
+  full, pending now or within the last 12 cycles (``kSettleCycles``); not earlier than 4
+  cycles (``kOfferCycles``: the input register, the two tree stages and the offer of
+  ``doc/irq.rst``, "Latency") after its line set its pending bit; and the exact winner: no
+  source of higher rank (higher priority, then the lower number) eligible and pending for 4
+  cycles while no block-0 write, entry or pop happened in them (a write counts from its
+  retirement, which follows the RTL's write). Then it pushes the context, sets the level, the
   source in service and ``act``, clears ``ip`` (an edge in the same cycle keeps it), and the
   core enters at ``VEC`` with ``mstatus.MIE`` = 1.
-* ``mret``: while the stack is not empty and ``mcause`` is 0x8000_000B, after the ordinary
-  ``mret`` the model restores ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` from the top entry and
-  pops it.
+* ``mret``: the ``mret`` that ends a handler entered through the controller (no exception,
+  timer or software trap taken since its entry is still open: each such trap's own ``mret``
+  closes it) restores ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` from the top entry after the
+  ordinary ``mret`` and pops it, whatever ``mcause`` holds.
 * Timer: ``mtime`` is the model's count, ``cycle`` plus an offset learned at the first
   ``MTIME`` read and set by every ``MTIME``/``MTIMEH`` write; reads must be within 64 of it.
 

@@ -75,8 +75,9 @@ nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on th
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
 irq        every interrupt request of the program gives exactly one controller entry on the
            retire port, unless it asks for none; with random source traffic (``irq_random``)
-           there is no request matching and the model checks every entry
-           (``dv/env/ib_test_irq.sv``)
+           there is no request matching, the model checks every entry and at least one line
+           raised in four must have been entered; every device read at the data master
+           belongs to one retired device load (none repeated) (``dv/env/ib_test_irq.sv``)
 slot       a directed trap test's premise: every instruction the program names with a symbol
            ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
            (``ib_checker::trap_slot_error``)
@@ -363,10 +364,70 @@ Entry and preemption latency over   ``irq_work``              model, self (count
 a random workload, without and                                entry per request, latency within
 with host DMA (make bench)                                    20 cycles)
 Random bursts of level and edge     ``irq_random``            model (every entry and pop, the
-sources 0..15 with random                                     registers read), self (nothing
-priorities, handlers that nest,                               pending or in service at the end,
-random threshold, priority and                                IVR in every handler)
-enable changes under traffic
+sources 0..15 with random                                     exact winner, the registers
+priorities, handlers that nest,                               read), self (nothing pending or
+random threshold, priority and                                in service at the end, IVR in
+enable changes under traffic                                  every handler), irq (at least
+                                                              one entry per four lines raised)
+Memory events: single-bit TCM      ``memev_ecc_use``         model, self (values, one
+loads with their consumer in the                              corrected event each, no trap),
+same fetch pair and in the next,                              ecc
+as an address and stored; two
+corrected loads in one pair
+Memory events: a double-bit TCM     ``memev_ecc_precise``     model, self (mcause 5, mepc the
+load with younger stores (DTCM,                               load, mtval its address, the
+ITCM data, peripheral) in its slot                            destination unchanged, every
+and the pairs behind it, an older                             younger store absent and every
+store in the buffer, the load in                              older one present), ecc
+slot 1 behind a retiring ALU op
+Memory events: D-cache misses at    ``memev_miss``            model, self, memory
+60 cycles with independent pairs,
+a second miss, hit under miss, a
+load attached to a refill, DTCM
+traffic under the miss
+Memory events: misses raced by a    ``memev_replay``          model, self (trap log, values),
+mispredict (independent and on                                slot (the misaligned load traps
+the loaded value), a trap in slot 0                           in slot 0), memory, daxi (no
+with a miss behind it, a device                               access in the forbidden device
+load behind an illegal instruction                            window)
+and behind an ecall
+Interrupts and NMIs while a load    ``memev_irq_wait``        model (the abandoned load
+waits for 60-cycle memory, inside                             executed again, its value), self,
+the handler too; device loads with                            irq (one entry per request,
+an interrupt on the way                                       entry and preemption latency
+                                                              within 20 cycles, device reads at
+                                                              the data master equal to device
+                                                              loads retired), nmi (latency
+                                                              within 20 cycles); fails
+                                                              (``dv/known_failing.txt``)
+Interrupt and NMI latency over the  ``irq_work_mix``          model, self, irq, nmi, memory;
+mixed workload of make bench                                  the four latency figures of make
+(fence.i, cbo.flush of dirty lines,                           bench; fails
+AMO misses with eviction, loads at                            (``dv/known_failing.txt``)
+60 cycles, store-buffer drains,
+handlers that write the controller
+six times), device and peripheral
+loads
+Equal priorities pending in one     ``irq_tiebreak``          model (the exact winner), self
+cycle: the lower source number                                (entry order from IVR)
+first, in one group, across groups
+and (ftl) across the words
+Pop of the nesting stack on the     ``irq_pop_mret``          model (pops per cycle), self
+mret that ends a controller                                   (LEVEL, IVR, ACT after the mret,
+handler: an exception inside it                               LEVEL inside the handler, the
+returned from without restoring                               lowest source still entered);
+mcause, and one whose handler                                 fails (``dv/known_failing.txt``)
+writes mcause = 0x8000_000B
+A write that takes the offered      ``irq_disabled_entry``    model (no entry of a disabled,
+source out (CIE, PRIO 0, THRESH,                              masked or cleared source), self
+MER.ME, IAR) stops its entry,                                 (no entry within 40 cycles, one
+mstatus.MIE set 0 to 3                                        entry after the undo)
+instructions after the write
+U-mode cache-block operations on a  ``pmp_cbo_user``          model, self (four denials with
+line without U-mode access, and on                            mcause 7 and mtval, the dirty
+a block half inside a U-mode                                  words kept); fails
+region: denied; a wholly                                      (``dv/known_failing.txt``)
+permitted line: performed
 TCM single-bit errors corrected in  ``ecc_load``,             model, self, ecc, axi
 line, written back and reported     ``ecc_fetch``,
 once (core load, fetch, slave read, ``ecc_axi``,
@@ -639,30 +700,45 @@ icache`` (<= 1)                                             bubbles``, on a loop
                                                             and the figure is not measured
                                                             unless some core accesses met an
                                                             AXI-side request for their bank
-``nmi_latency_cycles``              ``irq_work_nmi``        largest number of cycles from the
+``nmi_latency_cycles``              ``irq_work_mix``        largest number of cycles from the
 (<= 20)                                                     clock edge at which the DUT samples
                                                             nmi_i high to the retirement of the
                                                             NMI handler's first instruction
                                                             (handler in ITCM), pulses at random
                                                             times over the workload of
-                                                            ``irq_work`` with AMO pairs in every
-                                                            other atomic piece, without and
-                                                            with host DMA (``nmi_wfi`` still
-                                                            checks the same bound with the
-                                                            core in wfi)
-``irq_latency_cycles`` (<= 20)      ``irq_work``            largest number of cycles from the
+                                                            ``irq_work_mix`` (``irq_work_nmi``
+                                                            and ``nmi_wfi`` still check the
+                                                            same bound over ``irq_work`` and
+                                                            with the core in wfi)
+``irq_latency_cycles`` (<= 20)      ``irq_work_mix``        largest number of cycles from the
                                                             clock edge at which the DUT samples
                                                             irq_i high to the retirement of the
                                                             handler's first instruction, entries
                                                             from the main line (handler in
                                                             ITCM) at random delays while it
                                                             runs divides, store bursts drained
-                                                            by fence or a peripheral load,
-                                                            LR/SC and mispredicting branches,
-                                                            without and then with host DMA
-                                                            (no AMOs: ``doc/known-issues.rst``)
-``irq_preempt_latency_cycles``      ``irq_work``            the same for a higher-priority
+                                                            by fence, LR/SC, mispredicting
+                                                            branches, fence.i after a store to
+                                                            Memory, cbo.flush of a dirty line,
+                                                            an AMO that misses into a set of
+                                                            dirty lines and loads of absent
+                                                            lines, the data memory at 60 cycles
+                                                            (``irq_work`` keeps checking the
+                                                            same bound over TCM work alone)
+``irq_preempt_latency_cycles``      ``irq_work_mix``        the same for a higher-priority
 (<= 20)                                                     source raised while a handler runs
+                                                            that writes the controller six
+                                                            times and runs the same work
+``irq_latency_device_cycles``       ``irq_work_mix``        largest latency (as above) of the
+(<= 20 + the access on its bus)                             entries asked for around device
+                                                            loads (60 cycles) and peripheral
+                                                            loads (0 to 4 wait states); it
+                                                            passes when no such latency
+                                                            exceeds by more than 20 the cycles
+                                                            of its window in which a device
+                                                            read or a peripheral access was
+                                                            outstanding (the access already on
+                                                            its bus completes first)
 ``dcache_load_hit_use_cycles``      ``dcache_bench``        mean use gap of a word load that
 (== DTCM's, same run)                                       hits in the D-cache: cycles from the
                                                             last retirement in a cycle before

@@ -116,8 +116,24 @@ TESTS_TOP += $(TESTS_TOP_UNTESTED)
 
 # Memory events in the pipeline: loads that miss, wait or need correction, and interrupts
 # taken while they wait (doc/backend.rst).
-TESTS_TOP_MEMEV :=
+TESTS_TOP_MEMEV := memev_ecc_use memev_ecc_precise memev_miss memev_replay memev_irq_wait
 TESTS_TOP += $(TESTS_TOP_MEMEV)
+# Corrected and uncorrectable TCM loads with their consumers and younger stores (ib_test_ecc).
+TB_TEST_memev_ecc_use := ecc
+TB_TEST_memev_ecc_precise := ecc
+$(foreach c,$(CFGS),$(foreach t,memev_ecc_use memev_ecc_precise,$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/ecc_mailbox.h
+# D-cache misses at 60 cycles with independent pairs, hit under miss, and misses raced by a
+# mispredict and by older traps; a device window that no access may reach (memev_replay).
+TB_ARGS_memev_miss := +daxi_latency=60
+TB_ARGS_memev_replay := +daxi_latency=60 +daxi_forbid_base=60010000 +daxi_forbid_bytes=4096
+$(foreach c,$(CFGS),$(foreach t,memev_miss memev_replay,$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/dcache_test.h
+# Interrupts and NMIs while loads wait for 60-cycle memory and device loads (ib_test_irq),
+# latencies against the specification's 20 cycles.
+TB_TEST_memev_irq_wait := irq
+TB_ARGS_memev_irq_wait := +daxi_latency=60 +irq_latency +nmi_latency
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/memev_irq_wait.elf): dv/tests/cases/nmi_entry.h
 
 # Bus masters: warm resets with traffic in flight, lost responses, ports that stop
 # accepting, write ordering at the pins (doc/integration.rst, doc/fault.rst).
@@ -125,8 +141,27 @@ TESTS_TOP_BUS :=
 TESTS_TOP += $(TESTS_TOP_BUS)
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
-TESTS_TOP_IRQ :=
+TESTS_TOP_IRQ := irq_tiebreak irq_pop_mret irq_disabled_entry irq_user_sp nmi_exc pmp_cbo_user \
+  irq_work_mix
 TESTS_TOP += $(TESTS_TOP_IRQ)
+# Equal priorities pending in one cycle (the lower source first), and the pop on the mret that
+# ends a controller handler, not on an exception handler's (ib_test_irq).
+TB_TEST_irq_tiebreak := irq
+TB_TEST_irq_pop_mret := irq
+# A write that makes the offered source ineligible (ib_test_irq); a U-mode program with a
+# hostile sp interrupted and preempted (ib_test_irq); an ecall and a load fault inside the NMI
+# handler (ib_test_nmi).
+TB_TEST_irq_disabled_entry := irq
+TB_TEST_irq_user_sp := irq
+TB_TEST_nmi_exc := nmi
+# The PMP check of U-mode cache-block operations: the whole 32-byte block (ib_test_prog).
+# The latency workload of make bench (irq_latency_cycles, irq_preempt_latency_cycles,
+# nmi_latency_cycles, irq_latency_device_cycles): fence.i, cbo.flush of dirty lines, AMO
+# misses with eviction and loads at 60-cycle memory, peripheral loads with wait states.
+TB_TEST_irq_work_mix := irq
+TB_ARGS_irq_work_mix := +irq_latency +nmi_latency +daxi_latency=60 +periph_wait=4
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_mix.elf): dv/tests/cases/dcache_test.h \
+  dv/tests/cases/nmi_entry.h
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC :=
@@ -140,7 +175,8 @@ TESTS_TOP += $(TESTS_TOP_DBG)
 TESTS_TOP_DCACHE :=
 TESTS_TOP += $(TESTS_TOP_DCACHE)
 
-# irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
+# irq_work with NMI traffic (ib_test_irq), its NMI latency measured (make bench takes
+# nmi_latency_cycles from irq_work_mix).
 TB_TEST_irq_work_nmi := irq
 TB_ARGS_irq_work_nmi := +nmi_latency
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_work_nmi.elf): dv/tests/cases/irq_work.S \
@@ -463,7 +499,7 @@ BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   branch_mispredict_cycles:icache:branch_mispredict_align dma:dma:dtcm_bank_stress \
   icache_hit_fetch_ipc:icache:icache_hit_ipc icache_miss_first_instr_cycles:icache:icache_miss \
   branch_taken_predicted_bubbles_icache:icache:branch_taken_icache \
-  nmi_latency_cycles:irq:irq_work_nmi irq_latency_cycles:irq:irq_work debug:debug:alu_pairs \
+  irq_latency_cycles:irq:irq_work_mix debug:debug:alu_pairs \
   dcache:prog:dcache_bench
 BENCH_TARGET_ftl_ipc := >= 1.25
 BENCH_TARGET_alu_pair_ipc := >= 1.9
@@ -489,7 +525,6 @@ BENCH_TARGET_dcache_load_hit_use_cycles := == DTCM
 BENCH_TARGET_dcache_miss_first_use_cycles := none stated
 BENCH_TARGET_dcache_stream_read_bytes_per_cycle := none stated
 TB_ARGS_bench_dcache := +daxi_latency=0 +no_backpressure
-TB_ARGS_bench_nmi_latency_cycles := +nmi_latency
 # The NMI of an AXI timeout: from the limit's expiry to the handler's first instruction, at
 # most 16 cycles beyond the timeout (the requirements' use case 4; ib_test_fault).
 BENCH_TARGET_axi_timeout_nmi_cycles := <= 16
@@ -501,7 +536,17 @@ BENCH_TARGET_fault_campaign_logged := none stated
 BENCH_TARGET_fault_campaign_silent := 0
 BENCH_TARGET_fault_campaign_hangs := 0
 TB_ARGS_bench_fault_campaign := +campaign_seed=7 +no_compare_cached
-TB_ARGS_bench_irq_latency_cycles := +irq_latency
+# The interrupt figures (irq_latency_cycles, irq_preempt_latency_cycles, nmi_latency_cycles,
+# irq_latency_device_cycles) are the worst over irq_work_mix, whose work mixes fence.i,
+# cbo.flush of dirty lines, AMO misses with eviction, loads at 60-cycle memory, store-buffer
+# drains and handlers that write the controller six times (ib_test_irq): each <= 20 cycles
+# from the source's assertion to the handler's first instruction in ITCM; the device figure
+# covers device and peripheral loads already on their bus, whose bound is 20 cycles plus that
+# access (the figure is the worst latency; it passes when no entry exceeds the access on the
+# bus by more than 20 cycles). irq_work (TCM work only) and irq_work_nmi remain tests.
+TB_ARGS_bench_irq_latency_cycles := $(TB_ARGS_irq_work_mix)
+BENCH_METRICS += irq_latency_device_cycles
+BENCH_TARGET_irq_latency_device_cycles := <= 20 + the access on its bus
 # The DTCM wait is measured in the worst case: every core access on one bank, a third of the
 # DMA beats partial (read-modify-write in the TCM, which outranks the core).
 TB_ARGS_bench_dma := +dma_partial_pct=30

@@ -19,16 +19,27 @@
 // 30 = 1) or stops random source traffic instead: bursts of one to four random sources below
 // 16 at random gaps of 40 to 440 cycles; the sources of the mask [15:0] are level sources,
 // held high until the program clears them, the others pulse for one to three cycles. Their
-// entries are checked by the reference model only (no request matching, no count check).
+// entries are checked by the reference model only (no request matching); at least one line
+// in RandomEntryRatio must have given a controller entry.
 // A control word with bits 29 and 28 set starts (bit 30 = 1) or stops NMI traffic: pulses of
 // one to four cycles on nmi_i at random gaps of 120 to 600 cycles. At the end every pulse
 // must have given one NMI entry (ib_nmi_monitor) and no entry may come without one; with
 // +nmi_latency the worst from a sampled nmi_i edge to the retirement of the NMI handler's
 // first instruction is reported as nmi_latency_cycles against the same 20 cycles.
+// Device and peripheral accesses: a request with bit 22 (device) set is measured apart, as
+// irq_latency_device_cycles: an interrupt that arrives while a device load or a peripheral
+// access is already on its bus waits for it, so each such latency is held to 20 cycles plus
+// the cycles in its window during which a device read of the data master or a peripheral
+// access was outstanding (the figure is the worst latency, the pass the worst excess over
+// that bound). Every device read on the data master must belong to one retired device load:
+// at the end the test fails when the number of device-region AR handshakes differs from the
+// number of device loads retired (a load that was abandoned after its read and executed
+// again reads a device register twice).
 class ib_test_irq extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
   localparam int unsigned EdgeHighCycles = 2;
   localparam bit [31:0] IrqCtrlCause = 32'h8000_000B;
+  localparam int unsigned RandomEntryRatio = 4;
 
   typedef struct {
     int unsigned     source;
@@ -37,11 +48,16 @@ class ib_test_irq extends ib_test_base;
     bit              measure;
     bit              no_entry;
     bit              software;
+    bit              device;
     longint unsigned due;        // cycle at which the line goes high
     longint unsigned captured;   // cycle whose edge captured the line high (0: not yet)
     bit              entered;
     int              latency;    // -1 until measured
+    int unsigned     bus_cycles; // cycles of the window with a device or peripheral access
   } req_t;
+
+  localparam bit [31:0] DeviceBase = 32'h6000_0000;
+  localparam bit [31:0] DeviceBytes = 32'h2000_0000;
 
   bit              report_latency;
   bit              stop;
@@ -63,6 +79,10 @@ class ib_test_irq extends ib_test_base;
   int unsigned     nmi_gap;
   int unsigned     nmi_high_left;
   int unsigned     nmi_pulses;
+  // Device reads on the data master and device loads retired; read IDs outstanding
+  longint unsigned dev_reads;
+  longint unsigned dev_loads;
+  bit [15:0]       dev_rd_ids;
 
   function new(ib_env env);
     super.new(env);
@@ -85,6 +105,9 @@ class ib_test_irq extends ib_test_base;
     nmi_gap = 0;
     nmi_high_left = 0;
     nmi_pulses = 0;
+    dev_reads = 0;
+    dev_loads = 0;
+    dev_rd_ids = '0;
   endfunction
 
   virtual task run();
@@ -121,12 +144,40 @@ class ib_test_irq extends ib_test_base;
           reqs[i].captured = now;
         end
       end
+      watch_bus(r);
       for (int s = 0; s < 2; s++) begin
         if (r[s].valid) watch_record(r[s]);
       end
       drive_lines();
     end
   endtask
+
+  function bit is_device(bit [31:0] addr);
+    return addr >= DeviceBase && addr - DeviceBase < DeviceBytes;
+  endfunction
+
+  // Device reads and peripheral accesses of this cycle: counts, and the bus time of every
+  // request whose handler has not been entered yet.
+  function void watch_bus(ib_if_pkg::ib_retire_t [1:0] r);
+    bit busy;
+    if (env.probe.cb.daxi_ar_hs && is_device(env.probe.cb.daxi_araddr)) begin
+      dev_reads++;
+      dev_rd_ids[env.probe.cb.daxi_arid] = 1'b1;
+    end
+    busy = dev_rd_ids != '0 || env.periph.vif.cb.rd || env.periph.vif.cb.wr;
+    if (env.probe.cb.daxi_rvalid) dev_rd_ids[env.probe.cb.daxi_rid] = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      if (r[s].valid && !r[s].irq && !r[s].trap && r[s].mem_valid && !r[s].mem_we && is_device(
+          r[s].mem_addr
+        )) begin
+        dev_loads++;
+      end
+    end
+    if (!busy) return;
+    foreach (reqs[i]) begin
+      if (reqs[i].captured != 0 && reqs[i].latency < 0) reqs[i].bus_cycles++;
+    end
+  endfunction
 
   function void take_requests();
     while (env.scoreboard.irq_arm_cycle.size() > 0) begin
@@ -155,6 +206,8 @@ class ib_test_irq extends ib_test_base;
       q.measure = v[26];
       q.no_entry = v[27];
       q.software = v[28];
+      q.device = v[22];
+      q.bus_cycles = 0;
       q.due = q.software ? 0 : now + longint'(v[15:0]);
       q.captured = q.software ? now : 0;
       q.entered = 1'b0;
@@ -322,7 +375,13 @@ class ib_test_irq extends ib_test_base;
     int worst_preempt;
     int unsigned n_main;
     int unsigned n_preempt;
+    int worst_dev;
+    int worst_excess;
+    int unsigned n_dev;
     expected = 0;
+    worst_dev = -1;
+    worst_excess = -1000000;
+    n_dev = 0;
     worst_main = -1;
     worst_preempt = -1;
     n_main = 0;
@@ -335,8 +394,15 @@ class ib_test_irq extends ib_test_base;
       if (!reqs[i].no_entry && !reqs[i].entered) begin
         fail($sformatf("request %0d (source %0d) was never entered", i, reqs[i].source));
       end
-      if ((reqs[i].measure || reqs[i].preempt) && reqs[i].latency < 0) begin
+      if ((reqs[i].measure || reqs[i].preempt || reqs[i].device) && reqs[i].latency < 0) begin
         fail($sformatf("request %0d (source %0d) has no latency", i, reqs[i].source));
+      end
+      if (reqs[i].device && reqs[i].latency >= 0) begin
+        n_dev++;
+        if (reqs[i].latency > worst_dev) worst_dev = reqs[i].latency;
+        if (reqs[i].latency - int'(reqs[i].bus_cycles) > worst_excess) begin
+          worst_excess = reqs[i].latency - int'(reqs[i].bus_cycles);
+        end
       end
       if (reqs[i].measure && reqs[i].latency >= 0) begin
         n_main++;
@@ -351,9 +417,31 @@ class ib_test_irq extends ib_test_base;
              entries, entries_unmatched);
     $display("ib_tb: latency over %0d entries: max %0d; preemption over %0d: max %0d", n_main,
              worst_main, n_preempt, worst_preempt);
+    $display("ib_tb: device reads %0d, device loads retired %0d", dev_reads, dev_loads);
+    if (dev_reads != dev_loads) begin
+      fail($sformatf(
+           "%0d device-region reads on the data master for %0d device loads retired",
+           dev_reads,
+           dev_loads
+           ));
+    end
+    if (n_dev > 0) begin
+      $display("ib_tb: device and peripheral window: %0d entries, latency max %0d, %s %0d", n_dev,
+               worst_dev, "max beyond the access on the bus", worst_excess);
+    end
     if (rnd_used) begin
       $display("ib_tb: random source traffic: %0d lines raised", rnd_raised);
       if (rnd_raised == 0) fail("random source traffic raised no line");
+      // The traffic's premise: most raised lines are entered (disabled sources, the
+      // threshold and merged edges drop some); a controller that enters too few fails.
+      if (entries * RandomEntryRatio < rnd_raised) begin
+        fail($sformatf(
+             "random source traffic: %0d controller entries for %0d lines raised (at least 1 in %0d)",
+             entries,
+             rnd_raised,
+             RandomEntryRatio
+             ));
+      end
     end
     if (!rnd_used && (entries != expected || entries_unmatched != 0)) begin
       fail($sformatf(
@@ -366,17 +454,41 @@ class ib_test_irq extends ib_test_base;
     if (!report_latency) return;
     report_metric("irq_latency_cycles", worst_main, n_main);
     report_metric("irq_preempt_latency_cycles", worst_preempt, n_preempt);
+    if (n_dev > 0) report_device_metric(worst_dev, worst_excess);
+  endfunction
+
+  // irq_latency_device_cycles: the worst latency of the device window, whose bound is 20
+  // cycles plus the access on the bus (met when the worst excess over the access is <= 20).
+  function void report_device_metric(int worst, int worst_excess);
+    string target;
+    bit ok;
+    target = $sformatf("<= %0d + the access on its bus; worst beyond the access %0d",
+                       LatencyTarget, worst_excess);
+    ok = !failed;
+    ib_bench_stats::metric_line("irq_latency_device_cycles", $sformatf("%0d", worst), target,
+                                ok && worst_excess <= int'(LatencyTarget));
+    if (worst_excess > int'(LatencyTarget)) begin
+      fail($sformatf(
+           "irq_latency_device_cycles: %0d cycles beyond the access on the bus exceed %0d",
+           worst_excess,
+           LatencyTarget
+           ));
+    end
   endfunction
 
   function void report_metric(string name, int worst, int unsigned samples);
     string target;
+    bit ok;
     target = $sformatf("<= %0d", LatencyTarget);
-    if (failed || samples == 0) begin
+    // A figure measured in a run that has already failed is printed, but never as a pass.
+    ok = !failed;
+    if (samples == 0) begin
       ib_bench_stats::metric_line(name, "not measured", target, 1'b0);
       fail($sformatf("%s not measured", name));
       return;
     end
-    ib_bench_stats::metric_line(name, $sformatf("%0d", worst), target, worst <= LatencyTarget);
+    ib_bench_stats::metric_line(name, $sformatf("%0d", worst), target,
+                                ok && worst <= LatencyTarget);
     if (worst > LatencyTarget) begin
       fail($sformatf("%s: %0d cycles exceeds the target of %0d", name, worst, LatencyTarget));
     end

@@ -65,6 +65,7 @@ void IrqModel::Reset() {
   cur_valid_ = false;
   now_ = 0;
   changed_ = 0;
+  other_traps_ = 0;
   mtime_known_ = false;
   mtime_off_ = 0;
   mtimecmp_ = ~0ull;
@@ -306,10 +307,18 @@ std::string IrqModel::CheckEntry(uint32_t id, uint32_t level) const {
   if (!s.ip && !(s.ip_ever && now_ - s.ip_last <= kSettleCycles)) {
     return Fmt("source %u has not been pending", id);
   }
-  if (now_ - changed_ < kSettleCycles) return "";
+  // Too early: a pending bit set by its line is in the offer kOfferCycles later at the
+  // earliest (a software request reaches the model at the retirement of its ISP write, after
+  // the RTL has performed it, so it is not timed).
+  if (s.ip && !s.sw && now_ - s.ip_since < kOfferCycles) {
+    return Fmt("source %u entered %u cycles after its pending bit was set; the window is %u",
+               id, static_cast<unsigned>(now_ - s.ip_since),
+               static_cast<unsigned>(kOfferCycles));
+  }
+  if (now_ - changed_ < kOfferCycles) return "";
   for (uint32_t c = 0; c < n_; ++c) {
     if (c == id || !Eligible(c) || src_[c].prio <= level_ || !Outranks(c, id)) continue;
-    if (now_ - src_[c].ip_since >= kSettleCycles) {
+    if (now_ - src_[c].ip_since >= kOfferCycles) {
       return Fmt("source %u (priority %u) outranks source %u and has been pending for %u cycles",
                  c, src_[c].prio, id, static_cast<unsigned>(now_ - src_[c].ip_since));
     }
@@ -318,7 +327,8 @@ std::string IrqModel::CheckEntry(uint32_t id, uint32_t level) const {
 }
 
 void IrqModel::Enter(uint32_t id, const IrqCtx& ctx) {
-  stack_.push_back(StackEntry{ctx, level_, cur_src_, cur_valid_});
+  stack_.push_back(StackEntry{ctx, level_, cur_src_, cur_valid_, other_traps_});
+  other_traps_ = 0;
   Source& s = src_[id];
   level_ = s.prio;
   cur_src_ = id;
@@ -338,7 +348,16 @@ void IrqModel::Pop() {
   level_ = e.level;
   cur_src_ = e.src;
   cur_valid_ = e.src_valid;
+  other_traps_ = e.other_traps;
   Changed();
+}
+
+bool IrqModel::MretPops() {
+  if (other_traps_ > 0) {
+    --other_traps_;
+    return false;
+  }
+  return !stack_.empty();
 }
 
 std::string IrqModel::CheckCoreInterrupt(uint32_t cause, uint32_t mie) const {

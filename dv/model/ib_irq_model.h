@@ -5,12 +5,20 @@
 // level, the source in service and the nesting stack. It is advanced by two kinds of events:
 // the sampled interrupt inputs of every core cycle (Lines), which apply the level and edge
 // pending rules, and the architectural events that IbModel reports at retirement (register
-// writes, a controller entry, the pop of an mret). The RTL's cycle of entry is not modelled:
-// CheckEntry decides whether an entry that the RTL took may be taken (the source is pending,
-// enabled, above the threshold and the current level, not in service) and whether it is the
-// winner (no source of higher rank was pending and eligible, with stable state, for
-// kSettleCycles cycles before the entry). Registers whose value depends on the cycle of the
-// read (ISR, IPR, WIN, MTIME, MTIMEH) take the RTL's value, within bounds.
+// writes, a controller entry, the pop of an mret). CheckEntry decides whether an entry that
+// the RTL took may be taken (the source is pending, enabled, above the threshold and the
+// current level, not in service), whether it comes inside the documented window (no earlier
+// than kOfferCycles after a line set its pending bit: the input register, the two tree stages
+// and the offer register of doc/irq.rst, "Latency") and whether it is the winner: no eligible
+// source of higher rank (higher priority, then the lower number) has been pending for
+// kOfferCycles, with no register write, entry or pop in that window. Register writes reach the
+// model when they retire, after the RTL has performed them, so the window after one is
+// measured from its retirement (later than the RTL's write: never a false winner). Registers
+// whose value depends on the cycle of the read (ISR, IPR, WIN, MTIME, MTIMEH) take the RTL's
+// value, within bounds.
+// The pop: the mret that ends a handler entered through the controller pops the stack
+// (MretPops), whatever mcause holds; the mret of an exception, timer or software handler taken
+// inside it does not (NoteTrap counts those traps since the innermost controller entry).
 #ifndef IB_IRQ_MODEL_H
 #define IB_IRQ_MODEL_H
 
@@ -34,6 +42,11 @@ class IrqModel {
   // tree stages, the offer register and the settling, with margin for the cycles between the
   // memory stage and retirement).
   static constexpr uint64_t kSettleCycles = 12;
+  // Cycles from the clock edge that sets a pending bit from a line to the first cycle in which
+  // the core can take that source, in the cycles of the retire stream (doc/irq.rst, Latency:
+  // the input register and pending bit, tree stage 1, WIN, the offer; the core takes the offer
+  // in the cycle after it). A source pending for this long is in the offer.
+  static constexpr uint64_t kOfferCycles = 4;
   // Tolerance of an MTIME read against the model's estimate: the read happens in the memory
   // stage, the record comes at retirement.
   static constexpr uint64_t kTimeSlack = 64;
@@ -69,6 +82,13 @@ class IrqModel {
   bool StackValid() const { return !stack_.empty(); }
   const IrqCtx& Top() const { return stack_.back().ctx; }
   void Pop();
+  // A trap other than a controller entry (an exception, a timer or software interrupt), whose
+  // handler returns with mret.
+  void NoteTrap() { ++other_traps_; }
+  // An mret retires: true when it ends the innermost controller handler (then the caller
+  // restores the context of Top() and calls Pop()), false when it ends a trap counted by
+  // NoteTrap or no controller handler is in service.
+  bool MretPops();
 
   // Machine software and timer interrupts: "" when an entry of cause (3 or 7) may be taken
   // now (stack empty, the request present, no controller source or higher-ranked request).
@@ -102,6 +122,7 @@ class IrqModel {
     uint32_t level;
     uint32_t src;
     bool src_valid;
+    uint32_t other_traps;  // NoteTrap count of the interrupted context
   };
 
   uint32_t Word(uint32_t first, bool Source::*field) const;  // bitmap word of sources
@@ -124,6 +145,7 @@ class IrqModel {
   bool cur_valid_ = false;
   uint64_t now_ = 0;
   uint64_t changed_ = 0;  // cycle of the last register write, entry or pop
+  uint32_t other_traps_ = 0;  // traps since the innermost controller entry, not yet returned
 
   // Timer: mtime = mtime_off_ + cycle (modulo 2^64) once known from a read or a write.
   bool mtime_known_ = false;

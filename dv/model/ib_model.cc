@@ -798,6 +798,9 @@ void IbModel::EnterTrap(uint32_t cause, uint32_t tval, uint32_t epc) {
   mepc_ = epc & ~1u;
   mcause_ = cause;
   mtval_ = tval;
+  // Every mret-returning trap but a controller entry (cause 11 is only taken through the
+  // controller) is counted against the nesting stack's pop (doc/irq.rst, Return: mret).
+  if (cfg_.irq_ctrl && cause != IrqModel::kCauseExternal) irq_.NoteTrap();
   const uint32_t mie = Bit(mstatus_, 3);
   mstatus_ &= ~(kMstatusMie | kMstatusMpie | kMstatusMpp);
   mstatus_ |= (mie << 7) | (static_cast<uint32_t>(priv_) << kMstatusMppShift);
@@ -1282,9 +1285,10 @@ void IbModel::ExecSystem(uint32_t in) {
         // An xRET may clear the LR reservation (privileged specification); this one does.
         reservation_valid_ = false;
         next_pc_ = mepc_;
-        // The return from a controller handler restores the context of the nesting stack's top
-        // entry instead of MPIE = 1 and MPP = U, and pops it (doc/irq.rst, Return: mret).
-        if (cfg_.irq_ctrl && irq_.StackValid() && mcause_ == IrqModel::kCauseExternal) {
+        // The mret that ends a controller handler restores the context of the nesting stack's
+        // top entry instead of MPIE = 1 and MPP = U, and pops it, whatever mcause holds; the
+        // mret of a trap taken inside the handler does not (doc/irq.rst, Return: mret).
+        if (cfg_.irq_ctrl && irq_.MretPops()) {
           const IrqCtx& ctx = irq_.Top();
           mepc_ = ctx.mepc & ~1u;
           mcause_ = ctx.mcause;
