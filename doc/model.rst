@@ -253,6 +253,12 @@ Interrupt controller and machine timer
   timer or software trap taken since its entry is still open: each such trap's own ``mret``
   closes it) restores ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` from the top entry after the
   ordinary ``mret`` and pops it, whatever ``mcause`` holds.
+* Machine timer and software interrupts inside a controller handler: the model assumes a
+  block-0 register ``TLEVEL`` at 0x060 ([2:0] the timer's priority, [10:8] the software
+  interrupt's, reset 0) until ``doc/irq.rst`` defines the layout: with priority 0 they are
+  accepted only while the stack is empty and no controller source has been offered for 12
+  cycles; with priority p, inside a handler of a level below p, and over controller sources
+  of a priority below p.
 * Timer: ``mtime`` is the model's count, ``cycle`` plus an offset learned at the first
   ``MTIME`` read and set by every ``MTIME``/``MTIMEH`` write; reads must be within 64 of it.
 

@@ -387,10 +387,10 @@ load attached to a refill, DTCM
 traffic under the miss
 Memory events: misses raced by a    ``memev_replay``          model, self (trap log, values),
 mispredict (independent and on                                slot (the misaligned load traps
-the loaded value), a trap in slot 0                           in slot 0), memory, daxi (no
-with a miss behind it, a device                               access in the forbidden device
-load behind an illegal instruction                            window)
-and behind an ecall
+the loaded value), a trap in slot 0                           in slot 0), memory, irq (one
+with a miss behind it, a device                               device read at the data master
+load behind an illegal instruction,                           per device load retired)
+a miss behind an ecall
 Interrupts and NMIs while a load    ``memev_irq_wait``        model (the abandoned load
 waits for 60-cycle memory, inside                             executed again, its value), self,
 the handler too; device loads with                            irq (one entry per request,
@@ -423,6 +423,29 @@ source out (CIE, PRIO 0, THRESH,                              masked or cleared 
 MER.ME, IAR) stops its entry,                                 (no entry within 40 cycles, one
 mstatus.MIE set 0 to 3                                        entry after the undo)
 instructions after the write
+A rising edge sampled with an IAR   ``irq_edge_iar``          irq (the IAR write's cycle at
+write of its source: kept pending                             the controller's port against
+(polled mode, edges swept across                              the sampled edge; IPR after it:
+the write)                                                    set for an edge in that cycle,
+                                                              clear for one before; at least
+                                                              one edge in the write's cycle),
+                                                              model; fails
+                                                              (``dv/known_failing.txt``)
+U-mode with a hostile sp (into      ``irq_user_sp``           self (the pattern around the
+M-mode data) interrupted, the entry                           U-mode sp intact after every
+preempted by a higher source swept                            round), model, irq; the sp
+across the handler's first                                    contract is assumed (the program
+instructions                                                  says which); fails
+                                                              (``dv/known_failing.txt``)
+Machine timer and software          ``irq_timer_preempt``     model, self (each ran inside the
+interrupts preempting a controller                            lower handler, the software
+handler of lower priority, and held                           interrupt not inside the higher
+off by a higher one                                           one); TLEVEL's layout is assumed;
+                                                              fails (``dv/known_failing.txt``)
+An ecall and a load access fault    ``nmi_exc``               model, self (mcause, mepc, mtval
+inside the NMI handler: exceptions,                           of each; mnepc, mncause and NMIE
+not new NMIs; mnret then returns to                           kept), nmi
+the interrupted main line
 U-mode cache-block operations on a  ``pmp_cbo_user``          model, self (four denials with
 line without U-mode access, and on                            mcause 7 and mtval, the dirty
 a block half inside a U-mode                                  words kept); fails

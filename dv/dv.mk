@@ -124,9 +124,10 @@ TB_TEST_memev_ecc_precise := ecc
 $(foreach c,$(CFGS),$(foreach t,memev_ecc_use memev_ecc_precise,$(BUILD)/sw/$(c)/$(t).elf)): \
   dv/tests/cases/ecc_mailbox.h
 # D-cache misses at 60 cycles with independent pairs, hit under miss, and misses raced by a
-# mispredict and by older traps; a device window that no access may reach (memev_replay).
+# mispredict and by older traps; memev_replay's device reads counted (ib_test_irq).
 TB_ARGS_memev_miss := +daxi_latency=60
-TB_ARGS_memev_replay := +daxi_latency=60 +daxi_forbid_base=60010000 +daxi_forbid_bytes=4096
+TB_TEST_memev_replay := irq
+TB_ARGS_memev_replay := +daxi_latency=60
 $(foreach c,$(CFGS),$(foreach t,memev_miss memev_replay,$(BUILD)/sw/$(c)/$(t).elf)): \
   dv/tests/cases/dcache_test.h
 # Interrupts and NMIs while loads wait for 60-cycle memory and device loads (ib_test_irq),
@@ -141,18 +142,28 @@ TESTS_TOP_BUS :=
 TESTS_TOP += $(TESTS_TOP_BUS)
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
-TESTS_TOP_IRQ := irq_tiebreak irq_pop_mret irq_disabled_entry irq_user_sp nmi_exc pmp_cbo_user \
-  irq_work_mix
+TESTS_TOP_IRQ := irq_tiebreak irq_edge_iar irq_pop_mret irq_disabled_entry irq_user_sp \
+  irq_timer_preempt nmi_exc pmp_cbo_user irq_work_mix
 TESTS_TOP += $(TESTS_TOP_IRQ)
 # Equal priorities pending in one cycle (the lower source first), and the pop on the mret that
 # ends a controller handler, not on an exception handler's (ib_test_irq).
 TB_TEST_irq_tiebreak := irq
+# irq_random's traffic on more seeds: irq_random_<n> (+irq_seed, ib_test_irq).
+IRQ_RANDOM_SEEDS := 2 3 4 5
+TESTS_TOP_IRQ += $(foreach s,$(IRQ_RANDOM_SEEDS),irq_random_$(s))
+$(foreach s,$(IRQ_RANDOM_SEEDS),$(eval TB_TEST_irq_random_$(s) := irq)\
+  $(eval TB_ELF_irq_random_$(s) := irq_random)$(eval TB_ARGS_irq_random_$(s) := +irq_seed=$(s)))
+# A rising edge in the cycle of an IAR write of its source (ib_test_irq, polled mode).
+TB_TEST_irq_edge_iar := irq
 TB_TEST_irq_pop_mret := irq
 # A write that makes the offered source ineligible (ib_test_irq); a U-mode program with a
 # hostile sp interrupted and preempted (ib_test_irq); an ecall and a load fault inside the NMI
 # handler (ib_test_nmi).
 TB_TEST_irq_disabled_entry := irq
 TB_TEST_irq_user_sp := irq
+# The machine timer and software interrupts preempting a controller handler by priority
+# (ib_test_irq; TLEVEL's layout is assumed, dv/tests/cases/irq_timer_preempt.S).
+TB_TEST_irq_timer_preempt := irq
 TB_TEST_nmi_exc := nmi
 # The PMP check of U-mode cache-block operations: the whole 32-byte block (ib_test_prog).
 # The latency workload of make bench (irq_latency_cycles, irq_preempt_latency_cycles,

@@ -35,6 +35,14 @@
 // at the end the test fails when the number of device-region AR handshakes differs from the
 // number of device loads retired (a load that was abandoned after its read and executed
 // again reads a device register twice).
+// An IAR race request (bit 23, with no-entry: polled mode) checks the edge rule of doc/irq.rst
+// against the acknowledge: the program writes IAR of the source (that bit alone) around the
+// line's rise and then reads IPR. The test takes the cycle of the first IAR write to the
+// controller (block 0's request port) after the request, and the IPR value of the first IPR
+// load that retires after it: a rising edge sampled at the same clock edge as the IAR write
+// must leave the pending bit set (the new edge is a new request), an edge sampled before it
+// must be cleared by it; edges after it are not judged. At least one request must have put its
+// edge in the IAR write's cycle.
 class ib_test_irq extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
   localparam int unsigned EdgeHighCycles = 2;
@@ -49,6 +57,9 @@ class ib_test_irq extends ib_test_base;
     bit              no_entry;
     bit              software;
     bit              device;
+    bit              iar_race;
+    longint unsigned iar_cycle;  // cycle of the IAR write to the controller (0: not yet)
+    bit              iar_judged;
     longint unsigned due;        // cycle at which the line goes high
     longint unsigned captured;   // cycle whose edge captured the line high (0: not yet)
     bit              entered;
@@ -56,6 +67,9 @@ class ib_test_irq extends ib_test_base;
     int unsigned     bus_cycles; // cycles of the window with a device or peripheral access
   } req_t;
 
+  localparam bit [31:0] IrqcBase = 32'h5000_0000;
+  localparam bit [15:0] IarOffset = 16'h0018;
+  localparam bit [31:0] IprOffset = 32'h0000_0008;
   localparam bit [31:0] DeviceBase = 32'h6000_0000;
   localparam bit [31:0] DeviceBytes = 32'h2000_0000;
 
@@ -83,6 +97,8 @@ class ib_test_irq extends ib_test_base;
   longint unsigned dev_reads;
   longint unsigned dev_loads;
   bit [15:0]       dev_rd_ids;
+  int unsigned     iar_same_cycle;  // IAR race requests whose edge came in the write's cycle
+  int unsigned     iar_races;
 
   function new(ib_env env);
     super.new(env);
@@ -108,6 +124,8 @@ class ib_test_irq extends ib_test_base;
     dev_reads = 0;
     dev_loads = 0;
     dev_rd_ids = '0;
+    iar_same_cycle = 0;
+    iar_races = 0;
   endfunction
 
   virtual task run();
@@ -131,6 +149,10 @@ class ib_test_irq extends ib_test_base;
 
   // One pass per core clock edge: new requests, line changes, captures, retire records.
   task drive_and_watch();
+    int unsigned seed;
+    // +irq_seed=<n>: the seed of the random source and NMI traffic (irq_random_<n>); without
+    // it the traffic follows the run's +verilator+seed.
+    if ($value$plusargs("irq_seed=%d", seed)) void'($urandom(seed));
     while (!stop) begin
       bit [63:0] lines;
       ib_if_pkg::ib_retire_t [1:0] r;
@@ -145,6 +167,7 @@ class ib_test_irq extends ib_test_base;
         end
       end
       watch_bus(r);
+      watch_iar(r);
       for (int s = 0; s < 2; s++) begin
         if (r[s].valid) watch_record(r[s]);
       end
@@ -179,6 +202,58 @@ class ib_test_irq extends ib_test_base;
     end
   endfunction
 
+  // IAR race requests: the IAR write's cycle at the controller, then the IPR load's value.
+  function void watch_iar(ib_if_pkg::ib_retire_t [1:0] r);
+    if (env.probe.cb.irqc_req_valid && env.probe.cb.fault_req_we &&
+        (env.probe.cb.fault_req_addr & ~16'h0004) == IarOffset) begin
+      foreach (reqs[i]) begin
+        if (reqs[i].iar_race && reqs[i].iar_cycle == 0 && reqs[i].due != 0 &&
+            (env.probe.cb.fault_req_addr[2] == (reqs[i].source >= 32))) begin
+          reqs[i].iar_cycle = now;
+          break;
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (!r[s].valid || r[s].irq || r[s].trap || !r[s].mem_valid || r[s].mem_we) continue;
+      if ((r[s].mem_addr & ~32'h4) != IrqcBase + IprOffset) continue;
+      foreach (reqs[i]) begin
+        if (reqs[i].iar_race && reqs[i].iar_cycle != 0 && !reqs[i].iar_judged &&
+            r[s].mem_addr[2] == (reqs[i].source >= 32)) begin
+          judge_iar(i, r[s].rd_wdata[reqs[i].source%32]);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function void judge_iar(int i, bit pending);
+    reqs[i].iar_judged = 1'b1;
+    iar_races++;
+    if (cfg.verbose) begin
+      $display("ib_tb: IAR race source %0d: edge at %0d, IAR write at %0d, IPR bit %0d",
+               reqs[i].source, reqs[i].captured, reqs[i].iar_cycle, pending);
+    end
+    if (reqs[i].captured == 0 || reqs[i].captured > reqs[i].iar_cycle) return;
+    if (reqs[i].captured == reqs[i].iar_cycle) begin
+      iar_same_cycle++;
+      if (!pending) begin
+        fail($sformatf(
+             "source %0d: the rising edge sampled with the IAR write (cycle %0d) was lost",
+             reqs[i].source,
+             reqs[i].iar_cycle
+             ));
+      end
+    end else if (pending) begin
+      fail($sformatf(
+           "source %0d: the IAR write at cycle %0d left the pending bit of the edge at %0d",
+           reqs[i].source,
+           reqs[i].iar_cycle,
+           reqs[i].captured
+           ));
+    end
+  endfunction
+
   function void take_requests();
     while (env.scoreboard.irq_arm_cycle.size() > 0) begin
       req_t q;
@@ -207,6 +282,9 @@ class ib_test_irq extends ib_test_base;
       q.no_entry = v[27];
       q.software = v[28];
       q.device = v[22];
+      q.iar_race = v[23];
+      q.iar_cycle = 0;
+      q.iar_judged = 1'b0;
       q.bus_cycles = 0;
       q.due = q.software ? 0 : now + longint'(v[15:0]);
       q.captured = q.software ? now : 0;
@@ -417,6 +495,16 @@ class ib_test_irq extends ib_test_base;
              entries, entries_unmatched);
     $display("ib_tb: latency over %0d entries: max %0d; preemption over %0d: max %0d", n_main,
              worst_main, n_preempt, worst_preempt);
+    foreach (reqs[i]) begin
+      if (reqs[i].iar_race && !reqs[i].iar_judged) begin
+        fail($sformatf("IAR race request %0d (source %0d) was never judged", i, reqs[i].source));
+      end
+    end
+    if (iar_races > 0) begin
+      $display("ib_tb: IAR races %0d, %0d with the edge in the write's cycle", iar_races,
+               iar_same_cycle);
+      if (iar_same_cycle == 0) fail("no IAR race put its edge in the IAR write's cycle");
+    end
     $display("ib_tb: device reads %0d, device loads retired %0d", dev_reads, dev_loads);
     if (dev_reads != dev_loads) begin
       fail($sformatf(

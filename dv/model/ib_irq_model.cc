@@ -22,6 +22,7 @@ constexpr uint32_t kMer = 0x04C;
 constexpr uint32_t kLevel = 0x050;
 constexpr uint32_t kThresh = 0x054;
 constexpr uint32_t kWin = 0x058;
+constexpr uint32_t kTlevel = 0x060;  // assumed layout: ib_irq_model.h, CheckCoreInterrupt
 constexpr uint32_t kPrio = 0x080;
 constexpr uint32_t kVec = 0x100;
 constexpr uint32_t kVecEnd = 0x200;
@@ -60,6 +61,7 @@ void IrqModel::Reset() {
   stack_.clear();
   mer_ = 0;
   thresh_ = 0;
+  tlevel_ = 0;
   level_ = 0;
   cur_src_ = 0;
   cur_valid_ = false;
@@ -79,6 +81,7 @@ bool IrqModel::Accepts(uint32_t offset, bool write, uint32_t be) const {
   const bool ro = offset <= kIpr + 4 || PairBase(offset, kAct) || offset == kIvr ||
                   offset == kLevel || offset == kWin;
   if (offset <= kWin) return !(write && ro);
+  if (offset == kTlevel) return true;
   const uint32_t prio_words = (n_ + 7) / 8;
   if (offset >= kPrio && offset < kPrio + 4 * prio_words) return true;
   if (offset >= kVec && offset < kVec + 4 * n_) return true;
@@ -112,6 +115,8 @@ bool IrqModel::Read(uint32_t offset, uint32_t* value) const {
     *value = level_ | (static_cast<uint32_t>(stack_.size()) << 8);
   } else if (offset == kThresh) {
     *value = thresh_;
+  } else if (offset == kTlevel) {
+    *value = tlevel_;
   } else if (offset >= kPrio && offset < kVec) {
     const uint32_t base = 8 * ((offset - kPrio) / 4);
     for (uint32_t j = 0; j < 8 && base + j < n_; ++j) *value |= src_[base + j].prio << (4 * j);
@@ -247,6 +252,9 @@ void IrqModel::Write(uint32_t offset, uint32_t value) {
     mer_ = value & (kMerMe | kMerHie);
   } else if (offset == kThresh) {
     thresh_ = value & ((1u << prio_bits_) - 1u);
+  } else if (offset == kTlevel) {
+    const uint32_t field = (1u << prio_bits_) - 1u;
+    tlevel_ = (value & field) | (value & (field << 8));
   } else if (offset >= kPrio && offset < kVec) {
     const uint32_t base = 8 * ((offset - kPrio) / 4);
     for (uint32_t j = 0; j < 8 && base + j < n_; ++j) {
@@ -362,22 +370,30 @@ bool IrqModel::MretPops() {
 
 std::string IrqModel::CheckCoreInterrupt(uint32_t cause, uint32_t mie) const {
   const uint32_t code = cause & 0x7fffffffu;
-  if (!stack_.empty()) {
+  const uint32_t field = (1u << prio_bits_) - 1u;
+  const uint32_t prio = code == 7 ? (tlevel_ & field) : ((tlevel_ >> 8) & field);
+  if (!stack_.empty() && prio == 0) {
     return Fmt("cause %u taken while a controller handler is in service (depth %u)", code,
                static_cast<unsigned>(stack_.size()));
+  }
+  if (!stack_.empty() && prio <= level_) {
+    return Fmt("cause %u (priority %u) taken inside a handler of level %u", code, prio, level_);
   }
   if (code == 3 && !msip_) return "MSIP is clear";
   if (code == 7) {
     const uint64_t upper = (mtime_known_ ? MtimeAt(now_) : now_) + kTimeSlack;
     if (upper < mtimecmp_) return "mtime is below mtimecmp";
-    if (msip_ && (mie & kMieMsie) && now_ - msip_changed_ >= kSettleCycles) {
+    const uint32_t soft_prio = (tlevel_ >> 8) & field;
+    if (msip_ && (mie & kMieMsie) && soft_prio >= prio &&
+        (stack_.empty() || soft_prio > level_) && now_ - msip_changed_ >= kSettleCycles) {
       return "the software interrupt is pending and ranks above the timer";
     }
   }
   if ((mie & kMieMeie) && (mer_ & (kMerMe | kMerHie)) == (kMerMe | kMerHie) &&
       now_ - changed_ >= kSettleCycles) {
     for (uint32_t c = 0; c < n_; ++c) {
-      if (Eligible(c) && now_ - src_[c].ip_since >= kSettleCycles) {
+      if (prio != 0 && src_[c].prio < prio) continue;
+      if (Eligible(c) && src_[c].prio > level_ && now_ - src_[c].ip_since >= kSettleCycles) {
         return Fmt("controller source %u (priority %u) has been offered for %u cycles", c,
                    src_[c].prio, static_cast<unsigned>(now_ - src_[c].ip_since));
       }

@@ -91,7 +91,14 @@ class IrqModel {
   bool MretPops();
 
   // Machine software and timer interrupts: "" when an entry of cause (3 or 7) may be taken
-  // now (stack empty, the request present, no controller source or higher-ranked request).
+  // now (the request present, no higher-ranked request). Their priorities come from TLEVEL
+  // (block 0, 0x060: [P-1:0] the timer's, [8+P-1:8] the software interrupt's; reset 0), a
+  // register layout assumed from the specification's words ("machine timer and software
+  // interrupts take part in the priority order and can preempt a controller handler by
+  // priority") until doc/irq.rst defines it: with priority 0 the interrupt is taken only
+  // while the stack is empty and below every controller source (doc/irq.rst, Ranking); with
+  // priority p it is taken when p is above the current level, and a controller source wins
+  // over it only with a priority of at least p.
   std::string CheckCoreInterrupt(uint32_t cause, uint32_t mie) const;
   bool Msip() const { return msip_ != 0; }
 
@@ -140,6 +147,7 @@ class IrqModel {
   std::vector<StackEntry> stack_;
   uint32_t mer_ = 0;
   uint32_t thresh_ = 0;
+  uint32_t tlevel_ = 0;   // TLEVEL (assumed layout, CheckCoreInterrupt)
   uint32_t level_ = 0;
   uint32_t cur_src_ = 0;
   bool cur_valid_ = false;

@@ -99,6 +99,7 @@ interface ib_probe_if (
   // and the injection outputs and modes of ib_top
   ib_if_pkg::ib_err_event_t [13:0] fault_events;
   logic                        fault_req_valid;
+  logic                        irqc_req_valid;  // request to block 0 (payload: fault_req_*)
   logic                        fault_req_we;
   logic [15:0]                 fault_req_addr;
   logic [31:0]                 fault_rsp_rdata;
@@ -211,6 +212,7 @@ interface ib_probe_if (
     input fault_nmi, daxi_ar_hs, daxi_araddr, daxi_arid, daxi_aw_hs, daxi_awaddr, daxi_awid;
     input daxi_rvalid, daxi_rid, daxi_bvalid, daxi_bid, dcache_w_hs;
     input fault_events, fault_req_valid, fault_req_we, fault_req_addr, fault_rsp_rdata;
+    input irqc_req_valid;
     input mem_inject_armed, daxi_inj_mode, iaxi_inj_mode, pp_inj_mode;
     input itcm_init_done, dtcm_init_done;
     input dbg_dpc, dbg_dcsr, dbg_reg_req_valid, dbg_reg_req, dbg_reg_rsp_valid, dbg_reg_rsp;

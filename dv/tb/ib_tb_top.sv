@@ -377,6 +377,7 @@ module ib_tb_top;
   assign u_probe.dcache_w_hs = dut.dcache_axi_req.w_valid && dut.dcache_axi_rsp.w_ready;
   assign u_probe.fault_events = dut.fault_events;
   assign u_probe.fault_req_valid = dut.fault_sysreg_req_valid;
+  assign u_probe.irqc_req_valid = dut.irq_sysreg_req_valid;
   assign u_probe.fault_req_we = dut.sysreg_blk_req.we;
   assign u_probe.fault_req_addr = dut.sysreg_blk_req.addr;
   assign u_probe.fault_rsp_rdata = dut.fault_sysreg_rsp.rdata;

@@ -1,21 +1,25 @@
 // memev_replay: loads that wait in the memory stage (D-cache misses at 60 cycles, a device
 // load) raced by a mispredicted branch and by a trap of the older instruction, under the
-// reference model (test bench test prog, dv/dv.mk: the data memory at 60 cycles, a window of
-// the Device region that no access may reach). Values and traps are checked by the program:
+// reference model (test bench test irq, which counts the device reads at the data master
+// against the device loads retired; dv/dv.mk: the data memory at 60 cycles). Values and traps
+// are checked by the program:
 //  1 a miss in slot 0 and a mispredicted branch behind it (taken, not predicted on its first
 //    execution; the branch depends on an ALU result, not on the load): the load's value is
 //    right and the wrong path's loads and stores have no effect
 //  2 a mispredicted branch that depends on the missing load
 //  3 a trap in slot 0 (misaligned load) with a missing load behind it: the trap is taken at
 //    the older instruction (mtval its address) and the younger load's destination is unchanged
-//  4 an illegal instruction in slot 0 with a device load behind it to the forbidden window:
-//    the device load never reaches the bus (the data agent flags it) and does not retire
+//  4 a misaligned load (it traps in writeback) with a device load right behind it, and an
+//    illegal instruction with a device load behind it: the device load does not reach the
+//    bus before the trap (it is read once, when it is executed after the handler: one device
+//    read for one device load retired)
 //  5 an ecall with a missing load behind it, the load then executed after the return
 #include "dcache_test.h"
 
 #define LINE_A 0x80060000
 #define LINE_B 0x80060460
-#define DEV_FORBID 0x60010000      // +daxi_forbid_base (dv/dv.mk)
+#define DEV_WORD 0x60000400
+#define DEV_VAL 0x0d0d0d0d
 #define VAL_A 0x0a0a0a0a
 #define VAL_B 0x0b0b0b0b
 #define ILLEGAL_CUSTOM0 0x0000000b
@@ -103,19 +107,30 @@ ib_trap_slot0_memev_misaligned:
   CHECK_EQ(s8, VAL_B, 34)
 
   // ------------------------------------------------------------- 4: device load behind a trap
-  li s7, DEV_FORBID
+  li s7, DEV_WORD
+  li t0, DEV_VAL
+  sw t0, 0(s7)             // device store (posted)
+  fence
+  li t1, 0x66
+  .option push
+  .option norvc
+  .p2align 3
+  lw t0, 0(s6)             // traps (misaligned) in writeback
+  lw t1, 0(s7)             // resumed here: the device load, executed once
+  .option pop
+  mv s8, t1
+  LOG_COUNT_IS(2, 40)
+  CHECK_EQ(s8, DEV_VAL, 41)
   li t1, 0x66
   .option push
   .option norvc
   .p2align 3
   .word ILLEGAL_CUSTOM0    // traps (illegal)
-  j 4f                     // resumed here: the device load is skipped
-  lw t1, 0(s7)             // never executed
-4:
+  lw t1, 0(s7)             // resumed here: the device load, executed once
   .option pop
   mv s8, t1
-  LOG_COUNT_IS(2, 40)
-  CHECK_EQ(s8, 0x66, 41)
+  LOG_COUNT_IS(3, 42)
+  CHECK_EQ(s8, DEV_VAL, 43)
 
   // ------------------------------------------------------------- 5: ecall, miss behind it
   PREP_ABSENT(s1, VAL_A + 1)
@@ -127,7 +142,7 @@ ib_trap_slot0_memev_misaligned:
   lw t1, 0(s1)             // executed after the return
   .option pop
   mv s8, t1
-  LOG_COUNT_IS(3, 50)
+  LOG_COUNT_IS(4, 50)
   CHECK_EQ(s8, VAL_A + 1, 51)
 
   DC_FLUSH_ALL
