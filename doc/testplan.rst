@@ -363,13 +363,13 @@ line (phase 7)                                                (``doc/known-issue
 Entry and preemption latency over   ``irq_work``              model, self (counts), irq (one
 a random workload, without and                                entry per request, latency within
 with host DMA (make bench)                                    20 cycles)
-Random bursts of level and edge     ``irq_random``            model (every entry and pop, the
-sources 0..15 with random                                     exact winner, the registers
+Random bursts of level and edge     ``irq_random``,           model (every entry and pop, the
+sources 0..15 with random           ``irq_random_<n>``        exact winner, the registers
 priorities, handlers that nest,                               read), self (nothing pending or
 random threshold, priority and                                in service at the end, IVR in
-enable changes under traffic                                  every handler), irq (at least
-                                                              one entry per four lines raised)
-Memory events: single-bit TCM      ``memev_ecc_use``         model, self (values, one
+enable changes under traffic (n =                             every handler), irq (at least
+2..5: the traffic's seeds)                                    one entry per four lines raised)
+Memory events: single-bit TCM       ``memev_ecc_use``         model, self (values, one
 loads with their consumer in the                              corrected event each, no trap),
 same fetch pair and in the next,                              ecc
 as an address and stored; two

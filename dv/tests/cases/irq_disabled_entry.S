@@ -52,6 +52,13 @@ main:
   li s5, 7
   li s6, 0                              // entries expected so far
 
+// About 2 x n cycles of waiting (uses t2).
+#define WAIT(n)   \
+  li t2, n;       \
+9:                \
+  addi t2, t2, -1; \
+  bnez t2, 9b
+
 // The writes that take D out and their undo (function-like, so that they pass through the
 // macros below unexpanded).
 #define OFF_CIE() sw s2, 0x028(s0)
@@ -76,7 +83,7 @@ main:
   off();                                                     \
   NOPS(d);                                                   \
   csrsi mstatus, IB_MSTATUS_MIE;                             \
-  NOPS(40);                                                  \
+  WAIT(20);                                                  \
   la t0, count_d;                                            \
   lw t1, 0(t0);                                              \
   CHECK_REGS(t1, s6, code);                                  \
@@ -99,9 +106,11 @@ main:
   // Part 2: the offer built across the write, mstatus.MIE = 1
   csrsi mstatus, IB_MSTATUS_MIE
 
-// One case: the register at offset off changes the bits mask to new with the write off();
-// D's line rises d cycles behind the request. Codes code, code + 1.
-#define RACE(off_fn, undo_fn, off, mask, new, d, code)       \
+// One sweep: the register at offset off changes the bits mask to new with the write off();
+// D's line rises d = 0..15 cycles behind the request (d in s7). Code code.
+#define RACE_SWEEP(off_fn, undo_fn, off, mask, new, code)    \
+  li s7, 0;                                                  \
+8:                                                           \
   li t0, off;                                                \
   la t1, chk_off;                                            \
   sw t0, 0(t1);                                              \
@@ -109,24 +118,26 @@ main:
   sw t0, 4(t1);                                              \
   li t0, new;                                                \
   sw t0, 8(t1);                                              \
-  li t0, IB_TB_IRQ_ARM_VALUE(SRC_D, d);                      \
+  li t0, IB_TB_IRQ_ARM_VALUE(SRC_D, 0);                      \
+  or t0, t0, s7;                                             \
   sw t0, 0(s1);                                              \
-  NOPS(7);                                                   \
+  NOPS(6);                                                   \
   off_fn();                                                  \
-  NOPS(40);                                                  \
+  WAIT(20);                                                  \
   la t1, chk_off;                                            \
   sw zero, 4(t1);                                            \
   undo_fn();                                                 \
   addi s6, s6, 1;                                            \
   call wait_d;                                               \
-  CHECK_REGS(a0, s6, code)
-
-#define RACE_SWEEP(off_fn, undo_fn, off, mask, new, code) \
-  .set dly, 0;                                            \
-  .rept 16;                                               \
-  RACE(off_fn, undo_fn, off, mask, new, dly, code);       \
-  .set dly, dly + 1;                                      \
-  .endr
+  bne a0, s6, 7f;                                            \
+  addi s7, s7, 1;                                            \
+  li t0, 16;                                                 \
+  blt s7, t0, 8b;                                            \
+  j 6f;                                                      \
+7:                                                           \
+  li a0, code;                                               \
+  j ib_fail;                                                 \
+6:
 
   RACE_SWEEP(OFF_CIE, ON_CIE, 0x010, 1 << SRC_D, 0, 60)
   RACE_SWEEP(OFF_PRIO, ON_PRIO, 0x080, 7 << (4 * SRC_D), 0, 62)
