@@ -202,7 +202,7 @@ AXI_READ event) and on a posted
 store (an uncorrected AXI_WRITE
 event with its address)
 Random Memory and Uncached accesses ``random_dcache_1`` ..    model, memory (after the final
-over the D-cache: loads, stores,    ``random_dcache_4``       ``fence.i``, which cleans the
+over the D-cache: loads, stores,    ``random_dcache_5``       ``fence.i``, which cleans the
 AMOs, LR/SC, cbo.clean and flush                              whole D-cache), axiproto, spike
 over twelve lines of two sets
 (conflicts, evictions, write-
@@ -488,7 +488,7 @@ other blocks) under DMA
 Random instruction streams of both  ``random_<mix>_<seed>``:  model, spike, self, sva; the
 slots: alu (short hazard distances) alu, branchy, mem,        test also fails on a split that
 branchy (25-30 % control transfers, memdma, muldiv, traps,    no pairing rule explains, a pair
-70-100 % compressed), mem (loads,   any; seeds 1 to 4 (memdma the rules forbid, or an operand
+70-100 % compressed), mem (loads,   any; seeds 1 to 5 (memdma the rules forbid, or an operand
 stores, AMOs, LR/SC aliasing, a     offsets its seed, so it   select that is not one-hot
 base register set in the item with  runs programs of its own)
 loads overlapping a store through

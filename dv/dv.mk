@@ -148,11 +148,14 @@ TESTS_TOP += $(TESTS_TOP_IRQ)
 # Equal priorities pending in one cycle (the lower source first), and the pop on the mret that
 # ends a controller handler, not on an exception handler's (ib_test_irq).
 TB_TEST_irq_tiebreak := irq
-# irq_random's traffic on more seeds: irq_random_<n> (+irq_seed, ib_test_irq).
+# irq_random's traffic on more seeds: irq_random_<n> runs with +verilator+seed+<n> (the last
+# seed argument wins), which seeds the test bench's random source and NMI traffic and the
+# random initial state.
 IRQ_RANDOM_SEEDS := 2 3 4 5
 TESTS_TOP_IRQ += $(foreach s,$(IRQ_RANDOM_SEEDS),irq_random_$(s))
 $(foreach s,$(IRQ_RANDOM_SEEDS),$(eval TB_TEST_irq_random_$(s) := irq)\
-  $(eval TB_ELF_irq_random_$(s) := irq_random)$(eval TB_ARGS_irq_random_$(s) := +irq_seed=$(s)))
+  $(eval TB_ELF_irq_random_$(s) := irq_random)\
+  $(eval TB_ARGS_irq_random_$(s) := +verilator+seed+$(s)))
 # A rising edge in the cycle of an IAR write of its source (ib_test_irq, polled mode).
 TB_TEST_irq_edge_iar := irq
 TB_TEST_irq_pop_mret := irq

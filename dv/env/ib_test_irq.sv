@@ -149,10 +149,6 @@ class ib_test_irq extends ib_test_base;
 
   // One pass per core clock edge: new requests, line changes, captures, retire records.
   task drive_and_watch();
-    int unsigned seed;
-    // +irq_seed=<n>: the seed of the random source and NMI traffic (irq_random_<n>); without
-    // it the traffic follows the run's +verilator+seed.
-    if ($value$plusargs("irq_seed=%d", seed)) void'($urandom(seed));
     while (!stop) begin
       bit [63:0] lines;
       ib_if_pkg::ib_retire_t [1:0] r;
