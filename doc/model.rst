@@ -241,9 +241,12 @@ Interrupt controller and machine timer
 * Entry (``TakeControllerInterrupt``): the model does not choose the cycle. It checks the
   source the RTL acknowledged: ``MER.ME`` and ``HIE`` set, the offered priority equal to its
   ``PRIO``, enabled, above ``THRESH`` and the current level, not in service, the stack not
-  full, pending now or within the last 12 cycles (``kSettleCycles``), and no source of higher
-  rank (higher priority, then the lower number) pending and eligible for 12 cycles while no
-  block-0 write, entry or pop happened in them. Then it pushes the context, sets the level, the
+  full, pending now or within the last 12 cycles (``kSettleCycles``); not earlier than 4
+  cycles (``kOfferCycles``: the input register, the two tree stages and the offer of
+  ``doc/irq.rst``, "Latency") after its line set its pending bit; and the exact winner: no
+  source of higher rank (higher priority, then the lower number) eligible and pending for 4
+  cycles while no block-0 write, entry or pop happened in them (a write counts from its
+  retirement, which follows the RTL's write). Then it pushes the context, sets the level, the
   source in service and ``act``, clears ``ip`` (an edge in the same cycle keeps it), and the
   core enters at ``VEC`` with ``mstatus.MIE`` = 1.
 * ``mret``: while the stack is not empty and no exception entered since the top entry's entry

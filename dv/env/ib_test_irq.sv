@@ -19,16 +19,35 @@
 // 30 = 1) or stops random source traffic instead: bursts of one to four random sources below
 // 16 at random gaps of 40 to 440 cycles; the sources of the mask [15:0] are level sources,
 // held high until the program clears them, the others pulse for one to three cycles. Their
-// entries are checked by the reference model only (no request matching, no count check).
+// entries are checked by the reference model only (no request matching); at least one line
+// in RandomEntryRatio must have given a controller entry.
 // A control word with bits 29 and 28 set starts (bit 30 = 1) or stops NMI traffic: pulses of
 // one to four cycles on nmi_i at random gaps of 120 to 600 cycles. At the end every pulse
 // must have given one NMI entry (ib_nmi_monitor) and no entry may come without one; with
 // +nmi_latency the worst from a sampled nmi_i edge to the retirement of the NMI handler's
 // first instruction is reported as nmi_latency_cycles against the same 20 cycles.
+// Device and peripheral accesses: a request with bit 22 (device) set is measured apart, as
+// irq_latency_device_cycles: an interrupt that arrives while a device load or a peripheral
+// access is already on its bus waits for it, so each such latency is held to 20 cycles plus
+// the cycles in its window during which a device read of the data master or a peripheral
+// access was outstanding (the figure is the worst latency, the pass the worst excess over
+// that bound). Every device read on the data master must belong to one retired device load:
+// at the end the test fails when the number of device-region AR handshakes differs from the
+// number of device loads retired (a load that was abandoned after its read and executed
+// again reads a device register twice).
+// An IAR race request (bit 23, with no-entry: polled mode) checks the edge rule of doc/irq.rst
+// against the acknowledge: the program writes IAR of the source (that bit alone) around the
+// line's rise and then reads IPR. The test takes the cycle of the first IAR write to the
+// controller (block 0's request port) after the request, and the IPR value of the first IPR
+// load that retires after it: a rising edge sampled at the same clock edge as the IAR write
+// must leave the pending bit set (the new edge is a new request), an edge sampled before it
+// must be cleared by it; edges after it are not judged. At least one request must have put its
+// edge in the IAR write's cycle.
 class ib_test_irq extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
   localparam int unsigned EdgeHighCycles = 2;
   localparam bit [31:0] IrqCtrlCause = 32'h8000_000B;
+  localparam int unsigned RandomEntryRatio = 4;
 
   typedef struct {
     int unsigned     source;
@@ -37,11 +56,22 @@ class ib_test_irq extends ib_test_base;
     bit              measure;
     bit              no_entry;
     bit              software;
+    bit              device;
+    bit              iar_race;
+    longint unsigned iar_cycle;  // cycle of the IAR write to the controller (0: not yet)
+    bit              iar_judged;
     longint unsigned due;        // cycle at which the line goes high
     longint unsigned captured;   // cycle whose edge captured the line high (0: not yet)
     bit              entered;
     int              latency;    // -1 until measured
+    int unsigned     bus_cycles; // cycles of the window with a device or peripheral access
   } req_t;
+
+  localparam bit [31:0] IrqcBase = 32'h5000_0000;
+  localparam bit [15:0] IarOffset = 16'h0018;
+  localparam bit [31:0] IprOffset = 32'h0000_0008;
+  localparam bit [31:0] DeviceBase = 32'h6000_0000;
+  localparam bit [31:0] DeviceBytes = 32'h2000_0000;
 
   bit              report_latency;
   bit              stop;
@@ -63,6 +93,12 @@ class ib_test_irq extends ib_test_base;
   int unsigned     nmi_gap;
   int unsigned     nmi_high_left;
   int unsigned     nmi_pulses;
+  // Device reads on the data master and device loads retired; read IDs outstanding
+  longint unsigned dev_reads;
+  longint unsigned dev_loads;
+  bit [15:0]       dev_rd_ids;
+  int unsigned     iar_same_cycle;  // IAR race requests whose edge came in the write's cycle
+  int unsigned     iar_races;
 
   function new(ib_env env);
     super.new(env);
@@ -85,6 +121,11 @@ class ib_test_irq extends ib_test_base;
     nmi_gap = 0;
     nmi_high_left = 0;
     nmi_pulses = 0;
+    dev_reads = 0;
+    dev_loads = 0;
+    dev_rd_ids = '0;
+    iar_same_cycle = 0;
+    iar_races = 0;
   endfunction
 
   virtual task run();
@@ -121,12 +162,93 @@ class ib_test_irq extends ib_test_base;
           reqs[i].captured = now;
         end
       end
+      watch_bus(r);
+      watch_iar(r);
       for (int s = 0; s < 2; s++) begin
         if (r[s].valid) watch_record(r[s]);
       end
       drive_lines();
     end
   endtask
+
+  function bit is_device(bit [31:0] addr);
+    return addr >= DeviceBase && addr - DeviceBase < DeviceBytes;
+  endfunction
+
+  // Device reads and peripheral accesses of this cycle: counts, and the bus time of every
+  // request whose handler has not been entered yet.
+  function void watch_bus(ib_if_pkg::ib_retire_t [1:0] r);
+    bit busy;
+    if (env.probe.cb.daxi_ar_hs && is_device(env.probe.cb.daxi_araddr)) begin
+      dev_reads++;
+      dev_rd_ids[env.probe.cb.daxi_arid] = 1'b1;
+    end
+    busy = dev_rd_ids != '0 || env.periph.vif.cb.rd || env.periph.vif.cb.wr;
+    if (env.probe.cb.daxi_rvalid) dev_rd_ids[env.probe.cb.daxi_rid] = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      if (r[s].valid && !r[s].irq && !r[s].trap && r[s].mem_valid && !r[s].mem_we && is_device(
+          r[s].mem_addr
+        )) begin
+        dev_loads++;
+      end
+    end
+    if (!busy) return;
+    foreach (reqs[i]) begin
+      if (reqs[i].captured != 0 && reqs[i].latency < 0) reqs[i].bus_cycles++;
+    end
+  endfunction
+
+  // IAR race requests: the IAR write's cycle at the controller, then the IPR load's value.
+  function void watch_iar(ib_if_pkg::ib_retire_t [1:0] r);
+    if (env.probe.cb.irqc_req_valid && env.probe.cb.fault_req_we &&
+        (env.probe.cb.fault_req_addr & ~16'h0004) == IarOffset) begin
+      foreach (reqs[i]) begin
+        if (reqs[i].iar_race && reqs[i].iar_cycle == 0 && reqs[i].due != 0 &&
+            (env.probe.cb.fault_req_addr[2] == (reqs[i].source >= 32))) begin
+          reqs[i].iar_cycle = now;
+          break;
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (!r[s].valid || r[s].irq || r[s].trap || !r[s].mem_valid || r[s].mem_we) continue;
+      if ((r[s].mem_addr & ~32'h4) != IrqcBase + IprOffset) continue;
+      foreach (reqs[i]) begin
+        if (reqs[i].iar_race && reqs[i].iar_cycle != 0 && !reqs[i].iar_judged &&
+            r[s].mem_addr[2] == (reqs[i].source >= 32)) begin
+          judge_iar(i, r[s].rd_wdata[reqs[i].source%32]);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function void judge_iar(int i, bit pending);
+    reqs[i].iar_judged = 1'b1;
+    iar_races++;
+    if (cfg.verbose) begin
+      $display("ib_tb: IAR race source %0d: edge at %0d, IAR write at %0d, IPR bit %0d",
+               reqs[i].source, reqs[i].captured, reqs[i].iar_cycle, pending);
+    end
+    if (reqs[i].captured == 0 || reqs[i].captured > reqs[i].iar_cycle) return;
+    if (reqs[i].captured == reqs[i].iar_cycle) begin
+      iar_same_cycle++;
+      if (!pending) begin
+        fail($sformatf(
+             "source %0d: the rising edge sampled with the IAR write (cycle %0d) was lost",
+             reqs[i].source,
+             reqs[i].iar_cycle
+             ));
+      end
+    end else if (pending) begin
+      fail($sformatf(
+           "source %0d: the IAR write at cycle %0d left the pending bit of the edge at %0d",
+           reqs[i].source,
+           reqs[i].iar_cycle,
+           reqs[i].captured
+           ));
+    end
+  endfunction
 
   function void take_requests();
     while (env.scoreboard.irq_arm_cycle.size() > 0) begin
@@ -155,6 +277,11 @@ class ib_test_irq extends ib_test_base;
       q.measure = v[26];
       q.no_entry = v[27];
       q.software = v[28];
+      q.device = v[22];
+      q.iar_race = v[23];
+      q.iar_cycle = 0;
+      q.iar_judged = 1'b0;
+      q.bus_cycles = 0;
       q.due = q.software ? 0 : now + longint'(v[15:0]);
       q.captured = q.software ? now : 0;
       q.entered = 1'b0;
@@ -322,7 +449,13 @@ class ib_test_irq extends ib_test_base;
     int worst_preempt;
     int unsigned n_main;
     int unsigned n_preempt;
+    int worst_dev;
+    int worst_excess;
+    int unsigned n_dev;
     expected = 0;
+    worst_dev = -1;
+    worst_excess = -1000000;
+    n_dev = 0;
     worst_main = -1;
     worst_preempt = -1;
     n_main = 0;
@@ -335,8 +468,15 @@ class ib_test_irq extends ib_test_base;
       if (!reqs[i].no_entry && !reqs[i].entered) begin
         fail($sformatf("request %0d (source %0d) was never entered", i, reqs[i].source));
       end
-      if ((reqs[i].measure || reqs[i].preempt) && reqs[i].latency < 0) begin
+      if ((reqs[i].measure || reqs[i].preempt || reqs[i].device) && reqs[i].latency < 0) begin
         fail($sformatf("request %0d (source %0d) has no latency", i, reqs[i].source));
+      end
+      if (reqs[i].device && reqs[i].latency >= 0) begin
+        n_dev++;
+        if (reqs[i].latency > worst_dev) worst_dev = reqs[i].latency;
+        if (reqs[i].latency - int'(reqs[i].bus_cycles) > worst_excess) begin
+          worst_excess = reqs[i].latency - int'(reqs[i].bus_cycles);
+        end
       end
       if (reqs[i].measure && reqs[i].latency >= 0) begin
         n_main++;
@@ -351,9 +491,41 @@ class ib_test_irq extends ib_test_base;
              entries, entries_unmatched);
     $display("ib_tb: latency over %0d entries: max %0d; preemption over %0d: max %0d", n_main,
              worst_main, n_preempt, worst_preempt);
+    foreach (reqs[i]) begin
+      if (reqs[i].iar_race && !reqs[i].iar_judged) begin
+        fail($sformatf("IAR race request %0d (source %0d) was never judged", i, reqs[i].source));
+      end
+    end
+    if (iar_races > 0) begin
+      $display("ib_tb: IAR races %0d, %0d with the edge in the write's cycle", iar_races,
+               iar_same_cycle);
+      if (iar_same_cycle == 0) fail("no IAR race put its edge in the IAR write's cycle");
+    end
+    $display("ib_tb: device reads %0d, device loads retired %0d", dev_reads, dev_loads);
+    if (dev_reads != dev_loads) begin
+      fail($sformatf(
+           "%0d device-region reads on the data master for %0d device loads retired",
+           dev_reads,
+           dev_loads
+           ));
+    end
+    if (n_dev > 0) begin
+      $display("ib_tb: device and peripheral window: %0d entries, latency max %0d, %s %0d", n_dev,
+               worst_dev, "max beyond the access on the bus", worst_excess);
+    end
     if (rnd_used) begin
       $display("ib_tb: random source traffic: %0d lines raised", rnd_raised);
       if (rnd_raised == 0) fail("random source traffic raised no line");
+      // The traffic's premise: most raised lines are entered (disabled sources, the
+      // threshold and merged edges drop some); a controller that enters too few fails.
+      if (entries * RandomEntryRatio < rnd_raised) begin
+        fail($sformatf(
+             "random source traffic: %0d controller entries for %0d lines raised (at least 1 in %0d)",
+             entries,
+             rnd_raised,
+             RandomEntryRatio
+             ));
+      end
     end
     if (!rnd_used && (entries != expected || entries_unmatched != 0)) begin
       fail($sformatf(
@@ -366,17 +538,41 @@ class ib_test_irq extends ib_test_base;
     if (!report_latency) return;
     report_metric("irq_latency_cycles", worst_main, n_main);
     report_metric("irq_preempt_latency_cycles", worst_preempt, n_preempt);
+    if (n_dev > 0) report_device_metric(worst_dev, worst_excess);
+  endfunction
+
+  // irq_latency_device_cycles: the worst latency of the device window, whose bound is 20
+  // cycles plus the access on the bus (met when the worst excess over the access is <= 20).
+  function void report_device_metric(int worst, int worst_excess);
+    string target;
+    bit ok;
+    target = $sformatf("<= %0d + the access on its bus; worst beyond the access %0d",
+                       LatencyTarget, worst_excess);
+    ok = !failed;
+    ib_bench_stats::metric_line("irq_latency_device_cycles", $sformatf("%0d", worst), target,
+                                ok && worst_excess <= int'(LatencyTarget));
+    if (worst_excess > int'(LatencyTarget)) begin
+      fail($sformatf(
+           "irq_latency_device_cycles: %0d cycles beyond the access on the bus exceed %0d",
+           worst_excess,
+           LatencyTarget
+           ));
+    end
   endfunction
 
   function void report_metric(string name, int worst, int unsigned samples);
     string target;
+    bit ok;
     target = $sformatf("<= %0d", LatencyTarget);
-    if (failed || samples == 0) begin
+    // A figure measured in a run that has already failed is printed, but never as a pass.
+    ok = !failed;
+    if (samples == 0) begin
       ib_bench_stats::metric_line(name, "not measured", target, 1'b0);
       fail($sformatf("%s not measured", name));
       return;
     end
-    ib_bench_stats::metric_line(name, $sformatf("%0d", worst), target, worst <= LatencyTarget);
+    ib_bench_stats::metric_line(name, $sformatf("%0d", worst), target,
+                                ok && worst <= LatencyTarget);
     if (worst > LatencyTarget) begin
       fail($sformatf("%s: %0d cycles exceeds the target of %0d", name, worst, LatencyTarget));
     end

@@ -5,12 +5,19 @@
 // level, the source in service and the nesting stack. It is advanced by two kinds of events:
 // the sampled interrupt inputs of every core cycle (Lines), which apply the level and edge
 // pending rules, and the architectural events that IbModel reports at retirement (register
-// writes, a controller entry, the pop of an mret). The RTL's cycle of entry is not modelled:
-// CheckEntry decides whether an entry that the RTL took may be taken (the source is pending,
-// enabled, above the threshold and the current level, not in service) and whether it is the
-// winner (no source of higher rank was pending and eligible, with stable state, for
-// kSettleCycles cycles before the entry). Registers whose value depends on the cycle of the
-// read (ISR, IPR, WIN, MTIME, MTIMEH) take the RTL's value, within bounds.
+// writes, a controller entry, the pop of an mret). CheckEntry decides whether an entry that
+// the RTL took may be taken (the source is pending, enabled, above the threshold and the
+// current level, not in service), whether it comes inside the documented window (no earlier
+// than kOfferCycles after a line set its pending bit: the input register, the two tree stages
+// and the offer register of doc/irq.rst, "Latency") and whether it is the winner: no eligible
+// source of higher rank (higher priority, then the lower number) has been pending for
+// kOfferCycles, with no register write, entry or pop in that window. Register writes reach the
+// model when they retire, after the RTL has performed them, so the window after one is
+// measured from its retirement (later than the RTL's write: never a false winner). Registers
+// whose value depends on the cycle of the read (ISR, IPR, WIN, MTIME, MTIMEH) take the RTL's
+// value, within bounds.
+// The pop: the mret that ends a pushed handler pops the stack, whatever mcause holds; the
+// model's count of exceptions open since the entry decides it (IbModel, doc/irq.rst, Return).
 #ifndef IB_IRQ_MODEL_H
 #define IB_IRQ_MODEL_H
 
@@ -35,6 +42,11 @@ class IrqModel {
   // tree stages, the offer register and the settling, with margin for the cycles between the
   // memory stage and retirement).
   static constexpr uint64_t kSettleCycles = 12;
+  // Cycles from the clock edge that sets a pending bit from a line to the first cycle in which
+  // the core can take that source, in the cycles of the retire stream (doc/irq.rst, Latency:
+  // the input register and pending bit, tree stage 1, WIN, the offer; the core takes the offer
+  // in the cycle after it). A source pending for this long is in the offer.
+  static constexpr uint64_t kOfferCycles = 4;
   // Tolerance of an MTIME read against the model's estimate: the read happens in the memory
   // stage, the record comes at retirement.
   static constexpr uint64_t kTimeSlack = 64;

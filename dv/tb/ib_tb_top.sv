@@ -60,6 +60,20 @@ module ib_tb_top;
     end
   end
 
+  // Power-up of the core reset synchronizer. Its input is the AND of the test bench's resets
+  // and the debug module's ndmreset flop, which random initial state can start at 1: the input
+  // is then low from time 0 and never falls. In the circuit the asynchronous clear holds the
+  // synchronizer's flops at 0 while its input is low; the simulation's edge-triggered flops
+  // keep their random values until the first clock edge instead, so that the core's flops
+  // (random too) leave reset for that edge and its assertions see them. The bench holds the
+  // input high until the test bench's resets have fallen (ib_env::start, 1 ps), so that it
+  // falls like theirs.
+  initial begin
+    force dut.core_rst_in_n = 1'b1;
+    #2;
+    release dut.core_rst_in_n;
+  end
+
   initial begin
     dbg_clk = 1'b0;
     #(DbgPhasePs);
@@ -363,6 +377,7 @@ module ib_tb_top;
   assign u_probe.dcache_w_hs = dut.dcache_axi_req.w_valid && dut.dcache_axi_rsp.w_ready;
   assign u_probe.fault_events = dut.fault_events;
   assign u_probe.fault_req_valid = dut.fault_sysreg_req_valid;
+  assign u_probe.irqc_req_valid = dut.irq_sysreg_req_valid;
   assign u_probe.fault_req_we = dut.sysreg_blk_req.we;
   assign u_probe.fault_req_addr = dut.sysreg_blk_req.addr;
   assign u_probe.fault_rsp_rdata = dut.fault_sysreg_rsp.rdata;
