@@ -68,6 +68,7 @@ $(BUILD)/elab/%.log: FORCE
 -include sw/sw.mk
 -include dv/model/model.mk
 -include dv/dv.mk
+include dv/debug/debug.mk
 -include syn/syn.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk

@@ -11,6 +11,9 @@ interface ib_ctrl_if (
   logic        fetch_enable;
   logic [31:0] boot_addr;
   logic [31:0] hart_id;
+  logic        jtag_sel;      // the debug port is driven by the JTAG DTM (dv/debug), not the agent
+
+  initial jtag_sel = 1'b0;
 
   clocking cb @(posedge clk_i);
     default input #1step output #100;

@@ -123,6 +123,79 @@ module ib_tb_top;
 
 
   // ---------------------------------------------------------------------------------------------
+  // Debug port: the APB agent, or a debugger through the JTAG DTM model (u_ctrl.jtag_sel)
+  // ---------------------------------------------------------------------------------------------
+  logic        apb_psel;
+  logic        apb_penable;
+  logic        apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0]  apb_pstrb;
+  logic [2:0]  apb_pprot;
+  logic        dtm_psel;
+  logic        dtm_penable;
+  logic        dtm_pwrite;
+  logic [11:0] dtm_paddr;
+  logic [31:0] dtm_pwdata;
+  logic [3:0]  dtm_pstrb;
+  logic [2:0]  dtm_pprot;
+  logic        jtag_tck;
+  logic        jtag_tms;
+  logic        jtag_tdi;
+  logic        jtag_trst_n;
+  logic        jtag_tdo;
+
+  ib_jtag_rbb u_jtag_rbb (
+    .clk_i   (dbg_clk),
+    .enable_i(u_ctrl.jtag_sel),
+    .tdo_i   (jtag_tdo),
+    .tck_o   (jtag_tck),
+    .tms_o   (jtag_tms),
+    .tdi_o   (jtag_tdi),
+    .trst_no (jtag_trst_n)
+  );
+
+  ib_jtag_dtm u_jtag_dtm (
+    .tck_i    (jtag_tck),
+    .tms_i    (jtag_tms),
+    .tdi_i    (jtag_tdi),
+    .trst_ni  (jtag_trst_n && u_ctrl.dbg_rst_n),
+    .tdo_o    (jtag_tdo),
+    .clk_i    (dbg_clk),
+    .rst_ni   (u_ctrl.dbg_rst_n),
+    .psel_o   (dtm_psel),
+    .penable_o(dtm_penable),
+    .pwrite_o (dtm_pwrite),
+    .paddr_o  (dtm_paddr),
+    .pwdata_o (dtm_pwdata),
+    .pstrb_o  (dtm_pstrb),
+    .pprot_o  (dtm_pprot),
+    .pready_i (u_apb.pready),
+    .prdata_i (u_apb.prdata),
+    .pslverr_i(u_apb.pslverr)
+  );
+
+  always_comb begin
+    if (u_ctrl.jtag_sel) begin
+      apb_psel = dtm_psel;
+      apb_penable = dtm_penable;
+      apb_pwrite = dtm_pwrite;
+      apb_paddr = dtm_paddr;
+      apb_pwdata = dtm_pwdata;
+      apb_pstrb = dtm_pstrb;
+      apb_pprot = dtm_pprot;
+    end else begin
+      apb_psel = u_apb.psel;
+      apb_penable = u_apb.penable;
+      apb_pwrite = u_apb.pwrite;
+      apb_paddr = u_apb.paddr;
+      apb_pwdata = u_apb.pwdata;
+      apb_pstrb = u_apb.pstrb;
+      apb_pprot = u_apb.pprot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------------------------
   ib_top #(
@@ -242,13 +315,13 @@ module ib_tb_top;
     .pp_ready_i    (u_pp.ready),
     .pp_err_i      (u_pp.err),
     // APB4 debug port
-    .dbg_psel_i    (u_apb.psel),
-    .dbg_penable_i (u_apb.penable),
-    .dbg_pwrite_i  (u_apb.pwrite),
-    .dbg_paddr_i   (u_apb.paddr),
-    .dbg_pwdata_i  (u_apb.pwdata),
-    .dbg_pstrb_i   (u_apb.pstrb),
-    .dbg_pprot_i   (u_apb.pprot),
+    .dbg_psel_i    (apb_psel),
+    .dbg_penable_i (apb_penable),
+    .dbg_pwrite_i  (apb_pwrite),
+    .dbg_paddr_i   (apb_paddr),
+    .dbg_pwdata_i  (apb_pwdata),
+    .dbg_pstrb_i   (apb_pstrb),
+    .dbg_pprot_i   (apb_pprot),
     .dbg_pready_o  (u_apb.pready),
     .dbg_prdata_o  (u_apb.prdata),
     .dbg_pslverr_o (u_apb.pslverr),
@@ -265,13 +338,13 @@ module ib_tb_top;
   ib_apb_checker u_apb_checker (
     .clk_i    (dbg_clk),
     .rst_ni   (u_ctrl.dbg_rst_n),
-    .psel_i   (u_apb.psel),
-    .penable_i(u_apb.penable),
-    .pwrite_i (u_apb.pwrite),
-    .paddr_i  (u_apb.paddr),
-    .pwdata_i (u_apb.pwdata),
-    .pstrb_i  (u_apb.pstrb),
-    .pprot_i  (u_apb.pprot),
+    .psel_i   (apb_psel),
+    .penable_i(apb_penable),
+    .pwrite_i (apb_pwrite),
+    .paddr_i  (apb_paddr),
+    .pwdata_i (apb_pwdata),
+    .pstrb_i  (apb_pstrb),
+    .pprot_i  (apb_pprot),
     .pready_i (u_apb.pready),
     .prdata_i (u_apb.prdata),
     .pslverr_i(u_apb.pslverr)
@@ -481,6 +554,7 @@ module ib_tb_top;
       `IB_TB_TEST("icache_reset", ib_test_icache_reset)
       `IB_TB_TEST("debug_ops", ib_test_debug_ops)
       `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
+      `IB_TB_TEST("debug_openocd", ib_test_debug_openocd)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
