@@ -133,11 +133,14 @@ TESTS_TOP_FAULTC :=
 TESTS_TOP += $(TESTS_TOP_FAULTC)
 
 # Debug module driven by a standard debugger (doc/debug.rst).
-TESTS_TOP_DBG := debug_openocd
+TESTS_TOP_DBG := debug_openocd debug_gdb
 TESTS_TOP += $(TESTS_TOP_DBG)
-# OpenOCD 0.12 through the JTAG DTM model (dv/debug/debug.mk)
+# OpenOCD 0.12, and gdb-multiarch through OpenOCD, over the JTAG DTM model (dv/debug/debug.mk)
 TB_TEST_debug_openocd := debug_openocd
 TB_ARGS_debug_openocd := +timeout=40000000
+TB_TEST_debug_gdb := debug_gdb
+TB_ELF_debug_gdb := debug_gdb_boot
+TB_ARGS_debug_gdb := +timeout=40000000
 
 # D-cache ordering, write-backs and restartable maintenance (doc/dcache.rst).
 TESTS_TOP_DCACHE :=

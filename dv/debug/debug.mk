@@ -13,4 +13,4 @@ $(foreach c,$(CFGS),$(call tb_bin,$(c))): $(DBG_TB_SOURCES) $(DBG_TB_CC)
 DBG_CLIENT_FILES := dv/debug/openocd.cfg dv/debug/debug_openocd.tcl dv/debug/debug_gdb.gdb
 $(foreach c,$(CFGS),$(BUILD)/test/top/$(c)/debug_openocd.result \
   $(BUILD)/test/top/$(c)/debug_gdb.result): $(DBG_CLIENT_FILES)
-$(foreach c,$(CFGS),$(BUILD)/test/top/$(c)/debug_gdb.result): $(BUILD)/sw/$(c)/debug_gdb.elf
+$(foreach c,$(CFGS),$(eval $(BUILD)/test/top/$(c)/debug_gdb.result: $(BUILD)/sw/$(c)/debug_gdb.elf))

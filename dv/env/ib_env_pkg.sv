@@ -55,4 +55,5 @@ package ib_env_pkg;
   `include "ib_test_debug_ops.sv"
   `include "ib_test_debug_nmi.sv"
   `include "ib_test_debug_openocd.sv"
+  `include "ib_test_debug_gdb.sv"
 endpackage

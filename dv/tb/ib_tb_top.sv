@@ -555,6 +555,7 @@ module ib_tb_top;
       `IB_TB_TEST("debug_ops", ib_test_debug_ops)
       `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
       `IB_TB_TEST("debug_openocd", ib_test_debug_openocd)
+      `IB_TB_TEST("debug_gdb", ib_test_debug_gdb)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
