@@ -8,7 +8,10 @@ the *RISC-V External Debug Support* specification (version 1.0) serves the same 
 has that register's name, fields and semantics; its address on the port is the
 specification's DMI register number times four, so that a standard debugger needs only an
 adapter from DMI accesses to APB4 transfers. There is no program buffer and no
-abstract-command memory access: memory is reached through the system-bus registers.
+abstract-command memory access: memory is reached through the system-bus registers. OpenOCD
+0.12 (which implements version 0.13 of the specification and accepts this module's version
+1.0) drives it through the test bench's JTAG debug transport model, and GDB through OpenOCD
+("Tests").
 
 This page is the specification of the debug module (``rtl/debug``) and of debug mode in the
 core (``rtl/csr/ib_csr_debug.sv``, writeback, ``ib_dbg_lsu_mux``). What is not built yet is
@@ -34,7 +37,9 @@ Structure
 
 The registers live in the debug clock domain and keep their state through a core reset
 (``rst_ni`` or ``ndmreset``). They are reset by ``dbg_rst_ni`` and by ``dmcontrol.dmactive``
-= 0.
+= 0, and held in reset while debug is disabled (``dbg_disable_i``) or the debugger is not
+authenticated (``dbg_auth_i`` low; ``doc/integration.rst``, "Debug integration"). The
+operation tag alone is reset by the power-on reset, not by ``dbg_rst_ni``.
 
 APB4 port
 ---------
@@ -56,7 +61,17 @@ APB4 port
     command that ends with ``cmderr`` other than 0 within the transfer;
   - a system-bus access that is refused while ``sbcs.sbbusy`` is 1 (``sbbusyerror`` becomes
     1), or that ends with ``sberror`` other than 0 within the transfer;
-  - any access but a write of ``dmcontrol`` while ``dmcontrol.dmactive`` is 0.
+  - a read or write of ``data0``/``data1``, or a write of ``abstractcs``, while
+    ``abstractcs.busy`` is 1: ``cmderr`` becomes 1 (busy) if it was 0, the write changes
+    nothing;
+  - any access but to ``dmcontrol`` while ``dmcontrol.dmactive`` is 0 (``dmcontrol`` is read
+    and written whatever ``dmactive``, as a debugger's first accesses do);
+  - any access but a read of ``dmstatus`` while the module is locked (``dbg_disable_i`` high or
+    ``dbg_auth_i`` low).
+
+  Every error that ``PSLVERR`` reports on an access to a register of the map is also recorded
+  in the registers (``cmderr``, ``sberror``, ``sbbusyerror``), as the specification reports
+  errors; a DMI adapter need not turn ``PSLVERR`` into a DMI failure.
 
 * ``PPROT`` is not used: the port is reached only by the debug probe, so every access is
   served whatever its protection attributes. Reads ignore ``PSTRB``.
@@ -116,7 +131,12 @@ Bits      Field            Access Function
 0         dmactive         RW     0 resets the module's state: ``haltreq``, resume state,
                                   halt-on-reset request, ``ndmreset``, ``data0/1``,
                                   ``abstractcs.cmderr``, every ``sbcs`` field and
-                                  ``sbaddress0``/``sbdata0``. While 0 only this bit is written.
+                                  ``sbaddress0``/``sbdata0``, and abandons the pending
+                                  operation (``busy`` and ``sbbusy`` read 0 at once; its late
+                                  answer matches no tag and is dropped; a request still
+                                  offered to the crossing stays offered until taken, and
+                                  shows as busy meanwhile). While 0 only this bit is
+                                  written; the register reads 0 then.
 ========= ================ ====== =============================================================
 
 ``dmstatus`` (0x044), read-only
@@ -132,15 +152,21 @@ Bits      Field                    Value
 13, 12    allunavail, anyunavail   1 while the core domain is in reset
 11, 10    allrunning, anyrunning   1 while the core is out of reset and not halted
 9, 8      allhalted, anyhalted     1 while the core is in debug mode
-7         authenticated            1
+7         authenticated            1 unless the module is locked (``dbg_disable_i`` high or
+                                   ``dbg_auth_i`` low)
 5         hasresethaltreq          1
 3:0       version                  3 (specification 1.0)
 ========= ======================== ===========================================================
 
-The status bits come from the core domain through two-flop synchronizers: they lag the core by
-up to three debug-clock cycles. After a ``resumereq`` write a debugger waits for
-``allresumeack`` before it polls ``allhalted`` (after a single step the core may halt again
-before ``allrunning`` was ever seen).
+The run-control status comes from the core domain as one word (halted, running, and a bit
+that toggles each time the core leaves debug mode) through a handshake crossing that is sent
+again whenever it is free, so a read never mixes two states (never halted and running at
+once); it lags the core by up to about eight debug-clock cycles. ``allresumeack`` is set from
+the same word, so the word that acknowledges a resume also shows the state after it. "Core
+out of reset" crosses alone through two flops: while it is low, and after it rises until the
+first word has arrived, the hart is unavailable (``allunavail``). After a ``resumereq`` write
+a debugger waits for ``allresumeack`` before it polls ``allhalted`` (after a single step the
+core may halt again before ``allrunning`` was ever seen).
 
 Run control
 -----------
@@ -158,7 +184,10 @@ Run control
   ``mcycle`` and ``minstret`` stop while ``dcsr.stopcount`` is 1; ``dbg_stoptime`` (core clock
   domain, from ``ib_core``) is 1 while halted and ``dcsr.stoptime`` is 1, for the machine timer.
 * Resume. ``resumereq`` while halted: the core leaves debug mode at ``dpc`` with privilege
-  ``dcsr.prv``. ``resumereq`` while ``haltreq`` is 1 in the same write, or while not halted, is
+  ``dcsr.prv``. A resume that arrives while an operation is in progress in the core domain
+  (a system-bus access in the load-store unit, an abstract register access) is held there
+  until the operation has ended, then carried out; ``allresumeack`` stays 0 meanwhile. The core
+  never leaves debug mode under a debug memory access. ``resumereq`` while ``haltreq`` is 1 in the same write, or while not halted, is
   ignored. A core reset also takes the core out of debug mode: a resume request that the core
   reset meets is dropped by the crossing and ends with the reset (``allresumeack`` = 1 once the
   debug domain sees the core in reset); it is never carried out after the reset, where it
@@ -350,9 +379,13 @@ Clock-domain crossings and resets
   debug clock period): the debug domain sees every core reset.
 * A core reset while the debug domain runs: the debug domain sees "core out of reset" fall and
   ends a pending command with ``cmderr`` = 4 and a pending system-bus access with ``sberror``
-  = 7; sets ``allhavereset``. Each operation carries a tag that alternates from one operation
-  to the next and comes back with its answer; an answer whose tag is not the pending
-  operation's is dropped. Both handshakes are reset tolerant (``doc/common.rst``): an operation
+  = 7; sets ``allhavereset``. Each operation carries a tag, the next value of a 3-bit counter
+  (``ib_dbg_pkg::OpTagWidth``), that comes back with its answer; an answer whose tag is not the
+  pending operation's is dropped. The counter is reset only by the power-on reset: after a
+  debug reset (or a module reset) during an operation, the next operation's tag differs from
+  the one whose answer may still arrive. One operation at a time means a new one can start
+  while an old answer is outstanding only after a debug or module reset, so a stale answer
+  would need eight operations started while it is in flight. Both handshakes are reset tolerant (``doc/common.rst``): an operation
   in flight when the core domain is reset is dropped, not carried out after the reset; one
   that had reached the core may or may not have been done.
 * Static timing: each crossing's data register is held stable from request to acknowledge, so
@@ -365,8 +398,10 @@ Microarchitecture
 * ``ib_dbg_apb`` (debug domain): the registers, the APB4 completer and one operation at a time
   towards the core (request held until the crossing takes it, answer always taken).
 * ``ib_dbg_core_if`` (core domain): turns an operation into an abstract register access or a
-  debug memory access, answers "not halted" at once when the core is not halted, and forms the
-  halt request (``haltreq``, or the halt-on-reset check after a core reset).
+  debug memory access, answers "not halted" at once when the core is not halted, forms the
+  halt request (``haltreq``, or the halt-on-reset check after a core reset; masked while debug
+  is disabled), holds a resume until no operation is in progress, and releases a halted core
+  while debug is disabled.
 * ``ib_dbg_module``: both halves and the crossings.
 * ``ib_csr_debug`` (backend): debug-mode state (halted, single step), ``dcsr``, ``dpc``,
   ``dscratch0/1``; its read port wraps the CSR unit's, so the debug CSRs are reached by the
@@ -423,6 +458,47 @@ checked on every transfer of every test (``dv/tb/ib_apb_checker.sv``). Not run y
 U-mode, a trigger on an SC, peripheral or system-register access, action 0 on an AMO, a command
 while an abstract command is busy (not reachable from the port: every register access ends
 within ``WaitLimit``), an NMI that arrives while the core is stepping.
+
+``debug_openocd`` and ``debug_gdb`` (``dv/env/ib_test_debug_openocd.sv``,
+``ib_test_debug_gdb.sv``, both configurations) drive the module with real debuggers. The test
+bench's JTAG TAP and debug transport model (``dv/debug/ib_jtag_dtm.sv``: IDCODE, ``dtmcs`` at IR
+0x10, ``dmi`` at IR 0x11 with 7 address bits; a test-bench model, not product RTL) turns each
+DMI access into one APB4 transfer, and answers a scan that finds an access still in flight with
+the specification's busy status. A DPI-C server of OpenOCD's remote_bitbang protocol
+(``dv/debug/ib_rbb_server.cc``) listens on 127.0.0.1 on a port the kernel chooses; the test
+starts OpenOCD 0.12 with ``dv/debug/openocd.cfg`` (memory through system-bus access) and ends
+itself: each debugger runs under a wall-clock limit and a cycle watchdog, and a missing or
+failing debugger fails the test. ``debug_openocd`` runs ``dv/debug/debug_openocd.tcl`` on
+``debug_openocd.S``: examine, halt (cause 3, ``pc`` at the spin loop), every GPR read against
+the program's values, written and read back, ``misa``, ``mhartid``, ``mvendorid``, ``mtvec`` and
+``mstatus`` against the specification and the program, ``mscratch``, ``mepc`` (bit 0),
+``dscratch0/1`` written and read, ``mcycle`` counting in debug mode, memory read and written
+through the system bus in 8, 16 and 32 bits and a block read, a hardware breakpoint (a
+trigger, cause 2), a single step (cause 4) and the resume; the program then checks every
+register and the memory the debugger wrote. ``debug_gdb`` starts the core on a spin loop
+(``debug_gdb_boot.S``); gdb-multiarch, connected with ``target extended-remote`` to OpenOCD's
+GDB port (free at run time), halts it, loads ``debug_gdb.elf`` into ITCM and DTCM, stops at a
+function on a software breakpoint (``ebreak`` with ``dcsr.ebreakm``), reads its argument and
+an array against the program's values, stops at the end of test and lets the program end.
+OpenOCD 0.12 steps with a hardware breakpoint's trigger set (it takes out only watchpoints), so
+the script removes the breakpoint before the step, as GDB does. The reference-model checker
+runs in both.
+
+``ib_test_debug_robust`` (``dv/env/ib_test_debug_robust.sv``, both configurations, on
+``debug_target.S`` with host DMA): ``debug_dmactive_read`` (``dmcontrol`` read while
+``dmactive`` is 0: no ``PSLVERR``, 0), ``debug_module_reset`` (``dmactive`` 0 and 1 while a
+system-bus read of a slow peripheral is in flight: ``sbbusy`` and ``sberror`` 0 at once, then an
+abstract read of x5 that waits behind the abandoned access: ``data0`` read and ``data1``
+written while busy give ``PSLVERR`` and ``cmderr`` 1, ``data1`` unchanged, x5 as the checked
+records wrote it), ``debug_reset_tag`` (the debug domain reset alone during such a read, then
+x5 read: its value, not the read's answer), ``debug_resume_sysbus`` (``resumereq`` during such
+a read: the read completes, the core resumes and the program ends under the checker) and
+``debug_integration`` (``dbg_auth_i`` low and ``dbg_disable_i`` high: ``authenticated`` 0,
+``dmcontrol`` refused, no halt request at the core for 3000 cycles; a halted core released by
+``dbg_disable_i``; after the program's end the ``dbg_ndmreset_o`` output follows
+``dmcontrol.ndmreset``). Not tested: a mix of two states in one ``dmstatus`` read, which the
+zero-delay simulation of a two-flop synchronizer cannot produce (both bits change at the same
+edge).
 
 Figures
 -------

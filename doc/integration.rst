@@ -107,6 +107,49 @@ APB4 debug port (``dbg_clk_i`` domain), ``dbg_p``
 
 ``dbg_psel_i``, ``dbg_penable_i``, ``dbg_pwrite_i``, ``dbg_paddr_i[11:0]``, ``dbg_pwdata_i``,
 ``dbg_pstrb_i``, ``dbg_pprot_i``, ``dbg_pready_o``, ``dbg_prdata_o``, ``dbg_pslverr_o``.
+The register map is the *RISC-V External Debug Support* specification's debug module at DMI
+register number times four (``doc/debug.rst``): a JTAG debug transport module of that
+specification (``dtmcs``, ``dmi``) in front of the port needs only to turn each DMI access
+into one APB4 transfer at address times four. The test bench's model of such a transport
+(``dv/debug/ib_jtag_dtm.sv``) is driven by OpenOCD 0.12 and by GDB through OpenOCD
+(``debug_openocd``, ``debug_gdb``); it reports the module's errors through the module's
+registers (``cmderr``, ``sberror``), not as DMI failures.
+
+Debug integration
+~~~~~~~~~~~~~~~~~
+
+================== === ===== ===============================================================
+Port               Dir Width Function
+================== === ===== ===============================================================
+``dbg_ndmreset_o`` out 1     ``dmcontrol.ndmreset``, from a flop of the ``dbg_clk_i`` domain:
+                             the debugger's request to reset the system but the debug
+                             module. The complex already resets its own core domain with it
+                             (below); connect it to the reset controller of the rest of the
+                             system (the host side, the NAND channel sequencers) as an
+                             asynchronous reset request.
+``dbg_disable_i``  in  1     1 disables debug (a fuse or life-cycle state): the module is held
+                             in its reset state (``dmactive`` 0, no halt request, no
+                             ``ndmreset``), every APB4 access but a read of ``dmstatus`` gets
+                             ``PSLVERR``, ``dmstatus.authenticated`` reads 0, no halt request
+                             or halt-on-reset reaches the core, and a core halted when it
+                             rises is released at ``dpc``. Asynchronous level, synchronized in
+                             both domains (two flops; the synchronizers reset to 1, so debug is
+                             off until the input has been sampled after a reset). Tie to 0
+                             where debug is always allowed.
+``dbg_auth_i``     in  1     1: the debugger is authenticated (by a challenge over another
+                             path, outside the complex). While 0 the module is locked as with
+                             ``dbg_disable_i`` in the debug domain (``dmstatus.authenticated``
+                             0, accesses refused, the module held in reset), but a halted core
+                             is not released. Asynchronous level, synchronized in the debug
+                             domain (resets to 0). Tie to 1 where no authentication is used.
+================== === ===== ===============================================================
+
+``dbg_disable_i`` is meant to change while the core is not being debugged. A core released by
+it keeps the debug CSRs a debugger wrote (``dcsr.step``, ``ebreakm``) until the next core
+reset: with ``ebreakm`` set, an ``ebreak`` then halts and is released again at once, and the
+program does not progress past it. The operation tag of the debug module is reset only by
+``por_rst_ni`` (synchronized into ``dbg_clk_i`` by ``u_dbg_por_rst_sync``), so that it
+survives ``dbg_rst_ni`` (``doc/debug.rst``).
 
 Interrupts
 ~~~~~~~~~~
@@ -156,7 +199,8 @@ release before the power-on reset's, so the core never runs while the TCMs are h
 ``rst_ni`` alone for a warm reset of the core at any time, with the host's DMA running. Do not
 assert ``por_rst_ni`` while the host has transactions in flight on the slave port (they are
 dropped: the slave drives no response while it is held). The debug domain keeps its state
-through any core reset, and ``dbg_rst_ni`` resets the debug domain alone; the watchdog domain is
+through any core reset, and ``dbg_rst_ni`` resets the debug domain alone (but for the debug
+module's operation tag, on ``por_rst_ni``); the watchdog domain is
 reset by ``wdt_rst_ni`` (``doc/fault.rst``).
 
 Boot flow

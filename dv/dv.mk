@@ -133,7 +133,8 @@ TESTS_TOP_FAULTC :=
 TESTS_TOP += $(TESTS_TOP_FAULTC)
 
 # Debug module driven by a standard debugger (doc/debug.rst).
-TESTS_TOP_DBG := debug_openocd debug_gdb
+DEBUG_ROBUST_CASES := dmactive_read module_reset reset_tag resume_sysbus integration
+TESTS_TOP_DBG := debug_openocd debug_gdb $(foreach c,$(DEBUG_ROBUST_CASES),debug_$(c))
 TESTS_TOP += $(TESTS_TOP_DBG)
 # OpenOCD 0.12, and gdb-multiarch through OpenOCD, over the JTAG DTM model (dv/debug/debug.mk)
 TB_TEST_debug_openocd := debug_openocd
@@ -141,6 +142,11 @@ TB_ARGS_debug_openocd := +timeout=40000000
 TB_TEST_debug_gdb := debug_gdb
 TB_ELF_debug_gdb := debug_gdb_boot
 TB_ARGS_debug_gdb := +timeout=40000000
+# Module and debug resets, a resume during a system-bus access, the integration inputs
+# (ib_test_debug_robust on debug_target without its AMOs)
+$(foreach c,$(DEBUG_ROBUST_CASES),$(eval TB_TEST_debug_$(c) := debug_robust)\
+  $(eval TB_ELF_debug_$(c) := debug_target)\
+  $(eval TB_ARGS_debug_$(c) := +dbg_case=$(c) +dbg_no_amo +timeout=1000000))
 
 # D-cache ordering, write-backs and restartable maintenance (doc/dcache.rst).
 TESTS_TOP_DCACHE :=

@@ -56,4 +56,5 @@ package ib_env_pkg;
   `include "ib_test_debug_nmi.sv"
   `include "ib_test_debug_openocd.sv"
   `include "ib_test_debug_gdb.sv"
+  `include "ib_test_debug_robust.sv"
 endpackage

@@ -12,8 +12,14 @@ interface ib_ctrl_if (
   logic [31:0] boot_addr;
   logic [31:0] hart_id;
   logic        jtag_sel;      // the debug port is driven by the JTAG DTM (dv/debug), not the agent
+  logic        dbg_disable;   // ib_top's debug-disable input
+  logic        dbg_auth;      // ib_top's authentication input
 
-  initial jtag_sel = 1'b0;
+  initial begin
+    jtag_sel = 1'b0;
+    dbg_disable = 1'b0;
+    dbg_auth = 1'b1;
+  end
 
   clocking cb @(posedge clk_i);
     default input #1step output #100;

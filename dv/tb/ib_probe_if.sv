@@ -45,6 +45,7 @@ interface ib_probe_if (
   logic                        core_sleep;      // the core waits in wfi
   logic                        dbg_halt_req;    // the debug module's halt request at the core
   logic                        dbg_halted;      // the core is in debug mode
+  logic                        dbg_ndmreset;    // ib_top's ndmreset request output
   ib_if_pkg::ib_err_event_t [3:0] itcm_err_event;  // fetch, core, AXI side, scrubber
   ib_if_pkg::ib_err_event_t [3:0] dtcm_err_event;
   ib_if_pkg::ib_err_event_t    lsu_err_event;   // posted peripheral store with an error
@@ -197,7 +198,7 @@ interface ib_probe_if (
     input ic_req_valid, ic_req_ready, ic_req_addr, ic_rsp_valid, ic_rsp_bus_err, ic_kill;
     input ic_maint_valid, ic_maint_ready, ic_maint_done, ic_inject_data_done, ic_inject_tag_done;
     input fe_valid0, fe_pc0;
-    input nmi, core_sleep, dbg_halt_req, dbg_halted;
+    input nmi, core_sleep, dbg_halt_req, dbg_halted, dbg_ndmreset;
     input dtcm_req_addr, dtcm_axi_valid, dtcm_axi_ready, dtcm_axi_addr, dtcm_axi_be;
     input dtcm_req_we, lsu_load_start, lsu_load_addr, lsu_flush;
     input dtcm_req_be, dtcm_req_wdata;

@@ -325,6 +325,10 @@ module ib_tb_top;
     .dbg_pready_o  (u_apb.pready),
     .dbg_prdata_o  (u_apb.prdata),
     .dbg_pslverr_o (u_apb.pslverr),
+    // Debug integration
+    .dbg_ndmreset_o(u_probe.dbg_ndmreset),
+    .dbg_disable_i (u_ctrl.dbg_disable),
+    .dbg_auth_i    (u_ctrl.dbg_auth),
     // Interrupts
     .irq_i         (u_irq.irq[IrqW-1:0]),
     .nmi_i         (u_irq.nmi),
@@ -556,6 +560,7 @@ module ib_tb_top;
       `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
       `IB_TB_TEST("debug_openocd", ib_test_debug_openocd)
       `IB_TB_TEST("debug_gdb", ib_test_debug_gdb)
+      `IB_TB_TEST("debug_robust", ib_test_debug_robust)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");

@@ -260,6 +260,9 @@ module ib_tb_netlist;
     .dbg_pready_o  (dbg_pready),
     .dbg_prdata_o  (dbg_prdata),
     .dbg_pslverr_o (dbg_pslverr),
+    .dbg_ndmreset_o(),
+    .dbg_disable_i (1'b0),
+    .dbg_auth_i    (1'b1),
     // interrupts
     .irq_i         ({IrqW{1'b0}}),
     .nmi_i         (1'b0),

@@ -1,18 +1,22 @@
 // ib_dbg_apb: APB4 completer and registers of the debug module, debug clock domain.
 //
 // Registers (doc/debug.rst): data0/1, dmcontrol, dmstatus, hartinfo, abstractcs, command,
-// sbcs, sbaddress0, sbdata0, haltsum0. The core state arrives synchronized (halted_i,
-// running_i, alive_i, resumed_i); the run-control requests leave as levels (haltreq_o,
-// resethaltreq_o, ndmreset_o) and a pulse (resume_o). An abstract command or a system-bus
-// access is one operation in the core domain: op_valid_o/op_ready_i (held until taken) and
-// one answer rsp_valid_i (always taken). One operation at a time; each carries a tag that
-// alternates, and an answer whose tag is not the pending operation's (the late answer of an
-// operation that a core reset ended) is dropped. A resume request ends when the core has
-// resumed (resumed_i) or is in reset (alive_i low).
+// sbcs, sbaddress0, sbdata0, haltsum0. The core state arrives synchronized as one word
+// (halted_i, running_i, resumed_i: toggles per resume) and alive_i; the run-control requests
+// leave as levels (haltreq_o, resethaltreq_o, ndmreset_o) and a pulse (resume_o). An abstract
+// command or a system-bus access is one operation in the core domain: op_valid_o/op_ready_i
+// (held until taken) and one answer rsp_valid_i (always taken). One operation at a time; each
+// carries the next value of a tag counter that a debug reset does not reset (tag_rst_ni), and
+// an answer whose tag is not the pending operation's (the late answer of an operation that a
+// core, debug or module reset ended) is dropped. A module reset (dmactive 0) abandons the
+// pending operation. A resume request ends when the status word shows the core resumed, or
+// the core is in reset (alive_i low). locked_i (debug disabled, or not authenticated) holds
+// the module in its reset state and refuses every access but a read of dmstatus.
 // APB4: PREADY high in the first access cycle, except for a transfer that starts an
 // operation: it waits until the answer, at most WaitLimit access cycles, then completes and
 // the operation stays busy. PSLVERR: unmapped address, partial PSTRB on a write, an access
-// while dmactive is 0 (except dmcontrol writes), a refused or failed operation. PPROT unused.
+// while dmactive is 0 (except to dmcontrol), an access while locked (except a dmstatus read),
+// a refused or failed operation, data0/1 accessed while a command is busy. PPROT unused.
 // Latency: a register access completes in its first access cycle. Handshakes: APB4, op
 // valid/ready.
 module ib_dbg_apb #(
@@ -25,6 +29,7 @@ module ib_dbg_apb #(
   // Clock and reset (debug domain)
   input  logic     clk_i,
   input  logic     rst_ni,
+  input  logic     tag_rst_ni,     // reset of the operation tag only: power-on reset
   // APB4 completer
   input  apb_req_t apb_req_i,
   output apb_rsp_t apb_rsp_o,
@@ -32,7 +37,8 @@ module ib_dbg_apb #(
   input  logic     halted_i,
   input  logic     running_i,
   input  logic     alive_i,        // the core domain is out of reset
-  input  logic     resumed_i,      // pulse: the core has left debug mode
+  input  logic     resumed_i,      // toggles when the core leaves debug mode
+  input  logic     locked_i,       // debug disabled or not authenticated (synchronized)
   // Run control towards the core domain
   output logic     haltreq_o,
   output logic     resethaltreq_o,
@@ -65,6 +71,7 @@ module ib_dbg_apb #(
   logic        havereset_q;
   logic        resumeack_q;
   logic        resume_wait_q;
+  logic        resume_tgl_q;  // resumed_i when the resume request was made
   logic [31:0] data0_q;
   logic [31:0] data1_q;
   cmderr_e     cmderr_q;
@@ -82,7 +89,7 @@ module ib_dbg_apb #(
   logic        op_is_sb_q;
   op_req_t     op_q;
   logic        op_fail_q;     // the last operation ended with an error
-  logic        op_tag_q;      // tag of the last operation started
+  op_tag_t     op_tag_q;      // tag of the last operation started
   // APB transfer that waits for an operation
   logic        acc_wait_q;
   logic [7:0]  wait_cnt_q;
@@ -121,8 +128,13 @@ module ib_dbg_apb #(
   logic ok_wr;
   logic ok_rd;
 
+  // dmcontrol is read and written whatever dmactive (a debugger's first access); while locked
+  // (dmactive is then 0) only dmstatus is read.
+  logic dmstatus_rd;
+
+  assign dmstatus_rd = !apb_req_i.pwrite && (addr == DbgAddrDmstatus);
   assign base_err = !known || (apb_req_i.pwrite && (apb_req_i.pstrb != FullStrobe)) ||
-                    (!dmactive_q && !(apb_req_i.pwrite && (addr == DbgAddrDmcontrol)));
+                    (locked_i ? !dmstatus_rd : (!dmactive_q && (addr != DbgAddrDmcontrol)));
   assign ok_wr = wr && !base_err;
   assign ok_rd = rd && !base_err;
 
@@ -139,7 +151,13 @@ module ib_dbg_apb #(
   cmderr_e     cmd_err;        // error code to record when refused
   logic [15:0] regno;
 
+  logic        cmd_busy;       // abstractcs.busy
+  logic        data_busy_acc;  // data0/1 accessed, or abstractcs written, while cmd_busy
+
   assign op_busy = op_pending_q || op_launch_q;
+  assign cmd_busy = op_busy && !op_is_sb_q;
+  assign data_busy_acc = cmd_busy && ((ok_wr || ok_rd) && ((addr == DbgAddrData0) ||
+                         (addr == DbgAddrData1)) || (ok_wr && (addr == DbgAddrAbstractcs)));
   assign cmd_wr = ok_wr && (addr == DbgAddrCommand);
   assign regno = wdata[15:0];
   assign cmd_unsupported = (wdata[31:24] != CmdTypeAccessReg) || (wdata[22:20] != AarSize32) ||
@@ -227,12 +245,13 @@ module ib_dbg_apb #(
   logic rsp_match;
 
   assign rsp_match = rsp_valid_i && (rsp_i.tag == op_tag_q);
+  logic dm_clear;  // module reset: dmactive written 0, or locked
   assign op_done = op_pending_q && (rsp_match || !alive_i);
   assign op_ok = rsp_match && alive_i && (rsp_i.result == DBG_RESULT_OK);
 
   always_comb begin
     op_d = '0;
-    op_d.tag = !op_tag_q;
+    op_d.tag = op_tag_q + op_tag_t'(1);
     if (cmd_start) begin
       op_d.is_mem = 1'b0;
       op_d.we = wdata[16];
@@ -254,24 +273,40 @@ module ib_dbg_apb #(
       op_launch_q <= 1'b0;
       op_is_sb_q <= 1'b0;
       op_fail_q <= 1'b0;
-      op_tag_q <= 1'b0;
     end else begin
       if (op_start) begin
-        op_tag_q <= !op_tag_q;
         op_pending_q <= 1'b1;
         op_launch_q <= 1'b1;
         op_is_sb_q <= sb_start;
       end else begin
         // An operation that a core reset ends is withdrawn if it has not crossed yet; the
-        // reset-tolerant crossing drops one that is crossing.
+        // reset-tolerant crossing drops one that is crossing. A module reset abandons the
+        // pending operation: its answer will match no tag. A request still offered to the
+        // crossing stays offered until taken (the handshake is never cut).
         if (op_done) begin
           op_pending_q <= 1'b0;
           op_launch_q <= 1'b0;
           op_fail_q <= !op_ok;
-        end else if (op_valid_o && op_ready_i) begin
-          op_launch_q <= 1'b0;
+        end else begin
+          if (dm_clear) begin
+            op_pending_q <= 1'b0;
+            op_fail_q <= 1'b0;
+          end
+          if (op_valid_o && op_ready_i) begin
+            op_launch_q <= 1'b0;
+          end
         end
       end
+    end
+  end
+
+  // The tag lives on the power-on reset: after a debug reset the next operation's tag still
+  // differs from that of an operation whose answer may be in flight.
+  always_ff @(posedge clk_i or negedge tag_rst_ni) begin
+    if (!tag_rst_ni) begin
+      op_tag_q <= '0;
+    end else if (op_start) begin
+      op_tag_q <= op_tag_q + op_tag_t'(1);
     end
   end
 
@@ -310,17 +345,17 @@ module ib_dbg_apb #(
     dmstatus_val[DmsAnyrunning] = running_i;
     dmstatus_val[DmsAllhalted] = halted_i;
     dmstatus_val[DmsAnyhalted] = halted_i;
-    dmstatus_val[DmsAuthenticated] = 1'b1;
+    dmstatus_val[DmsAuthenticated] = !locked_i;
     dmstatus_val[DmsHasresethaltreq] = 1'b1;
     dmstatus_val[3:0] = DmVersion;
     abstractcs_val = '0;
-    abstractcs_val[AcsBusy] = op_pending_q && !op_is_sb_q;
+    abstractcs_val[AcsBusy] = cmd_busy;
     abstractcs_val[10:8] = cmderr_q;
     abstractcs_val[3:0] = DataCount;
     sbcs_val = '0;
     sbcs_val[31:29] = SbVersion;
     sbcs_val[SbcsBusyerror] = sbbusyerror_q;
-    sbcs_val[SbcsBusy] = op_pending_q && op_is_sb_q;
+    sbcs_val[SbcsBusy] = op_busy && op_is_sb_q;
     sbcs_val[SbcsReadonaddr] = sbreadonaddr_q;
     sbcs_val[SbcsAccessLsb+:3] = sbaccess_q;
     sbcs_val[SbcsAutoincrement] = sbautoinc_q;
@@ -345,7 +380,7 @@ module ib_dbg_apb #(
     endcase
   end
 
-  assign imm_err = base_err || (cmd_wr && cmd_refused) || sb_refused;
+  assign imm_err = base_err || (cmd_wr && cmd_refused) || sb_refused || data_busy_acc;
   assign wait_done = !op_pending_q || (wait_cnt_q == 8'(WaitLimit - 2));
 
   always_comb begin
@@ -391,11 +426,10 @@ module ib_dbg_apb #(
   // Run control
   // ---------------------------------------------------------------------------------------------
   logic dmc_wr;
-  logic dm_clear;      // dmactive written 0: reset the module's state
   logic resume_go;
 
   assign dmc_wr = ok_wr && (addr == DbgAddrDmcontrol);
-  assign dm_clear = dmc_wr && !wdata[DmcDmactive];
+  assign dm_clear = (dmc_wr && !wdata[DmcDmactive]) || locked_i;
   assign resume_go = dmc_wr && dmactive_q && wdata[DmcDmactive] && wdata[DmcResumereq] &&
                      !wdata[DmcHaltreq] && halted_i;
 
@@ -407,6 +441,7 @@ module ib_dbg_apb #(
       resethaltreq_q <= 1'b0;
       resumeack_q <= 1'b0;
       resume_wait_q <= 1'b0;
+      resume_tgl_q <= 1'b0;
     end else if (dm_clear) begin
       dmactive_q <= 1'b0;
       ndmreset_q <= 1'b0;
@@ -429,7 +464,8 @@ module ib_dbg_apb #(
       if (resume_go) begin
         resumeack_q <= 1'b0;
         resume_wait_q <= 1'b1;
-      end else if (resume_wait_q && (resumed_i || !alive_i)) begin
+        resume_tgl_q <= resumed_i;
+      end else if (resume_wait_q && ((resumed_i != resume_tgl_q) || !alive_i)) begin
         // A core reset also takes the core out of debug mode; the resume crossing drops a
         // resume that the reset met, so the request ends here.
         resumeack_q <= 1'b1;
@@ -467,12 +503,12 @@ module ib_dbg_apb #(
       data1_q <= '0;
       cmderr_q <= CMDERR_NONE;
     end else begin
-      if (ok_wr && (addr == DbgAddrData0)) begin
+      if (ok_wr && (addr == DbgAddrData0) && !cmd_busy) begin
         data0_q <= wdata;
       end else if (op_done && !op_is_sb_q && op_ok && !op_q.we) begin
         data0_q <= rsp_i.rdata;
       end
-      if (ok_wr && (addr == DbgAddrData1)) begin
+      if (ok_wr && (addr == DbgAddrData1) && !cmd_busy) begin
         data1_q <= wdata;
       end
       if (cmd_wr && cmd_refused && (cmderr_q == CMDERR_NONE)) begin
@@ -480,6 +516,8 @@ module ib_dbg_apb #(
       end else if (op_done && !op_is_sb_q && !op_ok) begin
         cmderr_q <= (alive_i && (rsp_i.result == DBG_RESULT_FAULT)) ? CMDERR_EXCEPTION :
                     CMDERR_HALT_RESUME;
+      end else if (data_busy_acc) begin
+        if (cmderr_q == CMDERR_NONE) cmderr_q <= CMDERR_BUSY;
       end else if (ok_wr && (addr == DbgAddrAbstractcs)) begin
         cmderr_q <= cmderr_e'(cmderr_q & ~wdata[10:8]);
       end

@@ -6,8 +6,11 @@
 // resethaltreq resets to 1, so a halt-on-reset is requested from the first cycle after reset
 // until the debug domain's value has arrived (SettleCycles), earlier than the first instruction
 // can reach writeback; the check ends when the core halts or the value is 0.
-// resume_req_o forwards the synchronized resume pulse; resumed_o pulses when the core leaves
-// debug mode. alive_o rises only once the check has settled, so that even the shortest core
+// A resume (resume_i) is held until no operation is in progress (state idle: no debug memory
+// access can be in flight in the load-store unit) and then forwarded on resume_req_o, so the
+// core never leaves debug mode under a system-bus access. disable_i (synchronized) masks every
+// halt request and resumes a halted core once idle. resumed_o toggles each time the core
+// leaves debug mode. alive_o rises only once the check has settled, so that even the shortest core
 // reset (two edges of the reset synchronizer) holds it low for longer than a debug clock
 // period at the specified clocks, and the debug domain sees every core reset.
 // Operations: one request from the crossing (op_valid_i/op_ready_o) becomes an abstract
@@ -32,7 +35,8 @@ module ib_dbg_core_if #(
   input  logic     haltreq_i,
   input  logic     resethaltreq_i,
   input  logic     resume_i,          // pulse
-  output logic     resumed_o,         // pulse: the core left debug mode
+  input  logic     disable_i,         // debug disabled (synchronized)
+  output logic     resumed_o,         // toggles when the core leaves debug mode
   output logic     alive_o,           // the core domain is out of reset
   // Operation from the crossing and its answer
   input  logic     op_valid_i,
@@ -70,6 +74,9 @@ module ib_dbg_core_if #(
   logic       reset_check_q;   // halt-on-reset check pending since the core reset
   logic       halted_q;
   logic       alive_q;         // out of reset and settled: low at least SettleCycles + 1
+  logic       resumed_q;
+  logic       resume_pend_q;   // resume requested, waiting for the operation to end
+  logic       resume_go;
 
   assign settled = (settle_q == 3'(SettleCycles));
 
@@ -79,7 +86,17 @@ module ib_dbg_core_if #(
       reset_check_q <= 1'b1;
       halted_q <= 1'b0;
       alive_q <= 1'b0;
+      resumed_q <= 1'b0;
+      resume_pend_q <= 1'b0;
     end else begin
+      if (halted_q && !halted_i) begin
+        resumed_q <= !resumed_q;
+      end
+      if (resume_go) begin
+        resume_pend_q <= 1'b0;
+      end else if (resume_i && halted_i) begin
+        resume_pend_q <= 1'b1;
+      end
       alive_q <= settled;
       if (!settled) begin
         settle_q <= settle_q + 3'd1;
@@ -91,10 +108,9 @@ module ib_dbg_core_if #(
     end
   end
 
-  assign halt_on_reset_o = reset_check_q && resethaltreq_i;
-  assign halt_req_o = haltreq_i || halt_on_reset_o;
-  assign resume_req_o = resume_i;
-  assign resumed_o = halted_q && !halted_i;
+  assign halt_on_reset_o = reset_check_q && resethaltreq_i && !disable_i;
+  assign halt_req_o = (haltreq_i || halt_on_reset_o) && !disable_i;
+  assign resumed_o = resumed_q;
   assign alive_o = alive_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -116,6 +132,12 @@ module ib_dbg_core_if #(
   logic    rsp_load;
 
   assign op_ready_o = (state_q == ST_IDLE);
+
+  // The resume waits for the operation in progress; an operation offered in the same cycle is
+  // taken first (it was requested before the resume could be seen here).
+  assign resume_go = halted_i && (state_q == ST_IDLE) && !op_valid_i &&
+                     (resume_pend_q || resume_i || disable_i);
+  assign resume_req_o = resume_go;
 
   always_comb begin
     state_d = state_q;
@@ -234,6 +256,14 @@ module ib_dbg_core_if #(
     mem_req_o
   )))
   else $error("ib_dbg_core_if: memory request withdrawn while halted");
+  a_resume_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resume_req_o |-> (state_q == ST_IDLE) && !op_valid_i)
+  else $error("ib_dbg_core_if: resume forwarded while an operation is in progress");
+  a_resume_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q != ST_IDLE) && halted_i |=> halted_i)
+  else $error("ib_dbg_core_if: the core left debug mode during an operation");
   a_reg_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     reg_rsp_valid_i |-> (state_q == ST_REG_WAIT))

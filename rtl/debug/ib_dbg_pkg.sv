@@ -39,6 +39,7 @@ package ib_dbg_pkg;
   localparam int unsigned DmsAllhalted = 9;
   localparam int unsigned DmsAnyhalted = 8;
   localparam int unsigned DmsAuthenticated = 7;
+  localparam int unsigned DmsAuthbusy = 6;
   localparam int unsigned DmsHasresethaltreq = 5;
 
   // abstractcs
@@ -82,8 +83,13 @@ package ib_dbg_pkg;
   // ---------------------------------------------------------------------------------------------
   // Crossing words between the debug domain and the core domain
   // ---------------------------------------------------------------------------------------------
+  // Operation tag: counts operations and survives a debug reset (doc/debug.rst), so that an
+  // answer still in flight from before a debug or module reset never matches a later operation.
+  localparam int unsigned OpTagWidth = 3;
+  typedef logic [OpTagWidth-1:0] op_tag_t;
+
   typedef struct packed {
-    logic                   tag;      // alternates per operation; the answer carries it back
+    op_tag_t                tag;      // counts per operation; the answer carries it back
     logic                   is_mem;   // system-bus access, else abstract register access
     logic                   we;
     logic                   is_csr;   // register access: CSR (addr[11:0]), else GPR (addr[4:0])
@@ -100,10 +106,19 @@ package ib_dbg_pkg;
   } dbg_result_e;
 
   typedef struct packed {
-    logic        tag;                 // the tag of the operation answered
+    op_tag_t     tag;                 // the tag of the operation answered
     logic [31:0] rdata;
     dbg_result_e result;
   } dbg_cdc_rsp_t;
+
+  // Run-control status of the core, one word through a handshake crossing, so that the debug
+  // domain never sees a mix of two states (halted and running at once, or neither while out
+  // of reset), and sees the end of a resume in the same word as the state after it.
+  typedef struct packed {
+    logic halted;
+    logic running;
+    logic resumed;                    // toggles each time the core leaves debug mode
+  } dbg_cdc_status_t;
 
   // ---------------------------------------------------------------------------------------------
   // Debug CSRs of the core

@@ -149,6 +149,10 @@ module ib_top #(
   output logic               dbg_pready_o,
   output logic [31:0]        dbg_prdata_o,
   output logic               dbg_pslverr_o,
+  // ---------------------------------------------------------------- debug integration
+  output logic               dbg_ndmreset_o,   // dmcontrol.ndmreset: system reset request
+  input  logic               dbg_disable_i,    // debug disabled, asynchronous level
+  input  logic               dbg_auth_i,       // debugger authenticated, asynchronous level
   // ---------------------------------------------------------------- interrupts
   input  logic [Cfg.IrqSources-1:0] irq_i,     // interrupt sources, core clock domain
   input  logic               nmi_i,            // non-maskable interrupt, core clock domain
@@ -197,6 +201,14 @@ module ib_top #(
     .clk_i (dbg_clk_i),
     .rst_ni(dbg_rst_ni),
     .rst_no(dbg_rst_n)
+  );
+
+  // The power-on reset in the debug domain resets only the debug module's operation tag.
+  logic dbg_por_rst_n;
+  ib_rst_sync u_dbg_por_rst_sync (
+    .clk_i (dbg_clk_i),
+    .rst_ni(por_rst_ni),
+    .rst_no(dbg_por_rst_n)
   );
 
   ib_rst_sync u_wdt_rst_sync (
@@ -891,13 +903,17 @@ module ib_top #(
   assign dbg_pready_o = dbg_apb_rsp.pready;
   assign dbg_prdata_o = dbg_apb_rsp.prdata;
   assign dbg_pslverr_o = dbg_apb_rsp.pslverr;
+  assign dbg_ndmreset_o = ndmreset;
 
   ib_dbg_module u_dbg_module (
     .dbg_clk_i      (dbg_clk_i),
     .dbg_rst_ni     (dbg_rst_n),
+    .tag_rst_ni     (dbg_por_rst_n),
     .apb_req_i      (dbg_apb_req),
     .apb_rsp_o      (dbg_apb_rsp),
     .ndmreset_o     (ndmreset),
+    .disable_i      (dbg_disable_i),
+    .auth_i         (dbg_auth_i),
     .clk_i          (clk_i),
     .rst_ni         (core_rst_n),
     .halt_req_o     (dbg_halt_req),
