@@ -187,7 +187,8 @@ Run control
   ``dcsr.prv``. A resume that arrives while an operation is in progress in the core domain
   (a system-bus access in the load-store unit, an abstract register access) is held there
   until the operation has ended, then carried out; ``allresumeack`` stays 0 meanwhile. The core
-  never leaves debug mode under a debug memory access. ``resumereq`` while ``haltreq`` is 1 in the same write, or while not halted, is
+  never leaves debug mode under a debug memory access. ``resumereq`` while ``haltreq`` is 1 in
+  the same write, or while not halted, is
   ignored. A core reset also takes the core out of debug mode: a resume request that the core
   reset meets is dropped by the crossing and ends with the reset (``allresumeack`` = 1 once the
   debug domain sees the core in reset); it is never carried out after the reset, where it
@@ -385,7 +386,8 @@ Clock-domain crossings and resets
   debug reset (or a module reset) during an operation, the next operation's tag differs from
   the one whose answer may still arrive. One operation at a time means a new one can start
   while an old answer is outstanding only after a debug or module reset, so a stale answer
-  would need eight operations started while it is in flight. Both handshakes are reset tolerant (``doc/common.rst``): an operation
+  would need eight operations started while it is in flight. Both handshakes are reset tolerant
+  (``doc/common.rst``): an operation
   in flight when the core domain is reset is dropped, not carried out after the reset; one
   that had reached the core may or may not have been done.
 * Static timing: each crossing's data register is held stable from request to acknowledge, so

@@ -35,23 +35,16 @@ class ib_test_debug_gdb extends ib_test_debug_openocd;
       fail("no free port on 127.0.0.1 for the GDB server");
       return;
     end
-    cmd = $sformatf(
-      "exec timeout %0d openocd -c \"set ib_rbb_port %0d; set ib_gdb_port %0d\" -f dv/debug/openocd.cfg -c \"init; ib.cpu configure -event gdb-detach {shutdown}\" > %s 2>&1",
-      ClientSeconds,
-      rbb_port,
-      gdb_port,
-      {
-        client_log, ".openocd"
-      }
-    );
+    cmd = $sformatf("exec timeout %0d openocd", ClientSeconds);
+    cmd = {cmd, $sformatf(" -c \"set ib_rbb_port %0d; set ib_gdb_port %0d\"", rbb_port, gdb_port)};
+    cmd = {cmd, " -f dv/debug/openocd.cfg"};
+    cmd = {cmd, " -c \"init; ib.cpu configure -event gdb-detach {shutdown}\""};
+    cmd = {cmd, $sformatf(" > %s.openocd 2>&1", client_log)};
     spawn("openocd", cmd);
-    cmd = $sformatf(
-      "exec timeout %0d gdb-multiarch -batch -nx -ex \"set tcp connect-timeout 300\" -ex \"set remotetimeout 120\" -ex \"target extended-remote 127.0.0.1:%0d\" -x dv/debug/debug_gdb.gdb %s > %s 2>&1",
-      ClientSeconds,
-      gdb_port,
-      elf,
-      client_log
-    );
+    cmd = $sformatf("exec timeout %0d gdb-multiarch -batch -nx", ClientSeconds);
+    cmd = {cmd, " -ex \"set tcp connect-timeout 300\" -ex \"set remotetimeout 120\""};
+    cmd = {cmd, $sformatf(" -ex \"target extended-remote 127.0.0.1:%0d\"", gdb_port)};
+    cmd = {cmd, $sformatf(" -x dv/debug/debug_gdb.gdb %s > %s 2>&1", elf, client_log)};
     spawn("gdb-multiarch", cmd);
   endfunction
 endclass

@@ -57,47 +57,25 @@ class ib_test_debug_openocd extends ib_test_base;
 
   // The Tcl variables that tell the script the program's addresses.
   virtual function string tcl_vars();
-    return $sformatf(
-      "set ib_sym_wait 0x%08x; set ib_sym_check 0x%08x; set ib_sym_target 0x%08x; %s 0x%08x; %s 0x%08x; %s 0x%08x; %s 0x%08x; set ib_hart_id %0d",
-      symbol(
-        "ib_ocd_wait"
-      ),
-      symbol(
-        "ib_ocd_check"
-      ),
-      symbol(
-        "ib_ocd_target"
-      ),
-      "set ib_sym_step_next",
-      symbol(
-        "ib_ocd_step_next"
-      ),
-      "set ib_sym_buf",
-      symbol(
-        "ib_ocd_buf"
-      ),
-      "set ib_sym_data",
-      symbol(
-        "ib_ocd_data"
-      ),
-      "set ib_sym_trap",
-      symbol(
-        "ib_trap_entry"
-      ),
-      cfg.hart_id
-    );
+    string v;
+    v = $sformatf("set ib_sym_wait 0x%08x; ", symbol("ib_ocd_wait"));
+    v = {v, $sformatf("set ib_sym_check 0x%08x; ", symbol("ib_ocd_check"))};
+    v = {v, $sformatf("set ib_sym_target 0x%08x; ", symbol("ib_ocd_target"))};
+    v = {v, $sformatf("set ib_sym_step_next 0x%08x; ", symbol("ib_ocd_step_next"))};
+    v = {v, $sformatf("set ib_sym_buf 0x%08x; ", symbol("ib_ocd_buf"))};
+    v = {v, $sformatf("set ib_sym_data 0x%08x; ", symbol("ib_ocd_data"))};
+    v = {v, $sformatf("set ib_sym_trap 0x%08x; ", symbol("ib_trap_entry"))};
+    v = {v, $sformatf("set ib_hart_id %0d", cfg.hart_id)};
+    return v;
   endfunction
 
   // Starts the debugger processes; each one's exit status is checked.
   virtual function void start_clients();
     string cmd;
-    cmd = $sformatf(
-      "exec timeout %0d openocd -c \"set ib_rbb_port %0d; set ib_gdb_port disabled; %s\" -f dv/debug/openocd.cfg -f dv/debug/debug_openocd.tcl > %s 2>&1",
-      ClientSeconds,
-      rbb_port,
-      tcl_vars(),
-      client_log
-    );
+    cmd = $sformatf("exec timeout %0d openocd", ClientSeconds);
+    cmd = {cmd, $sformatf(" -c \"set ib_rbb_port %0d; set ib_gdb_port disabled; ", rbb_port)};
+    cmd = {cmd, tcl_vars(), "\" -f dv/debug/openocd.cfg -f dv/debug/debug_openocd.tcl"};
+    cmd = {cmd, $sformatf(" > %s 2>&1", client_log)};
     spawn("openocd", cmd);
   endfunction
 
