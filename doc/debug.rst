@@ -498,9 +498,9 @@ a read: the read completes, the core resumes and the program ends under the chec
 ``debug_integration`` (``dbg_auth_i`` low and ``dbg_disable_i`` high: ``authenticated`` 0,
 ``dmcontrol`` refused, no halt request at the core for 3000 cycles; a halted core released by
 ``dbg_disable_i``; after the program's end the ``dbg_ndmreset_o`` output follows
-``dmcontrol.ndmreset``). Not tested: a mix of two states in one ``dmstatus`` read, which the
-zero-delay simulation of a two-flop synchronizer cannot produce (both bits change at the same
-edge).
+``dmcontrol.ndmreset``) and ``debug_status_word`` (after the program's end, 40 core resets by
+``ndmreset`` with halt-on-reset, ``dmstatus`` read back to back from each release to the
+halt: no read shows the hart halted or running while unavailable, or halted and running).
 
 Figures
 -------

@@ -133,7 +133,7 @@ TESTS_TOP_FAULTC :=
 TESTS_TOP += $(TESTS_TOP_FAULTC)
 
 # Debug module driven by a standard debugger (doc/debug.rst).
-DEBUG_ROBUST_CASES := dmactive_read module_reset reset_tag resume_sysbus integration
+DEBUG_ROBUST_CASES := dmactive_read module_reset reset_tag resume_sysbus status_word integration
 TESTS_TOP_DBG := debug_openocd debug_gdb $(foreach c,$(DEBUG_ROBUST_CASES),debug_$(c))
 TESTS_TOP += $(TESTS_TOP_DBG)
 # OpenOCD 0.12, and gdb-multiarch through OpenOCD, over the JTAG DTM model (dv/debug/debug.mk)

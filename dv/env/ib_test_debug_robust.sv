@@ -16,6 +16,9 @@
 //   resume_sysbus  resumereq while a system-bus read of the slow peripheral is in flight: the
 //                  read completes without sberror while the core stays halted, then the core
 //                  resumes (allresumeack) and the program runs to its end.
+//   status_word    after the program's end, core resets (ndmreset with halt-on-reset) with
+//                  dmstatus read back to back from the release until the halt: no read may
+//                  mix two states (halted or running while unavailable, halted and running).
 //   integration    the ndmreset request output follows dmcontrol.ndmreset; with the
 //                  authentication input low, dmstatus.authenticated reads 0 and dmcontrol
 //                  writes are refused (no halt); with the debug-disable input high, the same,
@@ -29,6 +32,8 @@ class ib_test_debug_robust extends ib_test_debug_ops;
   localparam int unsigned QuietCycles = 3000;
   localparam int unsigned ReleaseCycles = 400;
   localparam int unsigned WaitLimitCycles = 12;  // ib_dbg_apb's WaitLimit
+  localparam int unsigned StatusResets = 40;
+  localparam int unsigned StatusReads = 24;
 
   function new(ib_env env);
     super.new(env);
@@ -290,6 +295,39 @@ class ib_test_debug_robust extends ib_test_debug_ops;
     wait_status(9, "allhalted after ndmreset");
   endtask
 
+  // One dmstatus read must show one state: unavailable, running or halted.
+  function void check_status_word(bit [31:0] value, string what);
+    bit halted;
+    bit running;
+    bit unavail;
+    halted = value[9] || value[8];
+    running = value[11] || value[10];
+    unavail = value[13] || value[12];
+    if ((halted && running) || (unavail && (halted || running))) begin
+      fail($sformatf("%s: dmstatus 0x%08x mixes two states", what, value));
+    end
+  endfunction
+
+  task status_word_resets();
+    bit [31:0] value;
+    int unsigned mixed_free;
+    mixed_free = 0;
+    write_ok(ADmcontrol, DmActive | DmSetresethaltreq, "setresethaltreq");
+    for (int unsigned i = 0; i < StatusResets && !failed; i++) begin
+      write_ok(ADmcontrol, DmActive | DmNdmreset, "ndmreset");
+      write_ok(ADmcontrol, DmActive, "ndmreset release");
+      for (int unsigned n = 0; n < StatusReads && !failed; n++) begin
+        read_ok(ADmstatus, value, "dmstatus");
+        check_status_word(value, $sformatf("core reset %0d, read %0d", i, n));
+        mixed_free++;
+      end
+      wait_status(9, "allhalted after the core reset");
+    end
+    write_ok(ADmcontrol, DmActive | DmAckhavereset | DmClrresethaltreq, "ackhavereset");
+    $display("ib_tb: status word: %0d dmstatus reads over %0d core resets", mixed_free,
+             StatusResets);
+  endtask
+
   virtual task run();
     bit ok;
     scratch = cfg.dma_base;
@@ -310,13 +348,15 @@ class ib_test_debug_robust extends ib_test_debug_ops;
         "reset_tag": case_reset_tag();
         "resume_sysbus": case_resume_sysbus();
         "integration": case_integration();
+        "status_word": ;
         default: fail($sformatf("unknown +dbg_case=%s", dbg_case));
       endcase
       wait_end();
       if (dbg_case == "integration" && !failed) ndmreset_output();
+      if (dbg_case == "status_word" && !failed) status_word_resets();
       env.host.dma_on = 1'b0;
       drain();
-      if (dbg_case == "integration") env.mem_cmp.compare_tcm = 1'b0;
+      if (dbg_case == "integration" || dbg_case == "status_word") env.mem_cmp.compare_tcm = 1'b0;
       memory_check();
     end
     check_end();
