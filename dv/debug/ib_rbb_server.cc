@@ -2,13 +2,14 @@
 // launch of the debugger processes, over DPI-C.
 //
 // The server listens on 127.0.0.1 only, on a port the kernel chooses (bind to port 0), and
-// takes one client. ib_rbb_step() is called once per debug clock cycle by ib_jtag_rbb: it
-// answers every queued read ('R') from the TDO value of this cycle and applies at most one pin
+// takes one client. ib_rbb_step() is called on every edge of the debug clock by ib_jtag_rbb:
+// it answers every queued read ('R') from the present TDO value and applies at most one pin
 // write ('0'..'7': TCK, TMS, TDI) or reset ('r'..'u': TRST, SRST), so TCK changes at most once
-// per debug clock cycle. 'B'/'b' (blink) are ignored; 'Q' or a closed connection ends the
-// session. The socket is non-blocking: a cycle without input returns at once.
+// per debug clock edge. 'B'/'b' (blink) are ignored; 'Q' or a closed connection ends the
+// session. The socket is non-blocking: an edge without input returns at once.
 // Processes: ib_rbb_spawn() starts /bin/sh -c CMD in its own process group and returns its
 // PID; ib_rbb_reap() polls its exit status without blocking; ib_rbb_kill() ends the group.
+// The sockets are close-on-exec: the debugger processes do not inherit them.
 #include <arpa/inet.h>
 #include <errno.h>
 #include <fcntl.h>
@@ -56,7 +57,7 @@ int set_nonblocking(int fd) {
 // Binds a TCP socket to 127.0.0.1 on a port the kernel chooses; returns the socket or -1 and
 // the port in *port.
 int bind_loopback(int* port) {
-  int fd = socket(AF_INET, SOCK_STREAM, 0);
+  int fd = socket(AF_INET, SOCK_STREAM | SOCK_CLOEXEC, 0);
   if (fd < 0) return -1;
   int one = 1;
   setsockopt(fd, SOL_SOCKET, SO_REUSEADDR, &one, sizeof(one));
@@ -137,7 +138,7 @@ int ib_rbb_free_port() {
   return port;
 }
 
-// One debug clock cycle. Returns 1 when a pin changed (the new values are in the outputs), 0
+// One debug clock edge. Returns 1 when a pin changed (the new values are in the outputs), 0
 // when nothing changed, 2 when no client has connected yet, -1 once the session has ended.
 int ib_rbb_step(unsigned char tdo, unsigned char* tck, unsigned char* tms, unsigned char* tdi,
                 unsigned char* trst_n, unsigned char* srst_n) {
@@ -157,7 +158,7 @@ namespace {
 int rbb_serve(unsigned char tdo) {
   if (g_srv.listen_fd < 0 || g_srv.quit) return -1;
   if (g_srv.client_fd < 0) {
-    int fd = accept(g_srv.listen_fd, nullptr, nullptr);
+    int fd = accept4(g_srv.listen_fd, nullptr, nullptr, SOCK_CLOEXEC);
     if (fd < 0) return 2;
     int one = 1;
     setsockopt(fd, IPPROTO_TCP, TCP_NODELAY, &one, sizeof(one));

@@ -14,8 +14,9 @@
 //                  is in flight, then an abstract read of x5: x5's value, not the stale answer
 //                  of the read (the operation tag survives the debug reset).
 //   resume_sysbus  resumereq while a system-bus read of the slow peripheral is in flight: the
-//                  read completes without sberror while the core stays halted, then the core
-//                  resumes (allresumeack) and the program runs to its end.
+//                  core stays halted (dmstatus) while sbbusy reads 1, the read completes
+//                  without sberror, then the core resumes (allresumeack) and the program runs
+//                  to its end.
 //   status_word    after the program's end, core resets (ndmreset with halt-on-reset) with
 //                  dmstatus read back to back from the release until the halt: no read may
 //                  mix two states (halted or running while unavailable, halted and running).
@@ -193,25 +194,38 @@ class ib_test_debug_robust extends ib_test_debug_ops;
     write_ok(ADmcontrol, DmActive, "dmactive after the debug reset");
   endtask
 
+  // resumereq while the read is in flight: until sbbusy reads 0 the core must stay halted
+  // (dmstatus is read before sbcs, and both lag the core, so a running hart seen before an
+  // sbbusy of 1 ran during the access). A read that ended before the resume write is retried.
   task case_resume_sysbus();
     bit [31:0] dpc;
     bit [31:0] value;
+    bit [31:0] status;
     bit        in_flight;
     bit        met;
     wait_cycles_or_end(300);
-    halt();
-    check_halt(3'd3, dpc);
     met = 1'b0;
-    for (int unsigned i = 0; i < Tries && !met && !failed; i++) begin
+    for (int unsigned i = 0; i < Tries && !met && !failed && !env.scoreboard.done; i++) begin
+      halt();
+      check_halt(3'd3, dpc);
       slow_read(in_flight);
-      if (!in_flight) continue;
-      met = 1'b1;
       env.scoreboard.expect_pc = dpc;
       env.scoreboard.expect_pc_valid = 1'b1;
-      write_ok(ADmcontrol, DmActive | DmResumereq, "resumereq during a system-bus read");
-      read_ok(ASbcs, value, "sbcs");
-      sb_read_end(value);
+      write_ok(ADmcontrol, DmActive | DmResumereq, "resumereq");
+      if (in_flight) begin
+        read_ok(ASbcs, value, "sbcs");
+        met = value[21];
+        while (value[21] && !failed) begin
+          read_ok(ADmstatus, status, "dmstatus");
+          read_ok(ASbcs, value, "sbcs");
+          if (value[21] && (status[11] || status[17])) begin
+            fail($sformatf("dmstatus 0x%08x: the core resumed during a system-bus access", status));
+          end
+        end
+        sb_read_end(value);
+      end
       wait_status(17, "allresumeack");
+      if (!met) wait_cycles_or_end(200);
     end
     cfg.periph_wait_max = 0;
     if (!met) fail("premise: no system-bus read was in flight at the resume");
