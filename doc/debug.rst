@@ -29,8 +29,8 @@ Structure
                  |   command / sb access  |   halt_req level, resume pulse, abstract register
                  |   ib_sync_handshake ---+-> request, system-bus request
                  |   <--- ib_sync_handshake   response (data, error code)
-                 |   <--- ib_sync_2ff         halted, running, core out of reset
-                 |   <--- ib_sync_pulse       resumed
+                 |   <--- ib_sync_handshake   status word: halted, running, resumed
+                 |   <--- ib_sync_2ff         core out of reset
                  |   ---> ib_sync_2ff         haltreq, resethaltreq levels
                  |   ---> ib_sync_pulse       resumereq
                  +-- ndmreset --> core reset synchronizer (ib_rst_sync of clk_i)
@@ -360,19 +360,24 @@ Clock-domain crossings and resets
 
 * ``ib_sync_handshake`` carries a request (kind, register or address, size, write data) from
   the debug domain to the core domain, and one carries the answer (read data, error code)
-  back. ``ib_sync_2ff`` carries the levels ``haltreq`` and ``resethaltreq`` into the core domain
-  and ``halted``, ``running`` and "core out of reset" into the debug domain; ``ib_sync_pulse``
-  carries ``resumereq`` in and "resumed" out.
+  back; a third carries the run-control status word (halted, running, a toggle per resume)
+  from the core domain, offered again whenever it is free. ``ib_sync_2ff`` carries the levels
+  ``haltreq`` and ``resethaltreq`` into the core domain and "core out of reset" into the debug
+  domain, and synchronizes ``dbg_disable_i`` (both domains) and ``dbg_auth_i``;
+  ``ib_sync_pulse`` carries ``resumereq`` in.
 * ``ndmreset`` is a register of the debug domain; it is combined with ``rst_ni`` (and the
   power-on reset) in front of the core reset's ``ib_rst_sync``, so it asserts the core reset
   asynchronously and releases it synchronously to ``clk_i``. It does not reset the TCMs or the
   AXI slave.
-* Every crossing tolerates a reset of one side while the other runs. The two pulse crossings
-  are ``ib_sync_pulse`` with ``ResetTolerant`` = 1 (``doc/common.rst``): a reset of either side
-  makes no resume and no "resumed" pulse; a pulse that a reset of the destination meets is
-  dropped. The status synchronizer carries a constant 1 beside halted, running and "core out of
-  reset": until it reads 1 after a debug reset, an APB4 transfer waits (``PREADY`` low, not seen
-  by the registers), so no register answers from the synchronizer's reset values. In the core
+* Every crossing tolerates a reset of one side while the other runs. The resume crossing is
+  ``ib_sync_pulse`` with ``ResetTolerant`` = 1 (``doc/common.rst``): a reset of either side
+  makes no resume; a pulse that a reset of the destination meets is dropped. The synchronizer
+  of "core out of reset" carries a constant 1 beside it: until it reads 1 after a debug reset,
+  an APB4 transfer waits (``PREADY`` low, not seen by the registers), so no register answers
+  from the synchronizer's reset values. A status word that arrives while "core out of reset"
+  reads 0 is dropped (a word from before a core reset can arrive only in the first two debug
+  cycles of the reset, and the low time below exceeds that), and the hart counts as unavailable
+  until a word has arrived since it left reset. In the core
   domain, ``haltreq`` and ``resethaltreq`` show their reset values for two core cycles after a
   core reset; the halt-on-reset check holds for ``SettleCycles`` = 3 cycles, and no instruction
   can retire within them. "Core out of reset" rises only after that check has settled, so the
@@ -494,7 +499,8 @@ abstract read of x5 that waits behind the abandoned access: ``data0`` read and `
 written while busy give ``PSLVERR`` and ``cmderr`` 1, ``data1`` unchanged, x5 as the checked
 records wrote it), ``debug_reset_tag`` (the debug domain reset alone during such a read, then
 x5 read: its value, not the read's answer), ``debug_resume_sysbus`` (``resumereq`` during such
-a read: the read completes, the core resumes and the program ends under the checker) and
+a read: ``dmstatus`` shows the core halted while ``sbbusy`` reads 1, the read completes, the core
+resumes and the program ends under the checker) and
 ``debug_integration`` (``dbg_auth_i`` low and ``dbg_disable_i`` high: ``authenticated`` 0,
 ``dmcontrol`` refused, no halt request at the core for 3000 cycles; a halted core released by
 ``dbg_disable_i``; after the program's end the ``dbg_ndmreset_o`` output follows
