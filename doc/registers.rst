@@ -168,6 +168,47 @@ Core-local registers
 The registers of the system-register window at 0x5000_0000 are given with their units: the
 fault collector's (block 2) in ``doc/fault.rst``, "Register map".
 
+AXI master registers
+--------------------
+
+Offsets 0x0C0 to 0x0DF of the fault collector's block (0x5000_2000 + offset), decoded by
+``ib_fault_regs`` with the collector's access rules (32-bit word accesses in M-mode; others
+answer ``err``). The state they show lives in the AXI master adapters (``ib_axi_timeout``,
+``doc/fault.rst``, "AXI master adapters"), which run on the power-on reset: a core reset
+clears ``AXI_HS_TMO`` to its reset value and none of the others. Offsets 0x0D4 to 0x0DC are
+reserved and answer ``err``.
+
+====== ================ ====== ==== ============ ===============================================
+Offset Name             Access Lock Reset        Fields
+====== ================ ====== ==== ============ ===============================================
+0x0C0  ``AXI_ISO``      RW          0            [0] ISO_I, [1] ISO_D: the instruction (data)
+                                                 master is isolated: every new request is
+                                                 answered at once with SLVERR; a write of 1
+                                                 releases it. [8] HELD_I, [9] HELD_D (RO): an
+                                                 address or a W beat of that master is still
+                                                 presented at its pins and not yet accepted
+0x0C4  ``AXI_QUAR_I``   RW          0            [15:0] bit *n*: pin ID *n* of the instruction
+                                                 master is quarantined (its transaction was
+                                                 completed with an error and the port's
+                                                 response has not come); a write of 1 to bit
+                                                 *n* releases the ID; [31:16] 0
+0x0C8  ``AXI_QUAR_D``   RW          0            as ``AXI_QUAR_I``, data master
+0x0CC  ``AXI_LATE``     RW          0            [15:0] instruction master, [31:16] data master:
+                                                 late responses dropped (a response that came
+                                                 after its transaction was completed with an
+                                                 error), one per transaction, saturating; any
+                                                 write clears both
+0x0D0  ``AXI_HS_TMO``   RW     L    0x0000_0400  [15:0] handshake limit, cycles, both masters:
+                                                 an AR, AW or W beat presented at the pins and
+                                                 not accepted within it times out; 0 off
+====== ================ ====== ==== ============ ===============================================
+
+Software releases an isolated master only after the slave behind it has been reset (an
+address that the adapter still presents, ``HELD``, stays presented: if the slave accepts it
+later, its response is dropped and counted in ``AXI_LATE``), and releases a quarantined ID
+only when no response of it can still come. The C header ``sw/include/ib_fault.h`` gives the
+offsets, the fields and ``ib_fault_axi_release()``.
+
 Cache-control registers
 -----------------------
 

@@ -34,6 +34,12 @@ package ib_fault_pkg;
   localparam logic [11:0] RegInjMemAddr = 12'h07C;
   localparam logic [11:0] RegInjMemBits = 12'h080;
   localparam logic [11:0] RegScrubIntvl = 12'h084;
+  // AXI master adapters (0x0C0 to 0x0DF)
+  localparam logic [11:0] RegAxiIso = 12'h0C0;
+  localparam logic [11:0] RegAxiQuarI = 12'h0C4;
+  localparam logic [11:0] RegAxiQuarD = 12'h0C8;
+  localparam logic [11:0] RegAxiLate = 12'h0CC;
+  localparam logic [11:0] RegAxiHsTmo = 12'h0D0;
 
   // Reset values
   // FATAL and WDT: events with no precise trap of their own. Uncorrected errors of a load or

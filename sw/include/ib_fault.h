@@ -38,6 +38,12 @@
 #define IB_FAULT_INJ_MEM_ADDR 0x07Cu
 #define IB_FAULT_INJ_MEM_BITS 0x080u
 #define IB_FAULT_SCRUB_INTVL 0x084u
+// AXI master adapters (0x0C0 to 0x0DF; doc/registers.rst, "AXI master registers")
+#define IB_FAULT_AXI_ISO 0x0C0u
+#define IB_FAULT_AXI_QUAR_I 0x0C4u
+#define IB_FAULT_AXI_QUAR_D 0x0C8u
+#define IB_FAULT_AXI_LATE 0x0CCu
+#define IB_FAULT_AXI_HS_TMO 0x0D0u
 
 // STATUS
 #define IB_FAULT_STATUS_FAULT (1u << 0)
@@ -116,6 +122,35 @@
 #define IB_FAULT_INJ_DCACHE_DATA 4u
 #define IB_FAULT_INJ_DCACHE_TAG 5u
 
+// AXI_ISO: read 1 = isolated, write 1 = release; HELD (read only): an address or a W beat of
+// that master is still presented at its pins and not yet accepted
+#define IB_FAULT_AXI_ISO_I (1u << 0)
+#define IB_FAULT_AXI_ISO_D (1u << 1)
+#define IB_FAULT_AXI_HELD_I (1u << 8)
+#define IB_FAULT_AXI_HELD_D (1u << 9)
+
+// AXI_QUAR_I and AXI_QUAR_D: bit n = pin ID n quarantined (read); write 1 to bit n releases it
+#define IB_FAULT_AXI_QUAR_ID(n) (1u << (n))
+
+// AXI_LATE: late responses dropped, saturating; any write clears both
+#define IB_FAULT_AXI_LATE_I(v) ((v) & 0xFFFFu)
+#define IB_FAULT_AXI_LATE_D(v) (((v) >> 16) & 0xFFFFu)
+
+// AXI_HS_TMO: [15:0] handshake limit of AR, AW and W of both masters, cycles, 0 off
+#define IB_FAULT_AXI_HS_TMO_RESET 0x400u
+
+// Syndrome bits of the AXI events (sources AXI_TIMEOUT, AXI_READ, AXI_WRITE; LOG_INFO.ID is
+// the pin ID, LOG_ADDR the transaction's address)
+#define IB_FAULT_AXI_SYN_RESP(v) ((v) & 0x3u)  // response given to the cache: 2 SLVERR, 3 DECERR
+#define IB_FAULT_AXI_SYN_INJECTED (1u << 2)    // forced by INJ_AXI
+#define IB_FAULT_AXI_SYN_STRAY (1u << 3)       // R or B whose ID has no transaction
+#define IB_FAULT_AXI_SYN_NO_ADDR (1u << 4)     // address not accepted by the port (timeout) or
+                                               // never sent (refused: isolated, no free slot)
+#define IB_FAULT_AXI_SYN_WRITE (1u << 5)       // the transaction is a write
+#define IB_FAULT_AXI_SYN_W_CHAN (1u << 6)      // AXI_TIMEOUT: a W beat was not accepted
+#define IB_FAULT_AXI_SYN_BURST (1u << 6)       // AXI_READ: RLAST early or missing;
+                                               // AXI_WRITE: burst cut by a core reset (fatal)
+
 // One logged event.
 typedef struct {
   uint32_t info;  // LOG_INFO; 0 when the log was empty
@@ -139,6 +174,14 @@ static inline int ib_fault_log_pop(ib_fault_entry_t *entry) {
   entry->time = ib_fault_read(IB_FAULT_LOG_TIME);
   ib_fault_write(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
   return 1;
+}
+
+// Releases the isolation of the masters in mask (IB_FAULT_AXI_ISO_I, _D) and every quarantined
+// ID of both; call after the downstream slave has been reset.
+static inline void ib_fault_axi_release(uint32_t mask) {
+  ib_fault_write(IB_FAULT_AXI_QUAR_I, 0xFFFFu);
+  ib_fault_write(IB_FAULT_AXI_QUAR_D, 0xFFFFu);
+  ib_fault_write(IB_FAULT_AXI_ISO, mask);
 }
 
 // Starts the windowed watchdog: timeout and window in watchdog-clock cycles.
