@@ -3,9 +3,10 @@ Fault collector
 
 The fault collector bounds every hang in time and reports every detected fault. It is made of
 
-* two AXI timeout units (``ib_axi_timeout``), one between each cache's AXI master and the
+* two AXI master adapters (``ib_axi_timeout``), one between each cache's AXI master and the
   top-level AXI ports: the instruction master (read channels only) and the data master (all
-  five channels);
+  five channels); they allocate the pin IDs, time every handshake and run on the power-on
+  reset;
 * a peripheral timeout unit (``ib_periph_timeout``) between the load-store unit's peripheral
   port and the ``pp_`` pins;
 * the collector itself (``ib_fault``): the event queue and error log (``ib_fault_log``), the
@@ -25,8 +26,8 @@ Block diagram
 
 ::
 
-   I-cache --AXI--> ib_axi_timeout (I, read only) --> iaxi_* pins
-   D-cache --AXI--> ib_axi_timeout (D, all)       --> daxi_* pins
+   I-cache --AXI--> ib_axi_timeout (I, read only) --> iaxi_* pins   (power-on reset)
+   D-cache --AXI--> ib_axi_timeout (D, all)       --> daxi_* pins   (power-on reset)
    LSU --periph--> ib_periph_timeout              --> pp_* pins
                           | events, limits, injection
    TCMs, caches, LSU --> ib_fault: event queue -> log -> registers (sysreg block 2)
@@ -78,12 +79,16 @@ are lost) as a fatal event: ``src`` = ``ERR_SRC_TCM_RMW``, ``addr`` the word's b
 (``doc/tcm.rst``, *Read-modify-write*). At reset it requests the NMI (``NMI_EN.FATAL``) and
 sets the safe state (``SAFE_EN.FATAL``). The fields the fault collector's own sources set:
 
-* AXI timeout units: ``addr`` = AxADDR of the transaction, ``id`` = its AxID, ``master`` = 1
-  for the instruction master, 0 for the data master, ``be`` = 0, ``way`` = 0, ``syndrome``:
-  bits [1:0] the response given to the cache (``10`` SLVERR, ``11`` DECERR), bit 2 injected
-  (the error or the missing response was forced by ``INJ_AXI``), bit 3 stray response (an R or
-  B beat whose ID has no outstanding transaction; ``addr`` = 0), bit 4 the address was never
-  accepted by the port before the timeout.
+* AXI master adapters: ``addr`` = AxADDR of the transaction, ``id`` = its pin ID (the cache's
+  own ID unless that one was busy, "AXI master adapters" rule 2), ``master`` = 1 for the
+  instruction master, 0 for the data master, ``be`` = 0, ``way`` = 0, ``syndrome``: bits [1:0]
+  the response given to the cache (``10`` SLVERR, ``11`` DECERR), bit 2 injected (the error or
+  the missing response was forced by ``INJ_AXI``), bit 3 stray response (an R or B beat whose
+  ID has no outstanding transaction; ``addr`` = 0), bit 4 the address was not accepted by the
+  port before the timeout, or never sent (a refused request), bit 5 (``ERR_SRC_AXI_TIMEOUT``)
+  the transaction is a write, bit 6 (``ERR_SRC_AXI_TIMEOUT``) a W beat was not accepted,
+  (``ERR_SRC_AXI_READ``) RLAST early or late, (``ERR_SRC_AXI_WRITE``, fatal) a write burst cut
+  by a core reset.
 * Peripheral timeout unit: ``addr`` = the request's address, ``be`` = its byte enables,
   ``syndrome`` bits [1:0] = 1 timeout, 2 error response (``pp_err_i``), bit 2 injected, bit 3
   the request was a write.
@@ -145,90 +150,100 @@ pulse is pending give one pulse.
 Timeouts
 --------
 
-AXI timeout unit
-~~~~~~~~~~~~~~~~
+AXI master adapters
+~~~~~~~~~~~~~~~~~~~
 
-Each unit has ``Cfg.AxiMaxReads`` read slots and, on the data master, as many write slots. A
-slot holds one transaction from the cycle its address is taken from the cache until the cache
-has its last response beat and the port has given the last beat of the real response (or will
-never give it). Rules:
+Each master has one adapter (``ib_axi_timeout``: ``ib_axi_timeout_rd`` for AR and R,
+``ib_axi_timeout_wr`` for AW, W and B on the data master) between the cache and the pins. It
+has ``Cfg.AxiMaxReads`` read slots and, on the data master, as many write slots; a slot holds
+one transaction from the cycle its address is taken from the cache until the cache has its
+last response and the port has given the last beat of its response (or never will). The
+adapter runs on the power-on reset (see rule 12). Rules:
 
-1. **One transaction per ID and direction.** An AR (AW) from the cache is taken only when a
-   read (write) slot is free and no read (write) slot holds the same ID, including a
-   quarantined one (rule 6). Otherwise ``arready`` (``awready``) to the cache stays low.
-   Reads and writes with the same ID may be outstanding together.
-2. **Address path.** A taken AR or AW goes into a one-entry register and is presented at the
-   port from there until the port accepts it; the register takes the next request in the
-   cycle the port accepts the current one. The address therefore reaches the port one cycle
-   after the cache offered it.
-3. **Write data.** W beats pass in the order of the taken AWs, through a two-entry skid
-   buffer (one cycle of latency, one beat a cycle). The unit takes a W beat from the cache
-   only once its AW was taken (one cycle after the AW handshake at the cache side at the
-   earliest); AWVALID at the port does not wait for WVALID and the reverse, and W beats may
-   reach the port before their AW (padding, rule 6).
-4. **Counter.** Each slot counts cycles from the cycle after its address was taken. The
-   counter restarts (value 1 in the next cycle) on every cycle of progress of the slot: the
-   address accepted by the port, an R beat of the slot taken by the cache (reads), a W beat
-   of the slot taken from the cache into the skid buffer or a B of the slot taken by the cache
-   (writes; the dropped W beats of an expired or absorbed write are no progress). While the
-   port offers a response beat (R or B) of the slot that the cache has not taken yet, the
-   counter holds. The limit is ``AXI_TMO_I`` or ``AXI_TMO_D`` (cycles, 16 bits); 0 disables the
-   timeout.
-5. **Expiry.** A slot expires in a cycle when its counter is at or above the limit, the cache
-   has not had its last response beat, and the port does not offer a response beat of its ID
-   in that cycle (a limit lowered below a running counter expires the slot at once). The
-   counter is at the limit ``limit`` cycles after the last progress, so the expiry comes at
-   most ``limit`` cycles after the address was taken or the last beat moved. **Same-cycle
-   rule: a response beat the port offers in the cycle the limit is reached wins**: it is
-   passed to the cache as usual and no timeout fires in that cycle (the counter holds at the
-   limit until the cache takes the beat and then restarts). From the cycle after an expiry
-   on, every beat of that ID from the port is dropped, so a transaction is never completed
-   twice.
-6. **Completion and quarantine.** After an expiry the unit completes the transaction toward
-   the cache: a read gets all its remaining beats with RRESP = SLVERR, RDATA = 0, its RID and
-   RLAST on the last; a write gets one B with BRESP = SLVERR after the cache has given its
-   last W beat (the unit takes and drops the cache's remaining W beats of that write). If the
-   port has not yet received all W beats of the expired write, the unit sends the missing
-   beats to the port itself with WSTRB = 0 (nothing is written) and WLAST on the last, so the
-   write-data order at the port stays aligned with its AWs. The slot then stays quarantined,
-   blocking its ID (rule 1), until the port gives the late response (the R beat with RLAST or
-   the B of that ID), which is dropped. A late response that never comes keeps the slot
-   quarantined until reset.
-7. **Order of the completion beats.** Completion beats of a read go to the cache only while
-   no other read burst is open at the cache side (a beat without RLAST was given to the cache
-   for another ID), so the unit never interleaves beats into another burst; between the ports'
-   beats and completion beats, completion beats have priority, and the port's R is held
-   meanwhile. Among several expired slots the lowest-numbered goes first. A completion of a
-   read therefore starts at most one limit after its expiry (when another open burst also
-   expires) plus its queueing behind other completions.
-8. **Error responses.** A SLVERR or DECERR from the port is passed to the cache unchanged.
-   The first error beat of a read and an error B are logged (``ERR_SRC_AXI_READ``,
-   ``ERR_SRC_AXI_WRITE``, syndrome = the response).
-9. **Stray responses.** An R or B beat from the port whose ID has no slot waiting for a
-   response is taken from the port (RREADY/BREADY high), not passed on and logged with
-   syndrome bit 3.
-10. **Events.** A timeout sets the timeout report bit of its slot, a logged error its error
-    report bit; the slot is not reused before its reports have been sent. One report a cycle
-    leaves the unit on its event output, from a register loaded in the cycle after the report
-    bit was set at the earliest. Order: timeout reports first (read slots, then write slots,
-    lowest first), then the read channel's error reports (lowest slot first) and its stray
-    report, then the write channel's. A stray response while the stray report of that
-    channel is still waiting is not reported.
-    A timeout is therefore on the collector's input at most 1 + (number of slots) cycles
-    after the expiry (9 with ``Cfg.AxiMaxReads`` = 4 on the data master), and ``fault_nmi``
-    rises in the cycle after that: with the limit *N* and ``NMI_EN.UNC`` set, the NMI of a
-    response that never comes rises at most *N* + 10 cycles after the last progress of its
-    transaction, within the specification's bound of the timeout plus 16 cycles.
-11. **Injection** (``INJ_AXI``, one 2-bit field per master: 0 none, 1 SLVERR, 2 DECERR, 3
-    missing response). An armed field is taken by the next transaction whose address the
-    cache hands to the unit (on the data master an AR wins over an AW of the same cycle), and
-    the field reads 0 from the next cycle on. With SLVERR or DECERR the transaction goes to
-    the port normally and every response beat of it reaches the cache with that response
-    (logged as an error response, syndrome bit 2 set). With a missing response the address is
-    not sent to the port, the cache's W beats are taken and dropped, and the transaction
-    expires at its limit and is completed by rule 6 without quarantine (no late response will
-    come); its timeout event has syndrome bit 2 set. A missing response with the limit 0
-    never completes.
+1. **One transaction per cache ID and direction.** An AR (AW) from the cache is taken only when
+   no live read (write) slot holds the same cache ID; otherwise ``arready`` (``awready``) to the
+   cache stays low, so the responses of one cache ID stay in order.
+2. **Pin IDs.** A taken request gets a pin ID from the 16: its own cache ID while no slot of
+   either direction holds that pin ID, otherwise the lowest free ID (reads) or the highest free
+   ID other than the read's (writes). A slot holds its pin ID until its response is done, also
+   while it is quarantined (rule 7) or orphaned by a core reset (rule 12), so no ID is ever held
+   by two transactions and a response is never mistaken for a later transaction's. The
+   response goes to the cache under the cache's ID.
+3. **Pins from flops.** A taken AR or AW goes to the pins through a two-entry skid buffer, W
+   beats through another in the order of the taken AWs (AWVALID does not wait for WVALID and
+   the reverse), and R and B come from the pins through a skid buffer each: ``arvalid``,
+   ``awvalid``, ``wvalid``, ``rready``, ``bready`` and every payload pin are flops, and no path
+   runs from a pin to the cache in the same cycle. Each direction adds one cycle of latency and
+   keeps one beat a cycle.
+4. **Counter.** Each slot counts cycles from the cycle after its address was taken and restarts
+   (value 1 in the next cycle) on every progress of the slot: the address accepted at the pins,
+   a W beat of it accepted at the pins or taken from the cache, an R beat or a B of it taken
+   from the pins, a beat given to the cache. While a response beat of the slot waits for the
+   cache, the counter holds. The limit is ``AXI_HS_TMO`` while the slot's address or one of
+   its W beats is presented at the pins and not accepted, else ``AXI_TMO_I`` or ``AXI_TMO_D``
+   (16 bits each, 0 disables that limit).
+5. **Expiry.** A slot expires in a cycle when its counter is at or above its limit and the
+   port does not offer a response beat of it in that cycle (a limit lowered below a running
+   counter expires the slot at once). **Same-cycle rule: a response beat that has reached the
+   adapter's R or B register by the cycle the limit is reached wins**. From the cycle after an
+   expiry on, every beat of that pin ID is dropped, so a transaction is never completed twice.
+6. **Completion.** After an expiry the adapter completes the transaction toward the cache: a
+   read gets all its remaining beats with RRESP = SLVERR, RDATA = 0 and RLAST on the last; a
+   write gets one SLVERR B after the cache has given its last W beat (the remaining W beats
+   are taken and dropped), and the W beats the port still misses are sent with WSTRB = 0 and
+   WLAST on the last, so the W order at the pins stays aligned with the AWs.
+7. **Quarantine and late responses.** An expired slot whose response can still come keeps its
+   pin ID quarantined (``AXI_QUAR_I``/``_D``) until the late response ends (RLAST or the B),
+   which is dropped and counted once in ``AXI_LATE``, or until software writes 1 to the ID's
+   bit (a write is released only while no W beat waits at the pins; an ID whose address is
+   still presented, ``AXI_ISO.HELD``, is not released).
+8. **Isolation.** An AR, AW or W beat not accepted within ``AXI_HS_TMO`` expires its slot as
+   above (the address or beat stays presented: a VALID is never withdrawn) and isolates the
+   master (``AXI_ISO``). While a master is isolated, and while every slot of a direction is
+   quarantined, every new request of it is refused: a read gets its len + 1 SLVERR beats at
+   once, a write has its W beats taken and dropped and one SLVERR B, and the first refusal of
+   a run is logged (``ERR_SRC_AXI_READ``/``_WRITE``, syndrome bit 4). Writing 1 to the master's
+   ``AXI_ISO`` bit releases it; software does so after resetting the slave behind it.
+9. **Burst length.** The cache always gets len + 1 beats with RLAST on the last. A burst whose
+   RLAST comes early gets its missing beats with SLVERR; a burst without RLAST on its last
+   expected beat gives that beat as the last with SLVERR and the port's further beats are
+   dropped until its RLAST. Either is logged once (``ERR_SRC_AXI_READ``, syndrome bit 6).
+10. **Error responses and stray responses.** A SLVERR or DECERR from the port is passed to the
+    cache; the first error beat of a read and an error B are logged (``ERR_SRC_AXI_READ``,
+    ``ERR_SRC_AXI_WRITE``, syndrome = the response). An R or B whose pin ID has no slot waiting
+    for it is taken, dropped and logged with syndrome bit 3.
+11. **Events.** Each slot has a timeout report bit and one for the other reports; a slot is not
+    reused before its reports have been sent. One report a cycle leaves the adapter on its
+    event output, from a register. Order: timeouts first (read slots, then write slots, lowest
+    first), then the read half's other reports (slots, refusal, stray), then the write half's.
+    A timeout is on the collector's input at most 2 + (number of slots) cycles after the
+    expiry, and the expiry comes at most one cycle after the limit (rule 3): with the limit
+    *N* and ``NMI_EN.UNC`` set, the NMI of a response that never comes rises at most *N* + 12
+    cycles after the last progress of its transaction, within the specification's bound of the
+    timeout plus 16 cycles.
+12. **Core reset.** The adapter, its slots, its skid buffers and its registers run on the
+    power-on reset. The core reset (``rst_ni``, ``ndmreset`` or the power-on reset, through
+    ``u_core_rst_sync``) reaches it through a two-flop synchronizer (``ib_sync_2ff``), so the
+    adapter sees it two cycles after it asserts and two cycles after it ends. While it sees the
+    reset, it takes no request from the cache and gives no response to it, and every slot
+    becomes orphaned: the addresses and W beats already presented stay presented until
+    accepted, the W beats of every open write burst that the cache had not given are sent with
+    WSTRB = 0 (nothing is written; the write is logged after the reset as a fatal
+    ``ERR_SRC_AXI_WRITE`` event with syndrome bit 6, its address and pin ID), and the
+    responses of orphaned slots are dropped. An orphaned slot keeps its pin ID busy (rule 2)
+    until its response ends, or until it expires (then it is quarantined and logged as a
+    timeout). Reports wait while the core reset holds (the collector is in reset). Reads stay
+    at most ``Cfg.AxiMaxReads`` outstanding at the pins across any number of resets, as the
+    orphaned slots count.
+13. **Injection** (``INJ_AXI``, one 2-bit field per master: 0 none, 1 SLVERR, 2 DECERR, 3
+    missing response). An armed field is taken by the next transaction that gets a slot (on
+    the data master an AR wins over an AW of the same cycle), and the field reads 0 from the
+    next cycle on. With SLVERR or DECERR the transaction goes to the port normally and every
+    response beat of it reaches the cache with that response (logged as an error response,
+    syndrome bit 2 set). With a missing response the address is not sent to the port, the
+    cache's W beats are taken and dropped, and the transaction expires at its response limit
+    and is completed by rule 6 without quarantine or isolation; its timeout event has syndrome
+    bits 2 and 4 set. A missing response with the limit 0 never completes.
 
 Peripheral timeout unit
 ~~~~~~~~~~~~~~~~~~~~~~~

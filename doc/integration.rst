@@ -65,6 +65,32 @@ All five AXI4 channels, ``daxi_aw*``, ``daxi_w*``, ``daxi_b*``, ``daxi_ar*``, ``
 the same field set as the instruction master plus ``wdata``, ``wstrb`` and ``wlast``. Used by the
 D-cache (refills, write-backs) and the uncached and device paths.
 
+Bus behaviour of both masters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each master reaches its pins through an AXI master adapter (``doc/fault.rst``, "AXI master
+adapters"), on the power-on reset:
+
+* Every output pin (``*valid_o``, ``*ready_o`` and every payload) is driven from a flop, and no
+  combinational path runs from an input pin to an output pin or into the caches: ``rready_o``
+  and ``bready_o`` are the free flags of one-beat skid registers, not functions of ``rvalid_i``
+  or ``bvalid_i``. Address, write data and responses each take one cycle through the adapter.
+* AXI IDs at the pins are allocated per transaction over all 16: a transaction keeps its
+  cache's own ID when that ID is free at the pins and gets another free ID otherwise. An ID is
+  never used by two outstanding transactions of the master (reads and writes together), so the
+  slave may return responses of different transactions in any order; transactions that must
+  stay ordered are issued one at a time by the caches.
+* A VALID is never withdrawn before its READY, also across a core reset. Every handshake is
+  timed (``AXI_HS_TMO`` for AR, AW and W; ``AXI_TMO_I``/``_D`` for R and B). A response that
+  does not come in time is completed toward the cache with SLVERR and logged, and its ID stays
+  out of use (``AXI_QUAR_I``/``_D``) until the late response arrives (dropped, counted in
+  ``AXI_LATE``) or software releases it. An address or W beat that the slave does not accept
+  in time isolates the master (``AXI_ISO``): every later request of it is answered at once with
+  SLVERR until software, after resetting the slave, releases it. A read burst with RLAST early
+  or late reaches the cache as len + 1 beats with SLVERR and is logged.
+* At most ``Cfg.AxiMaxReads`` reads are outstanding at the pins of each master at any time,
+  counting the reads issued before a core reset whose data has not come back.
+
 AXI4 slave into the TCMs, ``saxi_``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -132,19 +158,55 @@ active edge after release is the third edge of that clock.
 The core clock domain has two resets:
 
 * ``por_rst_ni`` (power-on reset, synchronizer ``u_por_rst_sync`` on ``clk_i``) resets the ITCM
-  and DTCM controllers with their initializers and scrubbers and the AXI slave. After its
+  and DTCM controllers with their initializers and scrubbers, the AXI slave and the two AXI
+  master adapters. After its
   release the TCM initializers write a valid codeword to every word (``TcmBytes / 4 / TcmBanks``
   cycles: 8192 cycles in ftl, 1024 in channel); requests from the core and the AXI slave wait
   until then.
 * The core reset (synchronizer ``u_core_rst_sync`` on ``clk_i``) resets everything else of the
-  domain: core, caches, AXI masters, peripheral port, interrupt controller, fault collector and
-  the core-side half of the debug module. Its input is ``rst_ni && por_rst_ni && !ndmreset``:
+  domain: core, caches, peripheral port, interrupt controller, fault collector and the
+  core-side half of the debug module. Its input is ``rst_ni && por_rst_ni && !ndmreset``:
   ``rst_ni``, the debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``) or the power-on
   reset assert it. A core reset alone keeps both TCMs' contents (no initialization) and lets
   the AXI slave finish and answer every host transaction, also those in flight when it came;
   the TCMs' core-side ports (fetch and data) take no request while the core is in reset and in
-  its first cycle after it, and a core reset ends an AMO's lock of a DTCM bank. Stores that the
-  core had retired but not yet written from its store buffer are lost (``doc/lsu.rst``).
+  its first cycle after it, and a core reset ends an AMO's lock of a DTCM bank.
+* The two AXI master adapters and their timeout state run on the power-on reset and see the
+  core reset as an input (through the ``ib_sync_2ff`` synchronizer ``u_core_rst_sync`` of each
+  adapter: the core reset's output ``core_rst_n`` asserts asynchronously, so its assertion is
+  synchronized again into the adapters; they see it two cycles late, during which the caches,
+  already in reset, present no request). The adapters' configuration inputs (the limits and the
+  release pulses of the fault collector's registers) come from flops on the core reset and
+  change asynchronously only when it asserts; the adapters take no request in that window.
+
+What a core reset does at the AXI masters (``rst_ni`` or ``ndmreset``), with traffic running:
+
+* Addresses and W beats presented at the pins stay presented until the slave accepts them.
+* Every write burst whose address has been taken is completed at the pins: the W beats the
+  D-cache had not yet given are sent with WSTRB = 0 (nothing is written) and WLAST on the last.
+  Each such write is logged, after the reset, as a fatal ``ERR_SRC_AXI_WRITE`` event (syndrome
+  bit 6, its address and pin ID; ``doc/fault.rst``, "AXI master adapters" rule 12).
+* Every outstanding transaction keeps its pin ID out of use until its response has come back
+  (and is dropped) or it times out (then it is quarantined and logged as a timeout), so the
+  reset caches never see a beat of a transaction issued before the reset, and no more than
+  ``Cfg.AxiMaxReads`` reads are ever outstanding at the pins.
+
+What a core reset loses. The reset is a loss of data for everything not yet written to memory:
+
+* stores that the core had retired but not yet written from its store buffer
+  (``doc/lsu.rst``);
+* every dirty line of the D-cache (the write-back cache is reset, its contents are not written
+  back);
+* the data of write bursts that the D-cache had started but not finished giving (completed with
+  WSTRB = 0, above).
+
+Only the last is reported by the hardware, by the fatal events above (counted in
+``CNT_FATAL`` once the collector is out of reset). The store buffer and the dirty lines are not
+reported: the collector is itself reset by the core reset, and nothing outside the reset core
+knows their contents. Software that must keep them writes them back before the reset is asked
+for (``fence`` then a whole D-cache clean through ``DC_CMD``, ``doc/registers.rst``), and a
+reset from ``rst_ni`` or the debugger's ``ndmreset`` without that is a loss of the data held in
+the core.
   ``reset_core_dma`` (``rst_ni``) and ``reset_ndm_dma`` (``ndmreset``) run a core reset under
   host DMA in both configurations and compare both TCMs with the model's memory afterwards;
   ``reset_traffic`` runs the power-on reset and checks that the TCMs hold zero codewords

@@ -98,6 +98,8 @@ module tb_fault_log;
     .dcache_inject_tag_o      (inj_mem[5]),
     .dcache_inject_tag_done_i (inj_done[5]),
     .scrub_interval_o         (scrub),
+    .axi_mst_ctrl_o           (),
+    .axi_mst_status_i         ('0),
     .fault_nmi_o              (nmi),
     .fault_o                  (fault),
     .fault_fatal_o            (fatal),

@@ -1,12 +1,17 @@
-// ib_axi_timeout: AXI timeout unit between a cache's AXI master and an AXI port.
+// ib_axi_timeout: AXI master adapter between a cache's AXI master and its AXI pins.
 //
 // Read channels through ib_axi_timeout_rd; with HasWrite the write channels through
-// ib_axi_timeout_wr, else the write channels are tied off (instruction master). Per
-// outstanding transaction a counter with the programmed limit; on expiry the transaction is
-// completed toward the cache with SLVERR and its ID quarantined until the late response. One
-// error event a cycle leaves on event_o (doc/fault.rst, "AXI timeout unit").
-// Latency: AR and AW one cycle, W one cycle, R and B combinational; event_o is a register.
-// Handshakes: AXI4 on both sides. inj_mode_i is taken by the next address from the cache
+// ib_axi_timeout_wr, else the write channels are tied off (instruction master). Each request
+// gets a pin ID from the 16, skipping every ID a slot holds (live, quarantined or issued before
+// a core reset), and each response goes back to the cache under the cache's own ID. Every
+// handshake is timed (AXI_HS_TMO for AR, AW and W, limit_i for R and B); an expired
+// transaction is completed toward the cache with SLVERR and logged, and an address or W beat
+// not accepted in time isolates the port until software releases it. The unit runs on the
+// power-on reset; core_rst_ni (the core reset, asynchronous assertion) is synchronized here
+// and orphans the outstanding transactions (doc/fault.rst, "AXI master adapters").
+// Latency: AR, AW and W one cycle to the pins, R and B one cycle from the pins; event_o is a
+// register. Handshakes: AXI4 on both sides, every pin output from a flop, no combinational
+// path from a pin to the cache. inj_mode_i is taken by the next address that gets a slot
 // (inj_taken_o pulses; an AR wins over an AW of the same cycle).
 module ib_axi_timeout #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -14,13 +19,16 @@ module ib_axi_timeout #(
   parameter type             rsp_t = logic,
   parameter type             ax_t = logic,
   parameter type             w_t = logic,
+  parameter type             r_t = logic,
+  parameter type             b_t = logic,
   parameter bit              HasWrite = 1'b1,
   parameter bit              Master = 1'b0,        // event master field: 1 instruction, 0 data
   localparam int unsigned    TmoW = ib_fault_pkg::TmoBits
 ) (
   // ---------------------------------------------------------------- clock and reset
   input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input  logic                     rst_ni,        // power-on reset
+  input  logic                     core_rst_ni,   // core reset of the cache, asynchronous
   // ---------------------------------------------------------------- cache side
   input  req_t                     slv_req_i,
   output rsp_t                     slv_rsp_o,
@@ -28,7 +36,9 @@ module ib_axi_timeout #(
   output req_t                     mst_req_o,
   input  rsp_t                     mst_rsp_i,
   // ---------------------------------------------------------------- configuration
-  input  logic [TmoW-1:0]          limit_i,       // cycles, 0 disables
+  input  logic [TmoW-1:0]          limit_i,       // response limit, cycles, 0 disables
+  input  ib_fault_pkg::axi_mst_ctrl_t   ctrl_i,   // handshake limit, releases, clear
+  output ib_fault_pkg::axi_mst_status_t status_o, // isolation, quarantine, late count
   input  ib_fault_pkg::axi_inj_e   inj_mode_i,    // armed injection
   output logic                     inj_taken_o,   // the armed injection was taken
   // ---------------------------------------------------------------- events
@@ -37,9 +47,120 @@ module ib_axi_timeout #(
   import ib_if_pkg::*;
   import ib_fault_pkg::*;
 
-  if (Cfg.AxiIdWidth > 4) begin : g_bad_id_width
-    $fatal(1, "ib_axi_timeout: ib_cfg_t.AxiIdWidth must be at most 4, is %0d", Cfg.AxiIdWidth);
+  localparam int unsigned IdW = Cfg.AxiIdWidth;
+  localparam int unsigned Ids = 2 ** IdW;
+
+  if (Cfg.AxiIdWidth != 4) begin : g_bad_id_width
+    $fatal(1, "ib_axi_timeout: ib_cfg_t.AxiIdWidth must be 4, is %0d", Cfg.AxiIdWidth);
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Core reset: asserted asynchronously in the core domain, seen here two edges later through a
+  // synchronizer on the power-on reset (reads 1, in reset, while the power-on reset holds)
+  // ---------------------------------------------------------------------------------------------
+  logic core_rst;
+
+  ib_sync_2ff #(
+    .Width     (1),
+    .ResetValue(1'b1)
+  ) u_core_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (!core_rst_ni),
+    .q_o   (core_rst)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Pin IDs: a request keeps the cache's own ID while that ID is free at the pins; otherwise
+  // the read half takes the lowest free ID and the write half the highest free one other than
+  // the read half's. A slot holds its ID (busy) from the address until the response is done,
+  // so a quarantined ID, or one whose response after a core reset is still due, is skipped.
+  // ---------------------------------------------------------------------------------------------
+  logic [Ids-1:0] rd_busy;
+  logic [Ids-1:0] wr_busy;
+  logic [Ids-1:0] rd_quar;
+  logic [Ids-1:0] wr_quar;
+  logic [Ids-1:0] id_free;
+  logic [Ids-1:0] wr_free;
+  logic [IdW-1:0] rd_id;
+  logic           rd_id_avail;
+  // A read-only master has no write half to take them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IdW-1:0] wr_id;
+  logic           wr_id_avail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign id_free = ~(rd_busy | wr_busy);
+
+  always_comb begin
+    rd_id = '0;
+    rd_id_avail = 1'b0;
+    for (int i = Ids - 1; i >= 0; i--) begin
+      if (id_free[i]) begin
+        rd_id = IdW'(i);
+        rd_id_avail = 1'b1;
+      end
+    end
+    if (id_free[slv_req_i.ar.id]) begin
+      rd_id = slv_req_i.ar.id;
+    end
+  end
+
+  always_comb begin
+    wr_free = id_free;
+    if (slv_req_i.ar_valid) wr_free[rd_id] = 1'b0;
+    wr_id = '0;
+    wr_id_avail = 1'b0;
+    for (int i = 0; i < Ids; i++) begin
+      if (wr_free[i]) begin
+        wr_id = IdW'(i);
+        wr_id_avail = 1'b1;
+      end
+    end
+    if (wr_free[slv_req_i.aw.id]) begin
+      wr_id = slv_req_i.aw.id;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Isolation and the late-response count
+  // ---------------------------------------------------------------------------------------------
+  logic        iso_q;
+  logic        rd_iso_set;
+  logic        wr_iso_set;
+  logic        rd_held;
+  logic        wr_held;
+  logic        rd_late;
+  logic        wr_late;
+  logic [15:0] late_q;
+  logic [1:0]  late_inc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iso_q <= 1'b0;
+    end else if (rd_iso_set || wr_iso_set) begin
+      iso_q <= 1'b1;
+    end else if (ctrl_i.iso_release) begin
+      iso_q <= 1'b0;
+    end
+  end
+
+  assign late_inc = {1'b0, rd_late} + {1'b0, wr_late};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else if (ctrl_i.late_clear) begin
+      late_q <= '0;
+    end else if (late_inc != '0) begin
+      late_q <= (late_q >= 16'hFFFE) ? 16'hFFFF : late_q + 16'(late_inc);
+    end
+  end
+
+  assign status_o.iso = iso_q;
+  assign status_o.held = rd_held || wr_held;
+  assign status_o.quar = 16'(rd_quar | wr_quar);
+  assign status_o.late = late_q;
 
   req_t          rd_mst_req;
   rsp_t          rd_slv_rsp;
@@ -69,23 +190,35 @@ module ib_axi_timeout #(
     .Cfg  (Cfg),
     .req_t(req_t),
     .rsp_t(rsp_t),
-    .ax_t (ax_t)
+    .ax_t (ax_t),
+    .r_t  (r_t)
   ) u_rd (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .slv_req_i  (slv_req_i),
-    .slv_rsp_o  (rd_slv_rsp),
-    .mst_req_o  (rd_mst_req),
-    .mst_rsp_i  (mst_rsp_i),
-    .limit_i    (limit_i),
-    .inj_mode_i (inj_mode_i),
-    .take_o     (rd_take),
-    .tmo_valid_o(rd_tmo_valid),
-    .tmo_event_o(rd_tmo_event),
-    .tmo_ack_i  (rd_tmo_ack),
-    .oth_valid_o(rd_oth_valid),
-    .oth_event_o(rd_oth_event),
-    .oth_ack_i  (rd_oth_ack)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .core_rst_i  (core_rst),
+    .slv_req_i   (slv_req_i),
+    .slv_rsp_o   (rd_slv_rsp),
+    .mst_req_o   (rd_mst_req),
+    .mst_rsp_i   (mst_rsp_i),
+    .id_avail_i  (rd_id_avail),
+    .id_alloc_i  (rd_id),
+    .id_busy_o   (rd_busy),
+    .id_quar_o   (rd_quar),
+    .id_release_i(ctrl_i.quar_release),
+    .rsp_limit_i (limit_i),
+    .hs_limit_i  (ctrl_i.hs_limit),
+    .inj_mode_i  (inj_mode_i),
+    .take_o      (rd_take),
+    .isolated_i  (iso_q),
+    .iso_set_o   (rd_iso_set),
+    .held_o      (rd_held),
+    .late_o      (rd_late),
+    .tmo_valid_o (rd_tmo_valid),
+    .tmo_event_o (rd_tmo_event),
+    .tmo_ack_i   (rd_tmo_ack),
+    .oth_valid_o (rd_oth_valid),
+    .oth_event_o (rd_oth_event),
+    .oth_ack_i   (rd_oth_ack)
   );
 
   // An AR and an AW in the same cycle: the AR takes the injection.
@@ -97,34 +230,51 @@ module ib_axi_timeout #(
       .req_t(req_t),
       .rsp_t(rsp_t),
       .ax_t (ax_t),
-      .w_t  (w_t)
+      .w_t  (w_t),
+      .b_t  (b_t)
     ) u_wr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .slv_req_i  (slv_req_i),
-      .slv_rsp_o  (wr_slv_rsp),
-      .mst_req_o  (wr_mst_req),
-      .mst_rsp_i  (mst_rsp_i),
-      .limit_i    (limit_i),
-      .inj_mode_i (wr_inj_mode),
-      .take_o     (wr_take),
-      .tmo_valid_o(wr_tmo_valid),
-      .tmo_event_o(wr_tmo_event),
-      .tmo_ack_i  (wr_tmo_ack),
-      .oth_valid_o(wr_oth_valid),
-      .oth_event_o(wr_oth_event),
-      .oth_ack_i  (wr_oth_ack)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_rst_i  (core_rst),
+      .slv_req_i   (slv_req_i),
+      .slv_rsp_o   (wr_slv_rsp),
+      .mst_req_o   (wr_mst_req),
+      .mst_rsp_i   (mst_rsp_i),
+      .id_avail_i  (wr_id_avail),
+      .id_alloc_i  (wr_id),
+      .id_busy_o   (wr_busy),
+      .id_quar_o   (wr_quar),
+      .id_release_i(ctrl_i.quar_release),
+      .rsp_limit_i (limit_i),
+      .hs_limit_i  (ctrl_i.hs_limit),
+      .inj_mode_i  (wr_inj_mode),
+      .take_o      (wr_take),
+      .isolated_i  (iso_q),
+      .iso_set_o   (wr_iso_set),
+      .held_o      (wr_held),
+      .late_o      (wr_late),
+      .tmo_valid_o (wr_tmo_valid),
+      .tmo_event_o (wr_tmo_event),
+      .tmo_ack_i   (wr_tmo_ack),
+      .oth_valid_o (wr_oth_valid),
+      .oth_event_o (wr_oth_event),
+      .oth_ack_i   (wr_oth_ack)
     );
   end else begin : g_no_write
     // Read-only master: nothing is ever offered on the write channels.
 `ifndef SYNTHESIS
     a_no_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || core_rst)
                                   !slv_req_i.aw_valid && !slv_req_i.w_valid);
 `endif
     assign wr_slv_rsp = '0;
     assign wr_mst_req = '0;
     assign wr_take = 1'b0;
+    assign wr_busy = '0;
+    assign wr_quar = '0;
+    assign wr_iso_set = 1'b0;
+    assign wr_held = 1'b0;
+    assign wr_late = 1'b0;
     assign wr_tmo_valid = 1'b0;
     assign wr_tmo_event = '0;
     assign wr_oth_valid = 1'b0;
@@ -140,7 +290,7 @@ module ib_axi_timeout #(
     mst_req_o.aw_valid = wr_mst_req.aw_valid;
     mst_req_o.w = wr_mst_req.w;
     mst_req_o.w_valid = wr_mst_req.w_valid;
-    mst_req_o.b_ready = HasWrite ? wr_mst_req.b_ready : 1'b1;
+    mst_req_o.b_ready = HasWrite ? wr_mst_req.b_ready : 1'b0;
   end
 
   always_comb begin
@@ -165,7 +315,10 @@ module ib_axi_timeout #(
     rd_oth_ack = 1'b0;
     wr_oth_ack = 1'b0;
     event_d = '0;
-    if (rd_tmo_valid) begin
+    // While the core reset holds, the collector is in reset too: reports wait.
+    if (core_rst) begin
+      event_d = '0;
+    end else if (rd_tmo_valid) begin
       rd_tmo_ack = 1'b1;
       event_d = rd_tmo_event;
     end else if (wr_tmo_valid) begin
@@ -195,6 +348,8 @@ module ib_axi_timeout #(
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
+  // Every pin ID is held by at most one transaction of either direction.
+  a_id_once : assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_busy & wr_busy) == '0);
   a_one_ack : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                $onehot0({rd_tmo_ack, wr_tmo_ack, rd_oth_ack, wr_oth_ack}));
   // verilog_format: on

@@ -58,6 +58,9 @@ module ib_fault #(
   output inject_t                 dcache_inject_tag_o,
   input  logic                    dcache_inject_tag_done_i,
   output logic [ib_fault_pkg::ScrubBits-1:0] scrub_interval_o,  // cycles between scrub reads
+  // ---------------------------------------------------------------- AXI master adapters
+  output ib_fault_pkg::axi_mst_ctrl_t [1:0]   axi_mst_ctrl_o,     // 1 instruction, 0 data
+  input  ib_fault_pkg::axi_mst_status_t [1:0] axi_mst_status_i,
   // ---------------------------------------------------------------- fault outputs
   output logic                    fault_nmi_o,        // rising edge per NMI request
   output logic                    fault_o,            // the log holds an entry
@@ -170,7 +173,9 @@ module ib_fault #(
     .inj_pp_o          (inj_pp_o),
     .inj_pp_taken_i    (inj_pp_taken_i),
     .inj_mem_o         (inj_mem),
-    .inj_mem_done_i    (inj_mem_done)
+    .inj_mem_done_i    (inj_mem_done),
+    .axi_mst_ctrl_o    (axi_mst_ctrl_o),
+    .axi_mst_status_i  (axi_mst_status_i)
   );
 
   // ---------------------------------------------------------------------------------------------

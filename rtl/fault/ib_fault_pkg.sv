@@ -48,6 +48,7 @@ package ib_fault_pkg;
   localparam logic [2:0] SafeEnReset = 3'b100;  // FATAL
   localparam logic [15:0] AxiTmoReset = 16'd1024;
   localparam logic [15:0] PpTmoReset = 16'd256;
+  localparam logic [15:0] AxiHsTmoReset = 16'd1024;
   localparam logic [23:0] WdtTimeoutReset = 24'd50_000;  // 1 ms of the 50 MHz watchdog clock
 
   // Enable bits of NMI_EN and SAFE_EN
@@ -111,7 +112,10 @@ package ib_fault_pkg;
   // AXI event syndrome bits
   localparam int unsigned AxiSynInjected = 2;
   localparam int unsigned AxiSynStray = 3;
-  localparam int unsigned AxiSynNoAddr = 4;
+  localparam int unsigned AxiSynNoAddr = 4;  // not accepted (timeout) or never sent (refused)
+  localparam int unsigned AxiSynWrite = 5;  // timeout: of a write
+  localparam int unsigned AxiSynWChan = 6;  // timeout: a W beat was not accepted
+  localparam int unsigned AxiSynBurst = 6;  // read: RLAST early or late; write: cut by reset
 
   // Peripheral event syndrome
   localparam logic [1:0] PpSynTimeout = 2'd1;
@@ -153,6 +157,22 @@ package ib_fault_pkg;
   typedef struct packed {
     logic [3:0] syndrome;  // WdtSyn* bits
   } wdt_fault_t;
+
+  // Control of one AXI master adapter from the registers 0x0C0 to 0x0DF.
+  typedef struct packed {
+    logic [TmoBits-1:0] hs_limit;      // AXI_HS_TMO
+    logic               iso_release;   // pulse: AXI_ISO written with this master's bit
+    logic [15:0]        quar_release;  // pulse: AXI_QUAR_x written, bits to release
+    logic               late_clear;    // pulse: AXI_LATE written
+  } axi_mst_ctrl_t;
+
+  // State of one AXI master adapter shown in those registers.
+  typedef struct packed {
+    logic        iso;    // isolated
+    logic        held;   // an address or a W beat is presented and not accepted
+    logic [15:0] quar;   // quarantined pin IDs
+    logic [15:0] late;   // late responses dropped, saturating
+  } axi_mst_status_t;
 
   // One stored log entry.
   typedef struct packed {

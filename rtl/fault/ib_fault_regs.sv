@@ -67,7 +67,11 @@ module ib_fault_regs #(
   output ib_fault_pkg::pp_inj_e         inj_pp_o,
   input  logic                          inj_pp_taken_i,
   output inject_t [Targets-1:0]         inj_mem_o,        // ITCM, DTCM, I$ data/tag, D$ data/tag
-  input  logic [Targets-1:0]            inj_mem_done_i
+  input  logic [Targets-1:0]            inj_mem_done_i,
+  // ---------------------------------------------------------------- AXI master adapters
+  // Index 1 the instruction master, 0 the data master (the events' master field).
+  output ib_fault_pkg::axi_mst_ctrl_t [1:0]   axi_mst_ctrl_o,
+  input  ib_fault_pkg::axi_mst_status_t [1:0] axi_mst_status_i
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -101,6 +105,8 @@ module ib_fault_regs #(
       RegNmiEn, RegSafeEn, RegAxiTmoI, RegAxiTmoD, RegPpTmo, RegRwdtLimit, RegWdtCtrl,
       RegWdtTimeout, RegWdtWindow, RegInjAxi, RegInjPp, RegInjMemCtrl, RegInjMemAddr,
       RegInjMemBits, RegScrubIntvl: lockable = 1'b1;
+      RegAxiIso, RegAxiQuarI, RegAxiQuarD, RegAxiLate: ;
+      RegAxiHsTmo: lockable = 1'b1;
       default: mapped = 1'b0;
     endcase
   end
@@ -301,6 +307,40 @@ module ib_fault_regs #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // AXI master adapters (0x0C0 to 0x0DF): the handshake limit, and registered command pulses
+  // (release of the isolation and of quarantined IDs, clear of the late count)
+  // ---------------------------------------------------------------------------------------------
+  logic [TmoW-1:0] axi_hs_tmo_q;
+  axi_mst_ctrl_t [1:0] axi_ctrl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      axi_hs_tmo_q <= AxiHsTmoReset;
+    end else if (wr_at(wr_ok, offset, RegAxiHsTmo)) begin
+      axi_hs_tmo_q <= wdata[TmoW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      axi_ctrl_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        axi_ctrl_q[m].iso_release <= wr_at(wr_ok, offset, RegAxiIso) && wdata[1 - m];
+        axi_ctrl_q[m].late_clear <= wr_at(wr_ok, offset, RegAxiLate);
+      end
+      axi_ctrl_q[1].quar_release <= wr_at(wr_ok, offset, RegAxiQuarI) ? wdata[15:0] : '0;
+      axi_ctrl_q[0].quar_release <= wr_at(wr_ok, offset, RegAxiQuarD) ? wdata[15:0] : '0;
+    end
+  end
+
+  always_comb begin
+    axi_mst_ctrl_o = axi_ctrl_q;
+    axi_mst_ctrl_o[1].hs_limit = axi_hs_tmo_q;
+    axi_mst_ctrl_o[0].hs_limit = axi_hs_tmo_q;
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------------------------
   logic [31:0] rdata;
@@ -364,6 +404,16 @@ module ib_fault_regs #(
         rdata[13:8] = inj_mem_bit1_q;
       end
       RegScrubIntvl: rdata[ScrubBits-1:0] = scrub_q;
+      RegAxiIso: begin
+        rdata[0] = axi_mst_status_i[1].iso;
+        rdata[1] = axi_mst_status_i[0].iso;
+        rdata[8] = axi_mst_status_i[1].held;
+        rdata[9] = axi_mst_status_i[0].held;
+      end
+      RegAxiQuarI: rdata[15:0] = axi_mst_status_i[1].quar;
+      RegAxiQuarD: rdata[15:0] = axi_mst_status_i[0].quar;
+      RegAxiLate: rdata = {axi_mst_status_i[0].late, axi_mst_status_i[1].late};
+      RegAxiHsTmo: rdata[TmoW-1:0] = axi_hs_tmo_q;
       default: rdata = '0;
     endcase
   end

@@ -702,22 +702,33 @@ module ib_top #(
   ib_err_event_t iaxi_err_event;
   ib_err_event_t daxi_err_event;
 
+  ib_fault_pkg::axi_mst_ctrl_t [1:0]   axi_mst_ctrl;     // 1 instruction, 0 data master
+  ib_fault_pkg::axi_mst_status_t [1:0] axi_mst_status;
+
+  // Both adapters run on the power-on reset and see the core reset as an input: a core reset
+  // never cuts a handshake at the pins, and the responses of the transactions issued before it
+  // are absorbed (doc/integration.rst, "Bus behaviour across a core reset").
   ib_axi_timeout #(
     .Cfg     (Cfg),
     .req_t   (axi_req_t),
     .rsp_t   (axi_rsp_t),
     .ax_t    (axi_ax_t),
     .w_t     (axi_w_t),
+    .r_t     (axi_r_t),
+    .b_t     (axi_b_t),
     .HasWrite(1'b0),
     .Master  (1'b1)
   ) u_iaxi_timeout (
     .clk_i      (clk_i),
-    .rst_ni     (core_rst_n),
+    .rst_ni     (por_rst_n),
+    .core_rst_ni(core_rst_n),
     .slv_req_i  (icache_axi_req),
     .slv_rsp_o  (icache_axi_rsp),
     .mst_req_o  (iaxi_req),
     .mst_rsp_i  (iaxi_rsp),
     .limit_i    (iaxi_tmo_limit),
+    .ctrl_i     (axi_mst_ctrl[1]),
+    .status_o   (axi_mst_status[1]),
     .inj_mode_i (iaxi_inj_mode),
     .inj_taken_o(iaxi_inj_taken),
     .event_o    (iaxi_err_event)
@@ -729,16 +740,21 @@ module ib_top #(
     .rsp_t   (axi_rsp_t),
     .ax_t    (axi_ax_t),
     .w_t     (axi_w_t),
+    .r_t     (axi_r_t),
+    .b_t     (axi_b_t),
     .HasWrite(1'b1),
     .Master  (1'b0)
   ) u_daxi_timeout (
     .clk_i      (clk_i),
-    .rst_ni     (core_rst_n),
+    .rst_ni     (por_rst_n),
+    .core_rst_ni(core_rst_n),
     .slv_req_i  (dcache_axi_req),
     .slv_rsp_o  (dcache_axi_rsp),
     .mst_req_o  (daxi_req),
     .mst_rsp_i  (daxi_rsp),
     .limit_i    (daxi_tmo_limit),
+    .ctrl_i     (axi_mst_ctrl[0]),
+    .status_o   (axi_mst_status[0]),
     .inj_mode_i (daxi_inj_mode),
     .inj_taken_o(daxi_inj_taken),
     .event_o    (daxi_err_event)
@@ -965,6 +981,8 @@ module ib_top #(
     .dcache_inject_tag_o      (dcache_inject_tag),
     .dcache_inject_tag_done_i (dcache_inject_tag_done),
     .scrub_interval_o         (fault_scrub_interval),
+    .axi_mst_ctrl_o           (axi_mst_ctrl),
+    .axi_mst_status_i         (axi_mst_status),
     .fault_nmi_o              (fault_nmi),
     .fault_o                  (fault_o),
     .fault_fatal_o            (fault_fatal_o),

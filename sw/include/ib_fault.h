@@ -140,13 +140,13 @@
 #define IB_FAULT_AXI_HS_TMO_RESET 0x400u
 
 // Syndrome bits of the AXI events (sources AXI_TIMEOUT, AXI_READ, AXI_WRITE; LOG_INFO.ID is
-// the pin ID, LOG_ADDR the transaction's address)
+// the pin ID, which is the cache's own ID unless that one was busy; LOG_ADDR the address)
 #define IB_FAULT_AXI_SYN_RESP(v) ((v) & 0x3u)  // response given to the cache: 2 SLVERR, 3 DECERR
 #define IB_FAULT_AXI_SYN_INJECTED (1u << 2)    // forced by INJ_AXI
 #define IB_FAULT_AXI_SYN_STRAY (1u << 3)       // R or B whose ID has no transaction
 #define IB_FAULT_AXI_SYN_NO_ADDR (1u << 4)     // address not accepted by the port (timeout) or
                                                // never sent (refused: isolated, no free slot)
-#define IB_FAULT_AXI_SYN_WRITE (1u << 5)       // the transaction is a write
+#define IB_FAULT_AXI_SYN_WRITE (1u << 5)       // AXI_TIMEOUT: of a write (0: of a read)
 #define IB_FAULT_AXI_SYN_W_CHAN (1u << 6)      // AXI_TIMEOUT: a W beat was not accepted
 #define IB_FAULT_AXI_SYN_BURST (1u << 6)       // AXI_READ: RLAST early or missing;
                                                // AXI_WRITE: burst cut by a core reset (fatal)

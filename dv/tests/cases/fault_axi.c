@@ -68,8 +68,9 @@ static void late_write(uint32_t a, uint32_t lat, uint32_t code) {
   expect_eq(verdict & (VERDICT_DECIDED | VERDICT_TIMED_OUT), VERDICT_DECIDED | VERDICT_TIMED_OUT,
             code + 1);
   expect_no_trap(code + 2);
-  expect_axi_entry(INFO(CLASS_UNC, SRC_AXI_TIMEOUT, 2, VERDICT_ID(verdict), 0, 0), INFO_ALL, a,
-                   code + 3);
+  expect_axi_entry(INFO(CLASS_UNC, SRC_AXI_TIMEOUT, 2 | IB_FAULT_AXI_SYN_WRITE, VERDICT_ID(verdict),
+                        0, 0),
+                   INFO_ALL, a, code + 3);
   spin(LATE_WAIT);
   expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, code + 7);
   expect_eq(nmi_count - nmis, 1, code + 8);
