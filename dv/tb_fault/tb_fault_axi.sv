@@ -1,19 +1,23 @@
-// tb_fault_axi: self-checking test of ib_axi_timeout on the data master (all five channels).
+// tb_fault_axi: self-checking test of the AXI master adapter ib_axi_timeout on the data master.
 //
 // A cache-side master issues reads and writes with random IDs, lengths, backpressure and
 // write data; a port-side responder answers each beat early, one cycle before the limit, at
 // the limit (the same-cycle case), one cycle after it, or much later, with some error
 // responses. A monitor keeps a model of every transaction written from doc/fault.rst ("AXI
-// timeout unit"): the counter, the expiry, the completion beats, the quarantine, the W
-// padding and the events with their deadline. Directed phases follow: limit 0, injection of
-// SLVERR, DECERR and a missing response, stray responses and a late response that holds its
-// ID. With HasWrite = 0 (tb_fault_axi_i) the same on the instruction master's read channels.
+// master adapters"), keyed by transaction: the pin ID taken at the pins, the counter counted
+// at the pins, the expiry, the completion beats, the quarantine, the W padding, the events
+// with their deadline and the one-cycle R and B registers between the pins and the cache.
+// Directed phases follow: limit 0, injection of SLVERR, DECERR and a missing response, stray
+// responses, a late response that quarantines its pin ID while the cache ID goes on under
+// another pin ID and its release, an address (and on the data master a W beat) that the port
+// does not accept (isolation, refused requests, release, the late response counted), and core
+// resets with traffic in flight (open writes padded and logged, responses absorbed). With
+// HasWrite = 0 (tb_fault_axi_i) the same on the instruction master's read channels.
 // Prints PASS <Name> or FAIL <Name> as its last line.
 module tb_fault_axi #(
   parameter bit    HasWrite = 1'b1,
   parameter string Name = "tb_fault_axi"
 );
-  import "DPI-C" function void exit(int code);
   import ib_pkg::*;
   import ib_if_pkg::*;
   import ib_fault_pkg::*;
@@ -27,9 +31,19 @@ module tb_fault_axi #(
   localparam int unsigned RandomCycles = 60000;
 
   logic clk;
-  logic rst_n;
+  logic rst_n;        // power-on reset of the adapter
+  logic core_rst_n;   // core reset of the cache side
   longint unsigned cycle;
   int unsigned errors;
+  longint unsigned dbg_from;  // +dbg_from=, +dbg_to=: print the handshakes of these cycles
+  longint unsigned dbg_to;
+
+  initial begin
+    dbg_from = 0;
+    dbg_to = 0;
+    void'($value$plusargs("dbg_from=%d", dbg_from));
+    void'($value$plusargs("dbg_to=%d", dbg_to));
+  end
 
   initial begin
     clk = 1'b0;
@@ -41,14 +55,28 @@ module tb_fault_axi #(
   // ---------------------------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------------------------
-  axi_req_t      slv_req;
-  axi_rsp_t      slv_rsp;
-  axi_req_t      mst_req;
-  axi_rsp_t      mst_rsp;
-  logic [15:0]   limit;
-  axi_inj_e      inj_mode;
-  logic          inj_taken;
-  ib_err_event_t ev;
+  axi_req_t        slv_req;
+  axi_rsp_t        slv_rsp;
+  axi_req_t        mst_req;
+  axi_rsp_t        mst_rsp;
+  logic [15:0]     limit;
+  logic [15:0]     hs_limit;
+  axi_inj_e        inj_mode;
+  logic            inj_taken;
+  ib_err_event_t   ev;
+  axi_mst_ctrl_t   ctrl;
+  axi_mst_status_t status;
+
+  logic            iso_release;
+  logic [15:0]     quar_release;
+  logic            late_clear;
+
+  assign ctrl = '{
+      hs_limit: hs_limit,
+      iso_release: iso_release,
+      quar_release: quar_release,
+      late_clear: late_clear
+    };
 
   ib_axi_timeout #(
     .Cfg     (Cfg),
@@ -56,16 +84,21 @@ module tb_fault_axi #(
     .rsp_t   (axi_rsp_t),
     .ax_t    (axi_ax_t),
     .w_t     (axi_w_t),
+    .r_t     (axi_r_t),
+    .b_t     (axi_b_t),
     .HasWrite(HasWrite),
     .Master  (!HasWrite)
   ) u_dut (
     .clk_i      (clk),
     .rst_ni     (rst_n),
+    .core_rst_ni(core_rst_n),
     .slv_req_i  (slv_req),
     .slv_rsp_o  (slv_rsp),
     .mst_req_o  (mst_req),
     .mst_rsp_i  (mst_rsp),
     .limit_i    (limit),
+    .ctrl_i     (ctrl),
+    .status_o   (status),
     .inj_mode_i (inj_mode),
     .inj_taken_o(inj_taken),
     .event_o    (ev)
@@ -81,6 +114,7 @@ module tb_fault_axi #(
   // ---------------------------------------------------------------------------------------------
   bit          gen_reads;      // the master issues random reads
   bit          gen_writes;     // the master issues random writes
+  bit          cache_in_reset; // the cache side is held in its core reset
   int unsigned rready_pct;
   int unsigned bready_pct;
   int unsigned wvalid_pct;
@@ -90,16 +124,21 @@ module tb_fault_axi #(
   int unsigned err_pct;        // responder answers SLVERR
   bit          resp_hold;      // responder sends nothing (directed phases)
   int unsigned long_gap;       // the "much later" gap
+  int unsigned force_gap;      // every gap, when not 0
 
-  // Gap before a response beat: early, limit - 1, limit, limit + 1 or long.
+  // Gap before a response beat: early, one cycle before the limit, at the limit, one cycle
+  // after it, or long (force_gap, when set, for the directed sweep of the same-cycle case).
   function automatic int unsigned draw_gap();
     int unsigned r;
     r = $urandom_range(99);
+    if (force_gap != 0) return force_gap;
     if (limit == 0) return (r < 90) ? $urandom_range(3) + 1 : long_gap;
-    if (r < 60) return $urandom_range(3) + 1;
-    if (r < 70) return (limit > 1) ? limit - 1 : 1;
-    if (r < 82) return limit;
-    if (r < 92) return limit + 1;
+    // Long gaps are rare: a late response waits behind the in-order responder's queue, and
+    // while every slot is quarantined the adapter refuses every read.
+    if (r < 55) return $urandom_range(3) + 1;
+    if (r < 68) return (limit > 1) ? limit - 1 : 1;
+    if (r < 86) return limit;
+    if (r < 97) return limit + 1;
     return long_gap;
   endfunction
 
@@ -131,8 +170,10 @@ module tb_fault_axi #(
   endfunction
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cache_in_reset) begin
       slv_req <= '0;
+      mw_queue.delete();
+      mw_beat = 0;
     end else begin
       // AR: keep an offer until it is taken
       if (!slv_req.ar_valid) begin
@@ -167,7 +208,7 @@ module tb_fault_axi #(
 
   // Handshakes seen at the edge clear the offers (the driver above runs at the next negedge).
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !cache_in_reset) begin
       if (slv_req.ar_valid && slv_rsp.ar_ready) slv_req.ar_valid <= 1'b0;
       if (slv_req.aw_valid && slv_rsp.aw_ready) begin
         wbeats_t wb;
@@ -317,21 +358,24 @@ module tb_fault_axi #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Model and checks (doc/fault.rst, "AXI timeout unit")
+  // Model and checks (doc/fault.rst, "AXI master adapters")
   // ---------------------------------------------------------------------------------------------
   typedef struct {
-    bit              active;
+    bit              is_wr;
+    logic [3:0]      cid;          // the cache's ID
+    logic [3:0]      pid;          // the pin ID, once its address was seen at the pins
     logic [31:0]     addr;
     logic [7:0]      len;
     bit              port_acc;     // the port accepted the address
     bit              absorbed;     // missing-response injection
+    bit              refused;      // answered at once (isolated or every slot quarantined)
+    bit              orphan;       // issued before a core reset
     logic [1:0]      force_resp;
     bit              injected;
     int unsigned     cnt;          // the specification's counter
     bit              late;         // expired
     bit              err_seen;
     int unsigned     cache_beats;  // beats (R) given to the cache
-    int unsigned     port_beats;   // beats (R) from the port
     bit              cache_done;
     bit              port_done;
     int unsigned     cw_beats;     // W beats the cache gave
@@ -342,266 +386,457 @@ module tb_fault_axi #(
 
   typedef struct {
     ib_err_src_e     src;
+    bit              any_id;
     logic [3:0]      id;
+    bit              any_addr;
     logic [31:0]     addr;
     logic [6:0]      syn_mask;     // syndrome bits that must match
     logic [6:0]      syndrome;
+    bit              fatal;
+    bit              optional;     // may be left out (a report while one is pending)
     longint unsigned deadline;
   } exp_ev_t;
 
-  function automatic txn_t new_txn();
-    txn_t t;
-    t.active = 0;
-    t.addr = 0;
-    t.len = 0;
-    t.port_acc = 0;
-    t.absorbed = 0;
-    t.force_resp = 0;
-    t.injected = 0;
-    t.cnt = 0;
-    t.late = 0;
-    t.err_seen = 0;
-    t.cache_beats = 0;
-    t.port_beats = 0;
-    t.cache_done = 0;
-    t.port_done = 0;
-    t.cw_beats = 0;
-    t.pw_beats = 0;
-    t.wdata.delete();
-    t.wstrb.delete();
-    return t;
-  endfunction
+  // A response beat taken at the pins, held in the adapter's R or B register until it leaves
+  // (to the cache, or dropped).
+  typedef struct {
+    int          h;                // its transaction, -1 for a stray
+    logic [63:0] data;
+    logic [1:0]  resp;
+    bit          last;
+  } rbeat_t;
 
-  txn_t            rd_m[Ids];
-  txn_t            wr_m[Ids];
-  logic [3:0]      cw_order[$];    // write IDs in AW take order (cache side W)
-  logic [3:0]      pw_order[$];    // the same order, for the port side W
-  exp_ev_t         exp_events[$];
-  bit              open_valid;
-  logic [3:0]      open_id;
-  int unsigned     n_timeouts;
-  int unsigned     n_boundary;     // beats offered exactly at the limit
-  int unsigned     n_reads;
-  int unsigned     n_writes;
-  int unsigned     n_pads;
+  txn_t        t[int];
+  rbeat_t      rq[$];
+  rbeat_t      bq[$];
+  int          next_h;
+  int          rd_live[Ids];     // cache ID -> read the cache still waits for, or -1
+  int          wr_live[Ids];
+  int          rd_pin[Ids];      // pin ID -> read whose response is still due, or -1
+  int          wr_pin[Ids];
+  int          ar_pend[$];       // reads taken for the pins, address not seen there yet
+  int          aw_pend[$];
+  int          cw_order[$];      // writes in AW take order (cache side W)
+  int          pw_order[$];      // writes whose W beats go to the pins
+  exp_ev_t     exp_events[$];
+  bit          open_valid;
+  logic [3:0]  open_id;
+  int unsigned n_timeouts;
+  int unsigned n_boundary;       // beats offered exactly at the limit
+  int unsigned n_reads;
+  int unsigned n_writes;
+  int unsigned n_pads;
+  int unsigned n_refused;
+  int unsigned n_cuts;
+  int unsigned n_late;           // late responses the adapter must count
+  bit          iso_expected;
+  bit          stray_optional;
+  bit          r_valid_prev;     // the pins offered an R beat in the previous cycle
 
-  localparam longint unsigned TmoDeadline = 1 + 2 * Slots;  // doc/fault.rst, rule 10
-  localparam longint unsigned ErrDeadline = 4 + 4 * Slots;
+  localparam longint unsigned TmoDeadline = 2 + 2 * Slots;  // doc/fault.rst, rule 11
+  localparam longint unsigned ErrDeadline = 5 + 4 * Slots;
 
-  function automatic void expect_event(ib_err_src_e src, logic [3:0] id, logic [31:0] addr,
-                                       logic [6:0] mask, logic [6:0] syn, longint unsigned dl);
+  function automatic void expect_ev(ib_err_src_e src, bit any_id, logic [3:0] id, bit any_addr,
+                                    logic [31:0] addr, logic [6:0] mask, logic [6:0] syn, bit fatal,
+                                    bit optional, longint unsigned dl);
     exp_ev_t e;
     e.src = src;
+    e.any_id = any_id;
     e.id = id;
+    e.any_addr = any_addr;
     e.addr = addr;
     e.syn_mask = mask;
     e.syndrome = syn;
+    e.fatal = fatal;
+    e.optional = optional;
     e.deadline = dl;
     exp_events.push_back(e);
   endfunction
 
+  function automatic int new_txn(bit is_wr, axi_ax_t ax);
+    txn_t x;
+    x.is_wr = is_wr;
+    x.cid = ax.id;
+    x.pid = 0;
+    x.addr = ax.addr;
+    x.len = ax.len;
+    x.port_acc = 0;
+    x.absorbed = 0;
+    x.refused = 0;
+    x.orphan = 0;
+    x.force_resp = 0;
+    x.injected = 0;
+    x.cnt = 1;
+    x.late = 0;
+    x.err_seen = 0;
+    x.cache_beats = 0;
+    x.cache_done = 0;
+    x.port_done = 0;
+    x.cw_beats = 0;
+    x.pw_beats = 0;
+    t[next_h] = x;
+    next_h++;
+    return next_h - 1;
+  endfunction
+
+  function automatic void model_clear();
+    t.delete();
+    for (int i = 0; i < Ids; i++) begin
+      rd_live[i] = -1;
+      wr_live[i] = -1;
+      rd_pin[i] = -1;
+      wr_pin[i] = -1;
+    end
+    ar_pend.delete();
+    aw_pend.delete();
+    rq.delete();
+    bq.delete();
+    cw_order.delete();
+    pw_order.delete();
+    exp_events.delete();
+    open_valid = 0;
+    n_late = 0;
+    iso_expected = 0;
+  endfunction
+
+  // A response beat of transaction h waits in the adapter.
+  function automatic bit in_reg(int h, bit is_wr);
+    if (is_wr) begin
+      foreach (bq[k]) if (bq[k].h == h) return 1;
+    end else begin
+      foreach (rq[k]) if (rq[k].h == h) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Quarantined slots of one direction (expired, response still due).
+  function automatic int unsigned quarantined(bit is_wr);
+    int unsigned n;
+    n = 0;
+    foreach (t[h]) begin
+      if (t[h].is_wr == is_wr && t[h].late && !t[h].port_done && !t[h].refused) n++;
+    end
+    return n;
+  endfunction
+
+  // A core reset of the cache side: every transaction is orphaned.
+  function automatic void model_core_reset();
+    foreach (t[h]) begin
+      if (!t[h].refused) begin
+        if (t[h].is_wr && !t[h].late && !t[h].absorbed && !t[h].orphan &&
+            (t[h].cw_beats != int'(t[h].len) + 1)) begin
+          // The missing W beats go out with WSTRB 0: data lost, logged after the reset.
+          n_cuts++;
+          expect_ev(ERR_SRC_AXI_WRITE, 1, 0, 0, t[h].addr, 7'h40, 7'h40, 1, 0,
+                    cycle + 200 + ErrDeadline);
+        end
+        t[h].orphan = 1;
+      end
+      t[h].cache_done = 1;
+    end
+    foreach (t[h]) begin
+      if (t[h].refused) t.delete(h);
+    end
+    for (int i = 0; i < Ids; i++) begin
+      rd_live[i] = -1;
+      wr_live[i] = -1;
+    end
+    cw_order.delete();
+    open_valid = 0;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < Ids; i++) begin
-        rd_m[i].active = 0;
-        wr_m[i].active = 0;
-      end
-      cw_order.delete();
-      pw_order.delete();
-      open_valid = 0;
+      model_clear();
     end else begin
-      logic [Ids-1:0] r_offered;
-      logic [Ids-1:0] b_offered;
-      logic [Ids-1:0] rd_prog;
-      logic [Ids-1:0] wr_prog;
+      logic [Ids-1:0] rd_prog_pin;
+      int             rd_prog[int];
+      int             wr_prog[int];
       bit             cache_r_hs;
       bit             port_r_hs;
       bit             cache_b_hs;
       bit             port_b_hs;
-      bit             r_passed;
-      bit             b_passed;
-      r_offered = '0;
-      b_offered = '0;
-      rd_prog = '0;
-      wr_prog = '0;
+      bit             refuse_rd;
+      bit             refuse_wr;
+      int             r_wait;      // read offered at the pins
+      int             b_wait;
+      int             w_stall;     // write whose W beat waits at the pins
+      bit             r_port_beat; // the cache took the beat of the R register
+      bit             waiting_at[int];
+      bit             b_port_beat;
+      rd_prog_pin = '0;
+      rd_prog.delete();
+      wr_prog.delete();
       cache_r_hs = slv_rsp.r_valid && slv_req.r_ready;
       port_r_hs = mst_rsp.r_valid && mst_req.r_ready;
       cache_b_hs = slv_rsp.b_valid && slv_req.b_ready;
       port_b_hs = mst_rsp.b_valid && mst_req.b_ready;
-      r_passed = 0;
-      b_passed = 0;
+      // The adapter decides a refusal from its registered state (before this cycle's expiry).
+      refuse_rd = status.iso || (quarantined(0) == Slots);
+      refuse_wr = status.iso || (quarantined(1) == Slots);
+      r_wait = mst_rsp.r_valid ? rd_pin[mst_rsp.r.id] : -1;
+      if (r_wait >= 0 && (!t[r_wait].port_acc || t[r_wait].port_done)) r_wait = -1;
+      b_wait = mst_rsp.b_valid ? wr_pin[mst_rsp.b.id] : -1;
+      if (b_wait >= 0 && (!t[b_wait].port_acc || t[b_wait].port_done)) b_wait = -1;
+      w_stall = (mst_req.w_valid && !mst_rsp.w_ready && pw_order.size() != 0) ? pw_order[0] : -1;
 
-      // Offers of the port (they hold the counter and win at the limit)
-      if (mst_rsp.r_valid && rd_m[mst_rsp.r.id].active && rd_m[mst_rsp.r.id].port_acc &&
-          !rd_m[mst_rsp.r.id].port_done) begin
-        r_offered[mst_rsp.r.id] = 1;
+      if (cycle >= dbg_from && cycle < dbg_to) begin
+        if (slv_req.ar_valid && slv_rsp.ar_ready)
+          $display("%0d cache AR cid %0d len %0d", cycle, slv_req.ar.id, slv_req.ar.len);
+        if (mst_req.ar_valid && mst_rsp.ar_ready)
+          $display("%0d pin AR pid %0d len %0d", cycle, mst_req.ar.id, mst_req.ar.len);
+        if (port_r_hs)
+          $display(
+            "%0d pin R pid %0d last %0d r_wait %0d", cycle, mst_rsp.r.id, mst_rsp.r.last, r_wait
+          );
+        if (mst_rsp.r_valid && !mst_req.r_ready)
+          $display("%0d pin R pid %0d offered, not taken", cycle, mst_rsp.r.id);
+        if (cache_r_hs)
+          $display(
+            "%0d cache R cid %0d last %0d resp %0d data %h",
+            cycle,
+            slv_rsp.r.id,
+            slv_rsp.r.last,
+            slv_rsp.r.resp,
+            slv_rsp.r.data
+          );
       end
-      if (mst_rsp.b_valid && wr_m[mst_rsp.b.id].active && wr_m[mst_rsp.b.id].port_acc &&
-          !wr_m[mst_rsp.b.id].port_done) begin
-        b_offered[mst_rsp.b.id] = 1;
+      // Progress seen at the pins in this cycle (it wins over an expiry of the same cycle)
+      if (mst_req.ar_valid && mst_rsp.ar_ready && ar_pend.size() != 0) rd_prog[ar_pend[0]] = 1;
+      if (port_r_hs && r_wait >= 0) rd_prog[r_wait] = 1;
+      if (mst_req.aw_valid && mst_rsp.aw_ready && aw_pend.size() != 0) wr_prog[aw_pend[0]] = 1;
+      if (mst_req.w_valid && mst_rsp.w_ready && pw_order.size() != 0) wr_prog[pw_order[0]] = 1;
+      if (port_b_hs && b_wait >= 0) wr_prog[b_wait] = 1;
+      if (slv_req.w_valid && slv_rsp.w_ready && cw_order.size() != 0) begin
+        int h;
+        h = cw_order[0];
+        if (!t[h].late && !t[h].absorbed && !t[h].refused && !t[h].orphan) wr_prog[h] = 1;
       end
+      if (cache_r_hs && rd_live[slv_rsp.r.id] >= 0 && t[rd_live[slv_rsp.r.id]].late)
+        rd_prog[rd_live[slv_rsp.r.id]] = 1;
+      if (cache_b_hs && wr_live[slv_rsp.b.id] >= 0 && t[wr_live[slv_rsp.b.id]].late)
+        wr_prog[wr_live[slv_rsp.b.id]] = 1;
 
-      // Expiry
-      for (int i = 0; i < Ids; i++) begin
-        if (rd_m[i].active && !rd_m[i].late && !rd_m[i].cache_done && (limit != 0) &&
-            (rd_m[i].cnt >= limit) && !r_offered[i]) begin
-          rd_m[i].late = 1;
-          n_timeouts++;
-          expect_event(ERR_SRC_AXI_TIMEOUT, 4'(i), rd_m[i].addr, 7'h07 | 7'h04, {
-                       4'b0, rd_m[i].injected, AXI_RESP_SLVERR}, cycle + TmoDeadline);
-        end
-        if (rd_m[i].active && !rd_m[i].late && r_offered[i] && (rd_m[i].cnt == limit) &&
-            (mst_rsp.r_valid && !$past(
-            mst_rsp.r_valid
-          ))) begin
-          n_boundary++;
-        end
-        if (wr_m[i].active && !wr_m[i].late && !wr_m[i].cache_done && (limit != 0) &&
-            (wr_m[i].cnt >= limit) && !b_offered[i]) begin
-          wr_m[i].late = 1;
-          n_timeouts++;
-          expect_event(ERR_SRC_AXI_TIMEOUT, 4'(i), wr_m[i].addr, 7'h07, {
-                       4'b0, wr_m[i].injected, AXI_RESP_SLVERR}, cycle + TmoDeadline);
+      // Expiry. waiting_at: a response beat of the transaction is at the pins or in the
+      // adapter's register at the start of this cycle (it holds the counter).
+      waiting_at.delete();
+      foreach (t[h]) begin
+        waiting_at[h] = (t[h].is_wr ? (b_wait == h) : (r_wait == h)) || in_reg(h, t[h].is_wr);
+      end
+      foreach (t[h]) begin
+        bit          waiting;
+        bit          hs_phase;
+        int unsigned lim;
+        if (!t[h].refused && !t[h].late && !(t[h].port_done && t[h].cache_done)) begin
+          waiting = t[h].is_wr ? (b_wait == h) : (r_wait == h);
+          waiting = waiting || in_reg(h, t[h].is_wr);
+          hs_phase = (!t[h].port_acc && !t[h].absorbed) || (t[h].is_wr && w_stall == h);
+          lim = hs_phase ? hs_limit : limit;
+          if (!waiting && !(t[h].is_wr ? wr_prog.exists(
+              h
+            ) : rd_prog.exists(
+              h
+            )) && lim != 0 && t[h].cnt >= lim) begin
+            logic [6:0] syn;
+            t[h].late = 1;
+            n_timeouts++;
+            syn = {1'b0, 1'b0, !t[h].port_acc, 1'b0, t[h].injected, AXI_RESP_SLVERR};
+            if (t[h].is_wr) begin
+              syn[AxiSynWrite] = 1'b1;
+              syn[AxiSynWChan] = (w_stall == h);
+            end
+            if (hs_phase && !t[h].absorbed) iso_expected = 1;
+            expect_ev(ERR_SRC_AXI_TIMEOUT, !t[h].port_acc, t[h].pid, 0, t[h].addr, 7'h7F, syn, 0, 0,
+                      cycle + TmoDeadline);
+          end
+          if (!t[h].is_wr && !t[h].late && r_wait == h && t[h].cnt == limit && !r_valid_prev) begin
+            n_boundary++;
+          end
         end
       end
 
       // AR and AW taken from the cache
       if (slv_req.ar_valid && slv_rsp.ar_ready) begin
+        int h;
         logic [3:0] id;
         id = slv_req.ar.id;
-        if (rd_m[id].active) fail($sformatf("AR of ID %0d taken while one is outstanding", id));
-        rd_m[id] = new_txn();
-        rd_m[id].active = 1;
-        rd_m[id].addr = slv_req.ar.addr;
-        rd_m[id].len = slv_req.ar.len;
-        rd_m[id].absorbed = inj_taken && (inj_mode == AXI_INJ_DROP);
-        rd_m[id].injected = inj_taken;
-        rd_m[id].force_resp = !inj_taken ? 2'b00 : (inj_mode == AXI_INJ_SLVERR) ? 2'b10 :
-                              (inj_mode == AXI_INJ_DECERR) ? 2'b11 : 2'b00;
-        rd_m[id].port_done = rd_m[id].absorbed;
-        rd_m[id].cnt = 0;
-        rd_prog[id] = 1;
+        if (rd_live[id] >= 0) fail($sformatf("AR of ID %0d taken while one is outstanding", id));
+        h = new_txn(0, slv_req.ar);
+        rd_live[id] = h;
+        rd_prog[h] = 1;
+        if (refuse_rd) begin
+          t[h].refused = 1;
+          t[h].port_done = 1;
+          n_refused++;
+          expect_ev(ERR_SRC_AXI_READ, 0, 0, 0, slv_req.ar.addr, 7'h13, 7'h12, 0, 1,
+                    cycle + ErrDeadline);
+        end else begin
+          t[h].absorbed = inj_taken && (inj_mode == AXI_INJ_DROP);
+          t[h].injected = inj_taken;
+          t[h].force_resp = !inj_taken ? 2'b00 : (inj_mode == AXI_INJ_SLVERR) ? 2'b10 :
+                            (inj_mode == AXI_INJ_DECERR) ? 2'b11 : 2'b00;
+          t[h].port_done = t[h].absorbed;
+          if (!t[h].absorbed) ar_pend.push_back(h);
+        end
         n_reads++;
       end
       if (slv_req.aw_valid && slv_rsp.aw_ready) begin
+        int h;
         logic [3:0] id;
         bit inj_here;
         id = slv_req.aw.id;
         inj_here = inj_taken && !(slv_req.ar_valid && slv_rsp.ar_ready);
-        if (wr_m[id].active) fail($sformatf("AW of ID %0d taken while one is outstanding", id));
-        wr_m[id] = new_txn();
-        wr_m[id].active = 1;
-        wr_m[id].addr = slv_req.aw.addr;
-        wr_m[id].len = slv_req.aw.len;
-        wr_m[id].absorbed = inj_here && (inj_mode == AXI_INJ_DROP);
-        wr_m[id].injected = inj_here;
-        wr_m[id].force_resp = !inj_here ? 2'b00 : (inj_mode == AXI_INJ_SLVERR) ? 2'b10 :
-                              (inj_mode == AXI_INJ_DECERR) ? 2'b11 : 2'b00;
-        wr_m[id].port_done = wr_m[id].absorbed;
-        wr_prog[id] = 1;
-        cw_order.push_back(id);
-        if (!wr_m[id].absorbed) pw_order.push_back(id);
+        if (wr_live[id] >= 0) fail($sformatf("AW of ID %0d taken while one is outstanding", id));
+        h = new_txn(1, slv_req.aw);
+        wr_live[id] = h;
+        wr_prog[h] = 1;
+        cw_order.push_back(h);
+        if (refuse_wr) begin
+          t[h].refused = 1;
+          t[h].port_done = 1;
+          n_refused++;
+          expect_ev(ERR_SRC_AXI_WRITE, 0, 0, 0, slv_req.aw.addr, 7'h13, 7'h12, 0, 1,
+                    cycle + ErrDeadline);
+        end else begin
+          t[h].absorbed = inj_here && (inj_mode == AXI_INJ_DROP);
+          t[h].injected = inj_here;
+          t[h].force_resp = !inj_here ? 2'b00 : (inj_mode == AXI_INJ_SLVERR) ? 2'b10 :
+                            (inj_mode == AXI_INJ_DECERR) ? 2'b11 : 2'b00;
+          t[h].port_done = t[h].absorbed;
+          if (!t[h].absorbed) begin
+            aw_pend.push_back(h);
+            pw_order.push_back(h);
+          end
+        end
         n_writes++;
       end
 
-      // Addresses at the port
+      // Addresses at the pins: in take order, each under a pin ID no other transaction holds
       if (mst_req.ar_valid && mst_rsp.ar_ready) begin
-        logic [3:0] id;
-        id = mst_req.ar.id;
-        if (!rd_m[id].active || rd_m[id].port_acc || rd_m[id].absorbed) begin
-          fail($sformatf("unexpected AR of ID %0d at the port", id));
+        if (ar_pend.size() == 0) begin
+          fail("unexpected AR at the port");
         end else begin
-          if (mst_req.ar.addr != rd_m[id].addr || mst_req.ar.len != rd_m[id].len)
+          int h;
+          logic [3:0] p;
+          h = ar_pend.pop_front();
+          p = mst_req.ar.id;
+          if (mst_req.ar.addr != t[h].addr || mst_req.ar.len != t[h].len)
             fail("AR at the port differs from the cache's");
-          rd_m[id].port_acc = 1;
-          rd_prog[id] = 1;
+          if (rd_pin[p] >= 0 || wr_pin[p] >= 0)
+            fail($sformatf("pin ID %0d used by two transactions", p));
+          t[h].pid = p;
+          t[h].port_acc = 1;
+          rd_pin[p] = h;
         end
       end
       if (mst_req.aw_valid && mst_rsp.aw_ready) begin
-        logic [3:0] id;
-        id = mst_req.aw.id;
-        if (!wr_m[id].active || wr_m[id].port_acc || wr_m[id].absorbed) begin
-          fail($sformatf("unexpected AW of ID %0d at the port", id));
+        if (aw_pend.size() == 0) begin
+          fail("unexpected AW at the port");
         end else begin
-          if (mst_req.aw.addr != wr_m[id].addr || mst_req.aw.len != wr_m[id].len)
+          int h;
+          logic [3:0] p;
+          h = aw_pend.pop_front();
+          p = mst_req.aw.id;
+          if (mst_req.aw.addr != t[h].addr || mst_req.aw.len != t[h].len)
             fail("AW at the port differs from the cache's");
-          wr_m[id].port_acc = 1;
-          wr_prog[id] = 1;
+          if (rd_pin[p] >= 0 || wr_pin[p] >= 0 ||
+              (mst_req.ar_valid && mst_rsp.ar_ready && mst_req.ar.id == p))
+            fail($sformatf("pin ID %0d used by two transactions", p));
+          t[h].pid = p;
+          t[h].port_acc = 1;
+          wr_pin[p] = h;
         end
       end
 
-      // R at the port and at the cache
+      // R: a beat taken at the pins waits in the adapter's R register (rq) and leaves it when
+      // the cache takes it or, for a late, orphaned or stray beat, as soon as it is first.
+      r_port_beat = 0;
+      if (rq.size() != 0) begin
+        rbeat_t hd;
+        hd = rq[0];
+        if (hd.h < 0 || !t.exists(
+            hd.h
+          ) || t[hd.h].late || t[hd.h].orphan || t[hd.h].cache_done) begin
+          void'(rq.pop_front());
+          if (hd.h >= 0 && t.exists(hd.h) && hd.last) begin
+            t[hd.h].port_done = 1;
+            if (t[hd.h].late) n_late++;
+          end
+        end else if (cache_r_hs && slv_rsp.r.id == t[hd.h].cid) begin
+          r_port_beat = 1;
+          if (slv_rsp.r.data != hd.data || slv_rsp.r.resp != hd.resp ||
+              slv_rsp.r.last != hd.last) begin
+            fail($sformatf("R beat of ID %0d not passed to the cache unchanged", slv_rsp.r.id));
+          end
+          if (slv_rsp.r.resp[1] && !t[hd.h].err_seen) begin
+            t[hd.h].err_seen = 1;
+            expect_ev(ERR_SRC_AXI_READ, 0, t[hd.h].pid, 0, t[hd.h].addr, 7'h07, {
+                      4'b0, t[hd.h].force_resp != 0, slv_rsp.r.resp}, 0, 0, cycle + ErrDeadline);
+          end
+          void'(rq.pop_front());
+          t[hd.h].cache_beats++;
+          if (hd.last) begin
+            t[hd.h].cache_done = 1;
+            t[hd.h].port_done = 1;
+          end
+        end
+      end
       if (port_r_hs) begin
-        logic [3:0] id;
-        id = mst_rsp.r.id;
-        if (!r_offered[id]) begin
-          // stray: must not reach the cache
-          if (cache_r_hs && slv_rsp.r.data == mst_rsp.r.data && slv_rsp.r.id == id)
-            fail("a stray R beat reached the cache");
-          expect_event(ERR_SRC_AXI_READ, id, 32'h0, 7'h08, 7'h08, cycle + ErrDeadline);
-        end else if (rd_m[id].late) begin
-          if (cache_r_hs && slv_rsp.r.id == id && slv_rsp.r.data == mst_rsp.r.data)
-            fail($sformatf("late R beat of ID %0d reached the cache", id));
-          rd_m[id].port_beats++;
-          if (mst_rsp.r.last) rd_m[id].port_done = 1;
-        end else begin
-          logic [1:0] want_resp;
-          want_resp = (rd_m[id].force_resp != 0) ? rd_m[id].force_resp : mst_rsp.r.resp;
-          if (!cache_r_hs || slv_rsp.r.id != id || slv_rsp.r.data != mst_rsp.r.data ||
-              slv_rsp.r.resp != want_resp || slv_rsp.r.last != mst_rsp.r.last) begin
-            fail($sformatf("R beat of ID %0d not passed to the cache unchanged", id));
-          end
-          r_passed = 1;
-          if (want_resp[1] && !rd_m[id].err_seen) begin
-            rd_m[id].err_seen = 1;
-            expect_event(ERR_SRC_AXI_READ, id, rd_m[id].addr, 7'h07, {
-                         4'b0, rd_m[id].force_resp != 0, want_resp}, cycle + ErrDeadline);
-          end
-          rd_m[id].port_beats++;
-          rd_m[id].cache_beats++;
-          rd_prog[id] = 1;
-          if (mst_rsp.r.last) begin
-            rd_m[id].port_done = 1;
-            rd_m[id].cache_done = 1;
-          end
+        rbeat_t nb;
+        nb.h = r_wait;
+        nb.data = mst_rsp.r.data;
+        nb.resp = (r_wait >= 0 && t[r_wait].force_resp != 0) ? t[r_wait].force_resp :
+                                                               mst_rsp.r.resp;
+        nb.last = mst_rsp.r.last;
+        rq.push_back(nb);
+        if (r_wait < 0) begin
+          expect_ev(ERR_SRC_AXI_READ, 0, mst_rsp.r.id, 1, 0, 7'h08, 7'h08, 0, stray_optional,
+                    cycle + ErrDeadline);
+        end else if (mst_rsp.r.last) begin
+          rd_pin[t[r_wait].pid] = -1;
         end
       end
       if (cache_r_hs) begin
+        int h;
         logic [3:0] id;
         id = slv_rsp.r.id;
+        h = rd_live[id];
+        if (slv_rsp.r.data == 64'hDEAD) fail("a stray R beat reached the cache");
         if (open_valid && open_id != id) fail("R beats interleaved at the cache");
         open_valid = !slv_rsp.r.last;
         open_id = id;
-        if (!r_passed) begin
-          if (!rd_m[id].active || !rd_m[id].late || rd_m[id].cache_done) begin
-            fail($sformatf("completion R beat of ID %0d without a timeout", id));
-          end else begin
-            if (slv_rsp.r.data != 0 || slv_rsp.r.resp != AXI_RESP_SLVERR)
-              fail("completion beat is not SLVERR with zero data");
-            rd_m[id].cache_beats++;
-            if (slv_rsp.r.last != (rd_m[id].cache_beats == int'(rd_m[id].len) + 1))
-              fail($sformatf(
-                   "RLAST of the completion of ID %0d on beat %0d of %0d",
-                   id,
-                   rd_m[id].cache_beats,
-                   rd_m[id].len + 1
-                   ));
-            if (slv_rsp.r.last) rd_m[id].cache_done = 1;
-          end
+        if (h < 0) begin
+          fail($sformatf("R beat of ID %0d with no read outstanding", id));
+        end else if (r_port_beat) begin
+          // checked above
+        end else if (!t[h].late && !t[h].refused) begin
+          fail($sformatf("completion R beat of ID %0d without a timeout", id));
+        end else begin
+          if (slv_rsp.r.data != 0 || slv_rsp.r.resp != AXI_RESP_SLVERR)
+            fail("completion beat is not SLVERR with zero data");
+          t[h].cache_beats++;
+          if (slv_rsp.r.last != (t[h].cache_beats == int'(t[h].len) + 1))
+            fail($sformatf(
+                 "RLAST of the completion of ID %0d on beat %0d of %0d",
+                 id,
+                 t[h].cache_beats,
+                 t[h].len + 1
+                 ));
+          if (slv_rsp.r.last) t[h].cache_done = 1;
         end
+        if (h >= 0 && t[h].cache_done) rd_live[id] = -1;
       end
 
-      // W at the cache and at the port
+      // W at the cache and at the pins
       if (slv_req.w_valid && slv_rsp.w_ready) begin
         if (cw_order.size() == 0) begin
           fail("W beat taken before its AW");
         end else begin
-          logic [3:0] id;
-          id = cw_order[0];
-          wr_m[id].wdata.push_back(slv_req.w.data);
-          wr_m[id].wstrb.push_back(slv_req.w.strb);
-          wr_m[id].cw_beats++;
-          if (!wr_m[id].late && !wr_m[id].absorbed) wr_prog[id] = 1;
+          int h;
+          h = cw_order[0];
+          t[h].wdata.push_back(slv_req.w.data);
+          t[h].wstrb.push_back(slv_req.w.strb);
+          t[h].cw_beats++;
           if (slv_req.w.last) void'(cw_order.pop_front());
         end
       end
@@ -609,72 +844,113 @@ module tb_fault_axi #(
         if (pw_order.size() == 0) begin
           fail("W beat at the port without an AW");
         end else begin
-          logic [3:0] id;
+          int h;
           int unsigned k;
-          id = pw_order[0];
-          k = wr_m[id].pw_beats;
+          h = pw_order[0];
+          k = t[h].pw_beats;
           if (mst_req.w.strb == 0) begin
             n_pads++;
-            if (!wr_m[id].late) fail($sformatf("W beat of ID %0d with WSTRB 0 before expiry", id));
-          end else if (k >= wr_m[id].wdata.size() || mst_req.w.data != wr_m[id].wdata[k] ||
-                       mst_req.w.strb != wr_m[id].wstrb[k]) begin
-            fail($sformatf("W beat %0d of ID %0d at the port differs from the cache's", k, id));
+            if (!t[h].late && !t[h].orphan)
+              fail($sformatf("W beat of ID %0d with WSTRB 0 before expiry", t[h].cid));
+          end else if (k >= t[h].wdata.size() || mst_req.w.data != t[h].wdata[k] ||
+                       mst_req.w.strb != t[h].wstrb[k]) begin
+            fail($sformatf("W beat %0d of ID %0d at the port differs from the cache's", k, t[h].cid
+                 ));
           end
-          if (mst_req.w.last != (k == int'(wr_m[id].len)))
-            fail($sformatf("WLAST of ID %0d at the port on beat %0d", id, k));
-          wr_m[id].pw_beats++;
+          if (mst_req.w.last != (k == int'(t[h].len)))
+            fail($sformatf("WLAST of ID %0d at the port on beat %0d", t[h].cid, k));
+          t[h].pw_beats++;
           if (mst_req.w.last) void'(pw_order.pop_front());
         end
       end
 
-      // B at the port and at the cache
-      if (port_b_hs) begin
-        logic [3:0] id;
-        id = mst_rsp.b.id;
-        if (!b_offered[id]) begin
-          if (cache_b_hs && slv_rsp.b.id == id && slv_rsp.b.resp == mst_rsp.b.resp)
-            fail("a stray B reached the cache");
-          expect_event(ERR_SRC_AXI_WRITE, id, 32'h0, 7'h08, 7'h08, cycle + ErrDeadline);
-        end else if (wr_m[id].late) begin
-          // A completion B of the same ID may go to the cache in this cycle (checked below).
-          wr_m[id].port_done = 1;
-        end else begin
-          logic [1:0] want_resp;
-          want_resp = (wr_m[id].force_resp != 0) ? wr_m[id].force_resp : mst_rsp.b.resp;
-          if (!cache_b_hs || slv_rsp.b.id != id || slv_rsp.b.resp != want_resp)
-            fail($sformatf("B of ID %0d not passed to the cache", id));
-          b_passed = 1;
-          if (want_resp[1]) begin
-            expect_event(ERR_SRC_AXI_WRITE, id, wr_m[id].addr, 7'h07, {
-                         4'b0, wr_m[id].force_resp != 0, want_resp}, cycle + ErrDeadline);
+      // B at the pins (through the adapter's B register, bq) and at the cache
+      b_port_beat = 0;
+      if (bq.size() != 0) begin
+        rbeat_t hd;
+        hd = bq[0];
+        if (hd.h < 0 || !t.exists(
+            hd.h
+          ) || t[hd.h].late || t[hd.h].orphan || t[hd.h].cache_done) begin
+          void'(bq.pop_front());
+          if (hd.h >= 0 && t.exists(hd.h)) begin
+            t[hd.h].port_done = 1;
+            if (t[hd.h].late) n_late++;
           end
-          wr_m[id].port_done = 1;
-          wr_m[id].cache_done = 1;
+        end else if (cache_b_hs && slv_rsp.b.id == t[hd.h].cid) begin
+          b_port_beat = 1;
+          if (slv_rsp.b.resp != hd.resp)
+            fail($sformatf("B of ID %0d not passed to the cache", slv_rsp.b.id));
+          if (slv_rsp.b.resp[1]) begin
+            expect_ev(ERR_SRC_AXI_WRITE, 0, t[hd.h].pid, 0, t[hd.h].addr, 7'h07, {
+                      4'b0, t[hd.h].force_resp != 0, slv_rsp.b.resp}, 0, 0, cycle + ErrDeadline);
+          end
+          void'(bq.pop_front());
+          t[hd.h].cache_done = 1;
+          t[hd.h].port_done = 1;
         end
       end
-      if (cache_b_hs && !b_passed) begin
+      if (port_b_hs) begin
+        rbeat_t nb;
+        nb.h = b_wait;
+        nb.data = '0;
+        nb.resp = (b_wait >= 0 && t[b_wait].force_resp != 0) ? t[b_wait].force_resp :
+                                                               mst_rsp.b.resp;
+        nb.last = 1;
+        bq.push_back(nb);
+        if (b_wait < 0) begin
+          expect_ev(ERR_SRC_AXI_WRITE, 0, mst_rsp.b.id, 1, 0, 7'h08, 7'h08, 0, stray_optional,
+                    cycle + ErrDeadline);
+        end else begin
+          wr_pin[t[b_wait].pid] = -1;
+        end
+      end
+      if (cache_b_hs) begin
+        int h;
         logic [3:0] id;
         id = slv_rsp.b.id;
-        if (!wr_m[id].active || !wr_m[id].late || wr_m[id].cache_done) begin
+        h = wr_live[id];
+        if (h < 0) begin
+          fail($sformatf("B of ID %0d with no write outstanding", id));
+        end else if (b_port_beat) begin
+          // checked above
+        end else if (!t[h].late && !t[h].refused) begin
           fail($sformatf("completion B of ID %0d without a timeout", id));
         end else begin
           if (slv_rsp.b.resp != AXI_RESP_SLVERR) fail("completion B is not SLVERR");
-          if (wr_m[id].cw_beats != int'(wr_m[id].len) + 1)
+          if (t[h].cw_beats != int'(t[h].len) + 1)
             fail($sformatf("completion B of ID %0d before its last W beat", id));
-          wr_m[id].cache_done = 1;
+          t[h].cache_done = 1;
+        end
+        if (h >= 0 && t[h].cache_done) wr_live[id] = -1;
+      end
+
+      // Software release of quarantined pin IDs (the pulse of this cycle)
+      for (int p = 0; p < Ids; p++) begin
+        if (ctrl.quar_release[p]) begin
+          if (rd_pin[p] >= 0 && t[rd_pin[p]].late && r_wait != rd_pin[p] && !in_reg(
+              rd_pin[p], 0
+            )) begin
+            t[rd_pin[p]].port_done = 1;
+            rd_pin[p] = -1;
+          end
         end
       end
 
-      // Counters of the specification
-      for (int i = 0; i < Ids; i++) begin
-        if (rd_prog[i]) rd_m[i].cnt = 1;
-        else if (!r_offered[i] && rd_m[i].active && !rd_m[i].late) rd_m[i].cnt++;
-        if (wr_prog[i]) wr_m[i].cnt = 1;
-        else if (!b_offered[i] && wr_m[i].active && !wr_m[i].late) wr_m[i].cnt++;
-        if (rd_m[i].active && rd_m[i].cache_done && rd_m[i].port_done) rd_m[i].active = 0;
-        if (wr_m[i].active && wr_m[i].cache_done && wr_m[i].port_done &&
-            (wr_m[i].absorbed || wr_m[i].pw_beats == int'(wr_m[i].len) + 1)) begin
-          wr_m[i].active = 0;
+      // Counters of the specification, and the end of each transaction
+      foreach (t[h]) begin
+        bit prog;
+        bit waiting;
+        prog = t[h].is_wr ? wr_prog.exists(h) : rd_prog.exists(h);
+        waiting = waiting_at.exists(h) && waiting_at[h];
+        if (prog) t[h].cnt = 1;
+        else if (!waiting && !t[h].late) t[h].cnt++;
+      end
+      foreach (t[h]) begin
+        if (t[h].cache_done && t[h].port_done &&
+            (!t[h].is_wr || t[h].absorbed || t[h].refused ||
+             t[h].pw_beats == int'(t[h].len) + 1)) begin
+          t.delete(h);
         end
       end
 
@@ -683,19 +959,22 @@ module tb_fault_axi #(
         int found;
         found = -1;
         for (int j = 0; j < exp_events.size(); j++) begin
-          if (found < 0 && exp_events[j].src == ev.src && exp_events[j].id == ev.id &&
-              (exp_events[j].syn_mask == 7'h08 || exp_events[j].addr == ev.addr) &&
+          if (found < 0 && exp_events[j].src == ev.src &&
+              (exp_events[j].any_id || exp_events[j].id == ev.id) &&
+              (exp_events[j].any_addr || exp_events[j].addr == ev.addr) &&
+              (exp_events[j].fatal == ev.fatal) &&
               ((ev.syndrome & exp_events[j].syn_mask) == exp_events[j].syndrome)) begin
             found = j;
           end
         end
         if (found < 0) begin
           fail($sformatf(
-               "unexpected event src %0d id %0d addr %h syndrome %h",
+               "unexpected event src %0d id %0d addr %h syndrome %h fatal %0d",
                ev.src,
                ev.id,
                ev.addr,
-               ev.syndrome
+               ev.syndrome,
+               ev.fatal
                ));
         end else begin
           if (cycle > exp_events[found].deadline)
@@ -707,13 +986,23 @@ module tb_fault_axi #(
                  ));
           exp_events.delete(found);
         end
-        if (!ev.uncorrected || ev.fatal || ev.corrected || ev.master != !HasWrite)
+        if (!ev.uncorrected || ev.corrected || ev.master != !HasWrite)
           fail("event class or master wrong");
+      end
+      r_valid_prev = mst_rsp.r_valid;
+      // Reports wait while the core reset holds the collector.
+      if (!core_rst_n) begin
+        foreach (exp_events[j]) exp_events[j].deadline++;
       end
       foreach (exp_events[j]) begin
         if (cycle > exp_events[j].deadline + 100) begin
-          fail($sformatf(
-               "expected event src %0d id %0d never came", exp_events[j].src, exp_events[j].id));
+          if (!exp_events[j].optional)
+            fail($sformatf(
+                 "expected event src %0d id %0d addr %h never came",
+                 exp_events[j].src,
+                 exp_events[j].id,
+                 exp_events[j].addr
+                 ));
           exp_events.delete(j);
           break;
         end
@@ -729,11 +1018,11 @@ module tb_fault_axi #(
   endtask
 
   function automatic bit quiet();
-    for (int i = 0; i < Ids; i++) begin
-      if (rd_m[i].active || wr_m[i].active) return 0;
-    end
-    return !slv_req.ar_valid && !slv_req.aw_valid && (mw_queue.size() == 0) &&
-           (exp_events.size() == 0) && (rr_queue.size() == 0) && (b_queue.size() == 0);
+    bit pend;
+    pend = 0;
+    foreach (exp_events[j]) if (!exp_events[j].optional) pend = 1;
+    return (t.size() == 0) && (rq.size() == 0) && (bq.size() == 0) && !slv_req.ar_valid && !slv_req.aw_valid &&
+           (mw_queue.size() == 0) && !pend && (rr_queue.size() == 0) && (b_queue.size() == 0);
   endfunction
 
   task automatic drain(string phase);
@@ -747,36 +1036,18 @@ module tb_fault_axi #(
     end
     if (!quiet()) begin
       fail($sformatf("%s: traffic did not drain", phase));
-      for (int i = 0; i < Ids; i++) begin
-        if (rd_m[i].active)
-          $display(
-            "  read %0d: acc %0d late %0d cache_done %0d port_done %0d beats %0d/%0d",
-            i,
-            rd_m[i].port_acc,
-            rd_m[i].late,
-            rd_m[i].cache_done,
-            rd_m[i].port_done,
-            rd_m[i].cache_beats,
-            rd_m[i].port_beats
-          );
-        if (wr_m[i].active)
-          $display(
-            "  write %0d: acc %0d late %0d cache_done %0d port_done %0d w %0d/%0d len %0d",
-            i,
-            wr_m[i].port_acc,
-            wr_m[i].late,
-            wr_m[i].cache_done,
-            wr_m[i].port_done,
-            wr_m[i].cw_beats,
-            wr_m[i].pw_beats,
-            wr_m[i].len
-          );
+      foreach (t[h]) begin
+        $display(
+          "  %s cid %0d pid %0d: acc %0d late %0d orphan %0d cache_done %0d port_done %0d w %0d/%0d len %0d",
+          t[h].is_wr ? "write" : "read", t[h].cid, t[h].pid, t[h].port_acc, t[h].late, t[h].orphan,
+          t[h].cache_done, t[h].port_done, t[h].cw_beats, t[h].pw_beats, t[h].len);
       end
       $display("  ar %0d aw %0d mw %0d ev %0d rr %0d b %0d wr %0d", slv_req.ar_valid,
                slv_req.aw_valid, mw_queue.size(), exp_events.size(), rr_queue.size(),
                b_queue.size(), wr_queue.size());
     end
     wait_cycles(5);
+    exp_events.delete();
   endtask
 
   function automatic axi_ax_t make_ax(logic [3:0] id, logic [31:0] addr, logic [7:0] len);
@@ -790,11 +1061,62 @@ module tb_fault_axi #(
     return ax;
   endfunction
 
+  // One cycle of a release pulse from the registers.
+  task automatic pulse_iso_release();
+    @(negedge clk);
+    iso_release = 1'b1;
+    @(negedge clk);
+    iso_release = 1'b0;
+  endtask
+
+  task automatic pulse_quar_release(logic [15:0] ids);
+    @(negedge clk);
+    quar_release = ids;
+    @(negedge clk);
+    quar_release = '0;
+  endtask
+
+  // Waits until the offered AR (or AW) is taken; fails after n cycles.
+  task automatic wait_taken(bit is_wr, int unsigned n, string what);
+    int unsigned k;
+    k = 0;
+    @(posedge clk);
+    while ((is_wr ? (slv_req.aw_valid || aw_directed.size() != 0) :
+                    (slv_req.ar_valid || ar_directed.size() != 0)) && k < n) begin
+      @(posedge clk);
+      k++;
+    end
+    if (k >= n) fail($sformatf("%s: the request was not taken within %0d cycles", what, n));
+  endtask
+
+  // A core reset of the cache side for n cycles (the adapter stays out of reset).
+  task automatic core_reset(int unsigned n);
+    // The cache side stops offering first (its valid flops reset at once in the design).
+    @(negedge clk);
+    cache_in_reset = 1;
+    @(negedge clk);
+    core_rst_n = 1'b0;
+    if (cycle >= dbg_from && cycle < dbg_to) $display("%0d core reset (%0d cycles)", cycle, n);
+    model_core_reset();
+    wait_cycles(n);
+    @(negedge clk);
+    core_rst_n = 1'b1;
+    cache_in_reset = 0;
+  endtask
+
   initial begin
+    int unsigned late_before;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
+    core_rst_n = 1'b0;
+    cache_in_reset = 0;
+    next_h = 0;
     limit = 16'd12;
+    hs_limit = 16'd0;
+    iso_release = 1'b0;
+    quar_release = '0;
+    late_clear = 1'b0;
     inj_mode = AXI_INJ_NONE;
     gen_reads = 0;
     gen_writes = 0;
@@ -807,6 +1129,7 @@ module tb_fault_axi #(
     err_pct = 3;
     resp_hold = 0;
     long_gap = 40;
+    force_gap = 0;
     mw_beat = 0;
     pw_beat = 0;
     n_timeouts = 0;
@@ -814,8 +1137,12 @@ module tb_fault_axi #(
     n_reads = 0;
     n_writes = 0;
     n_pads = 0;
+    n_refused = 0;
+    n_cuts = 0;
+    stray_optional = 0;
     wait_cycles(5);
     rst_n = 1'b1;
+    core_rst_n = 1'b1;
 
     // Random traffic, limit 12, responses early, at the limit and late
     gen_reads = 1;
@@ -827,19 +1154,20 @@ module tb_fault_axi #(
     rready_pct = 40;
     bready_pct = 50;
     wait_cycles(RandomCycles / 4);
-    // Reset in the middle of traffic
+    // Power-on reset in the middle of traffic
     @(negedge clk);
     rst_n = 1'b0;
+    core_rst_n = 1'b0;
     rr_queue.delete();
     wr_queue.delete();
     b_queue.delete();
     pw_beat = 0;
     mw_queue.delete();
     mw_beat = 0;
-    exp_events.delete();
     wait_cycles(3);
     @(negedge clk);
     rst_n = 1'b1;
+    core_rst_n = 1'b1;
     arready_pct = 70;
     wready_pct = 85;
     rready_pct = 80;
@@ -855,9 +1183,42 @@ module tb_fault_axi #(
     gen_writes = 1;
     wait_cycles(3000);
     drain("limit 0");
+
+    // Core resets of the cache side with traffic in flight: open writes are padded and logged
+    // (fatal), responses are absorbed, the pins see every burst complete. Slow responses keep
+    // bursts open.
+    long_gap = 30;
+    wvalid_pct = 30;
+    for (int k = 0; k < 20; k++) begin
+      gen_reads = 1;
+      gen_writes = 1;
+      wait_cycles($urandom_range(300) + 20);
+      core_reset($urandom_range(6) + 2);
+    end
+    wvalid_pct = 80;
+    wait_cycles(200);
+    drain("core reset");
+    if (HasWrite && n_cuts == 0) fail("no write burst open at a core reset");
     limit = 16'd12;
     long_gap = 40;
     err_pct = 0;
+
+    // The same-cycle case, swept: one read at a time, its beat offered around the limit
+    begin
+      int unsigned b0;
+      b0 = n_boundary;
+      // A gap of limit + 1 from the address handshake at the pins offers the beat with the
+      // counter at the limit or one below it (the AR handshake and the counter's restart).
+      for (int unsigned g = 0; g < 4; g++) begin
+        force_gap = limit - 1 + g;
+        for (int unsigned k = 0; k < ((g == 2) ? 48 : 6); k++) begin
+          ar_directed.push_back(make_ax(4'(k), 32'h8000_0100 + 32'(k * 32), 8'(k % 3)));
+          drain("same-cycle sweep");
+        end
+      end
+      force_gap = 0;
+      if (n_boundary - b0 < 6) fail("the sweep did not offer a beat in the cycle of the limit");
+    end
 
     // Injection: SLVERR on the next read, DECERR on the next write, missing responses
     @(negedge clk);
@@ -867,23 +1228,14 @@ module tb_fault_axi #(
     @(negedge clk);
     inj_mode = AXI_INJ_NONE;
     drain("inject SLVERR");
-    if (HasWrite) begin
-      @(negedge clk);
-      inj_mode = AXI_INJ_DECERR;
-      aw_directed.push_back(make_ax(4'd10, 32'h8000_2000, 8'd1));
-      wait (inj_taken);
-      @(negedge clk);
-      inj_mode = AXI_INJ_NONE;
-      drain("inject DECERR");
-    end else begin
-      @(negedge clk);
-      inj_mode = AXI_INJ_DECERR;
-      ar_directed.push_back(make_ax(4'd10, 32'h8000_2000, 8'd1));
-      wait (inj_taken);
-      @(negedge clk);
-      inj_mode = AXI_INJ_NONE;
-      drain("inject DECERR");
-    end
+    @(negedge clk);
+    inj_mode = AXI_INJ_DECERR;
+    if (HasWrite) aw_directed.push_back(make_ax(4'd10, 32'h8000_2000, 8'd1));
+    else ar_directed.push_back(make_ax(4'd10, 32'h8000_2000, 8'd1));
+    wait (inj_taken);
+    @(negedge clk);
+    inj_mode = AXI_INJ_NONE;
+    drain("inject DECERR");
     @(negedge clk);
     inj_mode = AXI_INJ_DROP;
     ar_directed.push_back(make_ax(4'd11, 32'h8000_3000, 8'd2));
@@ -897,9 +1249,6 @@ module tb_fault_axi #(
     @(negedge clk);
     inj_mode = AXI_INJ_NONE;
     drain("inject missing response");
-    if (rd_m[11].absorbed || wr_m[12].absorbed) begin
-      // both completed (the model frees them); nothing else to check here
-    end
 
     // Stray responses
     begin
@@ -912,21 +1261,82 @@ module tb_fault_axi #(
     wait_cycles(50);
     drain("stray");
 
-    // A late response that does not come holds its ID: a second read of that ID waits
+    // A response that does not come quarantines its pin ID; the cache ID goes on under another
+    // pin ID; software releases both and the late responses are then strays.
     resp_hold = 1;
     ar_directed.push_back(make_ax(4'd14, 32'h8000_5000, 8'd0));
     wait_cycles(40);
+    if (status.quar != 16'h4000) fail($sformatf("QUAR %h, not pin ID 14", status.quar));
     ar_directed.push_back(make_ax(4'd14, 32'h8000_6000, 8'd0));
-    wait_cycles(100);
-    if (!slv_req.ar_valid || rd_m[14].addr != 32'h8000_5000)
-      fail("a read of a quarantined ID was taken");
+    wait_taken(0, 10, "a read of the cache ID of a quarantined pin ID");
+    wait_cycles(40);
+    if (status.quar[14] != 1'b1 || $countones(status.quar) != 2)
+      fail($sformatf("QUAR %h after two lost responses", status.quar));
+    stray_optional = 1;
+    pulse_quar_release(status.quar);
+    wait_cycles(3);
+    if (status.quar != 0) fail($sformatf("QUAR %h after the release", status.quar));
     resp_hold = 0;
+    wait_cycles(60);
     drain("quarantine");
+    stray_optional = 0;
 
-    $display("reads %0d writes %0d timeouts %0d boundary beats %0d pad beats %0d", n_reads,
-             n_writes, n_timeouts, n_boundary, n_pads);
-    if (n_timeouts < 50 || n_boundary < 20 || (HasWrite && n_pads < 1))
-      fail("too few timeouts, boundary beats or pads");
+    // An address the port does not accept: isolation, refused requests, release, the late
+    // response counted
+    late_before = status.late;
+    n_late = 0;
+    hs_limit = 16'd20;
+    arready_pct = 0;
+    ar_directed.push_back(make_ax(4'd3, 32'h8000_7000, 8'd1));
+    wait_cycles(40);
+    if (!status.iso) fail("not isolated after an AR not accepted");
+    if (!status.held) fail("HELD not shown for the AR still presented");
+    for (int k = 0; k < 3; k++) begin
+      ar_directed.push_back(make_ax(4'(4 + k), 32'h8000_8000 + 32'(k * 64), 8'(k)));
+      wait_taken(0, 4, "a read to an isolated port");
+      wait_cycles(30);
+    end
+    pulse_iso_release();
+    arready_pct = 70;
+    wait_cycles(100);
+    drain("isolation, read");
+    if (status.late != late_before + n_late || n_late != 1)
+      fail($sformatf("LATE %0d, expected %0d", status.late, late_before + n_late));
+    if (HasWrite) begin
+      awready_pct = 0;
+      aw_directed.push_back(make_ax(4'd3, 32'h8000_9000, 8'd1));
+      wait_cycles(40);
+      if (!status.iso) fail("not isolated after an AW not accepted");
+      aw_directed.push_back(make_ax(4'd5, 32'h8000_A000, 8'd2));
+      wait_taken(1, 4, "a write to an isolated port");
+      wait_cycles(30);
+      pulse_iso_release();
+      awready_pct = 70;
+      wait_cycles(100);
+      drain("isolation, AW");
+      // A W channel that stops accepting
+      wready_pct = 0;
+      aw_directed.push_back(make_ax(4'd6, 32'h8000_B000, 8'd3));
+      wait_cycles(60);
+      if (!status.iso) fail("not isolated after a W beat not accepted");
+      pulse_iso_release();
+      wready_pct = 85;
+      wait_cycles(100);
+      drain("isolation, W");
+    end
+    hs_limit = 16'd0;
+    @(negedge clk);
+    late_clear = 1'b1;
+    @(negedge clk);
+    late_clear = 1'b0;
+    @(posedge clk);
+    if (status.late != 0) fail("LATE not cleared");
+
+    $display("reads %0d writes %0d timeouts %0d boundary beats %0d pad beats %0d refused %0d",
+             n_reads, n_writes, n_timeouts, n_boundary, n_pads, n_refused);
+    $display("write bursts cut by a core reset %0d", n_cuts);
+    if (n_timeouts < 50 || n_boundary < 20 || (HasWrite && n_pads < 1) || n_refused < 3)
+      fail("too few timeouts, boundary beats, pads or refusals");
     if (errors == 0) begin
       $display("PASS %s", Name);
     end else begin
@@ -937,7 +1347,7 @@ module tb_fault_axi #(
 
   // The whole run is bounded.
   initial begin
-    #(10 * 400000);
+    #(10 * 600000);
     $display("FAIL %s (time-out)", Name);
     $finish;
   end

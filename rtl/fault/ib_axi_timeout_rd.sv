@@ -139,7 +139,8 @@ module ib_axi_timeout_rd #(
   slot_t   alloc_slot;
   vec_t    id_match;
   logic    all_quar;
-  logic    refuse;          // this AR is answered at once with SLVERR
+  logic    refuse;
+  logic    ref_match;          // this AR is answered at once with SLVERR
   logic    ar_skid_ready;
   logic    ar_ready;
   logic    ar_hs;
@@ -149,7 +150,8 @@ module ib_axi_timeout_rd #(
   ar_out_t ar_out;
   logic    ar_out_valid;
   logic    pin_ar_hs;
-  logic    ref_valid_q;     // the refusal register holds an AR
+  logic    ref_valid_q;
+  logic [IdW-1:0] ref_cid_q;     // the refusal register holds an AR
 
   assign inj_drop = (inj_mode_i == AXI_INJ_DROP);
   assign free_vec = ~valid_q;
@@ -164,10 +166,12 @@ module ib_axi_timeout_rd #(
   end
 
   assign refuse = isolated_i || all_quar;
+  // The refusal being answered holds its cache ID like a slot.
+  assign ref_match = ref_valid_q && (ref_cid_q == slv_req_i.ar.id);
   // One read per cache ID at a time, so that the responses of one cache ID stay in order.
   always_comb begin
     ar_ready = 1'b0;
-    if (!core_rst_i && (id_match == '0)) begin
+    if (!core_rst_i && (id_match == '0) && !ref_match) begin
       if (refuse) begin
         ar_ready = !ref_valid_q;
       end else begin
@@ -266,7 +270,6 @@ module ib_axi_timeout_rd #(
   vec_t           synth_elig;
   logic           ref_open_q;     // a refusal beat without RLAST was given
   logic           ref_elig;
-  logic [IdW-1:0] ref_cid_q;
   logic [31:0]    ref_addr_q;
   logic [8:0]     ref_beats_q;
   logic           slv_r_hs;

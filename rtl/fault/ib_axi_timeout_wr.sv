@@ -149,6 +149,7 @@ module ib_axi_timeout_wr #(
   vec_t    id_match;
   logic    all_quar;
   logic    refuse;
+  logic    ref_match;
   logic    aw_skid_ready;
   logic    order_in_ready;
   logic    aw_ready;
@@ -160,6 +161,7 @@ module ib_axi_timeout_wr #(
   logic    aw_out_valid;
   logic    pin_aw_hs;
   logic    ref_valid_q;
+  logic [IdW-1:0] ref_cid_q;
   order_t  order_in;
 
   assign inj_drop = (inj_mode_i == AXI_INJ_DROP);
@@ -175,9 +177,11 @@ module ib_axi_timeout_wr #(
   end
 
   assign refuse = isolated_i || all_quar;
+  // The refusal being answered holds its cache ID like a slot.
+  assign ref_match = ref_valid_q && (ref_cid_q == slv_req_i.aw.id);
   always_comb begin
     aw_ready = 1'b0;
-    if (!core_rst_i && (id_match == '0) && order_in_ready) begin
+    if (!core_rst_i && (id_match == '0) && !ref_match && order_in_ready) begin
       if (refuse) begin
         aw_ready = !ref_valid_q;
       end else begin
@@ -366,7 +370,6 @@ module ib_axi_timeout_wr #(
   slot_t          synth_slot;
   vec_t           synth_cand;
   logic           slv_b_hs;
-  logic [IdW-1:0] ref_cid_q;
   logic [31:0]    ref_addr_q;
 
   assign synth_cand = valid_q & expired_q & ~cache_done_q & ~orphan_q & w_cache_done_q;
