@@ -1154,6 +1154,13 @@ module tb_fault_axi #(
     rready_pct = 40;
     bready_pct = 50;
     wait_cycles(RandomCycles / 4);
+    // A cache that takes its beats rarely: beats wait in the R and B registers past the limit
+    // and must hold the counters
+    rready_pct = 5;
+    bready_pct = 5;
+    wait_cycles(RandomCycles / 10);
+    rready_pct = 40;
+    bready_pct = 50;
     // Power-on reset in the middle of traffic
     @(negedge clk);
     rst_n = 1'b0;
