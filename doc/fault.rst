@@ -176,17 +176,20 @@ adapter runs on the power-on reset (see rule 12). Rules:
    runs from a pin to the cache in the same cycle. Each direction adds one cycle of latency and
    keeps one beat a cycle.
 4. **Counter.** Each slot counts cycles from the cycle after its address was taken and restarts
-   (value 1 in the next cycle) on every progress of the slot: the address accepted at the pins,
-   a W beat of it accepted at the pins or taken from the cache, an R beat or a B of it taken
-   from the pins, a beat given to the cache. While a response beat of the slot waits for the
-   cache, the counter holds. The limit is ``AXI_HS_TMO`` while the slot's address or one of
-   its W beats is presented at the pins and not accepted, else ``AXI_TMO_I`` or ``AXI_TMO_D``
-   (16 bits each, 0 disables that limit).
-5. **Expiry.** A slot expires in a cycle when its counter is at or above its limit and the
-   port does not offer a response beat of it in that cycle (a limit lowered below a running
-   counter expires the slot at once). **Same-cycle rule: a response beat that has reached the
-   adapter's R or B register by the cycle the limit is reached wins**. From the cycle after an
-   expiry on, every beat of that pin ID is dropped, so a transaction is never completed twice.
+   (value 1 in the next cycle) on every progress of the slot, seen at the pins: the address
+   accepted there, a W beat of it accepted there or taken from the cache, an R beat or the B of
+   it taken from the pins, a completion beat given to the cache. While a response beat of the
+   slot is offered at the pins or waits in the adapter's R or B register for the cache, the
+   counter holds. The limit is ``AXI_HS_TMO`` while the slot's address or one of its W beats is
+   presented at the pins and not accepted, else ``AXI_TMO_I`` or ``AXI_TMO_D`` (16 bits each, 0
+   disables that limit). The limits therefore count at the pins, as if the registers were not
+   there.
+5. **Expiry.** A slot expires in a cycle when its counter is at or above its limit, it has no
+   progress in that cycle and no response beat of it is offered at the pins or held in the
+   adapter (a limit lowered below a running counter expires the slot at once). **Same-cycle
+   rule: a response beat that the port offers in the cycle the limit is reached wins**: it is
+   taken and passed to the cache as usual and no timeout fires. From the cycle after an expiry
+   on, every beat of that pin ID is dropped, so a transaction is never completed twice.
 6. **Completion.** After an expiry the adapter completes the transaction toward the cache: a
    read gets all its remaining beats with RRESP = SLVERR, RDATA = 0 and RLAST on the last; a
    write gets one SLVERR B after the cache has given its last W beat (the remaining W beats
@@ -217,10 +220,10 @@ adapter runs on the power-on reset (see rule 12). Rules:
     event output, from a register. Order: timeouts first (read slots, then write slots, lowest
     first), then the read half's other reports (slots, refusal, stray), then the write half's.
     A timeout is on the collector's input at most 2 + (number of slots) cycles after the
-    expiry, and the expiry comes at most one cycle after the limit (rule 3): with the limit
-    *N* and ``NMI_EN.UNC`` set, the NMI of a response that never comes rises at most *N* + 12
-    cycles after the last progress of its transaction, within the specification's bound of the
-    timeout plus 16 cycles.
+    expiry: with the limit *N* and ``NMI_EN.UNC`` set, the NMI of a response that never comes
+    rises at most *N* + 11 cycles after the last progress of its transaction on the data
+    master (8 slots), within the specification's bound of the timeout plus 16 cycles
+    (``axi_timeout_nmi_cycles`` and ``iaxi_timeout_nmi_cycles`` of ``make bench`` measure it).
 12. **Core reset.** The adapter, its slots, its skid buffers and its registers run on the
     power-on reset. The core reset (``rst_ni``, ``ndmreset`` or the power-on reset, through
     ``u_core_rst_sync``) reaches it through a two-flop synchronizer (``ib_sync_2ff``), so the

@@ -172,12 +172,16 @@ The core clock domain has two resets:
   the TCMs' core-side ports (fetch and data) take no request while the core is in reset and in
   its first cycle after it, and a core reset ends an AMO's lock of a DTCM bank.
 * The two AXI master adapters and their timeout state run on the power-on reset and see the
-  core reset as an input (through the ``ib_sync_2ff`` synchronizer ``u_core_rst_sync`` of each
-  adapter: the core reset's output ``core_rst_n`` asserts asynchronously, so its assertion is
-  synchronized again into the adapters; they see it two cycles late, during which the caches,
-  already in reset, present no request). The adapters' configuration inputs (the limits and the
-  release pulses of the fault collector's registers) come from flops on the core reset and
-  change asynchronously only when it asserts; the adapters take no request in that window.
+  core reset as an input. The core reset (``core_rst_n``, the output of ``u_core_rst_sync``)
+  asserts asynchronously, so each adapter synchronizes it again with an ``ib_sync_2ff``
+  (``u_iaxi_timeout.u_core_rst_sync``, ``u_daxi_timeout.u_core_rst_sync``) and sees it two
+  cycles late; the caches, already in reset in those cycles, present no request. This assumes
+  that the core reset lasts at least two ``clk_i`` cycles, which ``u_core_rst_sync``
+  guarantees (it releases two edges after its input), so that the adapters see the reset
+  before the caches leave it. The adapters' configuration inputs (the limits and the command
+  pulses of the fault collector's registers) come from flops on the core reset: they change
+  asynchronously only when it asserts, to their reset values, and a counter compare in that
+  cycle may see the old or the new limit (no reset-domain qualifier on this crossing).
 
 What a core reset does at the AXI masters (``rst_ni`` or ``ndmreset``), with traffic running:
 
