@@ -125,6 +125,7 @@ module tb_fault_axi #(
   bit          resp_hold;      // responder sends nothing (directed phases)
   int unsigned long_gap;       // the "much later" gap
   int unsigned force_gap;      // every gap, when not 0
+  int          burst_delta;    // the responder's next read bursts are this many beats long
 
   // Gap before a response beat: early, one cycle before the limit, at the limit, one cycle
   // after it, or long (force_gap, when set, for the directed sweep of the same-cycle case).
@@ -243,6 +244,7 @@ module tb_fault_axi #(
     longint unsigned ref_cycle;   // accept cycle, or the cycle the previous beat moved
     int unsigned     gap;
     int unsigned     beat;
+    int              delta;       // beats more (or fewer) than the address asked for
   } resp_t;
 
   resp_t       rr_queue[$];   // reads waiting for their burst, in accept order
@@ -275,7 +277,7 @@ module tb_fault_axi #(
           mst_rsp.r.id <= rr_queue[0].id;
           mst_rsp.r.data <= port_data(rr_queue[0].addr, rr_queue[0].beat, rr_queue[0].id);
           mst_rsp.r.resp <= ($urandom_range(99) < err_pct) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-          mst_rsp.r.last <= (rr_queue[0].beat == int'(rr_queue[0].len));
+          mst_rsp.r.last <= (int'(rr_queue[0].beat) == int'(rr_queue[0].len) + rr_queue[0].delta);
           mst_rsp.r_valid <= 1'b1;
         end
       end
@@ -306,6 +308,7 @@ module tb_fault_axi #(
         r.ref_cycle = cycle;
         r.gap = draw_gap() - 1;
         r.beat = 0;
+        r.delta = burst_delta;
         rr_queue.push_back(r);
       end
       if (mst_rsp.r_valid && mst_req.r_ready) begin
@@ -376,6 +379,8 @@ module tb_fault_axi #(
     bit              late;         // expired
     bit              err_seen;
     int unsigned     cache_beats;  // beats (R) given to the cache
+    int unsigned     port_beats;   // beats (R) taken at the pins
+    bit              short_burst;  // RLAST came early: the adapter completes the burst
     bit              cache_done;
     bit              port_done;
     int unsigned     cw_beats;     // W beats the cache gave
@@ -403,7 +408,9 @@ module tb_fault_axi #(
     int          h;                // its transaction, -1 for a stray
     logic [63:0] data;
     logic [1:0]  resp;
-    bit          last;
+    bit          last;             // the port's RLAST
+    bit          clast;            // RLAST as the cache gets it (on beat len)
+    bit          len_err;          // the port's RLAST disagrees with the beats asked for
   } rbeat_t;
 
   txn_t        t[int];
@@ -470,6 +477,8 @@ module tb_fault_axi #(
     x.late = 0;
     x.err_seen = 0;
     x.cache_beats = 0;
+    x.port_beats = 0;
+    x.short_burst = 0;
     x.cache_done = 0;
     x.port_done = 0;
     x.cw_beats = 0;
@@ -627,7 +636,9 @@ module tb_fault_axi #(
         bit          waiting;
         bit          hs_phase;
         int unsigned lim;
-        if (!t[h].refused && !t[h].late && !(t[h].port_done && t[h].cache_done)) begin
+        // A short burst is completed by the adapter at once, not by a timeout.
+        if (!t[h].refused && !t[h].late && !t[h].short_burst &&
+            !(t[h].port_done && t[h].cache_done)) begin
           waiting = t[h].is_wr ? (b_wait == h) : (r_wait == h);
           waiting = waiting || in_reg(h, t[h].is_wr);
           hs_phase = (!t[h].port_acc && !t[h].absorbed) || (t[h].is_wr && w_stall == h);
@@ -765,20 +776,20 @@ module tb_fault_axi #(
         end else if (cache_r_hs && slv_rsp.r.id == t[hd.h].cid) begin
           r_port_beat = 1;
           if (slv_rsp.r.data != hd.data || slv_rsp.r.resp != hd.resp ||
-              slv_rsp.r.last != hd.last) begin
+              slv_rsp.r.last != hd.clast) begin
             fail($sformatf("R beat of ID %0d not passed to the cache unchanged", slv_rsp.r.id));
           end
-          if (slv_rsp.r.resp[1] && !t[hd.h].err_seen) begin
-            t[hd.h].err_seen = 1;
-            expect_ev(ERR_SRC_AXI_READ, 0, t[hd.h].pid, 0, t[hd.h].addr, 7'h07, {
-                      4'b0, t[hd.h].force_resp != 0, slv_rsp.r.resp}, 0, 0, cycle + ErrDeadline);
+          if ((slv_rsp.r.resp[1] && !t[hd.h].err_seen) || hd.len_err) begin
+            expect_ev(ERR_SRC_AXI_READ, 0, t[hd.h].pid, 0, t[hd.h].addr, 7'h47, {
+                      hd.len_err, 3'b0, t[hd.h].force_resp != 0, slv_rsp.r.resp}, 0, 0,
+                      cycle + ErrDeadline);
+            if (slv_rsp.r.resp[1]) t[hd.h].err_seen = 1;
           end
           void'(rq.pop_front());
           t[hd.h].cache_beats++;
-          if (hd.last) begin
-            t[hd.h].cache_done = 1;
-            t[hd.h].port_done = 1;
-          end
+          if (hd.clast) t[hd.h].cache_done = 1;
+          if (hd.last) t[hd.h].port_done = 1;
+          if (hd.last && !hd.clast) t[hd.h].short_burst = 1;
         end
       end
       if (port_r_hs) begin
@@ -788,6 +799,14 @@ module tb_fault_axi #(
         nb.resp = (r_wait >= 0 && t[r_wait].force_resp != 0) ? t[r_wait].force_resp :
                                                                mst_rsp.r.resp;
         nb.last = mst_rsp.r.last;
+        nb.clast = mst_rsp.r.last;
+        nb.len_err = 0;
+        if (r_wait >= 0) begin
+          nb.clast = (t[r_wait].port_beats == int'(t[r_wait].len));
+          nb.len_err = (nb.clast != mst_rsp.r.last);
+          if (nb.len_err && !nb.resp[1]) nb.resp = AXI_RESP_SLVERR;
+          t[r_wait].port_beats++;
+        end
         rq.push_back(nb);
         if (r_wait < 0) begin
           expect_ev(ERR_SRC_AXI_READ, 0, mst_rsp.r.id, 1, 0, 7'h08, 7'h08, 0, stray_optional,
@@ -809,7 +828,7 @@ module tb_fault_axi #(
           fail($sformatf("R beat of ID %0d with no read outstanding", id));
         end else if (r_port_beat) begin
           // checked above
-        end else if (!t[h].late && !t[h].refused) begin
+        end else if (!t[h].late && !t[h].refused && !t[h].short_burst) begin
           fail($sformatf("completion R beat of ID %0d without a timeout", id));
         end else begin
           if (slv_rsp.r.data != 0 || slv_rsp.r.resp != AXI_RESP_SLVERR)
@@ -1130,6 +1149,7 @@ module tb_fault_axi #(
     resp_hold = 0;
     long_gap = 40;
     force_gap = 0;
+    burst_delta = 0;
     mw_beat = 0;
     pw_beat = 0;
     n_timeouts = 0;
@@ -1267,6 +1287,15 @@ module tb_fault_axi #(
     end
     wait_cycles(50);
     drain("stray");
+
+    // Read bursts one beat short (RLAST early) and one beat long: the cache gets len + 1 beats,
+    // RLAST on the last, SLVERR on the beat where the port's RLAST disagrees, and one entry
+    for (int k = 0; k < 6; k++) begin
+      burst_delta = (k % 2 == 0) ? -1 : 1;
+      ar_directed.push_back(make_ax(4'(k), 32'h8000_0400 + 32'(k * 64), 8'(1 + k % 3)));
+      drain("burst length");
+    end
+    burst_delta = 0;
 
     // A response that does not come quarantines its pin ID; the cache ID goes on under another
     // pin ID; software releases both and the late responses are then strays.
