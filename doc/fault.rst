@@ -434,22 +434,32 @@ What was run
 ``make -f dv/tb_fault/tb_fault.mk build/test/fault/<test>.result`` (also part of ``make
 test``), Verilator with assertions on, random initial state, seed 1:
 
-* ``tb_fault_axi``: the data-master unit (ftl configuration, four read and four write slots)
-  against a model written from the rules above. Random reads and writes on eight IDs with
-  bursts of one to eight beats, random backpressure on both sides, responder gaps early, one
-  cycle before the limit, at the limit, one cycle after it and much later, 3 % error
-  responses; a reset in the middle of the traffic; limits 12, 3 and 0; then directed SLVERR,
-  DECERR and missing-response injection, stray R and B beats, and a late response that keeps
-  its ID quarantined. Checked: every beat passed unchanged or completed with SLVERR by the
-  model's expiry, RLAST, no interleaving at the cache, the B only after the last W, W beats at
-  the port equal to the cache's or padded with WSTRB = 0 after an expiry, no second
-  transaction of an ID, and every event with its deadline (a timeout on the event output at
-  most 1 + 2 x ``AxiMaxReads`` cycles after the expiry). The last run counted 7678
-  transactions, 5165 timeouts, 187 beats offered exactly at the limit and 7750 padded beats.
-  ``tb_fault_axi_i`` runs the same bench on the instruction-master variant (``HasWrite`` = 0,
-  read channels only, read injections): 2010 reads, 1701 timeouts, 182 beats at the limit.
-  Both run with 64-bit data (ftl); the 32-bit variant of channel is elaborated by ``make
-  lint`` and ``make elab`` only.
+* ``tb_fault_axi``: the data-master adapter (ftl configuration, four read and four write
+  slots) against a model written from the rules above, keyed by transaction (the pin ID as
+  seen at the pins, the counter counted at the pins, the one-beat R and B registers between
+  the pins and the cache). Random reads and writes on eight cache IDs with bursts of one to
+  eight beats, random backpressure on both sides (a phase with a cache that takes one beat in
+  twenty), responder gaps early, one cycle before the limit, at the limit, one cycle after it
+  and much later, 3 % error responses; a power-on reset in the middle of the traffic; limits
+  12, 3 and 0; twenty core resets of the cache side at random cycles with slow responses;
+  then a swept same-cycle case, directed SLVERR, DECERR and missing-response injection, stray
+  R and B beats, read bursts one beat short and one beat long, a response that never comes
+  (its pin ID quarantined, the cache ID going on under another pin ID, both released), and
+  an AR, an AW and a W beat that the port does not accept (isolation, ``HELD``, refused
+  requests, release, the late response counted in ``LATE``, the count cleared). Checked: every
+  pin ID held by one transaction at a time, every beat passed unchanged or completed with
+  SLVERR by the model's expiry, refusal or short burst, RLAST on beat len + 1, no
+  interleaving at the cache, the B only after the last W, W beats at the pins equal to the
+  cache's or padded with WSTRB = 0 after an expiry or a core reset, one transaction per cache
+  ID, the quarantine and late-count registers, and every event with its deadline (a timeout on
+  the event output at most 2 + 2 x ``AxiMaxReads`` cycles after the expiry; a write cut by a
+  core reset logged as fatal once the reset has ended). Seed 1 counted 14234 transactions,
+  5783 timeouts, 40 beats offered exactly at the limit, 8336 padded beats, 3997 refused
+  requests and 49 writes cut by a core reset; seeds 2 to 8 also pass. ``tb_fault_axi_i`` runs
+  the same bench on the instruction-master variant (``HasWrite`` = 0, read channels only):
+  6775 reads, 2596 timeouts, 38 beats at the limit, 3799 refused. Both run with 64-bit data
+  (ftl); the 32-bit variant of channel is elaborated by ``make lint`` and ``make elab`` and
+  runs at the top level.
 * ``tb_fault_log``: ``ib_fault`` through its register port: reset values, access errors, the
   configuration outputs, one event (NMI one cycle after it, ``fault_o``, pop), an event on
   all 14 inputs in one cycle (the log holds ``FaultLogEntries`` of them, the rest count as log
