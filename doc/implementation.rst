@@ -31,12 +31,32 @@ Targets
    placement. Run it on a copy of the tree that nothing edits meanwhile: each flow call
    starts synthesis anew when a source is newer than the netlist.
 ``make pnr``
-   The smallest configuration (channel) through the whole flow to a routed layout, then a
-   sign-off script: parasitics from OpenRCX, propagated clocks, setup and hold (recovery and
-   removal included) at WC and BC, the router's DRC count and a check that every net is routed
-   (``signoff.rpt``, which ends with PASS or FAIL), then ``make netlist-test``. It synthesizes
-   first and stops with an error when the netlist has more than ``SYN_PNR_MAX_CELLS`` (40,000)
-   cells: the sign-off rule lays out a larger design unit by unit, and that flow is not built.
+   The smallest configuration (channel) laid out unit by unit, as the sign-off rule asks of a
+   design past 40,000 cells. Channel is synthesized once (the flow's ``synth`` step, with the
+   units of ``syn/units.mk`` kept as modules of their own); ``syn/pnr_extract.tcl`` (Yosys)
+   takes each unit's module out of that netlist. A unit that contains other units (the
+   backend holds the execute stage, the register file, the CSR unit and the trigger unit; the
+   top level holds every unit) keeps only its own logic: each child unit's instance is removed
+   and its connections become ports named ``<instance>.<port>``. Every unit, the top level's
+   own logic included (``ib_top``), then runs the stock flow from the floorplan to a routed,
+   finished layout with the same ``syn/config.mk`` (the unit chosen by ``PNR_UNIT``) and the
+   same unit constraints ``syn/ib_unit.sdc`` (below), at most ``SYN_PNR_JOBS`` (2) units at a
+   time, under ``build/syn/pnr_channel/<unit>/``. Macro placement, the power grid of the
+   macros (the platform's macro grid, M4 to M5) and pin placement are the flow's. The
+   sign-off script of each unit reads the final layout with the extracted parasitics and
+   propagated clocks and writes ``signoff.rpt``: worst setup and hold slack at WC and BC
+   (recovery and removal included), the router's DRC count (a missing report is a failure),
+   signal nets with no wire, logic cells, macros, their area and the die area, and a verdict.
+   ``syn/pnr_report.sh`` prints them as ``pnr_<unit>_<figure>: value`` lines with each unit's
+   cells after synthesis (a unit past ``SYN_PNR_MAX_CELLS``, 40,000, fails), the totals
+   (``pnr_total_cells``, ``pnr_total_area_um2``), ``pnr_units_done: N of M`` (units whose flow
+   finished) and ``pnr_units_passed: N of M``, and fails on a missing report, an unparsed
+   figure or a failing unit. A unit whose flow has finished is not run again (its stamp
+   ``build/syn/pnr_channel/<unit>.done``), and the flow resumes a unit at the stage it reached,
+   so a run stopped part way is continued by calling ``make pnr`` again. Then
+   ``make netlist-test``. The top-level assembly of the units into one layout is not built:
+   the specification does not ask for it, so no figure here speaks of the whole chip's wiring
+   between units, whose budget the unit constraints set instead.
 ``make netlist-test``
    The synthesized channel netlist (``1_2_yosys.v``) in Icarus Verilog with the ASAP7 cell
    models of the platform, the macro models of ``dv/tb_common/asap7`` and the test bench
@@ -91,11 +111,26 @@ margin) and a transition of 20 ps at the sinks. Every input is driven by a ``BUF
 (clocks included), every output drives 2 fF. Every input and output except the clocks has an
 input or output delay of 40 % of its domain's period, the reset inputs included.
 
-One exception: the three clocks are asynchronous groups (``set_clock_groups -asynchronous``).
-Reason: today no signal crosses between the domains; each reset input is synchronized by an
-``ib_rst_sync`` of its own domain. When the debug module and the watchdog are built, the
-data registers behind ``ib_fifo_async`` and ``ib_sync_handshake`` need a maximum-delay
-constraint of one destination period (``doc/common.rst``), which this group does not give.
+Crossings between the three clocks are not cut: every path from one clock to another is limited
+to one period of the destination clock with clock latency ignored (``set_max_delay
+-ignore_clock_latency``), and hold is not checked between them (``set_false_path -hold``).
+Reason: the debug module and the windowed watchdog cross through ``ib_sync_handshake``,
+``ib_sync_2ff`` and ``ib_sync_pulse`` (``doc/common.rst``), whose held request and answer
+words are sampled directly by the destination; the limit makes sure that such a word has
+settled before it is sampled and that a synchronizer's first flop sees its input change at most
+once per cycle. The APB inputs (``dbg_p*_i``) have the input delay of the debug clock, its
+outputs (``dbg_pready_o``, ``dbg_prdata_o``, ``dbg_pslverr_o``) the output delay.
+
+Unit constraints (``syn/ib_unit.sdc``): the clocks, uncertainties, crossing limits, driving cell
+and load of ``ib_top.sdc`` on the unit's ports. Budget: a signal between two units leaves one
+unit's output and enters the other's input in one core period, so each side gets half of it
+(input and output delays of 50 % of the core period on every core-clock port of a unit and on
+the ``<instance>.<port>`` ports of a unit that contains others). The pins of ``ib_top`` keep
+the 40 % of ``ib_top.sdc``, which leaves the top level 10 % of the period for its wiring
+between a pin and a unit; the debug port and the watchdog reset run from the pins to their
+unit with no logic between, so their ports keep 40 % in every unit. A unit path from an input
+to an output without a register has no budget left and fails: that is a finding about the
+unit boundary, not a constraint to relax.
 
 Before placement the reset nets are not buffered, so the floorplan report turns the recovery
 and removal checks off and times data pins and ports only; the placement report and ``pnr``
@@ -153,12 +188,30 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     change) with that kept hierarchy: stopped in global placement after the floorplan stage's
     report, to leave the machine to run 9's ftl placement.
 
-Not run: ``make pnr`` (no unit-by-unit layout flow exists; the whole channel design has about
-200,000 cells); clock tree, routing or extraction; hold repair; the netlist test on the
-netlists of runs 4 to 11.
+12. ``make synth SYN_CFG=channel`` on a clone of commit 16e7b6c (the RTL of run 11), on a
+    machine shared with eight simulation workers (load average 17 to 34): 83 minutes.
+13. The unit flow of ``make pnr`` on one unit, ``ib_dbg_module`` (its target
+    ``build/syn/pnr_channel/ib_dbg_module.done``), with the netlist of run 12: extraction,
+    floorplan to finished layout and the sign-off script, 65 minutes on the same loaded
+    machine. The other units were not run.
+
+Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
+machine several hours); the netlist test on the netlists of runs 4 to 12.
 
 Results
 -------
+
+Run 12 (channel, ``synth_figures.txt``): 200,641 cells, 48,266 um2 after synthesis; WC setup
+-403 ps at the floorplan stage and -567 ps after placement (2,778 failing endpoints, 2,445 of
+them from the top level into the backend, 185 into the load-store unit), BC setup -80 ps, BC
+hold +12 ps. The cells per unit are those of run 10 below.
+
+Run 13 (``signoff.rpt`` of ``ib_dbg_module``): every net routed, 0 router DRC violations,
+2,864 cells (424 um2) on a 1,434 um2 die; WC setup -148 ps, BC setup -101 ps, WC hold +39 ps,
+BC hold +5 ps. The failing setup path is the unit-boundary finding that the budget is there to
+show: ``halted_i`` reaches ``mem_req_valid_o`` through three gates with no register between,
+so an input-to-output path has no budget left (50 % in, 50 % out). Every recovery check of the
+reset tree passes (about +1,060 ps).
 
 Cells and area after synthesis of run 3 (``synth_stat.txt``; the counts include buffers that
 ABC inserts and that the floorplan stage removes; areas in um2):

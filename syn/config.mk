@@ -13,9 +13,20 @@ IB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 SYN_BUILD ?= $(IB_ROOT)/build/syn
 
 export PLATFORM = asap7
-export DESIGN_NAME = ib_top
-export DESIGN_NICKNAME = ib_top_$(CFG)
-export WORK_HOME = $(SYN_BUILD)/$(CFG)
+# PNR_UNIT (make pnr, syn/syn.mk) lays out one unit of the configuration's synthesized netlist
+# instead of the whole design: its netlist (syn/pnr_extract.tcl) replaces synthesis and the
+# unit constraints of syn/ib_unit.sdc replace those of ib_top.
+PNR_UNIT ?=
+ifeq ($(PNR_UNIT),)
+  export DESIGN_NAME = ib_top
+  export DESIGN_NICKNAME = ib_top_$(CFG)
+  export WORK_HOME = $(SYN_BUILD)/$(CFG)
+else
+  export DESIGN_NAME = $(PNR_UNIT)
+  export DESIGN_NICKNAME = $(PNR_UNIT)
+  export WORK_HOME = $(SYN_BUILD)/pnr_$(CFG)/$(PNR_UNIT)
+  export SYNTH_NETLIST_FILES = $(SYN_BUILD)/pnr_$(CFG)/netlist/$(PNR_UNIT).v
+endif
 
 # ------------------------------------------------------------------------------------------------
 # Sources from the configuration's file list rtl/<cfg>.f: source files, +incdir+ and +define+
@@ -34,7 +45,11 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(IB_ROOT)/,$(patsubst +incdir+%,%, \
 # list of defines is complete in one place.
 export VERILOG_DEFINES = $(addprefix -D,$(patsubst +define+%,%,$(filter +define+%,$(IB_F_WORDS)))) \
   -DIB_ASAP7 -DSYNTHESIS
-export SDC_FILE = $(IB_ROOT)/syn/ib_top.sdc
+ifeq ($(PNR_UNIT),)
+  export SDC_FILE = $(IB_ROOT)/syn/ib_top.sdc
+else
+  export SDC_FILE = $(IB_ROOT)/syn/ib_unit.sdc
+endif
 # The flow reads the clock period for ABC from the SDC; take it from the core_period variable.
 export ABC_CLOCK_PERIOD_IN_PS := $(shell sed -n 's/^set core_period \([0-9.]*\).*/\1/p' \
   $(IB_ROOT)/syn/ib_top.sdc)
@@ -44,24 +59,11 @@ export ABC_CLOCK_PERIOD_IN_PS := $(shell sed -n 's/^set core_period \([0-9.]*\).
 # ------------------------------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# The units of ib_top keep their hierarchy (the rest is flattened), so that the cell and area
-# report of synthesis is given per unit and unit-by-unit layout can take them from this netlist.
-# Module names are those of the slang frontend: <module>$<instance path>.
-export SYNTH_KEEP_MODULES = ib_frontend$$ib_top.u_core.u_frontend \
-  ib_backend$$ib_top.u_core.u_backend \
-  ib_ex_stage$$ib_top.u_core.u_backend.u_ex_stage \
-  ib_regfile$$ib_top.u_core.u_backend.u_regfile \
-  ib_csr$$ib_top.u_core.u_backend.u_csr \
-  ib_dbg_triggers$$ib_top.u_core.u_backend.u_dbg_triggers \
-  ib_lsu$$ib_top.u_core.u_lsu \
-  ib_tcm$$ib_top.u_itcm \
-  ib_tcm$$ib_top.u_dtcm \
-  ib_axi_slave$$ib_top.u_axi_slave \
-  ib_icache$$ib_top.u_icache \
-  ib_dcache$$ib_top.u_dcache \
-  ib_dbg_module$$ib_top.u_dbg_module \
-  ib_fault$$ib_top.u_fault \
-  ib_irq_ctrl$$ib_top.u_irq_ctrl
+# The units of ib_top (syn/units.mk) keep their hierarchy (the rest is flattened), so that the
+# cell and area report of synthesis is given per unit and make pnr can take them from this
+# netlist.
+include $(IB_ROOT)/syn/units.mk
+export SYNTH_KEEP_MODULES = $(foreach u,$(IB_UNITS),$(call ib_unit_module,$(u)))
 # No full-adder extraction: ABC maps the adders (the platform's adder map is not used).
 export ADDER_MAP_FILE :=
 

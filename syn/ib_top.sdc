@@ -57,7 +57,7 @@ set core_in [delete_from_list [all_inputs] \
 set core_out [delete_from_list [all_outputs] [get_ports {dbg_p*}]]
 set_input_delay [expr 0.4 * $core_period] -clock core_clk $core_in
 set_output_delay [expr 0.4 * $core_period] -clock core_clk $core_out
-set_input_delay [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports {dbg_p*}]
+set_input_delay [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports {dbg_p*_i}]
 set_output_delay [expr 0.4 * $dbg_period] -clock dbg_clk \
   [get_ports {dbg_pready_o dbg_prdata_o* dbg_pslverr_o}]
 

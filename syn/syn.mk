@@ -10,13 +10,19 @@
 #                   (failing endpoints by unit, paths) and synth_figures.txt (the figures as
 #                   `name: value` lines, printed at the end). The verdict is the placement
 #                   stage's: PASS without a setup violation at WC.
-#   make pnr     the smallest configuration channel through the whole flow to a routed layout,
-#                then the sign-off check: every net routed, no router DRC violation, no
-#                negative setup or hold slack at WC and BC (extracted parasitics)
-#                -> build/syn/channel/reports/asap7/ib_top_channel/base/signoff.rpt
-#                It first synthesizes channel and stops with an error when the netlist has
-#                more than SYN_PNR_MAX_CELLS cells (the sign-off rule lays out a larger design
-#                unit by unit, which this file does not do yet), and it ends with netlist-test.
+#   make pnr     the smallest configuration channel laid out unit by unit (the design is past
+#                the 40,000 cells of a whole layout): channel is synthesized once with the units
+#                of syn/units.mk kept; syn/pnr_extract.tcl takes each unit's netlist out of it
+#                (a unit that contains others keeps only its own logic); each unit then runs the
+#                stock flow from floorplan to a routed layout under syn/config.mk (PNR_UNIT) and
+#                syn/ib_unit.sdc, at most SYN_PNR_JOBS units at a time; the sign-off check of
+#                each (every net routed, router DRC violations, setup and hold at WC and BC with
+#                extracted parasitics) -> build/syn/pnr_channel/<unit>/reports/asap7/<unit>/
+#                base/signoff.rpt; syn/pnr_report.sh prints the figures of every unit and their
+#                total as `name: value` lines and fails on a failing, missing or unparsed one.
+#                A unit whose flow finished is not run again (its stamp .../<unit>.done); a run
+#                that stops resumes at the unit and stage it reached. The top-level assembly of
+#                the units is not built (doc/implementation.rst). It ends with netlist-test.
 #   make netlist-test  the synthesized channel netlist in Icarus Verilog from X (test bench
 #                dv/tb_netlist/ib_tb_netlist.sv, ASAP7 cell models, macro models of
 #                dv/tb_common/asap7): reset with every control output known, then the program
@@ -137,28 +143,56 @@ foreach scene {WC BC} {
       set s [get_property $$path slack]
       if {$$slack eq "none" || $$s < $$slack} { set slack $$s }
     }
-    puts $$out "$$scene $$delay worst slack: $$slack"
-    if {$$slack ne "none" && $$slack < 0} { set fail 1 }
+    set check [expr {$$delay eq "max" ? "setup" : "hold"}]
+    if {$$slack ne "none"} { set slack [format %.0f $$slack] }
+    puts $$out "[string tolower $$scene]_$${check}_wns_ps: $$slack"
+    if {$$slack eq "none" || $$slack < 0} { set fail 1 }
   }
 }
 # A missing DRC report is a failure, not a count of zero.
 set drc_file $$::env(REPORTS_DIR)/5_route_drc.rpt
-set drc "no report"
+set drc missing
 if {[file exists $$drc_file]} {
   set f [open $$drc_file r]
   set drc [regexp -all -line {^\s*violation type} [read $$f]]
   close $$f
 }
-puts $$out "router DRC violations: $$drc"
+puts $$out "drc_violations: $$drc"
 if {$$drc ne "0"} { set fail 1 }
-puts $$out "all nets routed: [expr {[design_is_routed] ? "yes" : "no"}]"
-if {![design_is_routed]} { set fail 1 }
-puts $$out [expr {$$fail ? "FAIL" : "PASS"}]
-close $$out
-foreach scene {WC BC} {
-  report_checks -path_delay min_max -scenes $$scene -group_path_count 5 -digits 0 >> $$rpt
+# Signal nets with two or more pins and no wire; logic cells and their area (fill, tap and
+# end-cap cells left out).
+set block [ord::get_db_block]
+set unrouted 0
+foreach net [$$block getNets] {
+  if {[$$net getSigType] in {POWER GROUND}} { continue }
+  if {[$$net getITermCount] + [$$net getBTermCount] < 2} { continue }
+  if {[$$net getWire] eq "NULL"} { incr unrouted }
 }
-exit $$fail
+puts $$out "unrouted_nets: $$unrouted"
+if {$$unrouted != 0} { set fail 1 }
+set cells 0
+set macros 0
+set area 0.0
+set dbu [$$block getDbUnitsPerMicron]
+foreach inst [$$block getInsts] {
+  set master [$$inst getMaster]
+  if {[$$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST}} { continue }
+  if {[$$master isBlock]} { incr macros } else { incr cells }
+  set area [expr {$$area + double([$$master getWidth]) * [$$master getHeight] / $$dbu / $$dbu}]
+}
+puts $$out "cells: $$cells"
+puts $$out "macros: $$macros"
+puts $$out "area_um2: [format %.0f $$area]"
+set die [$$block getDieArea]
+puts $$out "die_um2: [format %.0f [expr {double([$$die dx]) * [$$die dy] / $$dbu / $$dbu}]]"
+puts $$out "verdict: [expr {$$fail ? "FAIL" : "PASS"}]"
+close $$out
+# The worst paths: five per path group for each corner and check.
+foreach scene {WC BC} {
+  foreach delay {max min} {
+    report_checks -path_delay $$delay -scenes $$scene -group_path_count 5 -digits 0 >> $$rpt
+  }
+}
 endef
 
 .PHONY: synth pnr syn-check-flow FORCE
@@ -206,20 +240,42 @@ synth: syn-check-flow
 	@! grep -q ': missing$$' $(call syn_reports,$(SYN_CFG))/synth_figures.txt
 	@grep -q '^PASS' $(call syn_reports,$(SYN_CFG))/place_timing_summary.txt
 
+include $(SYN_ROOT)/syn/units.mk
+SYN_PNR_JOBS ?= 2
+SYN_PNR_DIR = $(SYN_BUILD)/pnr_$(SYN_PNR_CFG)
+SYN_PNR_UNITS := $(foreach u,$(IB_UNITS),$(call ib_unit_name,$(u))) ib_top
+$(foreach u,$(IB_UNITS),$(eval syn_pnr_module_$(call ib_unit_name,$(u)) = $$(call \
+  ib_unit_module,$(u))))
+syn_pnr_module_ib_top := ib_top
+# ORFS make for one layout unit.
+syn_pnr_flow = $(call syn_flow,$(SYN_PNR_CFG)) PNR_UNIT=$(1)
+syn_pnr_reports = $(SYN_PNR_DIR)/$(1)/reports/asap7/$(1)/base
+
 pnr: syn-check-flow
 	$(call syn_flow,$(SYN_PNR_CFG)) synth
-	@cells=$$(awk '/=== design hierarchy ===/ { h = 1 } h && / cells$$/ { print $$1; exit }' \
-	    $(call syn_reports,$(SYN_PNR_CFG))/synth_stat.txt); \
-	  echo "$(SYN_PNR_CFG): $${cells:-no} cells (limit for a whole layout $(SYN_PNR_MAX_CELLS))"; \
-	  test -n "$$cells" && test "$$cells" -le $(SYN_PNR_MAX_CELLS) || { echo "pnr: FAIL, the \
-	  design is past $(SYN_PNR_MAX_CELLS) cells and unit-by-unit layout is not built"; exit 1; }
-	$(call syn_flow,$(SYN_PNR_CFG)) route
-	$(call syn_flow,$(SYN_PNR_CFG)) do-finish
-	$(call syn_write,$(SYN_BUILD)/$(SYN_PNR_CFG)/signoff.tcl,SYN_SIGNOFF_TCL)
-	$(call syn_flow,$(SYN_PNR_CFG)) run RUN_SCRIPT=$(SYN_BUILD)/$(SYN_PNR_CFG)/signoff.tcl \
-	  RUN_LOG_NAME_STEM=signoff
-	@head -n 8 $(call syn_reports,$(SYN_PNR_CFG))/signoff.rpt
+	$(MAKE) --no-print-directory -k -j$(SYN_PNR_JOBS) \
+	  $(foreach u,$(SYN_PNR_UNITS),$(SYN_PNR_DIR)/$(u).done) || true
+	bash $(SYN_ROOT)/syn/pnr_report.sh $(SYN_PNR_DIR) $(SYN_PNR_MAX_CELLS) $(SYN_PNR_UNITS)
 	@$(MAKE) --no-print-directory -C $(SYN_ROOT) netlist-test BUILD=$(BUILD) SYN_BUILD=$(SYN_BUILD)
+
+# One unit's netlist, taken out of the whole design's synthesized netlist (kept: the unit's
+# flow reads it).
+.SECONDARY: $(foreach u,$(SYN_PNR_UNITS),$(SYN_PNR_DIR)/netlist/$(u).v)
+$(SYN_PNR_DIR)/netlist/%.v: $(call syn_results,$(SYN_PNR_CFG))/1_2_yosys.v \
+    $(SYN_ROOT)/syn/pnr_extract.tcl
+	@mkdir -p $(@D)
+	PNR_NETLIST=$< PNR_MODULE='$(syn_pnr_module_$*)' PNR_UNIT=$* PNR_OUT=$@ \
+	  $(YOSYS) -q -l $@.log -c $(SYN_ROOT)/syn/pnr_extract.tcl > /dev/null
+
+# One unit from its netlist to the routed layout and its sign-off report.
+$(SYN_PNR_DIR)/%.done: $(SYN_PNR_DIR)/netlist/%.v
+	$(call syn_pnr_flow,$*) synth
+	$(call syn_pnr_flow,$*) route
+	$(call syn_pnr_flow,$*) do-finish
+	$(call syn_write,$(SYN_PNR_DIR)/$*/signoff.tcl,SYN_SIGNOFF_TCL)
+	$(call syn_pnr_flow,$*) run RUN_SCRIPT=$(SYN_PNR_DIR)/$*/signoff.tcl RUN_LOG_NAME_STEM=signoff
+	@test -f $(call syn_pnr_reports,$*)/signoff.rpt
+	touch $@
 
 # ------------------------------------------------------------------------------------------------
 # Netlist test in Icarus Verilog. Every cell output and macro word starts unknown. The program
