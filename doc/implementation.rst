@@ -14,10 +14,13 @@ Targets
    The main configuration (ftl; ``SYN_CFG=channel`` for the smallest one) through ORFS
    synthesis (Yosys with the slang frontend, ABC mapping) and the floorplan stage, whose setup
    repair resizes and swaps cells, then through the stock flow's place stage (global
-   placement, timing-driven resizing and buffering, detailed placement). OpenSTA times both
-   stages with the SDC's clock uncertainty and writes, in
-   ``build/syn/<cfg>/reports/asap7/ib_top_<cfg>/base/``, ``floorplan_timing.rpt`` and
-   ``place_timing.rpt``: one summary line per corner and check (worst slack, total negative
+   placement, timing-driven resizing and buffering, detailed placement) and its
+   post-placement timing repair (the flow's ``place_repair_timing`` step: ``repair_timing``
+   with placement parasitics, then detailed placement again). OpenSTA times the three stages
+   with the SDC's clock uncertainty and writes, in
+   ``build/syn/<cfg>/reports/asap7/ib_top_<cfg>/base/``, ``floorplan_timing.rpt``,
+   ``place_timing.rpt`` and ``place_repair_timing.rpt``: one summary line per corner and check
+   (worst slack, total negative
    slack, failing endpoints), the failing setup endpoints counted by the unit of their start
    and end point, every failing endpoint, the 200 worst setup paths with fanout, capacitance
    and slew, and the 20 worst hold paths at BC. The floorplan figure has zero wire
@@ -26,9 +29,9 @@ Targets
    parasitics (``estimate_parasitics -placement``) and checks recovery and removal too, since
    the place stage has buffered the reset trees. Cells and area per unit are in
    ``synth_stat.txt``; ``synth_figures.txt`` lists the figures as ``name: value`` lines (cells,
-   area, worst WC setup and BC hold slack of each stage), which ``make synth`` prints. The
-   target fails when a figure is missing or a setup check fails at the slow corner after
-   placement. Run it on a copy of the tree that nothing edits meanwhile: each flow call
+   area, worst WC setup, BC setup and BC hold slack of each stage), which ``make synth``
+   prints. The target fails when a figure is missing or any setup or hold check fails, at
+   either corner, after the post-placement repair. Run it on a copy of the tree that nothing edits meanwhile: each flow call
    starts synthesis anew when a source is newer than the netlist.
 ``make pnr``
    The smallest configuration (channel) laid out unit by unit, as the sign-off rule asks of a
@@ -132,9 +135,12 @@ unit with no logic between, so their ports keep 40 % in every unit. A unit path 
 to an output without a register has no budget left and fails: that is a finding about the
 unit boundary, not a constraint to relax.
 
-Before placement the reset nets are not buffered, so the floorplan report turns the recovery
-and removal checks off and times data pins and ports only; the placement report and ``pnr``
-check them.
+Before placement the reset nets are not buffered, so the floorplan stage itself (its setup
+repair, through ``syn/pre_floorplan.tcl``, the flow's ``PRE_FLOORPLAN_TCL``) and the floorplan
+report turn the recovery and removal checks off and time data pins and ports only; the
+placement reports and ``pnr`` check them. Before this, the floorplan's repair spent its effort
+on recovery checks through the unbuffered reset nets (run 12: 5,120 violating endpoints at
+-20.6 ns, the worst a set pin of the cache-control registers).
 
 What was run
 ------------

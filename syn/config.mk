@@ -104,4 +104,6 @@ endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+# The floorplan stage times data pins only (syn/pre_floorplan.tcl).
+export PRE_FLOORPLAN_TCL = $(IB_ROOT)/syn/pre_floorplan.tcl
 export MACRO_PLACE_HALO = 2 2

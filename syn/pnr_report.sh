@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Figures of make pnr (syn/syn.mk) as `name: value` lines: per layout unit the sign-off
 # report's figures (syn/syn.mk, SYN_SIGNOFF_TCL) and the unit's cells after synthesis, then
-# the totals, the count of units whose flow finished and of those that pass. Exits 1 when a unit has no report, a figure is
-# missing or not a number, a unit fails its sign-off, or a unit is past the cell limit.
+# the totals, the count of units whose flow finished and of those that pass. Exits 1 when a
+# unit has no report, a figure is missing or not a number, a unit fails its sign-off, or a
+# unit is past the cell limit.
 # Usage: pnr_report.sh <pnr folder> <cell limit> <unit>...
 set -u
 dir=$1

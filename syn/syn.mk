@@ -1,15 +1,18 @@
 # ASAP7 implementation through OpenROAD-flow-scripts (ORFS in $FLOW_HOME), included by the
 # Makefile. Design settings: syn/config.mk; constraints: syn/ib_top.sdc.
-#   make synth   the main configuration ftl: synthesis, the floorplan, and the stock flow's
-#                place stage (global placement, timing-driven resizing, detailed placement);
-#                setup and hold reports at both stages, the placement one with placement
-#                parasitics (estimate_parasitics -placement) and the SDC's clock uncertainty
+#   make synth   the main configuration ftl: synthesis, the floorplan, the stock flow's
+#                place stage (global placement, timing-driven resizing, detailed placement)
+#                and its post-placement timing repair (place_repair_timing: repair_timing with
+#                placement parasitics, then detailed placement); setup and hold reports at the
+#                three stages, those after placement with placement parasitics
+#                (estimate_parasitics -placement) and the SDC's clock uncertainty
 #                -> build/syn/ftl/reports/asap7/ib_top_ftl/base/synth_stat.txt (cells and
-#                   area per unit), {floorplan,place}_timing_summary.txt (worst and total
-#                   negative slack per corner and check), {floorplan,place}_timing.rpt
-#                   (failing endpoints by unit, paths) and synth_figures.txt (the figures as
-#                   `name: value` lines, printed at the end). The verdict is the placement
-#                   stage's: PASS without a setup violation at WC.
+#                   area per unit), <stage>_timing_summary.txt for the stages floorplan,
+#                   place and place_repair (worst and total negative slack per corner and
+#                   check), <stage>_timing.rpt (failing endpoints by unit, paths) and
+#                   synth_figures.txt (the figures as
+#                   `name: value` lines, printed at the end). The verdict is that of the
+#                   repaired placement: PASS without a setup or hold violation at WC or BC.
 #   make pnr     the smallest configuration channel laid out unit by unit (the design is past
 #                the 40,000 cells of a whole layout): channel is synthesized once with the units
 #                of syn/units.mk kept; syn/pnr_extract.tcl takes each unit's netlist out of it
@@ -97,7 +100,7 @@ foreach {scene delay} {WC max BC max WC min BC min} {
   puts $$out [format \
     "%s %s: worst slack %s ps, total negative slack %.0f ps, %d failing endpoints" \
     $$scene $$delay $$slack $$tns $$count]
-  if {$$scene eq "WC" && $$delay eq "max" && $$count > 0} { set fail 1 }
+  if {$$count > 0} { set fail 1 }
 }
 puts $$out "WC max failing endpoints by start unit -> end unit:"
 if {[info exists units]} {
@@ -117,7 +120,7 @@ report_design_area
 # The summary with its verdict, written last: a run that stops early leaves no verdict.
 file copy -force $$rpt.summary $$::env(REPORTS_DIR)/@STAGE@_timing_summary.txt
 set out [open $$::env(REPORTS_DIR)/@STAGE@_timing_summary.txt a]
-puts $$out [expr {$$fail ? "FAIL: setup violations at WC" : "PASS: no setup violation at WC"}]
+puts $$out [expr {$$fail ? "FAIL: setup or hold violations" : "PASS: no setup or hold violation"}]
 close $$out
 endef
 
@@ -205,9 +208,9 @@ syn-check-flow:
 syn_timing_tcl = $(subst @STAGE@,$(2),$(subst @ODB@,$(3),$(subst @SDC@,$(4),$(subst \
   @PARASITICS@,$(5),$(subst @RECOVERY@,$(6),$(SYN_TIMING_TCL))))))
 syn_timing = $(shell mkdir -p $(SYN_BUILD)/$(1))$(file >$(SYN_BUILD)/$(1)/$(2)_timing.tcl,$(call \
-  syn_timing_tcl,$(1),$(2),$(3),$(4),$(5),$(6)))rm -f $(call syn_reports,$(1))/$(2)_timing_summary.txt \
-  && $(call syn_flow,$(1)) run RUN_SCRIPT=$(SYN_BUILD)/$(1)/$(2)_timing.tcl \
-  RUN_LOG_NAME_STEM=$(2)_timing
+  syn_timing_tcl,$(1),$(2),$(3),$(4),$(5),$(6)))rm -f \
+  $(call syn_reports,$(1))/$(2)_timing_summary.txt && $(call syn_flow,$(1)) run \
+  RUN_SCRIPT=$(SYN_BUILD)/$(1)/$(2)_timing.tcl RUN_LOG_NAME_STEM=$(2)_timing
 
 # The figures of one configuration as `name: value` lines: cells and area after synthesis,
 # worst setup and hold slack (ps) at each stage; a figure whose report line is missing is
@@ -219,8 +222,8 @@ cells=$$(awk '/=== design hierarchy ===/ { h = 1 } h && / cells$$/ { print $$1; 
 area=$$(awk '/Chip area for top module/ { print $$NF; exit }' $$r/synth_stat.txt 2> /dev/null); \
 echo "synth_cells_$(1): $${cells:-missing}"; \
 echo "synth_area_um2_$(1): $${area:-missing}"; \
-for stage in floorplan place; do \
-  for check in "WC max:setup_wc" "BC min:hold_bc"; do \
+for stage in floorplan place place_repair; do \
+  for check in "WC max:setup_wc" "BC max:setup_bc" "BC min:hold_bc"; do \
     v=$$(sed -n "s/^$${check%%:*}: worst slack \([-0-9.none]*\) ps.*/\1/p" \
       $$r/$${stage}_timing_summary.txt 2> /dev/null); \
     echo "$${stage}_$${check##*:}_slack_ps_$(1): $${v:-missing}"; \
@@ -235,10 +238,13 @@ synth: syn-check-flow
 	$(call syn_timing,$(SYN_CFG),floorplan,2_1_floorplan.odb,2_1_floorplan.sdc,,0)
 	$(call syn_flow,$(SYN_CFG)) place
 	$(call syn_timing,$(SYN_CFG),place,3_place.odb,3_place.sdc,estimate_parasitics -placement,1)
+	$(call syn_flow,$(SYN_CFG)) place_repair_timing
+	$(call syn_timing,$(SYN_CFG),place_repair,3_6_place_repair_timing.odb,3_place.sdc,\
+	  estimate_parasitics -placement,1)
 	@{ $(call SYN_FIGURES_SH,$(SYN_CFG)); } | tee $(call syn_reports,$(SYN_CFG))/synth_figures.txt
-	@cat $(call syn_reports,$(SYN_CFG))/place_timing_summary.txt
+	@cat $(call syn_reports,$(SYN_CFG))/place_repair_timing_summary.txt
 	@! grep -q ': missing$$' $(call syn_reports,$(SYN_CFG))/synth_figures.txt
-	@grep -q '^PASS' $(call syn_reports,$(SYN_CFG))/place_timing_summary.txt
+	@grep -q '^PASS' $(call syn_reports,$(SYN_CFG))/place_repair_timing_summary.txt
 
 include $(SYN_ROOT)/syn/units.mk
 SYN_PNR_JOBS ?= 2
