@@ -201,8 +201,12 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     floorplan to finished layout and the sign-off script, 65 minutes on the same loaded
     machine. The other units were not run.
 
+14. ``make netlist-test`` on run 12's netlist (``SYN_BUILD`` pointing at that run), with the
+    test bench and macro models of this repository only: ``reset`` and ``isa_rv32i`` pass
+    (about 35 minutes on the loaded machine).
+
 Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
-machine several hours); the netlist test on the netlists of runs 4 to 12.
+machine several hours); the netlist test on the netlists of runs 4 to 11.
 
 Results
 -------
