@@ -112,7 +112,11 @@ skew and jitter that the clock tree and the SoC's clock source add; after clock-
 the propagated clocks replace the ideal latency and the uncertainty stays as the jitter
 margin) and a transition of 20 ps at the sinks. Every input is driven by a ``BUFx2_ASAP7_75t_R``
 (clocks included), every output drives 2 fF. Every input and output except the clocks has an
-input or output delay of 40 % of its domain's period, the reset inputs included.
+input or output delay of 40 % of its domain's period, the reset inputs included; the debug
+module's ``dbg_ndmreset_o`` (a debug-domain register) belongs to the debug clock. One
+exception: no path from ``dbg_disable_i`` and ``dbg_auth_i`` is timed (``set_false_path``).
+Reason: both are asynchronous levels, each sampled only by the first flop of an ``ib_sync_2ff``
+in the debug and in the core clock domain.
 
 Crossings between the three clocks are not cut: every path from one clock to another is limited
 to one period of the destination clock with clock latency ignored (``set_max_delay

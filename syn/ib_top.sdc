@@ -52,14 +52,18 @@ set_false_path -hold -from [get_clocks wdt_clk] -to [get_clocks dbg_clk]
 # Ports: 40 % of the period is taken outside the complex on each side.
 # OpenSTA (OpenROAD) has no remove_from_collection; delete_from_list is its command for
 # removing objects from a list of ports.
-set core_in [delete_from_list [all_inputs] \
-  [get_ports {clk_i dbg_clk_i wdt_clk_i rst_ni por_rst_ni dbg_rst_ni wdt_rst_ni dbg_p*}]]
-set core_out [delete_from_list [all_outputs] [get_ports {dbg_p*}]]
+set core_in [delete_from_list [all_inputs] [get_ports {clk_i dbg_clk_i wdt_clk_i rst_ni \
+  por_rst_ni dbg_rst_ni wdt_rst_ni dbg_p* dbg_disable_i dbg_auth_i}]]
+set core_out [delete_from_list [all_outputs] [get_ports {dbg_p* dbg_ndmreset_o}]]
 set_input_delay [expr 0.4 * $core_period] -clock core_clk $core_in
 set_output_delay [expr 0.4 * $core_period] -clock core_clk $core_out
 set_input_delay [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports {dbg_p*_i}]
 set_output_delay [expr 0.4 * $dbg_period] -clock dbg_clk \
-  [get_ports {dbg_pready_o dbg_prdata_o* dbg_pslverr_o}]
+  [get_ports {dbg_pready_o dbg_prdata_o* dbg_pslverr_o dbg_ndmreset_o}]
+# The debug-disable and authentication inputs are asynchronous levels: each is sampled only by
+# the first flop of an ib_sync_2ff in the debug and in the core clock domain (doc/debug.rst,
+# "Integration"), so no path from them has a clock to be timed against.
+set_false_path -from [get_ports {dbg_disable_i dbg_auth_i}]
 
 # Reset inputs assert asynchronously and are released through ib_rst_sync in each domain; they
 # are constrained as inputs of their own domain.
