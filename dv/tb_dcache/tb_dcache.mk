@@ -4,12 +4,12 @@
 # <name> being <test>_<cfg> (cfg ftl, channel, and ftl_asap7, channel_asap7 with the ASAP7
 # macro models). The perf test prints dcache_load_hit_cycles,
 # dcache_miss_first_use_cycles and dcache_stream_bytes_per_cycle.
-TB_DCACHE_TESTS := directed random perf ctrl
+TB_DCACHE_TESTS := directed random perf ctrl wb_once tag_parity wr_fatal abort kill
 TB_DCACHE_CFGS := ftl channel
 TESTS_DCACHE := $(foreach c,$(TB_DCACHE_CFGS),$(TB_DCACHE_TESTS:%=%_$(c)))
 # The same bench with IB_ASAP7: the RAMs are the ASAP7 macros behind ib_ram_1p, simulated
 # with the bench models of dv/tb_common/asap7.
-TB_DCACHE_MACRO_TESTS := directed random
+TB_DCACHE_MACRO_TESTS := directed random wb_once abort
 TESTS_DCACHE += $(foreach c,ftl_asap7 channel_asap7,$(TB_DCACHE_MACRO_TESTS:%=%_$(c)))
 TB_DCACHE_MACROS := dv/tb_common/asap7/fakeram7_2048x39.sv dv/tb_common/asap7/fakeram7_256x32.sv \
   dv/tb_common/asap7/tb_asap7_sram_model.sv

@@ -2,7 +2,10 @@
 //
 // Byte memory (an associative array; an unwritten byte reads init_byte(addr)). Reads and
 // writes take a random latency of 0..max_lat_i cycles; R bursts of different IDs are
-// returned in random order, those of one ID in order; B responses likewise. Ready signals
+// returned in random order, those of one ID in order; B responses likewise. A write reaches
+// the memory when its B response is sent, so writes of different IDs complete in random
+// order (a stale copy written last is caught) and a read sees a write only after its B.
+// Ready signals
 // drop at random when backpressure_i is set. Accesses to [err_base_i, err_base_i + 256)
 // answer SLVERR, in its upper half DECERR (writes there change nothing). INCR and WRAP
 // bursts, narrow beats.
@@ -59,6 +62,8 @@ module tb_dcache_axi_mem #(
     int unsigned    size;
     logic [1:0]     burst;
     longint         ready_at;
+    logic [31:0]    wr_addr[$];  // a write's bytes, stored when its B response is sent
+    logic [7:0]     wr_data[$];
   } burst_t;
 
   typedef struct {
@@ -226,8 +231,12 @@ module tb_dcache_axi_mem #(
         a = beat_addr(b, w_beat);
         base = a & ~32'(Bytes - 1);
         for (int k = 0; k < Bytes; k++) begin
-          if (wb.strb[k] && !in_err(base + k)) mem[base+k] = wb.data[8*k+:8];
+          if (wb.strb[k] && !in_err(base + k)) begin
+            awq[0].wr_addr.push_back(base + k);
+            awq[0].wr_data.push_back(wb.data[8*k+:8]);
+          end
         end
+        b = awq[0];
         if (wb.last != (w_beat == b.len)) begin
           $display("FAIL tb_dcache_axi_mem: WLAST on beat %0d of %0d", w_beat, b.len + 1);
           $finish;
@@ -252,6 +261,7 @@ module tb_dcache_axi_mem #(
           b_valid_o <= 1'b1;
           b_id_o <= bq[i].id;
           b_resp_o <= bq[i].burst;
+          foreach (bq[i].wr_addr[k]) mem[bq[i].wr_addr[k]] = bq[i].wr_data[k];
           bq.delete(i);
         end
       end

@@ -91,9 +91,10 @@ task automatic run_directed();
   push(DC_AMO, 32'hC000_0020, SIZE_WORD, 32'd1, AMO_ADD);
   wait_idle();
   // Bus errors: a refill, an uncached load, an uncached store. The loads answer bus_err (the
-  // scoreboard checks it); the D-cache sends no event of the responses, which the data master's
-  // timeout unit logs (doc/fault.rst, "Event sources"), and no fatal event, since no store was
-  // merged into the failing refill.
+  // scoreboard checks it); the D-cache sends no event of the read responses, which the data
+  // master's timeout unit logs (doc/fault.rst, "Event sources"), and no fatal event for them,
+  // since no store was merged into the failing refill. The posted store's error loses it: one
+  // fatal ERR_SRC_AXI_WRITE event.
   ev = evt_axi_read + evt_axi_write + evt_fatal;
   push(DC_LOAD, ErrCached + 32'h40);
   push(DC_LOAD, ErrCached + 32'hC4);  // DECERR
@@ -104,7 +105,7 @@ task automatic run_directed();
   push(DC_STORE, ErrUncached + 32'h8, SIZE_WORD, 32'h1);
   wait_idle();
   repeat (40) @(posedge clk);
-  if (evt_axi_read + evt_axi_write + evt_fatal != ev) begin
+  if (evt_axi_read + evt_axi_write + evt_fatal != ev + 2 || evt_axi_write == 0) begin
     $display("ERROR bus errors gave D-cache events: %0d read, %0d write, %0d fatal in all",
              evt_axi_read, evt_axi_write, evt_fatal);
     errors++;
@@ -157,19 +158,20 @@ task automatic run_directed();
     $display("ERROR tag parity: %0d corrected events", evt_corrected - ev);
     errors++;
   end
-  // Tag parity error on a dirty line: the access answers ecc_err, the line is dropped
+  // Tag parity error on a dirty line: its stores are lost (a fatal event), and the load of
+  // that line, which hits no healthy way, answers ecc_err
   a = caddr(2, 14, 0);
   push(DC_STORE, a, SIZE_WORD, 32'h1111_2222);
   wait_idle();
   repeat (40) @(posedge clk);
-  ev = evt_uncorrected;
+  ev = evt_fatal;
   inject_tag = '{armed: 1'b1, on_write: 1'b0, addr: a, mask: 39'h1};
   exp_ecc_next = 1'b1;
   push(DC_LOAD, a + 4);
   wait_idle();
   repeat (4) @(posedge clk);
-  if (evt_uncorrected != ev + 1) begin
-    $display("ERROR dirty tag parity: %0d uncorrected events", evt_uncorrected - ev);
+  if (evt_fatal != ev + 1) begin
+    $display("ERROR dirty tag parity: %0d fatal events", evt_fatal - ev);
     errors++;
   end
   for (int b = 0; b < 32; b++) model[{a[31:5], 5'(b)}] = u_mem.read_byte({a[31:5], 5'(b)});

@@ -46,6 +46,9 @@ module tb_dcache_top;
   ib_maint_req_t  maint_req;
   logic           maint_ready;
   logic           maint_done;
+  logic           maint_abort;
+  logic           maint_stopped;
+  logic           posted_wr;
   logic           busy;
   axi_req_t       axi_req;
   axi_rsp_t       axi_rsp;
@@ -71,10 +74,13 @@ module tb_dcache_top;
     .rsp_valid_o       (rsp_valid),
     .rsp_o             (rsp),
     .kill_i            (kill),
+    .posted_wr_o       (posted_wr),
     .maint_valid_i     (maint_valid),
     .maint_req_i       (maint_req),
     .maint_ready_o     (maint_ready),
     .maint_done_o      (maint_done),
+    .maint_abort_i     (maint_abort),
+    .maint_stopped_o   (maint_stopped),
     .busy_o            (busy),
     .axi_req_o         (axi_req),
     .axi_rsp_i         (axi_rsp),
@@ -122,6 +128,8 @@ module tb_dcache_top;
     .dc_maint_req_o    (ctrl_maint_req),
     .dc_maint_ready_i  (maint_ready),
     .dc_maint_done_i   (maint_done),
+    .dc_stopped_i      (maint_stopped),
+    .dc_abort_i        (maint_abort),
     .dc_busy_i         (busy),
     .ic_maint_valid_o  (ic_valid),
     .ic_maint_req_o    (ic_req),
@@ -198,6 +206,8 @@ module tb_dcache_top;
     bit          exp_ecc;     // a double-bit error is expected
     bit          killable;    // its response may be killed
     longint      grant_cycle;
+    bit          undo;        // a killed AMO leaves undo_word at its address
+    logic [31:0] undo_word;
   } owe_t;
 
   logic [7:0]  model[logic [31:0]];
@@ -274,6 +284,8 @@ module tb_dcache_top;
     w.exp_ecc = 1'b0;
     w.killable = o.kill_next;
     w.grant_cycle = cycle;
+    w.undo = 1'b0;
+    w.undo_word = mword(o.r.addr);
     case (o.r.op)
       DC_STORE: begin
         mwrite(o.r.addr, o.r.wdata, o.r.be);
@@ -291,6 +303,7 @@ module tb_dcache_top;
       end
       DC_AMO: begin
         w.exp_bus_err = o.r.pma != PMA_CACHED || err_addr(o.r.addr);
+        w.undo = !w.exp_bus_err;
         if (!w.exp_bus_err) mwrite(o.r.addr, amo_calc(o.r.amo_op, w.exp, o.r.wdata), 4'hF);
         if (resv_valid && resv_line == line) resv_valid = 1'b0;
       end
@@ -305,6 +318,14 @@ module tb_dcache_top;
       end
     endcase
     if (o.r.op != DC_STORE && !(o.kill_next && o.kill_delay == 0)) oweq.push_back(w);
+    if (o.kill_next && o.kill_delay == 0) killed(w);
+  endfunction
+
+  // A killed operation had no effect: an AMO's write and an LR's reservation are undone (only
+  // one operation is in flight while a killable one is).
+  function automatic void killed(owe_t w);
+    if (w.r.op == DC_AMO && w.undo) mwrite(w.r.addr, w.undo_word, 4'hF);
+    if (w.r.op == DC_LR) resv_valid = 1'b0;
   endfunction
 
   function automatic bit owes(ib_dc_op_e op);
@@ -361,7 +382,7 @@ module tb_dcache_top;
         if (kill_countdown == 0 && oweq.size() != 0 && oweq[0].killable) begin
           kill <= 1'b1;
           kills++;
-          void'(oweq.pop_front());
+          killed(oweq.pop_front());
         end
       end
       if (req_valid && req_ready) begin
@@ -427,6 +448,48 @@ module tb_dcache_top;
     end
     if (rst_n && axi_req.aw_valid && axi_rsp.aw_ready) aw_log.push_back(axi_req.aw.addr);
   end
+
+  // posted_wr (a register) is 1 exactly while an Uncached or Device store granted before this
+  // cycle has not had its write response (ID 8 at the AXI port).
+  int unsigned posted_cnt;
+  int unsigned posted_errors;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      posted_cnt = 0;
+    end else begin
+      if (posted_wr !== (posted_cnt != 0)) begin
+        if (posted_errors < 10) begin
+          $display("ERROR %0d: posted_wr %0d with %0d posted stores outstanding", cycle, posted_wr,
+                   posted_cnt);
+        end
+        posted_errors++;
+        errors++;
+      end
+      if (req_valid && req_ready && req.op == DC_STORE && req.pma != PMA_CACHED) posted_cnt++;
+      if (axi_rsp.b_valid && axi_req.b_ready && axi_rsp.b.id == 4'd8) posted_cnt--;
+    end
+  end
+
+  // An uncached or device load is answered from a register: never in the cycle of its beat.
+  longint uc_beat_cycle;
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && oweq.size() != 0 && oweq[0].r.pma != PMA_CACHED &&
+        oweq[0].r.op == DC_LOAD && uc_beat_cycle == cycle) begin
+      $display("ERROR %0d: uncached load answered in the cycle of its R beat", cycle);
+      errors++;
+    end
+    if (rst_n && axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id == 4'd2) begin
+      uc_beat_cycle = cycle;
+    end
+  end
+
+  // Number of write-back bursts (AWLEN > 0) per line address.
+  function automatic int unsigned wb_count(logic [31:0] line_addr);
+    int unsigned n;
+    n = 0;
+    foreach (aw_log[i]) if (aw_log[i] == line_addr) n++;
+    return n;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && (err_event.corrected || err_event.uncorrected || err_event.fatal)) begin
@@ -533,6 +596,7 @@ module tb_dcache_top;
   `include "tb_dcache_test_random.svh"
   `include "tb_dcache_test_perf.svh"
   `include "tb_dcache_test_ctrl.svh"
+  `include "tb_dcache_test_order.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
@@ -547,6 +611,7 @@ module tb_dcache_top;
     err_base = ErrCached;
     tb_maint_valid = 1'b0;
     tb_maint_req = '0;
+    maint_abort = 1'b0;
     use_ctrl = 1'b0;
     sr_valid = 1'b0;
     sr_req = '0;
@@ -559,6 +624,8 @@ module tb_dcache_top;
     evt_fatal = 0;
     evt_axi_read = 0;
     evt_axi_write = 0;
+    posted_errors = 0;
+    uc_beat_cycle = -1;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -568,6 +635,11 @@ module tb_dcache_top;
       "random":   run_random();
       "perf":     run_perf();
       "ctrl":     run_ctrl();
+      "wb_once":  run_wb_once();
+      "tag_parity": run_tag_parity();
+      "wr_fatal": run_wr_fatal();
+      "abort":    run_abort();
+      "kill":     run_kill();
       default: begin
         $display("FAIL %s_%s (unknown test)", test, CfgName);
         $finish;

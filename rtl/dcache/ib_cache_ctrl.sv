@@ -4,8 +4,11 @@
 // clean or flush; IC_CMD starts a whole I-cache invalidate; STATUS shows what runs. The
 // sequencer runs one job at a time: a D-cache operation, an I-cache invalidate, or for
 // fence.i (fencei_req_i, a level until fencei_done_o) a D-cache clean followed by an I-cache
-// invalidate, then a one-cycle fencei_done_o. A command written while a job runs, a write to
-// STATUS, an unmapped offset and any U-mode access answer err.
+// invalidate, then a one-cycle fencei_done_o. A D-cache walk stopped by the load-store unit's
+// abort (dc_stopped_i) waits until the abort has dropped; then a register command requests
+// it again (it resumes where it stopped), and fence.i does too if its request is still up,
+// else the sequence ends unfinished (the re-executed fence.i resumes it). A command written
+// while a job runs, a write to STATUS, an unmapped offset and any U-mode access answer err.
 // Latency: register response in the cycle after the request. Handshakes: system-register
 // bus (one-cycle request, response next cycle); maintenance ports valid/ready with done.
 module ib_cache_ctrl #(
@@ -29,6 +32,8 @@ module ib_cache_ctrl #(
   output maint_req_t  dc_maint_req_o,
   input  logic        dc_maint_ready_i,
   input  logic        dc_maint_done_i,
+  input  logic        dc_stopped_i,       // pulse: the walk stopped at a line boundary
+  input  logic        dc_abort_i,         // the load-store unit's abort of the walk
   input  logic        dc_busy_i,          // initialization or maintenance running
   // ---------------------------------------------------------------- I-cache maintenance
   output logic        ic_maint_valid_o,
@@ -49,6 +54,7 @@ module ib_cache_ctrl #(
     S_IDLE,
     S_DC_REQ,
     S_DC_WAIT,
+    S_DC_PAUSE,  // a stopped walk waits for the abort to drop
     S_IC_REQ,
     S_IC_WAIT,
     S_FENCEI_DONE
@@ -137,6 +143,15 @@ module ib_cache_ctrl #(
         S_DC_WAIT: begin
           if (dc_maint_done_i) begin
             state_q <= do_ic_q ? S_IC_REQ : (fencei_q ? S_FENCEI_DONE : S_IDLE);
+          end else if (dc_stopped_i) begin
+            state_q <= S_DC_PAUSE;
+          end
+        end
+        S_DC_PAUSE: begin
+          if (fencei_q && !fencei_req_i) begin
+            state_q <= S_IDLE;
+          end else if (!dc_abort_i) begin
+            state_q <= S_DC_REQ;
           end
         end
         S_IC_REQ: if (ic_maint_ready_i) state_q <= S_IC_WAIT;
@@ -171,7 +186,7 @@ module ib_cache_ctrl #(
     dc_busy_i,
     fencei_q && busy,
     state_q == S_IC_REQ || state_q == S_IC_WAIT,
-    state_q == S_DC_REQ || state_q == S_DC_WAIT
+    state_q inside {S_DC_REQ, S_DC_WAIT, S_DC_PAUSE}
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -6,9 +6,12 @@
 // goes to an MSHR (hit-under-miss, a second miss under the first with two MSHRs); a request
 // that cannot proceed goes to a two-entry replay queue and is looked up again, in order.
 // Requests: valid/ready, ready from registers only; one response per non-store request, in
-// order, no ready; a load hit answers the cycle after its grant. kill_i drops every response
-// owed for requests granted before it (the request of that cycle is not granted).
-// Maintenance: cbo.* by line from the LSU; whole-cache clean, flush, invalidate on maint_*.
+// order, no ready; a load hit answers the cycle after its grant, every other answer comes
+// from registers. kill_i drops every response owed for requests granted before it (the
+// request of that cycle is not granted). posted_wr_o (a register): an accepted Uncached or
+// Device store has not had its write response yet.
+// Maintenance: cbo.* by line from the LSU; whole-cache clean, flush, invalidate on maint_*,
+// stopped at a line boundary by maint_abort_i and resumed by the next request of the same op.
 // AXI4 data master: refills (WRAP, critical word first), write-backs (INCR), uncached and
 // device single accesses, each source with its own ID. Error events on err_event_o.
 module ib_dcache #(
@@ -28,12 +31,15 @@ module ib_dcache #(
   output logic                     req_ready_o,
   output logic                     rsp_valid_o,
   output rsp_t                     rsp_o,
-  input  logic                     kill_i,            // drop the owed load responses
+  input  logic                     kill_i,            // drop the owed responses
+  output logic                     posted_wr_o,       // posted stores without a response
   // ---------------------------------------------------------------- whole-cache maintenance
   input  logic                     maint_valid_i,
   input  maint_req_t               maint_req_i,
   output logic                     maint_ready_o,
   output logic                     maint_done_o,      // pulse: finished
+  input  logic                     maint_abort_i,     // stop a walk at a line boundary
+  output logic                     maint_stopped_o,   // pulse: the walk stopped, not done
   output logic                     busy_o,            // initialization or maintenance
   // ---------------------------------------------------------------- AXI4 data master
   output axi_req_t                 axi_req_o,
@@ -167,6 +173,9 @@ module ib_dcache #(
   logic                          mshr_free;
   logic [Mshrs-1:0]              mshr_evict_req;
   line_addr_t [Mshrs-1:0]        mshr_evict_line;
+  logic [Mshrs-1:0]              mshr_release;
+  logic [Mshrs-1:0]              mshr_cancel;
+  logic [Mshrs:0]                job_start;
   logic [Mshrs:0]                job_done;
   logic                          inst_req;
   line_addr_t                    inst_line;
@@ -195,6 +204,7 @@ module ib_dcache #(
   way_idx_t                      ev_dirty_clr_way;
   logic                          uc_wr_full;
   logic                          uc_wr_pending;
+  logic                          uc_wr_pending_next;
   logic                          wbuf_evt_valid;
   ib_err_event_t                 wbuf_evt;
   logic                          wbuf_evt_ack;
@@ -218,7 +228,9 @@ module ib_dcache #(
   logic                          pipe_idle;
   logic                          cbo_drop_q;
 
+  set_t inst_set;
   assign s1_set = s1_req_q.addr[OffsetBits+:SetBits];
+  assign inst_set = inst_line[SetBits-1:0];
   assign s1_dirty = dirty_q[s1_set];
   always_comb begin
     s1_plru = '0;
@@ -327,6 +339,8 @@ module ib_dcache #(
     .evict_req_o  (mshr_evict_req),
     .evict_line_o (mshr_evict_line),
     .evict_done_i (job_done[Mshrs-1:0]),
+    .evict_release_o(mshr_release),
+    .evict_cancel_o(mshr_cancel),
     .inst_req_o   (inst_req),
     .inst_line_o  (inst_line),
     .inst_way_o   (inst_way),
@@ -387,7 +401,10 @@ module ib_dcache #(
     .job_req_i      ({mt_job_req, mshr_evict_req}),
     .job_line_i     (job_line),
     .job_way_i      (job_way),
+    .job_start_o    (job_start),
     .job_done_o     (job_done),
+    .release_i      ({1'b0, mshr_release}),
+    .cancel_i       ({1'b0, mshr_cancel}),
     .rd_req_o       (ev_rd_req),
     .rd_idx_o       (ev_rd_idx),
     .rd_gnt_i       (ev_rd_gnt),
@@ -407,6 +424,7 @@ module ib_dcache #(
     .uc_user_i      (s1_req_q.user),
     .uc_full_o      (uc_wr_full),
     .uc_pending_o   (uc_wr_pending),
+    .uc_pending_next_o(uc_wr_pending_next),
     .aw_valid_o     (axi_req_o.aw_valid),
     .aw_id_o        (axi_req_o.aw.id),
     .aw_addr_o      (axi_req_o.aw.addr),
@@ -434,6 +452,17 @@ module ib_dcache #(
   assign axi_req_o.aw.qos = '0;
 
   // ---------------------------------------------------------------- maintenance engine
+  // A line made dirty (store hit, or an install with merged stores), for the progress of a
+  // stopped walk: the lower set when both happen in one cycle.
+  logic dirtied;
+  set_t dirtied_set;
+  logic lk_dirtied;
+  logic inst_dirtied;
+  assign lk_dirtied = lk_done && lk_dirty_set;
+  assign inst_dirtied = inst_done && inst_dirty;
+  assign dirtied = lk_dirtied || inst_dirtied;
+  assign dirtied_set = (inst_dirtied && (!lk_dirtied || inst_set < s1_set)) ? inst_set : s1_set;
+
   assign pipe_idle = !s1_valid_q && !(|q_valid_q) && !(|mshr_active) && !w2_valid_q;
 
   ib_dcache_maint #(
@@ -445,10 +474,13 @@ module ib_dcache #(
     .maint_req_i  (maint_req_i),
     .maint_ready_o(maint_ready_o),
     .maint_done_o (maint_done_o),
+    .maint_abort_i(maint_abort_i),
+    .stopped_o    (maint_stopped_o),
     .cbo_start_i  (lk_cbo_start),
     .cbo_op_i     (lk_cbo_op),
     .cbo_line_i   (s1_req_q.addr[31:OffsetBits]),
     .cbo_rsp_o    (mt_cbo_rsp),
+    .cbo_kill_i   (cbo_drop_q || kill_i),
     .pipe_idle_i  (pipe_idle),
     .pending_o    (mt_pending),
     .running_o    (mt_running),
@@ -459,10 +491,13 @@ module ib_dcache #(
     .arr_gnt_i    (mt_gnt),
     .tag_entry_i  (tag_entry),
     .dirty_i      (dirty_q[mt_set]),
+    .dirtied_i    (dirtied),
+    .dirtied_set_i(dirtied_set),
     .dirty_clr_o  (mt_dirty_clr),
     .job_req_o    (mt_job_req),
     .job_line_o   (mt_job_line),
     .job_way_o    (mt_job_way),
+    .job_start_i  (job_start[Mshrs]),
     .job_done_i   (job_done[Mshrs]),
     .wbuf_empty_i (wbuf_empty),
     .resv_clr_o   (mt_resv_clr),
@@ -643,8 +678,6 @@ module ib_dcache #(
   end
 
   // ---------------------------------------------------------------- dirty bits and LRU
-  set_t inst_set;
-  assign inst_set = inst_line[SetBits-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -689,6 +722,10 @@ module ib_dcache #(
   end
 
   // ---------------------------------------------------------------- reservation
+  // An LR that waits for its line reserves it when accepted (a later store clears it); if
+  // that LR is killed before its answer, the reservation goes too (it never executed).
+  logic resv_spec_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_valid_q <= 1'b0;
@@ -696,10 +733,42 @@ module ib_dcache #(
     end else if (lk_done && lk_resv_set) begin
       resv_valid_q <= 1'b1;
       resv_line_q <= s1_req_q.addr[31:OffsetBits];
-    end else if ((lk_done && lk_resv_clr) || (lk_alloc && lk_resv_clr) || mt_resv_clr) begin
+    end else if ((lk_done && lk_resv_clr) || (lk_alloc && lk_resv_clr) || mt_resv_clr ||
+                 (kill_i && resv_spec_q)) begin
       resv_valid_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_spec_q <= 1'b0;
+    end else if (lk_done && lk_resv_set) begin
+      resv_spec_q <= !lk_rsp_valid;
+    end else if (mshr_rsp_valid || kill_i) begin
+      resv_spec_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------- posted writes
+  // An Uncached or Device store is posted from its grant (in S1, the replay queue, the store
+  // slot) until its write response; the register is the state of the next cycle.
+  function automatic logic posted_store(ib_dc_op_e op, ib_pma_e pma);
+    return op == DC_STORE && pma != PMA_CACHED;
+  endfunction
+
+  logic posted_wr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_wr_q <= 1'b0;
+    end else begin
+      posted_wr_q <= (grant_new && posted_store(req_i.op, req_i.pma)) ||
+        (s1_valid_q && posted_store(s1_req_q.op, s1_req_q.pma)) ||
+        (q_valid_q[0] && posted_store(q_req_q[0].op, q_req_q[0].pma)) ||
+        (q_valid_q[1] && posted_store(q_req_q[1].op, q_req_q[1].pma)) || uc_wr_pending_next;
+    end
+  end
+
+  assign posted_wr_o = posted_wr_q;
 
   // ---------------------------------------------------------------- responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -773,6 +842,12 @@ module ib_dcache #(
     req_valid_i |-> !$isunknown({req_i.op, req_i.pma, req_i.addr}));
   a_maint_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable(maint_req_i));
+  // A posted store keeps posted_wr_o high until its write response.
+  a_posted_seen : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uc_wr_pending |-> posted_wr_o);
+  // A line is not written back while it is still valid and dirty in the arrays.
+  a_stop_or_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(maint_done_o && maint_stopped_o));
   // verilog_format: on
 `endif
 

@@ -108,12 +108,19 @@ module ib_dcache_lookup #(
   // The size and privilege matter to the uncached slots only (they take them from the stage
   // register); the forwarded write is compared by way, set and word only.
   logic unused_fields;
-  assign unused_fields = ^{req_i.size, req_i.user, fwd_i.tag_inv, fwd_i.old, fwd_i.wdata,
-                           fwd_i.be, fwd_i.amo, fwd_i.amo_op, fwd_i.addr[31:OffsetBits+SetBits],
-                           fwd_i.addr[1:0]};
+  assign unused_fields = ^{req_i.size, req_i.user, fwd_i.tag_inv[7:Ways], fwd_i.old,
+                           fwd_i.wdata, fwd_i.be, fwd_i.amo, fwd_i.amo_op,
+                           fwd_i.addr[31:OffsetBits+SetBits], fwd_i.addr[1:0]};
 
   // ---------------------------------------------------------------- tags
+  // Parity is not checked in a way that the store-write stage invalidates in this cycle (an
+  // error found by the previous lookup: reported once; the way counts as invalid) nor in the
+  // victim way of an active MSHR (its install overwrites the entry; its line is in the
+  // write-back buffer).
   logic [Ways-1:0][EntryBits-1:0] entry;
+  logic [Ways-1:0] inv_now_w;
+  logic [Ways-1:0] victim_w;
+  logic [Ways-1:0] bad_w;
   logic [Ways-1:0] valid_w;
   logic [Ways-1:0] match_w;
   logic [Ways-1:0] perr_w;
@@ -130,13 +137,23 @@ module ib_dcache_lookup #(
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       match_w[w] = tag_entry_i[w][TagBits] && tag_entry_i[w][TagBits-1:0] == tag;
+      inv_now_w[w] = fwd_valid_i && fwd_i.tag_inv[w] &&
+        fwd_i.addr[OffsetBits+:SetBits] == set;
+      victim_w[w] = 1'b0;
+      for (int m = 0; m < Mshrs; m++) begin
+        if (mshr_active_i[m] && mshr_line_i[m][SetBits-1:0] == set &&
+            mshr_way_i[m] == ib_dcache_pkg::way_idx_t'(w)) begin
+          victim_w[w] = 1'b1;
+        end
+      end
     end
     for (int w = 0; w < Ways; w++) begin
       entry[w] = tag_entry_i[w];
       if (tag_inj && match_w[w]) entry[w] = tag_entry_i[w] ^ inject_tag_i.mask[EntryBits-1:0];
-      valid_w[w] = entry[w][TagBits];
-      perr_w[w] = ^entry[w];
-      hit_w[w] = !perr_w[w] && valid_w[w] && entry[w][TagBits-1:0] == tag;
+      bad_w[w] = ^entry[w];
+      valid_w[w] = entry[w][TagBits] && !inv_now_w[w];
+      perr_w[w] = bad_w[w] && !inv_now_w[w] && !victim_w[w];
+      hit_w[w] = !bad_w[w] && valid_w[w] && entry[w][TagBits-1:0] == tag;
     end
     hit = |hit_w;
     hway = '0;
@@ -144,6 +161,14 @@ module ib_dcache_lookup #(
     for (int w = Ways - 1; w >= 0; w--) begin
       if (hit_w[w]) hway = way_idx_t'(w);
       if (perr_w[w]) pway = way_idx_t'(w);
+    end
+  end
+
+  logic pdirty;  // the way with the parity error is dirty
+  always_comb begin
+    pdirty = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      if (pway == way_idx_t'(w)) pdirty = dirty_i[w];
     end
   end
 
@@ -331,21 +356,23 @@ module ib_dcache_lookup #(
       end
     end else if (|perr_w) begin
       // ------------------------------------------------------------ tag parity error
+      // The way is invalidated in the store-write stage and the access looked up again, so
+      // the healthy ways of the set serve it as usual. A clean line is refetched (corrected
+      // event). A dirty line cannot be written back without its address: its retired stores
+      // are lost (fatal event); a load, LR or AMO that hits no healthy way may have wanted
+      // that line and answers ecc_err.
       w2_valid_o = 1'b1;
       w2_o.tag_inv = 8'(1) << pway;
       evt.way = 2'(pway);
       evt.syndrome = 7'd1;
-      if (|(perr_w & dirty_i)) begin
-        // The dirty line cannot be written back without its address: it is dropped, and the
-        // access answers ecc_err with an uncorrected event.
+      evt.fatal = pdirty;
+      evt.corrected = !pdirty;
+      if (pdirty && !hit && req_i.op inside {DC_LOAD, DC_LR, DC_AMO}) begin
         done_o = 1'b1;
-        evt.uncorrected = 1'b1;
-        rsp_valid_o = needs_rsp;
+        rsp_valid_o = 1'b1;
         rsp_o.ecc_err = 1'b1;
       end else begin
-        // A clean line is invalidated and the access looked up again (refetch).
         retry_o = 1'b1;
-        evt.corrected = 1'b1;
       end
     end else if (|mline) begin
       // ------------------------------------------------------------ line in an MSHR

@@ -2,13 +2,17 @@
 //
 // A whole-cache request (maint_req_i, from ib_cache_ctrl) is accepted once the lookup stage,
 // the replay queue, the MSHRs and the store write are idle; a line request (cbo_start_i, from
-// the lookup stage) starts at once, also while a whole-cache request waits. Per set: read the tags of every way, pick the ways that the
-// operation applies to (valid and, for a line, the same tag), copy each dirty one to the
-// write-back buffer, then write the invalid entry into the ways to invalidate (flush, inval,
-// and every way whose tag has a parity error). After the last set it waits until the
-// write-back buffer is empty, so that done means every dirty line is written and answered.
+// the lookup stage) starts at once, also while a whole-cache request waits. Per set: read the
+// tags of every way, pick the ways that the operation applies to (valid and, for a line, the
+// same tag), copy each dirty one to the write-back buffer, then write the invalid entry into
+// the ways to invalidate (flush, inval, and every way whose tag has a parity error). After
+// the last set it waits until the write-back buffer is empty (done: every dirty line written
+// and answered). maint_abort_i stops a whole-cache walk at its next line boundary once this
+// attempt has finished a line; the set to resume from is kept, and the next request of the
+// same operation starts there (stopped_o pulses instead of done). A killed line operation
+// finishes its line and leaves its write-back to the buffer, without an answer.
 // Latency: about three cycles a set plus the copies. Handshakes: maint_req valid/ready with a
-// done pulse; cbo_rsp_o once per cbo_start_i.
+// done or stopped pulse; cbo_rsp_o once per cbo_start_i that is not killed.
 module ib_dcache_maint #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   localparam int unsigned Ways = Cfg.DcacheWays,
@@ -25,10 +29,13 @@ module ib_dcache_maint #(
   input  ib_if_pkg::ib_maint_req_t       maint_req_i,
   output logic                           maint_ready_o,
   output logic                           maint_done_o,  // pulse: the operation finished
+  input  logic                           maint_abort_i, // stop a walk at a line boundary
+  output logic                           stopped_o,     // pulse: the walk stopped, not done
   input  logic                           cbo_start_i,   // line operation of the lookup stage
   input  ib_if_pkg::ib_maint_op_e        cbo_op_i,
   input  ib_dcache_pkg::line_addr_t      cbo_line_i,
   output logic                           cbo_rsp_o,     // pulse: the line operation finished
+  input  logic                           cbo_kill_i,    // its answer is no longer owed
   input  logic                           pipe_idle_i,   // nothing in flight elsewhere
   output logic                           pending_o,     // a request waits or runs
   output logic                           running_o,     // the engine owns the cache
@@ -40,18 +47,21 @@ module ib_dcache_maint #(
   input  logic                           arr_gnt_i,
   input  logic [Ways-1:0][EntryBits-1:0] tag_entry_i,   // one cycle after the read
   input  logic [Ways-1:0]                dirty_i,       // dirty bits of set_o
+  input  logic                           dirtied_i,     // a line of dirtied_set_i became dirty
+  input  logic [SetBits-1:0]             dirtied_set_i,
   output logic                           dirty_clr_o,   // clear the dirty bits of tag_inv_o
   // ---------------------------------------------------------------- copies
   output logic                           job_req_o,
   output ib_dcache_pkg::line_addr_t      job_line_o,
   output ib_dcache_pkg::way_idx_t        job_way_o,
+  input  logic                           job_start_i,   // the buffer starts the copy
   input  logic                           job_done_i,
   input  logic                           wbuf_empty_i,
   // ---------------------------------------------------------------- reservation and events
   output logic                           resv_clr_o,    // drop the reservation
   input  logic                           resv_valid_i,
   input  ib_dcache_pkg::line_addr_t      resv_line_i,
-  output logic                           evt_valid_o,   // a dirty line with a tag error
+  output logic                           evt_valid_o,   // a tag parity error
   output ib_if_pkg::ib_err_event_t       evt_o,
   input  logic                           evt_ack_i
 );
@@ -69,7 +79,15 @@ module ib_dcache_maint #(
     M_DONE
   } state_e;
 
+  localparam int unsigned WalkSetBits = SetBits + 1;  // 0 .. Sets
+
   state_e           state_q;
+  logic             attempt_done_q;  // this attempt has finished a line
+  logic             job_started_q;   // the buffer has started the current copy
+  logic             stopped_q;
+  logic             walk_valid_q;    // a stopped walk can be resumed
+  ib_maint_op_e     walk_op_q;
+  logic [WalkSetBits-1:0] walk_set_q;
   ib_maint_op_e     op_q;
   logic             all_q;
   logic             from_cbo_q;
@@ -117,7 +135,6 @@ module ib_dcache_maint #(
     end
   end
 
-  assign job_req_o = state_q == M_COPY && (|copy_q);
   assign job_way_o = copy_way;
   always_comb begin
     job_line_o = '0;
@@ -127,10 +144,40 @@ module ib_dcache_maint #(
   end
 
   // ---------------------------------------------------------------- control
+  // A walk stops (abort) or a killed line operation leaves (kill) at a line boundary: after a
+  // copy, after a set, or before a copy that has not started once this attempt has finished
+  // a line. A killed line operation leaves its write-back to the buffer, unanswered.
   logic last_set;
+  logic stop_walk;
+  logic kill_cbo;
+  logic leave_copy;
+  logic resume;
+  logic resume_drain;
+  logic [SetBits-1:0] resume_set;
+
   assign last_set = !all_q || set_q == SetBits'(Sets - 1);
+  assign stop_walk = all_q && !from_cbo_q && maint_abort_i;
+  assign kill_cbo = from_cbo_q && cbo_kill_i;
+  assign leave_copy = ((stop_walk && attempt_done_q) || kill_cbo) && !job_started_q;
+  assign resume = maint_req_i.all && walk_valid_q && walk_op_q == maint_req_i.op;
+  assign resume_drain = resume && walk_set_q == WalkSetBits'(Sets);
+  assign resume_set = resume ? walk_set_q[SetBits-1:0] : '0;
+
+  logic stop_now;
+  always_comb begin
+    case (state_q)
+      M_TAG_RD: stop_now = attempt_done_q;
+      M_COPY:   stop_now = (|copy_q) && (job_done_i || leave_copy);
+      M_INVAL:  stop_now = (!(|inval_q) || arr_gnt_i) && !last_set;
+      M_DRAIN:  stop_now = !wbuf_empty_i;
+      default:  stop_now = 1'b0;
+    endcase
+    stop_now = stop_now && stop_walk;
+  end
+
+  assign job_req_o = state_q == M_COPY && (|copy_q) && !leave_copy;
   assign maint_ready_o = state_q == M_WAIT_IDLE && !cbo_start_i && maint_valid_i && pipe_idle_i;
-  assign tag_rd_o = state_q == M_TAG_RD;
+  assign tag_rd_o = state_q == M_TAG_RD && !(stop_walk && attempt_done_q);
   assign tag_inv_o = (state_q == M_INVAL) ? inval_q : '0;
   assign set_o = set_q;
   assign dirty_clr_o = state_q == M_INVAL && arr_gnt_i;
@@ -139,6 +186,7 @@ module ib_dcache_maint #(
   assign idle_o = state_q == M_IDLE || state_q == M_WAIT_IDLE;
   assign maint_done_o = state_q == M_DONE && !from_cbo_q;
   assign cbo_rsp_o = state_q == M_DONE && from_cbo_q;
+  assign stopped_o = stopped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,7 +197,12 @@ module ib_dcache_maint #(
       set_q <= '0;
       copy_q <= '0;
       inval_q <= '0;
+      attempt_done_q <= 1'b0;
+      job_started_q <= 1'b0;
+      stopped_q <= 1'b0;
     end else begin
+      stopped_q <= stop_now;
+      if (job_start_i) job_started_q <= 1'b1;
       case (state_q)
         M_IDLE: begin
           if (cbo_start_i) begin
@@ -158,6 +211,7 @@ module ib_dcache_maint #(
             all_q <= 1'b0;
             from_cbo_q <= 1'b1;
             set_q <= cbo_line_i[SetBits-1:0];
+            attempt_done_q <= 1'b0;
           end else if (maint_valid_i) begin
             state_q <= M_WAIT_IDLE;
           end
@@ -171,24 +225,33 @@ module ib_dcache_maint #(
             all_q <= 1'b0;
             from_cbo_q <= 1'b1;
             set_q <= cbo_line_i[SetBits-1:0];
+            attempt_done_q <= 1'b0;
           end else if (!maint_valid_i) begin
             state_q <= M_IDLE;
           end else if (pipe_idle_i) begin
-            state_q <= M_TAG_RD;
+            state_q <= resume_drain ? M_DRAIN : M_TAG_RD;
             op_q <= maint_req_i.op;
             all_q <= maint_req_i.all;
             from_cbo_q <= 1'b0;
-            set_q <= maint_req_i.all ? '0 : maint_req_i.addr[OffsetBits+:SetBits];
+            set_q <= maint_req_i.all ? resume_set : maint_req_i.addr[OffsetBits+:SetBits];
+            attempt_done_q <= 1'b0;
           end
         end
-        M_TAG_RD: if (arr_gnt_i) state_q <= M_TAG_CHK;
+        M_TAG_RD: begin
+          if (stop_walk && attempt_done_q) begin
+            state_q <= M_IDLE;
+          end else if (arr_gnt_i) begin
+            state_q <= M_TAG_CHK;
+          end
+        end
         M_TAG_CHK: begin
           // A dirty line with a tag parity error cannot be written back (its address is
-          // lost): it is invalidated and reported as uncorrected.
+          // lost): it is invalidated and reported as fatal.
           if (!evt_valid_q || evt_ack_i) begin
             state_q <= M_COPY;
             copy_q <= (op_q == MAINT_INVAL) ? '0 : applies & dirty_i;
             inval_q <= ((op_q == MAINT_CLEAN) ? '0 : applies) | perr;
+            job_started_q <= 1'b0;
           end
         end
         M_COPY: begin
@@ -196,18 +259,67 @@ module ib_dcache_maint #(
             state_q <= M_INVAL;
           end else if (job_done_i) begin
             copy_q <= copy_q & ~copy_pick;
+            job_started_q <= 1'b0;
+            attempt_done_q <= 1'b1;
+            if (stop_walk || kill_cbo) begin
+              // The set is read again on resume: the copied ways are clean by then.
+              state_q <= M_IDLE;
+            end
+          end else if (leave_copy) begin
+            state_q <= M_IDLE;
           end
         end
         M_INVAL: begin
           if (!(|inval_q) || arr_gnt_i) begin
-            state_q <= last_set ? M_DRAIN : M_TAG_RD;
             set_q <= set_q + 1'b1;
+            attempt_done_q <= 1'b1;
+            if (last_set) begin
+              state_q <= M_DRAIN;
+            end else if (stop_walk) begin
+              state_q <= M_IDLE;
+            end else begin
+              state_q <= M_TAG_RD;
+            end
           end
         end
-        M_DRAIN: if (wbuf_empty_i) state_q <= M_DONE;
+        M_DRAIN: begin
+          if (wbuf_empty_i) begin
+            state_q <= M_DONE;
+          end else if (stop_walk || kill_cbo) begin
+            // Every line is done; the write-backs complete in the buffer.
+            state_q <= M_IDLE;
+          end
+        end
         M_DONE: state_q <= M_IDLE;
         default: state_q <= M_IDLE;
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------- walk progress
+  // The set a stopped walk resumes from (Sets: only the final drain is left). A line made
+  // dirty meanwhile in a set already walked moves it back to that set, so that the resumed
+  // walk also covers stores done between its attempts.
+  logic [WalkSetBits-1:0] stop_set;
+  always_comb begin
+    stop_set = WalkSetBits'(set_q);
+    if (state_q == M_INVAL) stop_set = WalkSetBits'(set_q) + 1'b1;
+    if (state_q == M_DRAIN) stop_set = WalkSetBits'(Sets);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= 1'b0;
+      walk_op_q <= MAINT_CLEAN;
+      walk_set_q <= '0;
+    end else if (stop_now) begin
+      walk_valid_q <= 1'b1;
+      walk_op_q <= op_q;
+      walk_set_q <= stop_set;
+    end else if (maint_ready_o && maint_req_i.all) begin
+      walk_valid_q <= 1'b0;
+    end else if (walk_valid_q && dirtied_i && WalkSetBits'(dirtied_set_i) < walk_set_q) begin
+      walk_set_q <= WalkSetBits'(dirtied_set_i);
     end
   end
 
@@ -232,6 +344,9 @@ module ib_dcache_maint #(
   always_comb begin
     perr_way = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
+      if (perr[w]) perr_way = way_idx_t'(w);
+    end
+    for (int w = Ways - 1; w >= 0; w--) begin
       if (perr_dirty[w]) perr_way = way_idx_t'(w);
     end
   end
@@ -240,10 +355,12 @@ module ib_dcache_maint #(
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
       evt_q <= '0;
-    end else if (state_q == M_TAG_CHK && (|perr_dirty) && (!evt_valid_q || evt_ack_i)) begin
+    end else if (state_q == M_TAG_CHK && (|perr) && (!evt_valid_q || evt_ack_i)) begin
+      // One event a set: fatal when a dirty line is lost (retired stores), else corrected.
       evt_valid_q <= 1'b1;
       evt_q <= '0;
-      evt_q.uncorrected <= 1'b1;
+      evt_q.fatal <= |perr_dirty;
+      evt_q.corrected <= !(|perr_dirty);
       evt_q.src <= ERR_SRC_DCACHE;
       evt_q.addr <= 32'(set_q) << OffsetBits;  // the set; the tag is unknown
       evt_q.syndrome <= 7'd1;
@@ -264,6 +381,13 @@ module ib_dcache_maint #(
   a_cbo_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cbo_start_i |-> idle_o);
   a_copy_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(copy_pick));
+  // A stopped attempt has finished a line, and no copy of it is left running.
+  a_stop_progress : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_now |-> attempt_done_q || job_done_i || state_q inside {M_INVAL, M_DRAIN});
+  a_stop_no_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stopped_o |-> !maint_done_o && state_q == M_IDLE);
+  a_no_copy_left : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_now |-> !job_started_q || job_done_i);
   // verilog_format: on
 `endif
 

@@ -5,15 +5,19 @@
 // is one WRAP burst that starts at the beat of the critical word. A waiting load is answered
 // in the cycle after its word arrives. When every beat is in and the victim has been copied
 // to the write-back buffer, the MSHR writes the line into the arrays (eight data writes, the
-// tag with the first) and frees itself; a refill with an error response is dropped instead.
-// The uncached read slot issues one single-beat read of the request's size. AR requests are
-// held until accepted (fixed priority, refills first); R beats are routed by ID.
-// Latency: waiting load answered one cycle after its beat. Handshakes: AXI AR/R; install
-// requests held until granted.
+// tag with the first), releases the victim's write-back and frees itself; a refill with an
+// error response is dropped instead and cancels the victim's write-back (the victim stays).
+// The uncached read slot issues one single-beat read of the request's size and registers its
+// beat. AR requests are held until accepted (fixed priority, refills first); R beats are
+// routed by ID. Every response comes from registers (line buffer or uncached beat register).
+// Latency: a waiting load or an uncached load answered one cycle after its beat. Handshakes:
+// AXI AR/R (RREADY a register); install requests held until granted.
 module ib_dcache_mshr #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   localparam int unsigned Mshrs = Cfg.DcacheMshrs,
   localparam int unsigned Ways = Cfg.DcacheWays,
+  localparam int unsigned Sets = Cfg.DcacheBytes / (Cfg.DcacheWays * Cfg.DcacheLineBytes),
+  localparam int unsigned SetBits = $clog2(Sets),
   localparam int unsigned DataW = Cfg.AxiDataWidth,
   localparam int unsigned IdW = Cfg.AxiIdWidth
 ) (
@@ -54,6 +58,8 @@ module ib_dcache_mshr #(
   output logic [Mshrs-1:0]                  evict_req_o,    // copy the victim out
   output ib_dcache_pkg::line_addr_t [Mshrs-1:0] evict_line_o,
   input  logic [Mshrs-1:0]                  evict_done_i,   // the victim is in the buffer
+  output logic [Mshrs-1:0]                  evict_release_o, // write the victim back
+  output logic [Mshrs-1:0]                  evict_cancel_o, // the refill failed: keep it
   // ---------------------------------------------------------------- install into the arrays
   output logic                              inst_req_o,     // write inst_word_o of the line
   output ib_dcache_pkg::line_addr_t         inst_line_o,
@@ -138,6 +144,9 @@ module ib_dcache_mshr #(
   logic                        uc_pend_q;
   logic                        uc_out_q;
   logic                        uc_drop_q;
+  logic                        uc_rsp_q;    // the beat is registered, to be answered
+  logic [31:0]                 uc_rdata_q;
+  logic                        uc_err_q;
   logic [31:0]                 uc_addr_q;
   ib_size_e                    uc_size_q;
   ib_pma_e                     uc_pma_q;
@@ -342,6 +351,13 @@ module ib_dcache_mshr #(
   assign evict_req_o = active_q & evict_q;
   assign evict_line_o = vline_q;
 
+  // The victim leaves the arrays when the new line's tag is written (word 0 of the install);
+  // only then may its write-back go out. A dropped refill leaves the victim in place.
+  for (genvar m = 0; m < Mshrs; m++) begin : g_evict_end
+    assign evict_release_o[m] = inst_req_o && inst_gnt_i && inst_word_q == '0 && cur_inst[m];
+    assign evict_cancel_o[m] = drop_fire && drop_sel[m];
+  end
+
   // ---------------------------------------------------------------- AR channel
 
   assign ar_want = {uc_pend_q, ar_pend_q & active_q};
@@ -431,22 +447,34 @@ module ib_dcache_mshr #(
 
   assign uc_ar_fire = ar_valid_o && ar_ready_i && ar_cur[Slots-1];
 
+  // The beat is registered (uc_rsp_q) and answered in the next cycle, so that no path runs
+  // from the R channel to the response. The slot stays busy until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       uc_pend_q <= 1'b0;
       uc_out_q <= 1'b0;
       uc_drop_q <= 1'b0;
+      uc_rsp_q <= 1'b0;
     end else if (uc_launch_i) begin
       uc_pend_q <= 1'b1;
       uc_out_q <= 1'b0;
       uc_drop_q <= kill_i;
+      uc_rsp_q <= 1'b0;
     end else begin
       if (uc_ar_fire) begin
         uc_pend_q <= 1'b0;
         uc_out_q <= 1'b1;
       end
       if (r_uc) uc_out_q <= 1'b0;
+      uc_rsp_q <= r_uc && uc_out_q;
       if (kill_i) uc_drop_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_uc) begin
+      uc_rdata_q <= uc_rdata;
+      uc_err_q <= r_err;
     end
   end
 
@@ -465,19 +493,19 @@ module ib_dcache_mshr #(
     assign uc_rdata = r_data_i[31:0];
   end
 
-  assign uc_busy_o = uc_pend_q || uc_out_q;
+  assign uc_busy_o = uc_pend_q || uc_out_q || uc_rsp_q;
 
   // ---------------------------------------------------------------- responses
   logic wait_rsp;
   logic uc_rsp;
 
   assign wait_rsp = wait_q && wait_hit && !kill_i;
-  assign uc_rsp = r_uc && uc_out_q && !uc_drop_q && !kill_i;
+  assign uc_rsp = uc_rsp_q && !uc_drop_q && !kill_i;
   assign pending_o = wait_q || (uc_busy_o && !uc_drop_q);
   assign rsp_valid_o = wait_rsp || uc_rsp;
   assign rsp_o = '{
-    rdata: wait_rsp ? wait_data : uc_rdata,
-    bus_err: wait_rsp ? wait_err : r_err,
+    rdata: wait_rsp ? wait_data : uc_rdata_q,
+    bus_err: wait_rsp ? wait_err : uc_err_q,
     ecc_err: 1'b0
   };
 
@@ -531,6 +559,15 @@ module ib_dcache_mshr #(
     r_fire |-> r_uc && uc_out_q || (|r_refill));
   a_wait_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (alloc_i && alloc_wait_i) || attach_i |-> !pending_o);
+  // At most one MSHR per set (the lookup retries a miss in a set with an active MSHR).
+  for (genvar m = 0; m < Mshrs; m++) begin : g_a_set
+    for (genvar n = m + 1; n < Mshrs; n++) begin : g_a_pair
+      a_one_mshr_per_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        active_q[m] && active_q[n] |-> line_q[m][SetBits-1:0] != line_q[n][SetBits-1:0]);
+    end
+    a_alloc_other_set : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i && active_q[m] |-> line_q[m][SetBits-1:0] != alloc_line_i[SetBits-1:0]);
+  end
   // verilog_format: on
 `endif
 

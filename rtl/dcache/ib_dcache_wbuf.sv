@@ -1,14 +1,18 @@
 // ib_dcache_wbuf: victim copy, write-back buffer, uncached store slot and the AXI write side.
 //
-// A copy job (a dirty victim of an MSHR or a line of the maintenance engine) takes a free
-// buffer entry, clears the line's dirty bit and reads the line's eight codewords out of the
-// data arrays, one read a cycle as granted; each is corrected (SECDED) into the entry. A full
-// entry is written back as one INCR burst with its own ID and freed on its write response.
-// The uncached store slot takes one posted store (single beat of the request's size); its
-// write responses come back in order on one ID. AW and W of one transaction are issued
-// together; the next transaction starts when both are done. B errors and copy ECC errors are
-// error events. Latency: copy nine cycles when granted every cycle. Handshakes: AXI AW/W/B;
-// copy jobs held until job_done_o; array reads held until granted.
+// A copy job (jobs 0 to Jobs - 2: the dirty victim of that MSHR; job Jobs - 1: a line of the
+// maintenance engine) takes a free entry and reads the line's eight codewords, one a cycle as
+// granted, correcting each (SECDED) into the entry. A line already in an entry is not copied
+// again until that entry is free. A maintenance copy clears the line's dirty bit; a victim's
+// entry is held until its MSHR installs the new line (release) or drops a failed refill
+// (cancel: the entry is freed unwritten and the victim, still dirty, stays in the cache). A
+// ready entry is written back as one INCR burst with its own ID and freed by its response.
+// The uncached store slot takes one posted store (one beat of the request's size); up to
+// UcDepth of them wait for their responses, in order on one ID. AW and W of one transaction
+// are issued together. An error response is a fatal event (retired stores are lost), as is a
+// double-bit error in a copy. BREADY is a register: low only while the event queue is full.
+// Latency: copy nine cycles when granted every cycle. Handshakes: AXI AW/W/B; copy jobs held
+// until job_done_o; array reads held until granted.
 module ib_dcache_wbuf #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter int unsigned  Jobs = 2,
@@ -26,7 +30,10 @@ module ib_dcache_wbuf #(
   input  logic [Jobs-1:0]                         job_req_i,    // copy this line out
   input  ib_dcache_pkg::line_addr_t [Jobs-1:0]    job_line_i,
   input  ib_dcache_pkg::way_idx_t [Jobs-1:0]      job_way_i,
+  output logic [Jobs-1:0]                         job_start_o,  // the copy starts
   output logic [Jobs-1:0]                         job_done_o,   // the line is in the buffer
+  input  logic [Jobs-1:0]                         release_i,    // write the held victim back
+  input  logic [Jobs-1:0]                         cancel_i,     // free the held victim unwritten
   // ---------------------------------------------------------------- data array reads
   output logic                                    rd_req_o,
   output logic [SetBits+2:0]                      rd_idx_o,     // {set, word}
@@ -49,6 +56,7 @@ module ib_dcache_wbuf #(
   input  logic                                    uc_user_i,
   output logic                                    uc_full_o,    // no store can be taken
   output logic                                    uc_pending_o, // a store is not complete
+  output logic                                    uc_pending_next_o, // uc_pending_o next cycle
   // ---------------------------------------------------------------- AXI AW, W and B
   output logic                                    aw_valid_o,
   output logic [IdW-1:0]                          aw_id_o,
@@ -99,6 +107,8 @@ module ib_dcache_wbuf #(
   end
 
   wb_state_e [Entries-1:0]       state_q;
+  logic [Entries-1:0]            hold_q;      // victim held until its MSHR installs
+  logic [Entries-1:0][Jobs-1:0]  owner_q;     // job that filled the entry
   line_addr_t [Entries-1:0]      line_q;
   logic [Entries-1:0][7:0][31:0] data_q;
 
@@ -130,8 +140,9 @@ module ib_dcache_wbuf #(
     end
   end
 
-  assign ev_start = !ev_busy_q && (|job_pick) && (|free_pick);
-
+  // A line already in the buffer is not copied again until its entry is free, so that no
+  // line is in two entries (two write-backs of it could complete in either order).
+  logic       start_dup;
   line_addr_t start_line;
   way_idx_t   start_way;
   always_comb begin
@@ -143,9 +154,19 @@ module ib_dcache_wbuf #(
         start_way = job_way_i[j];
       end
     end
+    start_dup = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (state_q[e] != WB_FREE && line_q[e] == start_line) start_dup = 1'b1;
+    end
   end
 
-  assign dirty_clr_o = ev_start;
+  assign ev_start = !ev_busy_q && (|job_pick) && (|free_pick) && !start_dup;
+  assign job_start_o = ev_start ? job_pick : '0;
+
+  // A maintenance copy leaves the line valid and clean (a store after the copy dirties it
+  // again). A victim keeps its dirty bit: the install overwrites it, and a dropped refill
+  // leaves the victim in the cache as dirty as it was.
+  assign dirty_clr_o = ev_start && job_pick[Jobs-1];
   assign dirty_clr_set_o = start_line[SetBits-1:0];
   assign dirty_clr_way_o = start_way;
 
@@ -240,7 +261,7 @@ module ib_dcache_wbuf #(
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      wr_want[e] = state_q[e] == WB_READY;
+      wr_want[e] = state_q[e] == WB_READY && !hold_q[e];
     end
     wr_want[Entries] = uc_slot_q && uc_fifo_ready;
     wr_pick = '0;
@@ -347,20 +368,51 @@ module ib_dcache_wbuf #(
   assign uc_full_o = uc_slot_q || (wr_busy_q && wr_is_uc);
   assign uc_pending_o = uc_slot_q || uc_fifo_count != '0;
 
+  // The same next cycle, for the registered posted-writes output of the cache.
+  logic       uc_push;
+  logic       uc_slot_next;
+  logic [1:0] uc_count_next;
+  assign uc_push = wr_start && wr_pick[Entries];
+  assign uc_slot_next = uc_wr_i || (uc_slot_q && !uc_push);
+  assign uc_count_next = uc_fifo_count + 2'(uc_push) - 2'(uc_b);
+  assign uc_pending_next_o = uc_slot_next || uc_count_next != '0;
+
   // ---------------------------------------------------------------- entry states
   logic [Entries-1:0] b_entry;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     assign b_entry[e] = b_valid_i && b_ready_o && b_id_i == IdW'(IdWbufBase + e);
 
+    logic release_e;
+    logic cancel_e;
+    assign release_e = hold_q[e] && (|(release_i & owner_q[e]));
+    assign cancel_e = hold_q[e] && (|(cancel_i & owner_q[e]));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[e] <= WB_FREE;
+        hold_q[e] <= 1'b0;
+        owner_q[e] <= '0;
       end else begin
         case (state_q[e])
-          WB_FREE:  if (ev_start && free_pick[e]) state_q[e] <= WB_FILL;
+          WB_FREE: begin
+            if (ev_start && free_pick[e]) begin
+              state_q[e] <= WB_FILL;
+              hold_q[e] <= !job_pick[Jobs-1];
+              owner_q[e] <= job_pick;
+            end
+          end
           WB_FILL:  if (ev_last && ev_entry_q[e]) state_q[e] <= WB_READY;
-          WB_READY: if (wr_busy_q && wr_sel_q[e] && wr_end) state_q[e] <= WB_RESP;
+          WB_READY: begin
+            if (cancel_e) begin
+              state_q[e] <= WB_FREE;
+              hold_q[e] <= 1'b0;
+            end else if (release_e) begin
+              hold_q[e] <= 1'b0;
+            end else if (wr_busy_q && wr_sel_q[e] && wr_end) begin
+              state_q[e] <= WB_RESP;
+            end
+          end
           WB_RESP:  if (b_entry[e]) state_q[e] <= WB_FREE;
           default:  state_q[e] <= WB_FREE;
         endcase
@@ -380,8 +432,9 @@ module ib_dcache_wbuf #(
 
   // ---------------------------------------------------------------- error events
   // Copy errors: corrected, or fatal for a double-bit error (the line is written back as it
-  // was read). Write responses with SLVERR or DECERR are logged by the data master's timeout
-  // unit, not here.
+  // was read). A write response with SLVERR or DECERR (a timeout unit's error response
+  // included) loses retired stores: a fatal event with the line's or the store's address; the
+  // timeout unit logs the response itself.
   ib_err_event_t ev_evt;
   ib_err_event_t ev_evt_head;
   logic          ev_evt_valid;
@@ -413,16 +466,67 @@ module ib_dcache_wbuf #(
     .count_o    (ev_evt_count)
   );
 
-  // SLVERR and DECERR write responses are logged by the data master's timeout unit in the
-  // fault collector, with the transaction's ID and address (doc/fault.rst), not here.
-  assign b_ready_o = 1'b1;
+  // Write-response errors. BREADY is a register that drops while the queue could not take
+  // one more event, so no B response is taken without room for its event.
+  localparam int unsigned BEvtDepth = 2;
 
-  // The posted-store FIFO only counts the writes in flight now; the response code and the
-  // store's address and byte enables are the timeout unit's to log.
-  logic unused_b_log;
-  assign unused_b_log = ^{b_resp_i, uc_fifo_head};
-  assign evt_valid_o = ev_evt_valid;
-  assign evt_o = ev_evt_head;
+  ib_err_event_t b_evt;
+  ib_err_event_t b_evt_head;
+  logic          b_evt_push;
+  logic          b_evt_valid;
+  logic [1:0]    b_evt_count;
+  logic          b_evt_ack;
+  logic          b_ready_q;
+
+  always_comb begin
+    b_evt = '0;
+    b_evt.fatal = 1'b1;
+    b_evt.src = ERR_SRC_AXI_WRITE;
+    b_evt.syndrome = 7'(b_resp_i);
+    b_evt.id = 4'(b_id_i);
+    b_evt.addr = {uc_fifo_head.addr[31:2], be_offset(uc_fifo_head.be)};
+    b_evt.be = uc_fifo_head.be;
+    for (int e = 0; e < Entries; e++) begin
+      if (b_entry[e]) begin
+        b_evt.addr = {line_q[e], OffsetBits'(0)};
+        b_evt.be = '0;
+      end
+    end
+  end
+
+  assign b_evt_push = (uc_b || (|b_entry)) && b_resp_i[1];
+
+  ib_fifo #(
+    .data_t     (ib_err_event_t),
+    .Depth      (BEvtDepth),
+    .FallThrough(1'b0)
+  ) u_b_evt_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (b_evt_push),
+    .in_ready_o (),
+    .in_data_i  (b_evt),
+    .out_valid_o(b_evt_valid),
+    .out_ready_i(b_evt_ack),
+    .out_data_o (b_evt_head),
+    .count_o    (b_evt_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+    end else begin
+      b_ready_q <= 32'(b_evt_count) + 32'(b_evt_push) < BEvtDepth;
+    end
+  end
+
+  assign b_ready_o = b_ready_q;
+
+  // One event to the parent: copy errors first.
+  assign b_evt_ack = evt_ack_i && !ev_evt_valid && b_evt_valid;
+  assign evt_valid_o = ev_evt_valid || b_evt_valid;
+  assign evt_o = ev_evt_valid ? ev_evt_head : b_evt_head;
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
@@ -442,6 +546,21 @@ module ib_dcache_wbuf #(
     uc_wr_i |-> !uc_full_o);
   a_sel_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_busy_q |-> $onehot(wr_sel_q));
+  a_b_evt_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_evt_push |-> b_evt_count < 2'(BEvtDepth));
+  a_job_release_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(|(release_i & cancel_i)));
+  for (genvar e = 0; e < Entries; e++) begin : g_a_entry
+    // No line in two write-back entries; a held victim is written only after its release.
+    for (genvar f = e + 1; f < Entries; f++) begin : g_a_pair
+      a_line_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[e] != WB_FREE && state_q[f] != WB_FREE |-> line_q[e] != line_q[f]);
+    end
+    a_held_not_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q[e] |-> state_q[e] inside {WB_FILL, WB_READY} && !(wr_busy_q && wr_sel_q[e]));
+    a_release_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|((release_i | cancel_i) & owner_q[e])) && hold_q[e] |-> state_q[e] == WB_READY);
+  end
   // verilog_format: on
 `endif
 

@@ -780,8 +780,11 @@ module ib_top #(
   logic           dcache_maint_ready;
   logic           dcache_maint_done;
   logic           dcache_busy;
+  logic           dcache_maint_stopped;
+  logic           dcache_maint_abort;
 
-
+  // The load-store unit's abort of a whole-cache walk (to take an interrupt): driven by lsu.
+  assign dcache_maint_abort = 1'b0;
 
   ib_dcache #(
     .Cfg        (Cfg),
@@ -799,10 +802,15 @@ module ib_top #(
     .rsp_valid_o       (dcache_rsp_valid),
     .rsp_o             (dcache_rsp),
     .kill_i            (dcache_kill),
+    // Posted Uncached and Device stores without their write response, for the LSU's fence
+    // and peripheral-port ordering: driven to lsu (ib_core port) once it has the input.
+    .posted_wr_o       (),
     .maint_valid_i     (dcache_maint_valid),
     .maint_req_i       (dcache_maint_req),
     .maint_ready_o     (dcache_maint_ready),
     .maint_done_o      (dcache_maint_done),
+    .maint_abort_i     (dcache_maint_abort),
+    .maint_stopped_o   (dcache_maint_stopped),
     .busy_o            (dcache_busy),
     .axi_req_o         (dcache_axi_req),
     .axi_rsp_i         (dcache_axi_rsp),
@@ -830,6 +838,8 @@ module ib_top #(
     .dc_maint_req_o    (dcache_maint_req),
     .dc_maint_ready_i  (dcache_maint_ready),
     .dc_maint_done_i   (dcache_maint_done),
+    .dc_stopped_i      (dcache_maint_stopped),
+    .dc_abort_i        (dcache_maint_abort),
     .dc_busy_i         (dcache_busy),
     .ic_maint_valid_o  (icache_maint_valid),
     .ic_maint_req_o    (icache_maint_req),
