@@ -54,6 +54,34 @@ ASAP7 macros (``IB_ASAP7``)      4 x fakeram7_2048x39,    2 x fakeram7_2048x39
 AXI data width, beats per line   64, 4                    32, 8
 ================================ ======================== ======================
 
+Storage per array, in bits per instance, and where it is built (``ib_ram_1p`` maps an array
+of more than 4,096 bits to the ASAP7 macro of its width and keeps smaller ones in flops):
+
+========================= =================== ======================= ========================
+Array                     ftl                 channel                 Why
+========================= =================== ======================= ========================
+Data, per way             2048 x 39 = 79,872  512 x 39 = 19,968       one-port, one word a
+                          fakeram7_2048x39    fakeram7_2048x39, a     cycle; 39 bits is the
+                                              quarter used            only width of a SECDED
+                                                                      word, 2048 the only depth
+Tag, per way              256 x 21 = 5,376,   64 x 23 = 1,472, flops  one-port, read with the
+                          padded to 32 bits:                          data; channel's is below
+                          fakeram7_256x32                             the wrapper's 4,096-bit
+                                                                      limit (fakeram7_64x25
+                                                                      would hold it, but the
+                                                                      wrapper does not list it)
+Dirty bits                256 x 4, flops      64 x 2, flops           read for the lookup's
+                                                                      set and the walk's set,
+                                                                      written by four sources
+                                                                      in one cycle
+Pseudo-LRU                256 x 3, flops      64 x 1, flops           as the dirty bits
+MSHR line buffer, each    8 x 32 + 32 mask    the same, one MSHR      any word read each cycle,
+                          flops                                       written per beat and per
+                                                                      merged store
+Write-back entry, each    8 x 32, flops       the same, one entry     written per copied word,
+                                                                      read per W beat
+========================= =================== ======================= ========================
+
 Lines are 32 bytes (``DcacheLineBytes`` must be 32). Elaboration stops with a message naming
 the field when ``DcacheWays`` is not 1, 2 or 4 (the event's way field has two bits),
 ``DcacheMshrs`` is not 1 or 2, ``AxiIdWidth`` is below 4 or ``AxiMaxReads`` is below
@@ -122,12 +150,27 @@ Requests, responses and order
   waits on a refill, the second is looked up and waits in the replay queue).
 * A request's effect takes place in grant order: a load returns memory as left by every
   request granted before it and by none granted after it.
-* ``kill_i`` (one cycle): every response owed for requests granted before that cycle is
-  dropped (the waiting load, the uncached load in flight, the request in S1 and those in the
-  replay queue that owe a response, a running ``cbo``'s answer); stores keep their effect;
-  ``req_ready_o`` is low in that cycle, so a request offered then is not granted. Refills and
-  uncached reads already started finish. LR, SC, AMO and ``cbo.*`` are offered only when
-  non-speculative, so kill drops at most their response.
+* ``kill_i`` (one cycle; the load-store unit kills when it takes an interrupt or NMI): every
+  response owed for requests granted before that cycle is dropped (the waiting load or LR,
+  the uncached load in flight, the request in S1 and those in the replay queue that owe a
+  response, a running ``cbo``'s answer); stores keep their effect; ``req_ready_o`` is low in
+  that cycle, so a request offered then is not granted. An AMO or SC is dropped only while
+  its write is not done: it answers and writes in the same lookup (S1, then W2), so a kill in
+  its lookup cycle or while it waits in the replay queue drops it whole, and once it has
+  answered nothing is owed. An LR killed while it waits for its line also drops the
+  reservation it took when accepted. A killed speculative miss: its refill, once allocated,
+  completes and installs the line (the next access hits); an uncached or device read already
+  requested completes on the bus and its data is dropped (a device load's side effect takes
+  place). A killed ``cbo.*`` finishes the line it works on (a copy once started is never cut)
+  and leaves its write-back to the write-back buffer without waiting for its response and
+  without an answer; the re-executed ``cbo`` or a load of that line waits for that entry
+  (step 8 below, or the ``cbo``'s own drain). Killed LR, AMO and SC refills are thereby
+  restartable: the line is in the arrays when the instruction is executed again.
+* ``posted_wr_o`` (a register): 1 from the cycle after an Uncached or Device store is granted
+  until the cycle after the write response of the last such store (the store in S1, in the
+  replay queue, in the store slot or waiting for its B response). The load-store unit holds a
+  fence and every peripheral access while it is 1. At most three such stores are past the
+  replay queue: one in the store slot and two waiting for their responses.
 * Replay queue: two entries. A request that cannot finish in S1 (below) goes to its tail;
   while the queue is not empty no new request is granted, the head is re-issued when the
   arrays are free and S1 is empty, and a re-issued head that cannot finish stays at the head.
@@ -146,10 +189,14 @@ In this order (``ib_dcache_lookup``):
    uncached load or store is outstanding, then takes the uncached read slot; a store waits
    until the store slot is free and no uncached load is outstanding (a device store also
    until every earlier uncached store has its write response), then is posted.
-4. Tag parity error in any way: the way's entry is invalidated in W2. Clean line: a
-   corrected event and retry (the access then misses and refetches). Dirty line: an
-   uncorrected event; the line is dropped (its address is lost, so it cannot be written
-   back) and the access answers ``ecc_err`` (a store is dropped).
+4. Tag parity error in a way (not checked in the way that W2 invalidates in this cycle, nor
+   in an active MSHR's victim way, which its install overwrites): that way's entry is
+   invalidated in W2, one event is sent and the access retries, so the healthy ways of the
+   set serve it as usual and the error is reported once. Clean line: a corrected event (the
+   line is refetched when next used). Dirty line: its address is lost, so it cannot be
+   written back and its retired stores are lost: a fatal event; a load, LR or AMO that hits
+   no healthy way may have wanted that line and answers ``ecc_err`` (a precise access
+   fault); a store retries and allocates as usual.
 5. The line is in an MSHR: a load (LR) whose word has arrived is answered from the line
    buffer; otherwise it becomes the MSHR's waiting load. A store merges its bytes into the
    line buffer, unless a load is owed or the MSHR is writing the line into the arrays (then
@@ -190,35 +237,53 @@ stores have written. A waiting load is answered in the cycle after its word has 
 When every beat is in and the victim copy is done, the MSHR writes the line into the arrays,
 one word a cycle when it owns the port, the tag entry (valid) with the first word, sets the
 dirty bit when stores were merged, updates the LRU and frees itself: eight cycles of the
-arrays. A refill with an error beat is not installed: the MSHR is freed, the waiting load (if
-its word came with or after the error) answers ``bus_err``, and merged stores are lost (one
-fatal event, source ``ERR_SRC_AXI_READ``). With two MSHRs two refills are outstanding at
-once, each with its own ID; the uncached read slot is a third.
+arrays. The victim leaves the arrays when that tag is written, and only then is its
+write-back released. A refill with an error beat is not installed: the MSHR is freed, the
+waiting load (if its word came with or after the error) answers ``bus_err``, merged stores
+are lost (one fatal event, source ``ERR_SRC_AXI_READ``), and the victim's write-back is
+cancelled: the victim never left the arrays and is still dirty (its dirty bit is not cleared
+by a victim copy), so it is written back once, later, with every store made to it since. At
+most one MSHR is active per set (a miss in a set with an active MSHR retries; asserted), so
+the victim way is not chosen twice. With two MSHRs two refills are outstanding at once, each
+with its own ID; the uncached read slot is a third.
 
 Write-back buffer, victim copy and writes
 -----------------------------------------
 
 The copy engine takes one job at a time (MSHR victims first, then the maintenance engine)
-when a buffer entry is free: it clears the line's dirty bit, reads the eight codewords (one
+when a buffer entry is free and the line is in no entry: it reads the eight codewords (one
 read a cycle when it owns the port), corrects each (a single-bit error is a corrected event,
 a double-bit error a fatal one: the word is written back as decoded) and marks the entry
-ready. The write side issues one transaction at a time, AW and W together: a ready entry as
-an INCR burst of the line with the entry's ID, or the uncached store slot as one beat. An
-entry is freed by its write response. Several write-backs and posted stores can wait for
-their responses at once.
+ready. A maintenance copy clears the line's dirty bit when it starts (the line stays valid
+and clean; a later store dirties it again). A victim's entry is held until its MSHR releases
+it (install) or cancels it (failed refill, the entry is freed unwritten). So a line is never
+in two entries (asserted) and never written back twice at once under two IDs: a second
+write-back of a line starts only after the first one's response. The write side issues one
+transaction at a time, AW and W together: a ready entry that is not held as an INCR burst of
+the line with the entry's ID, or the uncached store slot as one beat. An entry is freed by
+its write response. Several write-backs and posted stores can wait for their responses at
+once.
+
+An error response (SLVERR or DECERR, or the error response that the data master's timeout
+unit gives at its limit) to a write-back or a posted store loses retired stores: a fatal
+event, source ``ERR_SRC_AXI_WRITE``, with the line's address (write-back) or the store's byte
+address and byte enables (posted store), the ID and the response in the syndrome; the timeout
+unit logs the response itself as an uncorrected event.
 
 Uncached and device paths
 -------------------------
 
 * Loads: one read of the request's size (``ARSIZE`` = size, ``ARLEN`` = 0, INCR) at the
-  request's byte address, ID 2; the response takes the 32-bit half of the beat that holds the
-  address (lane-aligned word, bytes outside the access undefined). ``RRESP`` SLVERR or
+  request's byte address, ID 2; the beat is registered (the 32-bit half of the beat that
+  holds the address: lane-aligned word, bytes outside the access undefined) and answered in
+  the next cycle, so no path runs from the R channel to the response. ``RRESP`` SLVERR or
   DECERR answers ``bus_err``; the data master's timeout unit logs the error response
   (``ERR_SRC_AXI_READ``, ``doc/fault.rst``), the cache sends no event for it.
-* Stores: posted (granted means complete): one beat at the address of the lowest enabled
-  byte, ``AWSIZE`` = size, ``WSTRB`` = the byte enables in the beat's lanes, ID 8. An error
-  response is logged by the data master's timeout unit (``ERR_SRC_AXI_WRITE``, the address
-  of the transaction, ``doc/fault.rst``), not by the cache. Up to two posted stores wait for their responses.
+* Stores: posted (granted means complete for the load-store unit; ``posted_wr_o`` tells it
+  that one has no response yet): one beat at the address of the lowest enabled byte,
+  ``AWSIZE`` = size, ``WSTRB`` = the byte enables in the beat's lanes, ID 8. One store waits
+  in the store slot and up to two wait for their responses (the store FIFO). An error
+  response is a fatal event of the cache (above) beside the timeout unit's uncorrected one.
 * Order: the loads and stores of both regions are done in grant order with the waits of
   step 3 above; device accesses are therefore one at a time.
 
@@ -237,8 +302,12 @@ Uncached / device store   8      INCR, 1 beat, narrow  ``0011`` / ``{0, 0, !user
 ========================= ====== ===================== ========== ========================
 
 ``AxLOCK`` and ``AxQOS`` are 0. At most ``DcacheMshrs + 1`` reads are outstanding (within
-``AxiMaxReads``). ``RREADY`` and ``BREADY`` drop only while an error event of that channel
-waits to be reported. AR, AW and W hold valid and payload until ready (assertions).
+``AxiMaxReads``). ``RREADY`` and ``BREADY`` are registers, so neither depends on ``RVALID``
+or ``BVALID`` in the same cycle: ``RREADY`` is low only while the read side's fatal event (the
+stores of a failed refill) waits to be reported; ``BREADY`` is low only while the
+write-response error queue (two events) could not take one more. Every answer to the
+load-store unit comes from registers (the line buffers, the uncached beat register) or, for a
+hit, from the arrays. AR, AW and W hold valid and payload until ready (assertions).
 
 Maintenance
 -----------
@@ -251,14 +320,35 @@ Maintenance
 * Whole cache (``maint_valid_i``/``maint_req_i`` with ``all`` = 1, from ``ib_cache_ctrl``):
   accepted when nothing is in S1, the replay queue, an MSHR or W2; new requests wait meanwhile.
   Then per set: read the tags, copy every dirty applicable way, write the invalid entry into
-  the ways to invalidate (and into every way with a tag parity error; a dirty one is an
-  uncorrected event), next set; finally wait until the write-back buffer is empty and pulse
-  ``maint_done_o``. About three cycles a set plus nine per dirty line copied.
+  the ways to invalidate (and into every way with a tag parity error: one event a set, fatal
+  when a dirty line is lost, else corrected), next set; finally wait until the write-back
+  buffer is empty and pulse ``maint_done_o``. About three cycles a set plus nine per dirty
+  line copied.
+* Stopping and resuming a walk: while ``maint_abort_i`` is high a walk stops at its next line
+  boundary (after the copy in progress, after a set, or before a copy not yet started) once
+  the current attempt has finished at least one line, and also in its final drain; it then
+  pulses ``maint_stopped_o`` instead of ``maint_done_o`` and keeps in registers the operation
+  and the set to resume from (the copied lines are clean by then; the write-backs already
+  started complete in the buffer). ``maint_ready_o`` stays low until it has stopped. The next
+  whole-cache request of the same operation resumes at that set (another operation starts
+  from set 0). A line made dirty between attempts in a set already walked (a store hit, or
+  an install with merged stores) moves the resume point back to that set, so that the
+  finished walk also covers the stores done between its attempts. Forward progress: every
+  attempt finishes at least one line before it can stop, so a walk that is requested again
+  after each stop completes after at most as many attempts as the cache has lines (plus
+  those lines dirtied again between attempts). The time to stop is at most one line copy
+  (nine cycles when it has the array port) plus the wait for a free write-back entry.
+  ``ib_cache_ctrl`` waits after a stop until the abort drops, then requests the walk again
+  (a register command), or ends an abandoned ``fence.i`` sequence whose request has dropped
+  (the re-executed ``fence.i`` resumes the clean).
 * Flush and inval clear the reservation of the lines they invalidate.
 * A dirty eviction racing a clean of the same line: while the victim's MSHR is active the
   ``cbo.clean`` retries (step 6); once the MSHR has installed its line the victim is no longer
   cached and the ``cbo`` retries until the victim's write-back has been answered (step 8), then
   answers. The line is written once.
+* A refill that ends with a bus error, followed by a store to its dirty victim and a
+  ``cbo.clean`` of it: the victim's write-back was held and is cancelled, so the line is
+  written back exactly once, by the ``cbo.clean``, with the store in it.
 
 Atomics and the reservation
 ---------------------------
@@ -275,9 +365,14 @@ Errors and injection
 ``err_event_o`` carries one event a cycle, registered, in this priority: lookup (never
 waits), write side (copy ECC, write responses), read side, maintenance. Sources:
 ``ERR_SRC_DCACHE`` (data ECC, tag parity; ``way`` set, ``syndrome`` the SECDED syndrome or
-1 for parity) and the fatal ``ERR_SRC_AXI_READ`` event of stores merged into a refill that
-ended with a bus error (the line's address, the refill's ``id``). The AXI error responses
-themselves are logged by the masters' timeout units (``doc/fault.rst``), not here. Injection (``inject_data_i``, ``inject_tag_i``, held armed until the
+1 for parity), the fatal ``ERR_SRC_AXI_READ`` event of stores merged into a refill that
+ended with a bus error (the line's address, the refill's ``id``) and the fatal
+``ERR_SRC_AXI_WRITE`` event of a write-back or posted store answered with an error. Every
+loss of retired stores is fatal (class fatal, which raises the fault NMI with the collector's
+reset NMI_EN): those two, a dirty line dropped for a tag parity error, a partial store into a
+word with a double-bit error and a double-bit error in a victim copy. The AXI error
+responses themselves are logged by the masters' timeout units (``doc/fault.rst``) as
+uncorrected events; the cache reports the stores lost by them. Injection (``inject_data_i``, ``inject_tag_i``, held armed until the
 matching ``*_done_o``): data on read flips the codeword of the hit word at ``addr`` in a
 lookup; data on write flips the codeword written to the word at ``addr`` (store, AMO, scrub
 or install); tag on read flips the entry of the way holding the line of ``addr`` in a
@@ -295,7 +390,8 @@ Offset Name       Access Fields
                          Reads 0.
 0x004  IC_CMD     W      write with byte 0 enabled and bit 0 = 1: invalidate the whole
                          I-cache. Reads 0.
-0x008  STATUS     RO     [0] D-cache operation running, [1] I-cache invalidate running,
+0x008  STATUS     RO     [0] D-cache operation running (also stopped, to resume), [1]
+                         I-cache invalidate running,
                          [2] ``fence.i`` sequence running, [3] D-cache busy
                          (initialization or maintenance)
 ====== ========== ====== ==============================================================
@@ -307,7 +403,12 @@ the request. Software starts an operation and polls STATUS until bits [2:0] are 
 ``fence.i``: ``fencei_req_i`` (a level from the LSU after the store buffer has drained)
 starts a D-cache clean of the whole cache, then an I-cache invalidate of the whole cache,
 then one cycle of ``fencei_done_o``; a second sequence starts only after the level has
-dropped. It has priority over a register command of the same cycle.
+dropped. It has priority over a register command of the same cycle. When the load-store
+unit's abort stops the D-cache clean (``dc_stopped_i``), the sequencer waits until the abort
+has dropped; if the ``fence.i`` request has dropped meanwhile (the instruction was abandoned
+for an interrupt) the sequence ends without ``fencei_done_o`` and the re-executed ``fence.i``
+resumes the clean where it stopped; a register command is requested again and resumes.
+STATUS bit 0 stays 1 meanwhile.
 
 Figures
 -------
@@ -357,10 +458,26 @@ four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo
 uncached and device accesses, loads that get a bus error, cached and uncached loads killed
 0 to 12 cycles after their grant (waiting on a refill or in the replay queue),
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
-STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate) and ``perf``.
-``directed`` and ``random`` run again with ``IB_ASAP7``, the RAMs being the ASAP7 macros
-behind ``ib_ram_1p`` with the bench models of ``dv/tb_common/asap7`` (``*_ftl_asap7``,
-``*_channel_asap7``). Each test ends with a whole-cache flush and a comparison of the AXI
+STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate), ``perf``,
+``wb_once`` (in four sets, every way dirty, a refill of the set that answers SLVERR, then a
+store and a ``cbo.clean`` of every line: each line is written back exactly once and memory
+equals the model), ``tag_parity`` (a dirty line installed with a tag parity error beside a
+clean line of its set: loads, a store and an AMO of the clean line answer as usual, one
+fatal event per lost line although several lookups see it, a load of the lost line that
+finds the error answers ``ecc_err``), ``wr_fatal`` (SLVERR and DECERR on two write-backs and
+two posted stores: four fatal ``ERR_SRC_AXI_WRITE`` events), ``abort`` (six whole-cache
+cleans and flushes stopped by ``maint_abort_i`` at random points and requested again, with
+stores and loads between the attempts, also into sets already walked: memory equals the
+model after each, one done pulse each) and ``kill`` (``cbo.flush`` and ``cbo.clean`` of a dirty
+line killed while they run, then a load of the line; an LR killed while its refill runs, then
+an SC that must fail; an AMO killed in its lookup or in the replay queue, which must have no
+effect). In every test the bench checks ``posted_wr_o`` each cycle against its own count of
+granted Uncached and Device stores without a B response, and that no answer comes in the
+cycle of an uncached load's R beat. The memory model stores a write when it sends the write's
+B response, in random order across IDs, so a stale write-back that completed last would be
+seen. ``directed``, ``random``, ``wb_once`` and ``abort`` run again with ``IB_ASAP7``, the RAMs
+being the ASAP7 macros behind ``ib_ram_1p`` with the bench models of ``dv/tb_common/asap7``
+(``*_ftl_asap7``, ``*_channel_asap7``). Each test ends with a whole-cache flush and a comparison of the AXI
 memory with the model. An SC
 may fail where the model holds a reservation (the line may have been evicted), never the
 reverse. Not covered by the bench: an uncorrectable error in a victim copy.
@@ -376,8 +493,9 @@ run after ``fence.i``), ``dcache_device`` (device order, no AXI request for devi
 on wrong paths), ``dcache_bus_err`` (SLVERR on refills, DECERR on an uncached load and on a
 posted store, the fault collector's log entries), ``random_dcache_1`` to ``_4`` (random
 Memory and Uncached accesses over twelve conflicting lines, also against Spike). Coverage:
-``ib_cov_dcache``. ``dcache_wb_err`` runs a SLVERR on a write-back, a DECERR on a posted uncached
-store and a SLVERR on a refill under a merged store (the fatal event, the line not installed) with
+``ib_cov_dcache``. ``dcache_wb_err`` runs a SLVERR on a write-back and a DECERR on a posted uncached
+store (each the timeout unit's uncorrected entry and the cache's fatal one, one NMI) and a SLVERR
+on a refill under a merged store (the fatal event, the line not installed) with
 the data agent's write-only and read-only error windows (``dcache_wb_decerr`` the same with the two
 write errors swapped); ``dcache_victim_ue`` a double-bit error injected on a store's write into a
 dirty line and found by its victim copy (one fatal event). Not run at the top level: other data and

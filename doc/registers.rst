@@ -153,7 +153,8 @@ Offset Name       Access Reset Fields
                                1 clean, 2 flush; OP = 3 answers err. Reads 0.
 0x004  IC_CMD     W      0     a write with byte 0 enabled and bit 0 = 1 invalidates the
                                whole I-cache. Reads 0.
-0x008  STATUS     RO     0     [0] D-cache operation running, [1] I-cache invalidate
+0x008  STATUS     RO     0     [0] D-cache operation running (also while a walk stopped
+                               by an interrupt waits to resume), [1] I-cache invalidate
                                running, [2] ``fence.i`` sequence running, [3] D-cache busy
                                (tag initialization after reset, or maintenance)
 ====== ========== ====== ===== ===========================================================

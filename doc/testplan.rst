@@ -749,8 +749,9 @@ fixed seed. Every response is compared in order with an independent memory image
 ARPROT, ID reuse). Its only error events are parity events: an event of another source, an
 AXI error response's included, fails the test (the instruction master's timeout unit logs
 those, ``doc/fault.rst``, "Event sources"); likewise ``directed`` of ``dv/tb_dcache`` requires
-that SLVERR and DECERR on a refill, an uncached load and a posted store give no D-cache event
-(no store was merged into the failing refill). At the top level: "I-cache and fetch path"
+that SLVERR and DECERR on a refill and an uncached load give no D-cache event (no store was
+merged into the failing refill), and that SLVERR on a posted store gives one fatal event (the
+store is lost). At the top level: "I-cache and fetch path"
 below.
 
 I-cache and fetch path

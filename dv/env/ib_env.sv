@@ -158,9 +158,9 @@ class ib_env;
   // collector logs every error event (doc/fault.rst): fault_o may rise only after a TCM, the
   // D-cache or the load-store unit has reported one or the peripheral agent has answered with
   // err; none of
-  // these is fatal but a TCM's partial store lost to a double-bit error (ERR_SRC_TCM_RMW), and
-  // SAFE_EN resets to fatal events only, so the fatal and safe-state outputs must stay low
-  // until such an event.
+  // these is fatal but a TCM's partial store lost to a double-bit error (ERR_SRC_TCM_RMW) and
+  // retired stores lost by the D-cache, and SAFE_EN resets to fatal events only, so the fatal
+  // and safe-state outputs must stay low until such an event.
   task probe_thread();
     bit tcm_event_seen;
     bit rmw_fatal_seen;
@@ -196,6 +196,15 @@ class ib_env;
       foreach (probe.cb.fault_events[i]) begin
         if (probe.cb.fault_events[i].corrected || probe.cb.fault_events[i].uncorrected) begin
           tcm_event_seen = 1'b1;
+        end
+        // Retired stores that the D-cache lost (an error response to a write-back or a posted
+        // store, stores merged into a failed refill, a dirty line dropped for a tag error)
+        // are fatal events too.
+        if (probe.cb.fault_events[i].fatal &&
+            probe.cb.fault_events[i].src inside {ib_if_pkg::ERR_SRC_AXI_WRITE,
+                                                 ib_if_pkg::ERR_SRC_AXI_READ,
+                                                 ib_if_pkg::ERR_SRC_DCACHE}) begin
+          rmw_fatal_seen = 1'b1;
         end
       end
 

@@ -35,7 +35,8 @@ endtask
 
 // A dirty line whose tag entry is written with a parity error, beside a clean line of the same
 // set: accesses to the clean line hit as usual, the dirty line's loss is one fatal event
-// (reported once although several accesses see the set), and the lost line then misses.
+// (reported once although several accesses see the set), a load of the lost line that finds
+// the error answers ecc_err, and the lost line then misses.
 task automatic run_tag_parity();
   logic [31:0] a;
   logic [31:0] b;
@@ -54,6 +55,12 @@ task automatic run_tag_parity();
     other0 = evt_corrected + evt_uncorrected;
     // The store into the lost line is lost: the model takes memory's copy of the line.
     for (int k = 0; k < 32; k++) model[{a[31:5], 5'(k)}] = u_mem.read_byte({a[31:5], 5'(k)});
+    if (s == 1) begin
+      // First the lost line itself: it hits no healthy way and answers ecc_err; the load of
+      // the healthy line right behind it sees the same tag entry before its invalidation.
+      exp_ecc_next = 1'b1;
+      push(DC_LOAD, a + 8);
+    end
     push(DC_LOAD, b + 4);
     push(DC_LOAD, b + 12);
     push(DC_STORE, b + 16, SIZE_WORD, 32'h600D_0000 + 32'(s));
@@ -178,13 +185,15 @@ endtask
 task automatic run_kill();
   op_t o;
   logic [31:0] a;
-  for (int i = 0; i < 24; i++) begin
+  // Slow memory, so that a load that did not wait for the write-back would read the old line.
+  max_lat = 24;
+  for (int i = 0; i < 32; i++) begin
     a = caddr($urandom_range(7, 0), 20 + (i % 4), 0);
     push(DC_STORE, a + 4, SIZE_WORD, 32'hC0DE_0000 + 32'(i));
     wait_idle();
     o.r = mk((i % 2 == 0) ? DC_CBO_FLUSH : DC_CBO_CLEAN, a, SIZE_WORD, 0);
     o.kill_next = 1'b1;
-    o.kill_delay = $urandom_range(8, 0);
+    o.kill_delay = $urandom_range(30, 0);
     opq.push_back(o);
     push(DC_LOAD, a + 4);
     push(DC_CBO_CLEAN, a);

@@ -470,16 +470,14 @@ module tb_dcache_top;
     end
   end
 
-  // An uncached or device load is answered from a register: never in the cycle of its beat.
-  longint uc_beat_cycle;
+  // An uncached or device load is answered from a register: no answer comes in the cycle of
+  // the beat of an uncached load that is still owed (while it is owed, no other request
+  // answers: they wait for it).
   always @(posedge clk) begin
-    if (rst_n && rsp_valid && oweq.size() != 0 && oweq[0].r.pma != PMA_CACHED &&
-        oweq[0].r.op == DC_LOAD && uc_beat_cycle == cycle) begin
-      $display("ERROR %0d: uncached load answered in the cycle of its R beat", cycle);
+    if (rst_n && rsp_valid && axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id == 4'd2 &&
+        !u_dut.u_mshr.uc_drop_q) begin
+      $display("ERROR %0d: an answer in the cycle of an uncached load's R beat", cycle);
       errors++;
-    end
-    if (rst_n && axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id == 4'd2) begin
-      uc_beat_cycle = cycle;
     end
   end
 
@@ -625,7 +623,6 @@ module tb_dcache_top;
     evt_axi_read = 0;
     evt_axi_write = 0;
     posted_errors = 0;
-    uc_beat_cycle = -1;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);

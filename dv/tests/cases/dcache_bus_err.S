@@ -6,9 +6,10 @@
 // whose refill answers SLVERR takes a precise load access fault with mtval the address (word,
 // halfword and byte loads, the same line twice, the second line), the destination unchanged;
 // an Uncached load answered DECERR faults likewise and logs an uncorrected event of source
-// AXI_READ; a posted Uncached byte store answered DECERR does not trap and logs an
-// uncorrected event of source AXI_WRITE with the store's address; accesses to good lines in
-// between complete. The test ends with the whole-cache flush.
+// AXI_READ; a posted Uncached byte store answered DECERR does not trap and logs two events of
+// source AXI_WRITE with the store's address, in either order: the timeout unit's uncorrected
+// one and the D-cache's fatal one (the store is lost; its fault NMI returns at once); accesses
+// to good lines in between complete. The test ends with the whole-cache flush.
 #include "dcache_test.h"
 
 // Fault collector registers and fields (doc/fault.rst, "Register map"; sw/include/ib_fault.h
@@ -18,6 +19,7 @@
 #define FAULT_LOG_ADDR 0x024
 #define FAULT_LOG_CTRL 0x02C
 #define FAULT_LOG_CLEAR 2
+#define FAULT_LOG_POP 1
 #define FAULT_SRC_AXI_WRITE 13
 #define FAULT_SRC_AXI_READ 15
 
@@ -47,6 +49,21 @@
   j ib_fail;                                \
 10:                                         \
   lw a2, FAULT_LOG_ADDR(t0)
+
+// Removes the oldest entry of the log. Uses t0, t1.
+#define FLOG_POP                            \
+  li t0, FAULT_BASE;                     \
+  li t1, FAULT_LOG_POP;                  \
+  sw t1, FAULT_LOG_CTRL(t0)
+
+// Fails with code when the source of LOG_INFO in a1 differs; the class goes to reg. Uses t1,
+// t6.
+#define FLOG_SRC_IS(src, reg, code)         \
+  srli t1, a1, 24;                          \
+  andi t1, t1, 0xF;                         \
+  CHECK_EQ(t1, src, code);                  \
+  srli reg, a1, 28;                         \
+  andi reg, reg, 3
 
 // Fails with code when the class and source of LOG_INFO in a1 differ. Uses t1, t6.
 #define FLOG_IS(cls, src, code)             \
@@ -82,13 +99,20 @@ main:
   FLOG_WAIT(13)
   FLOG_IS(2, FAULT_SRC_AXI_READ, 14)
 
-  // Posted Uncached store with DECERR: no trap, an uncorrected AXI_WRITE event with its address
+  // Posted Uncached store with DECERR: no trap; an uncorrected (class 2) and a fatal (class 3)
+  // AXI_WRITE event with its address, in either order
   FLOG_CLEAR
   li t2, 0xA5
   sb t2, 0x11(s2)
   FLOG_WAIT(15)
-  FLOG_IS(2, FAULT_SRC_AXI_WRITE, 16)
+  FLOG_SRC_IS(FAULT_SRC_AXI_WRITE, s4, 16)
   CHECK_EQ(a2, DEC_WORDS + 0x11, 17)
+  FLOG_POP
+  FLOG_WAIT(24)
+  FLOG_SRC_IS(FAULT_SRC_AXI_WRITE, s5, 25)
+  CHECK_EQ(a2, DEC_WORDS + 0x11, 26)
+  add s4, s4, s5
+  CHECK_EQ(s4, 5, 27)
   FLOG_CLEAR
 
   // The good line still answers, also after a second refill error of the first line

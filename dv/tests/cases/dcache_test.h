@@ -45,10 +45,13 @@ dc_count:                 \
   lw t1, 0(t0);               \
   CHECK_EQ(t1, n, code)
 
-// Trap hook (sw/ib_drv.h: a0 = mcause, a1 = mepc, a2 = mtval): logs mcause and mtval and
-// resumes after the instruction (2 or 4 bytes, from its first halfword).
+// Trap hook (sw/ib_drv.h: a0 = mcause, a1 = mepc, a2 = mtval): logs mcause and mtval of an
+// exception and resumes after the instruction (2 or 4 bytes, from its first halfword); an
+// interrupt or the NMI (the fault collector's, for a store the D-cache lost) is not logged and
+// resumes at the interrupted instruction.
 #define DC_HOOK            \
 dc_hook:                   \
+  bltz a0, 5f;             \
   la t0, dc_count;         \
   lw t1, 0(t0);            \
   addi t2, t1, 1;          \
@@ -65,6 +68,9 @@ dc_hook:                   \
   bne t2, t3, 4f;          \
   addi a0, a1, 4;          \
 4:                         \
+  ret;                     \
+5:                         \
+  mv a0, a1;               \
   ret
 
 #endif  // DCACHE_TEST_H

@@ -1,15 +1,17 @@
 // dcache_wb_err.c: errors on the D-cache's writes and on a refill under a merged store (run
 // by ib_test_fault with the data agent's write-only and read-only error windows of dv/dv.mk;
-// doc/dcache.rst, "MSHRs, refill and install" and "Write-back buffer"; doc/fault.rst). The
-// collector's NMI_EN.UNC is set for (1) and (2), so that each imprecise error raises the NMI:
+// doc/dcache.rst, "MSHRs, refill and install" and "Write-back buffer"; doc/fault.rst). An
+// error response to a write loses retired stores: the D-cache reports a fatal event beside
+// the timeout unit's uncorrected entry. NMI_EN = FATAL only, so that each error raises one NMI:
 // (1) A line of the write-only SLVERR window is read (the refill answers OKAY: no trap),
 //     made dirty and evicted by loads of conflicting lines: the write-back answers SLVERR. No
-//     trap; one uncorrected entry from the timeout unit (ERR_SRC_AXI_WRITE, syndrome SLVERR,
-//     a write-back ID 4 or 5, the line address, be 0, master 0); one NMI.
+//     trap; two entries in either order: the timeout unit's uncorrected one (ERR_SRC_AXI_WRITE,
+//     syndrome SLVERR, a write-back ID 4 or 5, the line address, be 0, master 0) and the
+//     D-cache's fatal one (the same fields); one NMI.
 // (2) A word of the write-only DECERR window in Uncached memory is read (OKAY) and stored
-//     (posted): the store answers DECERR. No trap; one uncorrected entry (ERR_SRC_AXI_WRITE,
-//     syndrome DECERR, ID 8, the store's address); one NMI.
-// (3) NMI_EN = FATAL only. A store into a line of the read-only SLVERR window misses and is
+//     (posted): the store answers DECERR. No trap; two entries in either order: uncorrected
+//     and fatal (ERR_SRC_AXI_WRITE, syndrome DECERR, ID 8, the store's address); one NMI.
+// (3) A store into a line of the read-only SLVERR window misses and is
 //     merged into the line's refill, which ends with SLVERR: the line is not installed and the
 //     store is lost. Two entries in either order: the timeout unit's uncorrected
 //     ERR_SRC_AXI_READ (syndrome SLVERR, ID 0 or 1, the critical word's beat address) and the
@@ -33,19 +35,30 @@
 #define REFILL_LINE 0x80060000u
 #define LINE_MASK 0xFFFFFFE0u
 #define ID_MASK (0xFu << 12)
+#define BE_MASK (0xFu << 8)
 
 static volatile uint32_t sink;
 
-// The oldest entry: LOG_INFO against want (every field but the ID), the ID within [id_lo,
-// id_hi], LOG_ADDR against addr; then pops it.
-static void expect_write_entry(uint32_t want, uint32_t id_lo, uint32_t id_hi, uint32_t addr,
-                               uint32_t code) {
-  uint32_t info = fr(IB_FAULT_LOG_INFO);
-  uint32_t id = IB_FAULT_LOG_ID(info);
-  expect_eq(info & INFO_ALL & ~ID_MASK, want & INFO_ALL & ~ID_MASK, code);
-  check(id >= id_lo && id <= id_hi, code + 1);
-  expect_eq(fr(IB_FAULT_LOG_ADDR), addr, code + 2);
-  fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+// The two oldest entries, an uncorrected and a fatal one in either order: LOG_INFO against
+// want with the class of each (every field but the ID and the byte enables), the ID within
+// [id_lo, id_hi], LOG_ADDR against addr; then pops them.
+static void expect_write_entries(uint32_t want_unc, uint32_t want_fatal, uint32_t id_lo,
+                                 uint32_t id_hi, uint32_t addr, uint32_t code) {
+  uint32_t seen_unc = 0;
+  uint32_t seen_fatal = 0;
+  for (uint32_t i = 0; i < 2; i++) {
+    uint32_t info = fr(IB_FAULT_LOG_INFO);
+    uint32_t id = IB_FAULT_LOG_ID(info);
+    uint32_t want = (IB_FAULT_LOG_CLASS(info) == CLASS_FATAL) ? want_fatal : want_unc;
+    if (IB_FAULT_LOG_CLASS(info) == CLASS_FATAL) seen_fatal++;
+    else seen_unc++;
+    expect_eq(info & INFO_ALL & ~ID_MASK & ~BE_MASK, want & INFO_ALL & ~ID_MASK & ~BE_MASK, code);
+    check(id >= id_lo && id <= id_hi, code + 1);
+    expect_eq(fr(IB_FAULT_LOG_ADDR), addr, code + 2);
+    fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+  }
+  expect_eq(seen_unc, 1, code + 3);
+  expect_eq(seen_fatal, 1, code + 4);
 }
 
 static void write_back_error(void) {
@@ -55,9 +68,10 @@ static void write_back_error(void) {
   store32(WB_LINE + 4, 0xA5A5A5A5u);
   __asm__ volatile("fence" ::: "memory");
   evict_line(WB_LINE);
-  wait_log(1, 0x101);
-  expect_count(1, 0x102);
-  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, WB_SYN, 0, 0, 0), 4, 5, WB_LINE, 0x110);
+  wait_log(2, 0x101);
+  expect_count(2, 0x102);
+  expect_write_entries(INFO(CLASS_UNC, SRC_AXI_WRITE, WB_SYN, 0, 0, 0),
+                       INFO(CLASS_FATAL, SRC_AXI_WRITE, WB_SYN, 0, 0, 0), 4, 5, WB_LINE, 0x110);
   wait_nmis(1, 0x103);
   expect_no_trap(0x104);
 }
@@ -67,10 +81,11 @@ static void posted_store_error(void) {
   sink = load32(POSTED_WORD);  // the read: OKAY
   expect_no_trap(0x200);
   store32(POSTED_WORD, 0x5A5A5A5Au);
-  wait_log(1, 0x201);
-  expect_count(1, 0x202);
-  expect_write_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, POSTED_SYN, 8, 0, 0), 8, 8, POSTED_WORD,
-                     0x210);
+  wait_log(2, 0x201);
+  expect_count(2, 0x202);
+  expect_write_entries(INFO(CLASS_UNC, SRC_AXI_WRITE, POSTED_SYN, 8, 0, 0),
+                       INFO(CLASS_FATAL, SRC_AXI_WRITE, POSTED_SYN, 8, 0, 0), 8, 8, POSTED_WORD,
+                       0x210);
   wait_nmis(2, 0x203);
   expect_no_trap(0x204);
 }
@@ -121,10 +136,9 @@ int main(void) {
   nmi_entry_install();
   mb_call(MB_OP_NMI_EXPECT, 3, 0, 0);
   fw(IB_FAULT_SCRUB_INTVL, 0);
-  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT | IB_FAULT_EN_UNC);
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   write_back_error();
   posted_store_error();
-  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   merged_store_refill_error();
   return 0;
 }
