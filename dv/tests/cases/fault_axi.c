@@ -4,12 +4,14 @@
 // pins whether the timeout fires (rules 4 and 5; a response offered in the cycle the limit is
 // reached wins); the program checks the outcome: the loaded value and no entry, or a precise
 // load access fault and one entry (AXI timeout, SLVERR to the cache, the transaction's ID and
-// address). Posted uncached stores whose B comes after the limit with NMI_EN.UNC: one entry
-// and one NMI each (resumable: the handler returns with mnret), whose arrival the test bench
-// measures (axi_timeout_nmi_cycles). Then the register injection INJ_AXI on the data master:
-// missing response (load), SLVERR (load) and DECERR (posted store), the field clearing when
-// taken; and limit 0 (no timeout). Each AXI error or timeout gives exactly one entry, from the
-// timeout unit. fault_axi_unit.c sweeps the posted stores over more response latencies.
+// address). Posted uncached stores whose B comes after the limit with NMI_EN.UNC: the timeout
+// unit's entry and, as the store is lost, the D-cache's fatal one, and one or two NMIs each
+// (one per event; resumable: the handler returns with mnret), whose arrival the test bench
+// measures (axi_timeout_nmi_cycles, from the first). Then the register injection INJ_AXI on
+// the data master: missing response (load), SLVERR (load) and DECERR (posted store: also the
+// D-cache's fatal entry and its NMI), the field clearing when taken; and limit 0 (no timeout).
+// Each other AXI error or timeout gives exactly one entry, from the timeout unit.
+// fault_axi_unit.c sweeps the posted stores over more response latencies.
 #include "fault_mailbox.h"
 
 #define LIMIT 40u
@@ -53,8 +55,12 @@ static uint32_t late_read(uint32_t a, uint32_t lat, uint32_t code) {
   return verdict;
 }
 
-// One posted store whose B comes after the limit: one entry, one NMI (NMI_EN.UNC), taken while
-// the program polls nmi_count; the test bench measures its arrival.
+// NMIs the program has seen and accepted so far.
+static uint32_t nmi_want;
+
+// One posted store whose B comes after the limit: the timeout unit's entry and the D-cache's
+// fatal one, one or two NMIs (NMI_EN.UNC and FATAL; the collector may raise them as one),
+// the first taken while the program polls nmi_count; the test bench measures its arrival.
 static void late_write(uint32_t a, uint32_t lat, uint32_t code) {
   uint32_t nmis = nmi_count;
   mb_call(MB_OP_AXI_LATE, a, lat, LIMIT | (1u << 16) | (1u << 17));
@@ -63,16 +69,18 @@ static void late_write(uint32_t a, uint32_t lat, uint32_t code) {
   for (uint32_t i = 0; i < 20000 && nmi_count == nmis; i++) {
   }
   spin(100);
-  expect_eq(nmi_count - nmis, 1, code);
+  uint32_t got = nmi_count - nmis;
+  check(got >= 1 && got <= 2, code);
   uint32_t verdict = mb_call(MB_OP_AXI_VERDICT, 0, 0, 0);
   expect_eq(verdict & (VERDICT_DECIDED | VERDICT_TIMED_OUT), VERDICT_DECIDED | VERDICT_TIMED_OUT,
             code + 1);
   expect_no_trap(code + 2);
-  expect_axi_entry(INFO(CLASS_UNC, SRC_AXI_TIMEOUT, 2, VERDICT_ID(verdict), 0, 0), INFO_ALL, a,
-                   code + 3);
+  expect_axi_entry_lost(INFO(CLASS_UNC, SRC_AXI_TIMEOUT, 2, VERDICT_ID(verdict), 0, 0), INFO_ALL,
+                        a, code + 3);
   spin(LATE_WAIT);
   expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, code + 7);
-  expect_eq(nmi_count - nmis, 1, code + 8);
+  expect_eq(nmi_count - nmis, got, code + 8);
+  nmi_want += got;
   // The late B wrote the word at the pins: it reads back.
   expect_eq(load32(a), word_value(a) + 1, code + 9);
 }
@@ -162,8 +170,9 @@ int main(void) {
     wait_log(1, 0x620);
     expect_no_trap(0x621);
     expect_eq(fr(IB_FAULT_INJ_AXI), 0, 0x622);
-    expect_axi_entry(INFO(CLASS_UNC, SRC_AXI_WRITE, 3 | 4, 0, 0, 0), INFO_ALL & ~(0xFu << 12), a,
-                     0x623);
+    expect_axi_entry_lost(INFO(CLASS_UNC, SRC_AXI_WRITE, 3 | 4, 0, 0, 0),
+                          INFO_ALL & ~(0xFu << 12), a, 0x623);
+    nmi_want++;  // the D-cache's fatal event (NMI_EN.FATAL)
     expect_eq(load32(a), 0x600d600du, 0x626);
   }
 
@@ -181,7 +190,7 @@ int main(void) {
     expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, 0x703);
   }
   check(idx <= n_words, 0x7f0);
-  // Every NMI came from a posted store's timeout.
-  expect_eq(nmi_count, LATE_WRITES, 0x7f1);
+  // Every NMI came from a posted store's timeout or from the lost store of the DECERR.
+  expect_eq(nmi_count, nmi_want, 0x7f1);
   return 0;
 }

@@ -195,6 +195,8 @@ int main(void) {
   ib_puthex(extra_entries);
   ib_putchar('\n');
   mb_call(MB_OP_REPORT, injected, logged, injected - logged);
-  expect_eq(nmi_count, 0, 0x200);
+  // A posted store lost to SLVERR (kind 9) is a fatal event, which raises the NMI; nothing
+  // else does here.
+  expect_eq(nmi_count, injected_by_kind[9], 0x200);
   return 0;
 }

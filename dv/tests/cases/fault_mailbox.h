@@ -247,6 +247,36 @@ static inline void expect_axi_entry(uint32_t info_want, uint32_t info_mask, uint
   fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
 }
 
+// A write the D-cache lost to an error response or a timeout: exactly two entries, in either
+// order, the timeout unit's (info_want under info_mask, at address a) and the D-cache's fatal
+// ERR_SRC_AXI_WRITE one (at the store's address); then pops both.
+static inline void expect_axi_entry_lost(uint32_t info_want, uint32_t info_mask, uint32_t a,
+                                         uint32_t code) {
+  uint32_t seen_unit = 0;
+  uint32_t seen_lost = 0;
+  wait_log(2, code);
+  spin(60);
+  if (IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)) != 2) {
+    dump_log();
+    ib_exit(code + 1);
+  }
+  for (uint32_t i = 0; i < 2; i++) {
+    uint32_t info = fr(IB_FAULT_LOG_INFO);
+    uint32_t addr = fr(IB_FAULT_LOG_ADDR);
+    if (IB_FAULT_LOG_CLASS(info) == 3u && IB_FAULT_LOG_SRC(info) == IB_FAULT_SRC_AXI_WRITE &&
+        a - addr < 8) {
+      seen_lost++;
+    } else if ((info & info_mask) == (info_want & info_mask) && a - addr < 8) {
+      seen_unit++;
+    } else {
+      dump_log();
+      ib_exit(code + 2);
+    }
+    fw(IB_FAULT_LOG_CTRL, IB_FAULT_LOG_POP);
+  }
+  if (seen_unit != 1 || seen_lost != 1) ib_exit(code + 3);
+}
+
 // LOG_INFO of an entry.
 #define INFO(cls, src, syn, id, be, master)                                           \
   (IB_FAULT_LOG_VALID | ((uint32_t)(cls) << 28) | ((uint32_t)(src) << 24) |            \
