@@ -515,7 +515,7 @@ module ib_dcache_wbuf #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_ready_q <= 1'b0;
+      b_ready_q <= 1'b1;  // the event queue is empty
     end else begin
       b_ready_q <= 32'(b_evt_count) + 32'(b_evt_push) < BEvtDepth;
     end
