@@ -265,7 +265,8 @@ There is no hardware stack switch: a handler entered from U-mode starts with the
 machine stack within its first ``UGUARD`` instructions, before any memory access through
 ``sp``, normally with ``csrrw sp, mscratch, sp`` as its first instruction (``mscratch`` holds
 the machine stack pointer while U-mode runs; the handler swaps back before its ``mret`` to
-U-mode). A nested entry sees ``mstatus.MPP`` = M and keeps ``sp``, so it must not come before
+U-mode, with ``mstatus.MIE`` cleared from before the swap back to the ``mret``: an entry in
+between would see ``mstatus.MPP`` = M and the U-mode ``sp``). A nested entry sees ``mstatus.MPP`` = M and keeps ``sp``, so it must not come before
 that switch: after an entry from U-mode (the privilege in cycle ``e`` is U) no other interrupt
 enters until the handler has retired ``UGUARD`` instructions (counted from cycle ``e + 1``,
 both slots) or has retired ``mret`` or ``mnret``. The NMI is not held off (its handler uses

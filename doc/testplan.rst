@@ -429,23 +429,26 @@ write of its source: kept pending                             the controller's p
 the write)                                                    set for an edge in that cycle,
                                                               clear for one before; at least
                                                               one edge in the write's cycle),
-                                                              model; fails
-                                                              (``dv/known_failing.txt``)
+                                                              model, self (IPR clear at the
+                                                              end, after the line has fallen)
 U-mode with a hostile sp (into      ``irq_user_sp``           self (the pattern around the
 M-mode data) interrupted, the entry                           U-mode sp intact after every
-preempted by a higher source swept                            round), model, irq; the sp
-across the handler's first                                    contract is assumed (the program
-instructions                                                  says which); fails
-                                                              (``dv/known_failing.txt``)
+preempted by a higher source swept                            round), model, irq; handlers
+across the handler's first                                    follow the documented sp
+instructions                                                  contract (csrrw sp, mscratch,
+                                                              sp first; MIE cleared before
+                                                              the swap back)
 Machine timer and software          ``irq_timer_preempt``     model, self (each ran inside the
-interrupts preempting a controller                            lower handler, the software
-handler of lower priority, and held                           interrupt not inside the higher
-off by a higher one                                           one); CPRIO sets the levels;
-                                                              fails (``dv/known_failing.txt``)
+interrupts preempting a controller                            lower handler, from ACT0; the
+handler of lower priority, and held                           software interrupt not inside
+off by a higher one                                           the higher one; IVR gives the
+                                                              kind in service); CPRIO sets
+                                                              the levels
 An ecall and a load access fault    ``nmi_exc``               model, self (mcause, mepc, mtval
-inside the NMI handler: exceptions,                           of each; mnepc, mncause and NMIE
-not new NMIs; mnret then returns to                           kept), nmi
-the interrupted main line
+inside the NMI handler: exceptions,                           of each, taken at mnevec and
+not new NMIs, at mnevec; mnret then                           never at the mtvec base; mnepc,
+returns to the interrupted main                               mncause and NMIE kept), nmi
+line
 U-mode cache-block operations on a  ``pmp_cbo_user``          model, self (four denials with
 line without U-mode access, and on                            mcause 7 and mtval, the dirty
 a block half inside a U-mode                                  words kept); fails

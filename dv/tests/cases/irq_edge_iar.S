@@ -38,7 +38,7 @@ trial:
   NOPS(12)
   sw s2, 0x018(s0)                      // IAR0: the race
   lw t1, 0x008(s0)                      // IPR0: judged by the test bench
-  NOPS(40)                              // the line has fallen
+  NOPS(96)                              // the line has fallen (delay 31, two cycles high)
   sw s2, 0x018(s0)                      // IAR0: clear for the next trial
   NOPS(4)
   addi s3, s3, 1

@@ -9,7 +9,8 @@
 //    checks that it has not been taken 60 cycles later), and is taken then.
 // The timer and software interrupts take their levels from CPRIO (block 0, 0x060: [3:0] the
 // timer's, [11:8] the software interrupt's; doc/irq.rst); their entries push the nesting
-// stack like a controller entry, and their handlers' mret pops it.
+// stack like a controller entry and make their kind the handler in service (IVR), and their
+// handlers' mret pops it. The source below them is still in service (ACT0).
 #include "ib_test.h"
 
 #define SRC_A 2
@@ -179,7 +180,9 @@ handler_b:
   mret
 
 // The mtvec base: the software interrupt clears MSIP, the timer moves mtimecmp to the maximum;
-// each records whether A was in service (IVR). Anything else fails (code 30).
+// each checks that IVR gives its own kind (the handler in service: 0x200 software, 0x100
+// timer; codes 31, 32) and records from ACT0 whether A (or B) was in service below it.
+// Anything else fails (code 30).
   .balign 4
 core_entry:
   addi sp, sp, -16
@@ -202,17 +205,21 @@ soft:
   sw t0, 0(t1)
   li t0, IB_IRQC_IVR
   lw t1, 0(t0)
-  li t2, SRC_A
-  bne t1, t2, 1f
-  la t1, soft_in_a
-  li t0, 1
-  sw t0, 0(t1)
+  li t2, IB_IRQC_IVR_KIND_SOFT
+  bne t1, t2, bad_ivr_soft
+  li t0, IB_IRQC_ACT(0)
+  lw t1, 0(t0)
+  srli t2, t1, SRC_A
+  andi t2, t2, 1
+  beqz t2, 1f
+  la t0, soft_in_a
+  sw t2, 0(t0)
 1:
-  li t2, SRC_B
-  bne t1, t2, core_done
-  la t1, soft_in_b
-  li t0, 1
-  sw t0, 0(t1)
+  srli t2, t1, SRC_B
+  andi t2, t2, 1
+  beqz t2, core_done
+  la t0, soft_in_b
+  sw t2, 0(t0)
   j core_done
 timer:
   li t0, IB_MTIMECMP
@@ -226,14 +233,24 @@ timer:
   sw t0, 0(t1)
   li t0, IB_IRQC_IVR
   lw t1, 0(t0)
-  li t2, SRC_A
-  bne t1, t2, core_done
-  la t1, timer_in_a
-  li t0, 1
-  sw t0, 0(t1)
+  li t2, IB_IRQC_IVR_KIND_TIMER
+  bne t1, t2, bad_ivr_timer
+  li t0, IB_IRQC_ACT(0)
+  lw t1, 0(t0)
+  srli t2, t1, SRC_A
+  andi t2, t2, 1
+  beqz t2, core_done
+  la t0, timer_in_a
+  sw t2, 0(t0)
 core_done:
   lw t2, 8(sp)
   lw t1, 4(sp)
   lw t0, 0(sp)
   addi sp, sp, 16
   mret
+bad_ivr_soft:
+  li a0, 31
+  j ib_fail
+bad_ivr_timer:
+  li a0, 32
+  j ib_fail

@@ -10,7 +10,10 @@
 // any access through sp. A is entered from U-mode only (M-mode runs with MIE = 0 outside the
 // handlers, and A ranks below B) and switches with its first instruction; B, the highest, is
 // never preempted and switches only when it finds MPP = U (tp is its scratch register, which
-// no other code uses). The trap entry (the round's ecall) switches the same way.
+// no other code uses). A clears mstatus.MIE before it swaps back to the U-mode sp: an entry
+// between that swap and its mret would see MPP = M and the U-mode sp (the swap back and the
+// mret are a critical section of the contract). The trap entry (the round's ecall) switches
+// the same way.
 #include "ib_test.h"
 
 #define SRC_A 3
@@ -74,6 +77,10 @@ main:
 
   li s3, 0
 round:
+  // M-mode runs with MIE = 0 outside the handlers: the ecall's mret back to M-mode restored
+  // MIE from the U-mode's MIE (1), and an entry here would find mscratch still holding the
+  // U-mode sp that the trap entry swapped in.
+  csrci mstatus, IB_MSTATUS_MIE
   // A at delay 2 + (round mod 4); B 0..11 cycles after it
   andi t0, s3, 3
   addi s4, t0, 2
@@ -154,6 +161,7 @@ handler_a:
   addi t0, t0, 1
   sw t0, 0(t1)
   HANDLER_POP
+  csrci mstatus, IB_MSTATUS_MIE         // no entry between the swap and mret (MPP would be M)
   csrrw sp, mscratch, sp                // back to the U-mode stack pointer
   mret
 

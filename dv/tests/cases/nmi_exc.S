@@ -6,11 +6,10 @@
 // interrupted privilege), and its handler returns with mret into the NMI handler, which then
 // checks mnepc, mncause and mnstatus against the values it read on entry and returns with
 // mnret to the interrupted main line. Eight rounds at delays 0..7 behind the arm store.
-// Assumed layout (the specification leaves the RNMI exception vector to the design): the
-// exception is taken at the mtvec base, like every exception, with mstatus.MPP = M; the
-// entry code tells it from an NMI by a flag that the NMI handler sets (a second NMI cannot
-// arrive while NMIE = 0). Where the design gives exceptions with NMIE = 0 a vector of their
-// own, that vector must lead to exc_in_nmi below (and +model_rnmi_exc_handler names it).
+// An exception in M-mode while NMIE = 0 is taken at the RNMI exception trap handler address,
+// the custom CSR mnevec (0x7C8; doc/irq.rst, "NMI"), with mstatus.MPP = M: the program points
+// mnevec at exc_vec before it sets NMIE. The mtvec base sees the NMI only with NMIE = 0; an
+// exception of the NMI handler that reaches it (the flag in_nmi set) fails (code 35).
 #include "ib_test.h"
 
 #define ROUNDS 8
@@ -32,6 +31,10 @@ saved_mnepc: .word 0
 main:
   la t0, entry
   csrw mtvec, t0
+  la t0, exc_vec
+  csrw 0x7C8, t0                        // mnevec: exceptions while NMIE = 0
+  csrr t1, 0x7C8
+  CHECK_REGS(t1, t0, 4)
   csrsi mnstatus, MNSTATUS_NMIE
   li s0, 0
 round:
@@ -65,7 +68,7 @@ timeout:
   j ib_fail
 
 // The mtvec base: an exception with NMIE = 1 goes to the start-up code's entry (none is
-// expected); with NMIE = 0 it is an NMI unless the NMI handler is running.
+// expected); with NMIE = 0 it is the NMI, and it is not one while the NMI handler runs.
   .balign 4
 entry:
   addi sp, sp, -16
@@ -78,7 +81,7 @@ entry:
   bnez t0, not_nmi
   la t1, in_nmi
   lw t0, 0(t1)
-  bnez t0, exc_in_nmi
+  bnez t0, exc_at_mtvec
   // The NMI handler
   li t0, 1
   sw t0, 0(t1)
@@ -111,8 +114,17 @@ entry:
   addi sp, sp, 16
   MNRET
 
-// An exception inside the NMI handler: logged, checked, resumed after it with mret.
-exc_in_nmi:
+// mnevec: an exception inside the NMI handler, logged, checked, resumed after it with mret.
+  .balign 4
+exc_vec:
+  addi sp, sp, -16
+  sw t0, 0(sp)
+  sw t1, 4(sp)
+  sw t2, 8(sp)
+  sw t3, 12(sp)
+  la t1, in_nmi
+  lw t0, 0(t1)
+  beqz t0, bad_exc_vec                  // only the NMI handler runs with NMIE = 0
   la t1, exc_n
   lw t0, 0(t1)
   addi t2, t0, 1
@@ -171,4 +183,10 @@ bad_cause:
   j ib_fail
 bad_tval:
   li a0, 34
+  j ib_fail
+exc_at_mtvec:
+  li a0, 35
+  j ib_fail
+bad_exc_vec:
+  li a0, 36
   j ib_fail
