@@ -237,7 +237,9 @@ Interrupt controller and machine timer
   value, which must be possible (``doc/known-issues.rst`` lists the bounds).
 * Pending bits: the edge and level rules of ``doc/irq.rst`` applied to the sampled ``irq_i``
   of every cycle (``ib_model_irq_lines``); ``IAR``, ``ISP`` and the acknowledge apply when the
-  store or the entry retires, ``act`` is set by the entry and cleared by the pop.
+  store or the entry retires, ``act`` is set by the entry and cleared by the pop. A level
+  line sets ``ip`` again from the second cycle after the pop (the controller clears ``act``
+  in the cycle after the ``mret``).
 * Entry (``TakeControllerInterrupt``): the model does not choose the cycle. It checks the
   source the RTL acknowledged: ``MER.ME`` and ``HIE`` set, the offered priority equal to its
   ``PRIO``, enabled, above ``THRESH`` and the current level, not in service, the stack not
@@ -245,10 +247,12 @@ Interrupt controller and machine timer
   cycles (``kOfferCycles``: the input register, the two tree stages and the offer of
   ``doc/irq.rst``, "Latency") after its line set its pending bit; and the exact winner: no
   source of higher rank (higher priority, then the lower number) eligible and pending for 4
-  cycles while no block-0 write, entry or pop happened in them (a write counts from its
-  retirement, which follows the RTL's write). Then it pushes the context, sets the level, the
-  source in service and ``act``, clears ``ip`` (an edge in the same cycle keeps it), and the
-  core enters at ``VEC`` with ``mstatus.MIE`` = 1.
+  cycles while no block-0 write happened in them and no entry or pop in them or the cycle
+  before (a write counts from its retirement, which follows the RTL's write; an entry or a
+  pop from the next cycle, in which the controller applies it, so the offer reflects it 5
+  cycles after its record). Then it pushes the context, sets the level, the source in service
+  and ``act`` and clears ``ip`` (edges sampled up to the entry's cycle are merged into it; one
+  in the next cycle pends again), and the core enters at ``VEC`` with ``mstatus.MIE`` = 1.
 * ``mret``: while the stack is not empty and no exception entered since the top entry's entry
   is open (the model counts exception entries and the ``mret`` that return from them, and
   saves the count with each entry), after the ordinary ``mret`` the model restores ``mepc``,

@@ -161,10 +161,10 @@ std::string IrqModel::CheckTimedRead(uint32_t offset, uint32_t value) {
     const uint32_t id = value & 63u;
     const uint32_t prio = (value >> 8) & 15u;
     if (id >= n_) return Fmt("WIN names source %u of %u", id, n_);
-    if (now_ - changed_ >= kSettleCycles && prio != src_[id].prio) {
+    if (Since(changed_) >= kSettleCycles && prio != src_[id].prio) {
       return Fmt("WIN gives source %u priority %u, PRIO holds %u", id, prio, src_[id].prio);
     }
-    if (now_ - changed_ >= kSettleCycles && !src_[id].ie) {
+    if (Since(changed_) >= kSettleCycles && !src_[id].ie) {
       return Fmt("WIN names source %u, which is not enabled", id);
     }
   }
@@ -279,11 +279,8 @@ void IrqModel::Lines(uint64_t cycle, uint64_t lines) {
     Source& s = src_[i];
     const bool in = (lines >> i) & 1u;
     if (s.edge) {
-      if (in && !s.line) {
-        s.edge_cycle = now_;
-        SetIp(i, true);
-      }
-    } else if (in && !s.act) {
+      if (in && !s.line) SetIp(i, true);
+    } else if (in && !s.act && now_ > s.act_end) {
       SetIp(i, true);
     } else if (!in && !s.sw && s.ip) {
       SetIp(i, false);
@@ -329,7 +326,7 @@ std::string IrqModel::CheckEntry(uint32_t id, uint32_t level) const {
                id, static_cast<unsigned>(now_ - s.ip_since),
                static_cast<unsigned>(kOfferCycles));
   }
-  if (now_ - changed_ < kOfferCycles) return "";
+  if (Since(changed_) < kOfferCycles) return "";
   for (uint32_t c = 0; c < n_; ++c) {
     if (c == id || !Eligible(c) || src_[c].prio <= level_ || !Outranks(c, id)) continue;
     if (now_ - src_[c].ip_since >= kOfferCycles) {
@@ -348,10 +345,12 @@ void IrqModel::Enter(uint32_t id, const IrqCtx& ctx) {
   cur_valid_ = true;
   cur_kind_ = kKindSource;
   s.act = true;
-  // A rising edge in the cycle of the acknowledge is a new request.
-  if (!(s.edge && s.edge_cycle == now_)) SetIp(id, false);
+  // The controller applies the acknowledge in the cycle after the entry: edges sampled up to
+  // and including the entry's cycle are merged into the request entered, and a rising edge
+  // sampled in the next cycle (Lines, after this call) is a new request.
+  SetIp(id, false);
   s.sw = false;
-  Changed();
+  ChangedNext();
 }
 
 void IrqModel::EnterCore(uint32_t code, const IrqCtx& ctx) {
@@ -360,19 +359,23 @@ void IrqModel::EnterCore(uint32_t code, const IrqCtx& ctx) {
   cur_src_ = 0;
   cur_valid_ = true;
   cur_kind_ = code == 7 ? kKindTimer : kKindSoft;
-  Changed();
+  ChangedNext();
 }
 
 void IrqModel::Pop() {
   if (stack_.empty()) return;
-  if (cur_valid_ && cur_kind_ == kKindSource) src_[cur_src_].act = false;
+  if (cur_valid_ && cur_kind_ == kKindSource) {
+    // act falls in the cycle after the pop's: a level line sets ip again one cycle later.
+    src_[cur_src_].act = false;
+    src_[cur_src_].act_end = now_ + 1;
+  }
   const StackEntry e = stack_.back();
   stack_.pop_back();
   level_ = e.level;
   cur_src_ = e.src;
   cur_valid_ = e.src_valid;
   cur_kind_ = e.kind;
-  Changed();
+  ChangedNext();
 }
 
 std::string IrqModel::CheckCoreInterrupt(uint32_t cause, uint32_t mie) const {
@@ -393,7 +396,7 @@ std::string IrqModel::CheckCoreInterrupt(uint32_t cause, uint32_t mie) const {
     }
   }
   if ((mie & kMieMeie) && (mer_ & (kMerMe | kMerHie)) == (kMerMe | kMerHie) &&
-      now_ - changed_ >= kSettleCycles) {
+      Since(changed_) >= kSettleCycles) {
     for (uint32_t c = 0; c < n_; ++c) {
       if (Eligible(c) && src_[c].prio > level_ && src_[c].prio >= lvl &&
           now_ - src_[c].ip_since >= kSettleCycles) {

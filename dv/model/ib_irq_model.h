@@ -11,9 +11,11 @@
 // than kOfferCycles after a line set its pending bit: the input register, the two tree stages
 // and the offer register of doc/irq.rst, "Latency") and whether it is the winner: no eligible
 // source of higher rank (higher priority, then the lower number) has been pending for
-// kOfferCycles, with no register write, entry or pop in that window. Register writes reach the
-// model when they retire, after the RTL has performed them, so the window after one is
-// measured from its retirement (later than the RTL's write: never a false winner). Registers
+// kOfferCycles, with no register write in that window and no entry or pop in the window from
+// the cycle after it (the controller applies those one cycle after the core's record).
+// Register writes reach the model when they retire, after the RTL has performed them, so the
+// window after one is measured from its retirement (later than the RTL's write: never a false
+// winner). Registers
 // whose value depends on the cycle of the read (ISR, IPR, WIN, MTIME, MTIMEH) take the RTL's
 // value, within bounds.
 // The pop: the mret that ends a pushed handler pops the stack, whatever mcause holds; the
@@ -112,7 +114,7 @@ class IrqModel {
     uint64_t ip_since = 0;    // cycle from which ip has been set without a break
     uint64_t ip_last = 0;     // last cycle in which ip was set
     bool ip_ever = false;
-    uint64_t edge_cycle = 0;  // last cycle with a rising edge
+    uint64_t act_end = 0;     // last cycle in which the popped act still holds the line off
   };
   struct StackEntry {
     IrqCtx ctx;
@@ -131,7 +133,13 @@ class IrqModel {
   // Higher rank: higher priority, then the lower source number.
   bool Outranks(uint32_t a, uint32_t b) const;
   uint64_t MtimeAt(uint64_t cycle) const { return mtime_off_ + cycle; }
+  // A register write, known at its retirement (after the RTL has performed it).
   void Changed() { changed_ = now_; }
+  // An entry or a pop: the controller applies it in the next cycle, so its state holds from
+  // two cycles after the record and reaches the offer kOfferCycles + 1 cycles after it.
+  void ChangedNext() { changed_ = now_ + 1; }
+  // Cycles since cycle c (0 while c is still ahead).
+  uint64_t Since(uint64_t c) const { return now_ > c ? now_ - c : 0; }
 
   uint32_t n_;
   uint32_t prio_bits_;
@@ -148,7 +156,7 @@ class IrqModel {
   uint32_t soft_level_ = 1;
   uint32_t uguard_ = 1;       // UGUARD
   uint64_t now_ = 0;
-  uint64_t changed_ = 0;  // cycle of the last register write, entry or pop
+  uint64_t changed_ = 0;  // cycle of the last register write, or the cycle after an entry or pop
 
   // Timer: mtime = mtime_off_ + cycle (modulo 2^64) once known from a read or a write.
   bool mtime_known_ = false;

@@ -1287,6 +1287,8 @@ void CheckIrqModel() {
   m.Pop();
   Expect(m.level() == 2 && m.depth() == 1 && !m.active(9), "irq: the pop restores the level");
   m.Lines(++t, (1u << 3) | (1u << 9));
+  Expect(!m.pending(9), "irq: act still holds the line off in the cycle after the pop");
+  m.Lines(++t, (1u << 3) | (1u << 9));
   Expect(m.pending(9), "irq: after the pop a high level line pends again");
   m.Lines(++t, 1u << 3);
   Expect(!m.pending(9), "irq: a level line that falls clears ip");
