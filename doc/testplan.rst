@@ -415,8 +415,8 @@ and (ftl) across the words
 Pop of the nesting stack on the     ``irq_pop_mret``          model (pops per cycle), self
 mret that ends a controller                                   (LEVEL, IVR, ACT after the mret,
 handler: an exception inside it                               LEVEL inside the handler, the
-returned from without restoring                               lowest source still entered);
-mcause, and one whose handler                                 fails (``dv/known_failing.txt``)
+returned from without restoring                               lowest source still entered)
+mcause, and one whose handler
 writes mcause = 0x8000_000B
 A write that takes the offered      ``irq_disabled_entry``    model (no entry of a disabled,
 source out (CIE, PRIO 0, THRESH,                              masked or cleared source), self
