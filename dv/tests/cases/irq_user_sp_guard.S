@@ -4,10 +4,10 @@
 // (priority 1) and then for source B (priority 2) B_AFTER + k cycles later (k = 0..ROUNDS-1),
 // and spins, so that over the rounds B comes before A's entry, with it, inside A's prologue
 // and later. A's handler switches to the machine stack with csrrw sp, mscratch, sp as its
-// first instruction (UGUARD = 1 at reset). B's handler switches only when it finds MPP = U;
-// entered from M-mode (nested in A) it pushes four words through sp as it finds it: were B
-// entered between A's entry and A's first instruction, its pushes would land on the victim
-// words. Each round checks the victims and one entry of A and one of B; tp is B's scratch
+// first instruction (UGUARD = 1 at reset) and clears mstatus.MIE before it swaps back. B's
+// handler switches only when it finds MPP = U; entered from M-mode (nested in A) it pushes
+// four words through sp as it finds it: were B entered between A's entry and A's first
+// instruction, its pushes would land on the victim words. Each round checks the victims and one entry of A and one of B; tp is B's scratch
 // (no other code uses it). An ecall brings U-mode back to M-mode through the test's own trap
 // entry, which switches sp the same way.
 #include "ib_test.h"
@@ -135,6 +135,7 @@ handler_a:
   lw t0, 0(sp)
   lw t1, 4(sp)
   addi sp, sp, 16
+  csrci mstatus, IB_MSTATUS_MIE         // no entry between the swap and mret (MPP would be M)
   csrrw sp, mscratch, sp                // back to the U-mode stack pointer
   mret
 
