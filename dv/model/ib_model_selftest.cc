@@ -1334,6 +1334,24 @@ void CheckIrqModel() {
   Expect(m.CheckTimedRead(0x1000, static_cast<uint32_t>(t - 20)).empty(), "irq: MTIME follows");
   Expect(!m.CheckTimedRead(0x1000, static_cast<uint32_t>(t + 500)).empty(),
          "irq: an MTIME far off the count is reported");
+  // The acknowledge is applied in the cycle after the entry: an edge sampled in the entry's
+  // cycle is merged into the request entered, one sampled after it pends again.
+  IrqModel e(16, 3);
+  t = 10;
+  e.Lines(t, 0);
+  e.Write(0x038, 1u << 5);
+  e.Write(0x080, 3u << 20);
+  e.Write(0x020, 1u << 5);
+  e.Write(0x04C, 3);
+  e.Lines(++t, 1u << 5);
+  for (int i = 0; i < 20; ++i) e.Lines(++t, 0);
+  e.Lines(++t, 1u << 5);
+  Expect(e.CheckEntry(5, 3).empty(), "irq: an edge source pending for long may be entered");
+  e.Enter(5, ib::IrqCtx{0x10000040u, 0, 1, 3});
+  Expect(!e.pending(5), "irq: an edge sampled in the entry's cycle is merged into it");
+  e.Lines(++t, 0);
+  e.Lines(++t, 1u << 5);
+  Expect(e.pending(5), "irq: an edge sampled after the entry pends again");
 }
 
 
