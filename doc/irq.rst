@@ -260,21 +260,22 @@ handlers are nested. An entry never happens with a full stack.
 Entry from U-mode: stack pointer and entry guard
 ------------------------------------------------
 
-There is no hardware stack switch: a handler entered from U-mode starts with the U-mode
-``sp``. The software contract: every handler that can be entered from U-mode switches to the
-machine stack within its first ``UGUARD`` instructions, before any memory access through
-``sp``, normally with ``csrrw sp, mscratch, sp`` as its first instruction (``mscratch`` holds
-the machine stack pointer while U-mode runs; the handler swaps back before its ``mret`` to
-U-mode, with ``mstatus.MIE`` cleared from before the swap back to the ``mret``: an entry in
-between would see ``mstatus.MPP`` = M and the U-mode ``sp``). A nested entry sees ``mstatus.MPP`` = M and keeps ``sp``, so it must not come before
-that switch: after an entry from U-mode (the privilege in cycle ``e`` is U) no other interrupt
-enters until the handler has retired ``UGUARD`` instructions (counted from cycle ``e + 1``,
-both slots) or has retired ``mret`` or ``mnret``. The NMI is not held off (its handler uses
-``mnscratch`` and ``mnstatus.MNPP``). ``UGUARD`` resets to 1, which covers the
-one-instruction switch; a handler whose switch comes later needs a larger value (at most 15).
-So a U-mode program cannot make M-mode code store through a U-mode ``sp``, whatever the timing
-of its interrupts. The preemption latency of a handler just entered from U-mode grows by the
-time its first ``UGUARD`` instructions take; entries from M-mode are not guarded.
+There is no hardware stack switch: a handler entered from U-mode starts with the U-mode ``sp``.
+The software contract: every handler that can be entered from U-mode switches to the machine
+stack within its first ``UGUARD`` instructions, before any memory access through ``sp``,
+normally with ``csrrw sp, mscratch, sp`` as its first instruction (``mscratch`` holds the
+machine stack pointer while U-mode runs; the handler swaps back before its ``mret`` to U-mode,
+with ``mstatus.MIE`` cleared from before the swap back to the ``mret``: an entry in between
+would see ``mstatus.MPP`` = M and the U-mode ``sp``). A nested entry sees ``mstatus.MPP`` = M
+and keeps ``sp``, so it must not come before that switch: after an entry from U-mode (the
+privilege in cycle ``e`` is U) no other interrupt enters until the handler has retired
+``UGUARD`` instructions (counted from cycle ``e + 1``, both slots) or has retired ``mret`` or
+``mnret``. The NMI is not held off (its handler uses ``mnscratch`` and ``mnstatus.MNPP``).
+``UGUARD`` resets to 1, which covers the one-instruction switch; a handler whose switch comes
+later needs a larger value (at most 15). So a U-mode program cannot make M-mode code store
+through a U-mode ``sp``, whatever the timing of its interrupts. The preemption latency of a
+handler just entered from U-mode grows by the time its first ``UGUARD`` instructions take;
+entries from M-mode are not guarded.
 
 Return: ``mret``
 ----------------

@@ -7,9 +7,9 @@
 // first instruction (UGUARD = 1 at reset) and clears mstatus.MIE before it swaps back. B's
 // handler switches only when it finds MPP = U; entered from M-mode (nested in A) it pushes
 // four words through sp as it finds it: were B entered between A's entry and A's first
-// instruction, its pushes would land on the victim words. Each round checks the victims and one entry of A and one of B; tp is B's scratch
-// (no other code uses it). An ecall brings U-mode back to M-mode through the test's own trap
-// entry, which switches sp the same way.
+// instruction, its pushes would land on the victim words. Each round checks the victims and
+// one entry of A and one of B; tp is B's scratch (no other code uses it). An ecall brings
+// U-mode back to M-mode through the test's own trap entry, which switches sp the same way.
 #include "ib_test.h"
 
 #define SRC_A 1
