@@ -165,8 +165,118 @@ until bits [2:0] read 0.
 Core-local registers
 --------------------
 
-The registers of the system-register window at 0x5000_0000 are given with their units: the
-fault collector's (block 2) in ``doc/fault.rst``, "Register map".
+The registers of the system-register window at 0x5000_0000 are given with their units; the
+fault collector's (block 2) are listed below, its rules in ``doc/fault.rst``.
+
+Fault-collector registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Block 2, at 0x5000_2000 (``ib_fault_regs``; C names in ``sw/include/ib_fault.h``). Every
+access is a 32-bit word access in M-mode. ``err`` (a precise load or store access fault) for a
+U-mode access, an offset not listed, a write with byte enables other than 1111, a write to an
+RO register, a write to a lockable register (L) while ``CTRL.LOCK`` is set, and a write to a
+windowed-watchdog register (W) while ``WDT_LOCK`` is set. Reads have no side effect; WO
+registers read 0. Fields not listed read 0 and ignore writes. The domain column gives the reset
+that sets the register to its reset value: core (the core reset, ``rst_ni``, ndmreset or the
+power-on reset) or POR (the power-on reset ``por_rst_ni`` only: a core reset or ndmreset keeps
+it). Offsets 0x0C0 to 0x0DF belong to the AXI master adapters (``doc/integration.rst``).
+
+====== ================== ====== ===== ====== ============ ========================================
+Offset Name               Access Lock  Domain Reset        Fields
+====== ================== ====== ===== ====== ============ ========================================
+0x000  ``STATUS``         RO           --     0            [0] FAULT (``fault_o``: the log holds an
+                                                           entry), [1] FATAL (``fault_fatal_o``),
+                                                           [2] SAFE (``safe_state_o``), [3] LOCKED,
+                                                           [4] NMI (``fault_nmi``), [5] RST_REQ
+                                                           (``rst_req_o``), [6] ESC_RUN (the
+                                                           escalation timer runs), [7]
+                                                           FIRST_VALID, [15:8] LOG_COUNT
+0x004  ``CTRL``           RW           core   0            [0] LOCK: write 1 sets, stays until the
+                                                           core reset; [1] SAFE_FORCE: write 1
+                                                           sets ``safe_state_o``. Reads 0; allowed
+                                                           while locked
+0x008  ``NMI_EN``         RW     L     core   0x0000_000E  [0] CORR, [1] UNC, [2] FATAL, [3] WDT
+                                                           (the windowed watchdog's uncorrected
+                                                           events). UNC and FATAL: a write of 0
+                                                           clears (masks), a write of 1 does not
+                                                           set them again before the core reset
+0x00C  ``SAFE_EN``        RW     L     core   0x0000_0004  [0] CORR, [1] UNC, [2] FATAL
+0x010  ``CNT_CORR``       RW           POR    0            corrected events arrived, saturating;
+                                                           any write clears
+0x014  ``CNT_UNC``        RW           POR    0            uncorrected events, as ``CNT_CORR``
+0x018  ``CNT_FATAL``      RW           POR    0            fatal events, as ``CNT_CORR``
+0x01C  ``CNT_OVF``        RW           POR    0            [15:0] LOG_OVF: events not stored or
+                                                           evicted at a full log; [31:16]
+                                                           QUEUE_DROP: events lost in the event
+                                                           queue; saturating; any write clears
+0x020  ``LOG_INFO``       RO           POR    0            oldest entry: [31] VALID, [29:28] CLASS
+                                                           (1 corrected, 2 uncorrected, 3 fatal),
+                                                           [27:24] SRC, [22:16] SYNDROME, [15:12]
+                                                           ID, [11:8] BE, [5:4] WAY, [0] MASTER;
+                                                           all 0 when empty
+0x024  ``LOG_ADDR``       RO           POR    0            oldest entry's address
+0x028  ``LOG_TIME``       RO           POR    0            oldest entry's arrival time (``TIME``)
+0x02C  ``LOG_CTRL``       WO           --     --           [0] POP the oldest entry, [1] CLEAR
+0x030  ``TIME``           RO           POR    0            cycles since the power-on reset, wrapping
+0x040  ``AXI_TMO_I``      RW     L     core   0x0000_0400  [15:0] instruction-master limit, 0 off
+0x044  ``AXI_TMO_D``      RW     L     core   0x0000_0400  [15:0] data-master limit, 0 off
+0x048  ``PP_TMO``         RW     L     core   0x0000_0100  [15:0] peripheral limit, cycles, 0 off
+0x04C  ``RWDT_LIMIT``     RW     L     core   0            [23:0] retire-watchdog limit, 0 off
+0x050  ``WDT_CTRL``       RW     L, W  core   0            [0] EN
+0x054  ``WDT_TIMEOUT``    RW     L, W  core   0x0000_C350  [23:0] bite threshold, ``wdt_clk_i``
+                                                           cycles
+0x058  ``WDT_WINDOW``     RW     L, W  core   0            [23:0] window opens, ``wdt_clk_i`` cycles
+0x05C  ``WDT_REFRESH``    WO           core   --           keys 0x5555_AAAA then 0xAAAA_5555
+0x060  ``WDT_STATUS``     RO           core   0            [0] ENABLED, [1] BARKED, [2] CFG_BUSY,
+                                                           [3] BITTEN, [4] LOCKED (``WDT_LOCK``)
+0x070  ``INJ_AXI``        RW     L     core   0            [1:0] instruction, [5:4] data master: 0
+                                                           none, 1 SLVERR, 2 DECERR, 3 missing
+                                                           response; clears when taken
+0x074  ``INJ_PP``         RW     L     core   0            [1:0] 0 none, 1 error, 2 timeout
+0x078  ``INJ_MEM_CTRL``   RW     L     core   0            [31] ARM, [8] TWO, [4] ON_WRITE, [2:0]
+                                                           TARGET
+0x07C  ``INJ_MEM_ADDR``   RW     L     core   0            byte address of the word
+0x080  ``INJ_MEM_BITS``   RW     L     core   0            [13:8] BIT1, [5:0] BIT0
+0x084  ``SCRUB_INTVL``    RW     L     core   1024         [15:0] cycles between scrub reads, 0 off
+0x090  ``FIRST_INFO``     RO           POR    0            the first uncorrected or fatal event
+                                                           since power-on, as ``LOG_INFO``, never
+                                                           overwritten; [31] VALID
+0x094  ``FIRST_ADDR``     RO           POR    0            its address
+0x098  ``FIRST_TIME``     RO           POR    0            its arrival time (``TIME``)
+0x09C  ``NMI_ACK``        RW           core   0            write [0] = 1: acknowledge, ``fault_nmi``
+                                                           falls and the escalation timer stops
+                                                           (an NMI request in the same cycle keeps
+                                                           it high); reads [0] = ``fault_nmi``
+0x0A0  ``ESC_CTRL``       RW     L     core   0x0000_0002  [0] TMR_EN: escalation timer on; [1]
+                                                           RST_EN: an escalation also raises
+                                                           ``rst_req_o``
+0x0A4  ``ESC_TIMEOUT``    RW     L     core   0x0001_0000  [23:0] cycles ``fault_nmi`` may stay high
+                                                           unacknowledged (not counting cycles
+                                                           halted by debug) before it escalates
+0x0A8  ``CLASS_THRESH``   RW     L     core   0            [7:0] CORR, [15:8] UNC, [23:16] FATAL:
+                                                           escalate when ``CNT_<class>`` is at or
+                                                           above the threshold; 0 off
+0x0AC  ``DROP_CNT``       RW           POR    0            events arrived but not in the log, per
+                                                           class, saturating: [15:0] CORR, [23:16]
+                                                           UNC, [31:24] FATAL; any write clears
+0x0B0  ``RST_REQ``        RW           POR    0            [0] REQ (``rst_req_o``, RO, core domain:
+                                                           falls at the core reset); [13:8] CAUSE,
+                                                           write 1 clears: [8] ESC_TIMEOUT, [9]
+                                                           THRESH_CORR, [10] THRESH_UNC, [11]
+                                                           THRESH_FATAL, [12] WDT_BITE, [13]
+                                                           SOFTWARE; write [31] = 1: request a
+                                                           reset (cause SOFTWARE)
+0x0B4  ``WDT_BARK``       RW     L, W  core   0            [23:0] bark threshold, ``wdt_clk_i``
+                                                           cycles; 0 no bark
+0x0B8  ``WDT_LOCK``       RW           core   0            [0] LOCK: write 1 sets until the core
+                                                           reset; reads the lock
+====== ================== ====== ===== ====== ============ ========================================
+
+Escalation (an ``NMI_ACK`` missing for ``ESC_TIMEOUT`` cycles with ``ESC_CTRL.TMR_EN``, a class
+threshold reached, a windowed-watchdog bite, or a software request) sets ``safe_state_o`` and,
+with ``ESC_CTRL.RST_EN``, ``rst_req_o``; its cause is added to ``RST_REQ.CAUSE``.
+``safe_state_o``, ``fault_fatal_o``, the log, the counters, ``FIRST_*`` and ``RST_REQ.CAUSE``
+are cleared by the power-on reset only.
 
 Cache-control registers
 -----------------------

@@ -39,23 +39,43 @@
 #define IB_FAULT_INJ_MEM_BITS 0x080u
 #define IB_FAULT_SCRUB_INTVL 0x084u
 
+// Records, escalation and watchdog protection. FIRST_*, DROP_CNT, RST_REQ.CAUSE, the log, the
+// counters, TIME and the safe state are kept across a core reset and ndmreset (power-on reset
+// only); the configuration registers reset with the core.
+#define IB_FAULT_FIRST_INFO 0x090u     // first uncorrected or fatal event since power-on
+#define IB_FAULT_FIRST_ADDR 0x094u     // its address
+#define IB_FAULT_FIRST_TIME 0x098u     // its arrival time (TIME)
+#define IB_FAULT_NMI_ACK 0x09Cu        // acknowledges the fault NMI
+#define IB_FAULT_ESC_CTRL 0x0A0u       // escalation timer enable, reset-request enable
+#define IB_FAULT_ESC_TIMEOUT 0x0A4u    // cycles an NMI may stay unacknowledged
+#define IB_FAULT_CLASS_THRESH 0x0A8u   // per-class accumulation thresholds
+#define IB_FAULT_DROP_CNT 0x0ACu       // events not kept in the log, per class
+#define IB_FAULT_RST_REQ 0x0B0u        // reset request state and cause
+#define IB_FAULT_WDT_BARK 0x0B4u       // windowed watchdog's NMI threshold (bite: WDT_TIMEOUT)
+#define IB_FAULT_WDT_LOCK 0x0B8u       // locks the windowed watchdog's configuration
+
 // STATUS
 #define IB_FAULT_STATUS_FAULT (1u << 0)
 #define IB_FAULT_STATUS_FATAL (1u << 1)
 #define IB_FAULT_STATUS_SAFE (1u << 2)
 #define IB_FAULT_STATUS_LOCKED (1u << 3)
-#define IB_FAULT_STATUS_NMI_PENDING (1u << 4)
+#define IB_FAULT_STATUS_NMI_PENDING (1u << 4)  // fault_nmi (held until NMI_ACK)
+#define IB_FAULT_STATUS_RST_REQ (1u << 5)      // rst_req_o
+#define IB_FAULT_STATUS_ESC_RUN (1u << 6)      // the escalation timer runs
+#define IB_FAULT_STATUS_FIRST_VALID (1u << 7)  // FIRST_* hold an event
 #define IB_FAULT_STATUS_LOG_COUNT(v) (((v) >> 8) & 0xFFu)
 
 // CTRL
 #define IB_FAULT_CTRL_LOCK (1u << 0)
 #define IB_FAULT_CTRL_SAFE_FORCE (1u << 1)
 
-// NMI_EN and SAFE_EN
+// NMI_EN and SAFE_EN. NMI_EN resets to UNC | FATAL | WDT; UNC and FATAL can be cleared
+// (masked) by a write of 0 but not set again by a write of 1 before the next core reset.
 #define IB_FAULT_EN_CORR (1u << 0)
 #define IB_FAULT_EN_UNC (1u << 1)
 #define IB_FAULT_EN_FATAL (1u << 2)
-#define IB_FAULT_EN_WDT (1u << 3)  // NMI_EN only
+#define IB_FAULT_EN_WDT (1u << 3)  // NMI_EN only: the windowed watchdog's uncorrected events
+#define IB_FAULT_NMI_EN_RESET 0xEu
 
 // LOG_INFO
 #define IB_FAULT_LOG_VALID (1u << 31)
@@ -91,8 +111,15 @@
 
 // WDT_STATUS
 #define IB_FAULT_WDT_ENABLED (1u << 0)
-#define IB_FAULT_WDT_FIRST (1u << 1)
+#define IB_FAULT_WDT_BARKED (1u << 1)  // bark sent since the last valid refresh
 #define IB_FAULT_WDT_CFG_BUSY (1u << 2)
+#define IB_FAULT_WDT_BITTEN (1u << 3)  // bite sent; the counter stops until EN is written
+#define IB_FAULT_WDT_LOCKED (1u << 4)  // WDT_LOCK set
+// Windowed-watchdog event syndrome (LOG_INFO.SYNDROME of SRC_WINDOW_WDT)
+#define IB_FAULT_WDT_SYN_EXPIRED (1u << 0)  // the counter reached WDT_BARK or WDT_TIMEOUT
+#define IB_FAULT_WDT_SYN_EARLY (1u << 1)    // refresh before the window opened
+#define IB_FAULT_WDT_SYN_BAD_KEY (1u << 2)  // wrong key
+#define IB_FAULT_WDT_SYN_BITE (1u << 3)     // bite (fatal): the counter reached WDT_TIMEOUT
 #define IB_FAULT_WDT_KEY1 0x5555AAAAu
 #define IB_FAULT_WDT_KEY2 0xAAAA5555u
 
@@ -115,6 +142,46 @@
 #define IB_FAULT_INJ_ICACHE_TAG 3u
 #define IB_FAULT_INJ_DCACHE_DATA 4u
 #define IB_FAULT_INJ_DCACHE_TAG 5u
+
+// FIRST_INFO: as LOG_INFO (IB_FAULT_LOG_* fields); [31] VALID.
+
+// NMI_ACK: write IB_FAULT_NMI_ACK_ACK to lower fault_nmi and stop the escalation timer;
+// reads [0] = fault_nmi.
+#define IB_FAULT_NMI_ACK_ACK (1u << 0)
+
+// ESC_CTRL (lockable). Reset: RST_EN set, TMR_EN clear.
+#define IB_FAULT_ESC_TMR_EN (1u << 0)  // an NMI unacknowledged for ESC_TIMEOUT cycles escalates
+#define IB_FAULT_ESC_RST_EN (1u << 1)  // escalation also raises rst_req_o (else safe state only)
+#define IB_FAULT_ESC_CTRL_RESET 0x2u
+#define IB_FAULT_ESC_TIMEOUT_RESET 0x10000u  // [23:0], cycles of clk_i
+
+// CLASS_THRESH (lockable): escalation when CNT_<class> >= threshold; 0 disables. Reset 0.
+#define IB_FAULT_THRESH_CORR(v) (((v) & 0xFFu) << 0)
+#define IB_FAULT_THRESH_UNC(v) (((v) & 0xFFu) << 8)
+#define IB_FAULT_THRESH_FATAL(v) (((v) & 0xFFu) << 16)
+
+// DROP_CNT: saturating per-class counts of events that arrived but are not in the log (lost at
+// the event queue, not stored at a full log, or evicted from it); any write clears all three.
+#define IB_FAULT_DROP_CORR(v) (((v) >> 0) & 0xFFFFu)
+#define IB_FAULT_DROP_UNC(v) (((v) >> 16) & 0xFFu)
+#define IB_FAULT_DROP_FATAL(v) (((v) >> 24) & 0xFFu)
+
+// RST_REQ: [0] REQ (rst_req_o, read only; falls at the core reset); [13:8] CAUSE, sticky until
+// power-on, write 1 to clear; write [31] = 1 to request a reset (cause SOFTWARE).
+#define IB_FAULT_RST_REQ_REQ (1u << 0)
+#define IB_FAULT_RST_CAUSE_ESC_TIMEOUT (1u << 8)   // NMI not acknowledged within ESC_TIMEOUT
+#define IB_FAULT_RST_CAUSE_THRESH_CORR (1u << 9)   // CNT_CORR reached its threshold
+#define IB_FAULT_RST_CAUSE_THRESH_UNC (1u << 10)   // CNT_UNC reached its threshold
+#define IB_FAULT_RST_CAUSE_THRESH_FATAL (1u << 11) // CNT_FATAL reached its threshold
+#define IB_FAULT_RST_CAUSE_WDT_BITE (1u << 12)     // windowed watchdog bite
+#define IB_FAULT_RST_CAUSE_SOFTWARE (1u << 13)     // RST_REQ write with [31] set
+#define IB_FAULT_RST_CAUSE_MASK 0x3F00u
+#define IB_FAULT_RST_REQ_SW (1u << 31)
+
+// WDT_BARK (lockable, and by WDT_LOCK): [23:0] bark threshold, wdt_clk_i cycles, 0 = no bark.
+// WDT_LOCK: write [0] = 1 to lock WDT_CTRL, WDT_TIMEOUT, WDT_WINDOW and WDT_BARK until the
+// core reset (writes then answer err); reads [0] = locked.
+#define IB_FAULT_WDT_LOCK_LOCK (1u << 0)
 
 // One logged event.
 typedef struct {
@@ -152,6 +219,19 @@ static inline void ib_fault_wdt_start(uint32_t timeout, uint32_t window) {
 static inline void ib_fault_wdt_refresh(void) {
   ib_fault_write(IB_FAULT_WDT_REFRESH, IB_FAULT_WDT_KEY1);
   ib_fault_write(IB_FAULT_WDT_REFRESH, IB_FAULT_WDT_KEY2);
+}
+
+// Acknowledges the fault NMI (call from the NMI handler once the log has been read).
+static inline void ib_fault_nmi_ack(void) {
+  ib_fault_write(IB_FAULT_NMI_ACK, IB_FAULT_NMI_ACK_ACK);
+}
+
+// Reads the first uncorrected or fatal event since power-on; returns 0 when there is none.
+static inline int ib_fault_first(ib_fault_entry_t *entry) {
+  entry->info = ib_fault_read(IB_FAULT_FIRST_INFO);
+  entry->addr = ib_fault_read(IB_FAULT_FIRST_ADDR);
+  entry->time = ib_fault_read(IB_FAULT_FIRST_TIME);
+  return (entry->info & IB_FAULT_LOG_VALID) != 0;
 }
 
 // Freezes the lockable registers until reset.
