@@ -12,8 +12,11 @@ The fault collector bounds every hang in time and reports every detected fault. 
   registers (``ib_fault_regs``), the retire watchdog (``ib_retire_wdt``) and the windowed
   watchdog (``ib_window_wdt``, on ``wdt_clk_i``).
 
-All of it runs on ``clk_i`` except the windowed watchdog's counter. The RTL is in
-``rtl/fault`` (``rtl/fault/fault.f``). The registers are block 2 of the system-register bus
+All of it runs on ``clk_i`` except the windowed watchdog's counter. The collector itself is
+split into the event queue (``ib_fault_queue``), the log and its counters (``ib_fault_log``),
+the NMI and escalation (``ib_fault_esc``), the registers and the two watchdogs; its reset
+domains are given under "Reset domains" below. The RTL is in ``rtl/fault``
+(``rtl/fault/fault.f``). The registers are block 2 of the system-register bus
 (``doc/architecture.rst``, "System-register bus"): byte address 0x5000_2000 + offset.
 
 This page is the specification of the fault collector: every rule below is what the RTL does,
@@ -29,12 +32,14 @@ Block diagram
    D-cache --AXI--> ib_axi_timeout (D, all)       --> daxi_* pins
    LSU --periph--> ib_periph_timeout              --> pp_* pins
                           | events, limits, injection
-   TCMs, caches, LSU --> ib_fault: event queue -> log -> registers (sysreg block 2)
-                         retire watchdog (retire port, core_sleep)
+   TCMs, caches, LSU --> ib_fault: event queue -> log, first-event record, counters
+                         (power-on reset) -> registers (sysreg block 2, core reset)
+                         NMI level and escalation (ib_fault_esc)
+                         retire watchdog (retire port, core_sleep, dbg_halted)
                          windowed watchdog (wdt_clk_i) <-> ib_sync_handshake
-                         -> fault_nmi (into the core's NMI), fault_o, fault_fatal_o,
-                            safe_state_o, *_inject (to the TCM and cache arrays),
-                            scrub_interval
+                         -> fault_nmi (the core's fault_nmi_i), fault_o, fault_fatal_o,
+                            safe_state_o, rst_req_o, *_inject (to the TCM and cache
+                            arrays), scrub_interval
 
 Event sources
 -------------
@@ -61,9 +66,9 @@ Input  Source                               Events (``src``)                    
 13     peripheral timeout unit              ``ERR_SRC_PERIPH_TIMEOUT``                   unc.
 14     retire watchdog                      ``ERR_SRC_RETIRE_WDT``                       fatal
 15     windowed watchdog                    ``ERR_SRC_WINDOW_WDT``                       unc.
-                                                                                         first,
+                                                                                         bark,
                                                                                          fatal
-                                                                                         second
+                                                                                         bite
 ====== ==================================== ============================================ =======
 
 The AXI timeout units are the source of every AXI error event: a SLVERR or DECERR read or
@@ -89,58 +94,127 @@ sets the safe state (``SAFE_EN.FATAL``). The fields the fault collector's own so
   the request was a write.
 * Retire watchdog: ``addr`` = PC of the last instruction that retired (0 if none since reset),
   ``syndrome`` = 0.
-* Windowed watchdog: ``addr`` = 0, ``syndrome`` bit 0 no refresh before the timeout, bit 1
-  refresh before the window opened, bit 2 wrong key, bit 3 second fault.
+* Windowed watchdog: ``addr`` = 0, ``syndrome`` bit 0 the counter reached the bark or the
+  bite threshold, bit 1 refresh before the window opened, bit 2 wrong key, bit 3 bite (the
+  event is then fatal).
 
 Event queue and log
 -------------------
 
-**Input registers.** Each source input has one holding register. An event on input *i* is
-taken into it when it is empty or when its content moves on in the same cycle; otherwise the
-event is dropped and ``CNT_OVF.QUEUE_DROP`` counts it. A round-robin arbiter (``ib_arb_rr``)
-picks one full holding register a cycle; its event leaves the queue in that cycle and reaches
-the log through a pipeline register in the next. An event therefore waits at most 16 cycles
-in the queue, and a source that sends one event in each of two consecutive cycles loses none
-of them while no other source is busy.
+**Holding registers.** Each of the 16 inputs has one holding register. An event on input *i*
+is taken into it, with the low 5 bits of ``TIME`` in its arrival cycle, when it is empty or
+when its content moves on in the same cycle. An uncorrected or fatal event that finds it full
+of a corrected event that does not move on in that cycle replaces it (the corrected event is
+lost). Any other event that finds it full is lost. Lost events are counted in
+``CNT_OVF.QUEUE_DROP`` and in ``DROP_CNT`` by class.
 
-**Log.** The log is a FIFO of ``Cfg.FaultLogEntries`` entries (8 in ftl, 4 in channel). The
-event that leaves the queue is counted in the counter of its class (``CNT_CORR``, ``CNT_UNC``,
-``CNT_FATAL``) and written at the tail of the log, one cycle after it left the queue, with the
-timestamp ``TIME`` of the cycle it left the queue.
-When the log is full the event is not stored and ``CNT_OVF.LOG_OVF`` counts it (it is still
-counted in its class counter). Software reads the oldest entry at ``LOG_INFO``, ``LOG_ADDR``,
-``LOG_TIME`` and removes it by writing ``LOG_CTRL.POP``; ``LOG_CTRL.CLEAR`` empties the log.
-A pop, a clear and a write to the log in the same cycle: the clear wins over both (the
-written event is lost and not counted as overflow); a pop and a write of a full log in the
-same cycle store the new event.
+**Arbitration.** Two round-robin arbiters (``ib_arb_rr``), one over the even and one over the
+odd inputs, each move one held event a cycle into a FIFO of ``max(2, Cfg.FaultLogEntries)``
+entries (8 in ftl, 4 in channel), as far as it has room: two a cycle when it has room for two,
+else one, the halves taking turns. The FIFO gives one event a cycle to the log, every cycle it
+holds one; it therefore always has room for one, and every held event moves on within
+16 cycles (8 per arbiter, each served at least every second cycle) plus its wait in the FIFO.
+Two inputs of different halves (the two AXI timeout units, inputs 11 and 12, are) can each
+give an event every cycle for as long as the FIFO absorbs the excess: four each in
+consecutive cycles lose nothing in ftl. The arrival time of an event is rebuilt from its 5-bit
+stamp when it leaves the FIFO (``TIME`` minus its age modulo 32, exact, as no event waits
+more than 16 + 8 + 1 cycles; the stamp has ``clog2(18 + FIFO depth)`` bits).
+
+**Log.** The log holds ``Cfg.FaultLogEntries`` entries, oldest first. An event leaving the
+queue is written with its arrival time as its timestamp (``LOG_TIME``), one cycle after it
+left, by these rules:
+
+* a corrected event is stored while the log is not full and holds fewer than
+  ``Entries - Entries / 2`` corrected entries (4 of 8 in ftl, 2 of 4 in channel); otherwise it
+  is lost: the rest of the log is kept for uncorrected and fatal events;
+* an uncorrected or fatal event is stored while the log is not full; at a full log it evicts
+  the oldest corrected entry (the entries after it move up by one) and is stored at the end;
+  it is lost only when every entry is uncorrected or fatal.
+
+Events lost at the log and evicted entries are counted in ``CNT_OVF.LOG_OVF`` and in
+``DROP_CNT`` by class. Software reads the oldest entry at ``LOG_INFO``, ``LOG_ADDR``,
+``LOG_TIME`` and removes it by writing ``LOG_CTRL.POP``; a pop and a write of a full log in the
+same cycle store the new event without eviction. ``LOG_CTRL.CLEAR`` empties the log; an event
+written in the same cycle becomes its first entry.
+
+**Counters.** ``CNT_CORR``, ``CNT_UNC`` and ``CNT_FATAL`` count every event that arrives at an
+input, in the cycle after its arrival, whether or not it is logged (saturating). For each
+class, the events counted are those in the log, those popped or cleared by software, and
+those in ``DROP_CNT``. A write of any value clears a counter; an event counted in the cycle of
+the clear is lost from that counter.
+
+**First-event record.** The first uncorrected or fatal event to leave the queue after the
+power-on reset is copied into ``FIRST_INFO``, ``FIRST_ADDR`` and ``FIRST_TIME`` (the layout of
+the log registers) and nothing overwrites it until the next power-on reset: neither a core
+reset, ndmreset, a pop, a clear nor a later event. When several arrive within a few cycles,
+it is the one the queue gives first.
 
 **Arrival effects.** In the cycle an event is presented on an input (before the queue, so a
-dropped event has them too):
+lost event has them too):
 
 * a fatal event sets ``fault_fatal_o``;
-* an event of a class enabled in ``SAFE_EN``, and the second fault of the windowed watchdog
-  whatever ``SAFE_EN``, sets ``safe_state_o``;
+* an event of a class enabled in ``SAFE_EN`` sets ``safe_state_o``;
 * an event requests the NMI when (uncorrected and ``NMI_EN.UNC``) or (fatal and
-  ``NMI_EN.FATAL``) or (corrected and ``NMI_EN.CORR``) or (first fault of the windowed
-  watchdog and ``NMI_EN.WDT``).
+  ``NMI_EN.FATAL``) or (corrected and ``NMI_EN.CORR``) or (an uncorrected event of the
+  windowed watchdog and ``NMI_EN.WDT``);
+* a bite of the windowed watchdog escalates (below).
 
-``fault_fatal_o`` and ``safe_state_o`` are set one cycle after the arrival and stay set until
-the core reset. ``fault_o`` is high while the log holds at least one entry.
+``fault_fatal_o`` and ``safe_state_o`` are registers, set one cycle after the arrival; they
+stay set until the power-on reset. ``fault_o`` is a register, high from the cycle after the
+log's first entry was written while the log holds an entry.
 
-**NMI.** ``fault_nmi`` goes to the core as ``nmi_i || fault_nmi``; the core takes an NMI on a
-rising edge. At reset only fatal events and the windowed watchdog's first fault request the
-NMI (``NMI_EN`` = FATAL | WDT): they have no trap of their own. An uncorrected error of a load
-or a fetch, and an AXI error or timeout of a load, already give a precise access fault, and an
-NMI on top of it would overwrite that trap's ``mepc`` and ``mcause`` (the NMI has no state of
-its own, ``doc/backend.rst``); software that wants the NMI for uncorrected events (for
-example for AXI timeouts of write-backs and stores) sets ``NMI_EN.UNC``.
+NMI and escalation
+------------------
 
-An NMI request in a cycle in which ``fault_nmi`` is low makes ``fault_nmi`` high for the next
-cycle; a request in a cycle in which ``fault_nmi`` is high sets a pending bit, which makes
-``fault_nmi`` high again one cycle after it fell (and clears). ``fault_nmi`` is therefore high
-one cycle after the arrival of the event, every pulse is one cycle long and a rising edge,
-requests in consecutive cycles give one pulse every two cycles, and several requests while a
-pulse is pending give one pulse.
+**NMI.** ``fault_nmi`` reaches the core on its own input ``fault_nmi_i``, beside ``nmi_i``. It
+is a level: high from the cycle after an NMI request until software acknowledges it by
+writing ``NMI_ACK`` with bit 0 set. The acknowledge acts in the cycle of its request, so
+``fault_nmi`` is low from the cycle of the response on, and a read of the collector after the
+write (the handler's last access before ``mnret``) sees it low; a request in the cycle of the
+acknowledge keeps it high. Requests while it is high add nothing: the handler reads the log
+(``STATUS.LOG_COUNT``) before it acknowledges. At reset ``NMI_EN`` = UNC | FATAL | WDT: the NMI
+on uncorrected and fatal events is on. Software may mask UNC and FATAL (write 0); a write of 1
+does not set them again before the next core reset. CORR and WDT are plain enables.
+
+**Escalation timer.** With ``ESC_CTRL.TMR_EN`` (0 at reset, so that nothing escalates while
+the host loads the TCMs) a timer counts the cycles ``fault_nmi`` stays high, except the cycles
+the debug module halts the core; when it reaches ``ESC_TIMEOUT`` (24 bits; 65,536 at reset) it
+escalates, once per NMI (``STATUS.ESC_RUN`` is high while it counts). An acknowledge stops and
+clears it.
+
+**Class thresholds.** ``CLASS_THRESH`` holds an 8-bit threshold per class (0 off): while
+``CNT_<class>`` is at or above it, the collector escalates (the compare is registered: one
+cycle after the counter got there). A threshold written below the present count escalates at
+once; clearing the counter ends it.
+
+**Escalation.** The escalation timer, a class threshold, a bite of the windowed watchdog and
+a write of ``RST_REQ`` with bit 31 set (software) each escalate: ``safe_state_o`` is set, the
+cause bit is set in ``RST_REQ.CAUSE`` (sticky until the power-on reset, a write of 1 clears
+it), and with ``ESC_CTRL.RST_EN`` (1 at reset) the reset request ``rst_req_o`` rises in the
+next cycle. ``rst_req_o`` is a register on the power-on reset; it falls once the collector sees
+the core reset asserted (through a synchronizer, two to three cycles), so an SoC may drive the
+core reset from it directly and gets a pulse of at least two cycles. The SoC decides what the
+request resets; the collector keeps its records across a core reset (below).
+
+Reset domains
+-------------
+
+* Power-on reset (``por_rst_ni``, as the TCMs): the event queue, the log, ``CNT_*``,
+  ``CNT_OVF``, ``DROP_CNT``, the first-event record, ``TIME``, ``RST_REQ`` (cause and
+  ``rst_req_o``), ``fault_fatal_o`` and ``safe_state_o``. A core reset or the debug module's
+  ndmreset keeps them; events of the TCMs (on the power-on reset as well) that arrive while
+  the core is in reset are logged and counted.
+* Core reset: the registers of ``ib_fault_regs`` (every configuration register and the locks
+  return to their reset values), ``fault_nmi`` and the escalation timer (a core reset
+  withdraws the NMI: the rebooted firmware reads the log and the records), the retire
+  watchdog and the core side of the windowed watchdog; the windowed watchdog's own domain as
+  well (below).
+* The system-register target answers every access in the next cycle and never waits, in any
+  state of the collector: a debugger reads the log and the records through the debug module's
+  system-bus access once the core is halted, after a hang and after a core reset.
+* The core reset is asserted asynchronously. A register access or a configuration pulse in
+  the cycle it asserts may be lost (as for the TCMs' core ports); nothing of the power-on
+  domain is reset by it.
 
 Timeouts
 --------
@@ -268,8 +342,9 @@ Retire watchdog
 
 The counter counts cycles in which no instruction retires (no ``valid`` record, trap records
 included, on the retire port) while the core is awake: not waiting in ``wfi``
-(``core_sleep``), not halted by debug (input tied to 0 until the debug module exists) and with
-``fetch_enable_i`` high. A retirement, sleep, halt or ``fetch_enable_i`` low resets it to 0.
+(``core_sleep``) and with ``fetch_enable_i`` high. A retirement, sleep or ``fetch_enable_i``
+low resets it to 0. While the debug module halts the core (``dbg_halted`` of the core) the
+counter holds its value and the watchdog does not fire; it goes on counting after the resume.
 After ``RWDT_LIMIT`` such cycles in a row (24 bits, 0 disables; reset value 0) the next one
 fires: the watchdog sends one fatal event with the PC of the last retired instruction (0 if
 none since reset), on its output one cycle later, and then stays silent until the next
@@ -278,31 +353,44 @@ retirement. The reset value 0 keeps the watchdog off while the host loads the TC
 Windowed watchdog
 ~~~~~~~~~~~~~~~~~
 
-The watchdog counts ``wdt_clk_i`` cycles (50 MHz) in its own domain, reset by ``wdt_rst_ni``
-(through ``ib_rst_sync``). Its configuration (``WDT_CTRL.EN``, ``WDT_TIMEOUT``,
-``WDT_WINDOW``) is written in the core domain and sent whole through an ``ib_sync_handshake``
-each time one of them changes (a change during a crossing is sent after it;
-``WDT_STATUS.CFG_BUSY`` is high meanwhile). Refreshes cross through a second
-``ib_sync_handshake``; refreshes that arrive while one is crossing merge into one (a wrong key
-among them wins). Faults come back through a third one. Both domains must be reset together
-(``doc/common.rst``, "Clock domain crossings").
+The watchdog counts ``wdt_clk_i`` cycles (50 MHz) in its own domain. Its configuration
+(``WDT_CTRL.EN``, ``WDT_TIMEOUT``, ``WDT_WINDOW``, ``WDT_BARK``) is written in the core domain
+and sent whole through an ``ib_sync_handshake`` each time one of them changes (a change during
+a crossing is sent after it; ``WDT_STATUS.CFG_BUSY`` is high meanwhile). Refreshes cross
+through a second ``ib_sync_handshake``; refreshes that arrive while one is crossing merge into
+one (a wrong key among them wins). Events come back through a third one.
 
-* **Enable.** The counter runs while the received ``EN`` is 1 and restarts at 0 when ``EN``
-  turns on. A new configuration while running takes effect at once and does not restart the
-  counter.
+* **Resets.** Both sides of the three crossings are reset by the core reset and by the
+  watchdog reset (``wdt_rst_ni``) together, each side through its own ``ib_rst_sync``: a reset
+  of either domain alone stops the watchdog (counter, bark and bite state), drops the words
+  crossing, and the core side offers the configuration registers again once both sides are
+  out of reset. After a core reset the registers are at their reset values (``EN`` = 0), so
+  the watchdog stays off and reports nothing; after a watchdog reset alone it runs again with
+  the configuration of the registers, counting from 0. ``WDT_STATUS.ENABLED`` shows the
+  watchdog domain's state.
+* **Enable.** The counter runs while the received ``EN`` is 1. A configuration that turns
+  ``EN`` on or off restarts the counter and clears the bark and bite state; one that keeps
+  ``EN`` takes effect at once without restarting it.
 * **Refresh.** Software writes ``WDT_REFRESH`` = 0x5555_AAAA and then 0xAAAA_5555 (other
   registers may be written in between). The second key sends a refresh. A write of any other
   value, of the second key without the first, or of the first key twice, sends a wrong-key
-  refresh. While disabled, refreshes are ignored.
-* **Window.** ``WDT_WINDOW`` must be below ``WDT_TIMEOUT``; a timeout of 0 faults at once. A
-  refresh with the counter at or above ``WDT_WINDOW`` and below ``WDT_TIMEOUT`` is valid: the
-  counter restarts at 0 and the first-fault state clears. A refresh with the counter below
-  ``WDT_WINDOW`` (early) or with a wrong key is a fault; so is the counter reaching
-  ``WDT_TIMEOUT`` (no refresh in time). After every fault the counter restarts at 0.
-* **First and second fault.** A fault with the first-fault state clear sets it and sends an
-  uncorrected event (NMI by ``NMI_EN.WDT`` or ``NMI_EN.UNC``). A fault with it set sends a
-  fatal event with syndrome bit 3, which asserts ``safe_state_o`` whatever ``SAFE_EN``.
-* Latency: a fault reaches the collector's input about two to four ``clk_i`` cycles after the
+  refresh. While disabled or after a bite, refreshes are ignored.
+* **Window.** A refresh with the counter at or above ``WDT_WINDOW`` (and no bite yet) is
+  valid: the counter restarts at 0 and the bark state clears. A refresh with the counter below
+  ``WDT_WINDOW`` (early) or with a wrong key is reported (uncorrected event, syndrome bit 1 or
+  2) and does not restart the counter: a program that refreshes at the wrong time still gets
+  the bite.
+* **Bark.** When the counter reaches ``WDT_BARK`` (0: no bark) below ``WDT_TIMEOUT``, once per
+  refresh period: an uncorrected event (syndrome bit 0), which requests the NMI by
+  ``NMI_EN.WDT`` (or ``NMI_EN.UNC``); ``WDT_STATUS.BARKED`` is set.
+* **Bite.** When the counter reaches ``WDT_TIMEOUT``: a fatal event (syndrome bits 0 and 3),
+  which escalates (safe state whatever ``SAFE_EN``, ``RST_REQ.CAUSE`` bit 12, reset request
+  with ``ESC_CTRL.RST_EN``) and requests the NMI by ``NMI_EN.FATAL``. The counter then stops
+  (``WDT_STATUS.BITTEN``) until ``EN`` is turned off and on or a reset. A valid refresh in the
+  cycle the counter reaches a threshold wins.
+* **Lock.** ``WDT_LOCK`` (write 1, until the core reset) and ``CTRL.LOCK`` make the four
+  configuration registers refuse writes.
+* Latency: an event reaches the collector's input about two to four ``clk_i`` cycles after the
   handshake request in the watchdog domain; a refresh reaches the watchdog about two to three
   ``wdt_clk_i`` cycles after the second key was written.
 
@@ -326,89 +414,61 @@ it flipped.
 Register map
 ------------
 
-Offsets within block 2 (address 0x5000_2000 + offset). Every access is a 32-bit word access
-in M-mode. ``err`` is returned (a precise load or store access fault) for: a U-mode access,
-an offset not listed, a write with byte enables other than 1111, a write to an RO register,
-and a write to a lockable register (L) while ``CTRL.LOCK`` is set. Reads have no side effect;
-WO registers read 0. Reset values apply at the core reset.
-
-====== ================ ====== ===== ============ =============================================
-Offset Name             Access Lock  Reset        Fields
-====== ================ ====== ===== ============ =============================================
-0x000  ``STATUS``       RO           0            [0] FAULT (``fault_o``), [1] FATAL
-                                                  (``fault_fatal_o``), [2] SAFE
-                                                  (``safe_state_o``), [3] LOCKED, [4] NMI
-                                                  pending, [15:8] LOG_COUNT (entries held)
-0x004  ``CTRL``         RW           0            [0] LOCK: write 1 sets, stays until reset;
-                                                  [1] SAFE_FORCE: write 1 sets
-                                                  ``safe_state_o``. Reads 0 (the lock shows in
-                                                  ``STATUS.LOCKED``). Allowed while locked
-0x008  ``NMI_EN``       RW     L     0x0000_000C  [0] CORR, [1] UNC, [2] FATAL, [3] WDT
-0x00C  ``SAFE_EN``      RW     L     0x0000_0004  [0] CORR, [1] UNC, [2] FATAL
-0x010  ``CNT_CORR``     RW           0            corrected events, saturating at
-                                                  0xFFFF_FFFF; any write clears
-0x014  ``CNT_UNC``      RW           0            uncorrected events, as ``CNT_CORR``
-0x018  ``CNT_FATAL``    RW           0            fatal events, as ``CNT_CORR``
-0x01C  ``CNT_OVF``      RW           0            [15:0] LOG_OVF: events not stored, log full;
-                                                  [31:16] QUEUE_DROP: events lost at a full
-                                                  input register; each saturating; any write
-                                                  clears both
-0x020  ``LOG_INFO``     RO           0            oldest entry: [31] VALID (log not empty),
-                                                  [29:28] CLASS (1 corrected, 2 uncorrected,
-                                                  3 fatal), [27:24] SRC (``ib_err_src_e``),
-                                                  [22:16] SYNDROME, [15:12] ID, [11:8] BE,
-                                                  [5:4] WAY, [0] MASTER; all 0 when empty
-0x024  ``LOG_ADDR``     RO           0            oldest entry's address (0 when empty)
-0x028  ``LOG_TIME``     RO           0            oldest entry's timestamp (0 when empty)
-0x02C  ``LOG_CTRL``     WO           --           [0] POP the oldest entry (no effect when
-                                                  empty), [1] CLEAR the log
-0x030  ``TIME``         RO           0            cycles since the core reset, wrapping
-0x040  ``AXI_TMO_I``    RW     L     0x0000_0400  [15:0] instruction-master limit, cycles, 0 off
-0x044  ``AXI_TMO_D``    RW     L     0x0000_0400  [15:0] data-master limit, cycles, 0 off
-0x048  ``PP_TMO``       RW     L     0x0000_0100  [15:0] peripheral limit, cycles, 0 off
-0x04C  ``RWDT_LIMIT``   RW     L     0            [23:0] retire-watchdog limit, cycles, 0 off
-0x050  ``WDT_CTRL``     RW     L     0            [0] EN
-0x054  ``WDT_TIMEOUT``  RW     L     0x0000_C350  [23:0] timeout, ``wdt_clk_i`` cycles (1 ms)
-0x058  ``WDT_WINDOW``   RW     L     0            [23:0] window opens, ``wdt_clk_i`` cycles
-0x05C  ``WDT_REFRESH``  WO           --           key sequence 0x5555_AAAA, 0xAAAA_5555
-0x060  ``WDT_STATUS``   RO           0            [0] ENABLED (as the watchdog domain has it),
-                                                  [1] FIRST (first-fault state), [2] CFG_BUSY
-0x070  ``INJ_AXI``      RW     L     0            [1:0] instruction master, [5:4] data master:
-                                                  0 none, 1 SLVERR, 2 DECERR, 3 missing
-                                                  response; clears when taken
-0x074  ``INJ_PP``       RW     L     0            [1:0] 0 none, 1 error, 2 timeout (3 as 0);
-                                                  clears when taken
-0x078  ``INJ_MEM_CTRL`` RW     L     0            [31] ARM (clears on ``done``), [8] TWO,
-                                                  [4] ON_WRITE, [2:0] TARGET
-0x07C  ``INJ_MEM_ADDR`` RW     L     0            byte address of the word
-0x080  ``INJ_MEM_BITS`` RW     L     0            [13:8] BIT1, [5:0] BIT0 (codeword bits)
-0x084  ``SCRUB_INTVL``  RW     L     1024         [15:0] cycles between TCM scrub reads, 0 off
-====== ================ ====== ===== ============ =============================================
-
-Fields not listed read 0 and ignore writes. A register write takes effect in the cycle after
-the request (with the response); an event arriving in the cycle a counter is cleared is lost
-from that counter. ``INJ_AXI`` and ``INJ_PP`` written while a field is armed replace it. A
-read of ``WDT_STATUS`` shows the watchdog domain two to three cycles late.
+The registers, their fields, reset values and reset domains are listed in
+``doc/registers.rst``, "Fault-collector registers". Every access is a 32-bit word access in
+M-mode; ``err`` (a precise load or store access fault) for a U-mode access, an offset not
+listed, a write with byte enables other than 1111, a write to an RO register, a write to a
+lockable register while ``CTRL.LOCK`` is set and a write to a windowed-watchdog register while
+``WDT_LOCK`` is set. Reads have no side effect; WO registers read 0. A register write takes
+effect in the cycle after the request (with the response); ``NMI_ACK`` acts in the request
+cycle. ``INJ_AXI`` and ``INJ_PP`` written while a field is armed replace it. A read of
+``WDT_STATUS`` shows the watchdog domain two to three cycles late.
 
 Software
 --------
 
 ``sw/include/ib_fault.h`` gives the offsets and fields and the driver calls
-``ib_fault_log_pop``, ``ib_fault_wdt_start``, ``ib_fault_wdt_refresh`` and ``ib_fault_lock``
-(inline functions).
+``ib_fault_log_pop``, ``ib_fault_first``, ``ib_fault_nmi_ack``, ``ib_fault_wdt_start``,
+``ib_fault_wdt_refresh`` and ``ib_fault_lock`` (inline functions). An NMI handler reads the log
+(``ib_fault_log_pop`` until it returns 0), then calls ``ib_fault_nmi_ack`` and reads a
+collector register before ``mnret``, so that the level is low when ``mnret`` retires.
 
-Integration in this state
--------------------------
+Integration
+-----------
 
 In ``ib_top`` the timeout units sit between the caches' AXI masters and the ``iaxi_`` and
-``daxi_`` ports, and between the core's peripheral port and the ``pp_`` pins; the collector
-drives ``fault_o``, ``fault_fatal_o`` and ``safe_state_o`` and the core's NMI (``nmi_i ||
-fault_nmi``). Until the units they connect to are built, these are tied off in ``ib_top``
-(``doc/known-issues.rst``): the caches' masters are idle, the system-register bus does not
-reach the registers (every register keeps its reset value: AXI timeouts 1024 cycles, the
-peripheral timeout 256 cycles, both watchdogs off), the cache and load-store unit events are
-zero, and ``scrub_interval`` is not connected (the TCMs scrub at ``Cfg.TcmScrubInterval``).
-The TCMs' error events are logged, and both TCMs and both caches take the injection.
+``daxi_`` ports, and between the core's peripheral port and the ``pp_`` pins. The collector
+runs on the synchronized power-on reset and core reset (``u_por_rst_sync``,
+``u_core_rst_sync``), takes the core's ``dbg_halted_o`` (retire watchdog and escalation timer)
+and drives ``fault_o``, ``fault_fatal_o``, ``safe_state_o``, the output pin ``rst_req_o`` (the
+reset request: the SoC asserts the core reset ``rst_ni``, or a wider reset, from it) and the
+core's ``fault_nmi_i``, independent of ``nmi_i``.
+
+Area
+----
+
+Measured with a quick Yosys synthesis of the unit alone (``ib_fault`` with
+``ib_pkg::IbCfgChannel``, its inputs free): ``read_slang --ignore-assertions -D SYNTHESIS``,
+``synth -flatten``, ``dfflibmap`` and ``abc`` with the ASAP7 RVT typical-corner Liberty files
+(simple, AO, OA, INVBUF and SEQ cells), counting the cells of ``stat``. This is not the
+layout flow's figure (the flow's channel run with kept hierarchy gave 9,856 cells for the unit
+before this change); the same script on the unit before this change gives 8,941 cells with
+2,037 flops, and on the present unit 11,926 cells with 2,623 flops. By block (each
+synthesized alone the same way): event queue 6,670 (1,305 flops: 16 holding registers of 62
+bits, the event and its 5-bit stamp, and the 4-entry FIFO), log, record and counters 2,532,
+registers 1,967, windowed watchdog 1,192, retire watchdog 358, NMI and escalation 289.
+
+What sets the size: ASAP7 has no flop with an enable, so a stored bit costs about four cells
+(the flop, its hold multiplexer and the select). The holding registers are one per input (16
+in every configuration: every source exists in channel too) and hold every field of
+``ib_err_event_t``; the log and the FIFO are ``Cfg.FaultLogEntries`` entries (4 in channel, 8
+in ftl). The increase over the earlier unit is the FIFO and the second arbiter (the two-a-cycle
+path that keeps the timeout units' bursts), the arrival stamps, the first-event record, the
+per-class drop counters, the escalation timer and thresholds, and the bark threshold; the
+earlier pipeline register is gone. Not done: a holding register per input sized to the fields
+that its source sends (the TCM ports send no ID, way or master bit, the timeout units no way or
+byte enables), about 90 bits or some 350 cells in all, which would tie the collector to what
+each source of another unit sends.
 
 What was run
 ------------
@@ -432,35 +492,66 @@ test``), Verilator with assertions on, random initial state, seed 1:
   read channels only, read injections): 2010 reads, 1701 timeouts, 182 beats at the limit.
   Both run with 64-bit data (ftl); the 32-bit variant of channel is elaborated by ``make
   lint`` and ``make elab`` only.
-* ``tb_fault_log``: ``ib_fault`` through its register port: reset values, access errors, the
-  configuration outputs, one event (NMI one cycle after it, ``fault_o``, pop), an event on
-  all 14 inputs in one cycle (the log holds ``FaultLogEntries`` of them, the rest count as log
-  overflow, every entry matches a sent event), a 40-cycle flood (counted + dropped = sent),
-  two consecutive events of one source, fatal events and the sticky outputs, reset,
-  ``SAFE_EN`` and ``NMI_EN`` (the pulse count of events in consecutive cycles), the memory,
-  AXI and peripheral injection registers, the lock,
-  and the retire watchdog (no event with retirements, none while asleep or with fetch
-  disabled, one fatal event with the last PC after a stall).
-* ``tb_fault_wdt``: the windowed watchdog at 50 MHz beside a 425 MHz core clock: refreshes
-  in the window, first and second fault without refresh (the first within 8 watchdog cycles
-  of the timeout), early refresh, a valid refresh clearing the first-fault state, a wrong
-  key, the first key twice, ``SAFE_EN`` = 0 with the second fault, ``NMI_EN.WDT``, disable
-  and lock.
+* ``tb_fault_log``: ``ib_fault`` through its register port: reset values of every register,
+  access errors, the configuration outputs, one event (the NMI level one cycle after it, held
+  until ``NMI_ACK``; ``fault_o``, ``FIRST_*``, pop), an event on all 14 inputs in one cycle
+  (the log keeps uncorrected entries only, the corrected ones count in ``DROP_CNT``, every
+  entry matches a sent event), a 40-cycle flood (counted = sent, ``LOG_OVF`` + ``QUEUE_DROP``
+  and ``DROP_CNT`` = sent - entries), two consecutive events of one source, fatal events and
+  the sticky outputs (kept by a core reset, cleared by the power-on reset), ``SAFE_EN``,
+  ``NMI_EN`` (the one-way mask of UNC and FATAL, an acknowledge in the cycle of a new
+  request), the memory, AXI and peripheral injection registers, the lock, and the retire
+  watchdog (no event with retirements, none while asleep or with fetch disabled, one fatal
+  event with the last PC after a stall).
+* ``tb_fault_queue``: a burst of four uncorrected events from each AXI timeout unit in
+  consecutive cycles, all eight logged with their arrival times and none dropped; 14 events
+  in one cycle, each entry with the time of that cycle; corrected entries held to their share
+  and evicted by uncorrected ones in order, a fatal event dropped at a log full of uncorrected
+  entries and counted; an uncorrected event replacing a corrected one waiting at its input; a
+  60-cycle random flood of all classes (``CNT_*`` = sent per class, logged + ``DROP_CNT`` =
+  sent); the first-event record (not a corrected event, the first of an uncorrected and a
+  fatal one, ``FIRST_TIME`` its arrival time, kept across a core reset, read only).
+* ``tb_fault_esc``: the NMI on uncorrected and fatal events at reset and its one-way mask, the
+  escalation timer (an acknowledge in time: nothing; none: safe state and reset request
+  ``ESC_TIMEOUT`` to ``ESC_TIMEOUT`` + 3 cycles after the NMI), its pause while halted by
+  debug, ``ESC_CTRL.RST_EN`` = 0, the corrected and fatal class thresholds, the software
+  request, the reset request falling at the core reset while the cause, the log, the counters
+  and ``FIRST_*`` stay, TCM events during a core reset logged, the retire watchdog paused while
+  halted.
+* ``tb_fault_wdt``: the windowed watchdog at 50 MHz beside a 425 MHz core clock: refreshes in
+  the window; the bite without a bark (fatal, safe state, reset request, ``RST_REQ`` cause,
+  stopped counter, the request falling at the core reset); bark then bite at their
+  thresholds; an early refresh, a wrong key and the first key twice reported without
+  restarting the counter; ``SAFE_EN`` = 0 with the bite; ``NMI_EN.WDT``; disable, ``WDT_LOCK``
+  and ``CTRL.LOCK``; a core reset alone at 24 points from before the bark to after the bite
+  (the watchdog off, ``WDT_CTRL`` and ``WDT_STATUS`` 0, no event for two timeouts); a watchdog
+  reset alone at 12 points (running again with the registers' configuration, the bark at its
+  threshold after the reset).
 * ``tb_fault_pp``: the peripheral unit: answers after 1, 6, 9, 10 (the limit) and 11 cycles,
   error answers, a pins answer that never comes with a request waiting behind it, the late
   answer releasing the waiting request, injected error and timeout, and limit 0.
 
-Six one-line faults planted by hand in copies of the RTL were each caught by its bench: the
-same-cycle rule of the peripheral unit, the early-refresh check of the windowed watchdog, the
-reuse of a holding register in the cycle it is emptied, WSTRB of the padding beats, the NMI
-pending bit (caught once ``tb_fault_log`` counted the pulses exactly) and the ID check of the
-read slots. They are not part of ``make test``.
+One-line faults planted in copies of the RTL (none is part of ``make test``) were each caught
+by its bench: earlier, the same-cycle rule of the peripheral unit, the reuse of a holding
+register in the cycle it is emptied, WSTRB of the padding beats and the ID check of the read
+slots; for the queue, the records, the escalation and the watchdogs (``tb_fault_queue``,
+``tb_fault_esc``, ``tb_fault_wdt``): one grant a cycle, the timestamp taken at the queue's output, no eviction, no replacement, no room kept,
+a two-way ``NMI_EN``, no pause of the escalation timer, the log on the core reset, an NMI
+pulse, the retire watchdog reset by a halt, the reset request kept across the core reset,
+the watchdog domain on its own reset, no bark, an early refresh restarting the counter, no
+``WDT_LOCK`` and the configuration not sent again after a reset.
 
 At the top level every existing test of ``make test`` runs with the collector and its
 timeout units in ``ib_top``; the environment checks that ``fault_o`` rises only after a TCM
 has reported an error event and that ``fault_fatal_o`` and ``safe_state_o`` stay low (no TCM
 event is fatal; ``SAFE_EN`` resets to fatal events only). The ECC tests thus drive the TCMs'
 events into the collector, but nothing reads the log back at the top level.
+
+The NMI entries of the fault programs (``fault_mailbox.h``, ``fault_nmi.h``,
+``fault_rmw_lost.c``, ``NMI_ENTRY_ACK`` of ``nmi_entry.h`` in ``icache_tmo``) acknowledge the
+collector's NMI and read it back before ``mnret``; the programs that count no NMI for their
+uncorrected events mask ``NMI_EN.UNC`` first (``icache_tmo`` runs its two parts with the NMI
+before the two without).
 
 Top-level tests of the collector through its registers (``ib_test_fault``, programs
 ``dv/tests/cases/fault_*.c``, both configurations, part of ``make test``; ``doc/testplan.rst``

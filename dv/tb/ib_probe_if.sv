@@ -23,6 +23,7 @@ interface ib_probe_if (
   logic                        fault;
   logic                        fault_fatal;
   logic                        safe_state;
+  logic                        rst_req;         // rst_req_o of the fault collector
   logic                        nmi;             // nmi_i as the DUT samples it
   logic [31:0]                 dtcm_req_addr;   // core DTCM request address
   logic                        dtcm_req_we;
@@ -187,6 +188,7 @@ interface ib_probe_if (
   clocking cb @(posedge clk_i);
     default input #1step;
     input retire, dtcm_req_valid, dtcm_req_ready, core_rst_n, fault, fault_fatal, safe_state;
+    input rst_req;
     input itcm_err_event, dtcm_err_event, lsu_err_event, dcache_err_event;
     input dc_s1_valid, dc_s1_op, dc_s1_pma, dc_s1_done, dc_s1_retry, dc_s1_hit, dc_s1_alloc;
     input dc_s1_alloc_evict, dc_s1_alloc_way, dc_s1_hit_way, dc_s1_dirty, dc_s1_attach;

@@ -258,7 +258,8 @@ module ib_tb_top;
     // Faults
     .fault_o       (u_probe.fault),
     .fault_fatal_o (u_probe.fault_fatal),
-    .safe_state_o  (u_probe.safe_state)
+    .safe_state_o  (u_probe.safe_state),
+    .rst_req_o     (u_probe.rst_req)
   );
 
   // APB4 protocol rules on the debug port

@@ -2,10 +2,11 @@
 // fatal and safe-state outputs, lock, injection registers and the retire watchdog.
 //
 // Drives the collector's system-register port and its 14 event inputs; every expectation is
-// taken from doc/fault.rst ("Event queue and log", "Register map", "Retire watchdog"): reset
-// values, access errors, events from all sources in one cycle (none lost until the log is
-// full; counters, overflow and drops add up to what was sent), the NMI pulse one cycle after
-// an enabled event, the sticky outputs, a lock that freezes the lockable registers, the
+// taken from doc/fault.rst ("Event queue and log", "NMI and escalation", "Retire watchdog") and
+// doc/registers.rst: reset values, access errors, events from all sources in one cycle (the
+// log keeps the uncorrected ones; counters, overflow and drops add up to what was sent), the
+// NMI level one cycle after an enabled event until NMI_ACK, the sticky outputs (kept by a core
+// reset, cleared by the power-on reset), a lock that freezes the lockable registers, the
 // injection outputs and the retire watchdog's single fatal event. Prints PASS tb_fault_log or
 // FAIL tb_fault_log as its last line.
 module tb_fault_log;
@@ -19,6 +20,7 @@ module tb_fault_log;
   localparam int unsigned Ext = 14;
 
   logic clk;
+  logic por_n;
   logic rst_n;
   logic wdt_clk;
   logic wdt_rst_n;
@@ -60,11 +62,13 @@ module tb_fault_log;
   logic                  fault;
   logic                  fatal;
   logic                  safe;
+  logic                  rst_req;
 
   ib_fault #(
     .Cfg(Cfg)
   ) u_dut (
     .clk_i                    (clk),
+    .por_rst_ni               (por_n),
     .rst_ni                   (rst_n),
     .wdt_clk_i                (wdt_clk),
     .wdt_rst_ni               (wdt_rst_n),
@@ -101,7 +105,8 @@ module tb_fault_log;
     .fault_nmi_o              (nmi),
     .fault_o                  (fault),
     .fault_fatal_o            (fatal),
-    .safe_state_o             (safe)
+    .safe_state_o             (safe),
+    .rst_req_o                (rst_req)
   );
 
   task automatic fail(string msg);
@@ -219,6 +224,7 @@ module tb_fault_log;
     errors = 0;
     cycle = 0;
     nmi_pulses = 0;
+    por_n = 1'b0;
     rst_n = 1'b0;
     wdt_rst_n = 1'b0;
     req_valid = 1'b0;
@@ -233,6 +239,7 @@ module tb_fault_log;
     inj_done = '0;
     repeat (4) @(posedge wdt_clk);
     @(negedge clk);
+    por_n = 1'b1;
     rst_n = 1'b1;
     wdt_rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -240,7 +247,18 @@ module tb_fault_log;
     // ------------------------------------------------------------ reset values
     rd_check(RegStatus, 32'h0, "STATUS");
     rd_check(RegCtrl, 32'h0, "CTRL");
-    rd_check(RegNmiEn, 32'hC, "NMI_EN");
+    rd_check(RegNmiEn, 32'hE, "NMI_EN");
+    rd_check(RegEscCtrl, 32'h2, "ESC_CTRL");
+    rd_check(RegEscTimeout, 32'h1_0000, "ESC_TIMEOUT");
+    rd_check(RegClassThresh, 32'h0, "CLASS_THRESH");
+    rd_check(RegDropCnt, 32'h0, "DROP_CNT");
+    rd_check(RegRstReq, 32'h0, "RST_REQ");
+    rd_check(RegWdtBark, 32'h0, "WDT_BARK");
+    rd_check(RegWdtLock, 32'h0, "WDT_LOCK");
+    rd_check(RegFirstInfo, 32'h0, "FIRST_INFO");
+    rd_check(RegFirstAddr, 32'h0, "FIRST_ADDR");
+    rd_check(RegFirstTime, 32'h0, "FIRST_TIME");
+    rd_check(RegNmiAck, 32'h0, "NMI_ACK");
     rd_check(RegSafeEn, 32'h4, "SAFE_EN");
     rd_check(RegCntCorr, 32'h0, "CNT_CORR");
     rd_check(RegCntOvf, 32'h0, "CNT_OVF");
@@ -275,7 +293,7 @@ module tb_fault_log;
     if (!err) fail("partial write answers no err");
     wr(RegStatus, 32'h1, 1);
     wr(RegLogInfo, 32'h1, 1);
-    rd_check(RegNmiEn, 32'hC, "NMI_EN after refused writes");
+    rd_check(RegNmiEn, 32'hE, "NMI_EN after refused writes");
 
     // ------------------------------------------------------------ configuration outputs
     wr(RegAxiTmoI, 32'h0001_0123);
@@ -288,33 +306,34 @@ module tb_fault_log;
 
     // ------------------------------------------------------------ one event, NMI and fault_o
     for (int i = 0; i < Ext; i++) ev[i] = make_event(i, 2, 32'h1000_0000 + 32'(i * 4));
-    // No NMI for an uncorrected event at reset (NMI_EN.UNC clear)
-    nmi_pulses = 0;
-    send(ev, 14'h0010);
-    repeat (3) @(negedge clk);
-    if (nmi_pulses != 0) fail("NMI for an uncorrected event with NMI_EN.UNC clear");
-    wr(RegLogCtrl, 32'h2);
-    wr(RegCntUnc, 32'h0);
-    wr(RegNmiEn, 32'hE);
-    nmi_pulses = 0;
+    // The NMI for an uncorrected event is on at reset and is a level held until NMI_ACK.
     @(negedge clk);
     events[3] = ev[3];
     @(posedge clk);
     @(negedge clk);
     events = '0;
-    if (!nmi) fail("no NMI pulse one cycle after an uncorrected event");
-    @(negedge clk);
-    if (nmi) fail("NMI pulse longer than one cycle");
+    if (!nmi) fail("no NMI one cycle after an uncorrected event at reset");
+    repeat (20) @(negedge clk);
+    if (!nmi) fail("NMI fell without NMI_ACK");
+    rd_check(RegNmiAck, 32'h1, "NMI_ACK reads the NMI");
+    wr(RegNmiAck, 32'h0);
+    if (!nmi) fail("NMI_ACK written with bit 0 clear lowered the NMI");
+    wr(RegNmiAck, 32'h1);
+    @(negedge clk);  // the NMI falls in the cycle after the response
+    if (nmi) fail("NMI still high after NMI_ACK");
     repeat (3) @(negedge clk);
     if (!fault) fail("fault_o low with an entry in the log");
     if (fatal || safe) fail("fatal or safe state after an uncorrected event");
     rd_check(RegLogInfo, info_of(ev[3]), "LOG_INFO of one event");
     rd_check(RegLogAddr, ev[3].addr, "LOG_ADDR of one event");
     rd_check(RegCntUnc, 32'h1, "CNT_UNC after one event");
+    rd_check(RegFirstInfo, info_of(ev[3]), "FIRST_INFO of the first uncorrected event");
+    rd_check(RegFirstAddr, ev[3].addr, "FIRST_ADDR of the first uncorrected event");
     wr(RegCntUnc, 32'h0);
     wr(RegLogCtrl, 32'h1);
     rd_check(RegLogInfo, 32'h0, "LOG_INFO after pop");
     if (fault) fail("fault_o high with an empty log");
+    rd_check(RegFirstInfo, info_of(ev[3]), "FIRST_INFO after the pop");
     // A corrected event gives no NMI at reset
     nmi_pulses = 0;
     ev[0] = make_event(0, 1, 32'h1000_0040);
@@ -325,7 +344,7 @@ module tb_fault_log;
     wr(RegCntCorr, 32'h0);
     rd_check(RegCntCorr, 32'h0, "CNT_CORR after clear");
     wr(RegLogCtrl, 32'h2);
-    rd_check(RegStatus, 32'h0, "STATUS after clear");
+    rd_check(RegStatus, 32'h80, "STATUS after clear (FIRST_VALID only)");
 
     // ------------------------------------------------------------ every source in one cycle
     n_corr = 0;
@@ -344,6 +363,11 @@ module tb_fault_log;
     rd_check(RegCntCorr, n_corr, "CNT_CORR after 14 events");
     rd_check(RegCntUnc, n_unc, "CNT_UNC after 14 events");
     rd_check(RegCntOvf, Ext - Entries, "CNT_OVF after 14 events (log overflow)");
+    // The log keeps the uncorrected events: the corrected ones are dropped or evicted.
+    rd_check(RegDropCnt,
+             (32'(n_unc > Entries ? n_unc - Entries : 0) << 16) |
+             32'(n_unc >= Entries ? n_corr : n_corr - (Entries - n_unc)),
+             "DROP_CNT after 14 events");
     rd(RegStatus, v);
     if (v[15:8] != Entries) fail($sformatf("LOG_COUNT %0d, expected %0d", v[15:8], Entries));
     for (int n = 0; n < Entries; n++) begin
@@ -358,12 +382,15 @@ module tb_fault_log;
       end
       if (hit < 0) fail($sformatf("log entry %h %h matches no sent event", info, addr));
       else matched[hit] = 1;
+      if (n_unc >= Entries && info[29:28] != 2'd2)
+        fail($sformatf("log entry %h is not uncorrected although %0d were sent", info, n_unc));
       wr(RegLogCtrl, 32'h1);
     end
     rd_check(RegLogInfo, 32'h0, "LOG_INFO after popping every entry");
     wr(RegCntOvf, 32'h0);
     wr(RegCntCorr, 32'h0);
     wr(RegCntUnc, 32'h0);
+    wr(RegDropCnt, 32'h0);
 
     // ------------------------------------------------------------ flood: nothing is lost untold
     sent = 0;
@@ -385,14 +412,21 @@ module tb_fault_log;
       logic [31:0] c1;
       logic [31:0] c2;
       logic [31:0] ovf;
+      logic [31:0] drops;
       rd(RegCntCorr, c1);
       rd(RegCntUnc, c2);
       rd(RegCntOvf, ovf);
-      if (c1 + c2 + ovf[31:16] != sent)
-        fail($sformatf("flood: %0d + %0d counted, %0d dropped, %0d sent", c1, c2, ovf[31:16], sent
+      rd(RegDropCnt, drops);
+      if (c1 + c2 != sent) fail($sformatf("flood: %0d + %0d counted, %0d sent", c1, c2, sent));
+      if (ovf[15:0] + ovf[31:16] != sent - Entries)
+        fail($sformatf(
+             "flood: LOG_OVF %0d + QUEUE_DROP %0d, expected %0d lost",
+             ovf[15:0],
+             ovf[31:16],
+             sent - Entries
              ));
-      if (ovf[15:0] != c1 + c2 - Entries)
-        fail($sformatf("flood: LOG_OVF %0d, expected %0d", ovf[15:0], c1 + c2 - Entries));
+      if (drops[15:0] + drops[23:16] + drops[31:24] != sent - Entries)
+        fail($sformatf("flood: DROP_CNT %h does not add up to %0d", drops, sent - Entries));
       if (ovf[31:16] == 0) fail("flood: no queue drop although the queue was flooded");
       $display("flood: %0d sent, %0d logged or overflowed, %0d dropped", sent, c1 + c2, ovf[31:16]);
     end
@@ -424,45 +458,73 @@ module tb_fault_log;
     repeat (3) @(negedge clk);
     if (!fatal || !safe) fail("fault_fatal_o or safe_state_o fell before reset");
 
-    // ------------------------------------------------------------ reset clears the sticky outputs
+    // ------------------------------------------------------------ a core reset keeps them
     @(negedge clk);
     rst_n = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
-    if (fatal || safe || fault) fail("outputs not cleared by reset");
+    if (!fatal || !safe) fail("a core reset cleared fault_fatal_o or safe_state_o");
+    if (nmi) fail("the NMI survived a core reset");
+    rd_check(RegCntFatal, 32'h1, "CNT_FATAL after a core reset");
+    // ------------------------------------------------------------ the power-on reset clears them
+    @(negedge clk);
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    @(negedge clk);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    if (fatal || safe || fault) fail("outputs not cleared by the power-on reset");
+    rd_check(RegCntFatal, 32'h0, "CNT_FATAL after the power-on reset");
+    rd_check(RegFirstInfo, 32'h0, "FIRST_INFO after the power-on reset");
 
     // ------------------------------------------------------------ SAFE_EN and NMI_EN
     wr(RegSafeEn, 32'h2);
     wr(RegNmiEn, 32'h0);
-    nmi_pulses = 0;
     ev[1] = make_event(1, 2, 32'h5000_1000);
     send(ev, 14'h0002);
     repeat (2) @(negedge clk);
     if (!safe) fail("SAFE_EN.UNC: no safe state on an uncorrected event");
-    if (nmi_pulses != 0) fail("NMI with NMI_EN clear");
-    // NMI pulses for events in consecutive cycles: one pulse per two cycles
-    wr(RegNmiEn, 32'h2);
-    nmi_pulses = 0;
+    if (nmi) fail("NMI with NMI_EN clear");
+    // UNC and FATAL, once masked, are not set again by a write before the core reset.
+    wr(RegNmiEn, 32'hF);
+    rd_check(RegNmiEn, 32'h9, "NMI_EN: UNC and FATAL set again after a mask");
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(RegNmiEn, 32'hE, "NMI_EN after the core reset");
+    // Events in consecutive cycles: one level; an acknowledge in the cycle of a new request
+    // keeps it high.
     @(negedge clk);
     for (int c = 0; c < 4; c++) begin
       events[2] = make_event(2, 2, 32'h5000_2000 + 32'(c * 4));
       @(negedge clk);
     end
     events = '0;
-    repeat (6) @(negedge clk);
-    // Pulses one cycle after the first, third and (from the pending bit) fifth arrival cycle
-    if (nmi_pulses != 3) fail($sformatf("%0d NMI pulses for 4 events in 4 cycles", nmi_pulses));
-    // Two events in consecutive cycles: the second is pending and gives a second pulse
-    nmi_pulses = 0;
+    repeat (2) @(negedge clk);
+    if (!nmi) fail("no NMI level after 4 uncorrected events");
+    // The acknowledge takes effect at the edge that ends the request cycle + 1.
     @(negedge clk);
-    for (int c = 0; c < 2; c++) begin
-      events[2] = make_event(2, 2, 32'h5000_3000 + 32'(c * 4));
-      @(negedge clk);
-    end
+    req_valid = 1'b1;
+    req.we = 1'b1;
+    req.addr = {4'h2, RegNmiAck};
+    req.be = 4'hF;
+    req.wdata = 32'h1;
+    req.user = 1'b0;
+    @(negedge clk);
+    req_valid = 1'b0;
+    req = '0;
+    events[2] = make_event(2, 2, 32'h5000_3000);
+    @(negedge clk);
     events = '0;
-    repeat (6) @(negedge clk);
-    if (nmi_pulses != 2) fail($sformatf("%0d NMI pulses for 2 events in 2 cycles", nmi_pulses));
+    @(negedge clk);
+    if (!nmi) fail("an NMI request in the cycle of the acknowledge was lost");
+    wr(RegNmiAck, 32'h1);
+    @(negedge clk);
+    if (nmi) fail("NMI still high after the second NMI_ACK");
     wr(RegLogCtrl, 32'h2);
 
     // ------------------------------------------------------------ injection registers
@@ -506,13 +568,17 @@ module tb_fault_log;
     rd_check(RegCtrl, 32'h0, "CTRL reads 0");
     rd(RegStatus, v);
     if (!v[3]) fail("STATUS.LOCKED not set");
-    wr(RegNmiEn, 32'hF, 1);
+    wr(RegNmiEn, 32'h1, 1);
     wr(RegSafeEn, 32'h7, 1);
     wr(RegAxiTmoD, 32'h5, 1);
     wr(RegInjAxi, 32'h1, 1);
     wr(RegWdtCtrl, 32'h1, 1);
     wr(RegScrubIntvl, 32'h1, 1);
-    rd_check(RegNmiEn, 32'h2, "NMI_EN while locked");
+    rd_check(RegNmiEn, 32'hE, "NMI_EN while locked");
+    wr(RegEscCtrl, 32'h1, 1);
+    wr(RegClassThresh, 32'h1, 1);
+    wr(RegNmiAck, 32'h1);  // the acknowledge, the records and the reset request stay writable
+    wr(RegDropCnt, 32'h0);
     rd_check(RegAxiTmoD, 32'h400, "AXI_TMO_D while locked (reset value)");
     wr(RegCntCorr, 32'h0);  // counters and the log stay writable
     wr(RegLogCtrl, 32'h1);
@@ -556,7 +622,7 @@ module tb_fault_log;
     rd_check(RegLogAddr, 32'h1000_0ABC, "retire watchdog entry address");
     if (!fatal || !safe) fail("retire watchdog: fatal or safe state missing");
 
-    $display("NMI pulses %0d", nmi_pulses);
+    if (rst_req) fail("reset request without an escalation");
     if (errors == 0) begin
       $display("PASS tb_fault_log");
     end else begin

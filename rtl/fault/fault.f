@@ -5,6 +5,8 @@ rtl/fault/ib_axi_timeout.sv
 rtl/fault/ib_periph_timeout.sv
 rtl/fault/ib_retire_wdt.sv
 rtl/fault/ib_window_wdt.sv
+rtl/fault/ib_fault_queue.sv
 rtl/fault/ib_fault_log.sv
+rtl/fault/ib_fault_esc.sv
 rtl/fault/ib_fault_regs.sv
 rtl/fault/ib_fault.sv

@@ -1,13 +1,16 @@
 // ib_fault: fault collector of the core complex (system-register block 2).
 //
 // Takes the error events of the TCMs, caches, load-store unit, AXI and peripheral timeout
-// units and of its own retire and windowed watchdogs; queues and logs them (ib_fault_log),
-// raises the NMI, fault_fatal_o and safe_state_o on their arrival, and holds the registers
-// (ib_fault_regs) that configure the timeout units, the watchdogs and the error injection
-// (doc/fault.rst). The windowed watchdog counts wdt_clk_i.
-// Latency: fault_nmi_o, fault_fatal_o and safe_state_o one cycle after an event arrives;
-// register responses one cycle after the request. Handshakes: events are one cycle each, no
-// ready; the system-register target answers in the next cycle and never waits.
+// units and of its own retire and windowed watchdogs; queues them (ib_fault_queue) into the
+// log (ib_fault_log), raises the NMI level, fault_fatal_o and safe_state_o on their arrival
+// and escalates (ib_fault_esc), and holds the registers (ib_fault_regs) that configure the
+// timeout units, the watchdogs and the error injection (doc/fault.rst). The queue, the log,
+// the counters, the records, TIME and the sticky outputs are on the power-on reset; the
+// registers, the NMI and the watchdogs on the core reset. The windowed watchdog counts
+// wdt_clk_i. Latency: fault_nmi_o, fault_fatal_o and safe_state_o one cycle after an event
+// arrives, every output from a register; register responses one cycle after the request.
+// Handshakes: events are one cycle each, no ready; the system-register target answers in the
+// next cycle and never waits.
 module ib_fault #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type             sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
@@ -20,6 +23,7 @@ module ib_fault #(
 ) (
   // ---------------------------------------------------------------- clocks and resets
   input  logic                    clk_i,              // core clock
+  input  logic                    por_rst_ni,         // power-on reset, synchronized
   input  logic                    rst_ni,             // core reset, synchronized
   input  logic                    wdt_clk_i,          // watchdog clock, 50 MHz
   input  logic                    wdt_rst_ni,         // watchdog reset, synchronized
@@ -59,10 +63,11 @@ module ib_fault #(
   input  logic                    dcache_inject_tag_done_i,
   output logic [ib_fault_pkg::ScrubBits-1:0] scrub_interval_o,  // cycles between scrub reads
   // ---------------------------------------------------------------- fault outputs
-  output logic                    fault_nmi_o,        // rising edge per NMI request
+  output logic                    fault_nmi_o,        // NMI level, held until NMI_ACK
   output logic                    fault_o,            // the log holds an entry
-  output logic                    fault_fatal_o,      // a fatal event arrived (until reset)
-  output logic                    safe_state_o        // safe state requested (until reset)
+  output logic                    fault_fatal_o,      // a fatal event arrived (power-on reset)
+  output logic                    safe_state_o,       // safe state requested (power-on reset)
+  output logic                    rst_req_o           // reset request, falls at the core reset
 );
   import ib_if_pkg::*;
   import ib_fault_pkg::*;
@@ -71,8 +76,11 @@ module ib_fault #(
   localparam int unsigned Entries = Cfg.FaultLogEntries;
   localparam int unsigned CountW = $clog2(Entries + 1);
 
-  if (Entries < 1 || Entries > 255) begin : g_bad_entries
-    $fatal(1, "ib_fault: ib_cfg_t.FaultLogEntries must be 1 to 255, is %0d", Entries);
+  localparam int unsigned QueueDepth = (Entries < 2) ? 2 : Entries;
+  localparam int unsigned SrcCntW = $clog2(Sources + 1);
+
+  if (Entries < 1 || Entries > 32) begin : g_bad_entries
+    $fatal(1, "ib_fault: ib_cfg_t.FaultLogEntries must be 1 to 32, is %0d", Entries);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -87,13 +95,28 @@ module ib_fault #(
   logic                 cnt_unc_clear;
   logic                 cnt_fatal_clear;
   logic                 cnt_ovf_clear;
+  logic                 drop_clear;
+  logic                 nmi_ack;
+  logic                 rst_sw_req;
+  logic [Causes-1:0]    rst_cause_clear;
+  logic [1:0]           esc_ctrl;
+  logic [EscBits-1:0]   esc_timeout;
+  logic [Classes-1:0][ThreshBits-1:0] class_thresh;
+  logic                 first_valid;
+  log_entry_t           first_entry;
+  logic [15:0]          drop_corr;
+  logic [7:0]           drop_unc;
+  logic [7:0]           drop_fatal;
+  logic                 esc_run;
+  logic [Causes-1:0]    rst_cause;
+  logic                 wdt_barked;
+  logic                 wdt_bitten;
   logic [RwdtBits-1:0]  rwdt_limit;
   wdt_cfg_t             wdt_cfg;
   logic                 wdt_cfg_write;
   logic                 wdt_refresh;
   logic                 wdt_bad_key;
   logic                 wdt_enabled;
-  logic                 wdt_first;
   logic                 wdt_cfg_busy;
   log_entry_t           log_head;
   logic [CountW-1:0]    log_count;
@@ -103,7 +126,6 @@ module ib_fault #(
   logic [15:0]          cnt_log_ovf;
   logic [15:0]          cnt_drop;
   logic [31:0]          time_q;
-  logic                 nmi_pending_q;
   inject_t [InjTargets-1:0] inj_mem;
   logic [InjTargets-1:0]    inj_mem_done;
 
@@ -132,7 +154,7 @@ module ib_fault #(
     .fault_i           (fault_o),
     .fatal_i           (fault_fatal_o),
     .safe_i            (safe_state_o),
-    .nmi_pending_i     (nmi_pending_q),
+    .nmi_pending_i     (fault_nmi_o),
     .log_head_i        (log_head),
     .log_count_i       (log_count),
     .cnt_corr_i        (cnt_corr),
@@ -142,8 +164,17 @@ module ib_fault #(
     .cnt_drop_i        (cnt_drop),
     .time_i            (time_q),
     .wdt_enabled_i     (wdt_enabled),
-    .wdt_first_i       (wdt_first),
+    .wdt_barked_i      (wdt_barked),
+    .wdt_bitten_i      (wdt_bitten),
     .wdt_cfg_busy_i    (wdt_cfg_busy),
+    .first_valid_i     (first_valid),
+    .first_i           (first_entry),
+    .drop_corr_i       (drop_corr),
+    .drop_unc_i        (drop_unc),
+    .drop_fatal_i      (drop_fatal),
+    .esc_run_i         (esc_run),
+    .rst_cause_i       (rst_cause),
+    .rst_req_i         (rst_req_o),
     .lock_o            (),
     .nmi_en_o          (nmi_en),
     .safe_en_o         (safe_en),
@@ -154,6 +185,13 @@ module ib_fault #(
     .cnt_unc_clear_o   (cnt_unc_clear),
     .cnt_fatal_clear_o (cnt_fatal_clear),
     .cnt_ovf_clear_o   (cnt_ovf_clear),
+    .drop_clear_o      (drop_clear),
+    .nmi_ack_o         (nmi_ack),
+    .rst_sw_req_o      (rst_sw_req),
+    .rst_cause_clear_o (rst_cause_clear),
+    .esc_ctrl_o        (esc_ctrl),
+    .esc_timeout_o     (esc_timeout),
+    .class_thresh_o    (class_thresh),
     .axi_tmo_i_o       (axi_tmo_i_o),
     .axi_tmo_d_o       (axi_tmo_d_o),
     .pp_tmo_o          (pp_tmo_o),
@@ -200,7 +238,8 @@ module ib_fault #(
     .refresh_i  (wdt_refresh),
     .bad_key_i  (wdt_bad_key),
     .enabled_o  (wdt_enabled),
-    .first_o    (wdt_first),
+    .barked_o   (wdt_barked),
+    .bitten_o   (wdt_bitten),
     .cfg_busy_o (wdt_cfg_busy),
     .event_o    (wwdt_event),
     .wdt_clk_i  (wdt_clk_i),
@@ -220,6 +259,28 @@ module ib_fault #(
     events[SrcWindowWdt] = wwdt_event;
   end
 
+  logic                               queue_valid;
+  event_t                             queue_event;
+  logic [31:0]                        queue_time;
+  logic [Classes-1:0][SrcCntW-1:0]    arrived;
+  logic [Classes-1:0][SrcCntW-1:0]    queue_dropped;
+
+  ib_fault_queue #(
+    .Sources(Sources),
+    .Depth  (QueueDepth),
+    .event_t(event_t)
+  ) u_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (por_rst_ni),
+    .event_i    (events),
+    .time_i     (time_q),
+    .out_valid_o(queue_valid),
+    .out_event_o(queue_event),
+    .out_time_o (queue_time),
+    .arrived_o  (arrived),
+    .dropped_o  (queue_dropped)
+  );
+
   ib_fault_log #(
     .Entries(Entries),
     .Sources(Sources),
@@ -227,25 +288,33 @@ module ib_fault #(
     .entry_t(log_entry_t)
   ) u_log (
     .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .event_i          (events),
-    .time_i           (time_q),
+    .rst_ni           (por_rst_ni),
+    .in_valid_i       (queue_valid),
+    .in_event_i       (queue_event),
+    .in_time_i        (queue_time),
+    .arrived_i        (arrived),
+    .queue_dropped_i  (queue_dropped),
     .pop_i            (log_pop),
     .clear_i          (log_clear),
     .cnt_corr_clear_i (cnt_corr_clear),
     .cnt_unc_clear_i  (cnt_unc_clear),
     .cnt_fatal_clear_i(cnt_fatal_clear),
     .cnt_ovf_clear_i  (cnt_ovf_clear),
+    .drop_clear_i     (drop_clear),
     .head_o           (log_head),
     .count_o          (log_count),
+    .fault_o          (fault_o),
+    .first_valid_o    (first_valid),
+    .first_o          (first_entry),
     .cnt_corr_o       (cnt_corr),
     .cnt_unc_o        (cnt_unc),
     .cnt_fatal_o      (cnt_fatal),
     .cnt_log_ovf_o    (cnt_log_ovf),
-    .cnt_drop_o       (cnt_drop)
+    .cnt_drop_o       (cnt_drop),
+    .drop_corr_o      (drop_corr),
+    .drop_unc_o       (drop_unc),
+    .drop_fatal_o     (drop_fatal)
   );
-
-  assign fault_o = (log_count != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Arrival effects: NMI request, fatal flag and safe state, from the events as they arrive
@@ -253,6 +322,9 @@ module ib_fault #(
   logic nmi_req;
   logic fatal_arrival;
   logic safe_req;
+  logic wdt_bite;
+
+  assign wdt_bite = wwdt_event.fatal && wwdt_event.syndrome[WdtSynBite];
 
   always_comb begin
     nmi_req = 1'b0;
@@ -278,53 +350,50 @@ module ib_fault #(
         default: ;
       endcase
     end
-    // The windowed watchdog: its first fault has an NMI enable of its own, its second fault
-    // asserts the safe state whatever SAFE_EN.
+    // The windowed watchdog: its bark, early refresh and wrong key have an NMI enable of their
+    // own; its bite escalates (safe state and reset request) whatever SAFE_EN.
     if (wwdt_event.uncorrected && !wwdt_event.fatal && nmi_en[EnWdt]) begin
       nmi_req = 1'b1;
     end
-    if (wwdt_event.fatal) begin
-      safe_req = 1'b1;
-    end
   end
 
-  logic nmi_fire;
+  logic [Classes-1:0][31:0] class_count;
 
-  assign nmi_fire = (nmi_req || nmi_pending_q) && !fault_nmi_o;
+  assign class_count[ClsCorr] = cnt_corr;
+  assign class_count[ClsUnc] = cnt_unc;
+  assign class_count[ClsFatal] = cnt_fatal;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_nmi_o <= 1'b0;
-      nmi_pending_q <= 1'b0;
-      fault_fatal_o <= 1'b0;
-      safe_state_o <= 1'b0;
-    end else begin
-      fault_nmi_o <= nmi_fire;
-      nmi_pending_q <= (nmi_pending_q || nmi_req) && !nmi_fire;
-      if (fatal_arrival) fault_fatal_o <= 1'b1;
-      if (safe_req) safe_state_o <= 1'b1;
-    end
-  end
+  ib_fault_esc u_esc (
+    .clk_i        (clk_i),
+    .por_rst_ni   (por_rst_ni),
+    .rst_ni       (rst_ni),
+    .nmi_req_i    (nmi_req),
+    .fatal_i      (fatal_arrival),
+    .safe_req_i   (safe_req),
+    .wdt_bite_i   (wdt_bite),
+    .ack_i        (nmi_ack),
+    .sw_req_i     (rst_sw_req),
+    .cause_clear_i(rst_cause_clear),
+    .esc_ctrl_i   (esc_ctrl),
+    .esc_timeout_i(esc_timeout),
+    .thresh_i     (class_thresh),
+    .count_i      (class_count),
+    .halted_i     (dbg_halted_i),
+    .fault_nmi_o  (fault_nmi_o),
+    .esc_run_o    (esc_run),
+    .cause_o      (rst_cause),
+    .rst_req_o    (rst_req_o),
+    .fault_fatal_o(fault_fatal_o),
+    .safe_state_o (safe_state_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // Time since the power-on reset: the timestamps stay ordered across a core reset.
+  always_ff @(posedge clk_i or negedge por_rst_ni) begin
+    if (!por_rst_ni) begin
       time_q <= '0;
     end else begin
       time_q <= time_q + 32'd1;
     end
   end
-
-`ifndef SYNTHESIS
-  // verilog_format: off  (keeps the assertions laid out by hand)
-  // The sticky outputs never fall before reset.
-  a_fatal_sticky : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    fault_fatal_o |=> fault_fatal_o);
-  a_safe_sticky : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                   safe_state_o |=> safe_state_o);
-  // Every NMI pulse is one cycle long, so each request gives a rising edge.
-  a_nmi_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                 fault_nmi_o |=> !fault_nmi_o);
-  // verilog_format: on
-`endif
 
 endmodule

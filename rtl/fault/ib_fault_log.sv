@@ -1,210 +1,205 @@
-// ib_fault_log: event queue, severity counters and error log of the fault collector.
+// ib_fault_log: error log, first-event record and counters of the fault collector.
 //
-// Each of the Sources inputs has one holding register; a round-robin arbiter moves one held
-// event a cycle, through a pipeline register, into the log, a FIFO of Entries entries, with
-// the timestamp of the cycle it left its holding register. An
-// event that finds its holding register full is dropped and counted; an event that finds the
-// log full is counted as log overflow. Class counters count every event that leaves the
-// queue (doc/fault.rst, "Event queue and log").
-// Latency: an event is in its holding register the cycle after it arrives and in the log two
-// to Sources + 1 cycles later. Handshakes: none; pop_i and clear_i are one-cycle commands (clear
-// wins over pop and over the write of the same cycle).
+// The log holds Entries entries, oldest at index 0, in a shift register. Corrected entries
+// may fill Entries - Entries / 2 of them; the rest is kept for uncorrected and fatal events.
+// A corrected event is stored while there is room for it, else dropped. An uncorrected or
+// fatal event is stored while the log is not full; at a full log it evicts the oldest
+// corrected entry, and is dropped only when every entry is uncorrected or fatal. The first
+// uncorrected or fatal event to reach the log since the power-on reset is kept in a record
+// that nothing overwrites. Counters: events arrived per class (from the event queue's counts),
+// events dropped or evicted per class, log overflows and queue drops (doc/fault.rst).
+// Latency: an event given in a cycle is in the log, the record and LOG_COUNT at the next edge;
+// fault_o is a register of the log's next state. Handshakes: none; pop_i, clear_i and the
+// counter clears are one-cycle commands (clear wins over a pop; an event of that cycle is kept).
 module ib_fault_log #(
   parameter int unsigned  Entries = 8,
   parameter int unsigned  Sources = ib_fault_pkg::FaultSources,
   parameter type          event_t = ib_if_pkg::ib_err_event_t,
   parameter type          entry_t = ib_fault_pkg::log_entry_t,
-  localparam int unsigned CountW = $clog2(Entries + 1)
+  localparam int unsigned Classes = ib_fault_pkg::Classes,
+  localparam int unsigned CountW = $clog2(Entries + 1),
+  localparam int unsigned SrcCntW = $clog2(Sources + 1)
 ) (
   // ---------------------------------------------------------------- clock and reset
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  // ---------------------------------------------------------------- events
-  input  event_t            event_i[Sources],  // one per source a cycle, zero when none
-  input  logic [31:0]       time_i,            // timestamp of the current cycle
+  input  logic                              clk_i,
+  input  logic                              rst_ni,          // power-on reset
+  // ---------------------------------------------------------------- from the event queue
+  input  logic                              in_valid_i,
+  input  event_t                            in_event_i,
+  input  logic [31:0]                       in_time_i,       // arrival time
+  input  logic [Classes-1:0][SrcCntW-1:0]   arrived_i,       // arrivals per class
+  input  logic [Classes-1:0][SrcCntW-1:0]   queue_dropped_i, // queue drops per class
   // ---------------------------------------------------------------- commands
-  input  logic              pop_i,             // remove the oldest entry
-  input  logic              clear_i,           // empty the log
-  input  logic              cnt_corr_clear_i,
-  input  logic              cnt_unc_clear_i,
-  input  logic              cnt_fatal_clear_i,
-  input  logic              cnt_ovf_clear_i,
+  input  logic                              pop_i,           // remove the oldest entry
+  input  logic                              clear_i,         // empty the log
+  input  logic                              cnt_corr_clear_i,
+  input  logic                              cnt_unc_clear_i,
+  input  logic                              cnt_fatal_clear_i,
+  input  logic                              cnt_ovf_clear_i,
+  input  logic                              drop_clear_i,
   // ---------------------------------------------------------------- status
-  output entry_t            head_o,            // oldest entry, zero when empty
-  output logic [CountW-1:0] count_o,           // entries held
-  output logic [31:0]       cnt_corr_o,
-  output logic [31:0]       cnt_unc_o,
-  output logic [31:0]       cnt_fatal_o,
-  output logic [15:0]       cnt_log_ovf_o,
-  output logic [15:0]       cnt_drop_o
+  output entry_t                            head_o,          // oldest entry, zero when empty
+  output logic [CountW-1:0]                 count_o,         // entries held
+  output logic                              fault_o,         // the log holds an entry
+  output logic                              first_valid_o,
+  output entry_t                            first_o,         // with first_valid_o
+  output logic [31:0]                       cnt_corr_o,
+  output logic [31:0]                       cnt_unc_o,
+  output logic [31:0]                       cnt_fatal_o,
+  output logic [15:0]                       cnt_log_ovf_o,
+  output logic [15:0]                       cnt_drop_o,      // queue drops, all classes
+  output logic [15:0]                       drop_corr_o,
+  output logic [7:0]                        drop_unc_o,
+  output logic [7:0]                        drop_fatal_o
 );
   import ib_if_pkg::*;
   import ib_fault_pkg::*;
 
-  localparam int unsigned PtrW = (Entries > 1) ? $clog2(Entries) : 1;
-  localparam int unsigned DropW = $clog2(Sources + 1);
-  typedef logic [PtrW-1:0] ptr_t;
+  localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned CorrMax = Entries - Entries / 2;
   typedef logic [CountW-1:0] count_t;
-  typedef logic [Sources-1:0] src_vec_t;
+  typedef logic [IdxW-1:0] idx_t;
 
-  if (Entries < 1) begin : g_bad_entries
-    $fatal(1, "ib_fault_log: ib_cfg_t.FaultLogEntries must be at least 1, is %0d", Entries);
+  if (Entries < 1 || Entries > 32) begin : g_bad_entries
+    $fatal(1, "ib_fault_log: ib_cfg_t.FaultLogEntries must be 1 to 32, is %0d", Entries);
   end
 
-  function automatic ptr_t ptr_next(ptr_t ptr);
-    return (ptr == ptr_t'(Entries - 1)) ? '0 : ptr + ptr_t'(1);
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
-  // Holding registers and arbiter
+  // New entry
   // ---------------------------------------------------------------------------------------------
-  src_vec_t hold_valid_q;
-  event_t   hold_q[Sources];
-  src_vec_t in_valid;
-  src_vec_t in_take;
-  src_vec_t in_drop;
-  src_vec_t gnt;
-  logic     sel_valid;
-  event_t   sel_event;
+  fault_class_e in_cls;
+  entry_t       new_entry;
+  logic         in_high;
 
-  ib_arb_rr #(
-    .N(Sources)
-  ) u_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (hold_valid_q),
-    .gnt_o    (gnt),
-    .advance_i(sel_valid)
-  );
+  assign in_cls = event_class(in_event_i.fatal, in_event_i.uncorrected, in_event_i.corrected);
+  assign in_high = in_valid_i && ((in_cls == CLASS_UNCORRECTED) || (in_cls == CLASS_FATAL));
 
   always_comb begin
-    for (int unsigned i = 0; i < Sources; i++) begin
-      in_valid[i] = event_i[i].corrected || event_i[i].uncorrected || event_i[i].fatal;
-      in_take[i] = in_valid[i] && (!hold_valid_q[i] || gnt[i]);
-      in_drop[i] = in_valid[i] && !in_take[i];
-    end
+    new_entry = '0;
+    new_entry.cls = in_cls;
+    new_entry.src = in_event_i.src;
+    new_entry.addr = in_event_i.addr;
+    new_entry.syndrome = in_event_i.syndrome;
+    new_entry.way = in_event_i.way;
+    new_entry.id = in_event_i.id;
+    new_entry.be = in_event_i.be;
+    new_entry.master = in_event_i.master;
+    new_entry.time_stamp = in_time_i;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= '0;
-    end else begin
-      hold_valid_q <= in_take | (hold_valid_q & ~gnt);
-    end
-  end
+  // ---------------------------------------------------------------------------------------------
+  // Store, evict or drop
+  // ---------------------------------------------------------------------------------------------
+  entry_t              log_q[Entries];
+  count_t              count_q;
+  logic [Entries-1:0]  is_corr;       // valid corrected entries
+  count_t              corr_count;
+  logic                has_corr;
+  idx_t                oldest_corr;
+  logic                full;
+  logic                do_pop;
+  logic                room;
+  logic                corr_room;
+  logic                do_store;
+  logic                do_evict;
+  logic                do_drop;
+  logic                do_remove;
+  idx_t                remove_idx;
+  count_t              write_pos;
+  count_t              count_d;
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < Sources; i++) begin
-      if (in_take[i]) begin
-        hold_q[i] <= event_i[i];
+  always_comb begin
+    corr_count = '0;
+    has_corr = 1'b0;
+    oldest_corr = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      is_corr[i] = (count_t'(i) < count_q) && (log_q[i].cls == CLASS_CORRECTED);
+      corr_count = corr_count + count_t'(is_corr[i]);
+      if (is_corr[i]) begin
+        has_corr = 1'b1;
+        oldest_corr = idx_t'(i);
       end
     end
   end
 
-  assign sel_valid = (hold_valid_q != '0);
-
-  // Pipeline register between the arbiter and the log: the selected event and its timestamp.
-  logic   pipe_valid_q;
-  event_t pipe_event_q;
-  logic [31:0] pipe_time_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pipe_valid_q <= 1'b0;
-    end else begin
-      pipe_valid_q <= sel_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sel_valid) begin
-      pipe_event_q <= sel_event;
-      pipe_time_q <= time_i;
-    end
-  end
-
-  always_comb begin
-    sel_event = '0;
-    for (int unsigned i = 0; i < Sources; i++) begin
-      if (gnt[i]) sel_event = sel_event | hold_q[i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Log FIFO
-  // ---------------------------------------------------------------------------------------------
-  fault_class_e pipe_class;
-
-  assign pipe_class = event_class(
-    pipe_event_q.fatal, pipe_event_q.uncorrected, pipe_event_q.corrected
-  );
-
-  entry_t mem_q[Entries];
-  ptr_t   wr_ptr_q;
-  ptr_t   rd_ptr_q;
-  count_t count_q;
-  logic   full;
-  logic   empty;
-  logic   do_pop;
-  logic   do_write;
-  logic   overflow;
-  entry_t new_entry;
-
   assign full = (count_q == count_t'(Entries));
-  assign empty = (count_q == '0);
-  assign do_pop = pop_i && !empty && !clear_i;
-  assign do_write = pipe_valid_q && (!full || do_pop) && !clear_i;
-  assign overflow = pipe_valid_q && full && !do_pop && !clear_i;
-
-  always_comb begin
-    new_entry = '0;
-    new_entry.cls = pipe_class;
-    new_entry.src = pipe_event_q.src;
-    new_entry.addr = pipe_event_q.addr;
-    new_entry.syndrome = pipe_event_q.syndrome;
-    new_entry.way = pipe_event_q.way;
-    new_entry.id = pipe_event_q.id;
-    new_entry.be = pipe_event_q.be;
-    new_entry.master = pipe_event_q.master;
-    new_entry.time_stamp = pipe_time_q;
-  end
+  assign do_pop = pop_i && (count_q != '0) && !clear_i;
+  assign room = !full || do_pop;
+  // A pop of a corrected entry frees its share in the same cycle.
+  assign corr_room = (corr_count - count_t'(do_pop && is_corr[0])) < count_t'(CorrMax);
+  // A clear empties the log; an event of the same cycle becomes its first entry.
+  assign do_evict = in_high && !room && has_corr && !clear_i;
+  assign do_store = in_valid_i &&
+                    (clear_i || (in_high ? (room || has_corr) : (room && corr_room)));
+  assign do_drop = in_valid_i && !do_store;
+  assign do_remove = do_pop || do_evict;
+  assign remove_idx = do_pop ? '0 : oldest_corr;
+  assign write_pos = clear_i ? '0 : count_q - count_t'(do_remove);
+  assign count_d = clear_i ? count_t'(do_store) :
+                   count_q - count_t'(do_remove) + count_t'(do_store);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
       count_q <= '0;
-    end else if (clear_i) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q <= '0;
+      fault_o <= 1'b0;
     end else begin
-      if (do_write) wr_ptr_q <= ptr_next(wr_ptr_q);
-      if (do_pop) rd_ptr_q <= ptr_next(rd_ptr_q);
-      count_q <= count_q + count_t'(do_write) - count_t'(do_pop);
+      count_q <= count_d;
+      fault_o <= (count_d != '0);
     end
   end
 
+  // Entries above the removed one move down by one; the new entry goes to the first free one.
   always_ff @(posedge clk_i) begin
-    if (do_write) begin
-      mem_q[wr_ptr_q] <= new_entry;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (do_store && (write_pos == count_t'(i))) begin
+        log_q[i] <= new_entry;
+      end else if (do_remove && (idx_t'(i) >= remove_idx) && (i + 1 < Entries)) begin
+        log_q[i] <= log_q[(i+1)%Entries];
+      end
     end
   end
 
-  assign head_o = empty ? '0 : mem_q[rd_ptr_q];
+  assign head_o = (count_q != '0) ? log_q[0] : '0;
   assign count_o = count_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Counters (saturating; a clear wins over an increment of the same cycle)
+  // First uncorrected or fatal event since the power-on reset
   // ---------------------------------------------------------------------------------------------
-  logic [DropW-1:0] drops;
-
-  always_comb begin
-    drops = '0;
-    for (int unsigned i = 0; i < Sources; i++) begin
-      drops = drops + DropW'(in_drop[i]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_o <= 1'b0;
+    end else if (in_high) begin
+      first_valid_o <= 1'b1;
     end
   end
+
+  // Datapath: read only while first_valid_o is set.
+  always_ff @(posedge clk_i) begin
+    if (in_high && !first_valid_o) begin
+      first_o <= new_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Counters, saturating; a clear wins over an increment of the same cycle
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic [31:0] sat_add32(logic [31:0] a, logic [SrcCntW-1:0] b);
+    logic [32:0] sum;
+    sum = {1'b0, a} + 33'(b);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  function automatic logic [15:0] sat_add16(logic [15:0] a, logic [SrcCntW:0] b);
+    logic [16:0] sum;
+    sum = {1'b0, a} + 17'(b);
+    return sum[16] ? '1 : sum[15:0];
+  endfunction
+
+  function automatic logic [7:0] sat_add8(logic [7:0] a, logic [SrcCntW:0] b);
+    logic [8:0] sum;
+    sum = {1'b0, a} + 9'(b);
+    return sum[8] ? '1 : sum[7:0];
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,27 +207,31 @@ module ib_fault_log #(
       cnt_unc_o <= '0;
       cnt_fatal_o <= '0;
     end else begin
-      if (cnt_corr_clear_i) begin
-        cnt_corr_o <= '0;
-      end else if (pipe_valid_q && (pipe_class == CLASS_CORRECTED) && (cnt_corr_o != '1)) begin
-        cnt_corr_o <= cnt_corr_o + 32'd1;
-      end
-      if (cnt_unc_clear_i) begin
-        cnt_unc_o <= '0;
-      end else if (pipe_valid_q && (pipe_class == CLASS_UNCORRECTED) && (cnt_unc_o != '1)) begin
-        cnt_unc_o <= cnt_unc_o + 32'd1;
-      end
-      if (cnt_fatal_clear_i) begin
-        cnt_fatal_o <= '0;
-      end else if (pipe_valid_q && (pipe_class == CLASS_FATAL) && (cnt_fatal_o != '1)) begin
-        cnt_fatal_o <= cnt_fatal_o + 32'd1;
-      end
+      cnt_corr_o <= cnt_corr_clear_i ? '0 : sat_add32(cnt_corr_o, arrived_i[ClsCorr]);
+      cnt_unc_o <= cnt_unc_clear_i ? '0 : sat_add32(cnt_unc_o, arrived_i[ClsUnc]);
+      cnt_fatal_o <= cnt_fatal_clear_i ? '0 : sat_add32(cnt_fatal_o, arrived_i[ClsFatal]);
     end
   end
 
-  logic [16:0] drop_sum;
+  // Losses at the log this cycle, per class: the dropped new event and the evicted entry.
+  logic [Classes-1:0] log_lost;
+  logic [SrcCntW:0]   queue_lost;
 
-  assign drop_sum = {1'b0, cnt_drop_o} + 17'(drops);
+  always_comb begin
+    log_lost = '0;
+    if (do_drop) begin
+      unique case (in_cls)
+        CLASS_CORRECTED: log_lost[ClsCorr] = 1'b1;
+        CLASS_UNCORRECTED: log_lost[ClsUnc] = 1'b1;
+        CLASS_FATAL: log_lost[ClsFatal] = 1'b1;
+        default: ;
+      endcase
+    end
+    if (do_evict) log_lost[ClsCorr] = 1'b1;
+    queue_lost = (SrcCntW + 1)'(queue_dropped_i[ClsCorr]) +
+                 (SrcCntW + 1)'(queue_dropped_i[ClsUnc]) +
+                 (SrcCntW + 1)'(queue_dropped_i[ClsFatal]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,20 +241,43 @@ module ib_fault_log #(
       cnt_log_ovf_o <= '0;
       cnt_drop_o <= '0;
     end else begin
-      if (overflow && (cnt_log_ovf_o != '1)) begin
-        cnt_log_ovf_o <= cnt_log_ovf_o + 16'd1;
-      end
-      cnt_drop_o <= drop_sum[16] ? '1 : drop_sum[15:0];
+      cnt_log_ovf_o <= sat_add16(cnt_log_ovf_o, (SrcCntW + 1)'(do_drop || do_evict));
+      cnt_drop_o <= sat_add16(cnt_drop_o, queue_lost);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_corr_o <= '0;
+      drop_unc_o <= '0;
+      drop_fatal_o <= '0;
+    end else if (drop_clear_i) begin
+      drop_corr_o <= '0;
+      drop_unc_o <= '0;
+      drop_fatal_o <= '0;
+    end else begin
+      drop_corr_o <= sat_add16(drop_corr_o, (SrcCntW + 1)'(queue_dropped_i[ClsCorr]) +
+                                            (SrcCntW + 1)'(log_lost[ClsCorr]));
+      drop_unc_o <= sat_add8(drop_unc_o, (SrcCntW + 1)'(queue_dropped_i[ClsUnc]) +
+                                         (SrcCntW + 1)'(log_lost[ClsUnc]));
+      drop_fatal_o <= sat_add8(drop_fatal_o, (SrcCntW + 1)'(queue_dropped_i[ClsFatal]) +
+                                             (SrcCntW + 1)'(log_lost[ClsFatal]));
     end
   end
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
-  a_gnt_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
-  a_gnt_when_req : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    (hold_valid_q != '0) |-> (gnt != '0));
   a_count_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    count_q <= count_t'(Entries));
+  // Corrected entries never take the room kept for uncorrected and fatal events.
+  a_corr_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  corr_count <= count_t'(CorrMax));
+  // An uncorrected or fatal event is dropped only when every entry is uncorrected or fatal.
+  a_high_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                 in_high && do_drop |-> full && !has_corr && !do_pop);
+  // The record is never overwritten.
+  a_first_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  first_valid_o |=> first_valid_o && $stable(first_o));
   // verilog_format: on
 `endif
 

@@ -34,21 +34,54 @@ package ib_fault_pkg;
   localparam logic [11:0] RegInjMemAddr = 12'h07C;
   localparam logic [11:0] RegInjMemBits = 12'h080;
   localparam logic [11:0] RegScrubIntvl = 12'h084;
+  localparam logic [11:0] RegFirstInfo = 12'h090;
+  localparam logic [11:0] RegFirstAddr = 12'h094;
+  localparam logic [11:0] RegFirstTime = 12'h098;
+  localparam logic [11:0] RegNmiAck = 12'h09C;
+  localparam logic [11:0] RegEscCtrl = 12'h0A0;
+  localparam logic [11:0] RegEscTimeout = 12'h0A4;
+  localparam logic [11:0] RegClassThresh = 12'h0A8;
+  localparam logic [11:0] RegDropCnt = 12'h0AC;
+  localparam logic [11:0] RegRstReq = 12'h0B0;
+  localparam logic [11:0] RegWdtBark = 12'h0B4;
+  localparam logic [11:0] RegWdtLock = 12'h0B8;
+  // 0x0C0 to 0x0DF: registers of the AXI master adapters (ib_axi_timeout*), not decoded here.
 
   // Reset values
-  // FATAL and WDT: events with no precise trap of their own. Uncorrected errors of a load or
-  // fetch and AXI errors of a load already trap precisely; software enables their NMI.
-  localparam logic [3:0] NmiEnReset = 4'b1100;
+  // The NMI on uncorrected and fatal events (and the windowed watchdog's) is on at reset;
+  // software may mask UNC and FATAL, not set them again before the next core reset.
+  localparam logic [3:0] NmiEnReset = 4'b1110;
   localparam logic [2:0] SafeEnReset = 3'b100;  // FATAL
   localparam logic [15:0] AxiTmoReset = 16'd1024;
   localparam logic [15:0] PpTmoReset = 16'd256;
   localparam logic [23:0] WdtTimeoutReset = 24'd50_000;  // 1 ms of the 50 MHz watchdog clock
+  localparam logic [23:0] EscTimeoutReset = 24'h01_0000;  // 154 us of the core clock
+  localparam logic [1:0] EscCtrlReset = 2'b10;  // timer off, reset request on
 
   // Enable bits of NMI_EN and SAFE_EN
   localparam int unsigned EnCorr = 0;
   localparam int unsigned EnUnc = 1;
   localparam int unsigned EnFatal = 2;
   localparam int unsigned EnWdt = 3;
+
+  // ESC_CTRL bits
+  localparam int unsigned EscTmrEn = 0;
+  localparam int unsigned EscRstEn = 1;
+
+  // Event classes as indices of per-class vectors
+  localparam int unsigned ClsCorr = 0;
+  localparam int unsigned ClsUnc = 1;
+  localparam int unsigned ClsFatal = 2;
+  localparam int unsigned Classes = 3;
+
+  // RST_REQ.CAUSE bits (register bits 8 + index)
+  localparam int unsigned CauseEscTimeout = 0;
+  localparam int unsigned CauseThreshCorr = 1;  // CauseThreshCorr + class index
+  localparam int unsigned CauseWdtBite = 4;
+  localparam int unsigned CauseSoftware = 5;
+  localparam int unsigned Causes = 6;
+  localparam int unsigned CauseLsb = 8;
+  localparam int unsigned RstReqSwBit = 31;
 
   // Watchdog refresh keys, written in this order
   localparam logic [31:0] WdtKey1 = 32'h5555_AAAA;
@@ -62,6 +95,8 @@ package ib_fault_pkg;
   localparam int unsigned WdtBits = 24;  // windowed-watchdog counter
   localparam int unsigned ScrubBits = 16;  // scrubber interval
   localparam int unsigned FaultSources = 16;  // event inputs of the collector
+  localparam int unsigned EscBits = 24;  // escalation timer
+  localparam int unsigned ThreshBits = 8;  // per-class accumulation threshold
 
   // Event inputs of the collector (doc/fault.rst, "Event sources")
   localparam int unsigned SrcItcm = 0;  // 0..3: fetch, core, AXI, scrubber
@@ -113,11 +148,11 @@ package ib_fault_pkg;
   localparam int unsigned PpSynInjected = 2;
   localparam int unsigned PpSynWrite = 3;
 
-  // Windowed-watchdog fault syndrome
-  localparam int unsigned WdtSynExpired = 0;
+  // Windowed-watchdog event syndrome
+  localparam int unsigned WdtSynExpired = 0;  // the counter reached the bark or bite threshold
   localparam int unsigned WdtSynEarly = 1;
   localparam int unsigned WdtSynBadKey = 2;
-  localparam int unsigned WdtSynSecond = 3;
+  localparam int unsigned WdtSynBite = 3;  // fatal: the counter reached WDT_TIMEOUT
 
   // Memory injection targets (INJ_MEM_CTRL.TARGET)
   localparam int unsigned InjTargets = 6;
@@ -134,8 +169,9 @@ package ib_fault_pkg;
   // Windowed-watchdog configuration, sent whole into the watchdog domain.
   typedef struct packed {
     logic               en;
-    logic [WdtBits-1:0] timeout;
+    logic [WdtBits-1:0] timeout;  // bite threshold
     logic [WdtBits-1:0] window;
+    logic [WdtBits-1:0] bark;     // 0: no bark
   } wdt_cfg_t;
 
   // One refresh into the watchdog domain.

@@ -3,9 +3,11 @@
 // Decodes one system-register request a cycle; the response (rdata, err) is registered and
 // valid in the cycle after the request, and a write takes effect at the same edge. err for a
 // U-mode access, an unmapped offset, a partial write, a write to a read-only register and a
-// write to a lockable register while locked (doc/fault.rst, "Register map").
+// write to a lockable register while locked (CTRL.LOCK, and WDT_LOCK for the windowed
+// watchdog's registers). Every register here is on the core reset; the records it reads live
+// on the power-on reset in the other blocks (doc/registers.rst, "Fault-collector registers").
 // Latency: one cycle. Handshakes: the system-register bus never waits; command outputs
-// (pop, clear, counter clears, refresh, configuration write) are one-cycle pulses.
+// (pop, clear, counter clears, refresh, configuration write, acknowledge) are one-cycle pulses.
 module ib_fault_regs #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type             sysreg_req_t = ib_if_pkg::ib_sysreg_req_t,
@@ -14,7 +16,11 @@ module ib_fault_regs #(
   parameter type             entry_t = ib_fault_pkg::log_entry_t,
   localparam int unsigned    CountW = $clog2(Cfg.FaultLogEntries + 1),
   localparam int unsigned    TmoW = ib_fault_pkg::TmoBits,
-  localparam int unsigned    Targets = ib_fault_pkg::InjTargets
+  localparam int unsigned    Targets = ib_fault_pkg::InjTargets,
+  localparam int unsigned    Classes = ib_fault_pkg::Classes,
+  localparam int unsigned    Causes = ib_fault_pkg::Causes,
+  localparam int unsigned    EscW = ib_fault_pkg::EscBits,
+  localparam int unsigned    ThreshW = ib_fault_pkg::ThreshBits
 ) (
   // ---------------------------------------------------------------- clock and reset
   input  logic                          clk_i,
@@ -27,7 +33,7 @@ module ib_fault_regs #(
   input  logic                          fault_i,          // log not empty
   input  logic                          fatal_i,
   input  logic                          safe_i,
-  input  logic                          nmi_pending_i,
+  input  logic                          nmi_pending_i,    // fault_nmi
   input  entry_t                        log_head_i,
   input  logic [CountW-1:0]             log_count_i,
   input  logic [31:0]                   cnt_corr_i,
@@ -37,8 +43,17 @@ module ib_fault_regs #(
   input  logic [15:0]                   cnt_drop_i,
   input  logic [31:0]                   time_i,
   input  logic                          wdt_enabled_i,
-  input  logic                          wdt_first_i,
+  input  logic                          wdt_barked_i,
+  input  logic                          wdt_bitten_i,
   input  logic                          wdt_cfg_busy_i,
+  input  logic                          first_valid_i,    // first-event record
+  input  entry_t                        first_i,
+  input  logic [15:0]                   drop_corr_i,
+  input  logic [7:0]                    drop_unc_i,
+  input  logic [7:0]                    drop_fatal_i,
+  input  logic                          esc_run_i,
+  input  logic [Causes-1:0]             rst_cause_i,
+  input  logic                          rst_req_i,
   // ---------------------------------------------------------------- control out
   output logic                          lock_o,
   output logic [3:0]                    nmi_en_o,         // EnCorr, EnUnc, EnFatal, EnWdt
@@ -50,6 +65,13 @@ module ib_fault_regs #(
   output logic                          cnt_unc_clear_o,
   output logic                          cnt_fatal_clear_o,
   output logic                          cnt_ovf_clear_o,
+  output logic                          drop_clear_o,     // pulse
+  output logic                          nmi_ack_o,        // in the request cycle
+  output logic                          rst_sw_req_o,     // pulse
+  output logic [Causes-1:0]             rst_cause_clear_o,  // pulse per cause bit
+  output logic [1:0]                    esc_ctrl_o,       // EscTmrEn, EscRstEn
+  output logic [EscW-1:0]               esc_timeout_o,
+  output logic [Classes-1:0][ThreshW-1:0] class_thresh_o,
   output logic [TmoW-1:0]               axi_tmo_i_o,
   output logic [TmoW-1:0]               axi_tmo_d_o,
   output logic [TmoW-1:0]               pp_tmo_o,
@@ -83,6 +105,7 @@ module ib_fault_regs #(
   logic        mapped;
   logic        read_only;
   logic        lockable;
+  logic        wdt_reg;       // locked by WDT_LOCK as well
   logic        access_err;
   logic        wr_ok;
   logic [31:0] wdata;
@@ -95,20 +118,29 @@ module ib_fault_regs #(
     mapped = 1'b1;
     read_only = 1'b0;
     lockable = 1'b0;
+    wdt_reg = 1'b0;
     unique case (offset)
-      RegStatus, RegLogInfo, RegLogAddr, RegLogTime, RegTime, RegWdtStatus: read_only = 1'b1;
-      RegCtrl, RegCntCorr, RegCntUnc, RegCntFatal, RegCntOvf, RegLogCtrl, RegWdtRefresh: ;
-      RegNmiEn, RegSafeEn, RegAxiTmoI, RegAxiTmoD, RegPpTmo, RegRwdtLimit, RegWdtCtrl,
-      RegWdtTimeout, RegWdtWindow, RegInjAxi, RegInjPp, RegInjMemCtrl, RegInjMemAddr,
-      RegInjMemBits, RegScrubIntvl: lockable = 1'b1;
+      RegStatus, RegLogInfo, RegLogAddr, RegLogTime, RegTime, RegWdtStatus, RegFirstInfo,
+      RegFirstAddr, RegFirstTime: read_only = 1'b1;
+      RegCtrl, RegCntCorr, RegCntUnc, RegCntFatal, RegCntOvf, RegLogCtrl, RegWdtRefresh,
+      RegNmiAck, RegDropCnt, RegRstReq, RegWdtLock: ;
+      RegNmiEn, RegSafeEn, RegAxiTmoI, RegAxiTmoD, RegPpTmo, RegRwdtLimit, RegInjAxi, RegInjPp,
+      RegInjMemCtrl, RegInjMemAddr, RegInjMemBits, RegScrubIntvl, RegEscCtrl, RegEscTimeout,
+      RegClassThresh: lockable = 1'b1;
+      RegWdtCtrl, RegWdtTimeout, RegWdtWindow, RegWdtBark: begin
+        lockable = 1'b1;
+        wdt_reg = 1'b1;
+      end
       default: mapped = 1'b0;
     endcase
   end
 
   logic lock_q;
+  logic wdt_lock_q;
 
   assign access_err = sysreg_req_i.user || !mapped ||
-                      (sysreg_req_i.we && (!full_word || read_only || (lockable && lock_q)));
+                      (sysreg_req_i.we && (!full_word || read_only || (lockable && lock_q) ||
+                                           (wdt_reg && wdt_lock_q)));
   assign rd_en = sysreg_req_valid_i && !sysreg_req_i.we && !access_err;
   assign wr_en = sysreg_req_valid_i && sysreg_req_i.we && !access_err;
   assign wr_ok = wr_en;
@@ -129,7 +161,13 @@ module ib_fault_regs #(
   logic                 wdt_en_q;
   logic [WdtBits-1:0]   wdt_timeout_q;
   logic [WdtBits-1:0]   wdt_window_q;
+  logic [WdtBits-1:0]   wdt_bark_q;
   logic [ScrubBits-1:0] scrub_q;
+  logic [1:0]           esc_ctrl_q;
+  logic [EscW-1:0]      esc_timeout_q;
+  logic [Classes-1:0][ThreshW-1:0] thresh_q;
+  // NMI_EN: UNC and FATAL can be cleared by a write, not set again before the core reset.
+  localparam logic [3:0] NmiEnOneWay = (4'b1 << EnUnc) | (4'b1 << EnFatal);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,10 +181,26 @@ module ib_fault_regs #(
       wdt_en_q <= 1'b0;
       wdt_timeout_q <= WdtTimeoutReset;
       wdt_window_q <= '0;
+      wdt_bark_q <= '0;
+      wdt_lock_q <= 1'b0;
       scrub_q <= ScrubBits'(Cfg.TcmScrubInterval);
+      esc_ctrl_q <= EscCtrlReset;
+      esc_timeout_q <= EscTimeoutReset;
+      thresh_q <= '0;
     end else begin
       if (wr_at(wr_ok, offset, RegCtrl) && wdata[0]) lock_q <= 1'b1;
-      if (wr_at(wr_ok, offset, RegNmiEn)) nmi_en_q <= wdata[3:0];
+      if (wr_at(wr_ok, offset, RegWdtLock) && wdata[0]) wdt_lock_q <= 1'b1;
+      if (wr_at(wr_ok, offset, RegNmiEn)) begin
+        nmi_en_q <= (wdata[3:0] & ~NmiEnOneWay) | (wdata[3:0] & nmi_en_q & NmiEnOneWay);
+      end
+      if (wr_at(wr_ok, offset, RegWdtBark)) wdt_bark_q <= wdata[WdtBits-1:0];
+      if (wr_at(wr_ok, offset, RegEscCtrl)) esc_ctrl_q <= wdata[1:0];
+      if (wr_at(wr_ok, offset, RegEscTimeout)) esc_timeout_q <= wdata[EscW-1:0];
+      if (wr_at(wr_ok, offset, RegClassThresh)) begin
+        for (int unsigned c = 0; c < Classes; c++) begin
+          thresh_q[c] <= wdata[ThreshW*c+:ThreshW];
+        end
+      end
       if (wr_at(wr_ok, offset, RegSafeEn)) safe_en_q <= wdata[2:0];
       if (wr_at(wr_ok, offset, RegAxiTmoI)) axi_tmo_i_q <= wdata[TmoW-1:0];
       if (wr_at(wr_ok, offset, RegAxiTmoD)) axi_tmo_d_q <= wdata[TmoW-1:0];
@@ -167,7 +221,15 @@ module ib_fault_regs #(
   assign pp_tmo_o = pp_tmo_q;
   assign rwdt_limit_o = rwdt_limit_q;
   assign scrub_interval_o = scrub_q;
-  assign wdt_cfg_o = '{en: wdt_en_q, timeout: wdt_timeout_q, window: wdt_window_q};
+  assign wdt_cfg_o = '{
+          en: wdt_en_q,
+          timeout: wdt_timeout_q,
+          window: wdt_window_q,
+          bark: wdt_bark_q
+      };
+  assign esc_ctrl_o = esc_ctrl_q;
+  assign esc_timeout_o = esc_timeout_q;
+  assign class_thresh_o = thresh_q;
 
   // ---------------------------------------------------------------------------------------------
   // Command pulses (registered, in the cycle after the request)
@@ -183,6 +245,9 @@ module ib_fault_regs #(
       cnt_unc_clear_o <= 1'b0;
       cnt_fatal_clear_o <= 1'b0;
       cnt_ovf_clear_o <= 1'b0;
+      drop_clear_o <= 1'b0;
+      rst_sw_req_o <= 1'b0;
+      rst_cause_clear_o <= '0;
       wdt_cfg_write_o <= 1'b0;
       wdt_refresh_o <= 1'b0;
       wdt_bad_key_o <= 1'b0;
@@ -194,9 +259,13 @@ module ib_fault_regs #(
       cnt_unc_clear_o <= wr_at(wr_ok, offset, RegCntUnc);
       cnt_fatal_clear_o <= wr_at(wr_ok, offset, RegCntFatal);
       cnt_ovf_clear_o <= wr_at(wr_ok, offset, RegCntOvf);
+      drop_clear_o <= wr_at(wr_ok, offset, RegDropCnt);
+      rst_sw_req_o <= wr_at(wr_ok, offset, RegRstReq) && wdata[RstReqSwBit];
+      rst_cause_clear_o <= wr_at(wr_ok, offset, RegRstReq) ? wdata[CauseLsb+:Causes] : '0;
       wdt_cfg_write_o <= wr_at(wr_ok, offset, RegWdtCtrl) ||
                          wr_at(wr_ok, offset, RegWdtTimeout) ||
-                         wr_at(wr_ok, offset, RegWdtWindow);
+                         wr_at(wr_ok, offset, RegWdtWindow) ||
+                         wr_at(wr_ok, offset, RegWdtBark);
       wdt_refresh_o <= wr_at(wr_ok, offset, RegWdtRefresh) &&
                        !((wdata == WdtKey1) && !wdt_key1_seen_q);
       wdt_bad_key_o <= wr_at(wr_ok, offset, RegWdtRefresh) &&
@@ -204,6 +273,10 @@ module ib_fault_regs #(
                        !((wdata == WdtKey1) && !wdt_key1_seen_q);
     end
   end
+
+  // The acknowledge acts in the request cycle, so that fault_nmi is low from the response on
+  // and a read after the write (an NMI handler's last access before mnret) sees it low.
+  assign nmi_ack_o = wr_at(wr_ok, offset, RegNmiAck) && wdata[0];
 
   // A first key after a first key restarts nothing: the second first key is a wrong key.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,6 +376,24 @@ module ib_fault_regs #(
   // ---------------------------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------------------------
+  // LOG_INFO layout of one entry; all zero for an empty entry. The address and the time of the
+  // entry have registers of their own.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] entry_info(entry_t entry);
+    logic [31:0] info;
+    info = '0;
+    info[31] = (entry.cls != CLASS_NONE);
+    info[29:28] = entry.cls;
+    info[27:24] = entry.src;
+    info[22:16] = entry.syndrome;
+    info[15:12] = entry.id;
+    info[11:8] = entry.be;
+    info[5:4] = entry.way;
+    info[0] = entry.master;
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic [31:0] rdata;
 
   always_comb begin
@@ -314,6 +405,9 @@ module ib_fault_regs #(
         rdata[2] = safe_i;
         rdata[3] = lock_q;
         rdata[4] = nmi_pending_i;
+        rdata[5] = rst_req_i;
+        rdata[6] = esc_run_i;
+        rdata[7] = first_valid_i;
         rdata[15:8] = 8'(log_count_i);
       end
       RegNmiEn: rdata[3:0] = nmi_en_q;
@@ -322,16 +416,21 @@ module ib_fault_regs #(
       RegCntUnc: rdata = cnt_unc_i;
       RegCntFatal: rdata = cnt_fatal_i;
       RegCntOvf: rdata = {cnt_drop_i, cnt_log_ovf_i};
-      RegLogInfo: begin
-        rdata[31] = (log_head_i.cls != CLASS_NONE);
-        rdata[29:28] = log_head_i.cls;
-        rdata[27:24] = log_head_i.src;
-        rdata[22:16] = log_head_i.syndrome;
-        rdata[15:12] = log_head_i.id;
-        rdata[11:8] = log_head_i.be;
-        rdata[5:4] = log_head_i.way;
-        rdata[0] = log_head_i.master;
+      RegLogInfo: rdata = entry_info(log_head_i);
+      RegFirstInfo: rdata = first_valid_i ? entry_info(first_i) : '0;
+      RegFirstAddr: rdata = first_valid_i ? first_i.addr : '0;
+      RegFirstTime: rdata = first_valid_i ? first_i.time_stamp : '0;
+      RegNmiAck: rdata[0] = nmi_pending_i;
+      RegEscCtrl: rdata[1:0] = esc_ctrl_q;
+      RegEscTimeout: rdata[EscW-1:0] = esc_timeout_q;
+      RegClassThresh: rdata[Classes*ThreshW-1:0] = thresh_q;
+      RegDropCnt: rdata = {drop_fatal_i, drop_unc_i, drop_corr_i};
+      RegRstReq: begin
+        rdata[0] = rst_req_i;
+        rdata[CauseLsb+:Causes] = rst_cause_i;
       end
+      RegWdtBark: rdata[WdtBits-1:0] = wdt_bark_q;
+      RegWdtLock: rdata[0] = wdt_lock_q;
       RegLogAddr: rdata = log_head_i.addr;
       RegLogTime: rdata = log_head_i.time_stamp;
       RegTime: rdata = time_i;
@@ -344,8 +443,10 @@ module ib_fault_regs #(
       RegWdtWindow: rdata[WdtBits-1:0] = wdt_window_q;
       RegWdtStatus: begin
         rdata[0] = wdt_enabled_i;
-        rdata[1] = wdt_first_i;
+        rdata[1] = wdt_barked_i;
         rdata[2] = wdt_cfg_busy_i;
+        rdata[3] = wdt_bitten_i;
+        rdata[4] = wdt_lock_q;
       end
       RegInjAxi: begin
         rdata[1:0] = inj_axi_i_q;
@@ -396,7 +497,18 @@ module ib_fault_regs #(
                                      lock_q |=> $stable(nmi_en_q) && $stable(safe_en_q) &&
                                      $stable(axi_tmo_i_q) && $stable(axi_tmo_d_q) &&
                                      $stable(pp_tmo_q) && $stable(rwdt_limit_q) &&
-                                     $stable(wdt_en_q) && $stable(scrub_q));
+                                     $stable(wdt_en_q) && $stable(scrub_q) &&
+                                     $stable(esc_ctrl_q) && $stable(esc_timeout_q) &&
+                                     $stable(thresh_q));
+  a_wdt_locked_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                         wdt_lock_q |=> $stable(wdt_en_q) &&
+                                         $stable(wdt_timeout_q) && $stable(wdt_window_q) &&
+                                         $stable(wdt_bark_q));
+  // UNC and FATAL of NMI_EN never turn on after reset.
+  a_nmi_unc_one_way : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       !nmi_en_q[EnUnc] |=> !nmi_en_q[EnUnc]);
+  a_nmi_fatal_one_way : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                         !nmi_en_q[EnFatal] |=> !nmi_en_q[EnFatal]);
   // verilog_format: on
 `endif
 

@@ -1,10 +1,11 @@
 // ib_retire_wdt: retire watchdog of the core.
 //
-// Counts cycles in which the core is awake (fetch enabled, not in wfi, not halted by debug)
-// and retires nothing. At limit_i (0 disables) it sends one fatal event with the PC of the
-// last retired instruction, then stays silent until the next retirement (doc/fault.rst,
-// "Retire watchdog"). Latency: event_o is a register, in the cycle after the counter reached
-// the limit. Handshakes: none.
+// Counts cycles in which the core is awake (fetch enabled, not in wfi) and retires nothing.
+// While the debug module halts the core the count pauses (holds) and nothing fires. At
+// limit_i (0 disables) it sends one fatal event with the PC of the last retired instruction,
+// then stays silent until the next retirement (doc/fault.rst, "Retire watchdog").
+// Latency: event_o is a register, in the cycle after the counter reached the limit.
+// Handshakes: none.
 module ib_retire_wdt #(
   parameter type          retire_t = ib_if_pkg::ib_retire_t,
   localparam int unsigned LimitW = ib_fault_pkg::RwdtBits
@@ -31,14 +32,17 @@ module ib_retire_wdt #(
   logic [31:0]       last_pc_q;
 
   assign retired = retire_i[0].valid || retire_i[1].valid;
-  assign awake = fetch_enable_i && !sleep_i && !halted_i;
-  assign fire = awake && !retired && !fired_q && (limit_i != '0) && (cnt_q >= limit_i);
+  assign awake = fetch_enable_i && !sleep_i;
+  assign fire = awake && !halted_i && !retired && !fired_q && (limit_i != '0) &&
+                (cnt_q >= limit_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_q <= '0;
     end else if (retired || !awake) begin
       cnt_q <= '0;
+    end else if (halted_i) begin
+      cnt_q <= cnt_q;
     end else if (cnt_q != '1) begin
       cnt_q <= cnt_q + LimitW'(1);
     end
@@ -87,6 +91,9 @@ module ib_retire_wdt #(
   // One event per stall: no second event before a retirement.
   a_fire_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                  fire |=> !fire);
+  // Nothing fires while the core is halted by debug.
+  a_halt_quiet : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  halted_i |-> !fire);
   // verilog_format: on
 `endif
 

@@ -155,7 +155,8 @@ module ib_top #(
   // ---------------------------------------------------------------- faults
   output logic               fault_o,          // a fault was logged (level until cleared)
   output logic               fault_fatal_o,    // an uncorrectable fault was logged
-  output logic               safe_state_o      // the complex requests the safe state
+  output logic               safe_state_o,     // the complex requests the safe state
+  output logic               rst_req_o         // the fault collector requests a core reset
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -917,7 +918,9 @@ module ib_top #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Fault collector
+  // Fault collector: its log, records, counters and sticky outputs on the power-on reset (a
+  // core reset or ndmreset keeps them), its registers and watchdogs on the core reset; the
+  // retire watchdog and the escalation timer pause while the debug module halts the core.
   // ---------------------------------------------------------------------------------------------
   logic [ib_fault_pkg::ScrubBits-1:0] fault_scrub_interval;
   ib_err_event_t [ib_fault_pkg::SrcRetireWdt-1:0] fault_events;
@@ -932,6 +935,7 @@ module ib_top #(
     .Cfg(Cfg)
   ) u_fault (
     .clk_i                    (clk_i),
+    .por_rst_ni               (por_rst_n),
     .rst_ni                   (core_rst_n),
     .wdt_clk_i                (wdt_clk_i),
     .wdt_rst_ni               (wdt_rst_n),
@@ -942,7 +946,7 @@ module ib_top #(
     .retire_i                 (retire),
     .fetch_enable_i           (fetch_enable_i),
     .core_sleep_i             (core_sleep),
-    .dbg_halted_i             (1'b0),
+    .dbg_halted_i             (dbg_halted),
     .axi_tmo_i_o              (iaxi_tmo_limit),
     .axi_tmo_d_o              (daxi_tmo_limit),
     .pp_tmo_o                 (pp_tmo_limit),
@@ -968,7 +972,8 @@ module ib_top #(
     .fault_nmi_o              (fault_nmi),
     .fault_o                  (fault_o),
     .fault_fatal_o            (fault_fatal_o),
-    .safe_state_o             (safe_state_o)
+    .safe_state_o             (safe_state_o),
+    .rst_req_o                (rst_req_o)
   );
 
 endmodule

@@ -4,9 +4,9 @@
 // pins whether the timeout fires (rules 4 and 5; a response offered in the cycle the limit is
 // reached wins); the program checks the outcome: the loaded value and no entry, or a precise
 // load access fault and one entry (AXI timeout, SLVERR to the cache, the transaction's ID and
-// address). Posted uncached stores whose B comes after the limit with NMI_EN.UNC: one entry
-// and one NMI each (resumable: the handler returns with mnret), whose arrival the test bench
-// measures (axi_timeout_nmi_cycles). Then the register injection INJ_AXI on the data master:
+// address), and an NMI (NMI_EN.UNC is on at reset). Posted uncached stores whose B comes after
+// the limit with NMI_EN.UNC: one entry and one NMI each (resumable: the handler returns with
+// mnret), whose arrival the test bench measures (axi_timeout_nmi_cycles). Then the register injection INJ_AXI on the data master:
 // missing response (load), SLVERR (load) and DECERR (posted store), the field clearing when
 // taken; and limit 0 (no timeout). Each AXI error or timeout gives exactly one entry, from the
 // timeout unit. fault_axi_unit.c sweeps the posted stores over more response latencies.
@@ -140,11 +140,14 @@ int main(void) {
   // The same-cycle rule was reached: a response offered exactly at the limit.
   check(at_limit > 0, 0x411);
 
-  // Posted stores that time out, with the NMI for uncorrected events.
-  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_UNC | IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
+  // Posted stores that time out, with the NMI for uncorrected events (on since reset: the
+  // loads' timeouts above requested it as well, each beside its precise fault).
+  expect_eq(fr(IB_FAULT_NMI_EN), IB_FAULT_EN_UNC | IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT, 0x4ff);
+  uint32_t nmis_before = nmi_count;
   for (uint32_t k = 0; k < LATE_WRITES; k++) {
     late_write(WORDS_BASE + 16 * idx++, LATE_WRITE_LAT0 + LATE_WRITE_STEP * k, 0x500 + 0x10 * k);
   }
+  uint32_t nmis_late = nmi_count - nmis_before;
   fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
 
   // Register injection on the data master (a dropped read never reaches the pins: syndrome
@@ -181,7 +184,8 @@ int main(void) {
     expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, 0x703);
   }
   check(idx <= n_words, 0x7f0);
-  // Every NMI came from a posted store's timeout.
-  expect_eq(nmi_count, LATE_WRITES, 0x7f1);
+  // One NMI for each posted store's timeout, none after the mask.
+  expect_eq(nmis_late, LATE_WRITES, 0x7f1);
+  expect_eq(nmi_count, nmis_before + LATE_WRITES, 0x7f2);
   return 0;
 }

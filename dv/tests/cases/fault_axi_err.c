@@ -4,8 +4,9 @@
 // to an uncached load (precise load access fault). Each gives exactly one entry, from the
 // timeout unit: uncorrected, ERR_SRC_AXI_WRITE or ERR_SRC_AXI_READ, the response in the
 // syndrome, the transaction's AXI ID (as the agent saw it) and address, be = 0, master 0.
-// fault_axi_err_unit.c runs the same checks with NMI_EN.UNC set: each error gives one NMI too
-// (one entry, one NMI request), counted by the program and by the test bench.
+// This program masks NMI_EN.UNC (on at reset); fault_axi_err_unit.c runs the same checks with it
+// kept: each error gives one NMI too (one entry, one NMI request), counted by the program and by
+// the test bench.
 #include "fault_mailbox.h"
 
 static volatile uint32_t sink;
@@ -46,8 +47,9 @@ int main(void) {
   fault_traps_init();
   fw(IB_FAULT_SCRUB_INTVL, 0);
   mb_call(MB_OP_NMI_EXPECT, AXI_ERR_NMIS, 0, 0);
-  if (AXI_ERR_NMIS != 0) {
-    fw(IB_FAULT_NMI_EN, IB_FAULT_EN_UNC | IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
+  // NMI_EN.UNC is on at reset; without the NMIs this program masks it.
+  if (AXI_ERR_NMIS == 0) {
+    fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   }
   axi_err();
   spin(100);

@@ -15,6 +15,8 @@ static volatile uint32_t sink;
 
 int main(void) {
   fault_traps_init();
+  // NMI_EN.UNC is on at reset; this program counts no NMI for its uncorrected events.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   fw(IB_FAULT_SCRUB_INTVL, 0);
   fw(IB_FAULT_AXI_TMO_D, LIMIT);
   uint32_t timed_out = 0;

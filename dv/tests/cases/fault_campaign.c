@@ -166,6 +166,8 @@ static int fault(uint32_t k) {
 
 int main(void) {
   fault_traps_init();
+  // NMI_EN.UNC is on at reset; this program counts no NMI for its uncorrected events.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   fw(IB_FAULT_SCRUB_INTVL, 0);
   fw(IB_FAULT_AXI_TMO_D, AXI_LIMIT);
   fw(IB_FAULT_PP_TMO, PP_LIMIT);

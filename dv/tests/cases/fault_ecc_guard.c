@@ -71,6 +71,8 @@ static void guard(volatile uint32_t *p, uint32_t src, uint32_t gap, int byte, ui
 
 int main(void) {
   fault_traps_init();
+  // NMI_EN.UNC is on at reset; this program counts no NMI for its uncorrected events.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   fw(IB_FAULT_SCRUB_INTVL, 0);
   for (uint32_t g = 0; g < GAPS; g++) {
     guard(&dwords[2 * g], IB_FAULT_SRC_DTCM_CORE, g, 0, 0x100 + 0x10 * g);

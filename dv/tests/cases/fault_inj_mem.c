@@ -94,6 +94,8 @@ static void no_target(void) {
 
 int main(void) {
   fault_traps_init();
+  // NMI_EN.UNC is on at reset; this program counts no NMI for its uncorrected events.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   fw(IB_FAULT_SCRUB_INTVL, 0);
   dcache();
   no_target();

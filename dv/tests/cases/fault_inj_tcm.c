@@ -34,6 +34,8 @@ static void expect_tcm_entry(uint32_t cls, uint32_t src, uint32_t addr, uint32_t
 
 int main(void) {
   fault_traps_init();
+  // NMI_EN.UNC is on at reset; this program counts no NMI for its uncorrected events.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   fw(IB_FAULT_SCRUB_INTVL, 0);
   uint32_t a = (uint32_t)(uintptr_t)&dwords[0];
   arm(IB_FAULT_INJ_DTCM, a, 7, 0, 0);

@@ -14,6 +14,8 @@
 #define LOG_ENTRIES 8u
 #endif
 #define OVF_WORDS (LOG_ENTRIES + 3u)
+// Corrected entries the log keeps (doc/fault.rst, "Event queue and log")
+#define LOG_CORR_MAX (LOG_ENTRIES - LOG_ENTRIES / 2u)
 
 static volatile uint32_t dwords[16] = {0x11111111u, 0x22222222u, 0x33333333u, 0x44444444u,
                                        0x55555555u, 0x66666666u, 0x77777777u, 0x88888888u,
@@ -37,7 +39,7 @@ static void expect_empty(uint32_t code) {
 static void reset_values(void) {
   expect_eq(fr(IB_FAULT_STATUS), 0, 0x100);
   expect_eq(fr(IB_FAULT_CTRL), 0, 0x101);
-  expect_eq(fr(IB_FAULT_NMI_EN), 0xC, 0x102);
+  expect_eq(fr(IB_FAULT_NMI_EN), IB_FAULT_NMI_EN_RESET, 0x102);
   expect_eq(fr(IB_FAULT_SAFE_EN), 0x4, 0x103);
   expect_eq(fr(IB_FAULT_CNT_CORR), 0, 0x104);
   expect_eq(fr(IB_FAULT_CNT_UNC), 0, 0x105);
@@ -138,7 +140,7 @@ static void periph_err(void) {
   expect_empty(0x313);
 }
 
-// More corrected events than the log holds: the first LOG_ENTRIES stay, in order, the rest
+// More corrected events than the log keeps: the first LOG_CORR_MAX stay, in order, the rest
 // count as overflow; all count as corrected.
 static void overflow(void) {
   uint32_t syn[OVF_WORDS];
@@ -147,12 +149,15 @@ static void overflow(void) {
   expect_eq(fr(IB_FAULT_CNT_CORR), 0, 0x500);
   for (uint32_t i = 0; i < OVF_WORDS; i++) syn[i] = inject(&dwords[i + 2], 1);
   for (uint32_t i = 0; i < OVF_WORDS; i++) sink = dwords[i + 2];
-  wait_log(LOG_ENTRIES, 0x501);
+  // Corrected entries fill their share of the log only (the rest is kept for uncorrected and
+  // fatal events); the others are counted as log overflows and in DROP_CNT.CORR.
+  wait_log(LOG_CORR_MAX, 0x501);
   spin(40);
-  expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), LOG_ENTRIES, 0x502);
+  expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), LOG_CORR_MAX, 0x502);
   expect_eq(fr(IB_FAULT_CNT_CORR), OVF_WORDS, 0x503);
-  expect_eq(fr(IB_FAULT_CNT_OVF), OVF_WORDS - LOG_ENTRIES, 0x504);
-  for (uint32_t i = 0; i < LOG_ENTRIES - 1; i++) {
+  expect_eq(fr(IB_FAULT_CNT_OVF), OVF_WORDS - LOG_CORR_MAX, 0x504);
+  expect_eq(IB_FAULT_DROP_CORR(fr(IB_FAULT_DROP_CNT)), OVF_WORDS - LOG_CORR_MAX, 0x505);
+  for (uint32_t i = 0; i < LOG_CORR_MAX - 1; i++) {
     expect_entry(INFO(CLASS_CORR, IB_FAULT_SRC_DTCM_CORE, syn[i], 0, 0, 0), INFO_ALL,
                  (uint32_t)(uintptr_t)&dwords[i + 2], 0x510 + 2 * i);
   }
@@ -208,8 +213,9 @@ static void access_errors(void) {
   fw(IB_FAULT_PP_TMO, 0xFFFFFFFFu);
   expect_eq(fr(IB_FAULT_PP_TMO), 0xFFFF, 0x619);
   fw(IB_FAULT_PP_TMO, 0x100);
+  // UNC, once masked, is not set again by a write.
   fw(IB_FAULT_NMI_EN, 0xFFFFFFFFu);
-  expect_eq(fr(IB_FAULT_NMI_EN), 0xF, 0x61a);
+  expect_eq(fr(IB_FAULT_NMI_EN), 0xD, 0x61a);
   fw(IB_FAULT_NMI_EN, 0xC);
   expect_no_trap(0x61b);
 }
@@ -241,6 +247,8 @@ static void lock(void) {
 int main(void) {
   fault_traps_init();
   reset_values();
+  // Mask the NMI of uncorrected events: this program checks the log and counts no NMI.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   // No scrubbing: the scrubber would find the injected words first.
   fw(IB_FAULT_SCRUB_INTVL, 0);
   expect_eq(fr(IB_FAULT_SCRUB_INTVL), 0, 0x120);

@@ -6,8 +6,9 @@
 // and the NMI share the mtvec base (doc/backend.rst, "NMI"); the entry tells them apart by
 // mnstatus.NMIE (0 in the NMI handler). An exception goes to the start-up code's trap entry,
 // whose hook records it (cause, mepc, mtval) and resumes after the trapping instruction. The NMI
-// (resumable, Smrnmi) is counted, its mnepc kept, and the handler returns with mnret, so that
-// NMIs stay enabled and a later one is taken again.
+// (resumable, Smrnmi) is acknowledged in the fault collector (NMI_ACK: the collector's NMI is a
+// level until then), counted, its mnepc kept, and the handler returns with mnret, so that NMIs
+// stay enabled and a later one is taken again.
 #ifndef FAULT_MAILBOX_H
 #define FAULT_MAILBOX_H
 
@@ -99,9 +100,9 @@ static uint32_t fault_hook(uint32_t mcause, uint32_t mepc, uint32_t mtval) {
 
 // The trap entry of the fault programs (mtvec, direct mode). mnstatus.NMIE = 1: an exception,
 // handled by the start-up code's entry (ib_trap_entry) and the hook. NMIE = 0: the NMI (the
-// handlers of these programs take no exception): nmi_count + 1, nmi_epc = mnepc, mnret. t0 and
-// t1 are saved on the stack, below the interrupted code's stack pointer; mnscratch is not used,
-// so an NMI taken inside the exception path loses nothing of it.
+// handlers of these programs take no exception): NMI_ACK (written, then read back), nmi_count + 1,
+// nmi_epc = mnepc, mnret. t0 and t1 are saved on the stack, below the interrupted code's stack
+// pointer; mnscratch is not used, so an NMI taken inside the exception path loses nothing of it.
 extern void fault_trap_entry(void);
 __asm__(
     "  .text\n"
@@ -119,6 +120,10 @@ __asm__(
     "  addi sp, sp, 16\n"
     "  j ib_trap_entry\n"
     "1:\n"
+    "  li t0, 0x5000209C\n"  // the fault collector's NMI_ACK: lower fault_nmi
+    "  li t1, 1\n"
+    "  sw t1, 0(t0)\n"
+    "  lw t1, 0(t0)\n"  // read back: the level is low before mnret
     "  la t0, nmi_count\n"
     "  lw t1, 0(t0)\n"
     "  addi t1, t1, 1\n"

@@ -1,6 +1,7 @@
 // fault_nmi.h: resumable NMIs (Smrnmi) for the C programs run by ib_test_fault. The entry
-// nmi_aware_entry, installed in mtvec by nmi_entry_install(), counts an NMI (mnstatus.NMIE =
-// 0 in its handler) in fault_nmi_count and returns with mnret; an exception goes on to the
+// nmi_aware_entry, installed in mtvec by nmi_entry_install(), acknowledges an NMI (mnstatus.NMIE
+// = 0 in its handler) in the fault collector (NMI_ACK), counts it in fault_nmi_count and returns
+// with mnret; an exception goes on to the
 // start-up code's trap entry and its hook (fault_hook of fault_mailbox.h).
 #ifndef FAULT_NMI_H
 #define FAULT_NMI_H
@@ -20,6 +21,10 @@ __asm__(
     "  andi t0, t0, 8\n"
     "  bnez t0, 1f\n"
     "  sw t1, 4(sp)\n"
+    "  li t0, 0x5000209C\n"  // the fault collector's NMI_ACK: lower fault_nmi
+    "  li t1, 1\n"
+    "  sw t1, 0(t0)\n"
+    "  lw t1, 0(t0)\n"  // read back: the level is low before mnret
     "  la t1, fault_nmi_count\n"
     "  lw t0, 0(t1)\n"
     "  addi t0, t0, 1\n"

@@ -79,6 +79,8 @@ static void inj_load(uint32_t i, uint32_t mode, uint32_t syndrome, uint32_t code
 
 int main(void) {
   fault_traps_init();
+  // NMI_EN.UNC is on at reset; this program counts no NMI for its uncorrected events.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   for (uint32_t i = 0; i < WORDS; i++) store32(slow_word(i), word_value(slow_word(i)));
   for (uint32_t i = 0; i < WORDS; i++) expect_eq(load32(slow_word(i)), word_value(slow_word(i)), 1);
   fw(IB_FAULT_PP_TMO, LIMIT);

@@ -27,6 +27,10 @@ __asm__(
     "  csrr t0, 0x744\n"
     "  andi t0, t0, 8\n"
     "  bnez t0, 1f\n"
+    "  li t0, 0x5000209C\n"  // the fault collector's NMI_ACK: lower fault_nmi
+    "  li t1, 1\n"
+    "  sw t1, 0(t0)\n"
+    "  lw t1, 0(t0)\n"  // read back: the level is low before mnret
     "  la t0, nmi_count\n"
     "  lw t1, 0(t0)\n"
     "  addi t1, t1, 1\n"
@@ -81,6 +85,9 @@ int main(void) {
   ib_set_trap_hook(fault_hook);
   __asm__ volatile("csrw mtvec, %0" ::"r"(&rmw_trap_entry));
   fw(IB_FAULT_SCRUB_INTVL, 0);
+  // The NMI of the later loads' uncorrected events (on at reset) is masked: the program counts
+  // the fatal events' NMIs.
+  fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   mb_call(MB_OP_NMI_EXPECT, 2, 0, 0);
   lost_store((uint32_t)(uintptr_t)&dwords[1], 0, IB_FAULT_SRC_DTCM_CORE, 0x100);
   lost_store((uint32_t)(uintptr_t)&iwords[1], 1, IB_FAULT_SRC_ITCM_CORE, 0x200);

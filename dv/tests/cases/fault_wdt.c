@@ -1,15 +1,17 @@
 // fault_wdt.c: both watchdogs at the top level (run by ib_test_fault, doc/fault.rst,
 // "Retire watchdog", "Windowed watchdog"). The windowed watchdog (wdt_clk_i at 50 MHz, about
-// 8.5 core cycles a tick) with timeout 96 and window 32 ticks: refreshes in the window, an
-// early refresh, a valid refresh clearing the first-fault state, a wrong key, the first key
-// twice, refreshes while disabled, a missing refresh (first fault, then the second: fatal and
-// the safe state whatever SAFE_EN), each fault logged with its syndrome and its NMI
-// (NMI_EN.WDT, fatal); the lock. Then the retire watchdog: an uncached load held 200 cycles
-// with RWDT_LIMIT 30 gives one fatal entry with the PC of the last retired instruction.
+// 8.5 core cycles a tick) with window 32, bark 150 and bite (timeout) 200 ticks: refreshes in
+// the window, an early refresh, a wrong key, the first key twice (each reported, none
+// restarting the counter), refreshes while disabled, a missing refresh (the bark, then the
+// bite: fatal, the safe state whatever SAFE_EN and the reset request), each logged with its
+// syndrome and its NMI (NMI_EN.WDT, fatal); the locks. Then the retire watchdog: an uncached
+// load held 200 cycles with RWDT_LIMIT 30 gives fatal entries with the PC of the last retired
+// instruction.
 #include "fault_mailbox.h"
 
-#define WDT_TIMEOUT 96u
+#define WDT_TIMEOUT 200u
 #define WDT_WINDOW 32u
+#define WDT_BARK 150u
 #define TICK_CYCLES 9u
 #define IN_WINDOW_CYCLES (TICK_CYCLES * 55u)  // mid-window, from the last restart
 
@@ -40,6 +42,7 @@ static void expect_wdt_entry(uint32_t cls, uint32_t syn, uint32_t code) {
 
 static void window_wdt(void) {
   uint32_t nmis = 0;
+  fw(IB_FAULT_WDT_BARK, WDT_BARK);
   ib_fault_wdt_start(WDT_TIMEOUT, WDT_WINDOW);
   for (uint32_t i = 0; i < 200 && (fr(IB_FAULT_WDT_STATUS) & IB_FAULT_WDT_ENABLED) == 0; i++) {
   }
@@ -61,9 +64,9 @@ static void window_wdt(void) {
   refresh();
   wait_nmi(++nmis, 0x110);
   expect_wdt_entry(CLASS_UNC, 2, 0x111);
-  expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED | IB_FAULT_WDT_FIRST, 0x115);
+  expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED, 0x115);
   expect_eq(fr(IB_FAULT_STATUS) & (IB_FAULT_STATUS_FATAL | IB_FAULT_STATUS_SAFE), 0, 0x116);
-  // A valid refresh clears the first-fault state (the counter restarted at the fault).
+  // A valid refresh (the early one did not restart the counter, which is past the window).
   spin(IN_WINDOW_CYCLES - 40);
   refresh();
   expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED, 0x120);
@@ -72,7 +75,7 @@ static void window_wdt(void) {
   fw(IB_FAULT_WDT_REFRESH, 0x12345678u);
   wait_nmi(++nmis, 0x130);
   expect_wdt_entry(CLASS_UNC, 4, 0x131);
-  expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED | IB_FAULT_WDT_FIRST, 0x135);
+  expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED, 0x135);
   spin(IN_WINDOW_CYCLES - 40);
   refresh();
   expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED, 0x136);
@@ -94,17 +97,21 @@ static void window_wdt(void) {
   spin(TICK_CYCLES * (WDT_TIMEOUT + 10));
   expect_eq(IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS)), 0, 0x151);
   expect_eq(nmi_count, nmis, 0x152);
-  // Missing refresh: the first fault, then the second (fatal, safe state).
+  // Missing refresh: the bark (NMI), then the bite (fatal, safe state, reset request).
   fw(IB_FAULT_WDT_CTRL, 1);
   wait_nmi(++nmis, 0x160);
   expect_wdt_entry(CLASS_UNC, 1, 0x161);
-  expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED | IB_FAULT_WDT_FIRST, 0x165);
+  expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED | IB_FAULT_WDT_BARKED, 0x165);
   expect_eq(fr(IB_FAULT_STATUS) & (IB_FAULT_STATUS_FATAL | IB_FAULT_STATUS_SAFE), 0, 0x166);
   fw(IB_FAULT_SAFE_EN, 0);
   wait_nmi(++nmis, 0x170);
   expect_wdt_entry(CLASS_FATAL, 1 | 8, 0x171);
-  expect_eq(fr(IB_FAULT_STATUS) & (IB_FAULT_STATUS_FATAL | IB_FAULT_STATUS_SAFE),
-            IB_FAULT_STATUS_FATAL | IB_FAULT_STATUS_SAFE, 0x175);
+  expect_eq(fr(IB_FAULT_STATUS) & (IB_FAULT_STATUS_FATAL | IB_FAULT_STATUS_SAFE |
+                                   IB_FAULT_STATUS_RST_REQ),
+            IB_FAULT_STATUS_FATAL | IB_FAULT_STATUS_SAFE | IB_FAULT_STATUS_RST_REQ, 0x175);
+  expect_eq(fr(IB_FAULT_RST_REQ), IB_FAULT_RST_REQ_REQ | IB_FAULT_RST_CAUSE_WDT_BITE, 0x178);
+  expect_eq(wdt_status(), IB_FAULT_WDT_ENABLED | IB_FAULT_WDT_BARKED | IB_FAULT_WDT_BITTEN,
+            0x179);
   expect_eq(fr(IB_FAULT_CNT_FATAL), 1, 0x176);
   expect_eq(fr(IB_FAULT_CNT_UNC), 4, 0x177);
   // Disable, then lock: the watchdog's registers refuse writes.
@@ -116,7 +123,19 @@ static void window_wdt(void) {
 }
 
 static void wdt_lock(void) {
-  uint32_t a = IB_FAULT_BASE + IB_FAULT_WDT_CTRL;
+  uint32_t a = IB_FAULT_BASE + IB_FAULT_WDT_TIMEOUT;
+  // WDT_LOCK: the watchdog's registers refuse writes, the others take them.
+  fw(IB_FAULT_WDT_LOCK, IB_FAULT_WDT_LOCK_LOCK);
+  expect_eq(fr(IB_FAULT_WDT_LOCK), 1, 0x185);
+  mb_call(MB_OP_POISON, a, 1, 0);
+  traps_clear();
+  store32(a, 5);
+  expect_trap(CAUSE_STORE_ACCESS, a, 0x186);
+  mb_call(MB_OP_POISON, a, 0, 0);
+  expect_eq(fr(IB_FAULT_WDT_TIMEOUT), WDT_TIMEOUT, 0x189);
+  fw(IB_FAULT_RWDT_LIMIT, 0);
+  // CTRL.LOCK
+  a = IB_FAULT_BASE + IB_FAULT_WDT_CTRL;
   fw(IB_FAULT_CTRL, IB_FAULT_CTRL_LOCK);
   mb_call(MB_OP_POISON, a, 1, 0);
   traps_clear();
@@ -161,7 +180,8 @@ static void retire_wdt(void) {
   uint32_t n = IB_FAULT_STATUS_LOG_COUNT(fr(IB_FAULT_STATUS));
   check(n >= 1 && n <= 4, 0x204);
   expect_eq(fr(IB_FAULT_CNT_FATAL), n, 0x205);
-  expect_eq(nmi_count, n, 0x206);
+  // One NMI at least; events before the handler's acknowledge share one.
+  check(nmi_count >= 1 && nmi_count <= n, 0x206);
   expect_entry(INFO(CLASS_FATAL, IB_FAULT_SRC_RETIRE_WDT, 0, 0, 0, 0), INFO_ALL, pc, 0x207);
   for (uint32_t i = 1; i < n; i++) {
     uint32_t info = fr(IB_FAULT_LOG_INFO);

@@ -1,10 +1,12 @@
 // icache_tmo.S: the instruction master's missing response and its timeout, and refill errors
 // while fence.i waits (run by ib_test_icache; doc/fault.rst, "AXI timeout unit"; doc/icache.rst,
-// "AXI4 instruction master" and "fence.i"). AXI_TMO_I = LIMIT. NMI_EN.UNC is set in (2) and
-// (3), so that each uncorrected event raises the NMI there; the NMI handler at the mtvec base
-// counts and returns with mnret. In (1) and (4) it is clear: an NMI taken before the faulting
-// fetch reaches writeback would let the fetch be done again after mnret. Each log entry is
-// compared in every field but the AXI ID.
+// "AXI4 instruction master" and "fence.i"). AXI_TMO_I = LIMIT. The parts run in the order (2),
+// (3), (1), (4). NMI_EN.UNC is on at reset for (2) and (3), so that each uncorrected event
+// raises the NMI there; the NMI handler at the mtvec base acknowledges it in the collector,
+// counts and returns with mnret. For (1) and (4) it is masked (and stays so: a mask of UNC is
+// not undone before the core reset): an NMI taken before the faulting fetch reaches writeback
+// would let the fetch be done again after mnret. Each log entry is compared in every field but
+// the AXI ID.
 // (1) A call into a cold line whose refill the memory answers only 4 x LIMIT cycles after its
 //     AR: the timeout unit completes it with SLVERR at the limit, the fetch takes a precise
 //     instruction access fault (mepc = mtval = the entry), one uncorrected ERR_SRC_AXI_TIMEOUT
@@ -29,7 +31,6 @@
 #define FC_NMI_EN 0x008
 #define FC_STATUS 0x000
 #define FC_INJ_AXI 0x070
-#define NMI_EN_UNC_FATAL_WDT 0xE
 #define NMI_EN_FATAL_WDT 0xC
 #define LOG_POP 1
 #define LOG_CLEAR 2
@@ -60,39 +61,10 @@ main:
   li s1, FC_BASE
   li t0, LIMIT
   sw t0, FC_AXI_TMO_I(s1)
-  li t0, NMI_EN_FATAL_WDT
-  sw t0, FC_NMI_EN(s1)
   li t0, LOG_CLEAR
   sw t0, FC_LOG_CTRL(s1)
 
-  // (1) A missing response on the correct path
-  la s0, tmo_fn
-  AXI_INJECT(s0, 32, KIND_LATE | (LIMIT << 16), 1, 1)
-  POISON(s0, 4, 1, 2)
-  TRAP_EXPECT(10f)
-  call tmo_fn
-  li a0, 3
-  j ib_fail
-10:
-  CHECK_TRAP(CAUSE_FETCH_ACCESS, s0, 4)
-  la t0, trap_log
-  lw t1, TRAP_EPC(t0)
-  CHECK_REGS(t1, s0, 7)
-  li a1, INFO(CLASS_UNC, SRC_AXI_TIMEOUT, RESP_SLV, 1)
-  mv a2, s0
-  li a3, 9
-  call log_expect
-  POISON(s0, 4, 0, 11)
-  li a1, 8 * LIMIT
-  call spin                             // the late response arrives and is dropped
-  TRAP_EXPECT(91f)
-  call tmo_fn
-  CHECK_EQ(a0, 11, 12)
-  CHECK_NO_TRAP(13)
-
   // (2) A missing response on a prefetched line: no trap, the NMI
-  li t0, NMI_EN_UNC_FATAL_WDT
-  sw t0, FC_NMI_EN(s1)
   la s0, pf_next
   AXI_INJECT(s0, 32, KIND_LATE | (LIMIT << 16), 1, 20)
   TRAP_EXPECT(91f)
@@ -114,8 +86,6 @@ main:
   call spin
 
   // (3) Refill errors while fence.i waits
-  li t0, NMI_EN_UNC_FATAL_WDT
-  sw t0, FC_NMI_EN(s1)
   li t0, 4 * LIMIT * 40                 // no timeout of the slow error bursts below
   sw t0, FC_AXI_TMO_I(s1)
   la s0, fi_next1
@@ -159,11 +129,38 @@ main:
   call log_expect
   CHECK_NO_TRAP(56)
 
-  // (4) INJ_AXI: the instruction master's missing response, forced in the timeout unit
+  // Mask NMI_EN.UNC for (1) and (4); the limit of (1) and (4)
   li t0, NMI_EN_FATAL_WDT
   sw t0, FC_NMI_EN(s1)
   li t0, LIMIT
   sw t0, FC_AXI_TMO_I(s1)
+
+  // (1) A missing response on the correct path
+  la s0, tmo_fn
+  AXI_INJECT(s0, 32, KIND_LATE | (LIMIT << 16), 1, 1)
+  POISON(s0, 4, 1, 2)
+  TRAP_EXPECT(10f)
+  call tmo_fn
+  li a0, 3
+  j ib_fail
+10:
+  CHECK_TRAP(CAUSE_FETCH_ACCESS, s0, 4)
+  la t0, trap_log
+  lw t1, TRAP_EPC(t0)
+  CHECK_REGS(t1, s0, 7)
+  li a1, INFO(CLASS_UNC, SRC_AXI_TIMEOUT, RESP_SLV, 1)
+  mv a2, s0
+  li a3, 9
+  call log_expect
+  POISON(s0, 4, 0, 11)
+  li a1, 8 * LIMIT
+  call spin                             // the late response arrives and is dropped
+  TRAP_EXPECT(91f)
+  call tmo_fn
+  CHECK_EQ(a0, 11, 12)
+  CHECK_NO_TRAP(13)
+
+  // (4) INJ_AXI: the instruction master's missing response, forced in the timeout unit
   la s0, inj_fn
   POISON(s0, 4, 1, 30)
   li t0, 3
@@ -262,7 +259,7 @@ log_expect:
 
 // The mtvec base: an NMI is counted and returns with mnret; an exception goes on to the
 // start-up code's entry and the hook.
-NMI_ENTRY(nmi_entry, nmi_count)
+NMI_ENTRY_ACK(nmi_entry, nmi_count)
 
   MB_FUNCTIONS
 
