@@ -535,11 +535,12 @@ One-line faults planted in copies of the RTL (none is part of ``make test``) wer
 by its bench: earlier, the same-cycle rule of the peripheral unit, the reuse of a holding
 register in the cycle it is emptied, WSTRB of the padding beats and the ID check of the read
 slots; for the queue, the records, the escalation and the watchdogs (``tb_fault_queue``,
-``tb_fault_esc``, ``tb_fault_wdt``): one grant a cycle, the timestamp taken at the queue's output, no eviction, no replacement, no room kept,
-a two-way ``NMI_EN``, no pause of the escalation timer, the log on the core reset, an NMI
-pulse, the retire watchdog reset by a halt, the reset request kept across the core reset,
-the watchdog domain on its own reset, no bark, an early refresh restarting the counter, no
-``WDT_LOCK`` and the configuration not sent again after a reset.
+``tb_fault_esc``, ``tb_fault_wdt``): one grant a cycle, the timestamp taken at the queue's
+output, no eviction, no replacement, no room kept, a two-way ``NMI_EN``, no pause of the
+escalation timer, the log on the core reset, an NMI pulse, the retire watchdog reset by a halt,
+the reset request kept across the core reset, the watchdog domain on its own reset, no bark, an
+early refresh restarting the counter, no ``WDT_LOCK`` and the configuration not sent again
+after a reset.
 
 At the top level every existing test of ``make test`` runs with the collector and its
 timeout units in ``ib_top``; the environment checks that ``fault_o`` rises only after a TCM

@@ -118,9 +118,11 @@ Faults
 ~~~~~~
 
 ``fault_o`` (high while the fault collector's log holds an entry), ``fault_fatal_o`` (a
-fatal event arrived: lost data or a watchdog; set until reset) and ``safe_state_o`` (the
-complex requests the safe state; set until reset), in the core clock domain
-(``doc/fault.rst``).
+fatal event arrived: lost data or a watchdog; set until the power-on reset), ``safe_state_o``
+(the complex requests the safe state; set until the power-on reset) and ``rst_req_o`` (the
+fault collector requests a reset after an escalation: drive ``rst_ni``, or a wider reset, from
+it; it falls two to three cycles after the core reset asserts), all from registers in the core
+clock domain (``doc/fault.rst``, "NMI and escalation").
 
 Clocking and reset sequence
 ---------------------------
@@ -205,7 +207,8 @@ Interrupt inputs                 ``irq_i`` goes to the interrupt controller (``d
                                  ``nmi_i`` reaches the core ORed with the fault collector's NMI
 AXI data master                  ``awvalid_o`` = ``wvalid_o`` = ``arvalid_o`` = 0, ``bready_o``
                                  = ``rready_o`` = 1, other outputs 0
-Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` = 0
+Faults                           ``fault_o`` = ``fault_fatal_o`` = ``safe_state_o`` =
+                                 ``rst_req_o`` = 0
 Interrupt inputs                 ``irq_i`` not yet sampled; ``nmi_i`` goes straight to the core
 Fetch outside ITCM               instruction access fault
 Data access outside the TCMs and access fault

@@ -166,8 +166,8 @@
 #define IB_FAULT_DROP_UNC(v) (((v) >> 16) & 0xFFu)
 #define IB_FAULT_DROP_FATAL(v) (((v) >> 24) & 0xFFu)
 
-// RST_REQ: [0] REQ (rst_req_o, read only; falls at the core reset); [13:8] CAUSE, sticky until
-// power-on, write 1 to clear; write [31] = 1 to request a reset (cause SOFTWARE).
+// RST_REQ: [0] REQ (rst_req_o, read only; falls once the core reset is seen); [13:8] CAUSE, sticky
+// until power-on, write 1 to clear; write [31] = 1 to request a reset (cause SOFTWARE).
 #define IB_FAULT_RST_REQ_REQ (1u << 0)
 #define IB_FAULT_RST_CAUSE_ESC_TIMEOUT (1u << 8)   // NMI not acknowledged within ESC_TIMEOUT
 #define IB_FAULT_RST_CAUSE_THRESH_CORR (1u << 9)   // CNT_CORR reached its threshold
