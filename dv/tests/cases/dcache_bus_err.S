@@ -58,6 +58,11 @@
   .globl main
 main:
   SET_TRAP_HOOK(dc_hook)
+  // NMI_EN.UNC is on at reset (doc/fault.rst); this program takes no NMI for its uncorrected
+  // events: mask it (FATAL | WDT stay).
+  li t0, 0x50002008
+  li t1, 0xC
+  sw t1, 0(t0)
   li s1, SLV_LINES
   li s2, DEC_WORDS
   li s3, GOOD

@@ -36,6 +36,11 @@
   .globl main
 main:
   SET_TRAP_HOOK(ecc_hook)
+  // NMI_EN.UNC is on at reset (doc/fault.rst); this program takes no NMI for its uncorrected
+  // events: mask it (FATAL | WDT stay).
+  li t0, 0x50002008
+  li t1, 0xC
+  sw t1, 0(t0)
 
   // ------------------------------------------------------------- 1: single, retired fetch
   la s0, fn_single

@@ -14,6 +14,11 @@ main:
   addi sp, sp, -16
   sw ra, 12(sp)
   SET_TRAP_HOOK(ecc_hook)
+  // NMI_EN.UNC is on at reset (doc/fault.rst); this program takes no NMI for its uncorrected
+  // events: mask it (FATAL | WDT stay).
+  li t0, 0x50002008
+  li t1, 0xC
+  sw t1, 0(t0)
   // Every error line answers its error from the start, before any line of Memory is fetched
   // (the prefetch may read a line before its first call)
   la s0, err_fn1

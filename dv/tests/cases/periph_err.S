@@ -28,6 +28,11 @@ pe_expect:
   .globl main
 main:
   SET_TRAP_HOOK(pe_hook)
+  // NMI_EN.UNC is on at reset (doc/fault.rst); this program takes no NMI for its uncorrected
+  // events: mask it (FATAL | WDT stay).
+  li t0, 0x50002008
+  li t1, 0xC
+  sw t1, 0(t0)
   li s0, IB_SEQ_REG_BASE
   li s1, ERR_WORD
 
