@@ -568,11 +568,24 @@ lists what each checks): ``fault_log``, ``fault_axi_err`` and ``fault_axi_err_un
 of each injection through the mailbox (``EXPECT_INJ``). The expected entries come from what
 the test bench injected (the ECC injector's syndrome, the data agent's AXI ID and address at the pins, the
 peripheral agent's wait states) and from the rules above (the test bench times every late AXI
-response at the pins and decides from rules 4 and 5 whether it times out). Every one of them
-passes on both configurations (``make test``).
+response at the pins and decides from rules 4 and 5 whether it times out).
 ``make bench`` measures ``axi_timeout_nmi_cycles`` (``fault_axi_unit``: from the expiry of
 the limit, as the test bench computes it from the pins, to the retirement of the NMI handler's
 first instruction) and the campaign's figures (``fault_campaign`` on seed 7).
 
 The instruction master's timeouts run at the top level in ``icache_tmo`` (``make bench``:
-``iaxi_timeout_nmi_cycles``). Not run: formal proofs of the collector's blocks.
+``iaxi_timeout_nmi_cycles``).
+
+Run on this collector (seed 1): the seven unit benches above pass. At the top level, on ftl
+and on channel, ``fault_log``, ``fault_axi``, ``fault_axi_err``, ``fault_axi_err_unit``,
+``fault_axi_unit``, ``fault_periph``, ``fault_periph_inj``, ``fault_wdt``, ``fault_ecc_guard``,
+``fault_inj_mem``, ``fault_inj_tcm``, ``fault_axi_refill``, ``fault_rmw_lost``,
+``fault_load_cycles``, ``fault_campaign_1`` to ``_3``, ``nmi_wfi``, ``debug_halts``,
+``reset_core_dma``, ``reset_ndm_dma`` and ``icache_tmo`` pass; on ftl also the ECC, bus-error,
+peripheral-error and I-cache error programs (``ecc_load``, ``ecc_fetch``, ``ecc_axi``,
+``ecc_scrub``, ``ecc_burst``, ``ecc_race``, ``ecc_stress``, ``dcache_bus_err``,
+``periph_err``, ``icache_axi_err``, ``icache_parity``, ``dcache_wb_err``,
+``dcache_wb_decerr``, ``dcache_victim_ue``, ``nmi_fault_store``, ``irq_work_nmi``). The two
+NMI figures of ``make bench``, run alone: ``axi_timeout_nmi_cycles`` 12 (worst of 16, target
+at most 16), ``iaxi_timeout_nmi_cycles`` 11 (target at most 16). Not run: the rest of ``make
+test``, coverage and formal proofs of the collector's blocks.

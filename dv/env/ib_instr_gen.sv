@@ -48,6 +48,14 @@ class ib_instr_gen extends ib_instr_gen_flow;
     // mnstatus.NMIE (Smrnmi) resets to 0: set it, so that exceptions and interrupts go to mtvec
     // (csrrsi x0, mnstatus, 8).
     emit_csr(3'b110, "csrrsi", 5'd0, 5'd8, 12'h744);
+    // The fault collector's NMI for uncorrected events is on at reset (doc/fault.rst); a program
+    // with peripheral error answers masks it (NMI_EN = FATAL | WDT): the model has no fault NMI.
+    if (cfg.periph_err_pct != 0) begin
+      emit_li(RegTrap0, ib_pkg::SysRegBase + 32'h0000_2008);
+      emit_li(RegTrap1, 32'hC);
+      emit32(ib_instr_gen_enc::s_type(12'd0, RegTrap1, RegTrap0, 3'b010, ib_riscv_pkg::OPC_STORE),
+             "sw", 5'd0);
+    end
     // Every other register gets a known value: random or a corner value for the divider.
     for (int i = 1; i < 32; i++) begin
       r = reg_t'(i);
