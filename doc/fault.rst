@@ -211,7 +211,11 @@ Reset domains
   well (below).
 * The system-register target answers every access in the next cycle and never waits, in any
   state of the collector: a debugger reads the log and the records through the debug module's
-  system-bus access once the core is halted, after a hang and after a core reset.
+  system-bus access once the core is halted, after a hang and after a core reset. That access
+  goes through the core's load-store unit, which takes it only while the core is halted
+  (``doc/debug.rst``); every bus access of the core ends within its timeout, so the core can
+  be halted after a hang unless a limit was set to 0. A core that cannot be halted is reset
+  with ndmreset (and halt-on-reset): the records are kept and read then.
 * The core reset is asserted asynchronously. A register access or a configuration pulse in
   the cycle it asserts may be lost (as for the TCMs' core ports); nothing of the power-on
   domain is reset by it.
@@ -576,16 +580,18 @@ first instruction) and the campaign's figures (``fault_campaign`` on seed 7).
 The instruction master's timeouts run at the top level in ``icache_tmo`` (``make bench``:
 ``iaxi_timeout_nmi_cycles``).
 
-Run on this collector (seed 1): the seven unit benches above pass. At the top level, on ftl
-and on channel, ``fault_log``, ``fault_axi``, ``fault_axi_err``, ``fault_axi_err_unit``,
+Run on this collector (seed 1): the seven unit benches above pass. At the top level, on ftl and
+on channel, ``fault_log``, ``fault_axi``, ``fault_axi_err``, ``fault_axi_err_unit``,
 ``fault_axi_unit``, ``fault_periph``, ``fault_periph_inj``, ``fault_wdt``, ``fault_ecc_guard``,
 ``fault_inj_mem``, ``fault_inj_tcm``, ``fault_axi_refill``, ``fault_rmw_lost``,
 ``fault_load_cycles``, ``fault_campaign_1`` to ``_3``, ``nmi_wfi``, ``debug_halts``,
-``reset_core_dma``, ``reset_ndm_dma`` and ``icache_tmo`` pass; on ftl also the ECC, bus-error,
-peripheral-error and I-cache error programs (``ecc_load``, ``ecc_fetch``, ``ecc_axi``,
-``ecc_scrub``, ``ecc_burst``, ``ecc_race``, ``ecc_stress``, ``dcache_bus_err``,
-``periph_err``, ``icache_axi_err``, ``icache_parity``, ``dcache_wb_err``,
-``dcache_wb_decerr``, ``dcache_victim_ue``, ``nmi_fault_store``, ``irq_work_nmi``). The two
-NMI figures of ``make bench``, run alone: ``axi_timeout_nmi_cycles`` 12 (worst of 16, target
-at most 16), ``iaxi_timeout_nmi_cycles`` 11 (target at most 16). Not run: the rest of ``make
+``reset_core_dma``, ``reset_ndm_dma`` and ``icache_tmo`` pass; so do, on both, ``ecc_load``,
+``ecc_fetch``, ``ecc_axi``, ``ecc_scrub``, ``dcache_bus_err``, ``periph_err``,
+``icache_axi_err``, ``icache_parity``, ``dcache_wb_err``, ``dcache_victim_ue`` and the random
+programs with peripheral errors ``random_mem_4``, ``random_traps_4``, ``random_memdma_4``, and
+on ftl ``ecc_burst``, ``ecc_race``, ``ecc_stress``, ``dcache_wb_decerr``, ``nmi_fault_store``,
+``irq_work_nmi``, ``random_mem_1`` and ``random_dcache_1``. ``tb_fault_queue``,
+``tb_fault_log``, ``tb_fault_wdt`` and ``tb_fault_esc`` also pass on seeds 2 and 3. The two NMI
+figures of ``make bench``, run alone: ``axi_timeout_nmi_cycles`` 12 (worst of 16, target at
+most 16), ``iaxi_timeout_nmi_cycles`` 11 (target at most 16). Not run: the rest of ``make
 test``, coverage and formal proofs of the collector's blocks.

@@ -396,4 +396,16 @@ module ib_fault #(
     end
   end
 
+`ifndef SYNTHESIS
+  // verilog_format: off  (keeps the assertions laid out by hand)
+  // A reset request comes only from an escalation, which always sets the safe state.
+  a_rst_req_safe : assert property (@(posedge clk_i) disable iff (!por_rst_ni)
+                                    rst_req_o |-> safe_state_o);
+  // The fault outputs are known from the power-on reset on.
+  a_outputs_known : assert property (@(posedge clk_i) disable iff (!por_rst_ni)
+                                     !$isunknown({fault_o, fault_fatal_o, safe_state_o,
+                                                  rst_req_o}));
+  // verilog_format: on
+`endif
+
 endmodule

@@ -17,10 +17,19 @@ main:
   sw ra, 12(sp)
   SET_TRAP_HOOK(ecc_hook)
   // NMI_EN.UNC is on at reset (doc/fault.rst); this program takes no NMI for its uncorrected
-  // events: mask it (FATAL | WDT stay).
+  // events: mask it (FATAL | WDT stay). The 12 bytes are padded to 32, so that the code after
+  // them keeps its fetch alignment: the checks below depend on the I-cache's prefetch timing.
   li t0, 0x50002008
   li t1, 0xC
   sw t1, 0(t0)
+  .option push
+  .option norvc
+  nop
+  nop
+  nop
+  nop
+  nop
+  .option pop
 
   // warm two functions
   call par_fn1
