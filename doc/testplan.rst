@@ -454,10 +454,10 @@ store, INJ_PP error and timeout,
 limit 0
 Windowed watchdog (refresh in the   ``fault_wdt``             self, model (NMI entries)
 window, early, wrong key, key 1
-twice, disabled, missing: first
-and second fault, safe state,
-lock); retire watchdog (fatal
-entry with the last PC)
+twice, disabled, missing: bark
+and bite, safe state, reset
+request, locks); retire watchdog
+(fatal entries with the last PC)
 Memory injection through the        ``fault_inj_mem``,        self, model
 registers: D-cache data on read     ``fault_inj_tcm``
 (single, double), on write, tag;
@@ -866,8 +866,12 @@ The fault collector has its own benches (``dv/tb_fault``, ``make test-fault``):
 masters against a model of ``doc/fault.rst``, responses early, at the limit, past it and
 never, injection, stray responses, quarantine), ``tb_fault_log`` (registers, event queue and
 log, counters, NMI, sticky outputs, lock, injection registers, retire watchdog),
-``tb_fault_wdt`` (windowed watchdog on two clocks) and ``tb_fault_pp`` (peripheral timeout);
-``doc/fault.rst``, "What was run", lists what each checks.
+``tb_fault_wdt`` (windowed watchdog on two clocks: bark, bite, locks, a reset of either domain
+alone), ``tb_fault_queue`` (event queue under bursts, arrival times, log room and eviction,
+drop counts, first-event record), ``tb_fault_esc`` (NMI level and mask, escalation timer,
+thresholds, reset request, records across a core reset, pauses while halted) and
+``tb_fault_pp`` (peripheral timeout); ``doc/fault.rst``, "What was run", lists what each
+checks.
 
 Cover points
 ------------

@@ -383,7 +383,7 @@ Row Line                            Kind     Test                       Result
 2   debug/ib_dbg_core_if.sv:185     datapath channel/debug_regs         killed: PSLVERR
 3   csr/ib_csr.sv:260               datapath channel/pmp_csr            killed: model mismatch
 4   dcache/ib_dcache_wbuf.sv:255    control  dcache/random_channel      killed: a_aw_held
-5   fault/ib_fault_regs.sv:312      datapath channel/fault_log          killed: exit code 0x203
+5   fault/ib_fault_regs.sv:403      datapath channel/fault_log          killed: exit code 0x203
 7   csr/ib_csr_nmi.sv:77            control  channel/nmi_csr            killed: model mismatch
 8   csr/ib_csr_pmp.sv:133           datapath channel/pmp_machine        killed: model mismatch
 9   dcache/ib_dcache.sv:558         control  dcache/random_channel      killed: bench watchdog
@@ -393,18 +393,18 @@ Row Line                            Kind     Test                       Result
 13  csr/ib_csr_nmi.sv:103           datapath channel/nmi_wfi            killed: model mismatch
 14  fault/ib_axi_timeout_wr.sv:500  datapath fault/tb_fault_axi         killed: 4822 errors
 15  csr/ib_csr.sv:336               control  channel/ecall              killed: model mismatch
-17  fault/ib_fault_regs.sv:244      control  channel/fault_periph_inj   killed: exit code 0x400
+17  fault/ib_fault_regs.sv:317      control  channel/fault_periph_inj   killed: exit code 0x400
 18  dcache/ib_dcache_lookup.sv:411  datapath dcache/directed_channel    killed: 15 errors
 19  execute/ib_div.sv:90            control  exec/div                   killed: FAIL
 20  csr/ib_csr.sv:345               control  channel/counter_csr        killed: model mismatch
 21  debug/ib_dbg_apb.sv:416         control  channel/debug_bringup      killed: no halt
-22  fault/ib_fault_regs.sv:351      datapath fault/tb_fault_log         killed: 1 error
+22  fault/ib_fault_regs.sv:452      datapath fault/tb_fault_log         killed: 1 error
 23  execute/ib_wb_stage.sv:275      control  channel/debug_triggers     killed: hit0 not set
 24  common/ib_fifo_async.sv:79      control  common/tb_cdc              killed: a_wr_gray_one_bit
 26  decode/ib_issue.sv:124          datapath channel/alu_pairs          killed: model mismatch
 27  csr/ib_csr.sv:362               control  channel/isa/traps          killed: model mismatch
 30  csr/ib_dbg_triggers.sv:118      datapath channel/debug_triggers     killed: tdata1 value
-34  fault/ib_fault_regs.sv:268      datapath fault/tb_fault_log         killed: 2 errors
+34  fault/ib_fault_regs.sv:341      datapath fault/tb_fault_log         killed: 2 errors
 36  csr/ib_dbg_triggers.sv:161      datapath channel/debug_triggers     equivalent (eqy)
 39  csr/ib_csr.sv:401               datapath channel/irq_nest           killed: mret pop count
 44  csr/ib_csr.sv:404               datapath channel/ecall              killed: model mismatch
