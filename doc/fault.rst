@@ -590,8 +590,13 @@ on channel, ``fault_log``, ``fault_axi``, ``fault_axi_err``, ``fault_axi_err_uni
 ``icache_axi_err``, ``icache_parity``, ``dcache_wb_err``, ``dcache_victim_ue`` and the random
 programs with peripheral errors ``random_mem_4``, ``random_traps_4``, ``random_memdma_4``, and
 on ftl ``ecc_burst``, ``ecc_race``, ``ecc_stress``, ``dcache_wb_decerr``, ``nmi_fault_store``,
-``irq_work_nmi``, ``random_mem_1`` and ``random_dcache_1``. ``tb_fault_queue``,
-``tb_fault_log``, ``tb_fault_wdt`` and ``tb_fault_esc`` also pass on seeds 2 and 3. The two NMI
-figures of ``make bench``, run alone: ``axi_timeout_nmi_cycles`` 12 (worst of 16, target at
-most 16), ``iaxi_timeout_nmi_cycles`` 11 (target at most 16). Not run: the rest of ``make
-test``, coverage and formal proofs of the collector's blocks.
+``irq_work_nmi``, ``random_mem_1`` and ``random_dcache_1``. Further top-level tests pass: on
+both configurations ``debug_sysbus``, ``debug_reset_core``, ``reset_traffic``,
+``icache_reset``, ``dcache_port``, ``nmi_nest``, ``random_dcache_1``; on ftl
+``debug_reset_dbg``, ``debug_halts_noamo``, ``debug_stoptime``, ``icache_basic``,
+``dcache_device``, ``nmi_csr``, ``irq_work``; on channel ``random_any_1``, ``dtcm_stress``,
+``ecc_burst``, ``ecc_race``. ``tb_fault_queue``, ``tb_fault_log``, ``tb_fault_wdt`` and
+``tb_fault_esc`` also pass on seeds 2 and 3. The two NMI figures of ``make bench``, run alone:
+``axi_timeout_nmi_cycles`` 12 (worst of 16, target at most 16), ``iaxi_timeout_nmi_cycles`` 11
+(target at most 16). Not run: the rest of ``make test``, coverage and formal proofs of the
+collector's blocks.
