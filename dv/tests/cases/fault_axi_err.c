@@ -5,9 +5,9 @@
 // uncorrected, ERR_SRC_AXI_WRITE or ERR_SRC_AXI_READ, the response in the syndrome, the
 // transaction's AXI ID (as the agent saw it) and address, be = 0, master 0; the lost store also
 // gives the D-cache's fatal entry, whose NMI (NMI_EN.FATAL, set at reset) the program counts.
-// fault_axi_err_unit.c runs the same checks with NMI_EN.UNC set: each uncorrected entry gives
-// an NMI request too (the store's two may be raised as one), counted by the program and by the
-// test bench.
+// This program masks NMI_EN.UNC (on at reset); fault_axi_err_unit.c runs the same checks with
+// it kept: each uncorrected entry gives an NMI request too (the store's two may be raised as
+// one), counted by the program and by the test bench.
 #include "fault_mailbox.h"
 
 static volatile uint32_t sink;
@@ -49,6 +49,9 @@ int main(void) {
   fw(IB_FAULT_SCRUB_INTVL, 0);
   if (AXI_ERR_UNC != 0) {
     fw(IB_FAULT_NMI_EN, IB_FAULT_EN_UNC | IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
+  } else {
+    // NMI_EN.UNC is on at reset; without the uncorrected entries' NMIs this program masks it.
+    fw(IB_FAULT_NMI_EN, IB_FAULT_EN_FATAL | IB_FAULT_EN_WDT);
   }
   axi_err();
   spin(100);
