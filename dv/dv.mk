@@ -121,8 +121,12 @@ TESTS_TOP += $(TESTS_TOP_MEMEV)
 
 # Bus masters: warm resets with traffic in flight, lost responses, ports that stop
 # accepting, write ordering at the pins (doc/integration.rst, doc/fault.rst).
-TESTS_TOP_BUS :=
+TESTS_TOP_BUS := tohost_loop warm_reset_core warm_reset_ndm
 TESTS_TOP += $(TESTS_TOP_BUS)
+# Core resets (rst_ni, ndmreset) at 50 random cycles with refills, write-backs, uncached stores
+# and prefetches in flight, the memory agents on the power-on reset (ib_test_warm_reset).
+$(foreach k,core ndm,$(eval TB_TEST_warm_reset_$(k) := warm_reset)\
+  $(eval TB_ELF_warm_reset_$(k) := warm_reset)$(eval TB_ARGS_warm_reset_$(k) := +warm_kind=$(k)))
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
 TESTS_TOP_IRQ :=

@@ -11,8 +11,12 @@
 // cycles are counted while a measurement is on. The DMA generator's reads are compared with
 // the reference model's memory (ib_model_read_word) byte by byte, except for words that a
 // write of this agent or a store of the core may have changed while the read was in flight
-// (ib_store_monitor). At the first edge in reset every burst in flight is dropped and every
-// valid drops.
+// (ib_store_monitor). ARVALID, AWVALID and WVALID drop as soon as reset is asserted, at any
+// point of the clock period (the AXI4 specification allows no VALID during reset); at the
+// first edge in reset every burst in flight is dropped. An ib_axi_checker checks this agent's
+// own side of the port (valid held with a stable payload until ready, legal bursts, no VALID
+// at an edge in reset).
+typedef class ib_axi_checker;
 class ib_axi_master_agent extends ib_agent_base;
   localparam int unsigned OneBankStride = 16;  // bytes between words of one DTCM bank
   virtual ib_axi_if vif;
@@ -44,6 +48,8 @@ class ib_axi_master_agent extends ib_agent_base;
 
   // Number of resets seen
   int unsigned epoch;
+  ib_axi_checker chk;
+  bit            chk_reported;
 
   // Read data against the model: the core's stores (set by ib_env), when each word was last
   // written by this agent, and the count of words compared
@@ -77,6 +83,9 @@ class ib_axi_master_agent extends ib_agent_base;
 
   function new(string name, virtual ib_axi_if vif, ib_tb_cfg cfg);
     super.new(name, cfg);
+    chk = new({name, " (own side)"}, cfg.axi_data_bytes, 16, 1'b0);
+    chk.attributes = 1'b0;
+    chk_reported = 1'b0;
     this.vif = vif;
     data_bytes = cfg.axi_data_bytes;
     ready_pct = 70;
@@ -187,7 +196,18 @@ class ib_axi_master_agent extends ib_agent_base;
   task run();
     fork
       channel_thread();
+      reset_thread();
     join_none
+  endtask
+
+  // The valids fall with the asynchronous reset, not at the next clock edge.
+  task reset_thread();
+    forever begin
+      @(negedge vif.rst_ni);
+      vif.awvalid = 1'b0;
+      vif.wvalid = 1'b0;
+      vif.arvalid = 1'b0;
+    end
   endtask
 
   // Reset: every burst in flight is dropped (the waiting callers see it done).
@@ -211,6 +231,11 @@ class ib_axi_master_agent extends ib_agent_base;
     forever begin
       @(vif.mon_cb);
       cycle++;
+      chk.sample(vif);
+      if (chk.errors != 0 && !chk_reported) begin
+        error(chk.first_error);
+        chk_reported = 1'b1;
+      end
       if (!vif.mon_cb.rst_ni) begin
         if (!in_reset) drop_all();
         in_reset = 1'b1;

@@ -1,25 +1,27 @@
 // ib_axi_mem_agent: AXI4 memory model behind one of the DUT's masters (instruction or data).
 //
-// Memory and Uncached memory are the shared image (ib_mem_image) that both masters' agents
-// use; the Device region is this agent's own sparse register space, which reads back what was
-// written. Read and write addresses are accepted with random ready; each burst gets a random
-// latency; among the bursts whose latency has passed, one is picked at random, so responses of
-// different IDs are reordered while one ID stays in order. INCR, WRAP and FIXED bursts are
-// served beat by beat at the AXI4 specification's beat addresses. Errors: a burst drawn with
-// error_pct answers SLVERR, one inside a decerr window DECERR; a test injects more with
-// inject(): SLVERR, DECERR, no response at all (the burst and every later one of its ID wait
-// forever) or a late response (a fixed latency), for the next count bursts that touch a
-// window; a window may take reads only or writes only (DirRead, DirWrite). Direction windows
-// from plusargs (read_window_plusargs): +<port>_rd_slverr_base=<hex> +<port>_rd_slverr_bytes=<n>,
-// likewise _rd_decerr_, _wr_slverr_ and _wr_decerr_ (<port> daxi or iaxi): every read (rd) or
-// write (wr) burst that touches the window answers that error, and the words of the burst are
-// marked as error words in the reference model when its address is accepted (a load of them
-// faults, and they are not compared at the end; a test does not load a word again after its
-// write failed). A burst that answers an error writes nothing. A request into the forbid window
-// (forbid_base, forbid_bytes) is flagged as an error. ib_axi_checker checks the DUT's side
-// of the port every cycle. While traffic_allowed is clear (the unit behind the port is not
-// built) any request is flagged as an error. read_only marks the instruction master, which
-// has no write channels.
+// Memory and Uncached memory are the shared image (ib_mem_image) of both masters' agents; the
+// Device region is this agent's own register space, which reads back what was written. The
+// agent lives on the interface's reset (the power-on reset), never on the core's: a core
+// reset alone leaves its accepted bursts in flight, and each is answered. Addresses are
+// accepted with random ready; each burst gets a random latency; among the bursts due, one is
+// picked at random, so responses of different IDs are reordered while one ID stays in order. A
+// write lands in memory when its B response is given (never at its W beats), so two writes of
+// one line under two IDs land in either order and a stale copy that lands last is left in
+// memory. INCR, WRAP and FIXED bursts are served at the AXI4 specification's beat addresses.
+// Errors: error_pct bursts answer SLVERR, a decerr window DECERR; inject() adds, for the next
+// count bursts that touch a window (reads only, writes only or both): SLVERR, DECERR, no
+// response (the burst and every later one of its ID wait until release_dropped), a fixed
+// latency, an address channel that stops accepting once a request of the window is presented
+// (InjStallAddr), or a W channel that stops accepting at the first beat of a burst of the window
+// (InjStallW), each until release_stalls. inject_kind() does the same for the next bursts of
+// one transaction kind (kind_of: refill, prefetch, uncached or device load, write-back,
+// uncached or device store). Plusarg windows (read_window_plusargs): +<port>_rd_slverr_base=
+// <hex> +<port>_rd_slverr_bytes=<n>, likewise _rd_decerr_, _wr_slverr_, _wr_decerr_ (<port>
+// daxi or iaxi), which also mark the burst's words as error words in the reference model. A
+// burst that answers an error writes nothing; a write whose response is dropped writes its data.
+// A request into the forbid window, or any request while traffic_allowed is clear, is an
+// error. ib_axi_checker checks the DUT's side of the port every cycle.
 class ib_axi_mem_agent extends ib_agent_base;
   virtual ib_axi_if vif;
   int unsigned      data_bytes;
@@ -41,6 +43,8 @@ class ib_axi_mem_agent extends ib_agent_base;
   localparam int unsigned InjDecErr = 1;
   localparam int unsigned InjNoResponse = 2;
   localparam int unsigned InjLate = 3;
+  localparam int unsigned InjStallAddr = 4;
+  localparam int unsigned InjStallW = 5;
   localparam int unsigned DirBoth = 0;
   localparam int unsigned DirRead = 1;
   localparam int unsigned DirWrite = 2;
@@ -55,6 +59,34 @@ class ib_axi_mem_agent extends ib_agent_base;
   longint unsigned last_inj_cycle;  // cycle of the address handshake of that burst
   bit [3:0]    last_inj_id;     // ID and address of the last burst that took an injection
   bit [31:0]   last_inj_addr;
+
+  // Transaction kinds (kind_of), told apart by master, direction, region and burst type
+  localparam int unsigned KindRefill = 0;
+  localparam int unsigned KindPrefetch = 1;
+  localparam int unsigned KindUncachedLoad = 2;
+  localparam int unsigned KindDeviceLoad = 3;
+  localparam int unsigned KindWriteBack = 4;
+  localparam int unsigned KindUncachedStore = 5;
+  localparam int unsigned KindDeviceStore = 6;
+  localparam int unsigned KindOther = 7;
+  localparam int unsigned Kinds = 8;
+  localparam bit [31:0] DeviceBase = 32'h6000_0000;
+  localparam bit [31:0] DeviceBytes = 32'h2000_0000;
+  int unsigned kind_inj_kind[Kinds];
+  int unsigned kind_inj_count[Kinds];  // bursts of the kind still to take it
+  longint unsigned bursts_of_kind[Kinds];
+  longint unsigned injected_of_kind[Kinds];
+  ib_axi_txn   dropped[$];       // bursts whose response was dropped, in acceptance order
+  ib_axi_txn   injected_txns[$]; // every burst that took an injection (window or kind)
+  ib_axi_txn   accepted_writes[$];  // every write burst accepted (record_writes set)
+  bit          record_writes;
+
+  // Stalls: a channel that stopped accepting (until release_stalls)
+  bit          ar_stalled;
+  bit          aw_stalled;
+  ib_axi_txn   w_stall_txn;      // the write whose data the W channel no longer accepts
+  longint unsigned stall_cycle;  // cycle at which the last stall began
+  int unsigned stalls;
 
   ib_mem_image   image;
   bit [7:0]      dev_mem[bit [31:0]];  // Device region registers
@@ -94,6 +126,18 @@ class ib_axi_mem_agent extends ib_agent_base;
     last_inj_addr = '0;
     last_inj_cycle = 0;
     data_bytes = cfg.axi_data_bytes;
+    for (int k = 0; k < Kinds; k++) begin
+      kind_inj_kind[k] = InjSlvErr;
+      kind_inj_count[k] = 0;
+      bursts_of_kind[k] = 0;
+      injected_of_kind[k] = 0;
+    end
+    record_writes = 1'b0;
+    ar_stalled = 1'b0;
+    aw_stalled = 1'b0;
+    w_stall_txn = null;
+    stall_cycle = 0;
+    stalls = 0;
     traffic_allowed = 1'b0;
     ready_pct = 70;
     min_latency = 1;
@@ -189,6 +233,7 @@ class ib_axi_mem_agent extends ib_agent_base;
   function int injection_of(ib_axi_txn t);
     foreach (inj_base[i]) begin
       if (inj_dir[i] == (t.write ? DirRead : DirWrite)) continue;
+      if (inj_kind[i] == InjStallAddr) continue;
       for (int unsigned n = 0; n < t.beats(); n++) begin
         if (t.beat_addr(n) - inj_base[i] < inj_bytes[i]) begin
           int k;
@@ -198,6 +243,83 @@ class ib_axi_mem_agent extends ib_agent_base;
       end
     end
     return -1;
+  endfunction
+
+  // The transaction kind of a burst: on the instruction master a WRAP read is a demand refill
+  // and an INCR read a prefetch (doc/icache.rst); on the data master the region of the address
+  // gives it (doc/dcache.rst, AXI4 data master).
+  function int unsigned kind_of(ib_axi_txn t);
+    if (read_only) return t.burst == ib_axi_txn::BurstWrap ? KindRefill : KindPrefetch;
+    if (image.in_mem(t.addr)) return t.write ? KindWriteBack : KindRefill;
+    if (image.in_uncached(t.addr)) return t.write ? KindUncachedStore : KindUncachedLoad;
+    if (t.addr - DeviceBase < DeviceBytes) return t.write ? KindDeviceStore : KindDeviceLoad;
+    return KindOther;
+  endfunction
+
+  static function string kind_name(int unsigned k);
+    case (k)
+      KindRefill: return "refill";
+      KindPrefetch: return "prefetch";
+      KindUncachedLoad: return "uncached load";
+      KindDeviceLoad: return "device load";
+      KindWriteBack: return "write-back";
+      KindUncachedStore: return "uncached store";
+      KindDeviceStore: return "device store";
+      default: return "other";
+    endcase
+  endfunction
+
+  // A test's injection by transaction kind: the next count bursts of kind k take inj (InjSlvErr,
+  // InjDecErr, InjNoResponse or InjStallW).
+  function void inject_kind(int unsigned k, int unsigned inj, int unsigned count);
+    kind_inj_kind[k] = inj;
+    kind_inj_count[k] = count;
+  endfunction
+
+  // Whether an address-channel request at addr opens a stall window (InjStallAddr); the window
+  // is used up.
+  function bit stall_hit(bit write, bit [31:0] addr);
+    foreach (inj_base[i]) begin
+      if (inj_kind[i] != InjStallAddr) continue;
+      if (inj_dir[i] == (write ? DirRead : DirWrite)) continue;
+      if (addr - inj_base[i] < inj_bytes[i]) begin
+        if (inj_count[i] == 1) remove_injection(i);
+        else if (inj_count[i] > 1) inj_count[i]--;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit stall_armed(bit write);
+    foreach (inj_base[i]) begin
+      if (inj_kind[i] == InjStallAddr && inj_dir[i] != (write ? DirRead : DirWrite)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Every stalled channel accepts again (the downstream reset that precedes the isolation's
+  // release): the held address is taken, the W channel takes the stalled burst's data.
+  function void release_stalls();
+    ar_stalled = 1'b0;
+    aw_stalled = 1'b0;
+    w_stall_txn = null;
+  endfunction
+
+  // Every burst whose response was dropped is answered after its latency (a late response).
+  function void release_dropped();
+    foreach (rd_pending[i]) begin
+      if (rd_pending[i].no_response) begin
+        rd_pending[i].no_response = 1'b0;
+        rd_due[i] = due_of(rd_pending[i]);
+      end
+    end
+    foreach (wr_pending[i]) begin
+      if (wr_pending[i].no_response) begin
+        wr_pending[i].no_response = 1'b0;
+        wr_due[i] = due_of(wr_pending[i]);
+      end
+    end
   endfunction
 
   // Marks every word of the beat at addr as an error word in the reference model (a build
@@ -210,24 +332,50 @@ class ib_axi_mem_agent extends ib_agent_base;
 `endif
   endfunction
 
+  // Applies injection inj to burst t (no response, a W stall or an error code).
+  function void apply_injection(ib_axi_txn t, int unsigned inj);
+    injected++;
+    last_inj_id = t.id;
+    last_inj_addr = t.addr;
+    last_inj_cycle = cycle;
+    injected_txns.push_back(t);
+    case (inj)
+      InjSlvErr: t.expected_resp = ib_axi_txn::RespSlvErr;
+      InjDecErr: t.expected_resp = ib_axi_txn::RespDecErr;
+      InjNoResponse: begin
+        t.no_response = 1'b1;
+        dropped.push_back(t);
+      end
+      InjStallW: begin
+        if (t.write) begin
+          w_stall_txn = t;
+          stall_cycle = cycle;
+          stalls++;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
   function bit [1:0] resp_of(ib_axi_txn t);
     int i;
+    int unsigned k;
+    k = kind_of(t);
+    bursts_of_kind[k]++;
+    if (kind_inj_count[k] != 0) begin
+      kind_inj_count[k]--;
+      injected_of_kind[k]++;
+      apply_injection(t, kind_inj_kind[k]);
+      if (t.expected_resp != ib_axi_txn::RespOkay) return t.expected_resp;
+      if (t.no_response) return ib_axi_txn::RespOkay;
+    end
     i = injection_of(t);
     if (i >= 0) begin
-      injected++;
-      last_inj_id = t.id;
-      last_inj_addr = t.addr;
-      last_inj_cycle = cycle;
       if (inj_mark[i]) begin
         for (int unsigned n = 0; n < t.beats(); n++) mark_beat(t.beat_addr(n));
       end
       if (inj_latency[i] != 0) t.fixed_latency = inj_latency[i];
-      case (inj_kind[i])
-        InjSlvErr: t.expected_resp = ib_axi_txn::RespSlvErr;
-        InjDecErr: t.expected_resp = ib_axi_txn::RespDecErr;
-        InjNoResponse: t.no_response = 1'b1;
-        default: ;
-      endcase
+      apply_injection(t, inj_kind[i]);
       if (inj_count[i] == 1) begin
         remove_injection(i);
       end else if (inj_count[i] > 1) begin
@@ -354,11 +502,31 @@ class ib_axi_mem_agent extends ib_agent_base;
     w_ready_now = 1'b0;
     b_cur = null;
     b_valid_now = 1'b0;
+    ar_stalled = 1'b0;
+    aw_stalled = 1'b0;
+    w_stall_txn = null;
     rd_pending.delete();
     rd_due.delete();
     wr_addr_q.delete();
     wr_pending.delete();
     wr_due.delete();
+  endfunction
+
+  // Ready of an address channel for the next cycle. While a stall window is armed on it, ready
+  // rises only for the request held at this edge without a handshake (its payload stays until
+  // ready), and a request inside the window stalls the channel for good instead.
+  function bit addr_ready_next(bit write, bit valid, bit [31:0] addr, bit ready_now,
+                               ref bit stalled);
+    if (stalled) return 1'b0;
+    if (!stall_armed(write)) return ready_draw();
+    if (!valid || ready_now) return 1'b0;
+    if (stall_hit(write, addr)) begin
+      stalled = 1'b1;
+      stall_cycle = cycle;
+      stalls++;
+      return 1'b0;
+    end
+    return ready_draw();
   endfunction
 
   function void step_ar();
@@ -382,7 +550,8 @@ class ib_axi_mem_agent extends ib_agent_base;
       rd_pending.push_back(t);
       rd_due.push_back(due_of(t));
     end
-    ready_next = ready_draw();
+    ready_next =
+      addr_ready_next(1'b0, vif.mon_cb.arvalid, vif.mon_cb.araddr, ar_ready_now, ar_stalled);
     if (ready_next != ar_ready_now) vif.arready <= ready_next;
     ar_ready_now = ready_next;
   endfunction
@@ -438,13 +607,16 @@ class ib_axi_mem_agent extends ib_agent_base;
         vif.mon_cb.awburst
       );
       wr_addr_q.push_back(t);
+      if (record_writes) accepted_writes.push_back(t);
     end
-    ready_next = ready_draw();
+    ready_next =
+      addr_ready_next(1'b1, vif.mon_cb.awvalid, vif.mon_cb.awaddr, aw_ready_now, aw_stalled);
     if (ready_next != aw_ready_now) vif.awready <= ready_next;
     aw_ready_now = ready_next;
   endfunction
 
-  // Write data in address order; a beat that arrives before its address waits (ready low).
+  // Write data in address order; a beat that arrives before its address waits (ready low). The
+  // data lands at the B response (step_b), or here for a write whose response is dropped.
   function void step_w();
     bit ready_next;
     if (vif.mon_cb.wvalid && !traffic_allowed) error("unexpected write data");
@@ -465,14 +637,14 @@ class ib_axi_mem_agent extends ib_agent_base;
           "%s: WSTRB 0x%02x outside the active lanes on beat %0d", t.sprint(), vif.mon_cb.wstrb, n
           ));
       end
-      if (t.expected_resp == ib_axi_txn::RespOkay) write_beat(t, n);
+      if (t.expected_resp == ib_axi_txn::RespOkay && t.no_response) write_beat(t, n);
       if (n == t.beats() - 1) begin
         void'(wr_addr_q.pop_front());
         wr_pending.push_back(t);
         wr_due.push_back(due_of(t));
       end
     end
-    ready_next = (wr_addr_q.size() > 0) && ready_draw();
+    ready_next = (wr_addr_q.size() > 0) && wr_addr_q[0] != w_stall_txn && ready_draw();
     if (ready_next != w_ready_now) vif.wready <= ready_next;
     w_ready_now = ready_next;
   endfunction
@@ -491,6 +663,10 @@ class ib_axi_mem_agent extends ib_agent_base;
         b_cur = wr_pending[idx];
         wr_pending.delete(idx);
         wr_due.delete(idx);
+        if (b_cur.expected_resp == ib_axi_txn::RespOkay) begin
+          for (int unsigned n = 0; n < b_cur.beats(); n++) write_beat(b_cur, n);
+        end
+        b_cur.done_cycle = cycle;
       end
     end
     if (b_valid_now) return;

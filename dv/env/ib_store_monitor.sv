@@ -7,7 +7,11 @@
 // retire port, so the two streams are matched in whichever order they come. A write that no
 // retired store explains, or one that differs, fails the test; so does a retired store still
 // missing at the end beyond the ones the store buffer may still hold. A core reset clears both
-// streams. A TCM write while the core is halted by the debug module, with no retired store
+// streams. The run ends, as for the checker, with the retired store to tohost: from then on
+// no further store is expected, the stores that retired before it are still matched as they
+// drain, and a port write beyond them (a program that keeps storing after tohost, such as the
+// riscv-tests environment's write_tohost loop) is counted, not matched, and a TCM one goes to
+// the model's memory like a write of another agent, for the end-of-test memory compare. A TCM write while the core is halted by the debug module, with no retired store
 // waiting, is a debug system-bus write: it goes to the model as a write of another agent.
 class ib_store_monitor;
   // Retired stores that may still wait in the store buffer when the test ends (the largest
@@ -19,6 +23,8 @@ class ib_store_monitor;
   bit                 failed;
   string              fail_msg;
   longint unsigned    matched;
+  bit                 ended;          // the tohost store has retired
+  longint unsigned    after_end;      // port writes beyond the run's retired stores
 
   // Per port (0 ITCM, 1 DTCM, 2 peripheral): retired writes not yet seen on the port, and port
   // writes whose record has not retired yet. Each entry: word address, byte enables, data.
@@ -40,9 +46,12 @@ class ib_store_monitor;
     failed = 1'b0;
     fail_msg = "";
     matched = 0;
+    ended = 1'b0;
+    after_end = 0;
   endfunction
 
   function void clear();
+    ended = 1'b0;
     for (int t = 0; t < Ports; t++) begin
       exp_addr[t].delete();
       exp_be[t].delete();
@@ -115,6 +124,8 @@ class ib_store_monitor;
     else if (cfg.in_dtcm(addr)) t = 1;
     else if (addr - PeriphBase < PeriphBytes) t = 2;
     else return;
+    if (ended) return;
+    if ({addr[31:2], 2'b00} == cfg.tohost_addr) ended = 1'b1;
     exp_addr[t].push_back({addr[31:2], 2'b00});
     exp_be[t].push_back(be);
     exp_data[t].push_back(data);
@@ -134,8 +145,16 @@ class ib_store_monitor;
     return 1'b0;
   endfunction
 
+  // After the end of the run, a port write that no retired store waits for is not matched.
+  function bit past_end(int t);
+    if (!ended || exp_addr[t].size() != 0) return 1'b0;
+    after_end++;
+    return 1'b1;
+  endfunction
+
   // A write the peripheral agent took from the peripheral port.
   function void observe_periph(bit [31:0] addr, bit [3:0] be, bit [31:0] data);
+    if (past_end(2)) return;
     obs_addr[2].push_back({addr[31:2], 2'b00});
     obs_be[2].push_back(be);
     obs_data[2].push_back(data);
@@ -160,6 +179,9 @@ class ib_store_monitor;
       if (debug_write(0)) begin
         ib_model_mem_write({vif.cb.itcm_req_addr[31:2], 2'b00}, vif.cb.itcm_req_wdata,
                            32'(vif.cb.itcm_req_be));
+      end else if (past_end(0)) begin
+        ib_model_mem_write({vif.cb.itcm_req_addr[31:2], 2'b00}, vif.cb.itcm_req_wdata,
+                           32'(vif.cb.itcm_req_be));
       end else begin
         obs_addr[0].push_back({vif.cb.itcm_req_addr[31:2], 2'b00});
         obs_be[0].push_back(vif.cb.itcm_req_be);
@@ -169,6 +191,9 @@ class ib_store_monitor;
     end
     if (vif.cb.dtcm_req_valid && vif.cb.dtcm_req_ready && vif.cb.dtcm_req_we) begin
       if (debug_write(1)) begin
+        ib_model_mem_write({vif.cb.dtcm_req_addr[31:2], 2'b00}, vif.cb.dtcm_req_wdata,
+                           32'(vif.cb.dtcm_req_be));
+      end else if (past_end(1)) begin
         ib_model_mem_write({vif.cb.dtcm_req_addr[31:2], 2'b00}, vif.cb.dtcm_req_wdata,
                            32'(vif.cb.dtcm_req_be));
       end else begin

@@ -62,9 +62,11 @@ interface ib_axi_if #(
     default input #1step;
     input rst_ni;
     input awid, awaddr, awlen, awsize, awburst, awvalid, awready;
+    input awlock, awcache, awprot, awqos;
     input wdata, wstrb, wlast, wvalid, wready;
     input bid, bresp, bvalid, bready;
     input arid, araddr, arlen, arsize, arburst, arvalid, arready;
+    input arlock, arcache, arprot, arqos;
     input rid, rdata, rresp, rlast, rvalid, rready;
   endclocking
 

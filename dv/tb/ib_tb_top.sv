@@ -82,13 +82,16 @@ module ib_tb_top;
     .clk_i (clk),
     .rst_ni(u_ctrl.por_rst_n)
   );
+  // The memory models behind both masters live on the power-on reset too, never on the core's:
+  // a core reset (rst_ni, ndmreset) leaves their bursts in flight, and AXI4's reset rules
+  // apply to the power-on reset, which the masters' interface state lives on.
   ib_axi_if u_iaxi (
     .clk_i (clk),
-    .rst_ni(u_ctrl.rst_n)
+    .rst_ni(u_ctrl.por_rst_n)
   );
   ib_axi_if u_daxi (
     .clk_i (clk),
-    .rst_ni(u_ctrl.rst_n)
+    .rst_ni(u_ctrl.por_rst_n)
   );
   ib_periph_if u_pp (
     .clk_i (clk),
@@ -481,6 +484,7 @@ module ib_tb_top;
       `IB_TB_TEST("icache_reset", ib_test_icache_reset)
       `IB_TB_TEST("debug_ops", ib_test_debug_ops)
       `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
+      `IB_TB_TEST("warm_reset", ib_test_warm_reset)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
