@@ -127,6 +127,17 @@ TESTS_TOP += $(TESTS_TOP_BUS)
 # and prefetches in flight, the memory agents on the power-on reset (ib_test_warm_reset).
 $(foreach k,core ndm,$(eval TB_TEST_warm_reset_$(k) := warm_reset)\
   $(eval TB_ELF_warm_reset_$(k) := warm_reset)$(eval TB_ARGS_warm_reset_$(k) := +warm_kind=$(k)))
+# A response dropped on every transaction kind of both masters, then 100 device loads and 100
+# refills whose responses are all dropped; address and W channels that stop accepting
+# (isolation, release, recovery); posted uncached and device stores against peripheral
+# accesses and fences at the pins (ib_test_bus_fault, dv/tests/cases/bus_mailbox.h).
+TESTS_TOP_BUS += bus_lost bus_dead_port bus_order
+$(foreach t,bus_lost bus_dead_port bus_order,$(eval TB_TEST_$(t) := bus_fault))
+TB_ARGS_bus_order := +order_check
+# A hang is found within 400,000 cycles (each lost response is timed out within a few thousand).
+$(foreach t,bus_lost bus_dead_port,$(eval TB_ARGS_$(t) := +timeout=400000))
+$(foreach c,$(CFGS),$(foreach t,bus_lost bus_dead_port dcache_wb_once,$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/bus_mailbox.h dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
 TESTS_TOP_IRQ :=
@@ -141,8 +152,11 @@ TESTS_TOP_DBG :=
 TESTS_TOP += $(TESTS_TOP_DBG)
 
 # D-cache ordering, write-backs and restartable maintenance (doc/dcache.rst).
-TESTS_TOP_DCACHE :=
+TESTS_TOP_DCACHE := dcache_wb_once
 TESTS_TOP += $(TESTS_TOP_DCACHE)
+# A refill bus error with a dirty victim, then a store to the victim and cbo.clean of it: one
+# write-back of the line at the pins (ib_test_bus_fault).
+TB_TEST_dcache_wb_once := bus_fault
 
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq

@@ -55,4 +55,6 @@ package ib_env_pkg;
   `include "ib_test_debug_ops.sv"
   `include "ib_test_debug_nmi.sv"
   `include "ib_test_warm_reset.sv"
+  `include "ib_order_monitor.sv"
+  `include "ib_test_bus_fault.sv"
 endpackage

@@ -485,6 +485,7 @@ module ib_tb_top;
       `IB_TB_TEST("debug_ops", ib_test_debug_ops)
       `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
       `IB_TB_TEST("warm_reset", ib_test_warm_reset)
+      `IB_TB_TEST("bus_fault", ib_test_bus_fault)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");

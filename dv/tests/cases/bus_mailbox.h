@@ -1,0 +1,81 @@
+// bus_mailbox.h: C side of the mailbox operations of ib_test_bus_fault (lost responses, stalled
+// channels, write-back counts) on top of fault_mailbox.h, and the checks of the bus programs.
+//
+// The registers of the AXI master adapters and the fault collector's NMI acknowledge are named
+// as in ib_fault.h and doc/registers.rst; a tree whose ib_fault.h does not define them yet gets
+// them here (offsets of the fault collector's register map).
+#ifndef BUS_MAILBOX_H
+#define BUS_MAILBOX_H
+
+#include "fault_mailbox.h"
+
+#ifndef IB_FAULT_AXI_ISO
+#define IB_FAULT_AXI_ISO 0x0C0u
+#define IB_FAULT_AXI_QUAR_I 0x0C4u
+#define IB_FAULT_AXI_QUAR_D 0x0C8u
+#define IB_FAULT_AXI_LATE 0x0CCu
+#define IB_FAULT_AXI_HS_TMO 0x0D0u
+#define IB_FAULT_AXI_ISO_I (1u << 0)
+#define IB_FAULT_AXI_ISO_D (1u << 1)
+#define IB_FAULT_AXI_SYN_NO_ADDR (1u << 4)
+#define IB_FAULT_AXI_SYN_WRITE (1u << 5)
+#define IB_FAULT_AXI_SYN_W_CHAN (1u << 6)
+#endif
+
+#define MB_OP_DROP_KIND 30u
+#define MB_OP_STALL 31u
+#define MB_OP_RELEASE 32u
+#define MB_OP_DROPPED 33u
+#define MB_OP_STALLED 34u
+#define MB_OP_WB_ARM 35u
+#define MB_OP_WB_COUNT 36u
+
+#define MASTER_I 0u
+#define MASTER_D 1u
+
+// Transaction kinds of the memory agents (ib_axi_mem_agent)
+#define KIND_REFILL 0u
+#define KIND_PREFETCH 1u
+#define KIND_UNCACHED_LOAD 2u
+#define KIND_DEVICE_LOAD 3u
+#define KIND_WRITE_BACK 4u
+#define KIND_UNCACHED_STORE 5u
+
+// Channels of MB_OP_STALL
+#define CHAN_D_AR 0u
+#define CHAN_D_AW 1u
+#define CHAN_D_W 2u
+#define CHAN_I_AR 3u
+
+#define CAUSE_FETCH_ACCESS 1u
+#define LINE_MASK 0xFFFFFFE0u
+
+// Every log entry is popped; returns the number of entries of source src whose address is in
+// the 32-byte line of addr (with_write: syndrome WRITE set too). Entries of other sources are
+// counted in *others.
+static inline uint32_t pop_axi_entries(uint32_t src, uint32_t addr, uint32_t *others) {
+  ib_fault_entry_t e;
+  uint32_t found = 0;
+  while (ib_fault_log_pop(&e)) {
+    if (IB_FAULT_LOG_SRC(e.info) == src && (e.addr & LINE_MASK) == (addr & LINE_MASK)) {
+      found++;
+    } else {
+      (*others)++;
+    }
+  }
+  return found;
+}
+
+// Waits (bounded) for the log to hold an entry; then checks that one entry of the AXI timeout
+// unit names the line of addr (fails with code), and that no entry of another source came
+// unless others_allowed.
+static inline void expect_timeout_entry(uint32_t addr, int others_allowed, uint32_t code) {
+  uint32_t others = 0;
+  wait_log(1, code);
+  spin(200);
+  uint32_t n = pop_axi_entries(SRC_AXI_TIMEOUT, addr, &others);
+  expect_eq(n, 1, code + 1);
+  if (!others_allowed) expect_eq(others, 0, code + 2);
+}
+
+#endif
