@@ -144,8 +144,16 @@ TESTS_TOP_IRQ :=
 TESTS_TOP += $(TESTS_TOP_IRQ)
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
-TESTS_TOP_FAULTC :=
+TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt
 TESTS_TOP += $(TESTS_TOP_FAULTC)
+# The first-fatal record and the log across a core reset and an ndmreset, an unacknowledged
+# NMI that escalates, the retire watchdog during a debug halt (ib_test_fault_rec, resets and
+# halts at the program's request; dv/tests/cases/fault_rec.h).
+$(foreach t,$(TESTS_TOP_FAULTC),$(eval TB_TEST_$(t) := fault_rec)$(eval TB_ARGS_$(t) := \
+  +timeout=1000000))
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULTC),$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/fault_rec.h dv/tests/cases/bus_mailbox.h dv/tests/cases/fault_mailbox.h \
+  sw/include/ib_fault.h
 
 # Debug module driven by a standard debugger (doc/debug.rst).
 TESTS_TOP_DBG :=
@@ -530,6 +538,20 @@ TB_ARGS_bench_dma := +dma_partial_pct=30
 BENCH_METRICS += iaxi_timeout_nmi_cycles
 BENCH_RUNS += iaxi_timeout_nmi_cycles:icache:icache_tmo
 BENCH_TARGET_iaxi_timeout_nmi_cycles := <= 16
+
+# Core resets at random cycles with bus traffic in flight, rst_ni and ndmreset mixed, 60 of
+# them (ib_test_warm_reset): at least 50 that met a burst in flight, no AXI4 rule broken, no
+# wrong fetch or load after a reset. Lost responses on every transaction kind of both masters,
+# then 200 loads with every response dropped (bus_lost): no hang.
+BENCH_METRICS += warm_reset_runs warm_reset_protocol_errors warm_reset_corruptions \
+  lost_response_hangs
+BENCH_RUNS += warm_reset_runs:warm_reset:warm_reset lost_response_hangs:bus_fault:bus_lost
+BENCH_TARGET_warm_reset_runs := >= 50
+BENCH_TARGET_warm_reset_protocol_errors := 0
+BENCH_TARGET_warm_reset_corruptions := 0
+BENCH_TARGET_lost_response_hangs := 0
+TB_ARGS_bench_warm_reset_runs := +warm_kind=mixed +warm_resets=60
+TB_ARGS_bench_lost_response_hangs := +timeout=400000
 
 bench: $(call tb_bin,ftl)
 	@mkdir -p $(BENCH_DIR)

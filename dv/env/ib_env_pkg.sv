@@ -57,4 +57,5 @@ package ib_env_pkg;
   `include "ib_test_warm_reset.sv"
   `include "ib_order_monitor.sv"
   `include "ib_test_bus_fault.sv"
+  `include "ib_test_fault_rec.sv"
 endpackage

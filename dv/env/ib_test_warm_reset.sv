@@ -169,6 +169,28 @@ class ib_test_warm_reset extends ib_test_base;
     for (int unsigned a = 0; a < UncachedBytes; a++) env.image.write_byte(UncachedBase + a, 8'h00);
   endfunction
 
+  // Writes zero over the whole DTCM through the slave port before a reload: the model holds
+  // zero outside the program's segments after its load, and the words the run before the
+  // reset wrote there (its stack) must not differ from it.
+  task zero_dtcm();
+    int unsigned beats;
+    beats = 16;
+    for (bit [31:0] a = 0; a < cfg.dtcm_bytes; a += beats * cfg.axi_data_bytes) begin
+      ib_axi_txn t;
+      t = new(cfg.axi_data_bytes);
+      t.write = 1'b1;
+      t.id = 4'($urandom);
+      t.addr = ib_tb_cfg::DtcmBase + a;
+      t.len = 8'(beats - 1);
+      for (int unsigned n = 0; n < beats; n++) begin
+        t.data.push_back(64'h0);
+        t.strb.push_back(8'((1 << cfg.axi_data_bytes) - 1));
+      end
+      env.host.queue(t);
+    end
+    env.host.wait_idle();
+  endtask
+
   // Writes warm_passes through the slave port; the model hears of it.
   task set_passes(bit [31:0] passes);
     ib_axi_txn t;
@@ -189,6 +211,7 @@ class ib_test_warm_reset extends ib_test_base;
   // Reload of the TCMs and the model, then the start of a new run.
   task restart(bit last, output bit ok);
     env.scoreboard.restart();
+    zero_dtcm();
     env.load_program(ok);
     if (!ok) begin
       fail($sformatf("program load after a reset: %s", env.load_error));

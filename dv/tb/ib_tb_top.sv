@@ -486,6 +486,7 @@ module ib_tb_top;
       `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
       `IB_TB_TEST("warm_reset", ib_test_warm_reset)
       `IB_TB_TEST("bus_fault", ib_test_bus_fault)
+      `IB_TB_TEST("fault_rec", ib_test_fault_rec)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
