@@ -45,15 +45,25 @@ periph     peripheral-port protocol: no read and write in one cycle, word-aligne
 store      every write of the core into ITCM and DTCM (the LSU's TCM data ports) and onto the
            peripheral port against the retired stores, SCs and AMO writes: word address, byte
            enables, data, program order
-           (``dv/env/ib_store_monitor.sv``); every top-level test
+           (``dv/env/ib_store_monitor.sv``); every top-level test. The run ends at the tohost
+           store: later writes are not matched (TCM ones go to the model's memory)
 apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
 memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of the AXI
            memory image against the model's memory; host DMA reads against the model's memory
            where no write or store raced them (``dv/env/ib_mem_compare.sv``,
            ``ib_axi_master_agent``); every top-level test (``reset_traffic``: the image only)
-axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, every cycle;
-           the agent and the checker themselves are tested by ``tb_axi_mem`` (``dv/tb_env``),
-           planted violations included
+axiproto   the AXI4 rules of ``dv/env/ib_axi_checker.sv`` on both master ports, every cycle,
+           against the power-on reset (the interface's reset: a core reset is no AXI reset),
+           with the documented AxLOCK, AxCACHE, AxPROT and AxQOS of each transaction
+           (``doc/icache.rst``, ``doc/dcache.rst``), and on the host's own side of the slave
+           port; the agent and the checker themselves are tested by ``tb_axi_mem``
+           (``dv/tb_env``), planted violations included
+order      posted uncached and device stores at the data master's pins against later
+           peripheral requests and fences (``dv/env/ib_order_monitor.sv``, with
+           ``+order_check``): no peripheral request before the AW of a store that retired
+           before it began, none while a posted store's B is outstanding, and after a fence
+           with W or O in its predecessor set no uncached or device AR or AW and no peripheral
+           request until every older posted store has its B
 forbid     no AR or AW of the data master into the window ``+daxi_forbid_base`` /
            ``+daxi_forbid_bytes`` of the run (accesses that only a wrong path names)
 idle       ``fault_o`` rises only after a TCM or D-cache error event, ``fault_fatal_o`` and
@@ -544,6 +554,52 @@ found by its victim copy                                      with the word's ad
 Core reset during an I-cache refill ``icache_reset``          model (every retirement of the
                                                               run after the reset), self, premise
                                                               (a refill in flight at the reset)
+Core resets (rst_ni, ndmreset) at   ``warm_reset_core``,      axiproto (VALID held through a
+random cycles with refills, write-  ``warm_reset_ndm``        core reset, no VALID at an edge
+backs, uncached stores and                                    of the power-on reset), model
+prefetches in flight, the memory                              (every fetch and load of each
+agents on the power-on reset; every                           run after a reset), premise (50
+run after a reset checked                                     resets that met a burst in
+                                                              flight, each target kind met),
+                                                              every accepted burst answered
+                                                              within 4,000 cycles of the
+                                                              reset, memory
+A response dropped on every         ``bus_lost``              model (each faulting word marked
+transaction kind of both masters                              before its load), self (causes,
+(refill, uncached and device load,                            one AXI_TIMEOUT entry naming
+write-back, uncached store, I-cache                           each line), the data agent's
+refill and prefetch), then 100                                count of dropped responses, no
+device loads and 100 refills with                             hang (400,000-cycle watchdog)
+every response dropped; late
+responses, IDs released
+Data AR, AW and W and instruction   ``bus_dead_port``         model, self (causes, entries,
+AR channels that stop accepting:                              AXI_ISO before and after the
+isolation, a refused access,                                  release, the agents' count of
+release through AXI_ISO, recovery                             stalls), no hang
+Posted uncached and device stores   ``bus_order``             order, model
+against later peripheral accesses
+and fences, at the pins
+A refill that ends in SLVERR with a ``dcache_wb_once``        self (the data agent's count of
+dirty victim, then a store to the                             write bursts of the line at the
+victim and cbo.clean of it                                    pins: exactly 1, the victim's
+                                                              words), memory (writes land at
+                                                              their B in any order across IDs)
+The log and the first-fatal record  ``fault_first_reset``     self (log count, CNT_FATAL, the
+across a core reset and an ndmreset                           oldest entry, FIRST_INFO and
+                                                              FIRST_ADDR against the bench's
+                                                              injected syndrome and address in
+                                                              each of three runs), model
+A fault NMI that is not             ``fault_esc``             self (STATUS.SAFE and RST_REQ
+acknowledged escalates to the safe                            with cause ESC_TIMEOUT seen from
+state and the reset request                                   the NMI handler, not before the
+                                                              limit; one NMI), the bench's NMI
+                                                              count
+The retire watchdog during a debug  ``fault_rwdt_halt``       self (no entry, no fatal or safe
+halt of 20,000 cycles (limit 2,000)                           state, no NMI), model across the
+                                                              halt
+A program that keeps storing after  ``tohost_loop``           store, memory
+tohost (riscv-tests' write_tohost
+loop)
 Reset-tolerant crossings, one side  ``tb_cdc_reset``          self (no word twice, out of
 reset alone: handshake words,                                 order, corrupted or after a
 pulses in both directions                                     destination reset; no pulse from
@@ -711,6 +767,17 @@ icache`` (<= 1)                                             bubbles``, on a loop
                                                             cycle watchdog (a hang fails the run
                                                             and the figure is not measured)
                                                             the same workload
+``warm_reset_runs`` (>= 50)         ``warm_reset``          core resets (rst_ni or ndmreset at
+                                    (``+warm_kind=mixed``,  random) that met a running program
+                                    60 resets)              and a burst in flight on the pins
+``warm_reset_protocol_errors`` (0)  ``warm_reset``          AXI4 rules broken on either master
+                                                            over the run, plus bursts still
+                                                            unanswered 4,000 cycles after a
+                                                            reset
+``warm_reset_corruptions`` (0)      ``warm_reset``          runs after a reset in which the
+                                                            model found a wrong fetch or load
+``lost_response_hangs`` (0)         ``bus_lost``            1 when the program did not end under
+                                                            its 400,000-cycle watchdog, else 0
 =================================== ======================= ====================================
 
 The check ``ecc`` (``dv/env/ib_err_monitor.sv``): every error event of both TCMs names an

@@ -58,7 +58,9 @@ Classes
    (``ib_model_mem_write``); the DMA generator's reads are compared with the model's memory,
    except for words that a write of the host or a store of the core may have changed while
    the read was in flight. A DMA generator keeps random bursts in flight in a window; a
-   measurement counts W beats per cycle. At a reset every burst in flight is dropped.
+   measurement counts W beats per cycle. ARVALID, AWVALID and WVALID fall as soon as reset is
+   asserted, at any point of the clock period; at the next edge every burst in flight is
+   dropped. An ``ib_axi_checker`` checks the agent's own side of the port.
 ``ib_mem_image``
    The memory behind both AXI masters: Memory (0x8000_0000) and Uncached memory
    (0xC000_0000) as one sparse byte image, shared by the instruction and the data master's
@@ -71,8 +73,17 @@ Classes
    beat addresses, SLVERR by probability and DECERR by window; ``inject(base, bytes, kind,
    count, latency)`` makes the next ``count`` bursts that touch a window answer SLVERR or
    DECERR, never answer (that burst and every later one of its ID wait forever, for the fault
-   collector's timeout) or answer after exactly ``latency`` cycles. A burst that answers an
-   error writes nothing. Traffic is expected only once the unit behind the master is built
+   collector's timeout, until ``release_dropped``) or answer after exactly ``latency`` cycles,
+   stop the address channel at the next request of the window (``InjStallAddr``) or the W
+   channel at the first beat of the next write of the window (``InjStallW``), each until
+   ``release_stalls``; ``inject_kind`` does the same for the next bursts of one transaction
+   kind (refill, prefetch, uncached or device load, write-back, uncached or device store, told
+   apart by master, direction, region and burst type). A write lands in memory at its B
+   response, in the agents' random order across IDs, so that a stale copy of a line written
+   back under a second ID can land last and the end-of-test compare finds it. Both agents live
+   on the power-on reset, never on the core's: a core reset leaves their accepted bursts in
+   flight, each to be answered. A burst that answers an error writes nothing; a write whose
+   response is dropped writes its data. Traffic is expected only once the unit behind the master is built
    (the model's ``mem``, ``uncached`` and ``device`` settings); before that any request is an
    error. Both caches are built and both settings are on, so the agents serve the caches'
    traffic in every top-level test; ``dv/tb_env/tb_axi_mem.sv`` (``build/test/env/tb_axi_mem.result``, part of ``make
@@ -80,11 +91,22 @@ Classes
    across IDs with order kept per ID, a write with strobes, each injected error, no error on
    legal traffic, and four planted rule violations that the checker must report.
 ``ib_axi_checker``
-   The AXI4 rules visible on the DUT's side of a master port, every cycle: no VALID in reset
-   and none unknown, VALID held with a stable payload until READY on AR, AW and W, AxBURST not
+   The AXI4 rules visible on the DUT's side of a master port, every cycle: no VALID at any edge
+   of the interface's reset (the power-on reset; a core reset is no AXI reset, and a handshake
+   in flight must complete through it) and none unknown, VALID held with a stable payload until READY on AR, AW and W, AxBURST not
    reserved, AxSIZE within the bus, INCR inside a 4 KiB page, WRAP of 2, 4, 8 or 16 beats at an
-   aligned address, FIXED of at most 16 beats, at most ``AxiMaxReads`` reads outstanding; the
-   agent adds WLAST on the last beat of each burst and WSTRB inside the active lanes.
+   aligned address, FIXED of at most 16 beats, AxCACHE one of AXI4's memory types, at most
+   ``AxiMaxReads`` reads outstanding, and the documented attributes of each transaction
+   (``doc/icache.rst``, ``doc/dcache.rst``): AxLOCK and AxQOS 0, AxPROT secure, ARPROT[2] on
+   the instruction master only, AxCACHE by region, AWPROT 001 on a write-back; the agent adds
+   WLAST on the last beat of each burst and WSTRB inside the active lanes.
+``ib_order_monitor``
+   Posted uncached and device stores at the data master's pins: each retired one is owed an
+   AW (in retirement order) and a B. A peripheral request that began after such a store
+   retired and comes before its AW, or while any posted B is outstanding, is an overtaking; so
+   is an uncached or device AR or AW or a peripheral request after a fence (W or O in its
+   predecessor set) before every older posted store has its B. Run by ``ib_test_bus_fault``
+   with ``+order_check``.
 ``ib_mem_compare``
    At the end of every top-level test (``ib_test_base::memory_check``, 64 cycles after the
    end so that the store buffer drains, and after the test's DMA has drained): every word of
@@ -130,7 +152,9 @@ Classes
    data in the enabled lanes. A store drains after it retires, an SC or AMO writes just before
    it does; the two streams are matched in either order. An unexplained or differing write
    fails the test at once; at the end at most four retired stores (the largest store buffer)
-   may still be missing. A core reset clears both streams.
+   may still be missing. A core reset clears both streams. The run ends, as for the checker,
+   at the retired tohost store: later port writes (riscv-tests' ``write_tohost`` loop) are not
+   matched, and TCM ones go to the model's memory for the end-of-test compare.
 ``ib_dtcm_wait_monitor``
    The longest wait of a core DTCM access (request valid, not ready), the longest wait of a
    DTCM load from the cycle it leaves execute to the grant of its word, and how many core
@@ -160,7 +184,13 @@ Classes
    the end, print cycles, retired instructions and IPC, then ``PASS <name>`` or
    ``FAIL <name>: <first failure>``. ``ib_test_dma`` adds continuous DMA and the polled flag,
    ``ib_test_reset`` a reset under traffic and a clean rerun (``ib_test_icache_reset`` a reset
-   while an I-cache refill is in flight), ``ib_test_apb_idle`` debug-port
+   while an I-cache refill is in flight; ``ib_test_warm_reset`` 50 core resets, rst_ni or
+   ndmreset, at random cycles with bursts of a targeted kind in flight, each followed by a
+   drain of the agents, a reload and a checked run, and the figures ``warm_reset_*``),
+   ``ib_test_bus_fault`` lost responses, stalled channels and write-back counts on request of
+   the program's mailbox (``dv/tests/cases/bus_mailbox.h``) and the order monitor,
+   ``ib_test_fault_rec`` core resets, ndmresets and debug halts on request of the program
+   (``dv/tests/cases/fault_rec.h``), ``ib_test_apb_idle`` debug-port
    accesses outside the register map, ``ib_test_debug`` the debug bring-up (halt, register and
    memory access, single step, resume), ``ib_test_nmi`` NMI pulses (when the core sleeps in wfi, after a random delay, and
    when the program asks for one through ``IB_TB_NMI_ARM``, a given number of cycles after

@@ -8,14 +8,16 @@
 //   STALL      ARG0 address, ARG1 channel (0 data AR, 1 data AW, 2 data W, 3 instruction AR):
 //              the channel stops accepting at the next request (W: the first data beat of the
 //              next write) whose address is the word's; it stays stalled until RELEASE
-//   RELEASE    every stalled channel of both masters accepts again and every dropped
-//              response is given after its latency (a late response)
+//   RELEASE    every stalled channel of both masters accepts again, every dropped
+//              response is given after its latency (a late response), and the DROP_KIND
+//              counts not used up (requests the master refused never reached the pins) end
 //   DROPPED    ARG0 master: RESULT = the number of bursts whose response was dropped; with
 //              ARG1 = n + 1 the address of the n-th of them instead
 //   STALLED    ARG0 master: RESULT = the number of channel stalls begun
 //   WB_ARM     ARG0 line address: counts the write bursts of the data master to that line from
 //              now on
 //   WB_COUNT   RESULT = that count (the agent's own record of its accepted AW handshakes)
+//   OPEN       RESULT = the bursts both memory agents accepted and have not answered in full
 // With +order_check the order monitor (ib_order_monitor) checks posted uncached and device
 // stores against peripheral accesses and fences at the pins; an overtaking fails the test.
 // lost_response_hangs (make bench) is 1 if the program did not end, else 0.
@@ -27,6 +29,7 @@ class ib_test_bus_fault extends ib_test_fault;
   localparam bit [7:0] OpStalled = 8'd34;
   localparam bit [7:0] OpWbArm = 8'd35;
   localparam bit [7:0] OpWbCount = 8'd36;
+  localparam bit [7:0] OpOpen = 8'd37;
   localparam bit [31:0] LineBytes = 32;
 
   ib_order_monitor om;
@@ -71,6 +74,11 @@ class ib_test_bus_fault extends ib_test_fault;
     return n;
   endfunction
 
+  function int unsigned open_bursts(ib_axi_mem_agent a);
+    return a.rd_pending.size() + (a.r_cur != null) + a.wr_addr_q.size() + a.wr_pending.size() +
+        (a.b_cur != null);
+  endfunction
+
   virtual task operation(bit [7:0] op, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
                          output bit [31:0] result);
     ib_axi_mem_agent a;
@@ -89,6 +97,10 @@ class ib_test_bus_fault extends ib_test_fault;
                  (arg1 == 0 || arg1 == 3) ? ib_axi_mem_agent::DirRead : ib_axi_mem_agent::DirWrite);
       end
       OpRelease: begin
+        for (int k = 0; k < ib_axi_mem_agent::Kinds; k++) begin
+          env.imem.inject_kind(k, ib_axi_mem_agent::InjSlvErr, 0);
+          env.dmem.inject_kind(k, ib_axi_mem_agent::InjSlvErr, 0);
+        end
         env.imem.release_stalls();
         env.dmem.release_stalls();
         env.imem.release_dropped();
@@ -106,6 +118,7 @@ class ib_test_bus_fault extends ib_test_fault;
         wb_first = env.dmem.accepted_writes.size();
       end
       OpWbCount: result = wb_count();
+      OpOpen: result = open_bursts(env.imem) + open_bursts(env.dmem);
       default: super.operation(op, arg0, arg1, arg2, result);
     endcase
   endtask

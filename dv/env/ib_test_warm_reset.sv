@@ -14,7 +14,8 @@
 // and is followed by the end-of-test memory compare. Figures: warm_reset_runs (resets that met
 // a running program with a burst in flight), warm_reset_protocol_errors (AXI4 rules broken on
 // either master, bursts never completed) and warm_reset_corruptions (runs in which the model
-// found a wrong fetch or load, or that stopped retiring).
+// found a wrong fetch or load, or the program a wrong word it had stored: a device load's value
+// comes from the bus).
 class ib_test_warm_reset extends ib_test_base;
   localparam bit [11:0] ADmcontrol = 12'h040;
   localparam bit [31:0] DmActive = 32'h0000_0001;
@@ -306,6 +307,12 @@ class ib_test_warm_reset extends ib_test_base;
       if (env.scoreboard.failed) begin
         corruptions++;
         $display("ib_tb: run %0d: %s", r, env.scoreboard.fail_msg);
+      end else if (env.scoreboard.done && env.scoreboard.exit_value != 32'h1) begin
+        // The program's own check of a word it stored (a device load, which the model takes
+        // from the bus) found it wrong.
+        corruptions++;
+        $display("ib_tb: run %0d: the program ended with tohost 0x%08x", r,
+                 env.scoreboard.exit_value);
       end else if (env.scoreboard.done) begin
         fail($sformatf("the program ended before reset %0d", r));
         break;

@@ -27,7 +27,7 @@ static uint32_t dead_hook(uint32_t mcause, uint32_t mepc, uint32_t mtval) {
   if (mcause == CAUSE_FETCH_ACCESS) {
     fetch_iso = fr(IB_FAULT_AXI_ISO);
     mb_call(MB_OP_RELEASE, 0, 0, 0);
-    spin(500);
+    wait_agents_answered(0x4f0);
     fw(IB_FAULT_AXI_QUAR_I, 0xFFFFu);
     fw(IB_FAULT_AXI_ISO, IB_FAULT_AXI_ISO_I);
     mb_call(MB_OP_POISON, mtval, 0, 0);
@@ -51,7 +51,7 @@ static void faulting_load(uint32_t addr, uint32_t code) {
 static void release(uint32_t mask, uint32_t code) {
   expect_eq(fr(IB_FAULT_AXI_ISO) & mask, mask, code);
   mb_call(MB_OP_RELEASE, 0, 0, 0);
-  spin(500);
+  wait_agents_answered(code + 2);
   fw(IB_FAULT_AXI_QUAR_I, 0xFFFFu);
   fw(IB_FAULT_AXI_QUAR_D, 0xFFFFu);
   fw(IB_FAULT_AXI_ISO, mask);
@@ -111,7 +111,7 @@ int main(void) {
   expect_trap(CAUSE_FETCH_ACCESS, fn, 0x400);
   expect_eq(fetch_iso & IB_FAULT_AXI_ISO_I, IB_FAULT_AXI_ISO_I, 0x410);
   expect_eq(fr(IB_FAULT_AXI_ISO) & IB_FAULT_AXI_ISO_I, 0, 0x411);
-  expect_timeout_entry(fn, 0, 0x420);
+  expect_timeout_entry(fn, 1, 0x420);  // refused prefetches of the isolated master may follow
   expect_eq(mb_call(MB_OP_STALLED, MASTER_I, 0, 0), 1, 0x430);
   return 0;
 }

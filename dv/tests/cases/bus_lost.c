@@ -117,7 +117,7 @@ int main(void) {
 
   // Late responses, IDs released, normal operation again
   mb_call(MB_OP_RELEASE, 0, 0, 0);
-  spin(2000);
+  wait_agents_answered(0x2f0);
   fw(IB_FAULT_AXI_QUAR_I, 0xFFFFu);
   fw(IB_FAULT_AXI_QUAR_D, 0xFFFFu);
   fw(IB_FAULT_AXI_ISO, IB_FAULT_AXI_ISO_I | IB_FAULT_AXI_ISO_D);

@@ -29,6 +29,7 @@
 #define MB_OP_STALLED 34u
 #define MB_OP_WB_ARM 35u
 #define MB_OP_WB_COUNT 36u
+#define MB_OP_OPEN 37u
 
 #define MASTER_I 0u
 #define MASTER_D 1u
@@ -48,16 +49,28 @@
 #define CHAN_I_AR 3u
 
 #define CAUSE_FETCH_ACCESS 1u
+
+// Waits (bounded) until both memory agents have answered every burst they accepted.
+static inline void wait_agents_answered(uint32_t code) {
+  for (uint32_t i = 0; i < 1000; i++) {
+    if (mb_call(MB_OP_OPEN, 0, 0, 0) == 0) return;
+    spin(100);
+  }
+  ib_exit(code);
+}
 #define LINE_MASK 0xFFFFFFE0u
 
-// Every log entry is popped; returns the number of entries of source src whose address is in
-// the 32-byte line of addr (with_write: syndrome WRITE set too). Entries of other sources are
-// counted in *others.
-static inline uint32_t pop_axi_entries(uint32_t src, uint32_t addr, uint32_t *others) {
+// Every log entry is popped; returns the number of entries of the AXI master adapters (sources
+// AXI_TIMEOUT, AXI_READ, AXI_WRITE: a timeout, or a request refused while the master is
+// isolated or has no free ID) whose address is in the 32-byte line of addr. Entries of other
+// sources are counted in *others.
+static inline uint32_t pop_axi_entries(uint32_t addr, uint32_t *others) {
   ib_fault_entry_t e;
   uint32_t found = 0;
   while (ib_fault_log_pop(&e)) {
-    if (IB_FAULT_LOG_SRC(e.info) == src && (e.addr & LINE_MASK) == (addr & LINE_MASK)) {
+    uint32_t src = IB_FAULT_LOG_SRC(e.info);
+    if ((src == SRC_AXI_TIMEOUT || src == SRC_AXI_READ || src == SRC_AXI_WRITE) &&
+        (e.addr & LINE_MASK) == (addr & LINE_MASK)) {
       found++;
     } else {
       (*others)++;
@@ -66,14 +79,14 @@ static inline uint32_t pop_axi_entries(uint32_t src, uint32_t addr, uint32_t *ot
   return found;
 }
 
-// Waits (bounded) for the log to hold an entry; then checks that one entry of the AXI timeout
-// unit names the line of addr (fails with code), and that no entry of another source came
-// unless others_allowed.
+// Waits (bounded) for the log to hold an entry; then checks that one entry of the AXI master
+// adapters names the line of addr (fails with code + 1), and that no entry of another source
+// came unless others_allowed (code + 2).
 static inline void expect_timeout_entry(uint32_t addr, int others_allowed, uint32_t code) {
   uint32_t others = 0;
   wait_log(1, code);
   spin(200);
-  uint32_t n = pop_axi_entries(SRC_AXI_TIMEOUT, addr, &others);
+  uint32_t n = pop_axi_entries(addr, &others);
   expect_eq(n, 1, code + 1);
   if (!others_allowed) expect_eq(others, 0, code + 2);
 }

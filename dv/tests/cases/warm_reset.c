@@ -6,7 +6,9 @@
 // Uncached memory (posted uncached stores) and of the Device region, interleaved. Every word loaded was
 // stored earlier in the same pass, so what a reset left in memory is never read; the reference
 // model checks every fetch and load as well. warm_passes is set by the test bench before the
-// core starts; the program then flushes the D-cache and ends.
+// core starts; the program then flushes the D-cache and ends. A fault NMI (a core reset may
+// lose data, which is a logged fatal event) is counted, acknowledged in the fault collector
+// and returned from.
 #include <stdint.h>
 
 #include "ib_drv.h"
@@ -29,6 +31,38 @@
 
 volatile uint32_t warm_passes = 0x40000000u;
 volatile uint32_t warm_done;
+volatile uint32_t warm_nmis;
+
+// Trap entry: an exception (mnstatus.NMIE = 1) goes to the start-up code's entry; the NMI
+// counts, acknowledges the fault collector's NMI (NMI_ACK) and returns with mnret.
+void warm_trap_entry(void);
+__asm__(
+    ".text\n"
+    ".align 2\n"
+    ".globl warm_trap_entry\n"
+    "warm_trap_entry:\n"
+    "  addi sp, sp, -16\n"
+    "  sw t0, 0(sp)\n"
+    "  sw t1, 4(sp)\n"
+    "  csrr t0, 0x744\n"
+    "  andi t0, t0, 8\n"
+    "  beqz t0, 1f\n"
+    "  lw t0, 0(sp)\n"
+    "  lw t1, 4(sp)\n"
+    "  addi sp, sp, 16\n"
+    "  j ib_trap_entry\n"
+    "1:\n"
+    "  la t0, warm_nmis\n"
+    "  lw t1, 0(t0)\n"
+    "  addi t1, t1, 1\n"
+    "  sw t1, 0(t0)\n"
+    "  li t0, 0x5000209C\n"
+    "  li t1, 1\n"
+    "  sw t1, 0(t0)\n"
+    "  lw t0, 0(sp)\n"
+    "  lw t1, 4(sp)\n"
+    "  addi sp, sp, 16\n"
+    "  .word 0x70200073\n");
 
 static inline void store32(uint32_t addr, uint32_t value) {
   *(volatile uint32_t *)(uintptr_t)addr = value;
@@ -82,6 +116,7 @@ static MEM_TEXT uint32_t pass_work(uint32_t pass) {
 
 int main(void) {
   uint32_t wrong = 0;
+  __asm__ volatile("csrw mtvec, %0" : : "r"(warm_trap_entry));
   for (uint32_t pass = 0; pass < warm_passes; pass++) {
     __asm__ volatile("fence.i" : : : "memory");
     wrong += pass_work(pass);
