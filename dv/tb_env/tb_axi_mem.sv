@@ -206,6 +206,10 @@ module tb_axi_mem;
     image = new();
     agent = new("memory", u_if, cfg, 1'b0, image);
     probe_chk = new("planted", DataBytes, 4, 1'b0);
+    // This bench's master drives no AxLOCK, AxCACHE, AxPROT or AxQOS: the DUT masters'
+    // documented attributes are not checked here.
+    agent.chk.attributes = 1'b0;
+    probe_chk.attributes = 1'b0;
     agent.traffic_allowed = 1'b1;
     for (int unsigned a = 0; a < 8192; a++) begin
       image.write_byte(MemBase + a, 8'(a * 7 + (a >> 8)));
