@@ -192,25 +192,32 @@ class ib_test_warm_reset extends ib_test_base;
     env.host.wait_idle();
   endtask
 
-  // Writes warm_passes through the slave port; the model hears of it.
-  task set_passes(bit [31:0] passes);
+  // Writes a DTCM word through the slave port; the model hears of it.
+  task write_word(bit [31:0] addr, bit [31:0] value);
     ib_axi_txn t;
     int unsigned lane;
-    lane = passes_addr & (cfg.axi_data_bytes - 1);
+    lane = addr & (cfg.axi_data_bytes - 1);
     t = new(cfg.axi_data_bytes);
     t.write = 1'b1;
     t.id = 4'($urandom);
-    t.addr = passes_addr & ~(cfg.axi_data_bytes - 1);
+    t.addr = addr & ~(cfg.axi_data_bytes - 1);
     t.len = 8'd0;
-    t.data.push_back(64'(passes) << (8 * lane));
+    t.data.push_back(64'(value) << (8 * lane));
     t.strb.push_back(8'(8'h0f << lane));
     t.notify_model = 1'b1;
     env.host.queue(t);
     env.host.wait_done(t);
   endtask
 
+  task set_passes(bit [31:0] passes);
+    write_word(passes_addr, passes);
+  endtask
+
   // Reload of the TCMs and the model, then the start of a new run.
   task restart(bit last, output bit ok);
+    // A mismatch of the run before is counted (corruptions); the new run is checked afresh.
+    env.scoreboard.failed = 1'b0;
+    env.scoreboard.fail_msg = "";
     env.scoreboard.restart();
     zero_dtcm();
     env.load_program(ok);
@@ -224,7 +231,25 @@ class ib_test_warm_reset extends ib_test_base;
       return;
     end
     if (last) set_passes(LastPasses);
+    set_nmi_hook();
     env.start_core();
+  endtask
+
+  // Points the start-up code's trap hook at the program's warm_nmi_hook: a fault NMI pending
+  // after the reset (a lost write is a fatal event) is taken as soon as the start-up code
+  // enables the NMI, before it clears .bss and before main can install a hook.
+  task set_nmi_hook();
+    bit [31:0] hook_addr;
+    bit [31:0] handler;
+    if (ib_model_symbol_prefix(
+        "ib_trap_hook", 0, hook_addr
+      ) == 0 || ib_model_symbol_prefix(
+        "warm_nmi_hook", 0, handler
+      ) == 0) begin
+      fail("the program has no symbols ib_trap_hook and warm_nmi_hook");
+      return;
+    end
+    write_word(hook_addr, handler);
   endtask
 
   // Runs until the reset point; returns 0 if the run already failed or hung.

@@ -8,7 +8,9 @@
 // model checks every fetch and load as well. warm_passes is set by the test bench before the
 // core starts; the program then flushes the D-cache and ends. A fault NMI (a core reset may
 // lose data, which is a logged fatal event) is counted, acknowledged in the fault collector
-// and returned from.
+// and returned from, also one taken in the start-up code before main (the test bench points the
+// start-up code's trap hook at warm_nmi_hook before the core starts: the hook's word is read
+// before .bss is cleared).
 #include <stdint.h>
 
 #include "ib_drv.h"
@@ -112,6 +114,16 @@ static MEM_TEXT uint32_t pass_work(uint32_t pass) {
     if (load32(DEVICE_BUF + 4u * w) != pattern(pass, 200u + s)) wrong++;
   }
   return wrong;
+}
+
+// Trap hook of the start-up code: the fault NMI is acknowledged and returned from; any other
+// trap ends the test with its cause.
+uint32_t warm_nmi_hook(uint32_t mcause, uint32_t mepc, uint32_t mtval) {
+  (void)mtval;
+  if ((mcause >> 31) == 0) ib_exit(IB_EXIT_TRAP_BASE + (mcause & IB_EXIT_CAUSE_MASK));
+  warm_nmis++;
+  store32(0x5000209Cu, 1u);
+  return mepc;
 }
 
 int main(void) {
