@@ -597,6 +597,11 @@ state and the reset request                                   the NMI handler, n
 The retire watchdog during a debug  ``fault_rwdt_halt``       self (no entry, no fatal or safe
 halt of 20,000 cycles (limit 2,000)                           state, no NMI), model across the
                                                               halt
+The windowed watchdog across a      ``fault_wdt_reset``       self (no event while refreshed,
+reset of its clock domain alone (it                           WDT_STATUS.ENABLED after each
+counts again with its                                         reset, no event, fatal flag or
+configuration) and of the core                                safe state through four timeouts
+alone (it stays off and silent)                               after the core reset), model
 A program that keeps storing after  ``tohost_loop``           store, memory
 tohost (riscv-tests' write_tohost
 loop)

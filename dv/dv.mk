@@ -144,11 +144,12 @@ TESTS_TOP_IRQ :=
 TESTS_TOP += $(TESTS_TOP_IRQ)
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
-TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt
+TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset
 TESTS_TOP += $(TESTS_TOP_FAULTC)
 # The first-fatal record and the log across a core reset and an ndmreset, an unacknowledged
-# NMI that escalates, the retire watchdog during a debug halt (ib_test_fault_rec, resets and
-# halts at the program's request; dv/tests/cases/fault_rec.h).
+# NMI that escalates, the retire watchdog during a debug halt, the windowed watchdog across a
+# reset of either domain alone (ib_test_fault_rec, resets and halts at the program's request;
+# dv/tests/cases/fault_rec.h).
 $(foreach t,$(TESTS_TOP_FAULTC),$(eval TB_TEST_$(t) := fault_rec)$(eval TB_ARGS_$(t) := \
   +timeout=1000000))
 $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULTC),$(BUILD)/sw/$(c)/$(t).elf)): \
