@@ -602,6 +602,13 @@ reset of its clock domain alone (it                           WDT_STATUS.ENABLED
 counts again with its                                         reset, no event, fatal flag or
 configuration) and of the core                                safe state through four timeouts
 alone (it stays off and silent)                               after the core reset), model
+An event flood from two sources (32 ``fault_flood``           self (both fatal entries with
+corrected events of DTCM and ITCM                             the bench's syndromes and
+loads back to back) between two                               addresses, DROP_CNT: no
+fatal events                                                  uncorrected or fatal drop, every
+                                                              corrected event logged or
+                                                              counted, the log overflowed),
+                                                              ecc, model
 A program that keeps storing after  ``tohost_loop``           store, memory
 tohost (riscv-tests' write_tohost
 loop)

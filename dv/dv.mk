@@ -144,7 +144,7 @@ TESTS_TOP_IRQ :=
 TESTS_TOP += $(TESTS_TOP_IRQ)
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
-TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset
+TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood
 TESTS_TOP += $(TESTS_TOP_FAULTC)
 # The first-fatal record and the log across a core reset and an ndmreset, an unacknowledged
 # NMI that escalates, the retire watchdog during a debug halt, the windowed watchdog across a

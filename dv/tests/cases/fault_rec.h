@@ -24,6 +24,9 @@
 #define IB_FAULT_RST_REQ_REQ (1u << 0)
 #define IB_FAULT_RST_CAUSE_ESC_TIMEOUT (1u << 8)
 #define IB_FAULT_RST_CAUSE_MASK 0x3F00u
+#define IB_FAULT_DROP_CORR(v) (((v) >> 0) & 0xFFFFu)
+#define IB_FAULT_DROP_UNC(v) (((v) >> 16) & 0xFFu)
+#define IB_FAULT_DROP_FATAL(v) (((v) >> 24) & 0xFFu)
 #endif
 
 #define MB_OP_CORE_RESET 40u
