@@ -138,8 +138,23 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/memev_irq_wait.elf): dv/tests/cases/nmi_ent
 
 # Bus masters: warm resets with traffic in flight, lost responses, ports that stop
 # accepting, write ordering at the pins (doc/integration.rst, doc/fault.rst).
-TESTS_TOP_BUS :=
+TESTS_TOP_BUS := tohost_loop warm_reset_core warm_reset_ndm
 TESTS_TOP += $(TESTS_TOP_BUS)
+# Core resets (rst_ni, ndmreset) at 50 random cycles with refills, write-backs, uncached stores
+# and prefetches in flight, the memory agents on the power-on reset (ib_test_warm_reset).
+$(foreach k,core ndm,$(eval TB_TEST_warm_reset_$(k) := warm_reset)\
+  $(eval TB_ELF_warm_reset_$(k) := warm_reset)$(eval TB_ARGS_warm_reset_$(k) := +warm_kind=$(k)))
+# A response dropped on every transaction kind of both masters, then 100 device loads and 100
+# refills whose responses are all dropped; address and W channels that stop accepting
+# (isolation, release, recovery); posted uncached and device stores against peripheral
+# accesses and fences at the pins (ib_test_bus_fault, dv/tests/cases/bus_mailbox.h).
+TESTS_TOP_BUS += bus_lost bus_dead_port bus_order
+$(foreach t,bus_lost bus_dead_port bus_order,$(eval TB_TEST_$(t) := bus_fault))
+TB_ARGS_bus_order := +order_check
+# A hang is found within 400,000 cycles (each lost response is timed out within a few thousand).
+$(foreach t,bus_lost bus_dead_port,$(eval TB_ARGS_$(t) := +timeout=400000))
+$(foreach c,$(CFGS),$(foreach t,bus_lost bus_dead_port dcache_wb_once,$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/bus_mailbox.h dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
 TESTS_TOP_IRQ := irq_tiebreak irq_edge_iar irq_pop_mret irq_disabled_entry irq_user_sp \
@@ -183,8 +198,17 @@ TB_TEST_irq_user_sp_guard := irq
 TB_TEST_irq_pop_exc := irq
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
-TESTS_TOP_FAULTC :=
+TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood
 TESTS_TOP += $(TESTS_TOP_FAULTC)
+# The first-fatal record and the log across a core reset and an ndmreset, an unacknowledged
+# NMI that escalates, the retire watchdog during a debug halt, the windowed watchdog across a
+# reset of either domain alone (ib_test_fault_rec, resets and halts at the program's request;
+# dv/tests/cases/fault_rec.h).
+$(foreach t,$(TESTS_TOP_FAULTC),$(eval TB_TEST_$(t) := fault_rec)$(eval TB_ARGS_$(t) := \
+  +timeout=1000000))
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULTC),$(BUILD)/sw/$(c)/$(t).elf)): \
+  dv/tests/cases/fault_rec.h dv/tests/cases/bus_mailbox.h dv/tests/cases/fault_mailbox.h \
+  sw/include/ib_fault.h
 
 # Debug module driven by a standard debugger (doc/debug.rst).
 DEBUG_ROBUST_CASES := dmactive_read module_reset reset_tag resume_sysbus status_word integration
@@ -203,8 +227,11 @@ $(foreach c,$(DEBUG_ROBUST_CASES),$(eval TB_TEST_debug_$(c) := debug_robust)\
   $(eval TB_ARGS_debug_$(c) := +dbg_case=$(c) +dbg_no_amo +timeout=1000000))
 
 # D-cache ordering, write-backs and restartable maintenance (doc/dcache.rst).
-TESTS_TOP_DCACHE :=
+TESTS_TOP_DCACHE := dcache_wb_once
 TESTS_TOP += $(TESTS_TOP_DCACHE)
+# A refill bus error with a dirty victim, then a store to the victim and cbo.clean of it: one
+# write-back of the line at the pins (ib_test_bus_fault).
+TB_TEST_dcache_wb_once := bus_fault
 
 # irq_work with NMI traffic (ib_test_irq), its NMI latency measured (make bench takes
 # nmi_latency_cycles from irq_work_mix).
@@ -588,6 +615,20 @@ TB_ARGS_bench_dma := +dma_partial_pct=30
 BENCH_METRICS += iaxi_timeout_nmi_cycles
 BENCH_RUNS += iaxi_timeout_nmi_cycles:icache:icache_tmo
 BENCH_TARGET_iaxi_timeout_nmi_cycles := <= 16
+
+# Core resets at random cycles with bus traffic in flight, rst_ni and ndmreset mixed, 60 of
+# them (ib_test_warm_reset): at least 50 that met a burst in flight, no AXI4 rule broken, no
+# wrong fetch or load after a reset. Lost responses on every transaction kind of both masters,
+# then 200 loads with every response dropped (bus_lost): no hang.
+BENCH_METRICS += warm_reset_runs warm_reset_protocol_errors warm_reset_corruptions \
+  lost_response_hangs
+BENCH_RUNS += warm_reset_runs:warm_reset:warm_reset lost_response_hangs:bus_fault:bus_lost
+BENCH_TARGET_warm_reset_runs := >= 50
+BENCH_TARGET_warm_reset_protocol_errors := 0
+BENCH_TARGET_warm_reset_corruptions := 0
+BENCH_TARGET_lost_response_hangs := 0
+TB_ARGS_bench_warm_reset_runs := +warm_kind=mixed +warm_resets=60
+TB_ARGS_bench_lost_response_hangs := +timeout=400000
 
 bench: $(call tb_bin,ftl)
 	@mkdir -p $(BENCH_DIR)

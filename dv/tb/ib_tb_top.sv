@@ -96,13 +96,16 @@ module ib_tb_top;
     .clk_i (clk),
     .rst_ni(u_ctrl.por_rst_n)
   );
+  // The memory models behind both masters live on the power-on reset too, never on the core's:
+  // a core reset (rst_ni, ndmreset) leaves their bursts in flight, and AXI4's reset rules
+  // apply to the power-on reset, which the masters' interface state lives on.
   ib_axi_if u_iaxi (
     .clk_i (clk),
-    .rst_ni(u_ctrl.rst_n)
+    .rst_ni(u_ctrl.por_rst_n)
   );
   ib_axi_if u_daxi (
     .clk_i (clk),
-    .rst_ni(u_ctrl.rst_n)
+    .rst_ni(u_ctrl.por_rst_n)
   );
   ib_periph_if u_pp (
     .clk_i (clk),
@@ -579,6 +582,9 @@ module ib_tb_top;
       `IB_TB_TEST("debug_openocd", ib_test_debug_openocd)
       `IB_TB_TEST("debug_gdb", ib_test_debug_gdb)
       `IB_TB_TEST("debug_robust", ib_test_debug_robust)
+      `IB_TB_TEST("warm_reset", ib_test_warm_reset)
+      `IB_TB_TEST("bus_fault", ib_test_bus_fault)
+      `IB_TB_TEST("fault_rec", ib_test_fault_rec)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");
