@@ -187,7 +187,9 @@ branch unit. The pair shares one multiplier (first half: partial products), one 
 address generator (rs1 + imm of the memory slot) and the CSR read port; each is steered to the
 slot that holds its instruction (at most one per pair).
 
-Resolution. The control transfer of the pair resolves in its first cycle in execute:
+Resolution. The control transfer of the pair resolves in its first cycle in execute whose
+operands are complete (an operand forwarded from writeback while a memory operation waits
+there is not; see "Memory wait"):
 
 ============================= ===================================================
 Instruction                   Mispredicted when
@@ -251,16 +253,124 @@ Two assertions check that the immediate has 12 bits and that the address equals 
 Memory
 ------
 
-``ib_mem_stage`` holds the pair while its memory operation has no response; it takes
-``lsu_rsp_valid_i`` (registered inside the load-store unit) in the cycle it is valid, the load
-data, SC result or AMO old value becoming the slot's value and ``exc``/``exc_cause``/
-``exc_tval`` becoming its exception, and the response's byte enables and written data
-(``be``, ``wdata``, formed by the load-store unit) going with the pair's address to writeback
-for the retire record. The pipelined multiplier's result is selected here for a multiply.
+``ib_mem_stage`` passes the pair to writeback whenever writeback does not hold, whether or not
+its memory operation has been answered: its hold and advance, and therefore every stage enable
+behind it, come from registers (see "Memory wait"). When ``lsu_rsp_valid_i`` is there in the
+operation's memory cycle, the load data, SC result or AMO old value becomes the slot's value
+and ``exc``/``exc_cause``/``exc_tval`` its exception, and the response's byte enables and
+written data (``be``, ``wdata``, formed by the load-store unit) go with the pair's address to
+writeback for the retire record; otherwise the pair enters writeback marked waiting. The
+pipelined multiplier's result is selected here for a multiply.
 A mispredict never flushes memory: every instruction in memory is older than the branch in
 execute, and the younger slot of a mispredicting slot-0 branch was cancelled in execute before
 it could reach the load-store unit. Only a writeback flush (trap, interrupt) empties memory,
 with ``lsu_flush_o``.
+
+Memory wait
+-----------
+
+The load-store unit's answer is known late in the memory cycle: a TCM word's ECC syndrome, the
+D-cache's tag compare, the store buffer's forwarding match. It therefore reaches no stage
+enable. Of the two designs that keep it off the enables, a replay (flush the load and
+everything younger in the next cycle and fetch it again) and a registered wait at writeback,
+the backend has the second: it needs no refetch, no answer buffer matched against a refetched
+load, and loses no younger instruction that has already moved.
+
+* A memory operation that is not answered in its memory cycle moves to writeback all the same;
+  the wait flag of writeback (``wb_wait_q``) is set from the memory stage's ``wb_wait_o``
+  (memory operation and no ``lsu_rsp_valid_i``), a flop input.
+* While the flag is set writeback holds (``wb_hold_o``), memory holds, nothing enters memory
+  (``mem_free_o`` is ``!wb_hold``), so execute holds and issue fills only an empty execute
+  register. Every one of these terms is a register or a few gates after one.
+* The load-store unit goes on with the operation (``doc/lsu.rst``, "Memory wait"). Its answer
+  loads the slot's result, exception and access fields in writeback (enable: the flag and
+  ``lsu_rsp_valid_i``, into about 100 flops of the answer) and clears the flag; the pair
+  retires, or takes the operation's precise fault, in the next cycle from registers.
+* Neither slot retires while the flag is set; slot 0 of a waiting pair in slot 1 retires with
+  it. A trap of slot 0 (a fault it already carries, or a trigger) is taken at once and
+  abandons the operation.
+* Execute holds with operands that may miss a late result still waiting in writeback: while
+  the flag is set, a slot whose operand select (a register) takes writeback resolves no
+  control transfer and starts no iterative unit, and the memory slot presents no speculative
+  read when its base does (``ib_lsu_req_t.live`` is low); each happens in the first cycle after
+  the answer, when the forwarding path from writeback carries it.
+* A memory operation that moves into memory in the cycle an older one leaves it unanswered
+  waits in the load-store unit's pending register; it starts when the older one is answered.
+  A read that starts so is presented one cycle late, and the load-store unit holds the memory
+  stage for that one cycle from a register (``lsu_hold_i``), so that the read answers in memory
+  and the operations behind it go back to their reads from execute.
+
+Cycle costs. The stages behind a waiting operation hold from the cycle after its memory cycle
+until the cycle after its answer; the operation retires in that cycle. That is the cost the
+same event had when memory held the operation (memory then held until the answer, and the
+pair reached writeback one cycle later): the instructions behind it that had already moved
+into memory keep their place, so no cycle is added, except for a memory operation that
+entered memory in the same cycle (it waits in the pending register and starts without its
+speculative read: one or two cycles more) and for a control transfer or iterative unit in
+execute (resolved or started one cycle after the answer instead of in its first cycle).
+
+================================================ ==========================================
+Event                                            Stages behind it hold (from the cycle
+                                                 after its memory cycle)
+================================================ ==========================================
+TCM load whose word needs correction             1 cycle (the corrected word is registered)
+TCM load refused by its bank in execute          until the grant, plus 1 (the word)
+load that overlaps a buffered store partly       the store's drain and a new read
+D-cache miss, uncached or device load            until the D-cache's answer
+peripheral load                                  2 cycles plus the peripheral's wait states
+                                                 (its answer is registered)
+system-register access                           1 cycle
+store with a full store buffer                   until the head drains
+LR, SC, AMO, cbo, fence, fence.i                 their sequence (``doc/lsu.rst``)
+================================================ ==========================================
+
+A load hit in a TCM or the D-cache, answered in its memory cycle, costs nothing: load-use stays
+one bubble and ``dcache_load_hit_use_cycles`` equals the DTCM's.
+
+Interrupts, NMIs and halts are taken while an operation waits (see "Interrupts"): the
+operation is abandoned with ``lsu_flush_o`` (the D-cache's kill for a D-cache load, a refused
+D-cache request included) and executed again after the handler, ``mepc`` being slot 0 of the
+waiting pair. An operation whose side effect has started (a device or peripheral load on its
+bus, LR, SC, AMO, cbo, fence.i's cache sequence) completes first; ``doc/integration.rst``
+gives the bound. A single step does not halt before its memory operation is answered.
+
+What was run for the memory wait: ``make lint`` and ``make elab`` (ftl and channel); the
+top-level tests random_mem_1 to 4, random_memdma_1 to 4, random_dcache_1 to 4, random_traps_1
+to 4, random_any_1 to 4, load_use, forwarding, store_buffer, dcache_port, dcache_lines,
+dcache_device, dcache_bus_err, periph_regs, periph_regs_wait, periph_err, ecc_load,
+ecc_stress, lrsc_dma, amo_dma, dtcm_drain_force, irq_latency, irq_work, irq_work_amo,
+irq_work_nmi, nmi_wfi, nmi_fault_store, pmp_dcache_deny, pmp_trap_slots, fault_load_cycles,
+fault_log, debug_halts and debug_steps on ftl and channel, all passing with the assertions on;
+and ``make bench`` on ftl. Two faults of the first build were found by these tests: a branch
+resolved in execute with an operand of a load still waiting in writeback (store_buffer and
+twenty others: the resolution now waits for complete operands), and a run of back-to-back
+loads behind a waiting one that each started from the pending register without their reads
+from execute, which left dtcm_drain_force without a forced drain refused (the memory stage
+now holds one cycle for such a read). ``make synth`` was not run on this structure.
+
+``make bench`` (ftl), the figures with a target and those that changed; "before" is the tree
+before the memory wait:
+
+======================================= ============ ============ ====================
+Figure                                  Before       After        Target
+======================================= ============ ============ ====================
+``ftl_ipc``                             1.315        1.315        >= 1.25
+``alu_pair_ipc``                        1.992        1.992        >= 1.9
+``branch_mispredict_cycles``            4            4            <= 4
+``dcache_load_hit_use_cycles``          3.00         3.00         == DTCM (3.00)
+``dtcm_core_wait_max_cycles``           2            2            <= 4
+``icache_hit_fetch_ipc``                1.933        1.925        >= 1.9
+``icache_miss_first_instr_cycles``      16           17           none stated
+``nmi_latency_cycles``                  8            10           <= 20
+``irq_latency_cycles``                  14           15           <= 20
+``irq_preempt_latency_cycles``          13           13           <= 20
+``dcache_stream_read_bytes_per_cycle``  1.142        1.143        none stated
+``axi_timeout_nmi_cycles``              not measured 11           <= 16
+======================================= ============ ============ ====================
+
+Every other figure of ``make bench`` is unchanged and meets its target. The "before" column
+is the one the project's pages give for the tree before (``doc/lsu.rst``, ``make bench`` table;
+``ftl_ipc`` 1.315 from the last run there); it was not measured again on that tree.
 
 Writeback
 ---------
@@ -298,10 +408,14 @@ exception, which recurs on return), else the architectural next PC. It is not ta
   pipeline drains within a few cycles);
 * where a retiring CSR write or ``mret`` changes the interrupt state (it is taken in the next
   cycle with the new state);
-* while memory holds an operation whose side effect has started (``lsu_side_effect``: a
-  peripheral or system-register access issued, an SC/AMO write granted; such an operation
-  always retires). An operation that only waits in memory (for a TCM grant, store-buffer room
-  or an empty store buffer) is flushed and executed again after the handler;
+* while the load-store unit holds an operation whose side effect has started
+  (``lsu_side_effect``: a peripheral or system-register access issued, a D-cache request of a
+  device load, LR, SC, AMO or cbo granted, an SC/AMO write in DTCM granted, fence.i's cache
+  sequence; such an operation always retires). An operation that only waits, in memory or in
+  writeback (for a TCM grant or word, a D-cache answer of a cached or uncached load,
+  store-buffer room or an empty store buffer), is abandoned and executed again after the
+  handler (see "Memory wait"). The wait for an empty store buffer is bounded by the buffer's
+  depth: each entry ahead drains within the TCM's or the D-cache's wait;
 * before the first instruction has entered decode after reset (no architectural PC yet).
 
 Vectored ``mtvec`` sends timer and software interrupts to ``base + 4 * cause``; exceptions
@@ -438,14 +552,16 @@ IS      EX cannot take the pair, scoreboard busy,  mispredict in EX, redirect fr
         interrupt, serial instruction not drained
 EX      divider not done, MEM cannot take the pair redirect from WB; slot 1 by a slot-0
                                                    mispredict
-MEM     memory operation without response, WB      trap or interrupt in WB
-        holding
-WB      ``wfi`` waiting                            (the trapping slot and every younger one)
+MEM     WB holding                                 trap or interrupt in WB
+WB      ``wfi`` waiting; a memory operation        (the trapping slot and every younger one)
+        waiting for its answer (``wb_wait_q``)
 ======= ========================================== ==========================================
 
-All hold conditions come from registered state: the load-store response valid is registered
-in the load-store unit, the divider's ``done_o`` is a register, the interrupt decision uses
-registered pending and enable bits.
+All hold conditions come from registered state: writeback's wait flag (the load-store
+unit's answer reaches only its input and the answer fields), ``wfi`` in writeback, the
+divider's ``done_o``, the registered pending and enable bits of the interrupt decision. The
+decode register's data enables do not see the mispredict and trap flush either: the flush
+clears its valid bits only.
 
 Stage budgets
 -------------

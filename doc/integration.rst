@@ -114,6 +114,24 @@ Interrupts
 ``irq_i[Cfg.IrqSources-1:0]`` (level or edge per source, configured in the interrupt controller)
 and ``nmi_i``, both in the core clock domain: synchronize asynchronous sources before them.
 
+Memory accesses in flight when an interrupt or NMI arrives. A load waiting for its answer
+(a D-cache miss or an uncached load of Memory, a TCM load waiting for its bank or its corrected
+word) does not delay the entry: it is abandoned and executed again after the handler, and a
+D-cache miss's refill completes in the D-cache. An access whose side effect has started
+completes first, and the entry waits for it:
+
+* a device load, LR, SC, AMO or cbo granted by the D-cache: until the D-cache answers, at
+  most the data master's AXI timeout (the fault collector's limit) plus the completion of the
+  timed-out access;
+* a peripheral or system-register access on its port: the peripheral's wait states, at most
+  the fault collector's peripheral timeout, plus the registered answer (one cycle);
+* fence.i: the D-cache's clean of the whole cache and the I-cache's invalidation.
+
+An operation that waits for an empty store buffer (a fence, a peripheral, device or atomic
+access) waits at most for the drain of the buffer's entries ahead of it (``StoreBufDepth``:
+4 in ftl, 2 in channel), each within its port's wait bound; an interrupt abandons it during
+that wait.
+
 Faults
 ~~~~~~
 

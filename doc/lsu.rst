@@ -16,10 +16,14 @@ Files (``rtl/lsu/lsu.f``):
 ================== ===========================================================================
 File               Contents
 ================== ===========================================================================
-ib_lsu.sv          memory-stage state machine, peripheral port, reservation, response
+ib_lsu.sv          operation registers and state machine, pending request, TCM side,
+                   denial, side effects
 ib_lsu_port_sel.sv TCM port selection: requesters of each port, drain wait and lock, urgent
                    requests
+ib_lsu_dc.sv       D-cache side: requests of execute, memory and drain, the D-cache's kill
 ib_lsu_dc_sel.sv   D-cache port selection: memory stage, execute-stage load, store drain
+ib_lsu_resv.sv     LR reservation of a DTCM word, cleared by stores, SC, flush and DMA snoop
+ib_lsu_rsp.sv      answer to the backend: load word, extension, exception, access performed
 ib_lsu_io.sv       peripheral and system-register ports: request registers, wait states,
                    posted stores and their error events
 ib_lsu_decode.sv   execute-stage decode: size, alignment, region, exception, byte enables,
@@ -41,8 +45,15 @@ The ports are those of the ``u_lsu`` instance in ``rtl/core/ib_core.sv``; the st
 Port group                  Use
 =========================== ==================================================================
 ``lsu_req_valid_i/_i``      execute: the memory-slot operation moves to memory in this cycle
-``lsu_rsp_valid_o/_o``      memory: the operation is done; the backend takes it in this cycle
-``lsu_nonspec_i``           memory: nothing older can trap; side effects may start
+``lsu_rsp_valid_o/_o``      the operation is done; the backend takes it in this cycle, in its
+                            memory stage or, if it left memory without its answer, in
+                            writeback (*Memory wait*)
+``lsu_nonspec_i``           nothing older can trap; side effects may start
+``lsu_wait_i``              the operation waits in the backend's writeback (a register)
+``lsu_hold_o``              hold the backend's memory stage for one cycle (a register): a read
+                            that waited in the pending register starts
+``op_load_o/op_req_o``      an operation enters the operation registers now, with this request:
+                            the PMP check of the memory stage captures its address from them
 ``lsu_user_i``              effective privilege of data accesses is U (the D-cache request's
                             ``user``); tied to 0 in ``ib_core`` until the PMP is built
 ``lsu_commit_i``            writeback: the memory operation in writeback retires
@@ -70,6 +81,9 @@ Port group                  Use
                             flushed load
 ``fencei_req_o/done_i``     fence.i: request (a level) after the store buffer drained, until
                             the caches pulse done
+``dc_posted_wr_i``          the D-cache has accepted an Uncached or Device store that has no
+                            B response yet (a register of the D-cache): fence and fence.i, and
+                            every peripheral or system-register access, wait while it is 1
 =========================== ==================================================================
 
 Timing
@@ -94,7 +108,9 @@ the forwarding match against the store buffer are computed in parallel and only 
 Memory. ``lsu_rsp_valid_o`` is a multiplexer, by the registered memory-stage state, of
 registered signals (the store buffer's "not full" and "empty", its registered forwarding
 match), of the TCM's ``rsp_valid`` and, for a TCM load, of the TCM's error detect ``err``
-(the syndrome's OR, ahead of the correction). The load data path is: TCM word as read (or
+(the syndrome's OR, ahead of the correction), and of the D-cache's response valid. It is late
+in the cycle and the backend uses it only as the input of its writeback wait flag and the
+enable of its answer fields, never in a stage enable (``doc/backend.rst``, "Memory wait"). The load data path is: TCM word as read (or
 forwarded word) -> byte/halfword select -> sign or zero extension; the SECDED correction is
 not on it (*Loads from a word with an error*).
 
@@ -107,7 +123,7 @@ arithmetic (``ib_lsu_amo``, the same instance) forms it from the D-cache's old w
 response cycle, a path that ends in the backend's writeback register.
 
 ======================================= ===============================================
-Operation                               Cycles in the memory stage (no contention)
+Operation                               Cycles in the unit (no contention)
 ======================================= ===============================================
 load or LR hitting ITCM/DTCM            1 (granted in execute, answered in memory)
 load or LR of a TCM word with an error  2 (answered from the corrected word, or faults)
@@ -118,7 +134,7 @@ load partly covered by a buffered store until that store drains, then a TCM read
 store to a TCM                          1 when the store buffer has a free entry
 peripheral store                        2 after the store buffer is empty, nonspec and
                                         the port free (posted)
-peripheral load                         3 + wait states after the buffer is empty,
+peripheral load                         4 + wait states after the buffer is empty,
                                         nonspec and the port free
 system-register load or store           3 after the same
 fence                                   until the store buffer is empty (at least 1)
@@ -135,6 +151,34 @@ AMO                                     buffer empty and nonspec, locked read, 2
                                         write, 1
 misaligned or access-fault access       1
 ======================================= ===============================================
+
+Memory wait
+-----------
+
+The backend passes a memory operation to writeback whether or not it is answered in its
+memory cycle. The unit's operation registers and its state machine keep the operation until
+it answers, in whichever stage the backend has it: the states, their waits and their order
+are the same as when the backend's memory stage held it, and ``lsu_nonspec_i`` covers the
+operation's own pair once it is in writeback. Triggers are matched on the backend's memory
+stage, so ``trig_deny_i`` applies only while ``lsu_wait_i`` is low (an operation that reaches
+writeback with a firing trigger traps there before it answers); the PMP check follows the
+operation registers (``op_load_o``), so ``pmp_deny_i`` applies in every state.
+
+Pending request. In the cycle an operation leaves the memory stage unanswered, the next
+memory operation may enter it; the unit then loads that request into its pending register
+(``pend_req_q``) instead of the operation registers. It enters them, decoded again from the
+register and with no read presented from execute (a TCM load starts in ``MEM_LOAD_REQ``, a
+D-cache load in ``MEM_DC_REQ``), in the cycle the older operation answers; its store-buffer
+forwarding match is taken in that cycle. While a request is pending no execute-stage read is
+presented, and the backend moves nothing into memory (its writeback waits), so one register is
+enough (``a_req_when_free``, ``a_pend_behind_wait``). A flush clears it.
+
+A flush (trap, interrupt, NMI, halt) abandons the operation in any state that has started no
+side effect: a TCM load waiting for its grant or its corrected word, a D-cache load (cached or
+uncached) waiting for its answer or for the D-cache's ready, a store waiting for room, a
+peripheral, device, LR, SC, AMO or cbo operation not yet issued. A D-cache request refused
+before the flush stays presented in the flush cycle with ``dcache_kill_o``, which the D-cache
+answers by refusing it and dropping every owed response; it is gone in the next cycle.
 
 Address decode and exceptions
 -----------------------------
@@ -528,9 +572,12 @@ request is dropped in the cycle in which ``ready`` is high (``rd``/``wr`` are th
 register gated by ``ready`` after the first cycle). ``rdata`` and ``err`` are valid with
 ``ready``. A peripheral with ``ready`` tied high sees every request for exactly one cycle.
 
-* A load answers the memory stage in the cycle ``ready`` completes it, with ``rdata``
-  byte-selected and extended; ``err`` then is a precise load access fault (cause 5,
-  ``mtval`` the address) and the destination is not written.
+* A load's ``rdata`` and ``err`` are registered in the cycle ``ready`` completes it, and the
+  load answers from that register in the next cycle, byte-selected and extended; ``err`` is a
+  precise load access fault (cause 5, ``mtval`` the address) and the destination is not
+  written. No path leads from the port's inputs into the unit's answer or the pipeline; the
+  only path from an input to an output of the port is ``ready`` gating ``rd``/``wr``, two
+  gates, which the protocol needs (``doc/integration.rst``).
 * A store is posted: it answers the memory stage in its first cycle on the port, so it
   retires while the peripheral may still be waiting. The port stays busy until ``ready``;
   the next peripheral or system-register access and every ``fence`` and ``fence.i`` wait
@@ -539,9 +586,11 @@ register gated by ``ready`` after the first cycle). ``rdata`` and ``err`` are va
   ``ERR_SRC_PERIPH_TIMEOUT``, the word address and the byte enables) for the fault
   collector, and the store has no effect that the unit knows of.
 
-With no wait states a peripheral store answers 1 cycle after the decision and a load 2, as
-before wait states existed; each wait state adds a cycle to a load, and delays the next
-access after a store.
+With no wait states a peripheral store answers 1 cycle after the decision and a load 3 (the
+answer register adds one); each wait state adds a cycle to a load, and delays the next access
+after a store. Every peripheral and system-register access also waits while the D-cache has an
+Uncached or Device store without its B response (``dc_posted_wr_i``), so the port's accesses
+stay ordered after the AXI port's posted stores.
 
 **System-register port** (``ib_sysreg_req_t``, ``ib_sysreg_rsp_t``, 0x5000_0000 window).
 The request is valid for one cycle with write enable, the byte offset in the window
@@ -558,8 +607,11 @@ specification's rule that an instruction that started a side effect under
 fence and fence.i
 -----------------
 
-``fence`` answers in the first cycle the store buffer is empty, so every older store has been
-granted by its TCM or accepted by the D-cache. ``fence.i`` waits for the same and for
+``fence`` answers in the first cycle the store buffer is empty, no posted peripheral store is
+outstanding and the D-cache has no Uncached or Device store without its B response
+(``dc_posted_wr_i``; every fence waits for it, whatever its predecessor set), so every older
+store has been granted by its TCM or completed on its bus, or accepted by the D-cache into a
+cacheable line. ``fence.i`` waits for the same and for
 ``lsu_nonspec_i`` (so it is not flushed afterwards), then raises ``fencei_req_o`` until
 ``fencei_done_i`` pulses (the D-cache is clean and the I-cache invalid) and answers in that
 cycle. The backend then redirects the frontend, whose fetches the ITCM orders after the
@@ -632,7 +684,14 @@ peripheral or system-register access starts only with an empty store buffer and
 a peripheral request is held with a stable payload until ``ready``; SC and AMO writes granted
 only with ``lsu_nonspec_i``; D-cache requests held stable until granted unless killed, a
 refused drain kept until granted, one requester of the D-cache port at a time
-(``ib_lsu_dc_sel``).
+(``ib_lsu_dc_sel``); a request enters only while none is pending, a request is pending only
+behind an operation waiting in writeback and then no execute-stage read is presented, the
+memory stage is held only in a cycle without an answer (``ib_lsu``); a flush that withdraws a
+D-cache request kills it on the D-cache, and no execute-stage D-cache load is granted while a
+response is owed (``ib_lsu_dc``); a load's grant within the TCM's bound and its word in the
+cycle after the grant (``ib_lsu_tcm``); the reservation set only by an answering LR and
+cleared by a snoop of its block (``ib_lsu_resv``); one answering state and an access fault
+for every denial (``ib_lsu_rsp``); a peripheral answer given once (``ib_lsu_io``).
 
 Known limitations
 -----------------

@@ -7,8 +7,9 @@
 // interrupt, NMI, mret: REDIRECT_TRAP; fence.i: REDIRECT_FENCE_I) over EX (REDIRECT_MISPREDICT)
 // over D (REDIRECT_DECODE), each with a predictor checkpoint; one EX predictor update a cycle.
 // Load-store unit: lsu_req_valid_o as the memory operation moves from EX to MEM (only into a
-// free MEM); MEM holds until lsu_rsp_valid_i and takes the response in that cycle;
-// lsu_nonspec_o, lsu_commit_o and lsu_flush_o from WB (doc/backend.rst, "Load-store unit").
+// free MEM); the response (lsu_rsp_valid_i) is taken by MEM in the operation's memory cycle,
+// else by WB, where the operation waits and every stage behind it holds from a register;
+// lsu_nonspec_o, lsu_commit_o and lsu_flush_o from WB (doc/backend.rst, "Memory wait").
 // Interrupts: the interrupt controller's offer (irq_req_valid_i, the machine external
 // interrupt), irq_m_timer_i and irq_m_soft_i through mip, mie and mstatus.MIE; a controller
 // entry goes to the offered handler and pulses irq_ack_o with the interrupted context, an mret
@@ -47,7 +48,9 @@ module ib_backend #(
   output logic                          lsu_nonspec_o,
   output logic                          lsu_commit_o,
   output logic                          lsu_flush_o,
+  output logic                          lsu_wait_o,         // the operation waits in WB
   input  logic                          lsu_side_effect_i,  // started in MEM, cannot be undone
+  input  logic                          lsu_hold_i,         // hold MEM: a late read (register)
   output logic                          lsu_trig_deny_o,    // a trigger fires: MEM makes no access
   // Interrupt controller (doc/irq.rst)
   input  logic                          irq_req_valid_i,
@@ -140,6 +143,7 @@ module ib_backend #(
   logic [1:0][31:0]    mem_fwd;
   // Memory -> writeback
   logic [1:0]          mem_wb_valid;
+  logic                mem_wb_wait;       // the memory operation moves on unanswered
   logic [1:0][31:0]    mem_stage_pc;      // memory-stage registers: the trigger match, which
   logic [1:0]          mem_stage_is_lsu;  // gates the load-store unit, reads no response
   ib_pipe_slot_t [1:0] mem_wb_slot;
@@ -149,6 +153,7 @@ module ib_backend #(
   // Writeback state
   logic                wb_valid;
   logic                wb_hold;
+  logic                wb_wait;
   logic                wb_flush;
   logic                wb_serial;
   logic                irq_stop;
@@ -365,6 +370,7 @@ module ib_backend #(
     .mem_hold_i       (mem_hold),
     .mem_advance_i    (mem_advance),
     .wb_hold_i        (wb_hold),
+    .wb_wait_i        (wb_wait),
     .wb_flush_i       (wb_flush),
     .priv_i           (priv),
     .tw_i             (tw),
@@ -404,6 +410,7 @@ module ib_backend #(
     .ex_csr_rec_i   (ex_csr_rec),
     .wb_flush_i     (wb_flush),
     .wb_hold_i      (wb_hold),
+    .lsu_hold_i     (lsu_hold_i),
     .lsu_rsp_valid_i(lsu_rsp_valid_i),
     .lsu_rsp_i      (lsu_rsp_i),
     .mul_result_i   (mul_result),
@@ -419,6 +426,7 @@ module ib_backend #(
     .mem_pc_o       (mem_stage_pc),
     .mem_is_lsu_o   (mem_stage_is_lsu),
     .wb_valid_o     (mem_wb_valid),
+    .wb_wait_o      (mem_wb_wait),
     .wb_slot_o      (mem_wb_slot),
     .wb_mem_rec_o   (mem_wb_rec),
     .wb_access_o    (mem_wb_access),
@@ -436,7 +444,10 @@ module ib_backend #(
     .mem_slot_i      (mem_wb_slot),
     .mem_access_i    (mem_wb_access),
     .mem_csr_rec_i   (mem_wb_csr_rec),
+    .mem_wait_i      (mem_wb_wait),
     .lsu_side_effect_i(lsu_side_effect_i),
+    .lsu_rsp_valid_i (lsu_rsp_valid_i),
+    .lsu_rsp_i       (lsu_rsp_i),
     .first_valid_i   (fe_valid_i[0] && de_ready_o[0]),
     .first_pc_i      (fe_instr_i[0].pc),
     .irq_enabled_i   (irq_enabled),
@@ -469,6 +480,7 @@ module ib_backend #(
     .mnepc_i         (mnepc),
     .wb_valid_o      (wb_valid),
     .wb_hold_o       (wb_hold),
+    .wb_wait_o       (wb_wait),
     .wb_flush_o      (wb_flush),
     .wb_serial_o     (wb_serial),
     .irq_stop_o      (irq_stop),
@@ -660,6 +672,7 @@ module ib_backend #(
 
   logic unused_wb_valid;
   assign unused_wb_valid = wb_valid;
+  assign lsu_wait_o = wb_wait;
   // The controller's source and level are its own bookkeeping; the core needs the address.
   logic unused_irq_fields;
   assign unused_irq_fields = ^{irq_req_i.id, irq_req_i.level};
@@ -684,6 +697,11 @@ module ib_backend #(
   a_nonspec_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_flush_o |-> !lsu_nonspec_o)
   else $error("ib_backend: side effects allowed in a flush cycle");
+  // While a memory operation waits in writeback, no stage moves behind it.
+  a_wait_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_wait |-> wb_hold && !mem_advance && !ex_advance && !lsu_req_valid_o)
+  else $error("ib_backend: a stage moved while a memory operation waits");
   a_no_update_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_flush |-> !bp_update_valid_o)
   else $error("ib_backend: predictor update in a writeback flush cycle");

@@ -86,6 +86,8 @@ module ib_core #(
   // fence.i: level after the store buffer drained, until the caches pulse done
   output logic                fencei_req_o,
   input  logic                fencei_done_i,
+  // D-cache: an Uncached or Device store it accepted has no B response yet (a register)
+  input  logic                dc_posted_wr_i,
   // Interrupt controller: offer, acknowledge, popping mret, top of the nesting stack
   input  logic                irq_req_valid_i,
   input  ib_if_pkg::ib_irq_req_t irq_req_i,
@@ -141,6 +143,10 @@ module ib_core #(
   logic               lsu_nonspec;
   logic               lsu_commit;
   logic               lsu_flush;
+  logic               lsu_wait;
+  logic               lsu_hold;          // memory stage held for a read started late
+  logic               lsu_op_load;
+  ib_lsu_req_t        lsu_op_req;
   logic               lsu_side_effect;
   logic               lsu_trig_deny;     // a debug trigger fires on the memory-stage operation
   // Load-store unit side of the debug memory mux
@@ -215,7 +221,9 @@ module ib_core #(
     .lsu_nonspec_o    (lsu_nonspec),
     .lsu_commit_o     (lsu_commit),
     .lsu_flush_o      (lsu_flush),
+    .lsu_wait_o       (lsu_wait),
     .lsu_side_effect_i(lsu_side_effect),
+    .lsu_hold_i       (lsu_hold),
     .lsu_trig_deny_o  (lsu_trig_deny),
     .irq_req_valid_i  (irq_req_valid_i),
     .irq_req_i        (irq_req_i),
@@ -295,12 +303,16 @@ module ib_core #(
     .lsu_rsp_valid_o  (mux_rsp_valid),
     .lsu_rsp_o        (mux_rsp),
     .lsu_nonspec_i    (mux_nonspec),
+    .lsu_wait_i       (lsu_wait),
     .lsu_user_i       (!data_machine),
     .pmp_deny_i       (pmp_data_deny),
     .trig_deny_i      (lsu_trig_deny),
     .lsu_commit_i     (mux_commit),
     .lsu_flush_i      (mux_flush),
     .lsu_side_effect_o(lsu_side_effect),
+    .lsu_hold_o       (lsu_hold),
+    .op_load_o        (lsu_op_load),
+    .op_req_o         (lsu_op_req),
     .itcm_req_valid_o (itcm_data_req_valid_o),
     .itcm_req_o       (itcm_data_req_o),
     .itcm_req_ready_i (itcm_data_req_ready_i),
@@ -321,6 +333,7 @@ module ib_core #(
     .dcache_kill_o    (dcache_kill_o),
     .fencei_req_o     (fencei_req_o),
     .fencei_done_i    (fencei_done_i),
+    .dc_posted_wr_i   (dc_posted_wr_i),
     .periph_req_o     (periph_req_o),
     .periph_rsp_i     (periph_rsp_i),
     .sysreg_req_valid_o(sysreg_req_valid_o),
@@ -365,8 +378,8 @@ module ib_core #(
     .rst_ni         (rst_ni),
     .regions_i      (pmp_regions),
     .machine_i      (data_machine),
-    .lsu_req_valid_i(lsu_req_valid),
-    .lsu_req_i      (lsu_req),
+    .lsu_req_valid_i(lsu_op_load && !dbg_halted_o),
+    .lsu_req_i      (lsu_op_req),
     .lsu_flush_i    (lsu_flush),
     .deny_o         (pmp_data_deny)
   );

@@ -170,6 +170,10 @@ module ib_decode_stage #(
   assign accept[0] = fe_valid_i[0] && de_ready_o[0] && !dec_redirect;
   assign accept[1] = fe_valid_i[1] && de_ready_o[1] && accept[0] && !jump_miss[0];
 
+  // d_load: the entries that take new contents, before the flush; the data registers load on
+  // it alone, so the mispredict and trap flush (late in the cycle) reach only the valid bits.
+  logic [1:0] d_load;
+
   always_comb begin
     d_d = keep_entry;
     d_valid_d = keep_valid;
@@ -189,6 +193,7 @@ module ib_decode_stage #(
       jump_d = jump_miss;
       pend_d = accept & jump_miss;
     end
+    d_load = d_valid_d;
     if (flush_i) begin
       d_valid_d = 2'b00;
       pend_d = 2'b00;
@@ -208,10 +213,10 @@ module ib_decode_stage #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (d_valid_d[0]) begin
+    if (d_load[0]) begin
       d_q[0] <= d_d[0];
     end
-    if (d_valid_d[1]) begin
+    if (d_load[1]) begin
       d_q[1] <= d_d[1];
     end
   end

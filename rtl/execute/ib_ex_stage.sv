@@ -8,9 +8,12 @@
 // its result until execute moves on) or memory cannot take the pair. While held, each operand
 // register captures its forwarded value and the select is recomputed, so a producer that
 // leaves writeback is not lost.
-// Resolution: the control transfer of the pair resolves in the first cycle in execute; a
-// mispredict redirects the frontend, cancels issue and decode and, in slot 0, the younger
-// slot. Redirect and predictor update are sent once per instruction.
+// Resolution: the control transfer of the pair resolves in its first cycle in execute with
+// complete operands: an operand forwarded from writeback while a memory operation waits there
+// (wb_wait_i, a register; its result is not on the forwarding path yet) is stale until the
+// answer. A mispredict redirects the frontend, cancels issue and decode and, in slot 0, the
+// younger slot. Redirect and predictor update are sent once per instruction. An iterative unit
+// starts, and the memory slot presents its speculative read, only with complete operands too.
 // Load-store request: lsu_req_valid_o when the memory operation moves to memory (memory free);
 // lsu_req_o.live (registers only) while it is in execute, for the speculative TCM read; the
 // address's top nibble (the unit's region decode) comes from a 12-bit carry, early.
@@ -37,6 +40,7 @@ module ib_ex_stage #(
   input  logic                                mem_hold_i,
   input  logic                                mem_advance_i,
   input  logic                                wb_hold_i,
+  input  logic                                wb_wait_i,       // memory operation waits in WB
   input  logic                                wb_flush_i,      // trap or redirect in WB
   // Privilege and CSR read port
   input  ib_riscv_pkg::priv_e                 priv_i,
@@ -146,10 +150,15 @@ module ib_ex_stage #(
   // ---------------------------------------------------------------------------------------------
   logic [1:0] resolve;
   logic [1:0] mispredict;
+  logic [1:0] stale_a;      // operand a comes from writeback while an operation waits there
+  logic [1:0] stale_b;
   logic       kill_slot1;   // slot 0 mispredicted: slot 1 is on the wrong path
 
   for (genvar s = 0; s < 2; s++) begin : g_resolve
-    assign resolve[s] = ex_valid_q[s] && ex_q[s].dec.is_cfi && !resolved_q;
+    assign stale_a[s] = wb_wait_i && (sel_a_q[s][FwdWb0] || sel_a_q[s][FwdWb1]);
+    assign stale_b[s] = wb_wait_i && (sel_b_q[s][FwdWb0] || sel_b_q[s][FwdWb1]);
+    assign resolve[s] = ex_valid_q[s] && ex_q[s].dec.is_cfi && !resolved_q &&
+                        !stale_a[s] && !stale_b[s];
     assign mispredict[s] = resolve[s] && pipe_mispredict[s];
   end
 
@@ -193,7 +202,8 @@ module ib_ex_stage #(
   assign seq_live = fu_seq[seq_sel];
   assign seq_is_div = fu_div[seq_sel];
   assign seq_kill = wb_flush_i || (seq_sel && kill_slot1);
-  assign seq_start = seq_live && !div_started_q && !seq_busy && !seq_done && !seq_kill;
+  assign seq_start = seq_live && !div_started_q && !seq_busy && !seq_done && !seq_kill &&
+                     !stale_a[seq_sel] && !stale_b[seq_sel];
   assign seq_finished = seq_live && div_started_q && seq_done;
   assign ex_busy = seq_live && !seq_finished;
   assign seq_ack = seq_finished && ex_advance_o;
@@ -443,7 +453,7 @@ module ib_ex_stage #(
   assign lsu_req_valid_o = mem_live && ex_advance_o && !wb_flush_i;
 
   always_comb begin
-    lsu_req_o.live = mem_live;
+    lsu_req_o.live = mem_live && !stale_a[mem_sel];
     lsu_req_o.op = mem_uop.lsu_op;
     lsu_req_o.amo_op = mem_uop.amo_op;
     lsu_req_o.size = mem_uop.lsu_size;

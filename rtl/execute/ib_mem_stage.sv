@@ -1,15 +1,22 @@
-// ib_mem_stage: MEM stage. Holds the pair while its memory operation waits for the load-store
-// unit, takes the response in the cycle it is valid, merges the memory exception into the
+// ib_mem_stage: MEM stage. Passes the pair to writeback whenever writeback can take it, takes
+// the load-store unit's response when it is there, merges the memory exception into the
 // instruction record and selects each slot's final value (load data, multiply result or the
 // execute result) for writeback.
 //
-// Hold: while the memory operation of the pair has no response (lsu_rsp_valid_i is registered
-// inside the load-store unit), or while writeback holds (wfi; then memory is empty).
+// Flow: the stage holds while writeback holds (wfi, or a memory operation waiting there for its
+// answer) and for the one cycle in which the load-store unit starts a read that waited behind
+// an older operation (lsu_hold_i): all registers, so its hold and advance come from registers
+// alone. A memory
+// operation whose answer is not there in its memory cycle (lsu_rsp_valid_i low: a D-cache
+// miss, an uncached, device or peripheral access, a TCM word being corrected, a wait for the
+// store buffer) moves on all the same, marked waiting (wb_wait_o, a flop input only), and
+// writeback takes its answer when the load-store unit gives it. Nothing moves into the stage
+// while writeback holds.
 // Forwarding: the execute result register of each slot is a forwarding source; late results
 // (load, multiply) are forwarded from writeback only (the scoreboard keeps their consumers in
 // issue). Flush: a trap or redirect in writeback empties the stage; a mispredict never does,
 // because every instruction here is older than the branch in execute.
-// Latency: one cycle, more while the load-store unit answers.
+// Latency: one cycle.
 module ib_mem_stage #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl
 ) (
@@ -25,6 +32,7 @@ module ib_mem_stage #(
   // Writeback state
   input  logic                                wb_flush_i,
   input  logic                                wb_hold_i,
+  input  logic                                lsu_hold_i,      // a read starts late (register)
   // Load-store unit response and multiplier result
   input  logic                                lsu_rsp_valid_i,
   input  ib_if_pkg::ib_lsu_rsp_t              lsu_rsp_i,
@@ -43,6 +51,7 @@ module ib_mem_stage #(
   output logic [1:0]                          mem_is_lsu_o,    // stage register (triggers)
   // Towards writeback, taken when mem_advance_o
   output logic [1:0]                          wb_valid_o,
+  output logic                                wb_wait_o,       // memory operation unanswered
   output ib_backend_pkg::ib_pipe_slot_t [1:0] wb_slot_o,
   output ib_backend_pkg::ib_mem_rec_t         wb_mem_rec_o,    // for the triggers
   output ib_backend_pkg::ib_wb_mem_t          wb_access_o,     // for the retire port
@@ -69,9 +78,14 @@ module ib_mem_stage #(
   assign lsu_slot[1] = mem_valid_q[1] && mem_q[1].is_lsu;
   assign mem_valid_o = |mem_valid_q;
   assign mem_lsu_wait_o = |lsu_slot;
-  assign mem_hold_o = (mem_lsu_wait_o && !lsu_rsp_valid_i) || (mem_valid_o && wb_hold_i);
-  assign mem_advance_o = mem_valid_o && !mem_hold_o;
-  assign mem_free_o = !mem_valid_o || mem_advance_o;
+  // Hold and advance from writeback's registered hold only; an execute pair enters only when
+  // writeback does not hold, so that no consumer leaves execute with the value of a late
+  // producer that still waits in writeback.
+  assign mem_hold_o = mem_valid_o && (wb_hold_i || lsu_hold_i);
+  assign mem_advance_o = mem_valid_o && !wb_hold_i && !lsu_hold_i;
+  assign mem_free_o = !wb_hold_i && !lsu_hold_i;
+  // The answer is late in the cycle: it reaches only the data inputs of writeback's registers.
+  assign wb_wait_o = mem_lsu_wait_o && !lsu_rsp_valid_i;
   assign mem_serial_o = mem_valid_q[0] && mem_q[0].serial;
 
   for (genvar s = 0; s < 2; s++) begin : g_prod
@@ -92,7 +106,7 @@ module ib_mem_stage #(
       wb_slot_o[s] = mem_q[s];
       if (lsu_slot[s]) begin
         wb_slot_o[s].result = lsu_rsp_i.rdata;
-        if (lsu_rsp_i.exc) begin
+        if (lsu_rsp_valid_i && lsu_rsp_i.exc) begin
           wb_slot_o[s].exc = 1'b1;
           wb_slot_o[s].exc_cause = lsu_rsp_i.exc_cause;
           wb_slot_o[s].exc_tval = lsu_rsp_i.exc_tval;
@@ -154,9 +168,16 @@ module ib_mem_stage #(
   a_advance_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_advance_i |-> mem_free_o)
   else $error("ib_mem_stage: execute moved into an occupied stage");
-  a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_rsp_valid_i |-> mem_lsu_wait_o)
-  else $error("ib_mem_stage: load-store response without an operation");
+  // The load-store unit holds the stage only for an operation that does not answer then.
+  a_lsu_hold_lsu :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_hold_i |-> mem_lsu_wait_o && !lsu_rsp_valid_i)
+  else $error("ib_mem_stage: load-store hold without its operation, or with its answer");
+  // No stage moves while writeback holds.
+  a_hold_no_move :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_hold_i |-> !mem_advance_o && !ex_advance_i)
+  else $error("ib_mem_stage: a stage moved while writeback holds");
   a_valid_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_valid_q[1] |-> mem_valid_q[0])
   else $error("ib_mem_stage: slot 1 valid without slot 0");

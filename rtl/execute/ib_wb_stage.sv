@@ -18,6 +18,13 @@
 // mnret the mret operation; instruction bit 30 tells them apart here), the next instruction
 // after fence.i and after a PMP CSR write (refetch under the new regions); every younger stage
 // flushes. bp_flush: a fence.i retired (also under an interrupt taken after it).
+// Memory wait: a memory operation that left the memory stage without its answer (mem_wait_i)
+// waits here (wb_wait_q, a register: every stage behind holds from it); the load-store unit's
+// answer (lsu_rsp_valid_i, late in the cycle) loads the slot's result, exception and access
+// fields and clears the wait, and the pair retires or traps from registers in the next cycle.
+// While the pair waits neither slot retires; an interrupt, NMI or halt may be taken (the
+// oldest slot is mepc; the operation is abandoned by lsu_flush_o and executed again) unless
+// the operation's side effect has started.
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
 // Debug mode (doc/debug.rst): a halt request is taken like an interrupt but also when both
@@ -40,7 +47,10 @@ module ib_wb_stage #(
   input  ib_backend_pkg::ib_pipe_slot_t [1:0] mem_slot_i,
   input  ib_backend_pkg::ib_wb_mem_t          mem_access_i,    // the pair's memory access
   input  ib_backend_pkg::ib_csr_rec_t         mem_csr_rec_i,
+  input  logic                                mem_wait_i,      // the memory operation waits
   input  logic                                lsu_side_effect_i, // started, cannot be undone
+  input  logic                                lsu_rsp_valid_i, // answer of a waiting operation
+  input  ib_if_pkg::ib_lsu_rsp_t              lsu_rsp_i,
   // First instruction accepted after reset: initial architectural next PC
   input  logic                                first_valid_i,
   input  logic [31:0]                         first_pc_i,
@@ -77,6 +87,7 @@ module ib_wb_stage #(
   // Stage state
   output logic                                wb_valid_o,
   output logic                                wb_hold_o,
+  output logic                                wb_wait_o,       // a memory operation waits
   output logic                                wb_flush_o,      // flush all younger stages
   output logic                                wb_serial_o,
   output logic                                irq_stop_o,      // stop issue: interrupt waits
@@ -138,6 +149,7 @@ module ib_wb_stage #(
   ib_csr_rec_t         csr_rec_q;
   logic [31:0]         npc_q;         // architectural next PC
   logic                npc_valid_q;
+  logic                wb_wait_q;     // the pair's memory operation has no answer yet
 
   // ---------------------------------------------------------------------------------------------
   // Retire, trap and interrupt decision
@@ -197,7 +209,7 @@ module ib_wb_stage #(
   assign irq_req = ((irq_enabled_i && irq_step_ok) || nmi_pending_i) && !dbg_halt_req_i &&
                    !dbg_halted_i;
   assign take_irq = irq_req && npc_valid_q && !lsu_side_effect_i && !take_halt &&
-                    !(ok0 && (wb_q[0].csr_we || wb_q[0].mret)) && !(ok0 && ok1);
+                    !(ok0 && (wb_q[0].csr_we || wb_q[0].mret)) && !(ok0 && ok1 && !wb_wait_q);
   // Debug-mode entry. mret and fence.i redirect: a halt waits until their target is the
   // architectural next PC. The halt leaves no retire record, so both slots may retire.
   assign is_ebreak0 = (wb_q[0].exc_cause == EXC_BREAKPOINT) &&
@@ -209,11 +221,12 @@ module ib_wb_stage #(
                        ((priv_i == PRIV_M) ? dbg_ebreakm_i : dbg_ebreaku_i);
   assign flow_change0 = ok0 && (wb_q[0].mret || wb_q[0].fence_i);
   assign req_halt = dbg_halt_req_i && npc_valid_q && !lsu_side_effect_i && !flow_change0;
+  // A stepped memory operation completes before the step halts.
   assign step_halt = dbg_step_i && dbg_step_issued_i && !lsu_side_effect_i && !flow_change0 &&
-                     (ok0 || (!wb_valid_q[0] && pipe_empty_i && npc_valid_q));
+                     ((ok0 && !wb_wait_q) || (!wb_valid_q[0] && pipe_empty_i && npc_valid_q));
   assign take_halt = !dbg_halted_i &&
                      (trig_halt0 || trig_halt1 || ebreak_halt || req_halt || step_halt);
-  assign ret0 = ok0 && !wfi_wait;
+  assign ret0 = ok0 && !wfi_wait && !wb_wait_q;
   assign ret1 = ret0 && ok1 && !take_irq;
   assign trap0 = exc0 && !take_irq && !take_halt;
   assign trap1 = ret0 && exc1 && !take_irq && !take_halt;
@@ -226,7 +239,8 @@ module ib_wb_stage #(
 
   assign wb_flush_o = take_irq || exc_trap || mret_ret || fencei_ret || pmp_wr_ret ||
                       take_halt || dbg_resume_i;
-  assign wb_hold_o = wfi_wait;
+  assign wb_hold_o = wfi_wait || wb_wait_q;
+  assign wb_wait_o = wb_wait_q;
   assign wb_valid_o = |wb_valid_q;
   assign wb_serial_o = wb_valid_q[0] && wb_q[0].serial;
   assign irq_stop_o = irq_req || dbg_halt_req_i || dbg_halted_i;
@@ -240,7 +254,8 @@ module ib_wb_stage #(
   logic [31:0] tvec_base;
   logic [31:0] irq_vector;
 
-  assign irq_epc = !wb_valid_q[0] ? npc_q : (wb_eff[0].exc ? wb_q[0].pc : wb_q[0].npc);
+  assign irq_epc = !wb_valid_q[0] ? npc_q :
+                   ((wb_eff[0].exc || wb_wait_q) ? wb_q[0].pc : wb_q[0].npc);
   assign irq_mcause = nmi_pending_i ? NmiCause : {1'b1, 26'd0, irq_cause_i};
   assign tvec_base = {mtvec_i[31:2], 2'b00};
   always_comb begin
@@ -261,7 +276,7 @@ module ib_wb_stage #(
   always_comb begin
     if (ebreak_halt || !wb_valid_q[0]) begin
       dbg_epc_o = ebreak_halt ? wb_q[0].pc : npc_q;
-    end else if (exc0) begin
+    end else if (exc0 || wb_wait_q) begin
       dbg_epc_o = wb_q[0].pc;
     end else if (!wb_valid_q[1]) begin
       dbg_epc_o = wb_q[0].npc;
@@ -425,7 +440,7 @@ module ib_wb_stage #(
     end
     if (ret1 || trap1) begin
       retire_o[1] = instr_record(wb_eff[1], trap1, mem_access_q);
-    end else if (take_irq && ok0) begin
+    end else if (take_irq && ret0) begin
       retire_o[1] = irq_record;
     end
   end
@@ -440,7 +455,7 @@ module ib_wb_stage #(
   always_comb begin
     if (wb_flush_o) begin
       wb_valid_d = 2'b00;
-    end else if (wfi_wait) begin
+    end else if (wfi_wait || wb_wait_q) begin
       wb_valid_d = wb_valid_q;
     end else if (mem_advance_i) begin
       wb_valid_d = mem_valid_i;
@@ -466,23 +481,59 @@ module ib_wb_stage #(
     end
   end
 
+  // The wait flag: set by a memory operation that arrives without its answer, cleared by the
+  // answer or a flush. The answer is late in the cycle and reaches only this flop's input and
+  // the enables of the answer fields below, never a stage's valid or enable.
+  logic wb_wait_d;
+  logic wb_answer;   // the waiting operation is answered now
+
+  assign wb_answer = wb_wait_q && lsu_rsp_valid_i;
+
+  always_comb begin
+    if (wb_flush_o) begin
+      wb_wait_d = 1'b0;
+    end else if (wb_wait_q) begin
+      wb_wait_d = !lsu_rsp_valid_i;
+    end else begin
+      wb_wait_d = mem_advance_i && mem_valid_i[0] && mem_wait_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 2'b00;
       npc_q <= '0;
       npc_valid_q <= 1'b0;
+      wb_wait_q <= 1'b0;
     end else begin
       wb_valid_q <= wb_valid_d;
       npc_q <= npc_d;
       npc_valid_q <= npc_valid_d;
+      wb_wait_q <= wb_wait_d;
     end
   end
 
+  // Stage register: a new pair from memory, or the answer of the waiting memory operation
+  // into its slot (result, exception, and the access as performed for the retire record).
   always_ff @(posedge clk_i) begin
     if (mem_advance_i && !wfi_wait) begin
       wb_q <= mem_slot_i;
       mem_access_q <= mem_access_i;
       csr_rec_q <= mem_csr_rec_i;
+    end else if (wb_answer) begin
+      for (int s = 0; s < 2; s++) begin
+        if (wb_q[s].is_lsu) begin
+          wb_q[s].result <= lsu_rsp_i.rdata;
+          if (lsu_rsp_i.exc) begin
+            wb_q[s].exc <= 1'b1;
+            wb_q[s].exc_cause <= lsu_rsp_i.exc_cause;
+            wb_q[s].exc_tval <= lsu_rsp_i.exc_tval;
+            wb_q[s].rd_we <= 1'b0;
+          end
+        end
+      end
+      mem_access_q.be <= lsu_rsp_i.be;
+      mem_access_q.wdata <= lsu_rsp_i.wdata;
     end
   end
 
@@ -514,6 +565,39 @@ module ib_wb_stage #(
   a_resume_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_resume_i |-> !wb_valid_q[0])
   else $error("ib_wb_stage: resume with an instruction in writeback");
+  // A waiting pair holds one memory operation; it neither retires nor moves, and it is
+  // answered or abandoned within WaitMax cycles: the fault collector's bus and peripheral
+  // timeouts (16-bit limits) end every access, and a D-cache miss makes at most a write-back
+  // and a refill, each within its limit.
+  a_wait_one_lsu :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_wait_q |-> wb_valid_q[0] && $onehot(
+    {wb_valid_q[1] && wb_q[1].is_lsu, wb_q[0].is_lsu}
+  ))
+  else $error("ib_wb_stage: a waiting pair without exactly one memory operation");
+  a_wait_no_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_wait_q |-> !ret0 && !ret1 && !lsu_commit_o && !mem_advance_i)
+  else $error("ib_wb_stage: retire or advance while a memory operation waits");
+  a_wait_no_wfi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_wait_q |-> !wfi_wait)
+  else $error("ib_wb_stage: wfi waits beside a memory operation");
+
+  localparam int unsigned WaitMax = 1 << 18;
+  int unsigned wait_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cycles_q <= 0;
+    end else if (wb_wait_q && !dbg_halted_i) begin
+      wait_cycles_q <= wait_cycles_q + 1;
+    end else begin
+      wait_cycles_q <= 0;
+    end
+  end
+
+  a_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cycles_q < WaitMax)
+  else $error("ib_wb_stage: a memory operation waited %0d cycles", WaitMax);
   a_irq_record_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_irq |-> !(ret0 && ret1))
   else $error("ib_wb_stage: interrupt taken with both slots retiring");

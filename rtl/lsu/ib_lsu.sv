@@ -1,22 +1,22 @@
-// ib_lsu: load-store unit of the memory slot: alignment, address decode, ITCM and DTCM data
-// ports, D-cache port, store buffer with load forwarding, peripheral and system-register
-// ports, LR/SC reservation of DTCM, AMOs in DTCM, fences and fence.i.
+// ib_lsu: load-store unit of the memory slot: alignment, address decode, operation registers
+// and state machine over the TCM side (ib_lsu_tcm), D-cache side (ib_lsu_dc), store buffer,
+// peripheral and system-register ports (ib_lsu_io), LR reservation (ib_lsu_resv), AMOs in DTCM
+// (ib_lsu_amo), fences, fence.i and the answer (ib_lsu_rsp).
 // Execute: while lsu_req_i.live, a load whose address has the ITCM or DTCM top nibble reads
 // that TCM speculatively, and an aligned load of Memory the D-cache port, from registers and
 // the address alone; a read granted as the load moves to memory (lsu_req_valid_i) returns its
-// word in the memory stage, else the memory stage requests it until granted. Memory:
-// lsu_rsp_valid_o when the operation is done. Loads take the memory's word, or the youngest
-// buffered store that covers them; a partial overlap waits for that store to drain. Stores
-// enter the store buffer, are committed by lsu_commit_i and drain in order to their TCM or to
-// the D-cache port. Peripheral and system-register accesses (ib_lsu_io; a peripheral store is
-// posted), device loads, D-cache LR, SC, AMO and cbo wait for an empty store buffer and
-// lsu_nonspec_i; uncached loads request from the memory stage. fence waits for an empty
-// buffer; fence.i then holds fencei_req_o until fencei_done_i. SC and AMOs in DTCM bypass it.
+// word in the memory stage, else the unit requests it until granted. Answer: lsu_rsp_valid_o
+// when the operation is done, in the backend's memory stage or, for an operation that left it
+// unanswered, in writeback (lsu_wait_i); a request that enters meanwhile waits in the pending
+// register and starts after the answer (lsu_hold_o holds memory for its late read). Stores
+// enter the store buffer, are committed by lsu_commit_i and drain in order to their TCM or the
+// D-cache port. Peripheral, system-register, device, D-cache LR, SC, AMO and cbo accesses wait
+// for an empty store buffer and lsu_nonspec_i; fences also for dc_posted_wr_i.
 // Latency: a TCM load or D-cache hit answers in the cycle after execute, a TCM word with an
 // error one cycle later. Handshakes: TCM and D-cache ports valid/ready (TCM read one cycle
 // after the grant, D-cache in order, any latency); a request not granted is held, except a
-// speculative read, a TCM drain and an SC write in DTCM. lsu_flush_i kills the memory-stage
-// operation (dcache_kill_o drops its D-cache response) and every uncommitted store-buffer
+// speculative read, a TCM drain and an SC write in DTCM. lsu_flush_i kills the operation, the
+// pending request (dcache_kill_o drops a D-cache response) and every uncommitted store-buffer
 // entry; pmp_deny_i, trig_deny_i: an access fault, no access. lsu_side_effect_o: started.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -43,6 +43,7 @@ module ib_lsu #(
   output logic        lsu_rsp_valid_o,     // operation in memory done, taken this cycle
   output lsu_rsp_t    lsu_rsp_o,
   input  logic        lsu_nonspec_i,       // nothing older can trap: side effects may start
+  input  logic        lsu_wait_i,          // the operation waits in writeback (registered)
   input  logic        lsu_user_i,          // effective privilege of data accesses is U
   input  logic        pmp_deny_i,          // the PMP denies the memory-stage operation
   input  logic        trig_deny_i,         // a debug trigger fires on it: no access either
@@ -50,6 +51,10 @@ module ib_lsu #(
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
   output logic        lsu_side_effect_o,   // memory-stage access started, cannot be undone
+  output logic        lsu_hold_o,          // hold the memory stage: a pending read starts
+  // ---------------------------------------------------------------- operation towards the PMP
+  output logic        op_load_o,           // an operation enters the operation registers
+  output lsu_req_t    op_req_o,            // with this request
   // ---------------------------------------------------------------- ITCM data port
   output logic        itcm_req_valid_o,
   output tcm_req_t    itcm_req_o,
@@ -75,6 +80,8 @@ module ib_lsu #(
   // ---------------------------------------------------------------- fence.i
   output logic        fencei_req_o,        // store buffer drained: clean D-cache, invalidate I
   input  logic        fencei_done_i,       // pulse: the caches are done
+  // ---------------------------------------------------------------- D-cache posted writes
+  input  logic        dc_posted_wr_i,      // an Uncached or Device store has no B response yet
   // ---------------------------------------------------------------- peripheral port
   output periph_req_t periph_req_o,        // rd or wr from a register, held until ready
   input  periph_rsp_t periph_rsp_i,        // ready, read data and err, a cycle or more later
@@ -106,11 +113,6 @@ module ib_lsu #(
   if (Cfg.ItcmBytes > 32'h1000_0000 || Cfg.DtcmBytes > 32'h1000_0000) begin : g_bad_tcm_size
     $fatal(1, "ib_lsu: ib_cfg_t.ItcmBytes and DtcmBytes must be at most 256 MiB");
   end
-
-  // TCM ports, by index
-  localparam int unsigned NumPorts = 2;
-  localparam int unsigned PortItcm = 0;
-  localparam int unsigned PortDtcm = 1;
 
   // Memory-stage state of the operation
   typedef enum logic [4:0] {
@@ -179,11 +181,62 @@ module ib_lsu #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Pending request. The backend passes a memory operation to writeback without its answer and
+  // may move the next memory operation into the memory stage in the same cycle; that request
+  // waits here (the backend holds it in its memory stage while writeback waits) and enters the
+  // operation registers when the older operation answers, as a request that was not presented
+  // from execute. The backend moves nothing into the memory stage while writeback waits, so
+  // one register is enough.
+  // ---------------------------------------------------------------------------------------------
+  logic        pend_valid_q;
+  lsu_req_t    pend_req_q;
+  logic        pend_user_q;
+  logic        pend_start;       // the pending request enters the operation registers now
+  logic        op_free;          // the operation registers take a new operation now
+  logic        capture_op;       // the request from execute enters the operation registers
+  logic        capture_pend;     // it enters the pending register
+  logic        pd_load_like;
+  ib_size_e    pd_size;
+  logic        pd_in_periph;
+  logic        pd_in_sysreg;
+  logic        pd_in_device;
+  logic        pd_in_dcache;
+  ib_pma_e     pd_pma;
+  logic        pd_nibble_dtcm;
+  logic        pd_exc;
+  exc_cause_e  pd_cause;
+  logic [3:0]  pd_be;
+  logic [31:0] pd_lane_data;
+
+  ib_lsu_decode #(
+    .Cfg      (Cfg),
+    .lsu_req_t(lsu_req_t)
+  ) u_pend_decode (
+    .req_i        (pend_req_q),
+    .load_like_o  (pd_load_like),
+    .size_o       (pd_size),
+    .misaligned_o (),
+    .in_periph_o  (pd_in_periph),
+    .in_sysreg_o  (pd_in_sysreg),
+    .in_device_o  (pd_in_device),
+    .in_dcache_o  (pd_in_dcache),
+    .pma_o        (pd_pma),
+    .cbo_o        (),
+    .nibble_itcm_o(),
+    .nibble_dtcm_o(pd_nibble_dtcm),
+    .exc_o        (pd_exc),
+    .cause_o      (pd_cause),
+    .be_o         (pd_be),
+    .lane_data_o  (pd_lane_data)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Memory-stage registers
   // ---------------------------------------------------------------------------------------------
   mem_state_e  mem_state_q;
   mem_state_e  mem_state_d;
   mem_state_e  ex_state;         // memory state of the operation entering from execute
+  mem_state_e  pend_state;       // memory state of the pending request as it enters
   logic        capture;          // an operation enters the memory stage
   logic        mem_fire;         // the memory-stage operation answers
 
@@ -211,6 +264,48 @@ module ib_lsu #(
   logic [31:0] amo_old;          // a D-cache AMO's old word in its response, else result_q
 
   assign capture = lsu_req_valid_i && !lsu_flush_i;
+  assign op_free = mem_fire || (mem_state_q == MEM_IDLE);
+  assign capture_op = capture && op_free && !pend_valid_q;
+  assign capture_pend = capture && !op_free;
+  assign pend_start = pend_valid_q && op_free && !lsu_flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+    end else if (lsu_flush_i || pend_start) begin
+      pend_valid_q <= 1'b0;
+    end else if (capture_pend) begin
+      pend_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_pend) begin
+      pend_req_q <= lsu_req_i;
+      pend_user_q <= lsu_user_i;
+    end
+  end
+
+  // A read that starts from the pending register is presented in the operation's first cycle
+  // in the unit, so its word comes one cycle later: the backend's memory stage holds for that
+  // cycle (from this register) and the read answers there, so that the operations behind it
+  // go back to their reads from execute. No answer is given in that cycle (MEM_LOAD_REQ and
+  // MEM_DC_REQ do not answer).
+  logic pend_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_read_q <= 1'b0;
+    end else begin
+      pend_read_q <= pend_start && ((pend_state == MEM_LOAD_REQ) || (pend_state == MEM_DC_REQ));
+    end
+  end
+
+  assign lsu_hold_o = pend_read_q;
+
+  // Towards the PMP check of the operation (its captured address follows the operation).
+  assign op_load_o = capture_op || pend_start;
+  assign op_req_o = pend_valid_q ? pend_req_q : lsu_req_i;
 
   // ---------------------------------------------------------------------------------------------
   // PMP and trigger denial. pmp_deny_i and trig_deny_i are valid in every cycle of the memory
@@ -240,7 +335,9 @@ module ib_lsu #(
     endcase
   end
 
-  assign deny_now = (pmp_deny_i || trig_deny_i) && deny_state;
+  // The trigger match is on the backend's memory stage: it applies while the operation is
+  // there; one that reaches writeback with a firing trigger traps there, before it answers.
+  assign deny_now = (pmp_deny_i || (trig_deny_i && !lsu_wait_i)) && deny_state;
   assign deny_wait = deny_now && !mem_fire && !lsu_flush_i;
 
   // ---------------------------------------------------------------------------------------------
@@ -282,8 +379,8 @@ module ib_lsu #(
     .enq_data_i    (mem_lane_data_q),
     .commit_i      (sb_commit),
     .flush_i       (lsu_flush_i),
-    .lookup_en_i   (capture && ex_load_like),
-    .lookup_word_i (lsu_req_i.addr[31:2]),
+    .lookup_en_i   ((capture_op && ex_load_like) || (pend_start && pd_load_like)),
+    .lookup_word_i (pend_valid_q ? pend_req_q.addr[31:2] : lsu_req_i.addr[31:2]),
     .fwd_be_i      (mem_be_q),
     .fwd_hit_o     (sb_fwd_hit),
     .fwd_full_o    (sb_fwd_full),
@@ -312,90 +409,47 @@ module ib_lsu #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // LR reservation on a DTCM word. Set by LR; cleared by SC, by a core store or AMO to the
-  // word, by an AXI-slave write to its 8-byte block (the snoop's granule) and by lsu_flush_i.
+  // LR reservation on a DTCM word (ib_lsu_resv)
   // ---------------------------------------------------------------------------------------------
-  logic        resv_valid_q;
-  logic        resv_valid_d;
-  logic [29:0] resv_word_q;
-  logic [29:0] resv_word_d;
   logic        resv_ok;           // the reservation is on the memory-stage word
-  logic        snoop_hit_resv;
   logic        snoop_hit_mem;     // the snoop hits the memory-stage word's block
-  logic        snoop_fix_q;       // it hit in the cycle before an LR's corrected answer
   logic        lr_state;          // an LR's word arrives or is answered now
   logic        lr_done;           // the LR answers without a fault now
+  logic        resv_clear;
   logic        mem_granted;       // the memory-stage request was granted this cycle
 
-  assign resv_ok = resv_valid_q && (resv_word_q == mem_addr_q[31:2]);
-  assign snoop_hit_resv = dtcm_snoop_valid_i &&
-                          (dtcm_snoop_addr_i[31:3] == resv_word_q[29:1]);
-  assign snoop_hit_mem = dtcm_snoop_valid_i && (dtcm_snoop_addr_i[31:3] == mem_addr_q[31:3]);
-
-  // The word register follows an LR's address from registers alone (not from its answer):
-  // the LR either answers and sets the reservation, or faults or is flushed, which clears it.
   assign lr_state = ((mem_state_q == MEM_LOAD_RSP) || (mem_state_q == MEM_LOAD_FIX)) &&
                     (mem_op_q == LSU_LR);
   assign lr_done = mem_fire && lr_state && !lsu_rsp_o.exc && !lsu_flush_i;
-  assign resv_word_d = lr_state ? mem_addr_q[31:2] : resv_word_q;
+  assign resv_clear = lsu_flush_i || (mem_fire && (mem_op_q == LSU_SC)) ||
+                      ((mem_fire || deny_wait) && (mem_state_q == MEM_STORE) && resv_ok) ||
+                      ((mem_state_q == MEM_AMO_WRITE) && mem_granted && resv_ok);
 
-  always_comb begin
-    resv_valid_d = resv_valid_q;
-    if (lr_done) begin
-      // An AXI write accepted in the cycle of the LR's word comes after the LR's read in the
-      // TCM's order; so does one accepted in the cycle before its corrected answer.
-      resv_valid_d = !snoop_hit_mem && !((mem_state_q == MEM_LOAD_FIX) && snoop_fix_q);
-    end else if (lsu_flush_i || snoop_hit_resv ||
-                 (mem_fire && (mem_op_q == LSU_SC)) ||
-                 ((mem_fire || deny_wait) && (mem_state_q == MEM_STORE) && resv_ok) ||
-                 ((mem_state_q == MEM_AMO_WRITE) && mem_granted && resv_ok)) begin
-      resv_valid_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resv_valid_q <= 1'b0;
-      snoop_fix_q <= 1'b0;
-    end else begin
-      resv_valid_q <= resv_valid_d;
-      snoop_fix_q <= snoop_hit_mem;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    resv_word_q <= resv_word_d;
-  end
+  ib_lsu_resv u_resv (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .word_i          (mem_addr_q[31:2]),
+    .lr_state_i      (lr_state),
+    .lr_fix_i        (mem_state_q == MEM_LOAD_FIX),
+    .lr_done_i       (lr_done),
+    .clear_i         (resv_clear),
+    .snoop_valid_i   (dtcm_snoop_valid_i),
+    .snoop_block_i   (dtcm_snoop_addr_i[31:3]),
+    .resv_ok_o       (resv_ok),
+    .snoop_hit_word_o(snoop_hit_mem)
+  );
 
   // ---------------------------------------------------------------------------------------------
-  // TCM ports (ib_lsu_port_sel). Loads come before the store-buffer drain; a counter of the
-  // committed head's wait forces the drain under a long run of loads, and the load that gives
-  // its port to a forced drain retries as an urgent request. SC and AMO states never meet a
-  // drain: they start with an empty store buffer, and no store can enter while they hold the
-  // memory stage.
+  // TCM ports (ib_lsu_port_sel)
   // ---------------------------------------------------------------------------------------------
-  logic [NumPorts-1:0] port_valid;
-  logic [NumPorts-1:0] port_ready;
-  logic [NumPorts-1:0] port_rsp_valid;
-  tcm_req_t [NumPorts-1:0] port_req;
-  tcm_rsp_t [NumPorts-1:0] port_rsp;
   logic                mem_read_state;
   logic                mem_write_ok;   // an SC or AMO write may be performed now
   logic                mem_write_state;
   logic [31:0]         mem_wdata;      // SC data or new AMO word
-  logic                mem_urgent_q;   // the load gave its port to a forced drain
   logic                ex_presented;   // the execute-stage load requested a TCM
   logic                ex_granted;     // and was granted
-  logic                ex_drain_first; // its port went to a forced drain
-
-  assign port_ready = {dtcm_req_ready_i, itcm_req_ready_i};
-  assign port_rsp_valid = {dtcm_rsp_valid_i, itcm_rsp_valid_i};
-  assign port_rsp[PortItcm] = itcm_rsp_i;
-  assign port_rsp[PortDtcm] = dtcm_rsp_i;
-  assign itcm_req_valid_o = port_valid[PortItcm];
-  assign itcm_req_o = port_req[PortItcm];
-  assign dtcm_req_valid_o = port_valid[PortDtcm];
-  assign dtcm_req_o = port_req[PortDtcm];
+  logic                mem_rsp_valid;  // read response of the operation's port
+  tcm_rsp_t            mem_rsp;
 
   // SC and AMO writes are side effects that cannot be undone. An SC write is presented only
   // in a cycle with lsu_nonspec_i while the reservation holds; the DTCM reports an AXI write
@@ -414,12 +468,11 @@ module ib_lsu #(
   // The execute-stage load is presented from registers and the address alone: lsu_req_i.live
   // and the memory-stage state (registers), not lsu_req_valid_i, which carries the stall and
   // flush terms of the pipeline. A read has no side effect: whether its word is used is decided
-  // by the capture below. No load is presented while the memory stage holds an operation that
-  // cannot finish in this cycle (the load would not leave execute), nor during an SC or AMO,
-  // whose lock and write must not meet another grant of the port.
+  // by the capture. No load is presented while the unit holds an operation that cannot finish
+  // in this cycle, nor during an SC or AMO, whose lock and write must not meet another grant
+  // of the port, nor while a request is pending.
   logic ex_spec_state;   // the memory-stage state lets an execute-stage load be presented
   logic ex_live;         // a load or LR is in execute and may be presented
-  logic ex_spec_valid;   // and it is aligned
 
   always_comb begin
     unique case (mem_state_q)
@@ -429,9 +482,29 @@ module ib_lsu #(
     endcase
   end
 
-  assign ex_live = lsu_req_i.live && ex_load_like && ex_spec_state;
-  assign ex_spec_valid = ex_live && !ex_misaligned;
+  assign ex_live = lsu_req_i.live && ex_load_like && ex_spec_state && !pend_valid_q;
 
+  // TCM ports, by index
+  localparam int unsigned NumPorts = 2;
+  localparam int unsigned PortItcm = 0;
+  localparam int unsigned PortDtcm = 1;
+
+  logic [NumPorts-1:0]     port_valid;
+  logic [NumPorts-1:0]     port_ready;
+  tcm_req_t [NumPorts-1:0] port_req;
+  logic                    mem_urgent_q;   // the load gave its port to a forced drain
+  logic                    ex_drain_first; // its port went to a forced drain
+
+  assign port_ready = {dtcm_req_ready_i, itcm_req_ready_i};
+  assign itcm_req_valid_o = port_valid[PortItcm];
+  assign itcm_req_o = port_req[PortItcm];
+  assign dtcm_req_valid_o = port_valid[PortDtcm];
+  assign dtcm_req_o = port_req[PortDtcm];
+
+  // Loads come before the store-buffer drain; a counter of the committed head's wait forces
+  // the drain under a long run of loads, and the load that gives its port to a forced drain
+  // retries as an urgent request. SC and AMO states never meet a drain: they start with an
+  // empty store buffer, and no store can enter while they hold the unit.
   ib_lsu_port_sel #(
     .Cfg      (Cfg),
     .tcm_req_t(tcm_req_t)
@@ -441,8 +514,8 @@ module ib_lsu #(
     .tcm_init_done_i (tcm_init_done_i),
     .flush_i         (lsu_flush_i),
     .ex_live_i       (ex_live),
-    .ex_valid_i      (ex_spec_valid),
-    .ex_move_i       (capture),
+    .ex_valid_i      (ex_live && !ex_misaligned),
+    .ex_move_i       (capture_op),
     .ex_nibble_i     ({ex_nibble_dtcm, ex_nibble_itcm}),
     .ex_word_i       (lsu_req_i.addr[31:2]),
     .ex_presented_o  (ex_presented),
@@ -468,166 +541,81 @@ module ib_lsu #(
     .port_ready_i    (port_ready)
   );
 
-  // A load that gave its port to a forced drain is urgent until its grant.
+  // A load that gave its port to a forced drain is urgent until its grant; one that enters
+  // from the pending register is not.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_urgent_q <= 1'b0;
-    end else if (capture && (mem_fire || (mem_state_q == MEM_IDLE))) begin
+    end else if (capture_op) begin
       mem_urgent_q <= ex_drain_first;
-    end else if (mem_granted) begin
+    end else if (pend_start || mem_granted) begin
       mem_urgent_q <= 1'b0;
     end
   end
 
-  // Read response of the memory-stage port
-  logic        mem_rsp_valid;
-  tcm_rsp_t    mem_rsp;
-
-  assign mem_rsp_valid = port_rsp_valid[mem_port_dtcm_q ? PortDtcm : PortItcm];
-  assign mem_rsp = port_rsp[mem_port_dtcm_q ? PortDtcm : PortItcm];
+  // Read response of the operation's port
+  assign mem_rsp_valid = mem_port_dtcm_q ? dtcm_rsp_valid_i : itcm_rsp_valid_i;
+  assign mem_rsp = mem_port_dtcm_q ? dtcm_rsp_i : itcm_rsp_i;
 
   // ---------------------------------------------------------------------------------------------
-  // D-cache port (ib_lsu_dc_sel): the memory-stage operation, the execute-stage load (aligned,
-  // Memory or Uncached: address bit 31 selects them, no exception is possible) and the drain of
-  // a committed store to Memory, Uncached or Device. No store drains to the D-cache while a
-  // D-cache load of the memory stage waits for its response, so that the forwarding match of
-  // that load stays exact (an entry that left would be missing from the word it reads).
+  // D-cache port (ib_lsu_dc): the memory-stage operation, the execute-stage load (aligned,
+  // Memory: address bit 31 set and bit 30 clear; no exception is possible) and the drain of a
+  // committed store to Memory, Uncached or Device.
   // ---------------------------------------------------------------------------------------------
-  function automatic ib_pma_e pma_of(logic [31:0] addr);
-    if (in_device(addr)) begin
-      return PMA_DEVICE;
-    end
-    return addr[30] ? PMA_UNCACHED : PMA_CACHED;
-  endfunction
-
-  function automatic ib_size_e size_of_be(logic [3:0] be);
-    unique case (be)
-      4'b0001, 4'b0010, 4'b0100, 4'b1000: return SIZE_BYTE;
-      4'b0011, 4'b1100:                   return SIZE_HALF;
-      default:                            return SIZE_WORD;
-    endcase
-  endfunction
-
-  logic    dc_ex_valid;
-  logic    dc_ex_granted;
-  dc_req_t dc_ex_req;
-  logic    dc_mem_valid;
-  dc_req_t dc_mem_req;
-  logic    dc_mem_granted;
-  logic    dc_drain_valid;
-  dc_req_t dc_drain_req;
-  logic    dc_kill;
-  ib_dc_op_e mem_dc_op;
-
-  // The execute-stage load of Memory is presented like a TCM read, from registers and the
-  // address alone (bit 31 set, bit 30 clear), while no D-cache operation of the memory stage
-  // owes a response; one that is granted and does not leave execute in that cycle has its
-  // response dropped by the kill of the next cycle, which then owes no other response.
-  // Uncached loads are requested from the memory stage: a bus read is not made speculatively.
   logic dc_ex_live;       // a load is in execute and may be presented
-  logic dc_spec_drop_q;   // the execute-stage load granted last cycle did not leave execute
-
-  assign dc_ex_live = lsu_req_i.live && (lsu_req_i.op == LSU_LOAD) && ex_spec_state &&
-                      (mem_state_q != MEM_DC_RSP);
-  assign dc_ex_valid = dc_ex_live && lsu_req_i.addr[31] && !lsu_req_i.addr[30] && !ex_misaligned;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dc_spec_drop_q <= 1'b0;
-    end else begin
-      dc_spec_drop_q <= dc_ex_granted && !capture;
-    end
-  end
-  assign dc_mem_valid = (mem_state_q == MEM_DC_REQ) ||
-                        ((mem_state_q == MEM_DC_WAIT) && sb_empty && lsu_nonspec_i);
-  assign dc_drain_valid = sb_drain_valid && sb_drain_dcache && (mem_state_q != MEM_DC_RSP);
-  assign dc_kill = lsu_flush_i || deny_now;
-
-  // A D-cache load denied in MEM_DC_RSP before its response still owes that response: the
-  // kill that drops it is registered and given in the load's MEM_RESPOND cycle, so the
-  // D-cache's ready and response valid do not depend on the denial in its own cycle.
+  logic dc_ex_granted;
+  logic dc_mem_valid;
+  logic dc_mem_granted;
   logic dc_deny_kill_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dc_deny_kill_q <= 1'b0;
-    end else begin
-      dc_deny_kill_q <= deny_wait && (mem_state_q == MEM_DC_RSP) && !dcache_rsp_valid_i;
-    end
-  end
+  assign dc_ex_live = lsu_req_i.live && (lsu_req_i.op == LSU_LOAD) && ex_spec_state &&
+                      !pend_valid_q;
 
-  always_comb begin
-    unique case (mem_op_q)
-      LSU_LR:        mem_dc_op = DC_LR;
-      LSU_SC:        mem_dc_op = DC_SC;
-      LSU_AMO:       mem_dc_op = DC_AMO;
-      LSU_CBO_CLEAN: mem_dc_op = DC_CBO_CLEAN;
-      LSU_CBO_FLUSH: mem_dc_op = DC_CBO_FLUSH;
-      LSU_CBO_INVAL: mem_dc_op = DC_CBO_INVAL;
-      default:       mem_dc_op = DC_LOAD;
-    endcase
-  end
-
-  // The execute-stage load and its memory-stage retry carry the same payload.
-  always_comb begin
-    dc_ex_req = '0;
-    dc_ex_req.op = DC_LOAD;
-    dc_ex_req.amo_op = lsu_req_i.amo_op;
-    dc_ex_req.size = ex_size;
-    dc_ex_req.pma = ex_pma;
-    dc_ex_req.user = lsu_user_i;
-    dc_ex_req.addr = lsu_req_i.addr;
-    dc_ex_req.be = ex_be;
-
-    dc_mem_req = '0;
-    dc_mem_req.op = mem_dc_op;
-    dc_mem_req.amo_op = mem_amo_op_q;
-    dc_mem_req.size = mem_size_q;
-    dc_mem_req.pma = mem_pma_q;
-    dc_mem_req.user = mem_user_q;
-    dc_mem_req.addr = mem_addr_q;
-    dc_mem_req.be = mem_be_q;
-    dc_mem_req.wdata = ((mem_op_q == LSU_SC) || (mem_op_q == LSU_AMO)) ? mem_operand_q : '0;
-
-    dc_drain_req = '0;
-    dc_drain_req.op = DC_STORE;
-    dc_drain_req.amo_op = AMO_SWAP;
-    dc_drain_req.size = size_of_be(sb_drain_be);
-    dc_drain_req.pma = pma_of({sb_drain_word, 2'b00});
-    dc_drain_req.user = sb_drain_user;
-    dc_drain_req.addr = {sb_drain_word, 2'b00};
-    dc_drain_req.be = sb_drain_be;
-    dc_drain_req.wdata = sb_drain_data;
-  end
-
-  ib_lsu_dc_sel #(
+  ib_lsu_dc #(
     .dc_req_t(dc_req_t)
-  ) u_dc_sel (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .kill_i        (dc_kill),
-    .ex_live_i     (dc_ex_live),
-    .ex_valid_i    (dc_ex_valid),
-    .ex_req_i      (dc_ex_req),
-    .ex_presented_o(),
-    .ex_granted_o  (dc_ex_granted),
-    .mem_valid_i   (dc_mem_valid),
-    .mem_req_i     (dc_mem_req),
-    .mem_granted_o (dc_mem_granted),
-    .drain_valid_i (dc_drain_valid),
-    .drain_req_i   (dc_drain_req),
-    .drain_ready_o (sb_drain_dc_ready),
-    .dc_valid_o    (dcache_req_valid_o),
-    .dc_req_o      (dcache_req_o),
-    .dc_ready_i    (dcache_req_ready_i)
+  ) u_dc (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ex_live_i       (dc_ex_live),
+    .ex_misaligned_i (ex_misaligned),
+    .ex_addr_i       (lsu_req_i.addr),
+    .ex_amo_op_i     (lsu_req_i.amo_op),
+    .ex_size_i       (ex_size),
+    .ex_pma_i        (ex_pma),
+    .ex_be_i         (ex_be),
+    .ex_user_i       (lsu_user_i),
+    .ex_capture_i    (capture_op),
+    .ex_granted_o    (dc_ex_granted),
+    .mem_req_state_i (mem_state_q == MEM_DC_REQ),
+    .mem_wait_state_i(mem_state_q == MEM_DC_WAIT),
+    .mem_rsp_state_i (mem_state_q == MEM_DC_RSP),
+    .mem_ready_i     (sb_empty && lsu_nonspec_i),
+    .mem_op_i        (mem_op_q),
+    .mem_amo_op_i    (mem_amo_op_q),
+    .mem_size_i      (mem_size_q),
+    .mem_pma_i       (mem_pma_q),
+    .mem_user_i      (mem_user_q),
+    .mem_addr_i      (mem_addr_q),
+    .mem_be_i        (mem_be_q),
+    .mem_operand_i   (mem_operand_q),
+    .deny_now_i      (deny_now),
+    .deny_wait_i     (deny_wait),
+    .flush_i         (lsu_flush_i),
+    .mem_valid_o     (dc_mem_valid),
+    .mem_granted_o   (dc_mem_granted),
+    .deny_kill_q_o   (dc_deny_kill_q),
+    .drain_valid_i   (sb_drain_valid && sb_drain_dcache),
+    .drain_user_i    (sb_drain_user),
+    .drain_word_i    (sb_drain_word),
+    .drain_be_i      (sb_drain_be),
+    .drain_data_i    (sb_drain_data),
+    .drain_ready_o   (sb_drain_dc_ready),
+    .dc_valid_o      (dcache_req_valid_o),
+    .dc_req_o        (dcache_req_o),
+    .dc_ready_i      (dcache_req_ready_i),
+    .dc_rsp_valid_i  (dcache_rsp_valid_i),
+    .dc_kill_o       (dcache_kill_o)
   );
-
-  // Only a load (cached or uncached) can be flushed or denied while its response is
-  // outstanding: every other D-cache operation was presented with lsu_nonspec_i, after its
-  // first memory-stage cycle. A flush kills in its own cycle, a denial one cycle later. An
-  // execute-stage load that was granted and stayed in execute is killed in the next cycle.
-  assign dcache_kill_o = (lsu_flush_i && (mem_state_q == MEM_DC_RSP)) || dc_deny_kill_q ||
-                         dc_spec_drop_q;
 
   // fence.i: the D-cache cleans and the I-cache invalidates once the buffer has drained.
   assign fencei_req_o = (mem_state_q == MEM_FENCEI);
@@ -643,8 +631,9 @@ module ib_lsu #(
   logic [31:0] io_rdata;
   logic        io_err;
 
+  // A peripheral access also waits for every Uncached or Device store posted on the AXI port.
   assign io_issue = (mem_state_q == MEM_IO_WAIT) && sb_empty && lsu_nonspec_i && !io_busy &&
-                    !lsu_flush_i && !deny_now;
+                    !dc_posted_wr_i && !lsu_flush_i && !deny_now;
 
   ib_lsu_io #(
     .periph_req_t(periph_req_t),
@@ -679,7 +668,6 @@ module ib_lsu #(
   // the store buffer's registered status and forwarding match; never from a denial.
   // ---------------------------------------------------------------------------------------------
   logic        fwd_partial;
-  logic [31:0] load_word;
   logic        mem_load_like;    // load or LR in the memory stage
   logic        dc_rsp_use;       // the D-cache response answers the operation
   logic        load_fix;         // the TCM word has an error: answer it corrected next cycle
@@ -688,6 +676,12 @@ module ib_lsu #(
   assign dc_rsp_use = dcache_rsp_valid_i && !(mem_load_like && fwd_partial);
 
   assign fwd_partial = sb_fwd_hit && !sb_fwd_full;
+
+  // A fence orders every older store: buffered ones drain, a posted peripheral store gets its
+  // answer, and an Uncached or Device store the D-cache accepted gets its B response.
+  logic fence_done;
+
+  assign fence_done = sb_empty && !io_busy && !dc_posted_wr_i;
 
   // A TCM word with an error (mem_rsp.err, the syndrome ahead of the correction) is answered
   // in MEM_LOAD_FIX from the corrected word registered here, unless a buffered store covers
@@ -699,7 +693,7 @@ module ib_lsu #(
       MEM_LOAD_RSP:   lsu_rsp_valid_o = mem_rsp_valid && !fwd_partial && !load_fix;
       MEM_LOAD_FIX:   lsu_rsp_valid_o = 1'b1;
       MEM_STORE:      lsu_rsp_valid_o = sb_enq_ready;
-      MEM_FENCE:      lsu_rsp_valid_o = sb_empty && !io_busy && (mem_op_q == LSU_FENCE);
+      MEM_FENCE:      lsu_rsp_valid_o = fence_done && (mem_op_q == LSU_FENCE);
       MEM_FENCEI:     lsu_rsp_valid_o = fencei_done_i;
       MEM_DC_RSP:     lsu_rsp_valid_o = dc_rsp_use;
       MEM_IO_RSP:     lsu_rsp_valid_o = io_done;
@@ -711,20 +705,24 @@ module ib_lsu #(
   assign mem_fire = lsu_rsp_valid_o;
 
   // Side effect started: from the issue of a peripheral or system-register access, the grant
-  // of a memory-stage D-cache request (device load, LR, SC, AMO, cbo), of a DTCM SC write or
-  // of a DTCM AMO's locked read (the bank is held for its write from then on), and during the
-  // fence.i cache sequence, until the operation answers. The backend
-  // takes no interrupt or NMI while it is set, so such an operation always retires. Each of
-  // these starts only with lsu_nonspec_i, which is low in a cycle that takes a trap, so the
-  // registered flag is never late.
+  // of a memory-stage D-cache request of a device load, LR, SC, AMO or cbo, of a DTCM SC write
+  // or of a DTCM AMO's locked read (the bank is held for its write from then on), and during
+  // the fence.i cache sequence, until the operation answers. The backend takes no interrupt or
+  // NMI while it is set, so such an operation always retires. Each of these starts only with
+  // lsu_nonspec_i, which is low in a cycle that takes a trap, so the registered flag is never
+  // late. A load of Memory or Uncached (a retry or an uncached read) is no side effect: a
+  // flush abandons it and the D-cache's kill drops its answer.
   logic side_effect_q;
+  logic dc_side_effect;   // the D-cache request granted now has a side effect
+
+  assign dc_side_effect = !((mem_op_q == LSU_LOAD) && (mem_pma_q != PMA_DEVICE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_effect_q <= 1'b0;
     end else if (lsu_flush_i || mem_fire) begin
       side_effect_q <= 1'b0;
-    end else if (io_issue || dc_mem_granted ||
+    end else if (io_issue || (dc_mem_granted && dc_side_effect) ||
                  (mem_granted && (mem_write_state || (mem_state_q == MEM_AMO_READ)))) begin
       side_effect_q <= 1'b1;
     end
@@ -736,127 +734,79 @@ module ib_lsu #(
                              (mem_state_q == MEM_AMO_READ) || (mem_state_q == MEM_AMO_RSP) ||
                              (mem_state_q == MEM_AMO_CALC) || (mem_state_q == MEM_AMO_WRITE);
 
-  function automatic logic [31:0] load_extend(logic [31:0] word, logic [1:0] offset, ib_size_e size,
-                                              logic zero_extend);
-    logic [7:0]  byte_value;
-    logic [15:0] half_value;
-    byte_value = word[8*offset+:8];
-    half_value = offset[1] ? word[31:16] : word[15:0];
-    unique case (size)
-      SIZE_BYTE: return {{24{!zero_extend && byte_value[7]}}, byte_value};
-      SIZE_HALF: return {{16{!zero_extend && half_value[15]}}, half_value};
-      default:   return word;
-    endcase
-  endfunction
-
-  always_comb begin
-    if (mem_state_q == MEM_IO_RSP) begin
-      load_word = io_rdata;
-    end else if (sb_fwd_full) begin
-      load_word = sb_fwd_data;
-    end else if (mem_state_q == MEM_DC_RSP) begin
-      load_word = dcache_rsp_i.rdata;
-    end else begin
-      load_word = mem_rsp.rdata;
-    end
-  end
-
-  // The write of the access as this unit performs it (the retire record reports it): a store's
-  // lanes, an SC's word, an AMO's new word. A DTCM AMO's word is registered before its write; a
-  // D-cache AMO's is formed from the old word in its response cycle (the D-cache performs the
-  // write) by the same AMO unit.
-  logic [31:0] rsp_wdata;
-
-  always_comb begin
-    unique case (mem_op_q)
-      LSU_STORE: begin
-        rsp_wdata = mem_lane_data_q & {{8{mem_be_q[3]}}, {8{mem_be_q[2]}}, {8{mem_be_q[1]}},
-                                       {8{mem_be_q[0]}}};
-      end
-      LSU_SC:  rsp_wdata = mem_operand_q;
-      LSU_AMO: rsp_wdata = (mem_state_q == MEM_DC_RSP) ? amo_new : amo_new_q;
-      default: rsp_wdata = '0;
-    endcase
-  end
-
-  always_comb begin
-    lsu_rsp_o = '0;
-    lsu_rsp_o.exc_tval = mem_addr_q;
-    if (mem_state_q == MEM_LOAD_RSP) begin
-      // Answered only without an error in the word or with a buffered store covering it.
-      lsu_rsp_o.rdata = load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
-      lsu_rsp_o.exc = 1'b0;
-      lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
-    end else if (mem_state_q == MEM_LOAD_FIX) begin
-      // A double-bit error faults: the load uses the TCM word.
-      lsu_rsp_o.rdata = load_extend(result_q, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
-      lsu_rsp_o.exc = exc_q;
-      lsu_rsp_o.exc_cause = EXC_LOAD_ACCESS;
-    end else if (mem_state_q == MEM_IO_RSP) begin
-      lsu_rsp_o.rdata = (mem_op_q == LSU_STORE) ? '0 :
-                        load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q);
-      lsu_rsp_o.exc = io_err;
-      lsu_rsp_o.exc_cause = (mem_op_q == LSU_STORE) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
-    end else if (mem_state_q == MEM_DC_RSP) begin
-      // A bus or double-bit error faults unless the load takes a buffered store's bytes.
-      lsu_rsp_o.rdata = mem_load_like ?
-                        load_extend(load_word, mem_addr_q[1:0], mem_size_q, mem_unsigned_q) :
-                        dcache_rsp_i.rdata;
-      lsu_rsp_o.exc = (dcache_rsp_i.bus_err || dcache_rsp_i.ecc_err) &&
-                      !(mem_load_like && sb_fwd_full);
-      lsu_rsp_o.exc_cause = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
-    end else begin
-      lsu_rsp_o.rdata = result_q;
-      lsu_rsp_o.exc = exc_q && (mem_state_q == MEM_RESPOND);
-      lsu_rsp_o.exc_cause = cause_q;
-    end
-    if (deny_now) begin
-      lsu_rsp_o.rdata = '0;
-      lsu_rsp_o.exc = 1'b1;
-      lsu_rsp_o.exc_cause = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
-    end
-    lsu_rsp_o.be = mem_be_q;
-    lsu_rsp_o.wdata = rsp_wdata;
-  end
+  // Answer fields (ib_lsu_rsp)
+  ib_lsu_rsp #(
+    .lsu_rsp_t(lsu_rsp_t)
+  ) u_rsp (
+    .load_rsp_i (mem_state_q == MEM_LOAD_RSP),
+    .load_fix_i (mem_state_q == MEM_LOAD_FIX),
+    .io_rsp_i   (mem_state_q == MEM_IO_RSP),
+    .dc_rsp_i   (mem_state_q == MEM_DC_RSP),
+    .respond_i  (mem_state_q == MEM_RESPOND),
+    .deny_i     (deny_now),
+    .op_i       (mem_op_q),
+    .addr_i     (mem_addr_q),
+    .size_i     (mem_size_q),
+    .unsigned_i (mem_unsigned_q),
+    .be_i       (mem_be_q),
+    .lane_data_i(mem_lane_data_q),
+    .operand_i  (mem_operand_q),
+    .result_i   (result_q),
+    .exc_i      (exc_q),
+    .cause_i    (cause_q),
+    .amo_new_i  (amo_new),
+    .amo_new_q_i(amo_new_q),
+    .io_rdata_i (io_rdata),
+    .io_err_i   (io_err),
+    .fwd_full_i (sb_fwd_full),
+    .fwd_data_i (sb_fwd_data),
+    .dc_rdata_i (dcache_rsp_i.rdata),
+    .dc_err_i   (dcache_rsp_i.bus_err || dcache_rsp_i.ecc_err),
+    .tcm_rdata_i(mem_rsp.rdata),
+    .rsp_o      (lsu_rsp_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Memory-stage state machine
   // ---------------------------------------------------------------------------------------------
-  // State of an operation entering from execute
-  always_comb begin
-    unique case (lsu_req_i.op)
+  // State of an operation entering the operation registers: from execute, with its TCM or
+  // D-cache read presented or granted there, or from the pending register, never presented.
+  function automatic mem_state_e entry_state(ib_lsu_op_e op, logic exc, logic io, logic device,
+                                             logic dcache, logic held, logic granted,
+                                             logic dc_granted);
+    unique case (op)
       LSU_LOAD, LSU_LR: begin
-        if (ex_exc) begin
+        if (exc) begin
           // A faulting load whose request went out is held until granted (requests stay
           // stable), then answers with its exception.
-          ex_state = (ex_presented && !ex_granted) ? MEM_LOAD_REQ : MEM_RESPOND;
-        end else if (ex_in_periph || ex_in_sysreg) begin
-          ex_state = MEM_IO_WAIT;
-        end else if (ex_in_device || (ex_in_dcache && (lsu_req_i.op == LSU_LR))) begin
-          ex_state = MEM_DC_WAIT;
-        end else if (ex_in_dcache) begin
-          ex_state = dc_ex_granted ? MEM_DC_RSP : MEM_DC_REQ;
-        end else begin
-          ex_state = ex_granted ? MEM_LOAD_RSP : MEM_LOAD_REQ;
+          return held ? MEM_LOAD_REQ : MEM_RESPOND;
+        end else if (io) begin
+          return MEM_IO_WAIT;
+        end else if (device || (dcache && (op == LSU_LR))) begin
+          return MEM_DC_WAIT;
+        end else if (dcache) begin
+          return dc_granted ? MEM_DC_RSP : MEM_DC_REQ;
         end
+        return granted ? MEM_LOAD_RSP : MEM_LOAD_REQ;
       end
       LSU_STORE: begin
-        if (ex_exc) begin
-          ex_state = MEM_RESPOND;
-        end else if (ex_in_periph || ex_in_sysreg) begin
-          ex_state = MEM_IO_WAIT;
-        end else begin
-          ex_state = MEM_STORE;
+        if (exc) begin
+          return MEM_RESPOND;
         end
+        return io ? MEM_IO_WAIT : MEM_STORE;
       end
-      LSU_SC:  ex_state = ex_exc ? MEM_RESPOND : (ex_in_dcache ? MEM_DC_WAIT : MEM_SC_WAIT);
-      LSU_AMO: ex_state = ex_exc ? MEM_RESPOND : (ex_in_dcache ? MEM_DC_WAIT : MEM_AMO_WAIT);
-      LSU_CBO_CLEAN, LSU_CBO_FLUSH, LSU_CBO_INVAL: begin
-        ex_state = ex_exc ? MEM_RESPOND : MEM_DC_WAIT;
-      end
-      default: ex_state = MEM_FENCE;
+      LSU_SC:  return exc ? MEM_RESPOND : (dcache ? MEM_DC_WAIT : MEM_SC_WAIT);
+      LSU_AMO: return exc ? MEM_RESPOND : (dcache ? MEM_DC_WAIT : MEM_AMO_WAIT);
+      LSU_CBO_CLEAN, LSU_CBO_FLUSH, LSU_CBO_INVAL: return exc ? MEM_RESPOND : MEM_DC_WAIT;
+      default: return MEM_FENCE;
     endcase
-  end
+  endfunction
+
+  assign ex_state = entry_state(lsu_req_i.op, ex_exc, ex_in_periph || ex_in_sysreg, ex_in_device,
+                                ex_in_dcache, ex_presented && !ex_granted, ex_granted,
+                                dc_ex_granted);
+  assign pend_state = entry_state(pend_req_q.op, pd_exc, pd_in_periph || pd_in_sysreg,
+                                  pd_in_device, pd_in_dcache, 1'b0, 1'b0, 1'b0);
 
   // Progress of the operation in the memory stage
   always_comb begin
@@ -898,7 +848,7 @@ module ib_lsu #(
       end
       MEM_FENCE: begin
         // fence.i asks the caches only once nothing older can trap: it is not flushed then.
-        if (sb_empty && !io_busy && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
+        if (fence_done && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
           mem_state_d = MEM_FENCEI;
         end
       end
@@ -942,8 +892,12 @@ module ib_lsu #(
       end
       default: ;
     endcase
-    if (mem_fire || (mem_state_q == MEM_IDLE)) begin
-      mem_state_d = capture ? ex_state : MEM_IDLE;
+    if (op_free) begin
+      if (pend_valid_q) begin
+        mem_state_d = pend_state;
+      end else begin
+        mem_state_d = capture ? ex_state : MEM_IDLE;
+      end
     end
     if (deny_wait) begin
       mem_state_d = MEM_RESPOND;
@@ -958,9 +912,9 @@ module ib_lsu #(
     exc_d = exc_q;
     cause_d = cause_q;
     result_d = result_q;
-    if (capture && (mem_fire || (mem_state_q == MEM_IDLE))) begin
-      exc_d = ex_exc;
-      cause_d = ex_cause;
+    if (capture_op || pend_start) begin
+      exc_d = pend_valid_q ? pd_exc : ex_exc;
+      cause_d = pend_valid_q ? pd_cause : ex_cause;
       result_d = '0;
     end else begin
       unique case (mem_state_q)
@@ -1018,22 +972,35 @@ module ib_lsu #(
     end
   end
 
-  // Operation registers: loaded when an operation enters the memory stage
+  // Operation registers: loaded when an operation enters them, from execute or from the
+  // pending register (the select is a register: nothing enters from execute while a request
+  // is pending).
   always_ff @(posedge clk_i) begin
-    if (capture && (mem_fire || (mem_state_q == MEM_IDLE))) begin
-      mem_op_q <= lsu_req_i.op;
-      mem_amo_op_q <= lsu_req_i.amo_op;
-      mem_size_q <= ex_size;
-      mem_unsigned_q <= lsu_req_i.unsigned_load;
-      mem_addr_q <= lsu_req_i.addr;
-      mem_operand_q <= lsu_req_i.wdata;
-      mem_lane_data_q <= ex_lane_data;
-      mem_be_q <= ex_be;
-      mem_port_dtcm_q <= ex_nibble_dtcm;
-      mem_dc_q <= ex_in_dcache || ex_in_device;
-      mem_pma_q <= ex_pma;
-      mem_user_q <= lsu_user_i;
-      mem_sysreg_q <= ex_in_sysreg;
+    if (capture_op || pend_start) begin
+      mem_op_q <= op_req_o.op;
+      mem_amo_op_q <= op_req_o.amo_op;
+      mem_unsigned_q <= op_req_o.unsigned_load;
+      mem_addr_q <= op_req_o.addr;
+      mem_operand_q <= op_req_o.wdata;
+      if (pend_valid_q) begin
+        mem_size_q <= pd_size;
+        mem_lane_data_q <= pd_lane_data;
+        mem_be_q <= pd_be;
+        mem_port_dtcm_q <= pd_nibble_dtcm;
+        mem_dc_q <= pd_in_dcache || pd_in_device;
+        mem_pma_q <= pd_pma;
+        mem_user_q <= pend_user_q;
+        mem_sysreg_q <= pd_in_sysreg;
+      end else begin
+        mem_size_q <= ex_size;
+        mem_lane_data_q <= ex_lane_data;
+        mem_be_q <= ex_be;
+        mem_port_dtcm_q <= ex_nibble_dtcm;
+        mem_dc_q <= ex_in_dcache || ex_in_device;
+        mem_pma_q <= ex_pma;
+        mem_user_q <= lsu_user_i;
+        mem_sysreg_q <= ex_in_sysreg;
+      end
     end
   end
 
@@ -1058,9 +1025,19 @@ module ib_lsu #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   // The backend moves an operation into the memory stage only when the stage is free.
+  // A request may enter while the operation before it still finishes (in writeback): it waits
+  // in the pending register, and no other request enters until it has started.
   a_req_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_req_valid_i && !lsu_flush_i |-> (mem_state_q == MEM_IDLE) || lsu_rsp_valid_o);
+    lsu_req_valid_i && !lsu_flush_i |-> !pend_valid_q);
+  // A pending request waits only behind an operation waiting in writeback.
+  a_pend_behind_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_valid_q |-> (mem_state_q != MEM_IDLE) && lsu_wait_i);
+  a_hold_no_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_hold_o |-> !lsu_rsp_valid_o);
+  a_pend_no_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_valid_q |-> !ex_live && !dc_ex_live);
   a_rsp_has_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_rsp_valid_o |-> (mem_state_q != MEM_IDLE));
@@ -1086,7 +1063,7 @@ module ib_lsu #(
       load_wait_q <= 0;
     end else if (lsu_flush_i || !tcm_init_done_i) begin
       load_wait_q <= 0;
-    end else if (capture && (mem_fire || (mem_state_q == MEM_IDLE))) begin
+    end else if (capture_op) begin
       load_wait_q <= (ex_state == MEM_LOAD_REQ) ? 1 : 0;
     end else if ((mem_state_q == MEM_LOAD_REQ) && (load_wait_q != 0) && !mem_granted) begin
       load_wait_q <= load_wait_q + 1;
@@ -1097,6 +1074,7 @@ module ib_lsu #(
 
   a_load_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_wait_q <= LoadWaitMax);
+
 
   // A peripheral or system-register access starts only with an empty store buffer, after
   // every older store; its port rules are checked in ib_lsu_io.

@@ -8,11 +8,13 @@
 // presented from the address alone, only while the D-cache is ready (dc_ready_i comes from its
 // registers), so it is never refused; the load-store unit drops the response of one that did
 // not leave execute with the D-cache's kill. Which request is presented, and the selects of the
-// payload, come from registers. kill_i (a flush, or a PMP or trigger denial late in the cycle)
-// gates only the valid and the grants of the memory-stage and execute-stage requests, never the
-// selects or the payload; the drain does not take the port in a cycle that the memory stage
-// would have. A refused request is presented again unchanged in the next cycle, except that of
-// a killed memory-stage operation.
+// payload, come from registers. kill_i (a PMP or trigger denial late in the cycle) gates only
+// the valid and the grants of the memory-stage and execute-stage requests, never the selects or
+// the payload; flush_i (a trap or interrupt) gates the grants and the execute-stage valid, and
+// leaves the memory-stage request presented in its cycle, when the load-store unit kills it on
+// the D-cache, which refuses it; the drain does not take the port in a cycle that the memory
+// stage would have. A refused request is presented again unchanged in the next cycle, except
+// that of a killed or flushed memory-stage operation.
 // Latency: combinational; the drain's wait counter and lock update at the clock edge.
 // Handshakes: valid/ready on the D-cache port; drain valid/ready towards the store buffer.
 module ib_lsu_dc_sel #(
@@ -21,7 +23,8 @@ module ib_lsu_dc_sel #(
   // ---------------------------------------------------------------- clock and reset
   input  logic    clk_i,             // core clock
   input  logic    rst_ni,            // asynchronous reset, active low
-  input  logic    kill_i,            // the memory-stage operation is flushed or denied
+  input  logic    kill_i,            // the memory-stage operation is denied
+  input  logic    flush_i,           // it is flushed (the D-cache is killed in this cycle)
   // ---------------------------------------------------------------- execute-stage load
   input  logic    ex_live_i,         // a load is in execute (registers)
   input  logic    ex_valid_i,        // an aligned load of Memory is in execute
@@ -69,7 +72,7 @@ module ib_lsu_dc_sel #(
   // The payload is selected from registers: the execute-stage load only where neither the
   // memory stage nor a drain is presented.
   always_comb begin
-    dc_valid_o = ((sel_mem || sel_ex) && !kill_i) || sel_drain;
+    dc_valid_o = (sel_mem && !kill_i) || (sel_ex && !kill_i && !flush_i) || sel_drain;
     if (sel_mem) begin
       dc_req_o = mem_req_i;
     end else if (sel_drain) begin
@@ -79,9 +82,9 @@ module ib_lsu_dc_sel #(
     end
   end
 
-  assign ex_presented_o = sel_ex && !kill_i;
-  assign ex_granted_o = sel_ex && !kill_i && dc_ready_i;
-  assign mem_granted_o = sel_mem && !kill_i && dc_ready_i;
+  assign ex_presented_o = sel_ex && !kill_i && !flush_i;
+  assign ex_granted_o = sel_ex && !kill_i && !flush_i && dc_ready_i;
+  assign mem_granted_o = sel_mem && !kill_i && !flush_i && dc_ready_i;
   assign drain_ready_o = sel_drain && dc_ready_i;
 
   // ---------------------------------------------------------------- drain wait and lock
@@ -117,7 +120,8 @@ module ib_lsu_dc_sel #(
   // A request not granted is presented again unchanged unless its operation is killed.
   a_dc_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dc_valid_o && !dc_ready_i && !kill_i |=> kill_i || (dc_valid_o && $stable(
+    dc_valid_o && !dc_ready_i && !kill_i && !flush_i |=>
+    kill_i || flush_i || (dc_valid_o && $stable(
     dc_req_o
   )));
   // A refused drain keeps the port until granted.

@@ -4,13 +4,15 @@
 // at a time and accesses stay in program order); the request leaves from registers in the next
 // cycle. Peripheral port: the request (rd or wr) is on the port in its first cycle and stays
 // there while the peripheral answers ready low; ready high in a later cycle completes it, with
-// read data and err. A peripheral load answers the memory stage with that cycle's data and err
-// (a precise access fault). A peripheral store is posted: it answers the memory stage in its
-// first cycle on the port; the port stays busy until ready, and an err then is reported on
-// err_event_o (ERR_SRC_PERIPH_TIMEOUT, address, byte enables) one cycle later. System-register
-// port: valid for one cycle, rdata and err in the next, which is when the access answers (an
-// err is a precise access fault for a load and a store).
-// Latency: peripheral store answers 1 cycle after issue_i, peripheral load 2 + wait states,
+// read data and err, which are registered here: a peripheral load answers the memory stage
+// from that register one cycle later (an err is a precise access fault), so no path leads
+// from the port's inputs into the load-store unit's answer; the only path from an input to an
+// output is ready gating rd and wr (two gates). A peripheral store is posted: it answers the
+// memory stage in its first cycle on the port; the port stays busy until ready, and an err
+// then is reported on err_event_o (ERR_SRC_PERIPH_TIMEOUT, address, byte enables) one cycle
+// later. System-register port: valid for one cycle, rdata and err in the next, which is when
+// the access answers (an err is a precise access fault for a load and a store).
+// Latency: peripheral store answers 1 cycle after issue_i, peripheral load 3 + wait states,
 // system-register access 2. Handshakes: the peripheral port's ready; the system-register bus
 // never waits.
 module ib_lsu_io #(
@@ -59,6 +61,9 @@ module ib_lsu_io #(
   logic [31:0] wdata_q;
   logic        user_q;
   logic        pp_complete;      // the waiting peripheral request completes now
+  logic        pp_ans_q;         // a peripheral load's answer is in its register
+  logic [31:0] pp_rdata_q;
+  logic        pp_err_q;
   err_event_t  err_event_q;
   err_event_t  err_event_d;
 
@@ -80,7 +85,9 @@ module ib_lsu_io #(
       pp_first_q <= 1'b0;
       sr_valid_q <= 1'b0;
       sr_rsp_q <= 1'b0;
+      pp_ans_q <= 1'b0;
     end else begin
+      pp_ans_q <= pp_complete && !we_q;
       pp_pend_q <= pp_pend_d;
       pp_first_q <= issue_i && !sysreg_i;
       sr_valid_q <= issue_i && sysreg_i;
@@ -98,7 +105,15 @@ module ib_lsu_io #(
     end
   end
 
-  assign busy_o = pp_pend_q || sr_valid_q || sr_rsp_q;
+  // Answer register of a peripheral load: loaded as ready completes it.
+  always_ff @(posedge clk_i) begin
+    if (pp_complete) begin
+      pp_rdata_q <= periph_rsp_i.rdata;
+      pp_err_q <= periph_rsp_i.err;
+    end
+  end
+
+  assign busy_o = pp_pend_q || sr_valid_q || sr_rsp_q || pp_ans_q;
 
   // ---------------------------------------------------------------- ports
   // The request stays on the port until the cycle in which ready completes it.
@@ -133,10 +148,10 @@ module ib_lsu_io #(
       rdata_o = sysreg_rsp_i.rdata;
       err_o = sysreg_rsp_i.err;
     end else begin
-      // A posted store answers in its first cycle, a load when ready completes it.
-      done_o = (pp_first_q && we_q) || (pp_complete && !we_q);
-      rdata_o = periph_rsp_i.rdata;
-      err_o = pp_complete && !we_q && periph_rsp_i.err;
+      // A posted store answers in its first cycle, a load from its answer register.
+      done_o = (pp_first_q && we_q) || pp_ans_q;
+      rdata_o = pp_rdata_q;
+      err_o = pp_ans_q && pp_err_q;
     end
   end
 
@@ -168,6 +183,9 @@ module ib_lsu_io #(
   // One access at a time: a new one starts only when none is outstanding.
   a_io_issue_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !busy_o);
+  a_io_answer_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pp_ans_q |=> !pp_ans_q)
+  else $error("ib_lsu_io: peripheral answer given twice");
   a_io_one_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pp_pend_q && (sr_valid_q || sr_rsp_q)));
   a_periph_rd_wr :

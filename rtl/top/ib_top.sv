@@ -335,6 +335,7 @@ module ib_top #(
     .dcache_kill_o         (dcache_kill),
     .fencei_req_o          (fencei_req),
     .fencei_done_i         (fencei_done),
+    .dc_posted_wr_i        (1'b0),  // driven by dcache (ib_dcache posted_wr_o)
     .sysreg_req_valid_o    (sysreg_req_valid),
     .sysreg_req_o          (sysreg_req),
     .sysreg_rsp_i          (sysreg_rsp),
