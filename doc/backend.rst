@@ -317,9 +317,9 @@ TCM load whose word needs correction             1 cycle (the corrected word is 
 TCM load refused by its bank in execute          until the grant, plus 1 (the word)
 load that overlaps a buffered store partly       the store's drain and a new read
 D-cache miss, uncached or device load            until the D-cache's answer
-peripheral load                                  2 cycles plus the peripheral's wait states
-                                                 (its answer is registered)
-system-register access                           1 cycle
+peripheral load                                  3 cycles plus the peripheral's wait states
+                                                 (its answer is registered), once issued
+system-register access                           2 cycles, once issued
 store with a full store buffer                   until the head drains
 LR, SC, AMO, cbo, fence, fence.i                 their sequence (``doc/lsu.rst``)
 ================================================ ==========================================
@@ -341,36 +341,41 @@ dcache_device, dcache_bus_err, periph_regs, periph_regs_wait, periph_err, ecc_lo
 ecc_stress, lrsc_dma, amo_dma, dtcm_drain_force, irq_latency, irq_work, irq_work_amo,
 irq_work_nmi, nmi_wfi, nmi_fault_store, pmp_dcache_deny, pmp_trap_slots, fault_load_cycles,
 fault_log, debug_halts and debug_steps on ftl and channel, all passing with the assertions on;
-and ``make bench`` on ftl. Two faults of the first build were found by these tests: a branch
+the rest of the top-level list on both configurations, all passing except dcache_victim_ue on
+channel (``dv/known_failing.txt``: its program arms an on-write injection while a refill may
+still be installing, and with this seed's memory latencies it now is); and ``make bench`` on
+ftl. A program not kept in the tree, irq_random's random interrupt traffic over a main line
+whose loads, stores and divides go to missing lines of Memory and, every fourth round, to
+Uncached, ran on ftl and channel and passed, with 285 and 362 controller entries checked by the
+reference model. Two faults of the first build were found by these tests: a branch
 resolved in execute with an operand of a load still waiting in writeback (store_buffer and
 twenty others: the resolution now waits for complete operands), and a run of back-to-back
 loads behind a waiting one that each started from the pending register without their reads
 from execute, which left dtcm_drain_force without a forced drain refused (the memory stage
 now holds one cycle for such a read). ``make synth`` was not run on this structure.
 
-``make bench`` (ftl), the figures with a target and those that changed; "before" is the tree
-before the memory wait:
+``make bench`` (ftl) on the tree before the memory wait and on this one, both measured:
 
 ======================================= ============ ============ ====================
 Figure                                  Before       After        Target
 ======================================= ============ ============ ====================
 ``ftl_ipc``                             1.315        1.315        >= 1.25
 ``alu_pair_ipc``                        1.992        1.992        >= 1.9
+``branch_taken_predicted_bubbles``      0            0            <= 1
 ``branch_mispredict_cycles``            4            4            <= 4
-``dcache_load_hit_use_cycles``          3.00         3.00         == DTCM (3.00)
+``icache_hit_fetch_ipc``                1.925        1.925        >= 1.9
 ``dtcm_core_wait_max_cycles``           2            2            <= 4
-``icache_hit_fetch_ipc``                1.933        1.925        >= 1.9
-``icache_miss_first_instr_cycles``      16           17           none stated
-``nmi_latency_cycles``                  8            10           <= 20
+``dcache_load_hit_use_cycles``          3.00         3.00         == DTCM (3.00)
+``nmi_latency_cycles``                  11           10           <= 20
 ``irq_latency_cycles``                  14           15           <= 20
 ``irq_preempt_latency_cycles``          13           13           <= 20
+``axi_timeout_nmi_cycles``              11           11           <= 16
 ``dcache_stream_read_bytes_per_cycle``  1.142        1.143        none stated
-``axi_timeout_nmi_cycles``              not measured 11           <= 16
 ======================================= ============ ============ ====================
 
-Every other figure of ``make bench`` is unchanged and meets its target. The "before" column
-is the one the project's pages give for the tree before (``doc/lsu.rst``, ``make bench`` table;
-``ftl_ipc`` 1.315 from the last run there); it was not measured again on that tree.
+Every other figure of ``make bench`` is the same in both runs. ``nmi_latency_cycles`` is one
+cycle shorter and ``irq_latency_cycles`` one cycle longer; which instruction of the interrupted
+code makes the difference was not traced.
 
 Writeback
 ---------

@@ -704,6 +704,18 @@ Known limitations
 Verification status
 -------------------
 
+For the memory wait (*Memory wait*: the pending request, the hold of a late read, the
+trigger and PMP denial of an operation in writeback, the flushed D-cache request under the
+kill, uncached loads abandoned by an interrupt, the registered peripheral answer, the posted
+D-cache writes before fences and port accesses; the D-cache side, reservation and answer in
+their own modules): ``make lint`` and ``make elab`` on ftl and channel, and every test of
+the top-level list (``TESTS_TOP``: 165 tests on ftl, the same less ftl_bench on channel; the
+list of ``doc/backend.rst``, "Memory wait", among them), all passing except dcache_victim_ue
+on channel, which is in ``dv/known_failing.txt`` with its reason; ``make bench`` on ftl
+(``doc/backend.rst``). Not run: the Spike comparisons, the unit benches (no unit bench
+instantiates a changed module), ``make synth``, and the coverage and mutant targets. ``dc_posted_wr_i`` is tied to 0 in ``ib_top`` until the D-cache drives it, so no
+test reaches its wait.
+
 For the speculative execute-stage reads and the TCM's ownership arbitration (*Speculative
 reads*, *TCM port selection*, *D-cache port*; ``doc/tcm.rst``): Verilator ``--lint-only
 -Wall``, slang and the Yosys elaboration on ftl and channel (``make lint``, ``make elab``);
