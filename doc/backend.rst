@@ -347,7 +347,11 @@ still be installing, and with this seed's memory latencies it now is); and ``mak
 ftl. A program not kept in the tree, irq_random's random interrupt traffic over a main line
 whose loads, stores and divides go to missing lines of Memory and, every fourth round, to
 Uncached, ran on ftl and channel and passed, with 285 and 362 controller entries checked by the
-reference model. Two faults of the first build were found by these tests: a branch
+reference model. Two one-line faults, each applied to a copy of the tree and run on ftl against
+random_dcache_1 and ecc_load, were caught by the new assertions in both tests: memory taking an
+execute pair while writeback waits (``mem_free_o`` without ``!wb_hold_i``: ``a_hold_no_move``)
+and a wait flag that is never set (``wb_wait_d`` forced to 0 outside a flush:
+``a_req_when_free`` of the load-store unit). Two faults of the first build were found by these tests: a branch
 resolved in execute with an operand of a load still waiting in writeback (store_buffer and
 twenty others: the resolution now waits for complete operands), and a run of back-to-back
 loads behind a waiting one that each started from the pending register without their reads
@@ -477,10 +481,15 @@ Load-store unit signals
 Signal         Meaning
 ============== ===============================================================================
 lsu_req_valid  EX to MEM move of the memory operation (MEM free), with ``ib_lsu_req_t``
-lsu_rsp_valid  MEM takes the response in this cycle
+lsu_rsp_valid  the operation is answered: MEM takes the response in its memory cycle, WB
+               when the operation waits there (late in the cycle: the wait flag's input and
+               the answer fields only)
 lsu_nonspec    WB holds no instruction with an exception and no trap or interrupt is taken in
-               this cycle; while it has been given to the operation waiting in MEM, no
-               interrupt is taken until that operation retires
+               this cycle; once a side effect has started under it, no interrupt is taken
+               until that operation retires
+lsu_wait       WB's wait flag (a register): the operation of the load-store unit is in WB
+lsu_hold       from the load-store unit (a register): MEM holds one cycle for a read that
+               starts from the unit's pending register
 lsu_commit     the memory operation in WB retires (any memory operation: load, store, LR, SC,
                AMO, fence); in a cycle with ``lsu_flush`` it applies first
 lsu_flush      a trap or interrupt is taken in WB; never for a mispredict
