@@ -16,8 +16,9 @@ Files (``rtl/lsu/lsu.f``):
 ================== ===========================================================================
 File               Contents
 ================== ===========================================================================
-ib_lsu.sv          operation registers and state machine, pending request, TCM side,
-                   denial, side effects
+ib_lsu.sv          operation registers and state machine, TCM side, denial, side effects
+ib_lsu_pkg.sv      operation states and the state of an operation as it enters
+ib_lsu_pend.sv     pending request behind an operation that waits in writeback
 ib_lsu_port_sel.sv TCM port selection: requesters of each port, drain wait and lock, urgent
                    requests
 ib_lsu_dc.sv       D-cache side: requests of execute, memory and drain, the D-cache's kill

@@ -95,6 +95,7 @@ module ib_lsu #(
   import ib_pkg::*;
   import ib_if_pkg::*;
   import ib_riscv_pkg::*;
+  import ib_lsu_pkg::*;
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks. The execute-stage request decodes a TCM from the top address nibble
@@ -114,31 +115,6 @@ module ib_lsu #(
     $fatal(1, "ib_lsu: ib_cfg_t.ItcmBytes and DtcmBytes must be at most 256 MiB");
   end
 
-  // Memory-stage state of the operation
-  typedef enum logic [4:0] {
-    MEM_IDLE,          // no operation
-    MEM_LOAD_REQ,      // load or LR: request the TCM until granted
-    MEM_LOAD_RSP,      // load or LR: TCM word arrives (granted last cycle)
-    MEM_LOAD_FIX,      // load or LR: the word had an error; answer its corrected word
-    MEM_LOAD_WAIT,     // load overlaps a buffered store it cannot take: wait for its drain
-    MEM_STORE,         // store: enter the store buffer when it has room
-    MEM_IO_WAIT,       // peripheral or system-register access: wait for an empty store
-                       // buffer, nonspec and a free port
-    MEM_IO_RSP,        // peripheral or system-register access: wait for its answer
-    MEM_FENCE,         // fence or fence.i: wait for an empty store buffer
-    MEM_RESPOND,       // answer from registers (exception, SC result, AMO old value)
-    MEM_SC_WAIT,       // SC with a reservation: wait for an empty store buffer
-    MEM_SC_WRITE,      // SC: write DTCM while the reservation holds
-    MEM_AMO_WAIT,      // AMO: wait for an empty store buffer and nonspec
-    MEM_AMO_READ,      // AMO: read the word, locking its DTCM bank
-    MEM_AMO_RSP,       // AMO: the old word arrives
-    MEM_AMO_CALC,      // AMO: compute the new word
-    MEM_AMO_WRITE,     // AMO: write the new word (the bank's lock ends with this grant)
-    MEM_DC_WAIT,       // D-cache LR, SC, AMO, cbo, device load: wait for empty buffer, nonspec
-    MEM_DC_REQ,        // D-cache: request the port until granted
-    MEM_DC_RSP,        // D-cache: wait for the response
-    MEM_FENCEI         // fence.i: fencei_req_o until fencei_done_i
-  } mem_state_e;
 
   // ---------------------------------------------------------------------------------------------
   // Execute stage: decode of the request (alignment, region, exception, byte enables, lanes)
@@ -181,12 +157,9 @@ module ib_lsu #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Pending request. The backend passes a memory operation to writeback without its answer and
-  // may move the next memory operation into the memory stage in the same cycle; that request
-  // waits here (the backend holds it in its memory stage while writeback waits) and enters the
-  // operation registers when the older operation answers, as a request that was not presented
-  // from execute. The backend moves nothing into the memory stage while writeback waits, so
-  // one register is enough.
+  // Pending request (ib_lsu_pend): a request that enters while the operation before it still
+  // finishes in writeback; it enters the operation registers when that one answers, as a
+  // request that was not presented from execute.
   // ---------------------------------------------------------------------------------------------
   logic        pend_valid_q;
   lsu_req_t    pend_req_q;
@@ -208,21 +181,27 @@ module ib_lsu #(
   logic [3:0]  pd_be;
   logic [31:0] pd_lane_data;
 
-  ib_lsu_decode #(
+  ib_lsu_pend #(
     .Cfg      (Cfg),
     .lsu_req_t(lsu_req_t)
-  ) u_pend_decode (
-    .req_i        (pend_req_q),
+  ) u_pend (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .capture_i    (capture_pend),
+    .req_i        (lsu_req_i),
+    .user_i       (lsu_user_i),
+    .start_i      (pend_start),
+    .flush_i      (lsu_flush_i),
+    .valid_o      (pend_valid_q),
+    .req_o        (pend_req_q),
+    .user_o       (pend_user_q),
     .load_like_o  (pd_load_like),
     .size_o       (pd_size),
-    .misaligned_o (),
     .in_periph_o  (pd_in_periph),
     .in_sysreg_o  (pd_in_sysreg),
     .in_device_o  (pd_in_device),
     .in_dcache_o  (pd_in_dcache),
     .pma_o        (pd_pma),
-    .cbo_o        (),
-    .nibble_itcm_o(),
     .nibble_dtcm_o(pd_nibble_dtcm),
     .exc_o        (pd_exc),
     .cause_o      (pd_cause),
@@ -268,23 +247,6 @@ module ib_lsu #(
   assign capture_op = capture && op_free && !pend_valid_q;
   assign capture_pend = capture && !op_free;
   assign pend_start = pend_valid_q && op_free && !lsu_flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_valid_q <= 1'b0;
-    end else if (lsu_flush_i || pend_start) begin
-      pend_valid_q <= 1'b0;
-    end else if (capture_pend) begin
-      pend_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (capture_pend) begin
-      pend_req_q <= lsu_req_i;
-      pend_user_q <= lsu_user_i;
-    end
-  end
 
   // A read that starts from the pending register is presented in the operation's first cycle
   // in the unit, so its word comes one cycle later: the backend's memory stage holds for that
@@ -769,38 +731,6 @@ module ib_lsu #(
   // ---------------------------------------------------------------------------------------------
   // Memory-stage state machine
   // ---------------------------------------------------------------------------------------------
-  // State of an operation entering the operation registers: from execute, with its TCM or
-  // D-cache read presented or granted there, or from the pending register, never presented.
-  function automatic mem_state_e entry_state(ib_lsu_op_e op, logic exc, logic io, logic device,
-                                             logic dcache, logic held, logic granted,
-                                             logic dc_granted);
-    unique case (op)
-      LSU_LOAD, LSU_LR: begin
-        if (exc) begin
-          // A faulting load whose request went out is held until granted (requests stay
-          // stable), then answers with its exception.
-          return held ? MEM_LOAD_REQ : MEM_RESPOND;
-        end else if (io) begin
-          return MEM_IO_WAIT;
-        end else if (device || (dcache && (op == LSU_LR))) begin
-          return MEM_DC_WAIT;
-        end else if (dcache) begin
-          return dc_granted ? MEM_DC_RSP : MEM_DC_REQ;
-        end
-        return granted ? MEM_LOAD_RSP : MEM_LOAD_REQ;
-      end
-      LSU_STORE: begin
-        if (exc) begin
-          return MEM_RESPOND;
-        end
-        return io ? MEM_IO_WAIT : MEM_STORE;
-      end
-      LSU_SC:  return exc ? MEM_RESPOND : (dcache ? MEM_DC_WAIT : MEM_SC_WAIT);
-      LSU_AMO: return exc ? MEM_RESPOND : (dcache ? MEM_DC_WAIT : MEM_AMO_WAIT);
-      LSU_CBO_CLEAN, LSU_CBO_FLUSH, LSU_CBO_INVAL: return exc ? MEM_RESPOND : MEM_DC_WAIT;
-      default: return MEM_FENCE;
-    endcase
-  endfunction
 
   assign ex_state = entry_state(lsu_req_i.op, ex_exc, ex_in_periph || ex_in_sysreg, ex_in_device,
                                 ex_in_dcache, ex_presented && !ex_granted, ex_granted,
