@@ -252,6 +252,7 @@ module ib_top #(
   logic             dcache_rsp_valid;
   ib_dc_rsp_t       dcache_rsp;
   logic             dcache_kill;
+  logic             dcache_posted_wr;  // posted Uncached/Device stores without their B
   logic             fencei_req;
   logic             fencei_done;
   logic             sysreg_req_valid;
@@ -355,6 +356,7 @@ module ib_top #(
     .dcache_kill_o         (dcache_kill),
     .fencei_req_o          (fencei_req),
     .fencei_done_i         (fencei_done),
+    .dc_posted_wr_i        (dcache_posted_wr),
     .sysreg_req_valid_o    (sysreg_req_valid),
     .sysreg_req_o          (sysreg_req),
     .sysreg_rsp_i          (sysreg_rsp),
@@ -853,8 +855,8 @@ module ib_top #(
     .rsp_o             (dcache_rsp),
     .kill_i            (dcache_kill),
     // Posted Uncached and Device stores without their write response, for the LSU's fence
-    // and peripheral-port ordering: driven to lsu (ib_core port) once it has the input.
-    .posted_wr_o       (),
+    // and peripheral-port ordering.
+    .posted_wr_o       (dcache_posted_wr),
     .maint_valid_i     (dcache_maint_valid),
     .maint_req_i       (dcache_maint_req),
     .maint_ready_o     (dcache_maint_ready),
