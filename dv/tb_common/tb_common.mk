@@ -32,8 +32,13 @@ TB_COMMON_FILES_tb_secded := $(TB_COMMON_DIR)/tb_secded.sv
 TB_COMMON_FILES_tb_cdc := $(TB_COMMON_DIR)/tb_cdc_fifo_check.sv $(TB_COMMON_DIR)/tb_cdc.sv
 TB_COMMON_FILES_tb_cdc_reset := $(TB_COMMON_DIR)/tb_cdc_reset.sv
 TB_COMMON_FILES_tb_ram := $(TB_COMMON_DIR)/tb_ram_check.sv $(TB_COMMON_DIR)/tb_ram.sv
-TB_COMMON_FILES_tb_ram_asap7 := +define+IB_ASAP7 $(wildcard $(TB_COMMON_DIR)/asap7/*.sv) \
-  $(TB_COMMON_FILES_tb_ram)
+# The macro models of the shapes tb_ram selects. The models of fakeram7_256x34 and
+# fakeram7_128x64, which it does not select, are left out: with either one present Verilator
+# 5.052 stops with an internal fault while it builds this bench (seen, not analysed); the
+# netlist test (syn/syn.mk) reads every model with Icarus Verilog.
+TB_RAM_ASAP7_MODELS := $(filter-out %/fakeram7_256x34.sv %/fakeram7_128x64.sv,\
+  $(wildcard $(TB_COMMON_DIR)/asap7/*.sv))
+TB_COMMON_FILES_tb_ram_asap7 := +define+IB_ASAP7 $(TB_RAM_ASAP7_MODELS) $(TB_COMMON_FILES_tb_ram)
 TB_COMMON_TOP_tb_ram_asap7 := tb_ram
 # The instruction-stream generator (dv/env) with the GNU binutils and Spike; its classes take
 # the top-level bench's waivers (dv/tb/ib_tb.vlt).

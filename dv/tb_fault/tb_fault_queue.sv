@@ -88,6 +88,8 @@ module tb_fault_queue;
     .dcache_inject_tag_o      (),
     .dcache_inject_tag_done_i (1'b0),
     .scrub_interval_o         (),
+    .axi_mst_ctrl_o           (),
+    .axi_mst_status_i         ('0),
     .fault_nmi_o              (nmi),
     .fault_o                  (fault),
     .fault_fatal_o            (fatal),
