@@ -2,7 +2,7 @@ Common cells
 ============
 
 The common cells in ``rtl/common`` are the only place where the design holds FIFOs, arbiters,
-credit counters, error-correcting codes, RAMs, clock gates and clock-domain crossings. Every
+error-correcting codes, RAMs, clock gates and clock-domain crossings. Every
 unit uses them through the ports below; ``rtl/common/common.f`` lists the files. Resets are
 active low and asynchronous (``rst_ni``); datapath storage (FIFO entries, RAM words, held read
 data) has no reset.
@@ -20,8 +20,6 @@ Cell                  Latency                       Behaviour
 ``ib_arb_rr``         combinational grant           round robin; priority moves past the grant
                                                     only on ``advance_i``
 ``ib_arb_fixed``      combinational                 lowest index wins
-``ib_credit_counter`` next edge                     starts at ``MaxCredits``; an illegal take or
-                                                    give is ignored and asserted
 ``ib_secded_enc``     combinational                 Hsiao (39,32) encoder
 ``ib_secded_dec``     combinational                 corrects one bit, detects two
 ``ib_parity``         combinational                 even or odd parity
@@ -149,7 +147,7 @@ What was run
 ------------
 
 ``make -f dv/tb_common/tb_common.mk build/test/common/<test>.result`` for ``tb_fifo``,
-``tb_arb``, ``tb_credit``, ``tb_secded``, ``tb_cdc``, ``tb_cdc_reset``, ``tb_ram`` and
+``tb_arb``, ``tb_secded``, ``tb_cdc``, ``tb_cdc_reset``, ``tb_ram`` and
 ``tb_ram_asap7`` (Verilator, ``-Wall``, assertions on, random initial state, seed 1): random
 traffic against reference models written from the rules above, a reset in the middle of the
 traffic, 40 one-sided resets of a reset-tolerant ``ib_sync_handshake`` (no word twice, out of
@@ -168,6 +166,6 @@ as behavioral models and as tiled macros (testbench models of the macros in
 96 x 100, 64 x 32 and 16 x 31 without ``HoldData`` and, in flops, 32 x 46, 64 x 64 and 4 x 31,
 each also checked for the macro the wrapper chose).
 ``make -f dv/formal/formal.mk build/formal/<cell>.result`` proves ``ib_fifo`` (Depth 3, with
-and without fall-through), ``ib_arb_rr`` (N = 3 and 4) and ``ib_credit_counter`` (5 and 4
-credits) against reference models with SymbiYosys (``abc pdr``). The ASAP7 mapping was
+and without fall-through) and ``ib_arb_rr`` (N = 16, as the fault collector uses it, 8, 4 and
+3) against reference models with SymbiYosys (``abc pdr``). The ASAP7 mapping was
 elaborated with Yosys against the macros' Liberty files; it has not been through placement.

@@ -237,18 +237,25 @@ therefore upper bounds).
 ``make formal``
 ~~~~~~~~~~~~~~~
 
-Runs every proof of ``dv/formal/formal.mk`` and fails on any result that is not a proof:
-``ib_fifo`` (Depth 3, with and without fall-through), ``ib_arb_rr`` (N = 4 and 3) and
-``ib_credit_counter`` (5 and 4 credits), each in SymbiYosys prove mode with ``abc pdr``
-(``build/formal/<cell>.result`` is ``PASS`` only when every task of the ``.sby`` file proved).
+Runs every proof of ``dv/formal/formal.mk`` and fails on any result that is not a proof, at
+the configurations the product instantiates: ``ib_fifo`` (Depth 3, with and without
+fall-through), ``ib_arb_rr`` (N = 16, as the fault collector's event queue has it, and 8, 4
+and 3), the TCM bank arbiter ``ib_tcm_bank_arb`` (4 banks for ftl, 2 for channel, starvation
+limit 3, as ``ib_tcm`` has it) and the store buffer ``ib_store_buffer`` (4 entries for ftl, 2
+for channel, as ``ib_lsu`` has it), each in SymbiYosys prove mode with ``abc pdr``; the new
+harnesses also have cover tasks (``mode cover``, ``smtbmc yices``) that must reach every cover
+statement, so that no proof holds for want of a reachable state (``build/formal/<cell>.result``
+is ``PASS`` only when every prove task proved and every cover task reached all its covers).
 The proof front end takes one clocked expression per property, so each harness property
 (``a_*``) is such an expression over the cell and a reference model written from the cell's
 rules. The same properties are written again as concurrent SVA (``s_*``, with ``disable iff``,
-``|->``, ``|=>`` and ``$stable``) at the end of each harness, in its ```ifndef SYNTHESIS`` part
-(the proofs read with ``-DSYNTHESIS``), and ``dv/formal/tb_formal_sim.sv`` runs all six proved
-configurations in Verilator (``--assert``, ``-Wall``) with random inputs and a reset about
-every 1,000 cycles for 200,000 cycles; ``build/formal/tb_formal_sim.result`` is part of
-``make formal``. The cells' own concurrent assertions run there too.
+``|->``, ``|=>``, ``##1`` and ``$stable``) at the end of each harness, in its ```ifndef
+SYNTHESIS`` part (the proofs read with ``-DSYNTHESIS``), and ``dv/formal/tb_formal_sim.sv``
+runs all twelve proved configurations in Verilator (``--assert``, ``-Wall``) with random inputs
+and a reset about every 1,000 cycles for 200,000 cycles; ``build/formal/tb_formal_sim.result``
+is part of ``make formal``. The cells' own concurrent assertions run there too. The harnesses
+keep their inputs legal by construction (a held core request, a commit only of a buffered
+store), so the same free draws serve the proof and the simulation.
 
 Where each property is (``dv/formal``, the harness file named after the cell):
 
@@ -264,20 +271,53 @@ Where each property is (``dv/formal``, the harness file named after the cell):
    ``a_gnt_work_conserving``, ``a_fair`` (per requester). Concurrent SVA: ``s_gnt_model``,
    ``s_gnt_onehot`` (``$onehot0``), ``s_gnt_requested`` and ``s_gnt_work_conserving``
    (``|->``), ``s_fair`` (a waiting requester ``|->`` fewer than N advances granted to
-   others). The cell's own: ``a_gnt_onehot``, ``a_gnt_requested``,
-   ``a_gnt_work_conserving``, ``a_fair``.
-``ib_credit_counter_formal.sv``
-   Proved: ``a_credits_range``, ``a_available``, ``a_credits_model``. Concurrent SVA:
-   ``s_credits_range``, ``s_available``, ``s_credits_model`` (``legal_q |->`` the reference
-   count). The cell's own: ``a_credits_range``, ``a_take_available``, ``a_give_below_max``.
+   others). Covers (N = 16): ``c_wait_longest`` (each requester granted after waiting through
+   N - 1 grants to others), ``c_wrap`` (the last requester, then the first). The cell's own:
+   ``a_gnt_onehot``, ``a_gnt_requested``, ``a_gnt_work_conserving``, ``a_fair``.
+``ib_tcm_bank_arb_formal.sv``
+   The bank state the arbiter reads is modelled from the grants with every choice the banks
+   leave free (an RMW write after any grant, a plain read decoded after a granted read, a
+   correction register filled by any decoded plain read and emptied by its write-back or a
+   write); fetch, AXI-side and scrubber requests and the lock are free; the core holds a
+   refused request on its bank; the enable stays high once high. Proved: ``a_core_wait_bound``
+   and ``a_core_third_cycle`` (a core request refused in two consecutive cycles is granted in
+   the third: a wait of at most two cycles, inside the specification's four),
+   ``a_bank_one_user``, ``a_core_gnt_owned``, ``a_other_fetch``, ``a_other_axi``,
+   ``a_other_scrub`` (a grant lies on banks that ``other_fetch_o``/``other_axi_o`` name for
+   it). Concurrent SVA: ``s_core_wait_bound`` (``refused ##1 refused |=> core_gnt``),
+   ``s_bank_one_user``, ``s_core_gnt_owned``, ``s_other_fetch``, ``s_other_axi``,
+   ``s_other_scrub``. Covers: ``c_core_two_refusals`` (the bound is reached),
+   ``c_core_rmw_refusal``, ``c_axi_starved_wins`` and ``c_scrub_starved_wins`` (each wins a
+   bank the fetch asks for through its starvation count).
+``ib_store_buffer_formal.sv``
+   A reference queue in program order (shift register, counts of entries and committed ones)
+   with free target, privilege, byte enables and low address and data bits. Proved:
+   ``a_drain_order`` (the drained entry is the oldest committed store with all its fields:
+   stores leave in the order they were committed, none lost, duplicated or drained
+   uncommitted), ``a_drain_valid``, ``a_enq_ready``, ``a_empty``, ``a_full``. Concurrent SVA:
+   ``s_drain_order`` (``drain_valid |->`` the reference head), ``s_drain_valid``,
+   ``s_enq_ready``, ``s_empty``, ``s_full``. Covers: ``c_full_committed``,
+   ``c_drain_after_wrap``, ``c_drain_after_flush``, ``c_drain_enq_commit`` (4 entries only: with
+   2, a drain and a commit in one cycle leave no free entry). Forwarding is not part of the
+   proof.
 
-The unit benches of the same cells (``dv/tb_common/tb_fifo_check.sv``, ``tb_arb_check.sv``,
-``tb_credit_check.sv``) compare the cells with reference queues and counters in procedural
-code every cycle; they hold no concurrent SVA of their own, and the concurrent forms of the
-proved properties are the ``s_*`` assertions of ``dv/formal``.
+``ib_credit_counter`` was instantiated nowhere in the design: it and its proof and unit bench
+are gone from the repository.
 
-Measured with ``make formal``: every proof ``PASS`` (six tasks) and ``PASS tb_formal_sim``;
-wall clock 40.8 s (``make formal``, serial).
+Each new proof and its simulation were seen to fail on a copy of the cell with one line
+changed: the TCM arbiter without the refused core request's claim
+(``core_prio = {Banks{core_prio_all}}``: ``a_core_third_cycle`` fails in 4 and 5 steps), the
+store buffer whose commit pointer jumps to the head on a drain (``a_drain_order`` fails), and
+the round-robin arbiter whose priority moves past the grant only (``~gnt_o``:
+``a_gnt_model`` fails at N = 16 and 8).
+
+The unit benches of the same cells (``dv/tb_common/tb_fifo_check.sv``, ``tb_arb_check.sv``)
+compare the cells with reference queues in procedural code every cycle; they hold no
+concurrent SVA of their own, and the concurrent forms of the proved properties are the
+``s_*`` assertions of ``dv/formal``.
+
+Measured with ``make formal``: every proof ``PASS`` (15 tasks: 11 prove, 4 cover) and
+``PASS tb_formal_sim``; wall clock 195 s (``make formal``, serial, on the shared machine).
 
 ``make coverage``
 ~~~~~~~~~~~~~~~~~
@@ -301,7 +341,10 @@ when the lines or the branches of the total are under 90 % (``COV_MIN_PCT``), wh
 section has no point, or when ``verilator_coverage`` fails. Last,
 ``dv/scripts/coverage_report.sh`` (``make coverage-report``'s script) reads the test plan's
 covergroup bins from the same runs into ``build/coverage/coverage_user.txt`` and prints its
-totals; it fails when no bin is found. A failing test does not fail the target; a run that
+totals; the test plan's bins are part of the target: it fails when any bin is never hit and
+not excluded with a reason (``<covergroup>.<coverpoint>.<bin> <reason>`` lines of
+``dv/scripts/coverage_exclusions.txt``), when an exclusion has no reason, or when no bin is
+found. A failing test does not fail the target; a run that
 stops on a failure writes no coverage file, so its points are not counted.
 
 Measured by ``make coverage`` in the ``.ci/run`` of this tree (``make lint test elab formal
@@ -333,7 +376,17 @@ top       3/3                100.0   4/4                  100.0
 
 Both totals meet the requirements' 90 %, and so does every unit; 117 points were never hit
 (``build/coverage/coverage_line.dat.missed``). Covergroups of the same runs: 1,418 bins, 1,063
-hit, 133 never hit and excluded with a reason, 222 never hit and not excluded.
+hit, 133 never hit and excluded with a reason, 222 never hit and not excluded. That
+measurement predates the bins' part in the target: with the same bins ``make coverage`` now
+fails until each of them is hit or excluded with a true reason. The exclusions were read
+against the RTL since: the software, timer and external interrupt bins are counted (the
+interrupt controller and the machine timer are built; ``timer_irq``, ``irq_nest`` and the
+``irq_*`` tests take them), only the platform causes (16 and above, which the controller never
+uses) stay excluded; the TCMs' fatal bins are counted on the core ports (a lost core partial
+write is fatal) and excluded on the fetch, AXI-side and scrubber inputs, which never send a
+fatal event; the I-cache's fatal bin is excluded (parity events are corrected or
+uncorrected). ``make coverage`` has not been run on this tree (the shared machine allowed
+two simulations at a time).
 
 ``make mutants``
 ~~~~~~~~~~~~~~~~

@@ -1,9 +1,12 @@
-# SymbiYosys proofs of the common control cells. From the repository root:
+# SymbiYosys proofs of control blocks at the configurations the product instantiates (the
+# common FIFO and round-robin arbiter, the TCM bank arbiter's core wait bound, the store
+# buffer's drain order). From the repository root:
 #   make -f dv/formal/formal.mk build/formal/<cell>.result     (or make formal: every result)
 # Each runs every task of dv/formal/<cell>.sby in prove mode under $(BUILD)/formal/ and writes
-# "PASS <cell>" when every task proved, else "FAIL <cell>" with the task statuses (a failed,
-# undecided, timed-out or crashed proof is a failure).
-FORMAL_COMMON := ib_fifo ib_arb_rr ib_credit_counter
+# "PASS <cell>" when every task proved (prove tasks) or reached every cover statement (cover
+# tasks), else "FAIL <cell>" with the task statuses (a failed, undecided, timed-out or crashed
+# proof, or an unreached cover, is a failure).
+FORMAL_COMMON := ib_fifo ib_arb_rr ib_tcm_bank_arb ib_store_buffer
 VERILATOR ?= verilator
 
 BUILD ?= build
@@ -34,8 +37,9 @@ $(FORMAL_OUT)/%.result: FORCE
 # all the same.
 FORMAL_SIM_VFLAGS := --binary --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-PROCASSINIT \
   -Wno-CMPCONST --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2
-FORMAL_SIM_FILES := rtl/common/ib_fifo.sv rtl/common/ib_arb_rr.sv rtl/common/ib_credit_counter.sv \
-  dv/formal/ib_fifo_formal.sv dv/formal/ib_arb_rr_formal.sv dv/formal/ib_credit_counter_formal.sv \
+FORMAL_SIM_FILES := rtl/common/ib_fifo.sv rtl/common/ib_arb_rr.sv rtl/tcm/ib_tcm_bank_arb.sv \
+  rtl/lsu/ib_store_buffer.sv dv/formal/ib_fifo_formal.sv dv/formal/ib_arb_rr_formal.sv \
+  dv/formal/ib_tcm_bank_arb_formal.sv dv/formal/ib_store_buffer_formal.sv \
   dv/formal/tb_formal_sim.sv
 FORMAL_RESULTS += $(FORMAL_OUT)/tb_formal_sim.result
 

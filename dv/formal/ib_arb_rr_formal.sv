@@ -1,11 +1,15 @@
 // ib_arb_rr_formal: proof harness of ib_arb_rr (SymbiYosys, dv/formal/ib_arb_rr.sby).
 //
-// Free requests and advance drive an ib_arb_rr of N = 4. A reference from the rules keeps the
+// Free requests and advance drive an ib_arb_rr of N requesters (16, as the fault collector's
+// event queue instantiates it, 8, and the small widths 4 and 3). A reference from the rules keeps the
 // index granted last with advance (N - 1 after reset) and expects the grant to go to the
 // first requester after it in cyclic order. Also proved: one-hot grant, grant only to a
 // requester, a grant whenever anything is requested, and fairness (a waiting requester sees
 // fewer than N advances granted to others). Each property is one clocked expression, as the
-// proof front end requires; the cell carries the same properties as concurrent SVA.
+// proof front end requires; the cell carries the same properties as concurrent SVA. The
+// cover statements (the cover task of the .sby) show a requester waiting through N - 1 grants
+// to others, a grant to every requester and a wrap from the last requester to the first, so
+// that no proof holds only for want of a reachable state.
 module ib_arb_rr_formal #(
   parameter int unsigned N = 4
 ) (
@@ -93,6 +97,27 @@ module ib_arb_rr_formal #(
   a_gnt_requested : assert property (@(posedge clk_i) !rst_ni || (gnt & ~req_i) == '0);
   a_gnt_work_conserving : assert property (@(posedge clk_i) !rst_ni || req_i == '0 ||
                                            gnt != '0);
+  // verilog_format: on
+
+  // ---------------------------------------------------------------- covers
+  logic last_gnt_top_q;  // the last advance granted requester N - 1
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_gnt_top_q <= 1'b0;
+    end else if (advance_i && req_i != '0) begin
+      last_gnt_top_q <= gnt[N-1];
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_cover
+    // verilog_format: off  (keeps the properties laid out by hand)
+    c_wait_longest : cover property (@(posedge clk_i) rst_ni && lost_q[i] == lost_t'(N - 1) &&
+                                     req_i[i] && gnt[i] && advance_i);
+    // verilog_format: on
+  end
+  // verilog_format: off  (keeps the properties laid out by hand)
+  c_wrap : cover property (@(posedge clk_i) rst_ni && last_gnt_top_q && gnt[0] && req_i[N-1]);
   // verilog_format: on
 
   // ---------------------------------------------------------------- the same, as concurrent SVA

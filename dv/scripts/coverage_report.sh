@@ -4,8 +4,10 @@
 # hit count, one line each ("<count> <covergroup>.<coverpoint>.<bin>"), the bins never hit that
 # are not excluded, and the excluded bins that were never hit with their reason. Exclusions are
 # lines "<glob pattern of covergroup.coverpoint.bin> <reason>" in the exclusions file (default
-# dv/scripts/coverage_exclusions.txt). Exit status 1 when no coverage file is given, when the
-# merged file holds no covergroup bin, or when verilator_coverage fails.
+# dv/scripts/coverage_exclusions.txt). The test plan's bins are part of the coverage target:
+# exit status 1 when any bin is never hit and not excluded, when an exclusion has no reason,
+# when no coverage file is given, when the merged file holds no covergroup bin, or when
+# verilator_coverage fails.
 # Usage: coverage_report.sh [-x EXCLUSIONS] MERGED.dat FILE.dat...
 set -u
 exclusions=dv/scripts/coverage_exclusions.txt
@@ -52,6 +54,10 @@ while read -r count name; do
   if [ -f "$exclusions" ]; then
     while read -r pattern why; do
       case "$pattern" in "" | "#"*) continue ;; esac
+      if [ -z "$why" ]; then
+        echo "coverage_report: exclusion without a reason: $pattern" >&2
+        exit 1
+      fi
       # shellcheck disable=SC2053
       if [[ $name == $pattern ]]; then
         reason=$why
@@ -72,3 +78,7 @@ printf '%s' "$excl_list"
 echo "never hit, not excluded ($((total - hit - excluded))):"
 printf '%s' "$unhit_list"
 echo "covergroup bins: $total, hit $hit, excluded $excluded, not hit $((total - hit - excluded))"
+if [ $((total - hit - excluded)) -ne 0 ]; then
+  echo "coverage_report: $((total - hit - excluded)) bins never hit and not excluded" >&2
+  exit 1
+fi

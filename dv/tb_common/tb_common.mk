@@ -4,7 +4,7 @@
 # state on a fixed seed with assertions on, and writes its last "PASS <name>" or "FAIL <name>"
 # line to the .result file; a failed build, a crash, a failed assertion (the run stops) or a
 # log without a verdict gives a FAIL line.
-TESTS_COMMON := tb_fifo tb_arb tb_credit tb_secded tb_cdc tb_cdc_reset tb_ram tb_ram_asap7 \
+TESTS_COMMON := tb_fifo tb_arb tb_secded tb_cdc tb_cdc_reset tb_ram tb_ram_asap7 \
   tb_instr_gen
 
 BUILD ?= build
@@ -27,7 +27,6 @@ TB_COMMON_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TB_COMMON_SEED)
 TB_COMMON_DIR := dv/tb_common
 TB_COMMON_FILES_tb_fifo := $(TB_COMMON_DIR)/tb_fifo_check.sv $(TB_COMMON_DIR)/tb_fifo.sv
 TB_COMMON_FILES_tb_arb := $(TB_COMMON_DIR)/tb_arb_check.sv $(TB_COMMON_DIR)/tb_arb.sv
-TB_COMMON_FILES_tb_credit := $(TB_COMMON_DIR)/tb_credit_check.sv $(TB_COMMON_DIR)/tb_credit.sv
 TB_COMMON_FILES_tb_secded := $(TB_COMMON_DIR)/tb_secded.sv
 TB_COMMON_FILES_tb_cdc := $(TB_COMMON_DIR)/tb_cdc_fifo_check.sv $(TB_COMMON_DIR)/tb_cdc.sv
 TB_COMMON_FILES_tb_cdc_reset := $(TB_COMMON_DIR)/tb_cdc_reset.sv
