@@ -175,17 +175,17 @@ clean and dirty lines, misses with
 clean and dirty victims, cbo.clean,
 flush and inval on dirty, clean and
 absent lines, a dirty eviction
-racing cbo.clean, flush and inval of
-the victim, hit under miss and two
-misses in a row, code stored into
-Memory, fence.i, executed
+racing cbo.clean, flush and inval
+of the victim, hit under miss and
+two misses in a row, code stored
+into Memory, fence.i, executed
 Cache-block operations in U-mode:   ``cbo_user``              model, self, memory (no
 every CBCFE (0, 1) with every CBIE                            Spike: in U-mode it also reads
 written (00, 01, 10, 11): menvcfg                             a senvcfg that no S-mode sets,
 read-back (10 reads 00), cbo.clean                            so every cbo traps there)
 and cbo.flush illegal with CBCFE =
-0, cbo.inval illegal with CBIE = 00,
-a flush with 01 (a dirty store
+0, cbo.inval illegal with CBIE =
+00, a flush with 01 (a dirty store
 reaches memory); M-mode not gated
 Device order and non-speculation:   ``dcache_device``         model, self, memory, axiproto,
 device loads and stores in program                            forbid (no AR or AW into the
@@ -572,146 +572,147 @@ passes when the figure meets its target and fails when it misses it or is not me
 definitions (cycles are core clock cycles; a gap is the number of cycles between two
 retirements as the retire port shows them):
 
-=================================== ======================= ====================================
-Figure                              Program                 Definition
-=================================== ======================= ====================================
-``ftl_ipc`` (>= 1.25)               ``ftl_bench``           minstret / mcycle deltas of the
-                                                            request loop as the program reports
-                                                            them; the test bench's own count of
-                                                            the window must agree within 32
-                                                            instructions and 32 cycles
-``alu_pair_ipc`` (>= 1.9)           ``alu_pair_ipc``        retirements between the start and
-                                                            stop markers / cycles between the
-                                                            markers' retirements (512
-                                                            independent ALU instructions)
-``branch_taken_predicted_bubbles``  ``branch_taken_loop``   largest gap - 1 between the taken
-(<= 1)                                                      loop branch and its target, after 32
-                                                            warm-up iterations (cycles with no
-                                                            retirement)
-``branch_mispredict_cycles``        ``branch_mispredict_    for each of four data-dependent
-(<= 4)                              align``                 branches (``bench_mp_0`` to ``_3``,
-                                                            taken targets at byte offsets 0, 2,
-                                                            4 and 6 of a fetch block): largest
-                                                            gap to the next retirement minus
-                                                            the no-mispredict gap (the smallest
-                                                            gap >= 1 of the same branch), at
-                                                            least a tenth of its instances
-                                                            mispredicted (gap >= no-mispredict
-                                                            gap + 2), else not measured; the
-                                                            worst of the four (test class
-                                                            ``icache``); ``branch_mispredict``
-                                                            (one branch) stays a test
-``icache_hit_fetch_ipc`` (>= 1.9,   ``icache_hit_ipc``      the ``alu_pair_ipc`` stream in
-the ITCM figure's target)                                   Memory, second call (all hits):
-                                                            retirements / cycles between the
-                                                            markers
-``icache_miss_first_instr_cycles``  ``icache_miss``         zero-wait memory agent (latency 0,
-(no target; reported)                                       every ready high): for each of the
-                                                            window's demand misses (a chain of
-                                                            lines 512 bytes apart, beyond the
-                                                            prefetch), cycles from the I-cache
-                                                            request of the line to the first
-                                                            instruction of the line taken by
-                                                            decode; the largest
-``branch_taken_predicted_bubbles_   ``branch_taken_icache`` as ``branch_taken_predicted_
-icache`` (<= 1)                                             bubbles``, on a loop in Memory of
-                                                            one line, eight 32-bit instructions
-                                                            (four fetch blocks, four issue
-                                                            pairs): fetch exactly matches issue,
-                                                            so no bubble hides in the queue
-``dma_write_beats_per_cycle``       (core held)             W beats / cycles from the first AW
-(>= 0.9)                                                    to the last W handshake of 1024
-                                                            beats of 16-beat INCR writes with no
-                                                            back-pressure
-``dtcm_core_wait_max_cycles``       ``dtcm_bank_stress``    the larger of the longest run of
-(<= 4)                                                      cycles with the core's DTCM request
-                                                            valid and not ready and the longest
-                                                            wait of a DTCM load from the cycle
-                                                            it leaves execute to the grant of
-                                                            its word (a load held back behind a
-                                                            forced store-buffer drain is not
-                                                            seen at the port), while full-rate
-                                                            DMA writes run into DTCM, 30 % of
-                                                            their beats partial
-                                                            (read-modify-write, which outranks
-                                                            the core);
-                                                            every core access is on one bank,
-                                                            and the figure is not measured
-                                                            unless some core accesses met an
-                                                            AXI-side request for their bank
-``nmi_latency_cycles``              ``irq_work_nmi``        largest number of cycles from the
-(<= 20)                                                     clock edge at which the DUT samples
-                                                            nmi_i high to the retirement of the
-                                                            NMI handler's first instruction
-                                                            (handler in ITCM), pulses at random
-                                                            times over the workload of
-                                                            ``irq_work`` with AMO pairs in every
-                                                            other atomic piece, without and
-                                                            with host DMA (``nmi_wfi`` still
-                                                            checks the same bound with the
-                                                            core in wfi)
-``irq_latency_cycles`` (<= 20)      ``irq_work``            largest number of cycles from the
-                                                            clock edge at which the DUT samples
-                                                            irq_i high to the retirement of the
-                                                            handler's first instruction, entries
-                                                            from the main line (handler in
-                                                            ITCM) at random delays while it
-                                                            runs divides, store bursts drained
-                                                            by fence or a peripheral load,
-                                                            LR/SC and mispredicting branches,
-                                                            without and then with host DMA
-                                                            (no AMOs: ``doc/known-issues.rst``)
-``irq_preempt_latency_cycles``      ``irq_work``            the same for a higher-priority
-(<= 20)                                                     source raised while a handler runs
-``dcache_load_hit_use_cycles``      ``dcache_bench``        mean use gap of a word load that
-(== DTCM's, same run)                                       hits in the D-cache: cycles from the
-                                                            last retirement in a cycle before
-                                                            the load's (the group ahead of the
-                                                            load's) to the retirement of the
-                                                            next instruction, which uses the
-                                                            result (eight samples, each after 24
-                                                            no-operations); the target is the
-                                                            same figure of a DTCM load in the
-                                                            same run; zero-wait data memory
-                                                            (``+daxi_latency=0
-                                                            +no_backpressure``)
-``dcache_miss_first_use_cycles``    ``dcache_bench``        the same for a load that misses
-(no target)                                                 (a line never touched, zero-wait
-                                                            memory)
-``dcache_stream_read_bytes_per_``   ``dcache_bench``        4 x (word loads - 1) / cycles from
-``cycle`` (no target)                                       the first to the last load's
-                                                            retirement, eight word loads a line
-                                                            over 64 KiB of Memory (twice the
-                                                            cache), zero-wait memory
-``axi_timeout_nmi_cycles``          ``fault_axi_unit``      largest number of cycles from the
-(<= 16)                                                     expiry of the data master's limit
-                                                            (the last progress at the pins plus
-                                                            AXI_TMO_D = 40, doc/fault.rst rules
-                                                            4 and 5) to the retirement of the NMI
-                                                            handler's first instruction, over
-                                                            16 posted stores whose B comes 100
-                                                            to 160 cycles after the address,
-                                                            NMI_EN.UNC set
-``iaxi_timeout_nmi_cycles``         ``icache_tmo``          largest number of cycles from the
-(<= 16)                                                     AR handshake at the pins plus the
-                                                            instruction master's limit
-                                                            (AXI_TMO_I = 64) to the retirement
-                                                            of the NMI handler's first
-                                                            instruction, for a prefetch whose
-                                                            response comes after 4 x the limit,
-                                                            NMI_EN.UNC set (measured in part 2)
-``fault_campaign_injected``,        ``fault_campaign``      faults injected (120 of 11 kinds),
-``fault_campaign_logged``           (seed 7)                faults whose entry (source, address)
-(reported)                                                  was found in the log
-``fault_campaign_silent`` (0)       ``fault_campaign``      faults with no entry; the model
-                                                            checks every retirement, so a
-                                                            corrupted value consumed fails the
-                                                            run
-``fault_campaign_hangs`` (0)        ``fault_campaign``      0 when the program ended under the
-                                                            cycle watchdog (a hang fails the run
-                                                            and the figure is not measured)
-                                                            the same workload
-=================================== ======================= ====================================
+========================================= =========================== ====================================
+Figure                                    Program                     Definition
+========================================= =========================== ====================================
+``ftl_ipc`` (>= 1.25)                     ``ftl_bench``               minstret / mcycle deltas of the
+                                                                      request loop as the program reports
+                                                                      them; the test bench's own count of
+                                                                      the window must agree within 32
+                                                                      instructions and 32 cycles
+``alu_pair_ipc`` (>= 1.9)                 ``alu_pair_ipc``            retirements between the start and
+                                                                      stop markers / cycles between the
+                                                                      markers' retirements (512
+                                                                      independent ALU instructions)
+``branch_taken_predicted_bubbles``        ``branch_taken_loop``       largest gap - 1 between the taken
+(<= 1)                                                                loop branch and its target, after 32
+                                                                      warm-up iterations (cycles with no
+                                                                      retirement)
+``branch_mispredict_cycles``              ``branch_mispredict_align`` for each of four data-dependent
+(<= 4)                                                                branches (``bench_mp_0`` to ``_3``,
+                                                                      taken targets at byte offsets 0, 2,
+                                                                      4 and 6 of a fetch block): largest
+                                                                      gap to the next retirement minus
+                                                                      the no-mispredict gap (the smallest
+                                                                      gap >= 1 of the same branch), at
+                                                                      least a tenth of its instances
+                                                                      mispredicted (gap >= no-mispredict
+                                                                      gap + 2), else not measured; the
+                                                                      worst of the four (test class
+                                                                      ``icache``); ``branch_mispredict``
+                                                                      (one branch) stays a test
+``icache_hit_fetch_ipc`` (>= 1.9,         ``icache_hit_ipc``          the ``alu_pair_ipc`` stream in
+the ITCM figure's target)                                             Memory, second call (all hits):
+                                                                      retirements / cycles between the
+                                                                      markers
+``icache_miss_first_instr_cycles``        ``icache_miss``             zero-wait memory agent (latency 0,
+(no target; reported)                                                 every ready high): for each of the
+                                                                      window's demand misses (a chain of
+                                                                      lines 512 bytes apart, beyond the
+                                                                      prefetch), cycles from the I-cache
+                                                                      request of the line to the first
+                                                                      instruction of the line taken by
+                                                                      decode; the largest
+``branch_taken_predicted_bubbles_icache`` ``branch_taken_icache``     as
+(<= 1)                                                                ``branch_taken_predicted_bubbles``,
+                                                                      on a loop in Memory of
+                                                                      one line, eight 32-bit instructions
+                                                                      (four fetch blocks, four issue
+                                                                      pairs): fetch exactly matches issue,
+                                                                      so no bubble hides in the queue
+``dma_write_beats_per_cycle``             (core held)                 W beats / cycles from the first AW
+(>= 0.9)                                                              to the last W handshake of 1024
+                                                                      beats of 16-beat INCR writes with no
+                                                                      back-pressure
+``dtcm_core_wait_max_cycles``             ``dtcm_bank_stress``        the larger of the longest run of
+(<= 4)                                                                cycles with the core's DTCM request
+                                                                      valid and not ready and the longest
+                                                                      wait of a DTCM load from the cycle
+                                                                      it leaves execute to the grant of
+                                                                      its word (a load held back behind a
+                                                                      forced store-buffer drain is not
+                                                                      seen at the port), while full-rate
+                                                                      DMA writes run into DTCM, 30 % of
+                                                                      their beats partial
+                                                                      (read-modify-write, which outranks
+                                                                      the core);
+                                                                      every core access is on one bank,
+                                                                      and the figure is not measured
+                                                                      unless some core accesses met an
+                                                                      AXI-side request for their bank
+``nmi_latency_cycles``                    ``irq_work_nmi``            largest number of cycles from the
+(<= 20)                                                               clock edge at which the DUT samples
+                                                                      nmi_i high to the retirement of the
+                                                                      NMI handler's first instruction
+                                                                      (handler in ITCM), pulses at random
+                                                                      times over the workload of
+                                                                      ``irq_work`` with AMO pairs in every
+                                                                      other atomic piece, without and
+                                                                      with host DMA (``nmi_wfi`` still
+                                                                      checks the same bound with the
+                                                                      core in wfi)
+``irq_latency_cycles`` (<= 20)            ``irq_work``                largest number of cycles from the
+                                                                      clock edge at which the DUT samples
+                                                                      irq_i high to the retirement of the
+                                                                      handler's first instruction, entries
+                                                                      from the main line (handler in
+                                                                      ITCM) at random delays while it
+                                                                      runs divides, store bursts drained
+                                                                      by fence or a peripheral load,
+                                                                      LR/SC and mispredicting branches,
+                                                                      without and then with host DMA
+                                                                      (no AMOs: ``doc/known-issues.rst``)
+``irq_preempt_latency_cycles``            ``irq_work``                the same for a higher-priority
+(<= 20)                                                               source raised while a handler runs
+``dcache_load_hit_use_cycles``            ``dcache_bench``            mean use gap of a word load that
+(== DTCM's, same run)                                                 hits in the D-cache: cycles from the
+                                                                      last retirement in a cycle before
+                                                                      the load's (the group ahead of the
+                                                                      load's) to the retirement of the
+                                                                      next instruction, which uses the
+                                                                      result (eight samples, each after 24
+                                                                      no-operations); the target is the
+                                                                      same figure of a DTCM load in the
+                                                                      same run; zero-wait data memory
+                                                                      (``+daxi_latency=0
+                                                                      +no_backpressure``)
+``dcache_miss_first_use_cycles``          ``dcache_bench``            the same for a load that misses
+(no target)                                                           (a line never touched, zero-wait
+                                                                      memory)
+``dcache_stream_read_bytes_per_``         ``dcache_bench``            4 x (word loads - 1) / cycles from
+``cycle`` (no target)                                                 the first to the last load's
+                                                                      retirement, eight word loads a line
+                                                                      over 64 KiB of Memory (twice the
+                                                                      cache), zero-wait memory
+``axi_timeout_nmi_cycles``                ``fault_axi_unit``          largest number of cycles from the
+(<= 16)                                                               expiry of the data master's limit
+                                                                      (the last progress at the pins plus
+                                                                      AXI_TMO_D = 40, doc/fault.rst rules
+                                                                      4 and 5) to the retirement of the NMI
+                                                                      handler's first instruction, over
+                                                                      16 posted stores whose B comes 100
+                                                                      to 160 cycles after the address,
+                                                                      NMI_EN.UNC set
+``iaxi_timeout_nmi_cycles``               ``icache_tmo``              largest number of cycles from the
+(<= 16)                                                               AR handshake at the pins plus the
+                                                                      instruction master's limit
+                                                                      (AXI_TMO_I = 64) to the retirement
+                                                                      of the NMI handler's first
+                                                                      instruction, for a prefetch whose
+                                                                      response comes after 4 x the limit,
+                                                                      NMI_EN.UNC set (measured in part 2)
+``fault_campaign_injected``,              ``fault_campaign``          faults injected (120 of 11 kinds),
+``fault_campaign_logged``                 (seed 7)                    faults whose entry (source, address)
+(reported)                                                            was found in the log
+``fault_campaign_silent`` (0)             ``fault_campaign``          faults with no entry; the model
+                                                                      checks every retirement, so a
+                                                                      corrupted value consumed fails the
+                                                                      run
+``fault_campaign_hangs`` (0)              ``fault_campaign``          0 when the program ended under the
+                                                                      cycle watchdog (a hang fails the run
+                                                                      and the figure is not measured)
+                                                                      the same workload
+========================================= =========================== ====================================
 
 The check ``ecc`` (``dv/env/ib_err_monitor.sv``): every error event of both TCMs names an
 injected word, its syndrome (worked out from the code of ``doc/common.rst``, not from the
