@@ -128,11 +128,12 @@ What the model implements
   ``tdata1`` and ``tdata2`` of a trigger with dmode are ignored), ``tdata2``, ``tdata3`` (0)
   and ``tinfo`` (0x0100_0040). A trigger whose
   privilege bit (m or u) is set for the current privilege matches the instruction's address
-  (execute, checked after the fetch), the access address (load, store; an LR is a load, an SC
+  (execute, checked before the fetch: an execute-address trigger ranks above an instruction
+  access fault, as in the privileged specification's exception priority), the access address (load, store; an LR is a load, an SC
   a store, an AMO both) or, with select, the store value zero-extended from its size; match
   equal, NAPOT (trailing ones of ``tdata2`` up to bit 30), greater or equal, less than
-  (unsigned). A trigger with chain set fires only through the next one, which then needs both
-  to match. A firing trigger sets its hit0 and, with action 0, raises the breakpoint
+  (unsigned). A trigger with chain set fires only through the next one: the last trigger of a
+  run of chained triggers (any length) fires only when every trigger of the run matches. A firing trigger sets its hit0 and, with action 0, raises the breakpoint
   exception (``mcause`` 3, ``mtval`` the instruction's or the access's address) before any
   other exception of the instruction and before any effect (``doc/debug.rst``, "Triggers");
   when a firing trigger has action 1 the instruction enters debug mode instead (below).
@@ -298,9 +299,13 @@ takes the RTL's value for loads (and LR, AMO reads) from a range given to
 marked ``*``. The counter reads are bounded (``ib_model_cycle`` gives the record's cycle): a
 read of the cycle counter or of ``time`` must not fall below the previous read (or the value
 an ``mcycle``/``mcycleh`` write set) and may grow by at most the cycles between the two
-records plus 64 (the read happens in execute, the record comes at retirement); the first read
-may not exceed the cycle count since time zero plus 64; a low half is not bounded across a
-carry into the high half. ``mip`` is not bounded. Every
+records plus 64 (the read happens in execute, the record comes at retirement), and, as both
+count every core cycle, must have grown by at least those cycles minus 64 unless something
+may have held the counter since the previous read (a debug-mode entry, for ``dcsr.stopcount``
+and ``stoptime``; a write of ``mcountinhibit`` for ``mcycle``; a store to the machine timer's
+block for ``time``); the first read may not exceed the cycle count since time zero plus 64; a
+low half is not bounded across a carry into the high half. A read of ``mip`` must be zero
+outside ``MSIP``, ``MTIP`` and ``MEIP``; those three bits take the RTL's value. Every
 other CSR value is the model's own. ``ib_model_interrupt`` accepts an interrupt when
 ``mepc`` is the model's next PC, the code has an enable bit in ``mie`` that is set, and
 interrupts are enabled (``mstatus.MIE`` in M-mode, always in U-mode); the NMI (cause
@@ -382,7 +387,7 @@ Spike comparison
 ``make model-check`` (part of ``make test``) runs each program of ``dv/tests/cases/isa/``
 (one per extension area, each checking its results against constants worked out from the
 specifications) and the FTL benchmark kernel on Spike and on the model, and compares the
-traces with ``dv/scripts/spike_compare.py --priv``: PC, privilege, instruction bits, register
+traces with ``dv/scripts/spike_compare.py``: privilege, PC, instruction bits, register
 write and every store's address and data, up to the store to ``tohost``; CSR fields and load
 addresses are ignored. A program passes when both exit with 0 and the traces match. Spike
 runs with ``--isa=rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom
@@ -414,5 +419,7 @@ SC and AMOs and fetches anywhere in memory,
 and its peripheral window is 4 KiB of plain memory. ``ib_model_selftest`` checks the model's
 side of these.
 
-The retire trace of the test bench prints privilege 3 for every instruction; compare it
-without ``--priv``.
+The retire trace of the test bench prints the privilege of each record (``ib_retire_t.priv``),
+and every Spike comparison of the test bench (``spike_<test>``, ``spike_random_<mix>_<seed>``)
+compares it with Spike's as well: a U-mode instruction retired in M-mode, or the other way,
+fails the comparison.

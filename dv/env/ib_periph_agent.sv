@@ -17,9 +17,17 @@
 // is cleared: the fault tests check the fault collector's log instead). A test may give the
 // words in [slow_base, slow_base + slow_bytes) a fixed number of wait states (slow_wait), to
 // reach the peripheral timeout. Each read answered is
-// queued (address, data) for the checker, which gives the data to the reference model as the
-// expected value of the load that retires with that address; every write goes to the store
-// monitor.
+// queued (address, data, cycle) for the checker, which gives the data to the reference model as
+// the expected value of the load that retires with that address; every write goes to the store
+// monitor. A read is a sequencer access with effects, so each one answered without err must be
+// claimed by exactly one retired load, in order: a read that a later load's claim passes over
+// (a duplicate read, or a read of a load that never retired) and a read still unclaimed
+// UnclaimedCycles cycles after its answer fail the test (a read while the core is halted is the
+// debugger's system-bus access and is not queued). A load that the peripheral timeout unit
+// completed with err retires as a load access fault while its read is still held at the pins
+// (the unit keeps it there until the late answer): that read belongs to the faulted load and
+// is not queued (orphan_read), or is taken from the queue if it was answered first. A reset of the port drops the reads
+// not yet claimed (the loads they answered are reset too).
 class ib_periph_agent extends ib_agent_base;
   localparam bit [31:0] WindowBase = 32'h4000_0000;
   localparam bit [31:0] WindowBytes = 32'h0100_0000;
@@ -27,6 +35,9 @@ class ib_periph_agent extends ib_agent_base;
   localparam bit [31:0] CounterAddr = 32'h4000_0200;
   localparam bit [31:0] ErrBase = 32'h4000_0D00;
   localparam bit [31:0] ErrBytes = 32'h10;
+  // A load retires a few cycles after its read is answered (the memory and writeback stages,
+  // a held writeback); a read older than this has no load.
+  localparam longint unsigned UnclaimedCycles = 256;
 
   virtual ib_periph_if vif;
   virtual ib_probe_if  probe;
@@ -63,6 +74,8 @@ class ib_periph_agent extends ib_agent_base;
   // Reads answered and not yet claimed by a retired load (take_read)
   bit [31:0]       read_addr_q[$];
   bit [31:0]       read_data_q[$];
+  longint unsigned read_cycle_q[$];  // value of counter when the read was answered
+  bit              orphan_read;       // the read held at the pins belongs to a faulted load
 
   function new(string name, virtual ib_periph_if vif, virtual ib_probe_if probe, ib_tb_cfg cfg);
     super.new(name, cfg);
@@ -77,6 +90,7 @@ class ib_periph_agent extends ib_agent_base;
     wait_cycles = 0;
     err_answers = 0;
     busy = 1'b0;
+    orphan_read = 1'b0;
     done_last = 1'b0;
     event_due = 1'b0;
     check_due = 1'b0;
@@ -112,8 +126,9 @@ class ib_periph_agent extends ib_agent_base;
     regs[addr] = value;
   endfunction
 
-  // The data of the oldest answered read of the word at addr; reads before it that no load
-  // claimed (a load killed after its access) are dropped. Returns 0 if there is none.
+  // The data of the oldest answered read of the word at addr, claimed by a retired load. Reads
+  // before it that no load claimed (a duplicate read, or a load that did not retire after its
+  // access) are errors and are dropped. Returns 0 if there is no read of the word.
   function bit take_read(bit [31:0] addr, output bit [31:0] data);
     int found;
     found = -1;
@@ -123,11 +138,61 @@ class ib_periph_agent extends ib_agent_base;
     data = '0;
     if (found < 0) return 1'b0;
     data = read_data_q[found];
-    for (int i = 0; i <= found; i++) begin
+    for (int i = 0; i < found; i++) begin
+      error($sformatf(
+            "read of 0x%08x (answered at port cycle %0d) claimed by no load: %s",
+            read_addr_q[0],
+            read_cycle_q[0],
+            "a duplicate read or a read without a retired load"
+            ));
       void'(read_addr_q.pop_front());
       void'(read_data_q.pop_front());
+      void'(read_cycle_q.pop_front());
     end
+    void'(read_addr_q.pop_front());
+    void'(read_data_q.pop_front());
+    void'(read_cycle_q.pop_front());
     return 1'b1;
+  endfunction
+
+  // A load access fault retired in the cycle just ended at a window address whose read is held
+  // at the pins now: the peripheral timeout unit completed that load with err, and the read's
+  // late answer belongs to it.
+  function void note_faulted_loads();
+    ib_if_pkg::ib_retire_t [1:0] r;
+    r = probe.cb.retire;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (!r[s].valid || !r[s].trap || r[s].irq || r[s].cause != 32'd5) continue;
+      if (r[s].tval - WindowBase >= WindowBytes || is_err_word({r[s].tval[31:2], 2'b00})) continue;
+      if (busy && !req_wr && req_addr == {r[s].tval[31:2], 2'b00}) begin
+        orphan_read = 1'b1;
+        continue;
+      end
+      // The late answer came before the fault retired: the youngest read of the word is its.
+      for (int i = read_addr_q.size() - 1; i >= 0; i--) begin
+        if (read_addr_q[i] == {r[s].tval[31:2], 2'b00}) begin
+          read_addr_q.delete(i);
+          read_data_q.delete(i);
+          read_cycle_q.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Each cycle: the oldest read not yet claimed is younger than UnclaimedCycles.
+  function void check_unclaimed();
+    if (read_cycle_q.size() == 0) return;
+    if (counter - read_cycle_q[0] <= UnclaimedCycles) return;
+    error($sformatf(
+          "read of 0x%08x (answered at port cycle %0d) claimed by no load in %0d cycles",
+          read_addr_q[0],
+          read_cycle_q[0],
+          UnclaimedCycles
+          ));
+    void'(read_addr_q.pop_front());
+    void'(read_data_q.pop_front());
+    void'(read_cycle_q.pop_front());
   endfunction
 
   function void console_char(bit [7:0] c);
@@ -200,13 +265,16 @@ class ib_periph_agent extends ib_agent_base;
       reads++;
       value = err ? $urandom : read_word(req_addr);
       vif.cb.rdata <= value;
-      if (!err) begin
+      // A read while the core is halted is the debugger's system-bus access, not a load's.
+      if (!err && !probe.cb.dbg_halted && !orphan_read) begin
         read_addr_q.push_back(req_addr);
         read_data_q.push_back(value);
+        read_cycle_q.push_back(counter);
       end
       data_driven = 1'b1;
     end
     busy = 1'b0;
+    orphan_read = 1'b0;
     done_last = 1'b1;
   endfunction
 
@@ -261,7 +329,9 @@ class ib_periph_agent extends ib_agent_base;
         regs.delete();
         read_addr_q.delete();
         read_data_q.delete();
+        read_cycle_q.delete();
         busy = 1'b0;
+        orphan_read = 1'b0;
         vif.cb.ready <= 1'b1;
         vif.cb.err <= 1'b0;
         vif.cb.rdata <= $urandom;
@@ -269,6 +339,8 @@ class ib_periph_agent extends ib_agent_base;
       end
       reset_cycles = 0;
       counter++;
+      note_faulted_loads();
+      check_unclaimed();
       if (busy) begin
         // The request of a wait state stays on the port unchanged.
         wait_cycles++;

@@ -677,8 +677,16 @@ bool IbModel::TriggerMatches(uint32_t index, uint32_t kind, bool data, uint32_t 
   }
 }
 
-// A trigger i with chain set does not fire on its own; trigger i + 1 then fires only when
-// trigger i matches too.
+// A trigger i with chain set does not fire on its own; the chain is the run of triggers with
+// chain set that ends at the first trigger without it, and that last trigger fires only when
+// every trigger of the run matches too (a chain of any length).
+bool IbModel::ChainMatches(uint32_t index, uint32_t kind, bool data, uint32_t value) const {
+  for (uint32_t j = index; j > 0 && (tdata1_[j - 1] & kTdata1Chain); --j) {
+    if (!TriggerMatches(j - 1, kind, data, value)) return false;
+  }
+  return true;
+}
+
 void IbModel::CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t tval) {
   const uint32_t n = cfg_.triggers < kMaxTriggers ? cfg_.triggers : kMaxTriggers;
   bool fired = false;
@@ -686,9 +694,7 @@ void IbModel::CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t t
   for (uint32_t i = 0; i < n; ++i) {
     if (tdata1_[i] & kTdata1Chain) continue;
     if (!TriggerMatches(i, kind, data, value)) continue;
-    if (i > 0 && (tdata1_[i - 1] & kTdata1Chain) && !TriggerMatches(i - 1, kind, data, value)) {
-      continue;
-    }
+    if (!ChainMatches(i, kind, data, value)) continue;
     tdata1_[i] |= kTdata1Hit0;
     fired = true;
     if (Bits(tdata1_[i], 15, 12) == 1) to_debug = true;
@@ -727,20 +733,21 @@ Retirement IbModel::Step(const uint32_t* external_value, const uint32_t* bus_wor
   mcycle_written_ = false;
   minstret_written_ = false;
   try {
+    // An execute-address trigger ranks above an instruction access fault (the privileged
+    // specification's exception priority): it matches the PC alone, before the fetch.
+    CheckTriggers(kTdata1Execute, false, pc_, pc_);
     const uint16_t low = FetchHalf(pc_);
     if ((low & 3u) == 3u) {
       const uint16_t high = FetchHalf(pc_ + 2);
       cur_.raw = low | (static_cast<uint32_t>(high) << 16);
       cur_.fetched = true;
       next_pc_ = pc_ + 4;
-      CheckTriggers(kTdata1Execute, false, pc_, pc_);
       Exec32(cur_.raw);
     } else {
       cur_.raw = low;
       cur_.rvc = true;
       cur_.fetched = true;
       next_pc_ = pc_ + 2;
-      CheckTriggers(kTdata1Execute, false, pc_, pc_);
       Exec16(low);
     }
   } catch (const DebugSignal& d) {

@@ -318,6 +318,8 @@ class IbModel {
   // Triggers: kind is the tdata1 bit (execute 4, store 2, load 1); data compares the store
   // value (select 1). Throws the breakpoint exception with tval when a trigger fires.
   bool TriggerMatches(uint32_t index, uint32_t kind, bool data, uint32_t value) const;
+  // Every trigger of the chain that ends at index (those before it with chain set) matches.
+  bool ChainMatches(uint32_t index, uint32_t kind, bool data, uint32_t value) const;
   void CheckTriggers(uint32_t kind, bool data, uint32_t value, uint32_t tval);
   // from_debug: a write by the debugger (debug mode), which may set dmode and action 1.
   uint32_t TriggerWarl(uint32_t index, uint32_t value, bool from_debug) const;

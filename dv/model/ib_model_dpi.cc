@@ -10,7 +10,7 @@
 // model cannot know take the RTL's value: loads from a volatile range (ib_model_add_volatile),
 // Device and the core-local registers, and CSR reads of mcycle, mcycleh, cycle, cycleh, time,
 // timeh and mip; the counter reads must stay within the bounds of the cycles that passed
-// (ib_model_cycle).
+// (ib_model_cycle), and mip reads 0 outside MSIP, MTIP and MEIP.
 #include <cstdint>
 #include <cstdio>
 #include <memory>
@@ -51,13 +51,22 @@ uint32_t g_bus_word = 0;
 // the model cannot know: a read of the cycle counter (mcycle, cycle and their high halves) or
 // of time must not fall below the previous value and may grow by at most the cycles between
 // the two records plus kCounterSlack (the read happens in execute, the record comes at
-// retirement); the first read is at most the cycle count since time zero plus the slack. A
-// write of mcycle or mcycleh sets the counter's known value.
+// retirement); the first read is at most the cycle count since time zero plus the slack. Both
+// count every core cycle (mcycle, doc/registers.rst; mtime, doc/irq.rst), so while nothing
+// stopped the counter since the previous read (running) a read must also have grown by at
+// least the cycles between the two records minus the slack. A debug-mode entry (stopcount,
+// stoptime), a write of mcountinhibit (mcycle) and a store to the machine timer's block
+// (time) end running until the next read. A write of mcycle or mcycleh sets the counter's
+// known value.
 constexpr uint64_t kCounterSlack = 64;
+constexpr uint32_t kMipDefined = (1u << 3) | (1u << 7) | (1u << 11);  // MSIP, MTIP, MEIP
+constexpr uint32_t kMtimerBlock = 0x50001000u;
+constexpr uint32_t kMtimerBytes = 0x1000u;
 uint64_t g_cycle = 0;
 bool g_have_cycle = false;
 struct CounterBound {
   bool have = false;
+  bool running = false;
   uint64_t value = 0;
   uint64_t cycle = 0;
 };
@@ -75,13 +84,17 @@ std::string CheckCounterRead(CounterBound* b, bool high, uint32_t v) {
     }
     if (!high) {
       b->have = true;
+      b->running = true;
       b->value = v;
       b->cycle = g_cycle;
     }
     return "";
   }
-  const uint64_t lo = b->value;
-  const uint64_t hi = b->value + (g_cycle - b->cycle) + kCounterSlack;
+  const uint64_t elapsed = g_cycle - b->cycle;
+  const uint64_t hi = b->value + elapsed + kCounterSlack;
+  // While the counter ran, it grew by the cycles that passed (less the slack).
+  const uint64_t lo =
+      (b->running && elapsed > kCounterSlack) ? b->value + elapsed - kCounterSlack : b->value;
   if (high) {
     if (v < (lo >> 32) || v > (hi >> 32)) {
       std::snprintf(buf, sizeof buf, "high half 0x%08x outside 0x%08x..0x%08x", v,
@@ -99,6 +112,7 @@ std::string CheckCounterRead(CounterBound* b, bool high, uint32_t v) {
   }
   b->value = (b->value & 0xffffffff00000000ull) | v;
   b->cycle = g_cycle;
+  b->running = true;
   return "";
 }
 ib::ModelConfig g_config;  // the settings of ib_model_configure, applied by ib_model_init
@@ -346,6 +360,13 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
           CheckCounterRead(cycle_csr ? &g_cycle_bound : &g_time_bound, high, m.rd_wdata);
       rep.Row("counter", Hex(m.rd_wdata), why.empty() ? "in bounds" : why, !why.empty());
     }
+    // mip: the bits other than MSIP, MTIP and MEIP are zero (no supervisor mode, no
+    // platform-defined local interrupts).
+    if (csr == 0x344 && m.rd_we && m.external_value) {
+      const bool mip_ok = (m.rd_wdata & ~kMipDefined) == 0;
+      rep.Row("mip", Hex(m.rd_wdata), mip_ok ? "defined bits" : "bits outside 0x888 set",
+              !mip_ok);
+    }
     if (m.csr_write && (csr == 0xB00 || csr == 0xB80)) {
       const uint64_t v = m.csr_value;
       g_cycle_bound.value = csr == 0xB00 ? (g_cycle_bound.value & 0xffffffff00000000ull) | v
@@ -353,6 +374,10 @@ extern "C" int ib_model_retire(unsigned int pc, unsigned int raw, svBit rvc, svB
       g_cycle_bound.have = true;
       g_cycle_bound.cycle = g_cycle;
     }
+    if (m.csr_write && csr == 0x320) g_cycle_bound.running = false;  // mcountinhibit
+  }
+  if (!m.trap && m.mem_write && m.mem_addr - kMtimerBlock < kMtimerBytes) {
+    g_time_bound.running = false;  // mtime or mtimecmp written
   }
   // A read of a controller or timer register that takes the RTL's value: possible.
   if (!g_model->irq_error().empty()) {
@@ -516,6 +541,9 @@ extern "C" int ib_model_debug_halt(unsigned int dpc, unsigned int dcsr) {
   if (!g_model) return 1;
   const uint32_t cause = (dcsr & ib::kDcsrCause) >> ib::kDcsrCauseShift;
   const std::string reason = g_model->DebugHalt(dpc, cause, dcsr & ib::kDcsrPrv);
+  // dcsr.stopcount and stoptime may hold the counters in debug mode.
+  g_cycle_bound.running = false;
+  g_time_bound.running = false;
   if (reason.empty()) return 0;
   std::fprintf(stderr,
                "ib_model: MISMATCH debug-mode entry (dpc 0x%08x, dcsr 0x%08x) after %llu "

@@ -837,6 +837,58 @@ void CheckDebug() {
     Expect((t1 & (0xfu << 12)) == 0 && (t1 & (1u << 27)) == 0,
            "action 1 reads 0 without dmode");
   }
+  // Triggers with action 0, set by the debugger while halted: index, tdata2, tdata1.
+  auto set_trigger = [](ib::IbModel& m, uint32_t index, uint32_t t2, uint32_t t1) {
+    return m.DebugRegWrite(true, 0x7A0, index) == "" && m.DebugRegWrite(true, 0x7A2, t2) == "" &&
+           m.DebugRegWrite(true, 0x7A1, t1) == "";
+  };
+  constexpr uint32_t kTrigM = 1u << 6;
+  constexpr uint32_t kTrigExec = 1u << 2;
+  constexpr uint32_t kTrigLoad = 1u << 0;
+  constexpr uint32_t kTrigChain = 1u << 11;
+  constexpr uint32_t kTrigGe = 2u << 7;
+  {
+    // An execute-address trigger ranks above the instruction access fault of the same fetch
+    // (the privileged specification's exception priority): a jump to an unmapped address with
+    // a trigger on it takes the breakpoint, mtval the address.
+    ib::ModelConfig c;
+    c.triggers = 4;
+    constexpr uint32_t kUnmapped = 0x30000000u;
+    ib::IbModel m = Program({Lui(10, kUnmapped >> 12), EncI(0, 10, 0, 0, 0x67)}, c);
+    Expect(m.DebugHalt(kItcm, 3, 3) == "" && set_trigger(m, 0, kUnmapped, kTrigExec | kTrigM) &&
+               m.DebugResume() == "",
+           "execute trigger on an unmapped address");
+    ib::Retirement r = StepN(m, 3);
+    Expect(r.trap && r.pc == kUnmapped && r.cause == 3 && r.tval == kUnmapped,
+           "execute trigger before the instruction access fault: cause 3, mtval the address");
+    ib::IbModel f = Program({Lui(10, kUnmapped >> 12), EncI(0, 10, 0, 0, 0x67)}, c);
+    r = StepN(f, 3);
+    Expect(r.trap && r.cause == 1, "without the trigger the fetch faults with cause 1");
+  }
+  {
+    // A chain of three load triggers fires only when all three match: the first of the run
+    // never matching keeps the last two, which match, from firing.
+    ib::ModelConfig c;
+    c.triggers = 4;
+    const std::vector<uint32_t> prog = {Lui(10, kDtcm >> 12), Lw(11, 10, 0x10), Lw(12, 10, 0x20)};
+    ib::IbModel m = Program(prog, c);
+    Expect(m.DebugHalt(kItcm, 3, 3) == "" &&
+               set_trigger(m, 0, kDtcm + 0x100, kTrigLoad | kTrigM | kTrigChain) &&
+               set_trigger(m, 1, kDtcm, kTrigLoad | kTrigM | kTrigChain | kTrigGe) &&
+               set_trigger(m, 2, kDtcm + 0x10, kTrigLoad | kTrigM) && m.DebugResume() == "",
+           "chain of three load triggers, the first never matching");
+    ib::Retirement r = StepN(m, 2);
+    Expect(!r.trap && r.mem_read, "a chain of three does not fire when its first does not match");
+    ib::IbModel n = Program(prog, c);
+    Expect(n.DebugHalt(kItcm, 3, 3) == "" &&
+               set_trigger(n, 0, kDtcm, kTrigLoad | kTrigM | kTrigChain | kTrigGe) &&
+               set_trigger(n, 1, kDtcm, kTrigLoad | kTrigM | kTrigChain | kTrigGe) &&
+               set_trigger(n, 2, kDtcm + 0x10, kTrigLoad | kTrigM) && n.DebugResume() == "",
+           "chain of three load triggers, all matching the first load");
+    r = StepN(n, 2);
+    Expect(r.trap && r.cause == 3 && r.tval == kDtcm + 0x10,
+           "a chain of three fires when all three match");
+  }
 }
 
 void CheckPoisonAndNmi() {

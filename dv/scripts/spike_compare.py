@@ -1,14 +1,14 @@
 #!/usr/bin/env python3
 """Compares two commit traces in Spike's --log-commits format, line by line.
 
-Usage: spike_compare.py [--tohost=ADDR] [--priv] [--context=N] EXPECTED ACTUAL
+Usage: spike_compare.py [--tohost=ADDR] [--context=N] EXPECTED ACTUAL
 
 EXPECTED is usually Spike's log, ACTUAL the RTL's retire trace (+trace) or the reference
 model's (ib_model_run --trace). Lines of Spike's boot ROM (PC 0x1000..0x1fff) are dropped.
 Each trace ends after its first store to the tohost word (given by --tohost); without
---tohost the whole traces are compared. Per line the PC, the instruction bits, the register
-write (x0 and CSR fields c<num>_<name> are ignored) and every store's address and data are
-compared; with --priv also the privilege level. Load addresses are not compared (the RTL
+--tohost the whole traces are compared. Per line the privilege level, the PC, the instruction
+bits, the register write (x0 and CSR fields c<num>_<name> are ignored) and every store's
+address and data are compared. Load addresses are not compared (the RTL
 trace prints them for loads only, Spike also for AMOs). Prints the first mismatch with the
 lines before it and exits 1; exits 0 when both traces match.
 """
@@ -55,14 +55,15 @@ def parse(path, tohost):
 
 
 def main(argv):
-    tohost, use_priv, context, files = None, False, 5, []
+    tohost, context, files = None, 5, []
     for arg in argv[1:]:
         if arg.startswith("--tohost="):
             tohost = int(arg.split("=", 1)[1], 0) & ~3
-        elif arg == "--priv":
-            use_priv = True
         elif arg.startswith("--context="):
             context = int(arg.split("=", 1)[1])
+        elif arg.startswith("--"):
+            print(f"spike_compare: unknown option {arg}", file=sys.stderr)
+            return 2
         else:
             files.append(arg)
     if len(files) != 2:
@@ -72,8 +73,6 @@ def main(argv):
     for i in range(max(len(exp), len(act))):
         e = exp[i][2] if i < len(exp) else None
         a = act[i][2] if i < len(act) else None
-        if e is not None and a is not None and not use_priv:
-            e, a = e[1:], a[1:]
         if e == a:
             continue
         print(f"mismatch at instruction {i + 1} "
