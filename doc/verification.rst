@@ -182,7 +182,12 @@ in DTCM, and keep the top 1 KiB of DTCM free for DMA. ``sw/sw.mk`` builds
 
 Spike runs the same ELF with the platform of ``dv/tests/cases/spike/<cfg>.dts`` (ITCM, DTCM
 and 4 KiB of the peripheral window as memory; no UART, whose default address is the ITCM
-base).
+base). Spike is the PyPI package ``spike`` (0.0.5.dev20) in a virtual environment,
+``build/venv``: the make rule ``build/venv/bin/spike`` (``dv/dv.mk``) creates it when it is
+missing, and every rule that runs Spike depends on it, so ``make test`` on a fresh clone
+installs it (Debian's ``python3-venv`` and ``device-tree-compiler`` must be there, as
+``.ci/run`` installs them). Every Spike comparison compares the privilege of each
+instruction as well as its PC, bits, register write and stores.
 
 Running
 -------

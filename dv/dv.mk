@@ -16,6 +16,19 @@ SPIKE ?= $(BUILD)/venv/bin/spike
 DTC ?= dtc
 PYTHON ?= python3
 
+# Spike: the PyPI package spike (a build of the RISC-V ISA simulator, which needs Debian's
+# device-tree-compiler at run time) in a virtual environment inside the build folder, made
+# when it is missing; every rule that runs Spike has it as an order-only prerequisite, so that
+# `make test` on a fresh clone installs it. A pip failure fails the rule, and so every Spike
+# comparison.
+SPIKE_VENV := $(BUILD)/venv
+SPIKE_PIP_PACKAGE := spike==0.0.5.dev20
+$(SPIKE_VENV)/bin/spike:
+	rm -rf $(SPIKE_VENV)
+	python3 -m venv $(SPIKE_VENV)
+	$(SPIKE_VENV)/bin/pip install --quiet $(SPIKE_PIP_PACKAGE)
+	test -x $@
+
 -include dv/tb_env/tb_env.mk
 
 # ------------------------------------------------------------------------------------------------
@@ -325,7 +338,8 @@ $(BUILD)/test/top/$(1)/%.result: $(call tb_bin,$(1)) $$$$(call tb_elf,$(1),$$$$*
 	@$$(call tb_result,$$(@:.result=.log),$$*,$$@)
 	@cat $$@
 
-$(BUILD)/test/top/$(1)/spike_%.result: $(BUILD)/test/top/$(1)/%.result $(BUILD)/test/spike/$(1).dtb
+$(BUILD)/test/top/$(1)/spike_%.result: $(BUILD)/test/top/$(1)/%.result $(BUILD)/test/spike/$(1).dtb \
+    | $(SPIKE)
 	@mkdir -p $$(@D)
 	@$$(call spike_cmd,$(1),$$(call tb_elf,$(1),$$*),$$(@:.result=.log)); s=$$$$?; \
 	  $(PYTHON) dv/scripts/spike_compare.py --tohost=$$(call tb_sym,$$(call tb_elf,$(1),$$*),tohost) \
@@ -360,7 +374,7 @@ $(BUILD)/test/top/$(1)/random_%.result: $(call tb_bin,$(1)) FORCE
 	@cat $$@
 
 $(BUILD)/test/top/$(1)/spike_random_%.result: $(BUILD)/test/top/$(1)/random_%.result \
-  $(BUILD)/test/spike/$(1).dtb
+  $(BUILD)/test/spike/$(1).dtb | $(SPIKE)
 	@$(SW_CC) -march=$(SW_ARCH) -mabi=ilp32 $$(call random_ldflags,$$*) \
 	  -o $$(<:.result=_spike.elf) $$(<:.result=.S) > $$(@:.result=.log) 2>&1 && \
 	  { $$(call spike_cmd,$(1),$$(<:.result=_spike.elf),$$(@:.result=.log),$$(call \

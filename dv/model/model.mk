@@ -68,7 +68,7 @@ $(MODEL_SPIKE_DTB): dv/tests/cases/spike/ftl.dts
 # One Spike-compared program: $(1) is its path under dv/tests/cases without the extension.
 define MODEL_SPIKE_RULE
 $(BUILD)/test/model/$(subst /,_,$(1)).result: $(BUILD)/sw/ftl/$(1).elf $(MODEL_RUN) \
-    $(MODEL_SPIKE_DTB) dv/scripts/spike_compare.py FORCE
+    $(MODEL_SPIKE_DTB) dv/scripts/spike_compare.py FORCE | $(SPIKE)
 	@mkdir -p $$(@D) $(MODEL_OUT)/$$(dir $(1))
 	@elf=$$<; out=$(MODEL_OUT)/$(1); name=$(subst /,_,$(1)); \
 	  tohost=0x$$$$($(SW_NM) $$$$elf | awk '$$$$3 == "tohost" { print $$$$1 }'); \
@@ -76,7 +76,7 @@ $(BUILD)/test/model/$(subst /,_,$(1)).result: $(BUILD)/sw/ftl/$(1).elf $(MODEL_R
 	    > $$$$out.spike.out 2> $$$$out.spike.log; s=$$$$?; \
 	  $(MODEL_RUN) $(MODEL_RUN_FLAGS) --trace=$$$$out.model.log $$$$elf \
 	    > $$$$out.model.out 2>&1; m=$$$$?; \
-	  python3 dv/scripts/spike_compare.py --tohost=$$$$tohost --priv $$$$out.spike.log \
+	  python3 dv/scripts/spike_compare.py --tohost=$$$$tohost $$$$out.spike.log \
 	    $$$$out.model.log > $$$$out.compare 2>&1; c=$$$$?; \
 	  if [ $$$$s -eq 0 ] && [ $$$$m -eq 0 ] && [ $$$$c -eq 0 ]; then \
 	    echo "PASS $$$$name ($$$$(head -n 1 $$$$out.compare))" > $$@; \

@@ -42,6 +42,8 @@ TB_COMMON_RUN_tb_instr_gen := +work=$(TB_COMMON_OUT)/tb_instr_gen/work +spike=$(
   +riscv_prefix=$(RISCV_PREFIX)
 
 TEST_RESULTS_UNITS += $(TESTS_COMMON:%=$(TB_COMMON_OUT)/%.result)
+# The generator's test runs Spike (made when missing by dv/dv.mk).
+$(TB_COMMON_OUT)/tb_instr_gen.result: | $(SPIKE)
 
 .PHONY: test-common
 test-common: $(TESTS_COMMON:%=$(TB_COMMON_OUT)/%.result)
