@@ -60,8 +60,9 @@ What the model implements
                           RTL's value; a U-mode access (the effective privilege of data
                           accesses) and an access to a 4 KiB block without a target (blocks 4
                           to 15) fault
-  Device                  volatile: a load takes the value of the test bench's device model;
-                          no fetch, LR, SC or AMO
+  Device                  the model's own copy of the test bench's device registers, which
+                          read back what was written (zero before): a load reads what the
+                          model's stores wrote; no fetch, LR, SC or AMO
   Memory                  plain memory (the caches are transparent); fetch, LR, SC and AMOs;
                           the only region of ``cbo.*``
   Uncached memory         plain memory; no fetch, LR, SC or AMO
@@ -294,7 +295,7 @@ differing field, and returns 1. A load from the peripheral window takes its byte
 peripheral agent answered for it (``ib_model_bus_word``, the agent's register model), and the
 model extracts and extends them itself, so the RTL's load path is checked too. The model
 takes the RTL's value for loads (and LR, AMO reads) from a range given to
-``ib_model_add_volatile``, from Device and from the core-local registers, and for reads of
+``ib_model_add_volatile`` and from the core-local registers, and for reads of
 ``mcycle``, ``mcycleh``, ``cycle``, ``cycleh``, ``time``, ``timeh`` and ``mip``; these are
 marked ``*``. The counter reads are bounded (``ib_model_cycle`` gives the record's cycle): a
 read of the cycle counter or of ``time`` must not fall below the previous read (or the value

@@ -101,7 +101,13 @@ Classes
    read data in the cycle after the request and random otherwise; protocol checks. Each read
    it answers is queued; the checker hands the word to the model as the expected value of the
    load that retires with that address (a retired peripheral load with no read on the port
-   fails the test).
+   fails the test). Each read is a sequencer access with effects, so each must be claimed by
+   exactly one retired load, in order: a read that a later load's claim passes over (a
+   duplicate read, or the read of a load that never retired) and a read unclaimed 256 cycles
+   after its answer fail the test. Not queued: reads answered with err, reads while the core
+   is halted (the debugger's system-bus accesses), and the late answer of a read whose load
+   the peripheral timeout unit completed with err (the load retires as an access fault while
+   its read is still held at the pins).
 ``ib_irq_agent``, ``ib_apb_agent``
    Interrupt and NMI levels; APB4 transfers with a bounded wait for PREADY.
 ``ib_retire_monitor``, ``ib_checker``

@@ -546,8 +546,10 @@ void IbModel::CheckData(uint32_t addr, uint32_t size, Access kind) const {
 uint32_t IbModel::LoadRaw(uint32_t addr, uint32_t size, bool* external) {
   *external = false;
   const Region region = RegionOf(addr);
-  const bool region_volatile =
-      region == Region::kPeriph || region == Region::kDevice || region == Region::kSysreg;
+  // A Device load reads the model's own copy of the test bench's device registers, which read
+  // back what was written (zero until then): the model's stores keep it, so the RTL's answer
+  // is checked, not copied.
+  const bool region_volatile = region == Region::kPeriph || region == Region::kSysreg;
   if (bus_word_ != nullptr && region == Region::kPeriph) {
     // The port's word: the bytes of the access, extended by the caller.
     const uint32_t mask = size == 4 ? 0xffffffffu : ((1u << (8 * size)) - 1u);

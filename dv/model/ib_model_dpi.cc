@@ -7,8 +7,8 @@
 // record carries them (ib_model_retire_ext), the privilege and the CSR write. A mismatch
 // prints both sides field by field and returns nonzero. A peripheral load takes its bytes from
 // the word the test bench's peripheral agent answered (ib_model_bus_word). Other reads the
-// model cannot know take the RTL's value: loads from a volatile range (ib_model_add_volatile),
-// Device and the core-local registers, and CSR reads of mcycle, mcycleh, cycle, cycleh, time,
+// model cannot know take the RTL's value: loads from a volatile range (ib_model_add_volatile)
+// and the core-local registers, and CSR reads of mcycle, mcycleh, cycle, cycleh, time,
 // timeh and mip; the counter reads must stay within the bounds of the cycles that passed
 // (ib_model_cycle), and mip reads 0 outside MSIP, MTIP and MEIP.
 #include <cstdint>

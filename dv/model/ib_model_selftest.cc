@@ -344,13 +344,19 @@ void CheckRegions() {
            "no fetch from Uncached memory");
   }
   {
-    // Device: a load takes the value from outside; no AMO
-    ib::IbModel m = Program({Lui(10, kDevice >> 12), Lw(11, 10, 4), AmoAdd(12, 0, 10)}, all);
+    // Device: a load reads back what the model's stores wrote (zero before), never the value
+    // from outside; no AMO
+    ib::IbModel m = Program({Lui(10, kDevice >> 12), Lw(11, 10, 4), Addi(13, 0, 0x5a),
+                             Sw(13, 10, 8), Lb(14, 10, 8), AmoAdd(12, 0, 10)}, all);
     StepN(m, 1);
     const uint32_t device_value = 0xcafe0001u;
     ib::Retirement r = m.Step(&device_value);
-    Expect(!r.trap && r.external_value && m.xreg(11) == device_value,
-           "a Device load takes the device model's value");
+    Expect(!r.trap && !r.external_value && m.xreg(11) == 0,
+           "a Device load reads the model's copy of the device registers (zero before a store)");
+    StepN(m, 2);
+    r = m.Step(&device_value);
+    Expect(!r.trap && !r.external_value && m.xreg(14) == 0x5a,
+           "a Device load reads back the model's store, not the value from outside");
     r = StepN(m, 1);
     Expect(r.trap && r.cause == ib::kExcStoreAccess, "an AMO on Device faults (7)");
   }
