@@ -274,7 +274,7 @@ collector)
    Armed by the fault collector's injection registers: flip the bits of ``mask`` in the
    codeword of the next read or write of the word at ``addr``, then pulse ``done``.
 
-``ib_retire_t`` (backend to the testbench checker)
+``ib_retire_t`` (backend to the testbench checker and the trace encoder)
    Per slot: PC, raw instruction, destination and value, memory effect, trap or interrupt and
    its cause and value, the privilege the instruction ran in (for an interrupt record the
    interrupted privilege), and the CSR write of a CSR instruction (``csr_we``, ``csr_addr``,
@@ -327,6 +327,7 @@ Block Offset       Target
 2     0x2000       fault collector: logs, timeouts, watchdogs, injection, safe state
                    (``doc/fault.rst``)
 3     0x3000       whole-cache maintenance and cache status (``doc/dcache.rst``)
+4     0x4000       instruction trace encoder and trace buffer (``doc/trace.rst``)
 ===== ============ ===================================================================
 
 ``err`` (an unmapped block or register, a write to a read-only or locked register, any U-mode
@@ -412,4 +413,5 @@ IrqSources          64         16         interrupt inputs
 IrqPrioBits         3          3          priority bits per interrupt source
 DbgTriggers         4          4          hardware triggers
 FaultLogEntries     8          4          fault-collector log entries
+TraceBufBytes       4096       1024       trace buffer bytes (``doc/trace.rst``)
 =================== ========== ========== =================================================

@@ -21,6 +21,7 @@ Ibadan-CPU
    irq
    model
    debug
+   trace
    verification
    testplan
    known-issues

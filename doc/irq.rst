@@ -35,9 +35,10 @@ The load-store unit reaches the window 0x5000_0000 .. 0x5000_FFFF over ``ib_sysr
   is valid in the next cycle, always: the bus never waits and has at most one access in flight.
 * ``ib_sysreg_bus`` decodes ``addr[15:12]`` into blocks 0 (``SysRegBlkIrq``, controller), 1
   (``SysRegBlkTimer``, timer), 2 (``SysRegBlkFault``, fault collector) and 3
-  (``SysRegBlkCache``, cache control). It forwards the request to exactly one target port
+  (``SysRegBlkCache``, cache control) and 4 (``SysRegBlkTrace``, trace, ``doc/trace.rst``).
+  It forwards the request to exactly one target port
   (``<blk>_sysreg_req_valid``, shared payload ``sysreg_blk_req``) and returns that target's
-  response in the next cycle. Blocks 4 to 15 answer ``err`` = 1 and ``rdata`` = 0 from the
+  response in the next cycle. Blocks 5 to 15 answer ``err`` = 1 and ``rdata`` = 0 from the
   fabric itself. A block whose unit is not built answers the same way.
 * A target answers ``err`` = 1 for: a U-mode access (``user`` = 1); an offset with no register;
   a write to a read-only register; a write with ``be`` other than 1111. On ``err`` a write has

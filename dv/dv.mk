@@ -140,6 +140,36 @@ TESTS_TOP += $(TESTS_TOP_DBG)
 TESTS_TOP_DCACHE :=
 TESTS_TOP += $(TESTS_TOP_DCACHE)
 
+# Instruction trace encoder and trace buffer (doc/trace.rst): the program traces itself, dumps
+# the buffer of each session, and the decoder of dv/trace (Rust, over the riscv-etrace package)
+# rebuilds the instruction sequence from the packets and the ELF and compares it with the
+# retire-port records (ib_test_trace).
+TESTS_TOP_TRACE := trace_basic
+TESTS_TOP += $(TESTS_TOP_TRACE)
+CARGO ?= /usr/bin/cargo
+TRACE_DECODER := $(BUILD)/trace/release/ib_trace_decode
+$(TRACE_DECODER): dv/trace/Cargo.toml dv/trace/Cargo.lock $(wildcard dv/trace/src/*.rs)
+	@mkdir -p $(BUILD)/trace
+	CARGO_HOME=$(abspath $(BUILD))/cargo $(CARGO) build --release --locked --quiet \
+	  --manifest-path dv/trace/Cargo.toml --target-dir $(BUILD)/trace
+$(foreach t,$(TESTS_TOP_TRACE),$(eval TB_TEST_$(t) := trace))
+$(foreach t,$(TESTS_TOP_TRACE),$(eval TB_ARGS_$(t) := +trace_decoder=$(TRACE_DECODER) \
+  +trace_params=dv/trace/ib_trace.params +trace_dir=$(BUILD)/test/trace))
+TB_ARGS_trace_basic += +trace_sessions=3
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE),$(BUILD)/test/top/$(c)/$(t).result)): \
+  $(TRACE_DECODER)
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE) trace_ftl,$(BUILD)/sw/$(c)/$(t).elf)): \
+  sw/include/ib_trace.h
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/trace_ftl.elf): dv/tests/cases/ftl_bench.c
+# make bench: trace_bits_per_instr and trace_overflow_drops on the FTL kernel with trace on.
+BENCH_METRICS += trace_bits_per_instr trace_overflow_drops
+BENCH_RUNS += trace:trace:trace_ftl
+BENCH_TARGET_trace_bits_per_instr := <= 1.0
+BENCH_TARGET_trace_overflow_drops := 0
+TB_ARGS_bench_trace := +trace_decoder=$(TRACE_DECODER) +trace_params=dv/trace/ib_trace.params \
+  +trace_dir=$(BUILD)/test/bench/trace
+bench $(BENCH_LOG): $(TRACE_DECODER)
+
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq
 TB_ARGS_irq_work_nmi := +nmi_latency

@@ -14,4 +14,5 @@
 -f rtl/core/core.f
 -f rtl/irq/irq.f
 -f rtl/sysreg/sysreg.f
+-f rtl/trace/trace.f
 -f rtl/top/top.f

@@ -54,4 +54,5 @@ package ib_env_pkg;
   `include "ib_test_icache_reset.sv"
   `include "ib_test_debug_ops.sv"
   `include "ib_test_debug_nmi.sv"
+  `include "ib_test_trace.sv"
 endpackage

@@ -59,7 +59,8 @@ struct ModelConfig {
   // outside (the test bench's device model, the RTL's register).
   uint32_t sysreg_base = 0x50000000u;
   uint32_t sysreg_bytes = 64u * 1024u;
-  uint32_t sysreg_blocks = 4;  // 4 KiB blocks with a target (interrupt, timer, fault, cache)
+  uint32_t sysreg_blocks = 5;  // 4 KiB blocks with a target (interrupt, timer, fault, cache,
+                               // trace)
   uint32_t device_base = 0x60000000u;
   uint32_t device_bytes = 512u * 1024u * 1024u;
   uint32_t mem_base = 0x80000000u;

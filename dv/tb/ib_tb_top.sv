@@ -481,6 +481,7 @@ module ib_tb_top;
       `IB_TB_TEST("icache_reset", ib_test_icache_reset)
       `IB_TB_TEST("debug_ops", ib_test_debug_ops)
       `IB_TB_TEST("debug_nmi", ib_test_debug_nmi)
+      `IB_TB_TEST("trace", ib_test_trace)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");

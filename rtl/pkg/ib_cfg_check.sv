@@ -110,5 +110,13 @@ module ib_cfg_check #(
   if (Cfg.FaultLogEntries < 1 || Cfg.FaultLogEntries > 16) begin : g_bad_fault_log
     $fatal(1, "ib_cfg_t.FaultLogEntries must be 1..16, is %0d", Cfg.FaultLogEntries);
   end
+  // Trace buffer: whole 256-word macros of the RAM wrapper, a 16-bit byte offset at most
+  if (!is_pow2(
+      Cfg.TraceBufBytes
+    ) || Cfg.TraceBufBytes < 1024 || Cfg.TraceBufBytes > 65536) begin : g_bad_trace_buf
+    $fatal(
+      1, "ib_cfg_t.TraceBufBytes must be a power of two, 1 KiB..64 KiB, is %0d", Cfg.TraceBufBytes
+    );
+  end
 
 endmodule

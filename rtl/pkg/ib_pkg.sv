@@ -43,6 +43,7 @@ package ib_pkg;
   localparam logic [3:0] SysRegBlkTimer = 4'h1;  // machine timer and software interrupt
   localparam logic [3:0] SysRegBlkFault = 4'h2;  // fault collector
   localparam logic [3:0] SysRegBlkCache = 4'h3;  // whole-cache maintenance and cache status
+  localparam logic [3:0] SysRegBlkTrace = 4'h4;  // trace encoder and trace buffer
 
   // Multiplier implementations (ib_cfg_t.MulImpl; doc/execute.rst, "Multiplier")
   localparam int unsigned MulImplPipelined = 0;  // ib_mul: two cycles, one multiply a cycle
@@ -94,6 +95,8 @@ package ib_pkg;
     int unsigned DbgTriggers;       // hardware triggers, 4
     // Fault collector
     int unsigned FaultLogEntries;   // error-log entries
+    // Instruction trace
+    int unsigned TraceBufBytes;     // trace buffer, power of two, 1 KiB..64 KiB
   } ib_cfg_t;
 
   // Main configuration: FTL firmware core.
@@ -127,7 +130,8 @@ package ib_pkg;
     IrqSources: 64,
     IrqPrioBits: 3,
     DbgTriggers: 4,
-    FaultLogEntries: 8
+    FaultLogEntries: 8,
+    TraceBufBytes: 4 * 1024
   };
 
   // Smallest configuration: NAND channel core. Still dual-issue.
@@ -161,7 +165,8 @@ package ib_pkg;
     IrqSources: 16,
     IrqPrioBits: 3,
     DbgTriggers: 4,
-    FaultLogEntries: 4
+    FaultLogEntries: 4,
+    TraceBufBytes: 1024
   };
 
   // ---------------------------------------------------------------------------------------------

@@ -1,10 +1,10 @@
 // ib_sysreg_bus: fabric of the core-local register window (ib_pkg::SysRegBase, 64 KiB).
 //
-// Decodes address bits [15:12] of a request into the four blocks (ib_pkg::SysRegBlk*:
-// interrupt controller, machine timer, fault collector, cache control), raises the valid of
-// exactly that block's target port and sends the request payload to all four. Each target
-// registers its answer; the fabric returns, in the cycle after the request, the response of
-// the block it selected, or err for an address outside the four blocks.
+// Decodes address bits [15:12] of a request into the five blocks (ib_pkg::SysRegBlk*:
+// interrupt controller, machine timer, fault collector, cache control, trace), raises the
+// valid of exactly that block's target port and sends the request payload to all five. Each
+// target registers its answer; the fabric returns, in the cycle after the request, the
+// response of the block it selected, or err for an address outside the five blocks.
 // Latency: response in the cycle after the request. Handshakes: one cycle of valid, no ready;
 // the bus never waits and holds at most one access (the load-store unit issues one at a time).
 module ib_sysreg_bus #(
@@ -24,17 +24,19 @@ module ib_sysreg_bus #(
   output logic        timer_req_valid_o,    // block 1: machine timer, software interrupt
   output logic        fault_req_valid_o,    // block 2: fault collector
   output logic        cache_req_valid_o,    // block 3: cache control
+  output logic        trace_req_valid_o,    // block 4: trace encoder and buffer
   output sysreg_req_t blk_req_o,
   input  sysreg_rsp_t irq_rsp_i,
   input  sysreg_rsp_t timer_rsp_i,
   input  sysreg_rsp_t fault_rsp_i,
-  input  sysreg_rsp_t cache_rsp_i
+  input  sysreg_rsp_t cache_rsp_i,
+  input  sysreg_rsp_t trace_rsp_i
 );
   import ib_pkg::*;
 
   localparam int unsigned BlkLsb = SysRegBlockBits;
 
-  // The configuration does not size the fabric: every shipped system has the four blocks.
+  // The configuration does not size the fabric: every shipped system has the five blocks.
   logic unused_cfg;
   assign unused_cfg = ^Cfg.IrqSources;
 
@@ -48,6 +50,7 @@ module ib_sysreg_bus #(
   assign timer_req_valid_o = req_valid_i && (blk == SysRegBlkTimer);
   assign fault_req_valid_o = req_valid_i && (blk == SysRegBlkFault);
   assign cache_req_valid_o = req_valid_i && (blk == SysRegBlkCache);
+  assign trace_req_valid_o = req_valid_i && (blk == SysRegBlkTrace);
   assign blk_req_o = req_i;
 
   // ---------------------------------------------------------------------------------------------
@@ -76,6 +79,7 @@ module ib_sysreg_bus #(
         SysRegBlkTimer: rsp_o = timer_rsp_i;
         SysRegBlkFault: rsp_o = fault_rsp_i;
         SysRegBlkCache: rsp_o = cache_rsp_i;
+        SysRegBlkTrace: rsp_o = trace_rsp_i;
         default: rsp_o.err = 1'b1;
       endcase
     end
@@ -85,7 +89,7 @@ module ib_sysreg_bus #(
   // One-hot target select, and a known block on every request.
   a_one_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-    {irq_req_valid_o, timer_req_valid_o, fault_req_valid_o, cache_req_valid_o}
+    {irq_req_valid_o, timer_req_valid_o, fault_req_valid_o, cache_req_valid_o, trace_req_valid_o}
   ))
   else $error("ib_sysreg_bus: more than one target selected");
   a_req_known :

@@ -378,11 +378,13 @@ module ib_top #(
   logic           timer_sysreg_req_valid;
   logic           fault_sysreg_req_valid;
   logic           cache_sysreg_req_valid;
+  logic           trace_sysreg_req_valid;
   ib_sysreg_req_t sysreg_blk_req;
   ib_sysreg_rsp_t irq_sysreg_rsp;
   ib_sysreg_rsp_t timer_sysreg_rsp;
   ib_sysreg_rsp_t fault_sysreg_rsp;
   ib_sysreg_rsp_t cache_sysreg_rsp;
+  ib_sysreg_rsp_t trace_sysreg_rsp;
 
   ib_sysreg_bus #(
     .Cfg(Cfg)
@@ -396,11 +398,13 @@ module ib_top #(
     .timer_req_valid_o(timer_sysreg_req_valid),
     .fault_req_valid_o(fault_sysreg_req_valid),
     .cache_req_valid_o(cache_sysreg_req_valid),
+    .trace_req_valid_o(trace_sysreg_req_valid),
     .blk_req_o        (sysreg_blk_req),
     .irq_rsp_i        (irq_sysreg_rsp),
     .timer_rsp_i      (timer_sysreg_rsp),
     .fault_rsp_i      (fault_sysreg_rsp),
-    .cache_rsp_i      (cache_sysreg_rsp)
+    .cache_rsp_i      (cache_sysreg_rsp),
+    .trace_rsp_i      (trace_sysreg_rsp)
   );
 
   ib_irq_ctrl #(
@@ -431,6 +435,20 @@ module ib_top #(
     .mtime_o           (mtime),
     .irq_timer_o       (irq_m_timer),
     .irq_soft_o        (irq_m_soft)
+  );
+
+  // Instruction trace encoder and trace buffer (doc/trace.rst): the retire port and mtime in,
+  // its registers in the trace block of the system-register bus.
+  ib_trace #(
+    .Cfg(Cfg)
+  ) u_trace (
+    .clk_i             (clk_i),
+    .rst_ni            (core_rst_n),
+    .retire_i          (retire),
+    .mtime_i           (mtime),
+    .sysreg_req_valid_i(trace_sysreg_req_valid),
+    .sysreg_req_i      (sysreg_blk_req),
+    .sysreg_rsp_o      (trace_sysreg_rsp)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -145,8 +145,8 @@ main:
   li s1, IB_ITCM_BASE + IB_ITCM_BYTES
   lbu a1, 8(s1)
   COUNT_IS(2, 22)
-  EXPECT(IB_EXC_LOAD_ACCESS, IB_SYSREG_BASE + 0x4000)
-  li s1, IB_SYSREG_BASE + 0x4000      // system-register block 4: no target, err
+  EXPECT(IB_EXC_LOAD_ACCESS, IB_SYSREG_BASE + 0x5000)
+  li s1, IB_SYSREG_BASE + 0x5000      // system-register block 5: no target, err
   lw a1, 0(s1)
   COUNT_IS(3, 23)
   EXPECT(IB_EXC_STORE_ACCESS, 0x30000010)

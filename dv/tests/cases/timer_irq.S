@@ -6,7 +6,7 @@
 //     moves mtimecmp to all ones (MTIP falls) and counts. Four rounds.
 // (3) Software interrupt: MSIP = 1 with mie.MSIE; the handler checks mcause 0x8000_0003,
 //     clears MSIP and counts.
-// (4) Register port: MTIMECMPH reads back what was written; a store to block 4 (no target)
+// (4) Register port: MTIMECMPH reads back what was written; a store to block 5 (no target)
 //     is a precise store access fault with mtval = its address.
 #include "ib_test.h"
 
@@ -86,8 +86,8 @@ soft:
   CHECK_REGS(t0, t1, 4)
   li t0, -1
   sw t0, 0x00C(s0)
-  li s2, IB_SYSREG_BASE + 0x4000
-  sw t0, 0(s2)                          // block 4 answers err: store access fault
+  li s2, IB_SYSREG_BASE + 0x5000
+  sw t0, 0(s2)                          // block 5 answers err: store access fault
   la t1, fault_count
   lw t1, 0(t1)
   CHECK_EQ(t1, 1, 5)
@@ -135,7 +135,7 @@ on_soft:
   j count
 on_fault:
   csrr t0, mtval
-  li t1, IB_SYSREG_BASE + 0x4000
+  li t1, IB_SYSREG_BASE + 0x5000
   bne t0, t1, bad_timer
   csrr t0, mepc
   addi t0, t0, 4

@@ -223,11 +223,11 @@ t_acc_sw:
   sw a1, 8(a0)
   EXPECT_TRAP(54, 7, t_acc_sw)
   EXPECT_TVAL(55, UNMAPPED + 8)
-  li a0, 0x50004000            // system-register block 4: no target, err
+  li a0, 0x50005000            // system-register block 5: no target, err
 t_acc_lb:
   lb a1, 3(a0)
   EXPECT_TRAP(56, 5, t_acc_lb)
-  EXPECT_TVAL(57, 0x50004003)
+  EXPECT_TVAL(57, 0x50005003)
   li a0, 0x00001000            // below ITCM: outside the memory map
 t_acc_sh:
   sh a1, 2(a0)
