@@ -143,6 +143,16 @@ each stretch of trace between losses to equal a contiguous run of the retire log
 and interrupt flag) included. A wrapped dump is decoded from the first byte offset at which the
 whole dump decodes and matches.
 
+``make bench`` runs ``trace_ftl`` (``dv/tests/cases/trace_ftl.c``: the FTL kernel of
+``ftl_bench.c`` with trace on, circular buffer, a sync packet every 256 packets) and reports
+``trace_bits_per_instr``, the bits of the last buffer's contents from its first sync packet on
+per instruction the decoder rebuilt and matched (target at most 1.0), and
+``trace_overflow_drops``, the drop counter at the end (target 0). Measured on ftl, seed 1:
+0.272 bits per instruction (4096 bytes, 1166 packets, 120389 instructions), 0 drops, IPC 1.297
+with trace on. ``trace_basic``'s sessions, dense with calls and indirect calls, measure 2.4 to
+3.0 bits per instruction. The encoder keeps up with two retirements a cycle: the FIFO takes two
+packets a cycle and at most one retirement in two makes a packet in these programs.
+
 Limits: an exception taken at the target of an uninferable discontinuity with no instruction
 retired in between (``thaddr`` = 0 in the specification's algorithm) and a trap taken before the
 first instruction of another trap's handler are reported with one format 3 subformat 1 packet

@@ -161,14 +161,6 @@ $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE),$(BUILD)/test/top/$(c)/$(t).r
 $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE) trace_ftl,$(BUILD)/sw/$(c)/$(t).elf)): \
   sw/include/ib_trace.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/trace_ftl.elf): dv/tests/cases/ftl_bench.c
-# make bench: trace_bits_per_instr and trace_overflow_drops on the FTL kernel with trace on.
-BENCH_METRICS += trace_bits_per_instr trace_overflow_drops
-BENCH_RUNS += trace:trace:trace_ftl
-BENCH_TARGET_trace_bits_per_instr := <= 1.0
-BENCH_TARGET_trace_overflow_drops := 0
-TB_ARGS_bench_trace := +trace_decoder=$(TRACE_DECODER) +trace_params=dv/trace/ib_trace.params \
-  +trace_dir=$(BUILD)/test/bench/trace
-bench $(BENCH_LOG): $(TRACE_DECODER)
 
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq
@@ -542,6 +534,16 @@ TB_ARGS_bench_dma := +dma_partial_pct=30
 BENCH_METRICS += iaxi_timeout_nmi_cycles
 BENCH_RUNS += iaxi_timeout_nmi_cycles:icache:icache_tmo
 BENCH_TARGET_iaxi_timeout_nmi_cycles := <= 16
+
+# The instruction trace on the FTL kernel (trace_ftl, ib_test_trace +bench=trace): bits of trace
+# per retired instruction over the decoded buffer and packets dropped (doc/trace.rst).
+BENCH_METRICS += trace_bits_per_instr trace_overflow_drops
+BENCH_RUNS += trace:trace:trace_ftl
+BENCH_TARGET_trace_bits_per_instr := <= 1.0
+BENCH_TARGET_trace_overflow_drops := 0
+TB_ARGS_bench_trace := +trace_decoder=$(TRACE_DECODER) +trace_params=dv/trace/ib_trace.params \
+  +trace_dir=$(BUILD)/test/bench/trace
+bench: $(TRACE_DECODER)
 
 bench: $(call tb_bin,ftl)
 	@mkdir -p $(BENCH_DIR)
