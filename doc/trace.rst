@@ -59,6 +59,12 @@ instruction H and the next element N, in this order:
   unreported: format 2 or 1 with the address of H, so that the decoder follows up to H;
 * 31 branches are unreported: format 1 with ``branches`` = 0 (a full map, no address).
 
+When N is unqualified (tracing stopped by register, or filter 0 no longer admits the
+instructions), H is reported as above, and the next step that makes no packet of its own (at
+the latest the one that takes the next qualified instruction, before its start packet) sends
+format 3 subformat 3 (support) with ``qual_status`` = ended, reported: the decoder stops
+following there.
+
 A conditional branch's outcome is taken when N's address differs from the branch's next
 sequential address; it joins the branch map (1 = not taken, oldest in bit 0) unless a format 3
 packet reports H, which carries it in its ``branch`` field. Format 3 packets carry ``time``:
@@ -75,8 +81,8 @@ format 3 subformat 0.
 Not built (stated in ``trTeInstFeatures``, which reads 0): the optional return-address stack
 (implicit return), the branch predictor mode, the jump target cache, sequentially inferred
 jumps, full-address mode, the trigger unit's trace actions (start and stop are by register),
-data trace and context (``nocontext_p`` = 1). The support packet is sent after lost packets
-only, not when tracing starts or stops.
+data trace and context (``nocontext_p`` = 1). No support packet is sent when tracing starts
+(the start packet follows at once); one is sent when it ends and after lost packets.
 
 Packet loss
 -----------
@@ -129,12 +135,14 @@ Software
 Verification
 ------------
 
-``trace_basic`` (``dv/tests/cases/trace_basic.c``, ``ib_test_trace``) traces three sessions on
+``trace_basic`` (``dv/tests/cases/trace_basic.c``, ``ib_test_trace``) traces four sessions on
 both configurations: every instruction type (taken and not-taken branches, 32-bit and
 compressed, calls, returns, indirect calls, a loop that fills the branch map), an ``ecall``, a
 load access fault, the machine-timer interrupt, each returning with ``mret``; a session that
-wraps the buffer; and a session whose sink is switched off so that packets are lost (the
-program checks the drop counter and the overflow flag). The test bench records the retire port,
+wraps the buffer; a session whose sink is switched off so that packets are lost (the program
+checks the drop counter and the overflow flag); and a session under filter 0's address range
+(two leaf functions), each call a stretch from its start packet to the support packet after
+its return. The test bench records the retire port,
 and the program's dumps are read from the reference model's memory. The decoder
 ``dv/trace`` (a Rust program over the ``riscv-etrace`` package, an implementation of the
 Efficient Trace decoder not written here; built with cargo by ``make``) decodes each dump with
@@ -150,14 +158,17 @@ per instruction the decoder rebuilt and matched (target at most 1.0), and
 ``trace_overflow_drops``, the drop counter at the end (target 0). Measured on ftl, seed 1:
 0.272 bits per instruction (4096 bytes, 1166 packets, 120389 instructions), 0 drops, IPC 1.297
 with trace on. ``trace_basic``'s sessions, dense with calls and indirect calls, measure 2.4 to
-3.0 bits per instruction. The encoder keeps up with two retirements a cycle: the FIFO takes two
-packets a cycle and at most one retirement in two makes a packet in these programs.
+3.0 bits per instruction. The encoder decides two retirements a cycle and its FIFO takes two
+packets a cycle, but the packer takes one packet a cycle and the buffer one word (four bytes) a
+cycle: a sustained mix that makes more than one packet a cycle (every retirement the target of
+an uninferable discontinuity, two a cycle), or packets of more than four bytes at one a cycle,
+fills the FIFO and drops packets; the FTL kernel makes one packet per about 100 instructions.
 
 Limits: an exception taken at the target of an uninferable discontinuity with no instruction
 retired in between (``thaddr`` = 0 in the specification's algorithm) and a trap taken before the
 first instruction of another trap's handler are reported with one format 3 subformat 1 packet
 at the next retired instruction: the decoder follows the instruction sequence, but cannot place
 the first trap's EPC. ``mnret`` is an uninferable discontinuity to the encoder; the decoder
-package does not know it, so a trace through the NMI's return is not checked. The filters, the
-privilege-change path (``ppccd``) and the resynchronization after a long run without packets
-are not covered by a test yet.
+package does not know it, so a trace through the NMI's return is not checked. The privilege
+filter, the privilege-change path (``ppccd``, a return to U-mode) and stop-on-wrap are not
+covered by a test yet.

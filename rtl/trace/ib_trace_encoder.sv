@@ -14,6 +14,9 @@
 //   - N is a trap, a privilege change or unqualified, or a resynchronization is due with
 //     branches unreported: format 2 or 1 with the address of H;
 //   - 31 branches unreported: format 1 without address.
+// When N is unqualified, the next step that makes no packet sends a format 3 subformat 3
+// (support) packet with qual_status "ended, reported" (tracing stopped or the filter no longer
+// admits the instructions).
 // Addresses of formats 1 and 2 are differential (H minus the last address sent). A
 // resynchronization is due after 2**(sync_max+4) packets. Packets go into a FIFO of Depth
 // entries, two writes a cycle; when fewer than two entries are free, the cycle's packets are
@@ -63,6 +66,7 @@ module ib_trace_encoder #(
     logic [31:0]            t_tval;      // the pending trap: tval
     logic                   first_pend;  // the next qualified instruction starts the trace
     logic                   lost;        // packets were dropped: a support packet is owed
+    logic                   ended;       // tracing ended after H: a support packet is owed
     logic [31:0]            last_addr;   // last address sent
     logic [4:0]             bcount;      // branches not yet reported
     logic [BranchMapBits-1:0] bmap;      // their outcomes, 1 = not taken, oldest in bit 0
@@ -135,16 +139,31 @@ module ib_trace_encoder #(
         n.bcount = bcount;
         n.bmap = bmap;
       end
-      // After lost packets the first packet is a support packet, and tracing restarts.
-      // (When there is no room this cycle, it is dropped too and stays owed.)
-      if (pkt && s.lost) begin
-        d = '0;
-        d.format = FmtSync;
-        d.subformat = SubSupport;
-        d.qual_status = QualTraceLost;
-        n.lost = 1'b0;
-        n.first_pend = 1'b1;
-      end
+    end
+    // The end of qualification: a support packet (ended, last instruction reported) in the
+    // first step after the report that makes no packet of its own (at the latest the step in
+    // which the next qualified instruction is taken, so before its start packet).
+    if (!pkt && s.ended) begin
+      pkt = 1'b1;
+      d = '0;
+      d.format = FmtSync;
+      d.subformat = SubSupport;
+      d.qual_status = QualEndedRep;
+      n.ended = 1'b0;
+    end
+    if (decide && next_unq) begin
+      n.ended = 1'b1;
+    end
+    // After lost packets the first packet is a support packet, and tracing restarts. (When
+    // there is no room this cycle, it is dropped too and stays owed.)
+    if (pkt && s.lost) begin
+      d = '0;
+      d.format = FmtSync;
+      d.subformat = SubSupport;
+      d.qual_status = QualTraceLost;
+      n.lost = 1'b0;
+      n.ended = 1'b0;
+      n.first_pend = 1'b1;
     end
     // The element itself
     if (e.valid) begin
@@ -291,7 +310,7 @@ module ib_trace_encoder #(
 
   assign desc_valid_o = (count_q != '0);
   assign desc_o = fifo_q[rptr_q];
-  assign idle_o = !state_q.hold && (count_q == '0);
+  assign idle_o = !state_q.hold && !state_q.ended && (count_q == '0);
   assign drop_o = drop ? 2'(pkt_0) + 2'(pkt_1) : 2'd0;
 
 `ifndef SYNTHESIS

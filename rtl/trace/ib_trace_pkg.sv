@@ -27,6 +27,7 @@ package ib_trace_pkg;
   localparam logic [1:0] SubTrap = 2'd1;  // format 3 subformat 1: trap
   localparam logic [1:0] SubSupport = 2'd3;  // format 3 subformat 3: support
   localparam logic [1:0] QualNoChange = 2'd0;  // qual_status: no change
+  localparam logic [1:0] QualEndedRep = 2'd1;  // qual_status: ended, last instruction reported
   localparam logic [1:0] QualTraceLost = 2'd2;  // qual_status: packets were lost
 
   // Longest payload: format 3 subformat 1 with tval (143 bits), rounded up to whole bytes.

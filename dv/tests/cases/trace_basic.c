@@ -9,13 +9,15 @@
 //     resynchronization every 2**(2+4) packets;
 // (2) packet loss: the sink disabled while the encoder runs, so that its FIFO fills; the drop
 //     counter and the overflow flag must be set; then the sink again, and the encoder's support
-//     packet (trace lost) and a new start packet.
+//     packet (trace lost) and a new start packet;
+// (3) filter 0 on an address range (leaf_mix and leaf_sel): each call traced from a start
+//     packet to its return, which is followed by a support packet (qualification ended).
 #include <stdint.h>
 
 #include "ib_drv.h"
 #include "ib_trace.h"
 
-#define SESSIONS 3u
+#define SESSIONS 4u
 #define BUF_WORDS (IB_TRACE_BUF_BYTES / 4u)
 #define UNMAPPED 0x30000000u
 
@@ -124,5 +126,18 @@ int main(void) {
   *ib_trace_reg(IB_TRACE_RAM_CONTROL) = IB_TRACE_RAM_ACTIVE | IB_TRACE_RAM_ENABLE;
   sink = workload(8);
   if (session_end(2) != 0) return 21;
+
+  // (3)
+  const uint32_t lo = (uint32_t)(uintptr_t)leaf_mix;
+  const uint32_t hi = (uint32_t)(uintptr_t)workload - 2u;  // leaf_sel's last halfword
+  if (!(lo < (uint32_t)(uintptr_t)leaf_sel && (uint32_t)(uintptr_t)leaf_sel < hi)) return 22;
+  *ib_trace_reg(IB_TRACE_FILTER0_ADDR_LOW) = lo;
+  *ib_trace_reg(IB_TRACE_FILTER0_ADDR_HIGH) = hi;
+  *ib_trace_reg(IB_TRACE_FILTER0_CONTROL) = IB_TRACE_FILTER_ENABLE | IB_TRACE_FILTER_MATCH_ADDR;
+  *ib_trace_reg(IB_TRACE_TE_INST_FILTERS) = 1u;
+  ib_trace_start(0, 4);
+  sink = workload(9);
+  if (session_end(3) != 0) return 23;
+  *ib_trace_reg(IB_TRACE_TE_INST_FILTERS) = 0;
   return 0;
 }

@@ -11,8 +11,9 @@
 //!   wrap    the buffer wrapped: its first bytes may be the tail of a packet, so decoding
 //!           starts at the first offset from which the whole dump decodes and matches
 //!
-//! Every stretch of trace between packet losses (support packets with qual_status "trace
-//! lost") must equal a contiguous run of the retire log, in order, instructions and traps
+//! Every stretch of trace between support packets that end it (qual_status "trace lost", or
+//! qualification ended: tracing stopped, or the filter no longer admits the instructions) must
+//! equal a contiguous run of the retire log, the stretches in order, instructions and traps
 //! (cause and interrupt flag) alike. Exit status 0 when it does, 1 otherwise.
 
 use std::num::NonZeroU8;
@@ -153,9 +154,9 @@ fn reconstruct(
                     synced = true;
                     rec.syncs += 1;
                 }
-                Synchronization::Support(s) if s.qual_status == QualStatus::TraceLost => {
-                    // The tracer learns of the loss (it stops following); a new stretch
-                    // begins at the next synchronization packet.
+                Synchronization::Support(s) if s.qual_status != QualStatus::NoChange => {
+                    // The tracer learns of the loss or of the end of qualification (it stops
+                    // following); a new stretch begins at the next synchronization packet.
                     if synced {
                         tracer
                             .process_te_inst(te)
