@@ -135,14 +135,15 @@ Software
 Verification
 ------------
 
-``trace_basic`` (``dv/tests/cases/trace_basic.c``, ``ib_test_trace``) traces four sessions on
+``trace_basic`` (``dv/tests/cases/trace_basic.c``, ``ib_test_trace``) traces five sessions on
 both configurations: every instruction type (taken and not-taken branches, 32-bit and
 compressed, calls, returns, indirect calls, a loop that fills the branch map), an ``ecall``, a
 load access fault, the machine-timer interrupt, each returning with ``mret``; a session that
 wraps the buffer; a session whose sink is switched off so that packets are lost (the program
 checks the drop counter and the overflow flag); and a session under filter 0's address range
 (two leaf functions), each call a stretch from its start packet to the support packet after
-its return. The test bench records the retire port,
+its return; and a session with privilege changes (``mret`` into a U-mode loop, which returns
+with ``ecall`` from U-mode). The test bench records the retire port,
 and the program's dumps are read from the reference model's memory. The decoder
 ``dv/trace`` (a Rust program over the ``riscv-etrace`` package, an implementation of the
 Efficient Trace decoder not written here; built with cargo by ``make``) decodes each dump with
@@ -170,5 +171,5 @@ first instruction of another trap's handler are reported with one format 3 subfo
 at the next retired instruction: the decoder follows the instruction sequence, but cannot place
 the first trap's EPC. ``mnret`` is an uninferable discontinuity to the encoder; the decoder
 package does not know it, so a trace through the NMI's return is not checked. The privilege
-filter, the privilege-change path (``ppccd``, a return to U-mode) and stop-on-wrap are not
-covered by a test yet.
+filter, stop-on-wrap and the resynchronization with branches unreported are not covered by a
+test yet.

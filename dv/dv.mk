@@ -155,7 +155,7 @@ $(TRACE_DECODER): dv/trace/Cargo.toml dv/trace/Cargo.lock $(wildcard dv/trace/sr
 $(foreach t,$(TESTS_TOP_TRACE),$(eval TB_TEST_$(t) := trace))
 $(foreach t,$(TESTS_TOP_TRACE),$(eval TB_ARGS_$(t) := +trace_decoder=$(TRACE_DECODER) \
   +trace_params=dv/trace/ib_trace.params +trace_dir=$(BUILD)/test/trace))
-TB_ARGS_trace_basic += +trace_sessions=4
+TB_ARGS_trace_basic += +trace_sessions=5
 $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE),$(BUILD)/test/top/$(c)/$(t).result)): \
   $(TRACE_DECODER)
 $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE) trace_ftl,$(BUILD)/sw/$(c)/$(t).elf)): \

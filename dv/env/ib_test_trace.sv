@@ -13,7 +13,7 @@
 // the test passes when the program passes and the decoder accepts every session (its
 // reconstruction matches the retire log).
 class ib_test_trace extends ib_test_base;
-  localparam int unsigned MaxSessions = 4;
+  localparam int unsigned MaxSessions = 8;
 
   string            lines[$];
   bit               sampling;
@@ -95,6 +95,10 @@ class ib_test_trace extends ib_test_base;
       return;
     end
     if (!$value$plusargs("trace_sessions=%d", sessions)) sessions = 1;
+    if (sessions > MaxSessions) begin
+      fail($sformatf("+trace_sessions=%0d: at most %0d sessions", sessions, MaxSessions));
+      return;
+    end
     buf_words = (cfg.cfg_name == "channel") ? 256 : 1024;
     words_addr = symbol("ib_tr_words");
     buf_addr = symbol("ib_tr_buf");
@@ -111,7 +115,7 @@ class ib_test_trace extends ib_test_base;
     end
     foreach (lines[i]) $fdisplay(fd, "%s", lines[i]);
     $fclose(fd);
-    for (int unsigned k = 0; k < sessions && k < MaxSessions; k++) begin
+    for (int unsigned k = 0; k < sessions; k++) begin
       int unsigned n;
       string bin;
       string wrap_arg;

@@ -11,13 +11,15 @@
 //     counter and the overflow flag must be set; then the sink again, and the encoder's support
 //     packet (trace lost) and a new start packet;
 // (3) filter 0 on an address range (leaf_mix and leaf_sel): each call traced from a start
-//     packet to its return, which is followed by a support packet (qualification ended).
+//     packet to its return, which is followed by a support packet (qualification ended);
+// (4) privilege changes: mret into a U-mode loop (PMP region 0 lets U-mode fetch from ITCM),
+//     which ends with ecall from U-mode; the hook returns to M-mode.
 #include <stdint.h>
 
 #include "ib_drv.h"
 #include "ib_trace.h"
 
-#define SESSIONS 4u
+#define SESSIONS 5u
 #define BUF_WORDS (IB_TRACE_BUF_BYTES / 4u)
 #define UNMAPPED 0x30000000u
 
@@ -28,9 +30,19 @@ volatile uint32_t ib_tr_wp[SESSIONS];
 static volatile uint32_t traps;
 static volatile uint32_t timer_irqs;
 static volatile uint32_t sink;
+static volatile uint32_t user_resume;  // M-mode address after the U-mode loop's ecall
+static volatile uint32_t user_ecalls;
+
+#define MSTATUS_MPP (3u << 11)
+#define PMP_NAPOT_RX 0x1Du  // A = NAPOT, X, R
 
 static uint32_t trap_hook(uint32_t mcause, uint32_t mepc, uint32_t mtval) {
   (void)mtval;
+  if (mcause == 8u) {  // ecall from U-mode: back to M-mode after the U-mode loop
+    __asm__ volatile("csrs mstatus, %0" ::"r"(MSTATUS_MPP));
+    user_ecalls++;
+    return user_resume;
+  }
   if (mcause == (IB_MCAUSE_INTERRUPT | 7u)) {
     ib_timer_set_compare(~0ull);
     timer_irqs++;
@@ -77,6 +89,33 @@ __attribute__((noinline)) static uint32_t branch_run(uint32_t seed) {
     __asm__ volatile("bltz %0, 1f\n\taddi %0, %0, 3\n1:" : "+r"(acc));
   }
   return acc;
+}
+
+// Runs a U-mode loop of 24 rounds with a branch each way, entered with mret; its ecall comes
+// back to label 1 in M-mode. The loop uses t1 and t2 only.
+static void run_user(void) {
+  __asm__ volatile(
+      "  la t0, 1f\n"
+      "  sw t0, %0\n"
+      "  la t0, 2f\n"
+      "  csrw mepc, t0\n"
+      "  li t0, %1\n"
+      "  csrc mstatus, t0\n"
+      "  mret\n"
+      "2:\n"
+      "  li t1, 24\n"
+      "3:\n"
+      "  addi t1, t1, -1\n"
+      "  andi t2, t1, 1\n"
+      "  beqz t2, 4f\n"
+      "  addi t2, t2, 5\n"
+      "4:\n"
+      "  bnez t1, 3b\n"
+      "  ecall\n"
+      "1:\n"
+      : "=m"(user_resume)
+      : "i"(MSTATUS_MPP)
+      : "t0", "t1", "t2", "memory");
 }
 
 static int session_end(uint32_t k) {
@@ -139,5 +178,16 @@ int main(void) {
   sink = workload(9);
   if (session_end(3) != 0) return 23;
   *ib_trace_reg(IB_TRACE_TE_INST_FILTERS) = 0;
+
+  // (4)
+  const uint32_t itcm_napot = (IB_ITCM_BASE | (IB_ITCM_BYTES / 2u - 1u)) >> 2;
+  __asm__ volatile("csrw pmpaddr0, %0" ::"r"(itcm_napot));
+  __asm__ volatile("csrw pmpcfg0, %0" ::"r"(PMP_NAPOT_RX));
+  ib_trace_start(0, 4);
+  sink = workload(3);
+  run_user();
+  sink = workload(3);
+  if (session_end(4) != 0) return 24;
+  if (user_ecalls != 1u) return 25;
   return 0;
 }
