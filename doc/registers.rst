@@ -186,61 +186,61 @@ Writes take the byte enables; read-only fields and WARL fields keep their legal 
 offset not listed and any U-mode access answer ``err`` (a precise access fault). Responses come
 in the cycle after the request.
 
-====== ======================== ====== ========== ================================================
-Offset Name                     Access Reset      Fields
-====== ======================== ====== ========== ================================================
+====== ======================== ====== =========== ================================================
+Offset Name                     Access Reset       Fields
+====== ======================== ====== =========== ================================================
 0x000  ``trTeControl``          RW     0x0041_0038 [0] ``trTeActive``, [1] ``trTeEnable``, [2]
-                                                  ``trTeInstTracing``: the encoder traces while
-                                                  all three are 1; [3] ``trTeEmpty`` (RO): no
-                                                  instruction held, no packet in the FIFO, the
-                                                  packer and its word buffer empty; [6:4]
-                                                  ``trTeInstMode`` (WARL, 3: branch trace);
-                                                  [12] ``trTeInstStallOrOverflow``: set when a
-                                                  packet is dropped, write 1 to clear; [17:16]
-                                                  ``trTeInstSyncMode`` (WARL: 0 off, 1 count
-                                                  te_inst packets); [23:20]
-                                                  ``trTeInstSyncMax``: a sync packet after
-                                                  2**(n+4) packets. Other fields read 0
-                                                  (``trTeInstStallEna`` 0: the core never
-                                                  stalls; ``trTeFormat`` 0: Efficient Trace)
+                                                   ``trTeInstTracing``: the encoder traces while
+                                                   all three are 1; [3] ``trTeEmpty`` (RO): no
+                                                   instruction held, no packet in the FIFO, the
+                                                   packer and its word buffer empty; [6:4]
+                                                   ``trTeInstMode`` (WARL, 3: branch trace);
+                                                   [12] ``trTeInstStallOrOverflow``: set when a
+                                                   packet is dropped, write 1 to clear; [17:16]
+                                                   ``trTeInstSyncMode`` (WARL: 0 off, 1 count
+                                                   te_inst packets); [23:20]
+                                                   ``trTeInstSyncMax``: a sync packet after
+                                                   2**(n+4) packets. Other fields read 0
+                                                   (``trTeInstStallEna`` 0: the core never
+                                                   stalls; ``trTeFormat`` 0: Efficient Trace)
 0x004  ``trTeImpl``             RO     0x0000_0101 [3:0] version 1, [8] a RAM sink is present
-0x008  ``trTeInstFeatures``     RO     0          every optional mode off: differential
-                                                  addresses, trap addresses sent, no sequential
-                                                  jumps, no implicit return, no branch
-                                                  prediction, no jump target cache
-0x00C  ``trTeInstFilters``      RW     0          [0]: filter 0 applies to instruction trace
-0x0F0  drop counter             RW     0          packets dropped since the last write (any
-                                                  write clears it), saturating
-0x400  filter 0 control         RW     0          [0] enable; [1] match privilege; [2] match
-                                                  the address range; [11:8] privilege mask (bit
-                                                  p admits privilege p: 0 U, 3 M). An
-                                                  instruction is traced when every enabled match
-                                                  holds
-0x408  filter 0 address low     RW     0          lowest address traced ([0] reads 0)
+0x008  ``trTeInstFeatures``     RO     0           every optional mode off: differential
+                                                   addresses, trap addresses sent, no sequential
+                                                   jumps, no implicit return, no branch
+                                                   prediction, no jump target cache
+0x00C  ``trTeInstFilters``      RW     0           [0]: filter 0 applies to instruction trace
+0x0F0  drop counter             RW     0           packets dropped since the last write (any
+                                                   write clears it), saturating
+0x400  filter 0 control         RW     0           [0] enable; [1] match privilege; [2] match
+                                                   the address range; [11:8] privilege mask (bit
+                                                   p admits privilege p: 0 U, 3 M). An
+                                                   instruction is traced when every enabled match
+                                                   holds
+0x408  filter 0 address low     RW     0           lowest address traced ([0] reads 0)
 0x410  filter 0 address high    RW     0xFFFF_FFFE highest address traced ([0] reads 0)
-0x800  ``trRamControl``         RW     0          [0] ``trRamActive``, [1] ``trRamEnable``: the
-                                                  sink writes while both are 1, else the packer
-                                                  waits and the encoder drops packets once its
-                                                  FIFO is full; [3] ``trRamEmpty`` (RO): write
-                                                  pointer at the start, no wrap; [8]
-                                                  ``trRamStopOnWrap``: stop at the limit instead
-                                                  of wrapping. ``trRamMode`` [4] reads 0 (SRAM)
+0x800  ``trRamControl``         RW     0           [0] ``trRamActive``, [1] ``trRamEnable``: the
+                                                   sink writes while both are 1, else the packer
+                                                   waits and the encoder drops packets once its
+                                                   FIFO is full; [3] ``trRamEmpty`` (RO): write
+                                                   pointer at the start, no wrap; [8]
+                                                   ``trRamStopOnWrap``: stop at the limit instead
+                                                   of wrapping. ``trRamMode`` [4] reads 0 (SRAM)
 0x804  ``trRamImpl``            RO     0x0000_0101 [3:0] version 1, [8] SRAM mode
-0x810  ``trRamStartLow``        RW     0          first byte offset of the buffer (word aligned)
+0x810  ``trRamStartLow``        RW     0           first byte offset of the buffer (word aligned)
 0x814  ``trRamStartHigh``       RO     0
-0x818  ``trRamLimitLow``        RW     size       byte offset after the last word used (word
-                                                  aligned, at most ``Cfg.TraceBufBytes``)
+0x818  ``trRamLimitLow``        RW     size        byte offset after the last word used (word
+                                                   aligned, at most ``Cfg.TraceBufBytes``)
 0x81C  ``trRamLimitHigh``       RO     0
-0x820  ``trRamWPLow``           RW     0          [k:2] write pointer (byte offset of the next
-                                                  word), [0] ``trRamWrap``: the pointer passed
-                                                  the limit. A write sets both (and leaves stop
-                                                  mode)
+0x820  ``trRamWPLow``           RW     0           [k:2] write pointer (byte offset of the next
+                                                   word), [0] ``trRamWrap``: the pointer passed
+                                                   the limit. A write sets both (and leaves stop
+                                                   mode)
 0x824  ``trRamWPHigh``          RO     0
-0x828  ``trRamRPLow``           RW     0          [k:2] read pointer of ``trRamData``
+0x828  ``trRamRPLow``           RW     0           [k:2] read pointer of ``trRamData``
 0x82C  ``trRamRPHigh``          RO     0
-0x840  ``trRamData``            RO     --         the word at the read pointer; the pointer
-                                                  advances by 4 and wraps at the limit
-====== ======================== ====== ========== ================================================
+0x840  ``trRamData``            RO     --          the word at the read pointer; the pointer
+                                                   advances by 4 and wraps at the limit
+====== ======================== ====== =========== ================================================
 
 The buffer holds encapsulation packets back to back, byte 0 of a word in bits [7:0]. Software
 dumps it oldest word first: from the start to the write pointer, or, when ``trRamWrap`` is

@@ -10,25 +10,25 @@ and driver ``sw/include/ib_trace.h``). The core never waits for trace.
 Structure
 ---------
 
-=================== =========================================================================
-Module              Function
-=================== =========================================================================
-``ib_trace``        the unit: retire port and ``mtime`` in, one system-register block
+==================== =========================================================================
+Module               Function
+==================== =========================================================================
+``ib_trace``         the unit: retire port and ``mtime`` in, one system-register block
 ``ib_trace_ingress`` registers both slots of the retire port (``ib_retire_t``) and turns each
-                    record into a trace element: instruction type (conditional branch,
-                    uninferable discontinuity, other) from its bits, address, next sequential
-                    address, privilege, or a trap (exception or interrupt) with cause and
-                    tval; qualification by the enable bits and filter 0
+                     record into a trace element: instruction type (conditional branch,
+                     uninferable discontinuity, other) from its bits, address, next sequential
+                     address, privilege, or a trap (exception or interrupt) with cause and
+                     tval; qualification by the enable bits and filter 0
 ``ib_trace_encoder`` the branch trace algorithm for both elements of a cycle, a packet FIFO
-                    of 8 entries with two writes a cycle, the resynchronization counter, packet
-                    loss
-``ib_trace_packer`` te_inst payload of each packet, trailing-bit compression, encapsulation
-                    header, packing into 32-bit words (a 24-byte word buffer)
-``ib_trace_sink``   the trace buffer: ``ib_ram_1p`` of ``Cfg.TraceBufBytes`` (ftl 4 KiB, four
-                    256x32 macros; channel 1 KiB, one), start, limit, write pointer, wrap flag,
-                    circular or stop-on-wrap, read pointer
-``ib_trace_regs``   the trace control interface registers
-=================== =========================================================================
+                     of 8 entries with two writes a cycle, the resynchronization counter, packet
+                     loss
+``ib_trace_packer``  te_inst payload of each packet, trailing-bit compression, encapsulation
+                     header, packing into 32-bit words (a 24-byte word buffer)
+``ib_trace_sink``    the trace buffer: ``ib_ram_1p`` of ``Cfg.TraceBufBytes`` (ftl 4 KiB, four
+                     256x32 macros; channel 1 KiB, one), start, limit, write pointer, wrap flag,
+                     circular or stop-on-wrap, read pointer
+``ib_trace_regs``    the trace control interface registers
+==================== =========================================================================
 
 Latency: a retirement reaches the encoder one cycle after the retire port, its packet (when it
 has one) is in the FIFO one cycle later, and a packet leaves the FIFO into the packer's
