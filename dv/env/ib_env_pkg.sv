@@ -61,4 +61,5 @@ package ib_env_pkg;
   `include "ib_order_monitor.sv"
   `include "ib_test_bus_fault.sv"
   `include "ib_test_fault_rec.sv"
+  `include "ib_test_trace.sv"
 endpackage
