@@ -92,8 +92,10 @@ cache probes the following lines one after the other (up to ``AxiMaxReads - 1`` 
 most 3): a probe reads the tags of the line's set (in a cycle of a refill's data write, when
 the tag arrays are free, or before the next incoming request), and a line that neither the
 arrays nor a buffer hold is read into a free buffer with an INCR burst from beat 0, provided
-two buffers are free (one is kept for demand misses). The chain stops at the end of the Memory
-region. Each buffer uses its own AXI ID (its index); R beats of different IDs may arrive in any
+two buffers are free (one is kept for demand misses). The chain stops at a 4 KiB boundary
+(the next line is in another page, where software places PMP regions for code at a granularity
+of 4 KiB or coarser; a PMP region boundary inside a page is not seen by the prefetch) and at
+the end of the Memory region. Each buffer uses its own AXI ID (its index); R beats of different IDs may arrive in any
 order and interleaved, and are routed by RID. ``RREADY`` is always high.
 
 Measured by ``icache_throughput`` (AXI latency 1 to 8 cycles, ``ARREADY`` always high): a
@@ -132,16 +134,35 @@ parity bit per halfword. In F2:
   and reported as a corrected event (``ERR_SRC_ICACHE``, the line address, ``way``); the
   lookup continues as a miss or a hit of another way;
 * a data parity error in the hit way invalidates the way, reports a corrected event (the word
-  address, ``way``) and refetches the line as a miss into the same way; the line address is
-  kept as the last refetched line;
-* a data parity error in the hit way of the last refetched line (the refetch brought the error
-  back: a stuck bit) answers the block at once with ``bus_err`` on the failing words and an
-  uncorrected event, and invalidates the way, so the next fetch of the line refills it again.
-  A stuck bit therefore never hangs fetch: at worst every other fetch of the block from the
-  arrays faults.
+  address, ``way``) and refetches the line as a miss into the same way; the fetch is answered
+  from the line-fill buffer as its beats arrive.
 
-The recovery is the same on a wrong path: the event is reported, the data is never delivered
-as good, and nothing traps unless an instruction with ``bus_err`` reaches writeback.
+Parity never answers ``bus_err``: every parity error is recovered by a refetch, so a transient
+error never traps, however often the line failed before, and a lookup dropped by a redirect
+(a wrong path) leaves nothing behind but the invalidation.
+
+Stuck bits. Each way records the entry of its last parity error: the tag of a set, or one
+64-bit data block of a set. A clean read of the recorded entry (a lookup of the set whose tag
+in that way passes parity, or a hit of the block in that way without a data error) clears the
+record. An error on the recorded entry again, after the invalidation and refill that followed
+the first one and before any clean read of it, is taken as a stuck bit: the way is taken out
+of use until reset. It never hits again, is never chosen for a refill (the refetch of the
+failing line goes to the lowest other way in use), and its tag errors are no longer reported.
+The disabling error is reported as one uncorrected event (``ERR_SRC_ICACHE``, ``way``,
+``syndrome`` = 3: bit 0 parity, bit 1 way taken out of use) instead of its corrected event, and
+``way_disabled_o`` shows the ways out of use. The last way in use is never disabled: its
+repeated errors are refetched and answered from the line-fill buffer, one corrected event each.
+A lookup that ``kill_i`` drops in its compare cycle neither records an entry nor disables a
+way. A stuck bit therefore costs one way (or, on the last way, a refill of the failing line at
+each of its fetches), never a trap and never a hang.
+
+Status. ``way_disabled_o`` is meant for the cache-control registers' ``STATUS`` register
+(``doc/registers.rst``, "Cache-control registers"; ``ib_cache_ctrl``), one bit per way; it is
+not connected there yet, so software sees a disabled way through the uncorrected event in the
+fault collector's log (source I-cache, syndrome 3, the way in ``LOG_INFO``).
+
+A parity invalidation that meets a maintenance walk accepted in the same cycle is kept and
+written after the walk.
 
 Error injection (``ib_err_inject_t``). ``inject_data_i`` flips ``mask[33:0]`` in the codeword of
 the 32-bit word at ``addr``: with ``on_write`` in the refill write of its block, else in the
@@ -187,7 +208,12 @@ twice the cache size, random kills, an AXI memory model with random ``ARREADY``,
 beat interleaving between IDs, SLVERR and DECERR lines, and an independent memory image that
 every response is compared with (data, tag, ``bus_err``). Tests: ``random`` (hits, misses,
 conflicts, killed refills, bus errors, a reset under traffic), ``parity`` (data and tag errors
-injected on reads and on refill writes, a second error of a refetched line), ``maint`` (the
+injected on reads and on refill writes, a second error of a refetched line, which takes its
+way out of use), ``parity_transient`` (errors on a line that failed before, each after a clean
+read: corrected, no way disabled, no ``bus_err``), ``stuck`` (a data entry failing on every
+read until all ways but the last are out of use, then the cache runs on with one way, and a
+stuck tag on the last way, which stays in use), ``stuck_tag`` (a tag entry failing on every
+read: its way out of use), ``maint`` (the
 image rewritten, an invalidate-all, only new data after it, then lines invalidated by
 address, which must give new data), ``throughput`` (the figures
 above). The assertions at the end of each module check the AR handshake, that every R beat
@@ -199,6 +225,12 @@ Memory region (section ``.mem_text`` at 0x8000_0000, loaded into the AXI memory 
 run on ftl and channel through the AXI memory agent with random latency, random ready and
 reordering by ID, with every retirement checked by the reference model: ``icache_basic``,
 ``icache_stream``, ``icache_smc``, ``icache_axi_err``, ``icache_parity``, ``icache_hit_ipc``,
-``icache_miss``, ``branch_taken_icache`` (test class ``icache``), and ``random_icache_1`` to
+``icache_miss``, ``branch_taken_icache``, ``icache_par_transient`` (transient errors on a line
+that failed before: no trap), ``icache_stuck_data`` and ``icache_stuck_tag`` (an entry that
+fails again before a clean read: its way out of use, one uncorrected event, the program runs
+on), ``icache_wp_parity`` (a wrong-path lookup that finds an error, then the correct-path fetch
+and a transient error on the line: no trap) (test class ``icache``; the stuck-bit tests arm the
+fault collector's read injection again for the same entry, which is what a stuck bit does on
+its next read), and ``random_icache_1`` to
 ``_4`` (constrained-random streams with text at 0x8000_1000, also compared with Spike). Not
 run: synthesis and timing.

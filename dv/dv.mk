@@ -140,6 +140,13 @@ TESTS_TOP += $(TESTS_TOP_DBG)
 TESTS_TOP_DCACHE :=
 TESTS_TOP += $(TESTS_TOP_DCACHE)
 
+# I-cache parity recovery: transient errors on a line that failed before, stuck data and tag
+# bits (the way taken out of use), a wrong-path error before the correct-path fetch
+# (doc/icache.rst, "Parity and recovery").
+TESTS_TOP_ICACHE2 := icache_par_transient icache_stuck_data icache_stuck_tag icache_wp_parity
+TESTS_TOP += $(TESTS_TOP_ICACHE2)
+$(foreach t,$(TESTS_TOP_ICACHE2),$(eval TB_TEST_$(t) := icache))
+
 # irq_work with NMI traffic (ib_test_irq): make bench takes nmi_latency_cycles from it.
 TB_TEST_irq_work_nmi := irq
 TB_ARGS_irq_work_nmi := +nmi_latency

@@ -6,8 +6,11 @@
 // memory model (tb_icache_mem) has random latency, ARREADY and beat interleaving between IDs,
 // and error lines. Tests (+test=): random (hits, misses, conflicts, refills killed by a
 // redirect, bus errors), parity (data and tag errors injected on reads and writes, the second
-// error of a refetched line), maint (image rewritten, invalidate-all, only new data after
-// it), throughput (hit rate from the arrays, one block a cycle). Prints PASS or FAIL last.
+// error of a refetched line takes its way out of use), parity_transient (errors on a line that
+// failed before, each after a clean read: corrected, no way disabled), stuck (data and tag
+// entries that fail on every read: their ways disabled, never the last one, no bus_err),
+// maint (image rewritten, invalidate-all, only new data after it), throughput (hit rate from
+// the arrays, one block a cycle). Prints PASS or FAIL last.
 module tb_icache;
   import ib_if_pkg::*;
   import tb_icache_pkg::*;
@@ -47,6 +50,7 @@ module tb_icache;
   ib_err_inject_t inj_tag_q;
   logic           inj_data_done;
   logic           inj_tag_done;
+  logic [Cfg.IcacheWays-1:0] way_disabled;
 
   ib_icache #(
     .Cfg      (Cfg),
@@ -71,7 +75,8 @@ module tb_icache;
     .inject_data_i     (inj_data_q),
     .inject_data_done_o(inj_data_done),
     .inject_tag_i      (inj_tag_q),
-    .inject_tag_done_o (inj_tag_done)
+    .inject_tag_done_o (inj_tag_done),
+    .way_disabled_o    (way_disabled)
   );
 
   tb_icache_mem #(
@@ -352,13 +357,13 @@ module tb_icache;
           $display("ERROR tb: first data error: %0d corrected events, %0d injections",
                    ev_corrected, inj_done_cnt);
         end
-        inject(0, 0, a + 4, 39'h20);  // the refetched line fails again
+        inject(0, 0, a + 4, 39'h20);  // the refetched entry fails again: way disabled
         fetch(a);
         wait_cycles(10);
-        if (ev_uncorrected != 1 || bus_errs != 1) begin
+        if (ev_uncorrected != 1 || bus_errs != 0 || $countones(way_disabled) != 1) begin
           errors++;
-          $display("ERROR tb: second data error: %0d uncorrected events, %0d bus errors",
-                   ev_uncorrected, bus_errs);
+          $display("ERROR tb: second data error: %0d uncorrected events, %0d bus errors, %b",
+                   ev_uncorrected, bus_errs, way_disabled);
         end
         fetch(a);  // refilled again: good data
         wait_cycles(40);
@@ -390,7 +395,85 @@ module tb_icache;
         fetch(b + 32'h600);
         $display("icache_parity: %0d corrected, %0d uncorrected, %0d injections, %0d bus errors",
                  ev_corrected, ev_uncorrected, inj_done_cnt, bus_errs);
-        ok = ev_corrected == 4 && ev_uncorrected == 1 && inj_done_cnt == 5 && bus_errs == 1;
+        ok = ev_corrected == 4 && ev_uncorrected == 1 && inj_done_cnt == 5 && bus_errs == 0;
+      end
+      "parity_transient": begin
+        logic [31:0] a;
+        a = ib_pkg::MemBase + 32'h440;
+        u_mem.max_latency = 4;
+        fetch(a);
+        wait_cycles(40);
+        for (int i = 0; i < 4; i++) begin
+          inject(0, 0, a + 4 * (i % 2), 39'h1 << (3 * i));
+          fetch(a);  // error: invalidate, refetch, answered from the fill buffer
+          wait_cycles(40);
+          fetch(a);  // clean read of the refetched entry
+          wait_cycles(10);
+        end
+        $display("icache_parity_transient: %0d corrected, %0d uncorrected, %0d bus errors, %b",
+                 ev_corrected, ev_uncorrected, bus_errs, way_disabled);
+        ok = ev_corrected == 4 && ev_uncorrected == 0 && bus_errs == 0 && inj_done_cnt == 4 &&
+             way_disabled == '0;
+      end
+      "stuck": begin
+        logic [31:0] a;
+        logic [31:0] b;
+        int unsigned rounds;
+        a = ib_pkg::MemBase + 32'h480;
+        b = ib_pkg::MemBase + 32'h4a0;
+        u_mem.max_latency = 4;
+        // A data entry that fails on every read, until every way but one is out of use; then
+        // the last way's errors are refetched and answered, the way stays in use.
+        fetch(a + 8);
+        wait_cycles(40);
+        rounds = 0;
+        while (rounds < 3 * Cfg.IcacheWays) begin
+          inject(0, 0, a + 12, 39'h100);
+          fetch(a + 8);
+          wait_cycles(40);
+          rounds++;
+        end
+        if ($countones(
+            way_disabled
+          ) != Cfg.IcacheWays - 1 || bus_errs != 0 || ev_uncorrected != Cfg.IcacheWays - 1) begin
+          errors++;
+          $display("ERROR tb: stuck data: ways disabled %b, %0d uncorrected, %0d bus errors",
+                   way_disabled, ev_uncorrected, bus_errs);
+        end
+        // The cache runs on with its last way: hits and misses answer the image.
+        for (int i = 0; i < 64; i++) fetch(ib_pkg::MemBase + 32'h20 * i);
+        for (int i = 0; i < 64; i++) fetch(ib_pkg::MemBase + 32'h20 * i);
+        // A tag entry that fails on every read of the last way: it stays in use.
+        fetch(b);
+        wait_cycles(40);
+        for (int i = 0; i < 4; i++) begin
+          inject(1, 0, b, 39'h2);
+          fetch(b);
+          wait_cycles(40);
+        end
+        fetch(b);
+        $display("icache_stuck: ways disabled %b, %0d corrected, %0d uncorrected, %0d bus errors",
+                 way_disabled, ev_corrected, ev_uncorrected, bus_errs);
+        ok = $countones(way_disabled) == Cfg.IcacheWays - 1 && bus_errs == 0 &&
+          ev_uncorrected == Cfg.IcacheWays - 1 && inj_done_cnt == 3 * Cfg.IcacheWays + 4;
+      end
+      "stuck_tag": begin
+        logic [31:0] b;
+        b = ib_pkg::MemBase + 32'h4c0;
+        u_mem.max_latency = 4;
+        // A tag entry that fails on every read: its way is taken out of use.
+        fetch(b);
+        wait_cycles(40);
+        for (int i = 0; i < 3; i++) begin
+          inject(1, 0, b, 39'h8);
+          fetch(b);
+          wait_cycles(40);
+        end
+        fetch(b);
+        $display("icache_stuck_tag: ways disabled %b, %0d corrected, %0d uncorrected",
+                 way_disabled, ev_corrected, ev_uncorrected);
+        ok = $countones(way_disabled) >= 1 && bus_errs == 0 && ev_uncorrected >= 1 &&
+          inj_done_cnt == 3;
       end
       "maint": begin
         kill_permille = 10;

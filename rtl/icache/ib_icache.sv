@@ -11,8 +11,10 @@
 // request accepted while a refill writes the arrays is served from its buffer or re-read.
 // kill_i drops every request accepted up to and including its cycle; buffers keep filling.
 // Parity: two bits per 32-bit data word (one per halfword), one per tag entry. A parity error
-// on a hit invalidates the way and refetches the line (corrected event); a second data error
-// on the line refetched last answers bus_err for the failing words (uncorrected event).
+// invalidates the way and refetches the line, which answers from its fill buffer (corrected
+// event); parity never answers bus_err. Each way records its last failing entry (a tag, or a
+// data block); an error on that entry again before a clean read of it (a stuck bit) disables
+// the way (uncorrected event, way_disabled_o) unless it is the last way in use.
 // A fetch outside the Memory region answers bus_err at once, without a read.
 // Tags are cleared by a walk after reset and by invalidate maintenance (maint_req_*);
 // maint_done_o pulses at its end. ITCM fetches never reach this unit and never wait for it.
@@ -49,7 +51,9 @@ module ib_icache #(
   input  err_inject_t inject_data_i,
   output logic        inject_data_done_o,
   input  err_inject_t inject_tag_i,
-  output logic        inject_tag_done_o
+  output logic        inject_tag_done_o,
+  // Ways disabled after a repeated parity error (until reset)
+  output logic [Cfg.IcacheWays-1:0] way_disabled_o
 );
   import ib_pkg::*;
   import ib_if_pkg::*;
@@ -337,6 +341,8 @@ module ib_icache #(
   way_t            hit_way;
   logic            tag_bad;
   way_t            tag_bad_way;
+  logic [Ways-1:0] tag_bad_w;
+  logic [Ways-1:0] way_en_q;         // ways in use; cleared by a repeated parity error
   logic            have_free;
   way_t            free_way;
   way_t            plru_victim;
@@ -357,6 +363,7 @@ module ib_icache #(
   ) u_tag_cmp (
     .tag_rdata_i  (tag_rdata),
     .cmp_tag_i    (cmp_tag),
+    .way_en_i     (way_en_q),
     .inj_valid_i  (inject_tag_i.armed && !inject_tag_i.on_write && lk_cmp &&
                    inject_tag_i.addr[31:OffBits] == lk_line),
     .inj_mask_i   (inject_tag_i.mask[TagCwBits-1:0]),
@@ -366,6 +373,7 @@ module ib_icache #(
     .hit_way_o    (hit_way),
     .tag_bad_o    (tag_bad),
     .tag_bad_way_o(tag_bad_way),
+    .tag_bad_w_o  (tag_bad_w),
     .have_free_o  (have_free),
     .free_way_o   (free_way)
   );
@@ -383,7 +391,19 @@ module ib_icache #(
     .upd_way_i  (plru_upd_way)
   );
 
-  assign victim = have_free ? free_way : plru_victim;
+  // The victim is a way in use: a free one, else the PLRU choice, else the lowest in use.
+  way_t first_en_way;
+
+  always_comb begin
+    first_en_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (way_en_q[w]) begin
+        first_en_way = way_t'(w);
+      end
+    end
+  end
+
+  assign victim = have_free ? free_way : way_en_q[plru_victim] ? plru_victim : first_en_way;
 
   // Data of the hit way, with a read injection into the word at the injection address.
   data_cw_t sel_cw[2];
@@ -410,12 +430,9 @@ module ib_icache #(
   // ---------------------------------------------------------------------------------------------
   // Lookup decision
   // ---------------------------------------------------------------------------------------------
-  logic  retry_valid_q;      // line refetched after its last data parity error
-  line_t retry_line_q;
-  logic  retry_match;
   logic  ans_buf;
   logic  ans_ram;
-  logic  ans_err;            // second data error: answer bus_err
+  logic  ans_err;            // fetch outside the Memory region: answer bus_err
   logic  answered;
   logic  want_alloc;
   way_t  want_way;
@@ -426,10 +443,13 @@ module ib_icache #(
   way_t  par_evt_way;
   logic  inval_req;
   way_t  inval_req_way;
-  logic  retry_set;
+  logic  par_data;           // the lookup found a data parity error in the hit way
+  logic  par_tag;            // the lookup found a tag parity error (and no hit)
+  logic  par_repeat;         // on the entry its way recorded last: a stuck bit
+  logic  way_disable;        // the failing way is taken out of use this cycle
+  way_t  alt_way;            // the lowest way in use other than the failing one
 
   assign lk_cmp = lk_valid_q && in_mem(lk_addr) && !buf_hit && !lk_miss_q && lk_fresh_q;
-  assign retry_match = retry_valid_q && retry_line_q == lk_line;
 
   always_comb begin
     ans_buf = 1'b0;
@@ -443,7 +463,8 @@ module ib_icache #(
     par_evt_way = hit_way;
     inval_req = 1'b0;
     inval_req_way = hit_way;
-    retry_set = 1'b0;
+    par_data = 1'b0;
+    par_tag = 1'b0;
     if (lk_valid_q) begin
       if (!in_mem(lk_addr)) begin
         // Only the Memory region is fetched through the I-cache: an access fault, no read.
@@ -456,26 +477,29 @@ module ib_icache #(
         if (hit && !data_err) begin
           ans_ram = 1'b1;
         end else if (hit) begin
+          // Refetched into the same way, so that a stuck bit fails again on the same entry;
+          // into another way in use when this error takes the way out of use.
+          par_data = 1'b1;
           par_evt = 1'b1;
+          par_evt_uncorr = way_disable;
           par_evt_addr = {lk_addr[31:3], !good_lo, 2'b00};
           inval_req = 1'b1;
-          if (retry_match) begin
-            ans_err = 1'b1;
-            par_evt_uncorr = 1'b1;
-          end else begin
-            retry_set = 1'b1;
-            want_alloc = 1'b1;
-            want_way = hit_way;
-          end
+          want_alloc = 1'b1;
+          want_way = way_disable ? alt_way : hit_way;
         end else begin
           want_alloc = 1'b1;
           want_way = victim;
           if (tag_bad) begin
+            par_tag = 1'b1;
             par_evt = 1'b1;
+            par_evt_uncorr = way_disable;
             par_evt_addr = {lk_line, 5'b0};
             par_evt_way = tag_bad_way;
             inval_req = 1'b1;
             inval_req_way = tag_bad_way;
+            if (way_disable) begin
+              want_way = alt_way;
+            end
           end
         end
       end
@@ -483,6 +507,80 @@ module ib_icache #(
   end
 
   assign answered = ans_buf || ans_ram || ans_err;
+
+  // ---------------------------------------------------------------------------------------------
+  // Repeated parity errors: each way records the entry of its last error (a tag of a set, or a
+  // data block of a set) until a clean read of that entry. An error on the recorded entry
+  // again, after the invalidation and refill that followed the first, is a stuck bit: the way
+  // is taken out of use, unless it is the last one in use (its errors are then refetched as
+  // before). Lookups that a kill drops in their cycle neither record nor disable.
+  // ---------------------------------------------------------------------------------------------
+  logic [Ways-1:0] rec_valid_q;
+  logic [Ways-1:0] rec_tag_q;        // the entry is the way's tag, else a data block
+  set_t            rec_set_q[Ways];
+  logic [1:0]      rec_blk_q[Ways];
+  logic            par_any;
+  way_t            fail_way;
+  logic [Ways-1:0] rec_clear;
+  logic            multi_en;         // more than one way in use
+
+  assign par_any = (par_data || par_tag) && !kill_i;
+  assign fail_way = par_data ? hit_way : tag_bad_way;
+  assign par_repeat = rec_valid_q[fail_way] && rec_tag_q[fail_way] == par_tag &&
+                      rec_set_q[fail_way] == lk_set &&
+                      (par_tag || rec_blk_q[fail_way] == lk_addr[4:3]);
+  assign multi_en = (way_en_q & (way_en_q - 1'b1)) != '0;
+  assign way_disable = (par_data || par_tag) && !kill_i && par_repeat && multi_en;
+
+  always_comb begin
+    alt_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (way_en_q[w] && way_t'(w) != fail_way) begin
+        alt_way = way_t'(w);
+      end
+    end
+  end
+
+  // A clean read of a recorded entry: the way's tag parity holds in a lookup of its set, or the
+  // way hits the recorded block without a data error.
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      rec_clear[w] = lk_cmp && rec_valid_q[w] && rec_set_q[w] == lk_set &&
+                     (rec_tag_q[w] ? !tag_bad_w[w] :
+                      hit && !data_err && hit_way == way_t'(w) &&
+                      rec_blk_q[w] == lk_addr[4:3]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+      way_en_q <= '1;
+    end else begin
+      for (int w = 0; w < Ways; w++) begin
+        if (par_any && fail_way == way_t'(w)) begin
+          rec_valid_q[w] <= !way_disable;
+        end else if (rec_clear[w]) begin
+          rec_valid_q[w] <= 1'b0;
+        end
+      end
+      if (way_disable) begin
+        way_en_q[fail_way] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Ways; w++) begin
+      if (par_any && fail_way == way_t'(w)) begin
+        rec_tag_q[w] <= par_tag;
+        rec_set_q[w] <= lk_set;
+        rec_blk_q[w] <= lk_addr[4:3];
+      end
+    end
+  end
+
+  assign way_disabled_o = ~way_en_q;
   assign demand_alloc = want_alloc && alloc_ready && !kill_i;
   assign buf_taken = ans_buf && !kill_i;
 
@@ -504,8 +602,10 @@ module ib_icache #(
   // Prefetch probe: after a demand miss, and after the first use of a prefetched line, the
   // next lines (up to PfDepth, as many as the buffers kept free of demand misses) are probed
   // one after the other; a line that neither the arrays nor a buffer hold is prefetched. The
-  // chain stops at the end of the Memory region or when no buffer is free.
+  // chain stops at a 4 KiB boundary (the page, and the granule within which software places
+  // PMP regions for code), at the end of the Memory region, or when no buffer is free.
   // ---------------------------------------------------------------------------------------------
+  localparam int unsigned PageLineBits = 12 - OffBits;
   localparam int unsigned PfDepth = (Cfg.AxiMaxReads > 4) ? 3 :
                                     (Cfg.AxiMaxReads > 1) ? Cfg.AxiMaxReads - 1 : 0;
 
@@ -524,7 +624,9 @@ module ib_icache #(
       pf_trigger = 1'b1;
       pf_trigger_line = buf_line + line_t'(1);
     end
-    if (!in_mem({pf_trigger_line, {OffBits{1'b0}}}) || PfDepth == 0) begin
+    if (!in_mem(
+        {pf_trigger_line, {OffBits{1'b0}}}
+      ) || pf_trigger_line[PageLineBits-1:0] == '0 || PfDepth == 0) begin
       pf_trigger = 1'b0;
     end
   end
@@ -534,7 +636,8 @@ module ib_icache #(
                     !walk_active_q;
   assign pf_next_line = pf_cmp_line_q + line_t'(1);
   assign pf_continue = pf_cmp_q && pf_cmp_left_q != '0 && (hit || probe_buf_hit || pf_alloc) &&
-                       in_mem({pf_next_line, {OffBits{1'b0}}});
+                       in_mem({pf_next_line, {OffBits{1'b0}}}) &&
+                       pf_next_line[PageLineBits-1:0] != '0;
 
   always_comb begin
     alloc_valid = demand_alloc || pf_alloc;
@@ -571,11 +674,12 @@ module ib_icache #(
       rsp_o.bus_err = buf_err;
     end else begin
       rsp_o.data = {sel_cw[1][31:0], sel_cw[0][31:0]};
-      rsp_o.bus_err = !in_mem(lk_addr) ? 2'b11 : ans_err ? {!good_hi, !good_lo} : 2'b00;
+      rsp_o.bus_err = ans_err ? 2'b11 : 2'b00;
     end
   end
 
-  assign rsp_valid_o = answered;
+  // A request answered in the cycle of a kill is dropped with it: no response.
+  assign rsp_valid_o = answered && !kill_i;
 
   // ---------------------------------------------------------------------------------------------
   // Error events (registered): parity first, else an AXI read error of a buffer
@@ -591,7 +695,7 @@ module ib_icache #(
       evt_d.uncorrected = par_evt_uncorr;
       evt_d.src = ERR_SRC_ICACHE;
       evt_d.addr = par_evt_addr;
-      evt_d.syndrome = 7'd1;
+      evt_d.syndrome = {5'd0, par_evt_uncorr, 1'b1};  // [1] the way is taken out of use
       evt_d.way = 2'(par_evt_way);
     end
   end
@@ -698,14 +802,12 @@ module ib_icache #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inval_valid_q <= 1'b0;
-      retry_valid_q <= 1'b0;
       pf_pending_q <= 1'b0;
       pf_cmp_q <= 1'b0;
     end else begin
-      inval_valid_q <= inval_req;
-      if (retry_set) begin
-        retry_valid_q <= 1'b1;
-      end
+      // Held while a walk owns the port (a walk accepted in the cycle of the error starts
+      // first); the invalidation is written after it.
+      inval_valid_q <= inval_req || (inval_valid_q && walk_active_q);
       if (pf_trigger || pf_continue) begin
         pf_pending_q <= 1'b1;
       end else if (pf_read || maint_walk) begin
@@ -719,9 +821,6 @@ module ib_icache #(
     if (inval_req) begin
       inval_set_q <= lk_set;
       inval_way_q <= inval_req_way;
-    end
-    if (retry_set) begin
-      retry_line_q <= lk_line;
     end
     if (pf_trigger) begin
       pf_line_q <= pf_trigger_line;
@@ -775,6 +874,16 @@ module ib_icache #(
   a_done_after_req : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                       maint_done_q |-> $past(walk_active_q && walk_maint_q) ||
                                                        $past(maint_accept));
+  // A parity invalidation is never overwritten before it is written.
+  a_inval_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  inval_req |-> !(inval_valid_q && walk_active_q));
+  // At least one way stays in use; a disabled way never hits.
+  a_way_in_use : assert property (@(posedge clk_i) disable iff (!rst_ni) way_en_q != '0);
+  a_no_hit_disabled : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       (hit_w & ~way_en_q) == '0);
+  // A refill is allocated into a way in use.
+  a_alloc_way_en : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                    alloc_valid && alloc_ready |-> way_en_q[alloc_way]);
   // verilog_format: on
 `endif
 

@@ -5,7 +5,9 @@
 // parity fails never hits and is reported (the lowest such way). The free way for a refill is
 // the lowest invalid or parity-failing way. A read injection (inj_valid_i) flips inj_mask_i
 // in the codeword of the lowest way whose stored tag matches before the check, and fires only
-// when there is one. Latency: combinational, after the tag arrays' read data. Handshakes: none.
+// when there is one. A way disabled (way_en_i low) never hits, is never reported and is never
+// chosen as the free way. tag_bad_w_o gives the parity check of every enabled way.
+// Latency: combinational, after the tag arrays' read data. Handshakes: none.
 module ib_icache_tag_cmp #(
   parameter int unsigned  Ways = 4,
   parameter int unsigned  TagBits = 19,
@@ -15,6 +17,7 @@ module ib_icache_tag_cmp #(
   // Tags of the set and the tag looked for
   input  logic [Ways-1:0][TagCwBits-1:0] tag_rdata_i,
   input  logic [TagBits-1:0]             cmp_tag_i,
+  input  logic [Ways-1:0]                way_en_i,         // ways in use
   // Read injection
   input  logic                           inj_valid_i,
   input  logic [TagCwBits-1:0]           inj_mask_i,
@@ -25,6 +28,7 @@ module ib_icache_tag_cmp #(
   output logic [WaysBits-1:0]            hit_way_o,
   output logic                           tag_bad_o,
   output logic [WaysBits-1:0]            tag_bad_way_o,
+  output logic [Ways-1:0]                tag_bad_w_o,      // parity fails, per enabled way
   output logic                           have_free_o,
   output logic [WaysBits-1:0]            free_way_o
 );
@@ -34,7 +38,7 @@ module ib_icache_tag_cmp #(
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      raw_match[w] = tag_rdata_i[w][TagBits] && tag_rdata_i[w][TagBits-1:0] == cmp_tag_i;
+      raw_match[w] = way_en_i[w] && tag_rdata_i[w][TagBits] && tag_rdata_i[w][TagBits-1:0] == cmp_tag_i;
     end
   end
 
@@ -62,8 +66,9 @@ module ib_icache_tag_cmp #(
     have_free_o = 1'b0;
     free_way_o = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
-      tag_bad_w[w] = ^tag_eff[w];
-      hit_w_o[w] = !tag_bad_w[w] && tag_eff[w][TagBits] && tag_eff[w][TagBits-1:0] == cmp_tag_i;
+      tag_bad_w[w] = way_en_i[w] && ^tag_eff[w];
+      hit_w_o[w] = way_en_i[w] && !tag_bad_w[w] && tag_eff[w][TagBits] &&
+                   tag_eff[w][TagBits-1:0] == cmp_tag_i;
       if (hit_w_o[w]) begin
         hit_o = 1'b1;
         hit_way_o = WaysBits'(w);
@@ -72,11 +77,13 @@ module ib_icache_tag_cmp #(
         tag_bad_o = 1'b1;
         tag_bad_way_o = WaysBits'(w);
       end
-      if (tag_bad_w[w] || !tag_eff[w][TagBits]) begin
+      if (way_en_i[w] && (tag_bad_w[w] || !tag_eff[w][TagBits])) begin
         have_free_o = 1'b1;
         free_way_o = WaysBits'(w);
       end
     end
   end
+
+  assign tag_bad_w_o = tag_bad_w;
 
 endmodule

@@ -680,7 +680,10 @@ module ib_top #(
     .inject_data_i     (icache_inject_data),
     .inject_data_done_o(icache_inject_data_done),
     .inject_tag_i      (icache_inject_tag),
-    .inject_tag_done_o (icache_inject_tag_done)
+    .inject_tag_done_o (icache_inject_tag_done),
+    // A status bit of the cache-control registers when ib_cache_ctrl takes it; reported
+    // meanwhile by the uncorrected parity event of the disabling error.
+    .way_disabled_o    ()
   );
 
 

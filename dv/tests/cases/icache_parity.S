@@ -3,10 +3,9 @@
 // on a hit and a tag error on a lookup are corrected (the line is invalidated and refetched,
 // one corrected event each, the code runs); a data error injected into a refill write shows
 // at the next hit of the line and is corrected the same way; a second data error in the line
-// just refetched (a persistent error) ends in a precise instruction access fault at the
-// failing instruction, not a hang, and the next call of the function, refilled, runs. The
-// same persistent error on a wrong path (the predicted target of a branch trained taken that
-// turns not taken) gives its uncorrected event and traps nothing.
+// after a clean call is corrected again (parity never answers an access fault). A data error
+// on a wrong path (the predicted target of a branch trained taken that turns not taken) gives
+// its corrected event and traps nothing.
 // Code = check number.
 #include "icache_mailbox.h"
 
@@ -66,28 +65,30 @@ main:
   EVENTS()
   CHECK_EQ(a0, 1, 15)
 
-  // 16-24: a second data error in par_fn3, the line just refetched: an instruction access
-  // fault at par_fn3 (mepc = mtval), one uncorrected event; the next call runs
-  la s0, par_fn3
-  POISON(s0, 4, 1, 16)
-  FC_READ(s2, FC_CNT_UNC)
-  FC_INJECT(FC_TARGET_IC_DATA, s0, 5, 0)
-  TRAP_EXPECT(20f)
+  // 16-26: after a clean call, a second data error in par_fn3: corrected again, no trap
+  li t2, 400
+17:
+  addi t2, t2, -1
+  bnez t2, 17b
   call par_fn3
-  li a0, 17
-  j ib_fail
-20:
-  CHECK_TRAP(CAUSE_FETCH_ACCESS, s0, 18)
-  la t0, trap_log
-  lw t1, TRAP_EPC(t0)
-  CHECK_REGS(t1, s0, 21)
+  CHECK_EQ(a0, 303, 16)
+  la s0, par_fn3
+  FC_READ(s2, FC_CNT_CORR)
+  FC_READ(s3, FC_CNT_UNC)
+  FC_INJECT(FC_TARGET_IC_DATA, s0, 5, 0)
+  TRAP_EXPECT(96f)
+  call par_fn3
+  CHECK_EQ(a0, 303, 18)
+  CHECK_NO_TRAP(19)
   FC_CHECK_DONE(22)
-  FC_READ(t1, FC_CNT_UNC)
+  FC_READ(t1, FC_CNT_CORR)
   sub t1, t1, s2
   CHECK_EQ(t1, 1, 23)
-  POISON(s0, 4, 0, 24)
+  FC_READ(t1, FC_CNT_UNC)
+  sub t1, t1, s3
+  CHECK_EQ(t1, 0, 24)
   EVENTS()
-  CHECK_EQ(a0, 0x100, 25)
+  CHECK_EQ(a0, 1, 25)
   call par_fn3
   CHECK_EQ(a0, 303, 26)
 
@@ -104,9 +105,9 @@ main:
   sub t1, t1, s2
   CHECK_EQ(t1, 1, 30)
 
-  // 31-39: a persistent data error on a wrong path: the taken target of a branch trained
-  // taken (its line the last one refetched) is fetched once more after the branch turns not
-  // taken: the uncorrected answer reaches no instruction that retires, so nothing traps
+  // 31-39: a data error on a wrong path: the taken target of a branch trained taken is
+  // fetched once more after the branch turns not taken: the error is corrected (refetched)
+  // and reaches no instruction that retires, so nothing traps
   TRAP_EXPECT(96f)
   EVENTS()
   li t1, 1
@@ -124,14 +125,14 @@ main:
   FC_CHECK_DONE(32)
   EVENTS()
   CHECK_EQ(a0, 1, 33)
-  // the target's line is now the last refetched one; train again, then arm its second error
+  // train again, then arm an error on the wrong path
   li t1, 1
   li s3, 8
 34:
   call wp_branch
   addi s3, s3, -1
   bnez s3, 34b
-  FC_READ(s2, FC_CNT_UNC)
+  FC_READ(s2, FC_CNT_CORR)
   la s0, wp_target
   FC_INJECT(FC_TARGET_IC_DATA, s0, 9, 0)
   FC_CHECK_ARMED(40)
@@ -140,7 +141,7 @@ main:
   call wp_branch
   CHECK_EQ(s4, 0, 35)
   FC_CHECK_DONE(36)
-  FC_READ(t1, FC_CNT_UNC)
+  FC_READ(t1, FC_CNT_CORR)
   sub t1, t1, s2
   CHECK_EQ(t1, 1, 37)
   CHECK_NO_TRAP(38)
