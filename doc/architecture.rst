@@ -389,6 +389,8 @@ TcmScrubInterval    1024       1024       cycles between background scrub reads 
 IcacheBytes         32 KiB     4 KiB      I-cache size
 IcacheWays          4          2          I-cache ways
 IcacheLineBytes     32         32         I-cache line
+IcacheFillBufs      4          2          I-cache line-fill buffers (line reads in flight,
+                                          at most ``AxiMaxReads``)
 DcacheBytes         32 KiB     4 KiB      D-cache size
 DcacheWays          4          2          D-cache ways
 DcacheLineBytes     32         32         D-cache line

@@ -70,7 +70,8 @@ Wrapper             Macros
 =================== ====================================================================
 ``ib_ram_1p``       by ``Width``: fakeram7_2048x39 (39), fakeram7_256x256, fakeram7_64x256
                     (256), fakeram_256x128 (128), fakeram_256x64, fakeram7_128x64 (64),
-                    fakeram7_256x34 (34), fakeram7_256x32 (32)
+                    fakeram7_256x34 (34), fakeram7_256x32 (32); small shapes, for an exact
+                    ``Depth`` x ``Width`` only: fakeram7_64x25 (67 um2)
 ``ib_ram_1r1w``     fakeregfile_128x64 (275 um2), fakeregfile_64x64 (229 um2),
                     fakeregfile_32x46 (82 um2), any ``Width``, write mask tied to all ones
 =================== ====================================================================
@@ -79,7 +80,9 @@ Wrapper             Macros
 the upper address bits select the tile, and a registered tile select picks the read data. A
 ``Depth`` below every macro depth of that width uses one macro partly (for example the
 1024-word banks of the smallest configuration's TCMs on a 2048-word macro). Arrays of 4096
-bits or fewer, and widths no macro has, stay flops.
+bits or fewer, and widths no macro has, stay flops, except an array whose ``Depth`` and
+``Width`` are exactly those of a small shape (64 x 25: the channel I-cache's tags, which
+``ib_icache_arrays`` pads from 23 bits to 25 for it), which takes that macro.
 
 ``ib_ram_1r1w``: arrays of more than ``FlopMaxBits`` bits (a parameter, 4096 unless the
 instance sets it) go into the fakeregfile shape whose tiles take the least area (the larger

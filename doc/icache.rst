@@ -17,9 +17,16 @@ Files (``rtl/icache/icache.f``):
 ===================== ========================================================================
 File                  Contents
 ===================== ========================================================================
-ib_icache.sv          lookup and skid registers, array port schedule, data parity, prefetch
-                      probe, parity recovery, maintenance walk, error events
+ib_icache.sv          lookup and skid registers, port grants, tag and data parity checks,
+                      lookup decision (hit, refill, refetch after a parity error), response,
+                      error events
+ib_icache_port.sv     the arrays' one port: writer and reader priority, write codewords and
+                      write injection, the arrays
 ib_icache_arrays.sv   tag and data arrays of every way (``ib_ram_1p``), tag padding
+ib_icache_walk.sv     tag walk after reset and for maintenance, maintenance handshake, parity
+                      invalidation register
+ib_icache_prefetch.sv next-line prefetch chain (probe, allocation, 4 KiB stop)
+ib_icache_way_ctrl.sv record of each way's last failing entry, ways in use (stuck bits)
 ib_icache_tag_cmp.sv  F2 tag parity check and compare, free way, tag read injection
 ib_icache_lfb.sv      line-fill buffers (one per outstanding AXI read), AR register, R beat
                       routing by ID, write of a complete line into the arrays
@@ -34,30 +41,37 @@ Geometry
 =============================== =========================== ===========================
 size, ways, line                32 KiB, 4, 32 bytes         4 KiB, 2, 32 bytes
 sets, tag bits                  256, 19                     64, 21
-tag array per way               256 x 32 (valid, tag and    64 x 23 (flops, 1,472 bits)
-                                parity in 21 bits):
-                                1 x fakeram7_256x32
+tag array per way               256 x 32 (valid, tag and    64 x 25 (valid, tag and
+                                parity in 21 bits):         parity in 23 bits):
+                                1 x fakeram7_256x32         1 x fakeram7_64x25 (an exact
+                                                            small shape of ``ib_ram_1p``,
+                                                            below its flop limit)
 data array per way              2 x 1024 x 34 (word, one    2 x 256 x 34:
                                 parity bit per halfword):   2 x fakeram7_256x34
                                 8 x fakeram7_256x34
 pseudo-LRU                      768 flops                   64 flops
-line-fill buffers, AXI reads    4 (``AxiMaxReads``)         4
+line-fill buffers, AXI reads    4 (``IcacheFillBufs``)      2
 AXI beats per line              4 x 64 bits                 8 x 32 bits
 =============================== =========================== ===========================
 
 Every array is an ``ib_ram_1p`` (one port, synchronous read); the macro is chosen by the
 wrapper. ``ib_icache`` and ``ib_icache_lfb`` stop elaboration when ``IcacheWays`` is not 1, 2
-or 4, ``IcacheLineBytes`` is not 32, ``AxiDataWidth`` is not 32 or 64, or ``AxiMaxReads`` is
-outside 1..16.
+or 4, ``IcacheLineBytes`` is not 32, ``AxiDataWidth`` is not 32 or 64, or ``IcacheFillBufs`` is
+outside 1..16; ``ib_cfg_check`` keeps ``IcacheFillBufs`` within ``AxiMaxReads``.
 
 Lookup and hit timing
 ---------------------
 
 A request accepted in cycle *t* (F1) reads the tag array and the addressed 64-bit data word
 of every way in *t*. In *t+1* (F2) the tags are checked for parity and compared, the hit way's
-data selected and its parity checked, and a hit answers ``rsp_valid_o`` with the block: the
-F1/F2 timing of the ITCM, one block a cycle (``icache_throughput`` measures 0.999 blocks a
-cycle on ftl, 0.992 on channel, over 2 KiB and 256 blocks of hits).
+data selected and its parity checked, and a hit answers with the block into the response
+register, from which ``rsp_valid_o`` and ``rsp_o`` leave in *t+2*: one cycle more than the
+ITCM's F1/F2 timing (ITCM fetches do not pass here and keep it), one block a cycle
+(``icache_throughput`` measures 0.999 blocks a cycle on ftl, 0.988 on channel, over 2 KiB and
+256 blocks of hits). Every answer (hit, line-fill buffer, bus error outside Memory) goes
+through the register, so responses stay in order; an answer in a kill cycle is not sent, and a
+response presented in a kill cycle (answered the cycle before) is dropped by the frontend,
+whose response FIFO is flushed in that cycle.
 
 The oldest unanswered request sits in the lookup register; a request accepted while it waits
 goes into one skid register, and ``req_ready_o`` is low while the skid is full. Requests are
@@ -88,19 +102,24 @@ cycle. Buffers are not affected: a refill that a redirect made useless completes
 written, and later fetches of that line hit.
 
 Prefetch. After a demand miss, and after the first fetch that uses a prefetched line, the
-cache probes the following lines one after the other (up to ``AxiMaxReads - 1`` lines, at
+cache probes the following lines one after the other (up to ``IcacheFillBufs - 1`` lines, at
 most 3): a probe reads the tags of the line's set (in a cycle of a refill's data write, when
 the tag arrays are free, or before the next incoming request), and a line that neither the
 arrays nor a buffer hold is read into a free buffer with an INCR burst from beat 0, provided
-two buffers are free (one is kept for demand misses). The chain stops at a 4 KiB boundary
+a buffer beyond the demand reserve is free (with more than two buffers, one is kept for demand
+misses; with two, as on channel, a prefetch may take the second, and a demand miss then waits
+for the first line to complete). The chain stops at a 4 KiB boundary
 (the next line is in another page, where software places PMP regions for code at a granularity
 of 4 KiB or coarser; a PMP region boundary inside a page is not seen by the prefetch) and at
-the end of the Memory region. Each buffer uses its own AXI ID (its index); R beats of different IDs may arrive in any
-order and interleaved, and are routed by RID. ``RREADY`` is always high.
+the end of the Memory region. Each buffer uses its own AXI ID (its index); R beats of
+different IDs may arrive in any order and interleaved, and are routed by RID. ``RREADY`` is
+always high.
 
 Measured by ``icache_throughput`` (AXI latency 1 to 8 cycles, ``ARREADY`` always high): a
-sequential stream that misses runs at 0.483 blocks a cycle on ftl (64-bit AXI, one block a
-beat) and 0.384 on channel (32-bit AXI, at most 0.5 blocks a cycle).
+sequential stream that misses runs at 0.476 blocks a cycle on ftl (64-bit AXI, one block a
+beat, four line-fill buffers) and 0.291 on channel (32-bit AXI, at most 0.5 blocks a cycle;
+two line-fill buffers, so one line of prefetch ahead of the demand miss; 0.384 with the four
+buffers it had before ``IcacheFillBufs``).
 
 AXI4 instruction master
 -----------------------
@@ -108,7 +127,7 @@ AXI4 instruction master
 ========== =====================================================================================
 Field      Value
 ========== =====================================================================================
-ARID       index of the line-fill buffer (0 .. ``AxiMaxReads - 1``)
+ARID       index of the line-fill buffer (0 .. ``IcacheFillBufs - 1``)
 ARADDR     line address plus the missed beat's offset (WRAP) or the line address (INCR)
 ARLEN      beats per line minus 1 (3 on ftl, 7 on channel); ARSIZE the full bus width
 ARBURST    WRAP for a demand miss, INCR for a prefetch
@@ -193,8 +212,11 @@ Timing
 ------
 
 The F2 path runs from the tag and data macros (0.22 ns after the clock) through the 19-bit
-tag compare and parity, the way multiplexer and the data parity to ``rsp_valid_o`` and the
-response; the frontend takes it into its response FIFO. The allocation decision (miss, free
+tag compare and parity, the way multiplexer and the data parity into the response register;
+the frontend takes the response from that register into its response FIFO. The macro pins
+(address, enable, write enable, write data) are still driven by the port schedule's
+multiplexer from registers and from the incoming request in the same cycle, not from flops
+decided a cycle ahead, and the PLRU update and the refill write port are not yet registered. The allocation decision (miss, free
 buffer) loads the AR register and the buffer in the same cycle. The buffers' beat routing is a
 decode of RID into at most four buffers. Not yet measured by synthesis (``make synth`` was not
 run with the I-cache).
@@ -213,7 +235,8 @@ way out of use), ``parity_transient`` (errors on a line that failed before, each
 read: corrected, no way disabled, no ``bus_err``), ``stuck`` (a data entry failing on every
 read until all ways but the last are out of use, then the cache runs on with one way, and a
 stuck tag on the last way, which stays in use), ``stuck_tag`` (a tag entry failing on every
-read: its way out of use), ``maint`` (the
+read: its way out of use), ``prefetch_page`` (demand misses in the last lines of a 4 KiB
+page: no line read past its end before the next page is fetched), ``maint`` (the
 image rewritten, an invalidate-all, only new data after it, then lines invalidated by
 address, which must give new data), ``throughput`` (the figures
 above). The assertions at the end of each module check the AR handshake, that every R beat

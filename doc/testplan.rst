@@ -805,9 +805,20 @@ Test                        What it runs and checks
                             on a hit and a tag error on a lookup are corrected (one corrected
                             event each in ``CNT_CORR`` and at the test bench, the code runs), a
                             data and a tag error injected into refill writes likewise; a second
-                            data error in the line just refetched (a persistent error) ends in
-                            a precise instruction access fault (``CNT_UNC`` + 1), not a hang,
-                            and the refilled function then runs
+                            data error in the line after a clean call is corrected again (no
+                            trap, ``CNT_UNC`` unchanged); a data error on a wrong path is
+                            corrected and traps nothing
+``icache_par_transient``    four transient data errors on one line, each after a clean call:
+                            each corrected, no trap, no uncorrected event (no way disabled)
+``icache_stuck_data``       a data entry failing again on its next read after the refetch (a
+                            stuck bit): no trap, one uncorrected event (the way out of use),
+                            the program runs on, a later error in the line's new way corrected
+``icache_stuck_tag``        a tag entry failing again after its invalidation and refill: its
+                            way out of use (one uncorrected event) within four rounds, no trap,
+                            the line hits afterwards
+``icache_wp_parity``        a data error found by a wrong-path lookup of a trained branch's
+                            target, then the correct-path fetch and clean calls, then a
+                            transient error on that line: all corrected, no trap
 ``random_icache_1`` .. _4   constrained-random streams (mix ``icache``: control transfers,
                             compressed code, self-modifying code with ``fence.i``, loads of
                             the code) with text at 0x8000_1000 (``+boot_addr``), model on every

@@ -71,10 +71,12 @@ export ADDER_MAP_FILE :=
 # Today the TCM banks use fakeram7_2048x39 (ftl: 4 banks x 4 tiles per TCM, 32 macros;
 # channel: 2 banks x 1 macro per TCM, 4 macros), and ftl's predictor tables fakeregfile_32x46
 # (gshare: 2 RAMs of 2 tiles; BTB targets: 1 per way; 8 macros); channel's stay flops.
+# fakeram7_64x25 is a small shape of ib_ram_1p, taken only for an exact 64 x 25 array: the
+# channel I-cache's tags (1 per way, 2 macros).
 # ------------------------------------------------------------------------------------------------
 IB_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
   fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 \
-  fakeregfile_32x46
+  fakeregfile_32x46 fakeram7_64x25
 export ADDITIONAL_LEFS = $(foreach m,$(IB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(IB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

@@ -1,7 +1,7 @@
 # Smoke bench of the I-cache (ib_icache): one Verilator build per configuration (ftl,
 # channel) into $(BUILD)/tb/icache/<cfg>/, one run per test; each writes the last
 # "PASS <name>" or "FAIL <name>" line of its log to $(BUILD)/test/icache/<name>.result.
-TB_IC_TESTS := random parity parity_transient stuck stuck_tag maint throughput
+TB_IC_TESTS := random parity parity_transient stuck stuck_tag prefetch_page maint throughput
 TESTS_ICACHE := $(TB_IC_TESTS:%=icache_%) $(TB_IC_TESTS:%=icache_%_channel)
 
 BUILD ?= build

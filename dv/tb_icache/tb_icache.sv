@@ -9,8 +9,9 @@
 // error of a refetched line takes its way out of use), parity_transient (errors on a line that
 // failed before, each after a clean read: corrected, no way disabled), stuck (data and tag
 // entries that fail on every read: their ways disabled, never the last one, no bus_err),
-// maint (image rewritten, invalidate-all, only new data after it), throughput (hit rate from
-// the arrays, one block a cycle). Prints PASS or FAIL last.
+// prefetch_page (no prefetch past a 4 KiB boundary), maint (image rewritten, invalidate-all,
+// only new data after it), throughput (hit rate from the arrays, one block a cycle). Prints
+// PASS or FAIL last.
 module tb_icache;
   import ib_if_pkg::*;
   import tb_icache_pkg::*;
@@ -241,6 +242,12 @@ module tb_icache;
   end
 
   // Responses arrive only while requests are outstanding, and requests stay within credit.
+  // Line addresses of every AR handshake, for the prefetch boundary checks.
+  logic [26:0] ar_lines[$];
+  always @(posedge clk) begin
+    if (axi_req.ar_valid && axi_rsp.ar_ready) ar_lines.push_back(axi_req.ar.addr[31:5]);
+  end
+
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) expq.size() <= Credits);
   a_req_held :
@@ -456,6 +463,30 @@ module tb_icache;
                  way_disabled, ev_corrected, ev_uncorrected, bus_errs);
         ok = $countones(way_disabled) == Cfg.IcacheWays - 1 && bus_errs == 0 &&
           ev_uncorrected == Cfg.IcacheWays - 1 && inj_done_cnt == 3 * Cfg.IcacheWays + 4;
+      end
+      "prefetch_page": begin
+        // Demand misses in the last lines of a 4 KiB page: the prefetch reads the rest of the
+        // page and stops at its end; then the next page's first line misses as a demand.
+        logic [31:0] page;
+        int unsigned crossed;
+        page = ib_pkg::MemBase + 32'h3000;
+        u_mem.max_latency = 4;
+        ar_lines.delete();
+        fetch(page - 32'h60);
+        wait_cycles(200);
+        fetch(page - 32'h20);
+        wait_cycles(200);
+        crossed = 0;
+        foreach (ar_lines[i]) if (ar_lines[i] >= page[31:5]) crossed++;
+        if (crossed != 0) begin
+          errors++;
+          $display("ERROR tb: %0d line reads past the 4 KiB boundary at %08h", crossed, page);
+        end
+        fetch(page);
+        wait_cycles(200);
+        $display("icache_prefetch_page: %0d line reads, %0d past the boundary before its fetch",
+                 ar_lines.size(), crossed);
+        ok = crossed == 0 && ar_lines.size() >= 3;
       end
       "stuck_tag": begin
         logic [31:0] b;

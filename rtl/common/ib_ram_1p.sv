@@ -6,8 +6,9 @@
 // With `define IB_ASAP7: ASAP7 fakeram macros, chosen by Width; Depth a multiple of the macro
 // depth is tiled by depth (read data muxed by a registered tile select), a Depth below the
 // macro depth uses one macro partly. Sizes of 4096 bits or fewer, and widths no macro has,
-// keep the behavioral model (flops). Macros hold no read data over writes or idle cycles, so
-// a hold register behind them keeps rdata_o.
+// keep the behavioral model (flops), except an exact match of a small shape (64x25, the
+// channel I-cache's tags). Macros hold no read data over writes or idle cycles, so a hold
+// register behind them keeps rdata_o.
 // Latency: one cycle. Handshakes: none (always ready).
 module ib_ram_1p #(
   parameter int unsigned  Depth = 256,
@@ -30,24 +31,30 @@ module ib_ram_1p #(
 
 `ifdef IB_ASAP7
   // ASAP7 one-port macros above 4096 bits, words x bits (area in um2 in doc/common.rst).
-  localparam int unsigned NumMacros = 8;
-  localparam int unsigned MacroWords[NumMacros] = '{2048, 256, 64, 256, 256, 256, 256, 128};
-  localparam int unsigned MacroBits[NumMacros] = '{39, 256, 256, 128, 64, 34, 32, 64};
+  localparam int unsigned NumMacros = 9;
+  localparam int unsigned MacroWords[NumMacros] = '{2048, 256, 64, 256, 256, 256, 256, 128, 64};
+  localparam int unsigned MacroBits[NumMacros] = '{39, 256, 256, 128, 64, 34, 32, 64, 25};
   localparam int unsigned FlopLimitBits = 4096;
+  // Small shapes (from SmallFirst on), used only for an exact Depth x Width match, below the
+  // flop limit too.
+  localparam int unsigned SmallFirst = 8;
 
   // Index of the macro for Depth x Width, or -1 for the behavioral model: the deepest macro
   // of this width whose depth divides Depth, else the shallowest one deeper than Depth.
   function automatic int macro_select();
     int best;
     best = -1;
+    for (int i = SmallFirst; i < NumMacros; i++) begin
+      if (MacroBits[i] == Width && MacroWords[i] == Depth) return i;
+    end
     if (Depth * Width <= FlopLimitBits) return -1;
-    for (int i = 0; i < NumMacros; i++) begin
+    for (int i = 0; i < SmallFirst; i++) begin
       if (MacroBits[i] == Width && Depth >= MacroWords[i] && Depth % MacroWords[i] == 0) begin
         if (best < 0 || MacroWords[i] > MacroWords[best]) best = i;
       end
     end
     if (best >= 0) return best;
-    for (int i = 0; i < NumMacros; i++) begin
+    for (int i = 0; i < SmallFirst; i++) begin
       if (MacroBits[i] == Width && Depth < MacroWords[i]) begin
         if (best < 0 || MacroWords[i] < MacroWords[best]) best = i;
       end
@@ -168,8 +175,17 @@ module ib_ram_1p #(
           .wd_in  (wdata_i),
           .rd_out (tile_rdata[t])
         );
-      end else begin : g_128x64
+      end else if (MacroSel == 7) begin : g_128x64
         fakeram7_128x64 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce),
+          .we_in  (we_i),
+          .addr_in(tile_addr),
+          .wd_in  (wdata_i),
+          .rd_out (tile_rdata[t])
+        );
+      end else begin : g_64x25
+        fakeram7_64x25 u_macro (
           .clk    (clk_i),
           .ce_in  (ce),
           .we_in  (we_i),

@@ -1,9 +1,9 @@
 // ib_icache: set-associative instruction cache, 32-byte lines, tree pseudo-LRU, parity.
 //
 // Lookup: a request accepted in cycle t reads the tag and data arrays of every way in t
-// (F1); in t+1 (F2) the tags are compared, the way selected and a hit answers the 64-bit
-// block, as the ITCM does. Requests are answered in order, one a cycle, with the request's
-// tag and no response ready (the frontend holds a free slot for every response). A miss
+// (F1); in t+1 (F2) the tags are compared and the way selected; a hit's 64-bit block leaves
+// from the response register in t+2. Requests are answered in order, one a cycle, with the
+// request's tag and no response ready (the frontend holds a slot for each). A miss
 // allocates a line-fill buffer (ib_icache_lfb): a WRAP burst from the missed beat, whose
 // blocks answer the waiting request and the requests after it as they arrive, and a probe of
 // the next line that prefetches it into another buffer when it misses. A request that waits
@@ -67,7 +67,6 @@ module ib_icache #(
   localparam int unsigned TagBits = LineBits - SetBits;
   localparam int unsigned TagCwBits = TagBits + 2;  // {parity, valid, tag}
   localparam int unsigned DataCwBits = 34;  // {parity hi, parity lo, word}
-  localparam int unsigned DataAddrBits = SetBits + 2;
   localparam int unsigned WaysBits = (Ways > 1) ? $clog2(Ways) : 1;
 
   if (Ways != 1 && Ways != 2 && Ways != 4) begin : g_bad_ways
@@ -89,14 +88,6 @@ module ib_icache #(
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [LineBits-1:0] line_t;
   typedef logic [WaysBits-1:0] way_t;
-
-  function automatic tag_cw_t tag_cw(logic valid, tag_t tag);
-    return {^{valid, tag}, valid, tag};
-  endfunction
-
-  function automatic data_cw_t data_cw(logic [31:0] word);
-    return {^word[31:16], ^word[15:0], word};
-  endfunction
 
   function automatic logic data_good(data_cw_t cw);
     return !(^{cw[33], cw[31:16]}) && !(^{cw[32], cw[15:0]});
@@ -122,7 +113,7 @@ module ib_icache #(
 
   // Fetch blocks are 8-byte aligned.
   logic unused_addr;
-  assign unused_addr = ^{lk_addr[2:0], req_i.addr[2:0], maint_req_i.addr[OffBits-1:0]};
+  assign unused_addr = ^{lk_addr[2:0], req_i.addr[2:0]};
 
   // ---------------------------------------------------------------------------------------------
   // Line-fill buffers and the AXI master
@@ -212,20 +203,14 @@ module ib_icache #(
   // ---------------------------------------------------------------------------------------------
   logic        walk_active_q;
   set_t        walk_set_q;
-  set_t        walk_last_q;
-  logic        walk_maint_q;
   logic        init_done_q;
   logic        inval_valid_q;
   set_t        inval_set_q;
   way_t        inval_way_q;
   logic        pf_pending_q;
   line_t       pf_line_q;
-  logic        pf_user_q;
   logic        pf_cmp_q;         // the tag arrays hold the probe's read
   line_t       pf_cmp_line_q;
-  logic        pf_cmp_user_q;
-  logic [1:0]  pf_left_q;        // lines still to probe after the pending one
-  logic [1:0]  pf_cmp_left_q;
   logic        lk_reread;
   logic        accept;
   logic        pf_read;
@@ -245,89 +230,41 @@ module ib_icache #(
   assign accept = req_valid_i && req_ready_o;
   assign pf_read = pf_pending_q && !lk_reread && (pf_in_write || !port_write);
 
-  logic [Ways-1:0] tag_req;
-  logic            tag_we;
-  set_t            tag_addr;
-  tag_cw_t         tag_wdata;
-  logic [Ways-1:0] data_req;
-  logic            data_we;
-  logic [DataAddrBits-1:0] data_addr;
-  data_cw_t [1:0]  data_wdata;
+  logic            maint_walk;
   tag_cw_t [Ways-1:0] tag_rdata;
   data_cw_t [Ways-1:0][1:0] data_rdata;
   logic            inj_wr_data;
   logic            inj_wr_tag;
 
-  always_comb begin
-    tag_req = '0;
-    tag_we = 1'b0;
-    tag_addr = lk_set;
-    tag_wdata = tag_cw(1'b0, '0);
-    data_req = '0;
-    data_we = 1'b0;
-    data_addr = {lk_set, lk_addr[4:3]};
-    data_wdata[0] = data_cw(wr_data[31:0]);
-    data_wdata[1] = data_cw(wr_data[63:32]);
-    if (inj_wr_data) begin
-      if (inject_data_i.addr[2]) begin
-        data_wdata[1] = data_wdata[1] ^ inject_data_i.mask[DataCwBits-1:0];
-      end else begin
-        data_wdata[0] = data_wdata[0] ^ inject_data_i.mask[DataCwBits-1:0];
-      end
-    end
-    if (walk_active_q) begin
-      tag_req = '1;
-      tag_we = 1'b1;
-      tag_addr = walk_set_q;
-    end else if (inval_valid_q) begin
-      tag_req[inval_way_q] = 1'b1;
-      tag_we = 1'b1;
-      tag_addr = inval_set_q;
-    end else if (wr_valid) begin
-      data_req[wr_way] = 1'b1;
-      data_we = 1'b1;
-      data_addr = {wr_line[SetBits-1:0], wr_blk};
-      tag_req[wr_way] = wr_last;
-      tag_we = wr_last;
-      tag_addr = wr_line[SetBits-1:0];
-      if (pf_read) begin
-        tag_req = '1;
-        tag_addr = pf_line_q[SetBits-1:0];
-      end
-      tag_wdata = tag_cw(1'b1, wr_line[LineBits-1-:TagBits]);
-      if (inj_wr_tag) begin
-        tag_wdata = tag_wdata ^ inject_tag_i.mask[TagCwBits-1:0];
-      end
-    end else if (lk_reread) begin
-      tag_req = '1;
-      data_req = '1;
-    end else if (accept) begin
-      tag_req = '1;
-      data_req = '1;
-      tag_addr = req_i.addr[OffBits+:SetBits];
-      data_addr = {req_i.addr[OffBits+:SetBits], req_i.addr[4:3]};
-    end else if (pf_read) begin
-      tag_req = '1;
-      tag_addr = pf_line_q[SetBits-1:0];
-    end
-  end
-
-  ib_icache_arrays #(
-    .Ways     (Ways),
-    .Sets     (Sets),
-    .TagCwBits(TagCwBits)
-  ) u_arrays (
-    .clk_i       (clk_i),
-    .tag_req_i   (tag_req),
-    .tag_we_i    (tag_we),
-    .tag_addr_i  (tag_addr),
-    .tag_wdata_i (tag_wdata),
-    .tag_rdata_o (tag_rdata),
-    .data_req_i  (data_req),
-    .data_we_i   (data_we),
-    .data_addr_i (data_addr),
-    .data_wdata_i(data_wdata),
-    .data_rdata_o(data_rdata)
+  ib_icache_port #(
+    .Ways(Ways),
+    .Sets(Sets)
+  ) u_port (
+    .clk_i          (clk_i),
+    .walk_active_i  (walk_active_q),
+    .walk_set_i     (walk_set_q),
+    .inval_valid_i  (inval_valid_q),
+    .inval_set_i    (inval_set_q),
+    .inval_way_i    (inval_way_q),
+    .wr_valid_i     (wr_valid),
+    .wr_line_i      (wr_line),
+    .wr_way_i       (wr_way),
+    .wr_blk_i       (wr_blk),
+    .wr_data_i      (wr_data),
+    .wr_last_i      (wr_last),
+    .inj_wr_data_i  (inj_wr_data),
+    .inj_data_hi_i  (inject_data_i.addr[2]),
+    .inj_data_mask_i(inject_data_i.mask[DataCwBits-1:0]),
+    .inj_wr_tag_i   (inj_wr_tag),
+    .inj_tag_mask_i (inject_tag_i.mask[TagCwBits-1:0]),
+    .lk_reread_i    (lk_reread),
+    .lk_addr_i      (lk_addr),
+    .accept_i       (accept),
+    .req_addr_i     (req_i.addr),
+    .pf_read_i      (pf_read),
+    .pf_line_i      (pf_line_q),
+    .tag_rdata_o    (tag_rdata),
+    .data_rdata_o   (data_rdata)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -445,7 +382,6 @@ module ib_icache #(
   way_t  inval_req_way;
   logic  par_data;           // the lookup found a data parity error in the hit way
   logic  par_tag;            // the lookup found a tag parity error (and no hit)
-  logic  par_repeat;         // on the entry its way recorded last: a stuck bit
   logic  way_disable;        // the failing way is taken out of use this cycle
   way_t  alt_way;            // the lowest way in use other than the failing one
 
@@ -507,82 +443,35 @@ module ib_icache #(
   end
 
   assign answered = ans_buf || ans_ram || ans_err;
-
-  // ---------------------------------------------------------------------------------------------
-  // Repeated parity errors: each way records the entry of its last error (a tag of a set, or a
-  // data block of a set) until a clean read of that entry. An error on the recorded entry
-  // again, after the invalidation and refill that followed the first, is a stuck bit: the way
-  // is taken out of use, unless it is the last one in use (its errors are then refetched as
-  // before). Lookups that a kill drops in their cycle neither record nor disable.
-  // ---------------------------------------------------------------------------------------------
-  logic [Ways-1:0] rec_valid_q;
-  logic [Ways-1:0] rec_tag_q;        // the entry is the way's tag, else a data block
-  set_t            rec_set_q[Ways];
-  logic [1:0]      rec_blk_q[Ways];
-  logic            par_any;
-  way_t            fail_way;
-  logic [Ways-1:0] rec_clear;
-  logic            multi_en;         // more than one way in use
-
-  assign par_any = (par_data || par_tag) && !kill_i;
-  assign fail_way = par_data ? hit_way : tag_bad_way;
-  assign par_repeat = rec_valid_q[fail_way] && rec_tag_q[fail_way] == par_tag &&
-                      rec_set_q[fail_way] == lk_set &&
-                      (par_tag || rec_blk_q[fail_way] == lk_addr[4:3]);
-  assign multi_en = (way_en_q & (way_en_q - 1'b1)) != '0;
-  assign way_disable = (par_data || par_tag) && !kill_i && par_repeat && multi_en;
-
-  always_comb begin
-    alt_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (way_en_q[w] && way_t'(w) != fail_way) begin
-        alt_way = way_t'(w);
-      end
-    end
-  end
-
-  // A clean read of a recorded entry: the way's tag parity holds in a lookup of its set, or the
-  // way hits the recorded block without a data error.
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      rec_clear[w] = lk_cmp && rec_valid_q[w] && rec_set_q[w] == lk_set &&
-                     (rec_tag_q[w] ? !tag_bad_w[w] :
-                      hit && !data_err && hit_way == way_t'(w) &&
-                      rec_blk_q[w] == lk_addr[4:3]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_valid_q <= '0;
-      way_en_q <= '1;
-    end else begin
-      for (int w = 0; w < Ways; w++) begin
-        if (par_any && fail_way == way_t'(w)) begin
-          rec_valid_q[w] <= !way_disable;
-        end else if (rec_clear[w]) begin
-          rec_valid_q[w] <= 1'b0;
-        end
-      end
-      if (way_disable) begin
-        way_en_q[fail_way] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < Ways; w++) begin
-      if (par_any && fail_way == way_t'(w)) begin
-        rec_tag_q[w] <= par_tag;
-        rec_set_q[w] <= lk_set;
-        rec_blk_q[w] <= lk_addr[4:3];
-      end
-    end
-  end
-
-  assign way_disabled_o = ~way_en_q;
   assign demand_alloc = want_alloc && alloc_ready && !kill_i;
   assign buf_taken = ans_buf && !kill_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Ways in use after repeated parity errors (stuck bits)
+  // ---------------------------------------------------------------------------------------------
+  ib_icache_way_ctrl #(
+    .Ways(Ways),
+    .Sets(Sets)
+  ) u_way_ctrl (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .lk_cmp_i     (lk_cmp),
+    .kill_i       (kill_i),
+    .lk_set_i     (lk_set),
+    .lk_blk_i     (lk_addr[4:3]),
+    .hit_i        (hit),
+    .hit_way_i    (hit_way),
+    .data_err_i   (data_err),
+    .tag_bad_w_i  (tag_bad_w),
+    .par_data_i   (par_data),
+    .par_tag_i    (par_tag),
+    .tag_bad_way_i(tag_bad_way),
+    .way_en_o     (way_en_q),
+    .way_disable_o(way_disable),
+    .alt_way_o    (alt_way)
+  );
+
+  assign way_disabled_o = ~way_en_q;
 
   // PLRU: a hit answered from the arrays, else a refill's line being validated.
   always_comb begin
@@ -599,45 +488,40 @@ module ib_icache #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Prefetch probe: after a demand miss, and after the first use of a prefetched line, the
-  // next lines (up to PfDepth, as many as the buffers kept free of demand misses) are probed
-  // one after the other; a line that neither the arrays nor a buffer hold is prefetched. The
-  // chain stops at a 4 KiB boundary (the page, and the granule within which software places
-  // PMP regions for code), at the end of the Memory region, or when no buffer is free.
+  // Prefetch probe (ib_icache_prefetch): up to PfDepth next lines, as many as the buffers kept
+  // free of demand misses
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned PageLineBits = 12 - OffBits;
-  localparam int unsigned PfDepth = (Cfg.AxiMaxReads > 4) ? 3 :
-                                    (Cfg.AxiMaxReads > 1) ? Cfg.AxiMaxReads - 1 : 0;
+  localparam int unsigned PfDepth = (Cfg.IcacheFillBufs > 4) ? 3 :
+                                    (Cfg.IcacheFillBufs > 1) ? Cfg.IcacheFillBufs - 1 : 0;
 
-  logic  pf_trigger;
-  line_t pf_trigger_line;
-  logic  pf_alloc;
-  logic  pf_continue;
-  line_t pf_next_line;
+  logic pf_alloc;
+  logic pf_alloc_user;
 
-  always_comb begin
-    pf_trigger = 1'b0;
-    pf_trigger_line = lk_line + line_t'(1);
-    if (demand_alloc) begin
-      pf_trigger = 1'b1;
-    end else if (buf_taken && buf_pf_first) begin
-      pf_trigger = 1'b1;
-      pf_trigger_line = buf_line + line_t'(1);
-    end
-    if (!in_mem(
-        {pf_trigger_line, {OffBits{1'b0}}}
-      ) || pf_trigger_line[PageLineBits-1:0] == '0 || PfDepth == 0) begin
-      pf_trigger = 1'b0;
-    end
-  end
+  ib_icache_prefetch #(
+    .PfDepth(PfDepth)
+  ) u_prefetch (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .demand_alloc_i  (demand_alloc),
+    .lk_line_i       (lk_line),
+    .lk_user_i       (lk_req_q.user),
+    .pf_first_taken_i(buf_taken && buf_pf_first),
+    .buf_line_i      (buf_line),
+    .pf_pending_o    (pf_pending_q),
+    .pf_line_o       (pf_line_q),
+    .pf_read_i       (pf_read),
+    .pf_cmp_o        (pf_cmp_q),
+    .pf_cmp_line_o   (pf_cmp_line_q),
+    .hit_i           (hit),
+    .probe_buf_hit_i (probe_buf_hit),
+    .alloc_pf_ready_i(alloc_pf_ready),
+    .block_i         (demand_alloc || walk_active_q),
+    .pf_alloc_o      (pf_alloc),
+    .pf_alloc_user_o (pf_alloc_user),
+    .maint_walk_i    (maint_walk)
+  );
 
   assign probe_line = pf_cmp_line_q;
-  assign pf_alloc = pf_cmp_q && !hit && !probe_buf_hit && alloc_pf_ready && !demand_alloc &&
-                    !walk_active_q;
-  assign pf_next_line = pf_cmp_line_q + line_t'(1);
-  assign pf_continue = pf_cmp_q && pf_cmp_left_q != '0 && (hit || probe_buf_hit || pf_alloc) &&
-                       in_mem({pf_next_line, {OffBits{1'b0}}}) &&
-                       pf_next_line[PageLineBits-1:0] != '0;
 
   always_comb begin
     alloc_valid = demand_alloc || pf_alloc;
@@ -645,41 +529,76 @@ module ib_icache #(
     alloc_line = demand_alloc ? lk_line : pf_cmp_line_q;
     alloc_blk = lk_addr[4:3];
     alloc_way = demand_alloc ? want_way : victim;
-    alloc_user = demand_alloc ? lk_req_q.user : pf_cmp_user_q;
+    alloc_user = demand_alloc ? lk_req_q.user : pf_alloc_user;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Maintenance
+  // Maintenance, tag walk and parity invalidation (ib_icache_walk)
   // ---------------------------------------------------------------------------------------------
-  logic maint_accept;
-  logic maint_walk;
-  logic maint_done_q;
-
-  assign maint_req_ready_o = init_done_q && !walk_active_q;
-  assign maint_accept = maint_req_valid_i && maint_req_ready_o;
-  assign maint_walk = maint_accept && maint_req_i.op != MAINT_CLEAN;
-  assign discard_all = maint_walk && maint_req_i.all;
-  assign discard_line_valid = maint_walk && !maint_req_i.all;
-  assign discard_line = maint_req_i.addr[31:OffBits];
-  assign maint_done_o = maint_done_q;
+  ib_icache_walk #(
+    .Sets       (Sets),
+    .Ways       (Ways),
+    .maint_req_t(maint_req_t)
+  ) u_walk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .maint_req_valid_i   (maint_req_valid_i),
+    .maint_req_i         (maint_req_i),
+    .maint_req_ready_o   (maint_req_ready_o),
+    .maint_done_o        (maint_done_o),
+    .maint_walk_o        (maint_walk),
+    .discard_all_o       (discard_all),
+    .discard_line_valid_o(discard_line_valid),
+    .discard_line_o      (discard_line),
+    .walk_active_o       (walk_active_q),
+    .walk_set_o          (walk_set_q),
+    .init_done_o         (init_done_q),
+    .inval_req_i         (inval_req),
+    .inval_req_set_i     (lk_set),
+    .inval_req_way_i     (inval_req_way),
+    .inval_valid_o       (inval_valid_q),
+    .inval_set_o         (inval_set_q),
+    .inval_way_o         (inval_way_q)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------------------------
+  // Registered: the response leaves the cache from flops, one cycle after its answer (the
+  // frontend's response FIFO is flushed in a kill cycle, so a response presented then, to a
+  // request answered before the kill, is dropped there). An answer in a kill cycle is not sent.
+  rsp_t rsp_d;
+  logic rsp_valid_q;
+  rsp_t rsp_q;
+
   always_comb begin
-    rsp_o = '0;
-    rsp_o.tag = lk_req_q.tag;
+    rsp_d = '0;
+    rsp_d.tag = lk_req_q.tag;
     if (ans_buf) begin
-      rsp_o.data = buf_data;
-      rsp_o.bus_err = buf_err;
+      rsp_d.data = buf_data;
+      rsp_d.bus_err = buf_err;
     end else begin
-      rsp_o.data = {sel_cw[1][31:0], sel_cw[0][31:0]};
-      rsp_o.bus_err = ans_err ? 2'b11 : 2'b00;
+      rsp_d.data = {sel_cw[1][31:0], sel_cw[0][31:0]};
+      rsp_d.bus_err = ans_err ? 2'b11 : 2'b00;
     end
   end
 
-  // A request answered in the cycle of a kill is dropped with it: no response.
-  assign rsp_valid_o = answered && !kill_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= answered && !kill_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (answered) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
 
   // ---------------------------------------------------------------------------------------------
   // Error events (registered): parity first, else an AXI read error of a buffer
@@ -767,77 +686,6 @@ module ib_icache #(
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Registers: walk, invalidation, retry line, probe, maintenance
-  // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_active_q <= 1'b1;   // the tag walk after reset
-      walk_set_q <= '0;
-      walk_last_q <= set_t'(Sets - 1);
-      walk_maint_q <= 1'b0;
-      init_done_q <= 1'b0;
-      maint_done_q <= 1'b0;
-    end else begin
-      maint_done_q <= 1'b0;
-      if (walk_active_q) begin
-        walk_set_q <= walk_set_q + set_t'(1);
-        if (walk_set_q == walk_last_q) begin
-          walk_active_q <= 1'b0;
-          walk_maint_q <= 1'b0;
-          init_done_q <= 1'b1;
-          maint_done_q <= walk_maint_q;
-        end
-      end else if (maint_walk) begin
-        walk_active_q <= 1'b1;
-        walk_maint_q <= 1'b1;
-        walk_set_q <= maint_req_i.all ? '0 : maint_req_i.addr[OffBits+:SetBits];
-        walk_last_q <= maint_req_i.all ? set_t'(Sets - 1) : maint_req_i.addr[OffBits+:SetBits];
-      end else if (maint_accept) begin
-        maint_done_q <= 1'b1;  // clean: an I-cache holds no dirty data
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inval_valid_q <= 1'b0;
-      pf_pending_q <= 1'b0;
-      pf_cmp_q <= 1'b0;
-    end else begin
-      // Held while a walk owns the port (a walk accepted in the cycle of the error starts
-      // first); the invalidation is written after it.
-      inval_valid_q <= inval_req || (inval_valid_q && walk_active_q);
-      if (pf_trigger || pf_continue) begin
-        pf_pending_q <= 1'b1;
-      end else if (pf_read || maint_walk) begin
-        pf_pending_q <= 1'b0;
-      end
-      pf_cmp_q <= pf_read;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (inval_req) begin
-      inval_set_q <= lk_set;
-      inval_way_q <= inval_req_way;
-    end
-    if (pf_trigger) begin
-      pf_line_q <= pf_trigger_line;
-      pf_user_q <= lk_req_q.user;
-      pf_left_q <= 2'(PfDepth - 1);
-    end else if (pf_continue) begin
-      pf_line_q <= pf_next_line;
-      pf_user_q <= pf_cmp_user_q;
-      pf_left_q <= pf_cmp_left_q - 2'd1;
-    end
-    if (pf_read) begin
-      pf_cmp_line_q <= pf_line_q;
-      pf_cmp_user_q <= pf_user_q;
-      pf_cmp_left_q <= pf_left_q;
-    end
-  end
-
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
   // Outstanding requests, for the handshake checks: accepted and not answered or killed.
@@ -853,7 +701,9 @@ module ib_icache #(
   end
   // A response only for an outstanding request; at most two are outstanding.
   a_rsp_outstanding : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       rsp_valid_o |-> outstanding_q > 0);
+                                       answered |-> outstanding_q > 0);
+  a_rsp_registered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                      answered && !kill_i |=> rsp_valid_o);
   a_outstanding_max : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        outstanding_q <= 2);
   a_lk_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -870,15 +720,7 @@ module ib_icache #(
   // One writer of the arrays a cycle; nothing reads while the arrays are written.
   a_write_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    port_write |-> !lk_reread && (!pf_read || pf_in_write));
-  // Maintenance handshake: done follows an accepted request.
-  a_done_after_req : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                      maint_done_q |-> $past(walk_active_q && walk_maint_q) ||
-                                                       $past(maint_accept));
-  // A parity invalidation is never overwritten before it is written.
-  a_inval_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                  inval_req |-> !(inval_valid_q && walk_active_q));
-  // At least one way stays in use; a disabled way never hits.
-  a_way_in_use : assert property (@(posedge clk_i) disable iff (!rst_ni) way_en_q != '0);
+  // A disabled way never hits.
   a_no_hit_disabled : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        (hit_w & ~way_en_q) == '0);
   // A refill is allocated into a way in use.

@@ -2,10 +2,11 @@
 // low and high 32-bit word of each 64-bit block) per way, each an ib_ram_1p.
 //
 // Tag entries are TagCwBits wide; a tag array above the flop limit of 4,096 bits is padded to
-// the width of the 32-bit macro (the pad bits are written zero and not read). Data words are
-// 34 bits: the word and one parity bit per halfword. Requests are per way; the write enable,
-// address and write data are shared by the ways. Latency: read data one cycle after a read,
-// held until the next read of the array. Handshakes: none.
+// the width of the 32-bit macro, one of 64 sets to the 64x25 macro (the pad bits are written
+// zero and not read). Data words are 34 bits: the word and one parity bit per halfword.
+// Requests are per way; the write enable, address and write data are shared by the ways.
+// Latency: read data one cycle after a read, held until the next read of the array.
+// Handshakes: none.
 module ib_icache_arrays #(
   parameter int unsigned  Ways = 4,
   parameter int unsigned  Sets = 256,
@@ -28,7 +29,12 @@ module ib_icache_arrays #(
   input  logic [1:0][DataCwBits-1:0]          data_wdata_i,
   output logic [Ways-1:0][1:0][DataCwBits-1:0] data_rdata_o
 );
-  localparam int unsigned TagRamBits = (Sets * TagCwBits > 4096) ? 32 : TagCwBits;
+  // Tags above the flop limit go to the 32-bit macro; 64 sets of up to 25 bits (channel) to the
+  // 64x25 macro, so that no tag array is built of flops.
+  localparam int unsigned SmallTagBits = 25;
+  localparam int unsigned TagRamBits = (Sets * TagCwBits > 4096) ? 32 :
+                                       (Sets == 64 && TagCwBits <= SmallTagBits) ? SmallTagBits :
+                                       TagCwBits;
 
   if (TagCwBits > 32) begin : g_bad_tag
     $fatal(1, "ib_icache_arrays: TagCwBits must be at most 32, is %0d", TagCwBits);

@@ -1,6 +1,6 @@
 // ib_icache_lfb: line-fill buffers of the I-cache and its AXI4 read-only master.
 //
-// Cfg.AxiMaxReads buffers, each one outstanding line read with its own AXI ID (the buffer
+// Cfg.IcacheFillBufs buffers, each one outstanding line read with its own AXI ID (the buffer
 // index). A demand miss reads with a WRAP burst that starts at the missed beat; a next-line
 // prefetch with an INCR burst from beat 0. One AR register: an allocation loads it and it is
 // held until ARREADY. R beats are routed by RID (responses of different IDs in any order) and
@@ -29,7 +29,7 @@ module ib_icache_lfb #(
   input  logic [WaysBits-1:0]  alloc_way_i,        // way the line is written into
   input  logic                 alloc_user_i,       // U-mode fetch (ARPROT[0] = 0)
   output logic                 alloc_ready_o,      // a buffer and the AR register are free
-  output logic                 alloc_pf_ready_o,   // two buffers are free (one kept for demand)
+  output logic                 alloc_pf_ready_o,   // a buffer beyond the demand reserve is free
   // Lookup of the oldest request: its line and fetch block
   input  logic [LineBits-1:0]  lk_line_i,
   input  logic [1:0]           lk_blk_i,
@@ -68,7 +68,7 @@ module ib_icache_lfb #(
   import ib_pkg::*;
   import ib_if_pkg::*;
 
-  localparam int unsigned Nb = Cfg.AxiMaxReads;
+  localparam int unsigned Nb = Cfg.IcacheFillBufs;
   localparam int unsigned BeatBytes = Cfg.AxiDataWidth / 8;
   localparam int unsigned Beats = Cfg.IcacheLineBytes / BeatBytes;
   localparam int unsigned BeatBits = $clog2(Beats);
@@ -80,7 +80,7 @@ module ib_icache_lfb #(
     $fatal(1, "ib_icache_lfb: ib_cfg_t.AxiDataWidth must be 32 or 64, is %0d", Cfg.AxiDataWidth);
   end
   if (Nb < 1 || Nb > 16 || Nb > (1 << Cfg.AxiIdWidth)) begin : g_bad_reads
-    $fatal(1, "ib_icache_lfb: ib_cfg_t.AxiMaxReads must be 1..16 and fit the IDs, is %0d", Nb);
+    $fatal(1, "ib_icache_lfb: ib_cfg_t.IcacheFillBufs must be 1..16 and fit the IDs, is %0d", Nb);
   end
   if (BlocksPerLine != 4) begin : g_bad_line
     $fatal(1, "ib_icache_lfb: ib_cfg_t.IcacheLineBytes must be 32, is %0d", Cfg.IcacheLineBytes);
@@ -136,7 +136,10 @@ module ib_icache_lfb #(
   end
 
   assign alloc_ready_o = !ar_valid_q && (free_cnt != '0);
-  assign alloc_pf_ready_o = !ar_valid_q && (32'(free_cnt) >= 2);
+  // With more than two buffers one is kept free of prefetches for a demand miss; with two, a
+  // prefetch may take the second (a demand miss then waits for the first line to complete).
+  localparam int unsigned PfReserve = (Nb > 2) ? 1 : 0;
+  assign alloc_pf_ready_o = !ar_valid_q && (32'(free_cnt) >= PfReserve + 1);
   assign alloc = alloc_valid_i && (alloc_prefetch_i ? alloc_pf_ready_o : alloc_ready_o);
 
   // ---------------------------------------------------------------------------------------------

@@ -17,6 +17,9 @@ module ib_cfg_check #(
   if (Cfg.AxiMaxReads < 1 || Cfg.AxiMaxReads > (1 << Cfg.AxiIdWidth)) begin : g_bad_axi_reads
     $fatal(1, "ib_cfg_t.AxiMaxReads must be 1..2**AxiIdWidth, is %0d", Cfg.AxiMaxReads);
   end
+  if (Cfg.IcacheFillBufs < 1 || Cfg.IcacheFillBufs > Cfg.AxiMaxReads) begin : g_bad_ic_fill_bufs
+    $fatal(1, "ib_cfg_t.IcacheFillBufs must be 1..AxiMaxReads, is %0d", Cfg.IcacheFillBufs);
+  end
   // TCMs
   localparam bit ItcmBytesOk = is_pow2(Cfg.ItcmBytes) && Cfg.ItcmBytes inside {[8192 : 1 << 24]};
   localparam bit DtcmBytesOk = is_pow2(Cfg.DtcmBytes) && Cfg.DtcmBytes inside {[8192 : 1 << 24]};

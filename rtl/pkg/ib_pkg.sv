@@ -69,6 +69,7 @@ package ib_pkg;
     int unsigned IcacheBytes;       // power of two
     int unsigned IcacheWays;        // power of two
     int unsigned IcacheLineBytes;   // 32
+    int unsigned IcacheFillBufs;    // line-fill buffers (reads in flight), 1..AxiMaxReads
     // Data cache
     int unsigned DcacheBytes;       // power of two
     int unsigned DcacheWays;        // power of two
@@ -109,6 +110,7 @@ package ib_pkg;
     IcacheBytes: 32 * 1024,
     IcacheWays: 4,
     IcacheLineBytes: 32,
+    IcacheFillBufs: 4,
     DcacheBytes: 32 * 1024,
     DcacheWays: 4,
     DcacheLineBytes: 32,
@@ -143,6 +145,7 @@ package ib_pkg;
     IcacheBytes: 4 * 1024,
     IcacheWays: 2,
     IcacheLineBytes: 32,
+    IcacheFillBufs: 2,
     DcacheBytes: 4 * 1024,
     DcacheWays: 2,
     DcacheLineBytes: 32,

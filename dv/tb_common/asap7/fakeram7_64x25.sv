@@ -1,0 +1,22 @@
+// fakeram7_64x25: testbench model of the ASAP7 macro of that name (64 words x 25 bits), through
+// tb_asap7_sram_model. Used only when the RTL is built with `define IB_ASAP7.
+module fakeram7_64x25 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [24:0] wd_in,
+  output logic [24:0] rd_out
+);
+  tb_asap7_sram_model #(
+    .Words(64),
+    .Bits (25)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+endmodule
