@@ -30,7 +30,7 @@ ib_icache_way_ctrl.sv record of each way's last failing entry, ways in use (stuc
 ib_icache_tag_cmp.sv  F2 tag parity check and compare, free way, tag read injection
 ib_icache_lfb.sv      line-fill buffers (one per outstanding AXI read), AR register, R beat
                       routing by ID, write of a complete line into the arrays
-ib_icache_plru.sv     tree pseudo-LRU state in flops
+ib_icache_plru.sv     tree pseudo-LRU state in flops, registered update with per-bit enables
 ===================== ========================================================================
 
 Geometry
@@ -216,7 +216,11 @@ tag compare and parity, the way multiplexer and the data parity into the respons
 the frontend takes the response from that register into its response FIFO. The macro pins
 (address, enable, write enable, write data) are still driven by the port schedule's
 multiplexer from registers and from the incoming request in the same cycle, not from flops
-decided a cycle ahead, and the PLRU update and the refill write port are not yet registered. The allocation decision (miss, free
+decided a cycle ahead, and the refill write port is not yet registered per way. The PLRU
+update is registered (set and way) and written in the next cycle with per-bit enables on the
+way's path, so the tag compare no longer reaches the state flops; a lookup in the cycle after
+an access to its set may see the state before that access, which only changes the choice of
+victim. The allocation decision (miss, free
 buffer) loads the AR register and the buffer in the same cycle. The buffers' beat routing is a
 decode of RID into at most four buffers. Not yet measured by synthesis (``make synth`` was not
 run with the I-cache).

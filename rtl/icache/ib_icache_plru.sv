@@ -4,8 +4,10 @@
 // that holds the next victim (0 the lower ways, 1 the upper ways). An access (a hit answered
 // from the arrays, or a line written by a refill) turns every node on the way's path away
 // from it. The state is in flops (at most 4,096 bits) and resets to zero. The victim of a set
-// is read combinationally. One update a cycle.
-// Latency: the update is visible in the next cycle. Handshakes: none.
+// is read combinationally. One update a cycle: the request (set, way) is registered, then the
+// nodes on the way's path are written with per-bit enables (no read of the old state), so no
+// path runs from the tag compare into the state flops.
+// Latency: the update is visible two cycles after its request. Handshakes: none.
 module ib_icache_plru #(
   parameter int unsigned  Sets = 256,
   parameter int unsigned  Ways = 4,
@@ -35,9 +37,13 @@ module ib_icache_plru #(
     assign unused = ^{clk_i, rst_ni, rd_set_i, upd_valid_i, upd_set_i, upd_way_i};
   end else begin : g_tree
     localparam int unsigned Nodes = Ways - 1;
-    logic [Nodes:1] state_q[Sets];
-    logic [Nodes:1] rd_state;
-    logic [Nodes:1] upd_state;
+    logic [Nodes:1]      state_q[Sets];
+    logic [Nodes:1]      rd_state;
+    logic                upd_valid_q;
+    logic [SetBits-1:0]  upd_set_q;
+    logic [WaysBits-1:0] upd_way_q;
+    logic [Nodes:1]      path_en;      // nodes on the registered way's path
+    logic [Nodes:1]      path_val;     // their new values: away from the way
 
     assign rd_state = state_q[rd_set_i];
 
@@ -55,12 +61,29 @@ module ib_icache_plru #(
     always_comb begin
       int unsigned node;
       logic        bit_val;
-      upd_state = state_q[upd_set_i];
+      path_en = '0;
+      path_val = '0;
       node = 1;
       for (int unsigned lvl = 0; lvl < WaysBits; lvl++) begin
-        bit_val = upd_way_i[WaysBits-1-lvl];
-        upd_state[node] = !bit_val;
+        bit_val = upd_way_q[WaysBits-1-lvl];
+        path_en[node] = 1'b1;
+        path_val[node] = !bit_val;
         node = 2 * node + 32'(bit_val);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        upd_valid_q <= 1'b0;
+      end else begin
+        upd_valid_q <= upd_valid_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (upd_valid_i) begin
+        upd_set_q <= upd_set_i;
+        upd_way_q <= upd_way_i;
       end
     end
 
@@ -69,8 +92,12 @@ module ib_icache_plru #(
         for (int unsigned s = 0; s < Sets; s++) begin
           state_q[s] <= '0;
         end
-      end else if (upd_valid_i) begin
-        state_q[upd_set_i] <= upd_state;
+      end else begin
+        for (int unsigned n = 1; n <= Nodes; n++) begin
+          if (upd_valid_q && path_en[n]) begin
+            state_q[upd_set_q][n] <= path_val[n];
+          end
+        end
       end
     end
 
@@ -78,8 +105,8 @@ module ib_icache_plru #(
     // verilog_format: off  (keeps the assertions laid out by hand)
     // A way just accessed is not the next victim of its set.
     a_not_victim : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    upd_valid_i ##1 rd_set_i == $past(upd_set_i)
-                                    |-> victim_o != $past(upd_way_i));
+                                    upd_valid_i ##2 rd_set_i == $past(upd_set_i, 2)
+                                    |-> victim_o != $past(upd_way_i, 2));
     // verilog_format: on
 `endif
   end
