@@ -17,13 +17,20 @@ Files (``rtl/icache/icache.f``):
 ===================== ========================================================================
 File                  Contents
 ===================== ========================================================================
-ib_icache.sv          lookup and skid registers, array port schedule, data parity, prefetch
-                      probe, parity recovery, maintenance walk, error events
+ib_icache.sv          lookup and skid registers, port grants, tag and data parity checks,
+                      lookup decision (hit, refill, refetch after a parity error), response,
+                      error events
+ib_icache_port.sv     the arrays' one port: writer and reader priority, write codewords and
+                      write injection, the arrays
 ib_icache_arrays.sv   tag and data arrays of every way (``ib_ram_1p``), tag padding
+ib_icache_walk.sv     tag walk after reset and for maintenance, maintenance handshake, parity
+                      invalidation register
+ib_icache_prefetch.sv next-line prefetch chain (probe, allocation, 4 KiB stop)
+ib_icache_way_ctrl.sv record of each way's last failing entry, ways in use (stuck bits)
 ib_icache_tag_cmp.sv  F2 tag parity check and compare, free way, tag read injection
 ib_icache_lfb.sv      line-fill buffers (one per outstanding AXI read), AR register, R beat
                       routing by ID, write of a complete line into the arrays
-ib_icache_plru.sv     tree pseudo-LRU state in flops
+ib_icache_plru.sv     tree pseudo-LRU state in flops, registered update with per-bit enables
 ===================== ========================================================================
 
 Geometry
@@ -34,30 +41,37 @@ Geometry
 =============================== =========================== ===========================
 size, ways, line                32 KiB, 4, 32 bytes         4 KiB, 2, 32 bytes
 sets, tag bits                  256, 19                     64, 21
-tag array per way               256 x 32 (valid, tag and    64 x 23 (flops, 1,472 bits)
-                                parity in 21 bits):
-                                1 x fakeram7_256x32
+tag array per way               256 x 32 (valid, tag and    64 x 25 (valid, tag and
+                                parity in 21 bits):         parity in 23 bits):
+                                1 x fakeram7_256x32         1 x fakeram7_64x25 (an exact
+                                                            small shape of ``ib_ram_1p``,
+                                                            below its flop limit)
 data array per way              2 x 1024 x 34 (word, one    2 x 256 x 34:
                                 parity bit per halfword):   2 x fakeram7_256x34
                                 8 x fakeram7_256x34
 pseudo-LRU                      768 flops                   64 flops
-line-fill buffers, AXI reads    4 (``AxiMaxReads``)         4
+line-fill buffers, AXI reads    4 (``IcacheFillBufs``)      2
 AXI beats per line              4 x 64 bits                 8 x 32 bits
 =============================== =========================== ===========================
 
 Every array is an ``ib_ram_1p`` (one port, synchronous read); the macro is chosen by the
 wrapper. ``ib_icache`` and ``ib_icache_lfb`` stop elaboration when ``IcacheWays`` is not 1, 2
-or 4, ``IcacheLineBytes`` is not 32, ``AxiDataWidth`` is not 32 or 64, or ``AxiMaxReads`` is
-outside 1..16.
+or 4, ``IcacheLineBytes`` is not 32, ``AxiDataWidth`` is not 32 or 64, or ``IcacheFillBufs`` is
+outside 1..16; ``ib_cfg_check`` keeps ``IcacheFillBufs`` within ``AxiMaxReads``.
 
 Lookup and hit timing
 ---------------------
 
 A request accepted in cycle *t* (F1) reads the tag array and the addressed 64-bit data word
 of every way in *t*. In *t+1* (F2) the tags are checked for parity and compared, the hit way's
-data selected and its parity checked, and a hit answers ``rsp_valid_o`` with the block: the
-F1/F2 timing of the ITCM, one block a cycle (``icache_throughput`` measures 0.999 blocks a
-cycle on ftl, 0.992 on channel, over 2 KiB and 256 blocks of hits).
+data selected and its parity checked, and a hit answers with the block into the response
+register, from which ``rsp_valid_o`` and ``rsp_o`` leave in *t+2*: one cycle more than the
+ITCM's F1/F2 timing (ITCM fetches do not pass here and keep it), one block a cycle
+(``icache_throughput`` measures 0.999 blocks a cycle on ftl, 0.988 on channel, over 2 KiB and
+256 blocks of hits). Every answer (hit, line-fill buffer, bus error outside Memory) goes
+through the register, so responses stay in order; an answer in a kill cycle is not sent, and a
+response presented in a kill cycle (answered the cycle before) is dropped by the frontend,
+whose response FIFO is flushed in that cycle.
 
 The oldest unanswered request sits in the lookup register; a request accepted while it waits
 goes into one skid register, and ``req_ready_o`` is low while the skid is full. Requests are
@@ -88,17 +102,24 @@ cycle. Buffers are not affected: a refill that a redirect made useless completes
 written, and later fetches of that line hit.
 
 Prefetch. After a demand miss, and after the first fetch that uses a prefetched line, the
-cache probes the following lines one after the other (up to ``AxiMaxReads - 1`` lines, at
+cache probes the following lines one after the other (up to ``IcacheFillBufs - 1`` lines, at
 most 3): a probe reads the tags of the line's set (in a cycle of a refill's data write, when
 the tag arrays are free, or before the next incoming request), and a line that neither the
 arrays nor a buffer hold is read into a free buffer with an INCR burst from beat 0, provided
-two buffers are free (one is kept for demand misses). The chain stops at the end of the Memory
-region. Each buffer uses its own AXI ID (its index); R beats of different IDs may arrive in any
-order and interleaved, and are routed by RID. ``RREADY`` is always high.
+a buffer beyond the demand reserve is free (with more than two buffers, one is kept for demand
+misses; with two, as on channel, a prefetch may take the second, and a demand miss then waits
+for the first line to complete). The chain stops at a 4 KiB boundary
+(the next line is in another page, where software places PMP regions for code at a granularity
+of 4 KiB or coarser; a PMP region boundary inside a page is not seen by the prefetch) and at
+the end of the Memory region. Each buffer uses its own AXI ID (its index); R beats of
+different IDs may arrive in any order and interleaved, and are routed by RID. ``RREADY`` is
+always high.
 
 Measured by ``icache_throughput`` (AXI latency 1 to 8 cycles, ``ARREADY`` always high): a
-sequential stream that misses runs at 0.483 blocks a cycle on ftl (64-bit AXI, one block a
-beat) and 0.384 on channel (32-bit AXI, at most 0.5 blocks a cycle).
+sequential stream that misses runs at 0.476 blocks a cycle on ftl (64-bit AXI, one block a
+beat, four line-fill buffers) and 0.291 on channel (32-bit AXI, at most 0.5 blocks a cycle;
+two line-fill buffers, so one line of prefetch ahead of the demand miss; 0.384 with the four
+buffers it had before ``IcacheFillBufs``).
 
 AXI4 instruction master
 -----------------------
@@ -106,7 +127,7 @@ AXI4 instruction master
 ========== =====================================================================================
 Field      Value
 ========== =====================================================================================
-ARID       index of the line-fill buffer (0 .. ``AxiMaxReads - 1``)
+ARID       index of the line-fill buffer (0 .. ``IcacheFillBufs - 1``)
 ARADDR     line address plus the missed beat's offset (WRAP) or the line address (INCR)
 ARLEN      beats per line minus 1 (3 on ftl, 7 on channel); ARSIZE the full bus width
 ARBURST    WRAP for a demand miss, INCR for a prefetch
@@ -132,16 +153,35 @@ parity bit per halfword. In F2:
   and reported as a corrected event (``ERR_SRC_ICACHE``, the line address, ``way``); the
   lookup continues as a miss or a hit of another way;
 * a data parity error in the hit way invalidates the way, reports a corrected event (the word
-  address, ``way``) and refetches the line as a miss into the same way; the line address is
-  kept as the last refetched line;
-* a data parity error in the hit way of the last refetched line (the refetch brought the error
-  back: a stuck bit) answers the block at once with ``bus_err`` on the failing words and an
-  uncorrected event, and invalidates the way, so the next fetch of the line refills it again.
-  A stuck bit therefore never hangs fetch: at worst every other fetch of the block from the
-  arrays faults.
+  address, ``way``) and refetches the line as a miss into the same way; the fetch is answered
+  from the line-fill buffer as its beats arrive.
 
-The recovery is the same on a wrong path: the event is reported, the data is never delivered
-as good, and nothing traps unless an instruction with ``bus_err`` reaches writeback.
+Parity never answers ``bus_err``: every parity error is recovered by a refetch, so a transient
+error never traps, however often the line failed before, and a lookup dropped by a redirect
+(a wrong path) leaves nothing behind but the invalidation.
+
+Stuck bits. Each way records the entry of its last parity error: the tag of a set, or one
+64-bit data block of a set. A clean read of the recorded entry (a lookup of the set whose tag
+in that way passes parity, or a hit of the block in that way without a data error) clears the
+record. An error on the recorded entry again, after the invalidation and refill that followed
+the first one and before any clean read of it, is taken as a stuck bit: the way is taken out
+of use until reset. It never hits again, is never chosen for a refill (the refetch of the
+failing line goes to the lowest other way in use), and its tag errors are no longer reported.
+The disabling error is reported as one uncorrected event (``ERR_SRC_ICACHE``, ``way``,
+``syndrome`` = 3: bit 0 parity, bit 1 way taken out of use) instead of its corrected event, and
+``way_disabled_o`` shows the ways out of use. The last way in use is never disabled: its
+repeated errors are refetched and answered from the line-fill buffer, one corrected event each.
+A lookup that ``kill_i`` drops in its compare cycle neither records an entry nor disables a
+way. A stuck bit therefore costs one way (or, on the last way, a refill of the failing line at
+each of its fetches), never a trap and never a hang.
+
+Status. ``way_disabled_o`` is meant for the cache-control registers' ``STATUS`` register
+(``doc/registers.rst``, "Cache-control registers"; ``ib_cache_ctrl``), one bit per way; it is
+not connected there yet, so software sees a disabled way through the uncorrected event in the
+fault collector's log (source I-cache, syndrome 3, the way in ``LOG_INFO``).
+
+A parity invalidation that meets a maintenance walk accepted in the same cycle is kept and
+written after the walk.
 
 Error injection (``ib_err_inject_t``). ``inject_data_i`` flips ``mask[33:0]`` in the codeword of
 the 32-bit word at ``addr``: with ``on_write`` in the refill write of its block, else in the
@@ -172,8 +212,15 @@ Timing
 ------
 
 The F2 path runs from the tag and data macros (0.22 ns after the clock) through the 19-bit
-tag compare and parity, the way multiplexer and the data parity to ``rsp_valid_o`` and the
-response; the frontend takes it into its response FIFO. The allocation decision (miss, free
+tag compare and parity, the way multiplexer and the data parity into the response register;
+the frontend takes the response from that register into its response FIFO. The macro pins
+(address, enable, write enable, write data) are still driven by the port schedule's
+multiplexer from registers and from the incoming request in the same cycle, not from flops
+decided a cycle ahead, and the refill write port is not yet registered per way. The PLRU
+update is registered (set and way) and written in the next cycle with per-bit enables on the
+way's path, so the tag compare no longer reaches the state flops; a lookup in the cycle after
+an access to its set may see the state before that access, which only changes the choice of
+victim. The allocation decision (miss, free
 buffer) loads the AR register and the buffer in the same cycle. The buffers' beat routing is a
 decode of RID into at most four buffers. Not yet measured by synthesis (``make synth`` was not
 run with the I-cache).
@@ -187,7 +234,13 @@ twice the cache size, random kills, an AXI memory model with random ``ARREADY``,
 beat interleaving between IDs, SLVERR and DECERR lines, and an independent memory image that
 every response is compared with (data, tag, ``bus_err``). Tests: ``random`` (hits, misses,
 conflicts, killed refills, bus errors, a reset under traffic), ``parity`` (data and tag errors
-injected on reads and on refill writes, a second error of a refetched line), ``maint`` (the
+injected on reads and on refill writes, a second error of a refetched line, which takes its
+way out of use), ``parity_transient`` (errors on a line that failed before, each after a clean
+read: corrected, no way disabled, no ``bus_err``), ``stuck`` (a data entry failing on every
+read until all ways but the last are out of use, then the cache runs on with one way, and a
+stuck tag on the last way, which stays in use), ``stuck_tag`` (a tag entry failing on every
+read: its way out of use), ``prefetch_page`` (demand misses in the last lines of a 4 KiB
+page: no line read past its end before the next page is fetched), ``maint`` (the
 image rewritten, an invalidate-all, only new data after it, then lines invalidated by
 address, which must give new data), ``throughput`` (the figures
 above). The assertions at the end of each module check the AR handshake, that every R beat
@@ -199,6 +252,12 @@ Memory region (section ``.mem_text`` at 0x8000_0000, loaded into the AXI memory 
 run on ftl and channel through the AXI memory agent with random latency, random ready and
 reordering by ID, with every retirement checked by the reference model: ``icache_basic``,
 ``icache_stream``, ``icache_smc``, ``icache_axi_err``, ``icache_parity``, ``icache_hit_ipc``,
-``icache_miss``, ``branch_taken_icache`` (test class ``icache``), and ``random_icache_1`` to
+``icache_miss``, ``branch_taken_icache``, ``icache_par_transient`` (transient errors on a line
+that failed before: no trap), ``icache_stuck_data`` and ``icache_stuck_tag`` (an entry that
+fails again before a clean read: its way out of use, one uncorrected event, the program runs
+on), ``icache_wp_parity`` (a wrong-path lookup that finds an error, then the correct-path fetch
+and a transient error on the line: no trap) (test class ``icache``; the stuck-bit tests arm the
+fault collector's read injection again for the same entry, which is what a stuck bit does on
+its next read), and ``random_icache_1`` to
 ``_4`` (constrained-random streams with text at 0x8000_1000, also compared with Spike). Not
 run: synthesis and timing.

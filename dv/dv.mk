@@ -268,6 +268,13 @@ $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE) trace_ftl,$(BUILD)/sw/$(c)/$(
   sw/include/ib_trace.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/trace_ftl.elf): dv/tests/cases/ftl_bench.c
 
+# I-cache parity recovery: transient errors on a line that failed before, stuck data and tag
+# bits (the way taken out of use), a wrong-path error before the correct-path fetch
+# (doc/icache.rst, "Parity and recovery").
+TESTS_TOP_ICACHE2 := icache_par_transient icache_stuck_data icache_stuck_tag icache_wp_parity
+TESTS_TOP += $(TESTS_TOP_ICACHE2)
+$(foreach t,$(TESTS_TOP_ICACHE2),$(eval TB_TEST_$(t) := icache))
+
 # irq_work with NMI traffic (ib_test_irq), its NMI latency measured (make bench takes
 # nmi_latency_cycles from irq_work_mix).
 TB_TEST_irq_work_nmi := irq

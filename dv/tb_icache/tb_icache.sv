@@ -6,8 +6,12 @@
 // memory model (tb_icache_mem) has random latency, ARREADY and beat interleaving between IDs,
 // and error lines. Tests (+test=): random (hits, misses, conflicts, refills killed by a
 // redirect, bus errors), parity (data and tag errors injected on reads and writes, the second
-// error of a refetched line), maint (image rewritten, invalidate-all, only new data after
-// it), throughput (hit rate from the arrays, one block a cycle). Prints PASS or FAIL last.
+// error of a refetched line takes its way out of use), parity_transient (errors on a line that
+// failed before, each after a clean read: corrected, no way disabled), stuck (data and tag
+// entries that fail on every read: their ways disabled, never the last one, no bus_err),
+// prefetch_page (no prefetch past a 4 KiB boundary), maint (image rewritten, invalidate-all,
+// only new data after it), throughput (hit rate from the arrays, one block a cycle). Prints
+// PASS or FAIL last.
 module tb_icache;
   import ib_if_pkg::*;
   import tb_icache_pkg::*;
@@ -47,6 +51,7 @@ module tb_icache;
   ib_err_inject_t inj_tag_q;
   logic           inj_data_done;
   logic           inj_tag_done;
+  logic [Cfg.IcacheWays-1:0] way_disabled;
 
   ib_icache #(
     .Cfg      (Cfg),
@@ -71,7 +76,8 @@ module tb_icache;
     .inject_data_i     (inj_data_q),
     .inject_data_done_o(inj_data_done),
     .inject_tag_i      (inj_tag_q),
-    .inject_tag_done_o (inj_tag_done)
+    .inject_tag_done_o (inj_tag_done),
+    .way_disabled_o    (way_disabled)
   );
 
   tb_icache_mem #(
@@ -236,6 +242,12 @@ module tb_icache;
   end
 
   // Responses arrive only while requests are outstanding, and requests stay within credit.
+  // Line addresses of every AR handshake, for the prefetch boundary checks.
+  logic [26:0] ar_lines[$];
+  always @(posedge clk) begin
+    if (axi_req.ar_valid && axi_rsp.ar_ready) ar_lines.push_back(axi_req.ar.addr[31:5]);
+  end
+
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) expq.size() <= Credits);
   a_req_held :
@@ -352,13 +364,13 @@ module tb_icache;
           $display("ERROR tb: first data error: %0d corrected events, %0d injections",
                    ev_corrected, inj_done_cnt);
         end
-        inject(0, 0, a + 4, 39'h20);  // the refetched line fails again
+        inject(0, 0, a + 4, 39'h20);  // the refetched entry fails again: way disabled
         fetch(a);
         wait_cycles(10);
-        if (ev_uncorrected != 1 || bus_errs != 1) begin
+        if (ev_uncorrected != 1 || bus_errs != 0 || $countones(way_disabled) != 1) begin
           errors++;
-          $display("ERROR tb: second data error: %0d uncorrected events, %0d bus errors",
-                   ev_uncorrected, bus_errs);
+          $display("ERROR tb: second data error: %0d uncorrected events, %0d bus errors, %b",
+                   ev_uncorrected, bus_errs, way_disabled);
         end
         fetch(a);  // refilled again: good data
         wait_cycles(40);
@@ -390,7 +402,109 @@ module tb_icache;
         fetch(b + 32'h600);
         $display("icache_parity: %0d corrected, %0d uncorrected, %0d injections, %0d bus errors",
                  ev_corrected, ev_uncorrected, inj_done_cnt, bus_errs);
-        ok = ev_corrected == 4 && ev_uncorrected == 1 && inj_done_cnt == 5 && bus_errs == 1;
+        ok = ev_corrected == 4 && ev_uncorrected == 1 && inj_done_cnt == 5 && bus_errs == 0;
+      end
+      "parity_transient": begin
+        logic [31:0] a;
+        a = ib_pkg::MemBase + 32'h440;
+        u_mem.max_latency = 4;
+        fetch(a);
+        wait_cycles(40);
+        for (int i = 0; i < 4; i++) begin
+          inject(0, 0, a + 4 * (i % 2), 39'h1 << (3 * i));
+          fetch(a);  // error: invalidate, refetch, answered from the fill buffer
+          wait_cycles(40);
+          fetch(a);  // clean read of the refetched entry
+          wait_cycles(10);
+        end
+        $display("icache_parity_transient: %0d corrected, %0d uncorrected, %0d bus errors, %b",
+                 ev_corrected, ev_uncorrected, bus_errs, way_disabled);
+        ok = ev_corrected == 4 && ev_uncorrected == 0 && bus_errs == 0 && inj_done_cnt == 4 &&
+             way_disabled == '0;
+      end
+      "stuck": begin
+        logic [31:0] a;
+        logic [31:0] b;
+        int unsigned rounds;
+        a = ib_pkg::MemBase + 32'h480;
+        b = ib_pkg::MemBase + 32'h4a0;
+        u_mem.max_latency = 4;
+        // A data entry that fails on every read, until every way but one is out of use; then
+        // the last way's errors are refetched and answered, the way stays in use.
+        fetch(a + 8);
+        wait_cycles(40);
+        rounds = 0;
+        while (rounds < 3 * Cfg.IcacheWays) begin
+          inject(0, 0, a + 12, 39'h100);
+          fetch(a + 8);
+          wait_cycles(40);
+          rounds++;
+        end
+        if ($countones(
+            way_disabled
+          ) != Cfg.IcacheWays - 1 || bus_errs != 0 || ev_uncorrected != Cfg.IcacheWays - 1) begin
+          errors++;
+          $display("ERROR tb: stuck data: ways disabled %b, %0d uncorrected, %0d bus errors",
+                   way_disabled, ev_uncorrected, bus_errs);
+        end
+        // The cache runs on with its last way: hits and misses answer the image.
+        for (int i = 0; i < 64; i++) fetch(ib_pkg::MemBase + 32'h20 * i);
+        for (int i = 0; i < 64; i++) fetch(ib_pkg::MemBase + 32'h20 * i);
+        // A tag entry that fails on every read of the last way: it stays in use.
+        fetch(b);
+        wait_cycles(40);
+        for (int i = 0; i < 4; i++) begin
+          inject(1, 0, b, 39'h2);
+          fetch(b);
+          wait_cycles(40);
+        end
+        fetch(b);
+        $display("icache_stuck: ways disabled %b, %0d corrected, %0d uncorrected, %0d bus errors",
+                 way_disabled, ev_corrected, ev_uncorrected, bus_errs);
+        ok = $countones(way_disabled) == Cfg.IcacheWays - 1 && bus_errs == 0 &&
+          ev_uncorrected == Cfg.IcacheWays - 1 && inj_done_cnt == 3 * Cfg.IcacheWays + 4;
+      end
+      "prefetch_page": begin
+        // Demand misses in the last lines of a 4 KiB page: the prefetch reads the rest of the
+        // page and stops at its end; then the next page's first line misses as a demand.
+        logic [31:0] page;
+        int unsigned crossed;
+        page = ib_pkg::MemBase + 32'h3000;
+        u_mem.max_latency = 4;
+        ar_lines.delete();
+        fetch(page - 32'h60);
+        wait_cycles(200);
+        fetch(page - 32'h20);
+        wait_cycles(200);
+        crossed = 0;
+        foreach (ar_lines[i]) if (ar_lines[i] >= page[31:5]) crossed++;
+        if (crossed != 0) begin
+          errors++;
+          $display("ERROR tb: %0d line reads past the 4 KiB boundary at %08h", crossed, page);
+        end
+        fetch(page);
+        wait_cycles(200);
+        $display("icache_prefetch_page: %0d line reads, %0d past the boundary before its fetch",
+                 ar_lines.size(), crossed);
+        ok = crossed == 0 && ar_lines.size() >= 3;
+      end
+      "stuck_tag": begin
+        logic [31:0] b;
+        b = ib_pkg::MemBase + 32'h4c0;
+        u_mem.max_latency = 4;
+        // A tag entry that fails on every read: its way is taken out of use.
+        fetch(b);
+        wait_cycles(40);
+        for (int i = 0; i < 3; i++) begin
+          inject(1, 0, b, 39'h8);
+          fetch(b);
+          wait_cycles(40);
+        end
+        fetch(b);
+        $display("icache_stuck_tag: ways disabled %b, %0d corrected, %0d uncorrected",
+                 way_disabled, ev_corrected, ev_uncorrected);
+        ok = $countones(way_disabled) >= 1 && bus_errs == 0 && ev_uncorrected >= 1 &&
+          inj_done_cnt == 3;
       end
       "maint": begin
         kill_permille = 10;
