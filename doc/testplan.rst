@@ -570,8 +570,16 @@ TCM write-back guards: load, then   ``fault_ecc_guard``       model, self, CODE_
 a full or byte store 0 to 3                                   codeword), sva
 instructions later, DTCM and ITCM                             (``ib_tcm_wb_guard`` in every
                                                               bank, every test)
-Fault campaign: 120 random faults   ``fault_campaign_<seed>`` model, self (each fault's
-of 11 kinds among random accesses   seeds 1 to 3              entry), cycle watchdog
+Fault campaign: 340 random faults   ``fault_campaign_<seed>`` model, self (each fault's
+of 25 kinds among random accesses   seeds 1 to 3              entries in full: source,
+(TCM and D-cache data, D-cache                                class, address, syndrome, ID,
+tags, SLVERR, DECERR and missing                              byte enables, master; an extra
+responses on uncached loads and                               or missing entry fails), NMI
+posted stores, peripheral errors                              count, cycle watchdog
+and timeouts on loads and stores,
+windowed-watchdog barks and wrong
+keys), then retire-watchdog
+expiries
 Halts at random points and in wfi,  ``debug_halts``,          dbgops, apb4, model, self
 under DMA, with and without AMOs    ``debug_halts_noamo``
 Abstract access of every GPR and    ``debug_regs``            dbgops, apb4, model, self
@@ -870,13 +878,19 @@ icache`` (<= 1)                                             bubbles``, on a loop
                                                             instruction, for a prefetch whose
                                                             response comes after 4 x the limit,
                                                             NMI_EN.UNC set (measured in part 2)
-``fault_campaign_injected``,        ``fault_campaign``      faults injected (120 of 11 kinds),
-``fault_campaign_logged``           (seed 7)                faults whose entry (source, address)
-(reported)                                                  was found in the log
-``fault_campaign_silent`` (0)       ``fault_campaign``      faults with no entry; the model
-                                                            checks every retirement, so a
-                                                            corrupted value consumed fails the
-                                                            run
+``fault_campaign_injected``         ``fault_campaign``      faults injected (1,000 of 25 kinds
+(>= 1000)                           (seed 7, 1,000 faults)  and retire-watchdog expiries)
+``fault_campaign_logged``           ``fault_campaign``      faults whose expected entries were
+(reported)                                                  all in the log and nothing else
+``fault_campaign_silent`` (0)       ``fault_campaign``      faults whose entries were not
+                                                            exactly the expected ones; the
+                                                            model checks every retirement, so
+                                                            a corrupted value consumed fails
+                                                            the run
+``fault_campaign_extra``,           ``fault_campaign``      log entries that match no expected
+``fault_campaign_missing`` (0, 0)                           entry; expected entries not found
+``fault_campaign_lost_fatal`` (0)   ``fault_campaign``      expected uncorrected or fatal
+                                                            entries not found in the log
 ``fault_campaign_hangs`` (0)        ``fault_campaign``      0 when the program ended under the
                                                             cycle watchdog (a hang fails the run
                                                             and the figure is not measured)

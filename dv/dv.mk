@@ -74,7 +74,8 @@ TESTS_DEBUG_OPS := $(foreach c,$(DEBUG_OPS_CASES),debug_$(c))
 TESTS_TOP_FAULT := fault_log fault_axi_err fault_axi_err_unit fault_axi fault_axi_unit fault_periph \
   fault_periph_inj fault_wdt fault_ecc_guard fault_inj_mem fault_inj_tcm fault_axi_refill \
   fault_rmw_lost fault_load_cycles
-# The fault campaign on fixed seeds: one program, the seed from the test bench.
+# The fault campaign on fixed seeds: one program, the seed and the number of faults from the
+# test bench (340 a run: the three runs of CI inject 1,020 faults; make bench runs 1,000 in one).
 FAULT_CAMPAIGN_SEEDS := 1 2 3
 TESTS_TOP_FAULT += $(foreach s,$(FAULT_CAMPAIGN_SEEDS),fault_campaign_$(s))
 $(foreach t,$(TESTS_TOP_FAULT),$(eval TB_TEST_$(t) := fault))
@@ -83,6 +84,7 @@ $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) := +campa
 $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULT) fault_campaign,$(BUILD)/sw/$(c)/$(t).elf)): \
   dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_unit.elf): dv/tests/cases/fault_axi.c
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_campaign.elf): dv/tests/cases/fault_campaign.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_axi_err_unit.elf): dv/tests/cases/fault_axi_err.c
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_periph_inj.elf): dv/tests/cases/fault_periph.c
 TB_ARGS_fault_axi_unit := +axi_nmi_bench
@@ -550,7 +552,7 @@ BENCH_METRICS := ftl_ipc alu_pair_ipc branch_taken_predicted_bubbles branch_misp
   irq_preempt_latency_cycles debug_halt_latency_cycles debug_abstract_read_dbg_cycles \
   dcache_load_hit_use_cycles dcache_miss_first_use_cycles dcache_stream_read_bytes_per_cycle \
   axi_timeout_nmi_cycles fault_campaign_injected fault_campaign_logged fault_campaign_silent \
-  fault_campaign_hangs
+  fault_campaign_hangs fault_campaign_extra fault_campaign_missing fault_campaign_lost_fatal
 BENCH_RUNS := ftl_ipc:prog:ftl_bench alu_pair_ipc:prog:alu_pair_ipc \
   axi_timeout_nmi_cycles:fault:fault_axi_unit fault_campaign:fault:fault_campaign \
   branch_taken_predicted_bubbles:prog:branch_taken_loop \
@@ -587,13 +589,17 @@ TB_ARGS_bench_dcache := +daxi_latency=0 +no_backpressure
 # most 16 cycles beyond the timeout (the requirements' use case 4; ib_test_fault).
 BENCH_TARGET_axi_timeout_nmi_cycles := <= 16
 TB_ARGS_bench_axi_timeout_nmi_cycles := +axi_nmi_bench
-# The fault campaign (fault_campaign.c) on seed 7: faults injected and logged are reported;
-# every fault logged (none silent) and no hang are targets.
-BENCH_TARGET_fault_campaign_injected := none stated
+# The fault campaign (fault_campaign.c) on seed 7, 1,000 faults over every kind: at least
+# 1,000 injected; every fault with exactly its expected entries (none silent, no extra or
+# missing entry, no uncorrected or fatal event missing from the log) and no hang.
+BENCH_TARGET_fault_campaign_injected := >= 1000
 BENCH_TARGET_fault_campaign_logged := none stated
 BENCH_TARGET_fault_campaign_silent := 0
 BENCH_TARGET_fault_campaign_hangs := 0
-TB_ARGS_bench_fault_campaign := +campaign_seed=7 +no_compare_cached
+BENCH_TARGET_fault_campaign_extra := 0
+BENCH_TARGET_fault_campaign_missing := 0
+BENCH_TARGET_fault_campaign_lost_fatal := 0
+TB_ARGS_bench_fault_campaign := +campaign_seed=7 +campaign_faults=1000 +no_compare_cached
 # The interrupt figures (irq_latency_cycles, irq_preempt_latency_cycles, nmi_latency_cycles,
 # irq_latency_device_cycles) are the worst over irq_work_mix, whose work mixes fence.i,
 # cbo.flush of dirty lines, AMO misses with eviction, loads at 60-cycle memory, store-buffer

@@ -27,8 +27,16 @@
 //               clean codeword of ARG1 (a correction written back after a newer store would
 //               bring the old word back); RESULT 0
 //   SEED        RESULT = +campaign_seed (default 1): the fault campaign's generator seed
-//   REPORT      ARG0 injected, ARG1 logged, ARG2 silent (no entry): the campaign's figures,
-//               printed as fault_campaign_* lines (make bench); silent faults fail the test
+//   REPORT      ARG0 injected, ARG1 logged (every entry as expected), ARG2 silent (a fault
+//               whose entries were not exactly the expected ones): the campaign's figures
+//   REPORT_MORE ARG0 extra entries, ARG1 missing entries, ARG2 lost fatal (missing entries of
+//               class uncorrected or fatal); all are printed as fault_campaign_* lines
+//               (make bench) against their targets, and a miss fails the test
+//   FAULTS      RESULT = +campaign_faults (default CampaignFaults): the campaign's length
+//   CODE_SYN    ARG0 INJ_MEM_BITS, ARG1 TWO: RESULT = the SECDED syndrome of those codeword
+//               bits (the TCMs' code, which the D-cache's data uses with the address at zero)
+//   PIN_ID      ARG0 address, ARG1 0 read, 1 write: RESULT = the ID of the last AR (AW) seen
+//               at the data master's pins at that address (0xFF: none since the last PIN_ID)
 //   EXPECT_INJ  ARG0 TCM word address, ARG1 INJ_MEM_BITS, ARG2 TWO: the program arms the
 //               collector's injection into that word; its events are expected with the
 //               syndrome of those bits (RESULT)
@@ -50,6 +58,13 @@ class ib_test_fault extends ib_test_ecc;
   localparam bit [7:0] OpSeed = 8'd22;
   localparam bit [7:0] OpReport = 8'd23;
   localparam bit [7:0] OpExpectInj = 8'd24;
+  localparam bit [7:0] OpFaults = 8'd25;
+  localparam bit [7:0] OpCodeSyn = 8'd26;
+  localparam bit [7:0] OpPinId = 8'd27;
+  localparam bit [7:0] OpReportMore = 8'd28;
+  localparam int unsigned CampaignFaults = 340;
+  localparam int unsigned CampaignTarget = 1000;
+  localparam bit [7:0] NoId = 8'hff;
   localparam bit [31:0] NmiCause = 32'h8000_0000;
   localparam int unsigned NmiBound = 16;
   localparam bit [31:0] LineMask = 32'hffff_ffc0;
@@ -87,6 +102,14 @@ class ib_test_fault extends ib_test_ecc;
   int unsigned     campaign_injected;
   int unsigned     campaign_logged;
   int unsigned     campaign_silent;
+  bit              campaign_more_reported;
+  int unsigned     campaign_extra;
+  int unsigned     campaign_missing;
+  int unsigned     campaign_lost_fatal;
+  int unsigned     campaign_faults;
+  // The data master's address handshakes at the pins, for PIN_ID
+  bit [7:0]        pin_ar_id[bit [31:0]];
+  bit [7:0]        pin_aw_id[bit [31:0]];
 
   function new(ib_env env);
     super.new(env);
@@ -105,6 +128,9 @@ class ib_test_fault extends ib_test_ecc;
     campaign_seed = 1;
     void'($value$plusargs("campaign_seed=%d", campaign_seed));
     campaign_reported = 1'b0;
+    campaign_more_reported = 1'b0;
+    campaign_faults = CampaignFaults;
+    void'($value$plusargs("campaign_faults=%d", campaign_faults));
     // Cfg.FaultLogEntries of each configuration (doc/fault.rst, "Event queue and log")
     cov = new(cfg.cfg_name == "channel" ? 4 : 8);
     status_read_due = 1'b0;
@@ -124,6 +150,7 @@ class ib_test_fault extends ib_test_ecc;
       fcycle++;
       if (!env.probe.cb.core_rst_n) continue;
       late_step();
+      pin_id_step();
       nmi_step();
       cov_step();
     end
@@ -145,6 +172,11 @@ class ib_test_fault extends ib_test_ecc;
     axi = env.probe.cb.daxi_inj_mode != 0 ? 32'(env.probe.cb.daxi_inj_mode) :
         env.probe.cb.iaxi_inj_mode != 0 ? 4 + 32'(env.probe.cb.iaxi_inj_mode) : 0;
     cov.sample_inject(target, axi, 32'(env.probe.cb.pp_inj_mode));
+  endfunction
+
+  function void pin_id_step();
+    if (env.probe.cb.daxi_ar_hs) pin_ar_id[env.probe.cb.daxi_araddr] = 8'(env.probe.cb.daxi_arid);
+    if (env.probe.cb.daxi_aw_hs) pin_aw_id[env.probe.cb.daxi_awaddr] = 8'(env.probe.cb.daxi_awid);
   endfunction
 
   function void late_step();
@@ -294,6 +326,29 @@ class ib_test_fault extends ib_test_ecc;
         campaign_logged = arg1;
         campaign_silent = arg2;
       end
+      OpFaults: result = campaign_faults;
+      OpCodeSyn: begin
+        bit [6:0] syndrome;
+        syndrome = 7'h00;
+        if (arg0[5:0] < 6'(inj.CodeBits)) syndrome = inj.column[arg0[5:0]];
+        if (arg1 != 0 && arg0[13:8] < 6'(inj.CodeBits)) syndrome ^= inj.column[arg0[13:8]];
+        result = 32'(syndrome);
+      end
+      OpPinId: begin
+        if (arg1[0]) begin
+          result = pin_aw_id.exists(arg0) ? 32'(pin_aw_id[arg0]) : 32'(NoId);
+          pin_aw_id.delete();
+        end else begin
+          result = pin_ar_id.exists(arg0) ? 32'(pin_ar_id[arg0]) : 32'(NoId);
+          pin_ar_id.delete();
+        end
+      end
+      OpReportMore: begin
+        campaign_more_reported = 1'b1;
+        campaign_extra = arg0;
+        campaign_missing = arg1;
+        campaign_lost_fatal = arg2;
+      end
       OpCodeCheck: begin
         bit [38:0] code;
         repeat (SettleCycles) @(env.ctrl.cb);
@@ -315,21 +370,50 @@ class ib_test_fault extends ib_test_ecc;
     end
   endtask
 
+  // The campaign's figures (make bench). The program reports only once it has ended: no hang
+  // (the cycle watchdog is the judge). fault_campaign_injected is compared with the
+  // specification's 1,000 faults of a make bench run (one run here; CI's seeds run fewer each).
+  function void campaign_figures();
+    bit bench_run;
+    bench_run = $test$plusargs("bench=fault_campaign");
+    ib_bench_stats::metric_line("fault_campaign_injected", $sformatf("%0d", campaign_injected),
+                                bench_run ? $sformatf(">= %0d", CampaignTarget) : "none stated",
+                                !bench_run || campaign_injected >= CampaignTarget);
+    ib_bench_stats::metric_line("fault_campaign_logged", $sformatf("%0d", campaign_logged),
+                                "none stated", 1'b1);
+    ib_bench_stats::metric_line("fault_campaign_silent", $sformatf("%0d", campaign_silent), "0",
+                                campaign_silent == 0);
+    ib_bench_stats::metric_line("fault_campaign_hangs", "0", "0", 1'b1);
+    if (!campaign_more_reported) begin
+      fail("the campaign reported no extra, missing and lost-fatal counts");
+      return;
+    end
+    ib_bench_stats::metric_line("fault_campaign_extra", $sformatf("%0d", campaign_extra), "0",
+                                campaign_extra == 0);
+    ib_bench_stats::metric_line("fault_campaign_missing", $sformatf("%0d", campaign_missing), "0",
+                                campaign_missing == 0);
+    ib_bench_stats::metric_line("fault_campaign_lost_fatal", $sformatf("%0d", campaign_lost_fatal),
+                                "0", campaign_lost_fatal == 0);
+    if (campaign_silent != 0) begin
+      fail($sformatf("%0d faults without exactly their entries", campaign_silent));
+    end
+    if (campaign_extra != 0) fail($sformatf("%0d unexpected log entries", campaign_extra));
+    if (campaign_missing != 0) fail($sformatf("%0d expected entries missing", campaign_missing));
+    if (campaign_lost_fatal != 0) begin
+      fail($sformatf("%0d uncorrected or fatal events missing from the log", campaign_lost_fatal));
+    end
+    if (campaign_injected == 0) fail("the campaign injected no fault");
+    if (bench_run && campaign_injected < CampaignTarget) begin
+      fail($sformatf("%0d faults injected, below %0d", campaign_injected, CampaignTarget));
+    end
+  endfunction
+
   virtual task end_checks();
     int unsigned worst;
     super.end_checks();
     $display("ib_tb: fault: late responses %0d in time (%0d at the limit), %0d timed out; %0d %s",
              n_in_time, n_at_limit, n_timeouts, nmi_entries, "NMI entries");
-    if (campaign_reported) begin
-      // The program reports only once it has ended: no hang (the cycle watchdog is the judge).
-      $display("fault_campaign_injected: %0d (target none stated) pass", campaign_injected);
-      $display("fault_campaign_logged: %0d (target none stated) pass", campaign_logged);
-      ib_bench_stats::metric_line("fault_campaign_silent", $sformatf("%0d", campaign_silent), "0",
-                                  campaign_silent == 0);
-      ib_bench_stats::metric_line("fault_campaign_hangs", "0", "0", 1'b1);
-      if (campaign_silent != 0) fail($sformatf("%0d injected faults not logged", campaign_silent));
-      if (campaign_injected == 0) fail("the campaign injected no fault");
-    end
+    if (campaign_reported) campaign_figures();
     if (nmi_expected >= 0 && nmi_entries != nmi_expected) begin
       fail($sformatf("%0d NMI entries, the program expected %0d", nmi_entries, nmi_expected));
     end
