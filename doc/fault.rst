@@ -607,31 +607,35 @@ first instruction) and the campaign's figures (``fault_campaign`` on seed 7).
 
 **Fault campaign** (``fault_campaign.c``, ``ib_test_fault``): random plain loads and stores
 over DTCM, ITCM data, Memory, Uncached memory and peripheral words, with a fault every zero to
-six accesses, of 23 kinds: single- and double-bit errors in DTCM and ITCM words read by the
-core (the test bench's ECC injector), D-cache data single- and double-bit errors and tag
-parity errors on clean lines (``INJ_MEM_*``), SLVERR, DECERR and missing responses on
-uncached loads and on posted stores (``INJ_AXI`` of the data master, and the data agent's
-error responses), peripheral error and timeout injection on loads (``INJ_PP``), the
-peripheral error word loaded and stored, a windowed-watchdog bark and a wrong refresh key;
-then, with the fatal NMI masked, retire-watchdog expiries (one per 40 faults; an uncached load
-held past ``RWDT_LIMIT``). For each fault the program builds the list of its expected
-entries from what it injected and from the rules above and ``doc/dcache.rst``: source, class,
-syndrome (a TCM error's from the test bench's injector, a D-cache data error's from the
-code's columns of the injected bits, the AXI and peripheral syndromes with their injected,
+six accesses, of 27 kinds (29 in ``fault_campaign_icache_1``, which adds the I-cache's two):
+single- and double-bit errors in DTCM and ITCM words read by the
+core and by the host through the AXI slave port (the test bench's ECC injector; SLVERR on the
+slave port for a double-bit word), D-cache data single- and double-bit errors and tag parity
+errors on clean lines, I-cache data and tag parity errors in a function fetched from Memory
+(``INJ_MEM_*``; ``fault_campaign_icache_1`` only), SLVERR, DECERR and missing responses on uncached loads and on posted stores
+(``INJ_AXI`` of the data master, and the data agent's error responses), peripheral error and
+timeout injection on loads (``INJ_PP``), the peripheral error word loaded and stored, a
+windowed-watchdog bark and a wrong refresh key; then, with the fatal NMI masked,
+retire-watchdog expiries (one per 40 faults; an uncached load held past ``RWDT_LIMIT``). For
+each fault the program builds the list of its expected entries from what it injected and
+from the rules above and ``doc/dcache.rst``: source, class, syndrome (a TCM error's from the
+test bench's injector, a D-cache data error's from the code's columns of the injected bits, 1
+for a cache parity error, the AXI and peripheral syndromes with their response, injected,
 write and not-sent bits), ID (the pin ID the test bench saw at the pins, the D-cache's own ID
-for a lost posted store and a response that was never sent), byte enables, master and
-address (the line's for a tag error); a lost posted store gives the timeout unit's
-uncorrected entry and the D-cache's fatal one. The log is then emptied: an entry matching no
-expected one is extra, an expected entry not found is missing, and lost-fatal when it is
-uncorrected or fatal; each fails the run. The D-cache's way is not checked (the program does
-not know it). Each lost store's fatal event raises one NMI, counted. The figures
-``fault_campaign_injected``, ``_logged``, ``_silent``, ``_extra``, ``_missing``,
-``_lost_fatal`` and ``_hangs`` are printed by the test; ``make bench`` runs 1,000 faults on
-seed 7 (target at least 1,000 injected, the others 0), CI runs 340 on each of seeds 1 to 3.
-Not reached by the campaign (the test bench of ``ib_test_fault`` has no hook for them): the
-TCMs' AXI-side and scrub reads, the I-cache, the instruction master, dead ports (AR, AW and
-W not accepted) with isolation and release, and injected peripheral stores (the store
-monitor expects every retired peripheral store at the pins).
+for a lost posted store and for a response that was never sent), byte enables (a D-cache
+entry carries the access's), master and address (the line's for a tag error); a lost posted
+store gives the timeout unit's uncorrected entry and the D-cache's fatal one, a posted store
+to the error word the peripheral unit's entry and the load-store unit's. The log is then
+emptied: an entry matching no expected one is extra, an expected entry not found is missing,
+and lost-fatal when it is uncorrected or fatal; each fails the run. The caches' way is not
+checked (the program does not know it). Each lost store's fatal event raises one NMI,
+counted. The figures ``fault_campaign_injected``, ``_logged``, ``_silent``, ``_extra``,
+``_missing``, ``_lost_fatal`` and ``_hangs`` are printed by the test; ``make bench`` runs
+1,000 faults on seed 7 (target at least 1,000 injected, the others 0), CI runs 340 on each of
+seeds 1 to 3. Not reached by the campaign (the test bench of ``ib_test_fault`` has no hook for
+them): the scrubber's reads, the instruction master's error responses and timeouts, dead
+ports (AR, AW and W not accepted) with isolation and release, and injected peripheral stores
+(the store monitor expects every retired peripheral store at the pins).
 
 The instruction master's timeouts run at the top level in ``icache_tmo`` (``make bench``:
 ``iaxi_timeout_nmi_cycles``).

@@ -571,15 +571,19 @@ a full or byte store 0 to 3                                   codeword), sva
 instructions later, DTCM and ITCM                             (``ib_tcm_wb_guard`` in every
                                                               bank, every test)
 Fault campaign: 340 random faults   ``fault_campaign_<seed>`` model, self (each fault's
-of 25 kinds among random accesses   seeds 1 to 3              entries in full: source,
-(TCM and D-cache data, D-cache                                class, address, syndrome, ID,
-tags, SLVERR, DECERR and missing                              byte enables, master; an extra
-responses on uncached loads and                               or missing entry fails), NMI
-posted stores, peripheral errors                              count, cycle watchdog
-and timeouts on loads and stores,
+of 27 kinds among random accesses   seeds 1 to 3              entries in full: source,
+(TCM data read by the core and by                             class, address, syndrome, ID,
+the host, D-cache data and tags,                              byte enables, master; an extra
+SLVERR, DECERR and missing                                    or missing entry fails), NMI
+responses on                                                  count, cycle watchdog
+uncached loads and posted stores,
+peripheral errors and timeouts,
 windowed-watchdog barks and wrong
 keys), then retire-watchdog
 expiries
+The campaign with its I-cache       ``fault_campaign``        as above (fails:
+kinds as well: data and tag parity  ``_icache_1``             ``dv/known_failing.txt``)
+errors in a function in Memory
 Halts at random points and in wfi,  ``debug_halts``,          dbgops, apb4, model, self
 under DMA, with and without AMOs    ``debug_halts_noamo``
 Abstract access of every GPR and    ``debug_regs``            dbgops, apb4, model, self
@@ -878,7 +882,7 @@ icache`` (<= 1)                                             bubbles``, on a loop
                                                             instruction, for a prefetch whose
                                                             response comes after 4 x the limit,
                                                             NMI_EN.UNC set (measured in part 2)
-``fault_campaign_injected``         ``fault_campaign``      faults injected (1,000 of 25 kinds
+``fault_campaign_injected``         ``fault_campaign``      faults injected (1,000 of 27 kinds
 (>= 1000)                           (seed 7, 1,000 faults)  and retire-watchdog expiries)
 ``fault_campaign_logged``           ``fault_campaign``      faults whose expected entries were
 (reported)                                                  all in the log and nothing else

@@ -92,6 +92,12 @@ TB_ARGS_fault_axi_unit := +axi_nmi_bench
 TB_ARGS_fault_inj_mem := +no_compare_cached
 TB_ARGS_fault_axi_refill := +no_compare_cached
 $(foreach s,$(FAULT_CAMPAIGN_SEEDS),$(eval TB_ARGS_fault_campaign_$(s) += +no_compare_cached))
+# The campaign with its I-cache kinds as well (data and tag parity errors in a function in
+# Memory), apart while they fail (dv/known_failing.txt).
+TESTS_TOP_FAULT += fault_campaign_icache_1
+TB_TEST_fault_campaign_icache_1 := fault
+TB_ELF_fault_campaign_icache_1 := fault_campaign
+TB_ARGS_fault_campaign_icache_1 := +campaign_seed=1 +campaign_icache +no_compare_cached
 # Programs that run code from the Memory region through the I-cache (ib_test_icache), and
 # constrained-random streams whose text is at 0x8000_1000 (random_icache_<seed>).
 TESTS_TOP_ICACHE := icache_basic icache_stream icache_smc icache_axi_err icache_parity \

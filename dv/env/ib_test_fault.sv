@@ -35,6 +35,7 @@
 //   FAULTS      RESULT = +campaign_faults (default CampaignFaults): the campaign's length
 //   CODE_SYN    ARG0 INJ_MEM_BITS, ARG1 TWO: RESULT = the SECDED syndrome of those codeword
 //               bits (the TCMs' code, which the D-cache's data uses with the address at zero)
+//   ICACHE      RESULT = 1 with +campaign_icache: the campaign draws its I-cache kinds too
 //   PIN_ID      ARG0 address, ARG1 0 read, 1 write: RESULT = the ID of the last AR (AW) seen
 //               at the data master's pins at that address (0xFF: none since the last PIN_ID)
 //   EXPECT_INJ  ARG0 TCM word address, ARG1 INJ_MEM_BITS, ARG2 TWO: the program arms the
@@ -62,6 +63,7 @@ class ib_test_fault extends ib_test_ecc;
   localparam bit [7:0] OpCodeSyn = 8'd26;
   localparam bit [7:0] OpPinId = 8'd27;
   localparam bit [7:0] OpReportMore = 8'd28;
+  localparam bit [7:0] OpIcache = 8'd29;
   localparam int unsigned CampaignFaults = 340;
   localparam int unsigned CampaignTarget = 1000;
   localparam bit [7:0] NoId = 8'hff;
@@ -327,6 +329,7 @@ class ib_test_fault extends ib_test_ecc;
         campaign_silent = arg2;
       end
       OpFaults: result = campaign_faults;
+      OpIcache: result = 32'($test$plusargs("campaign_icache"));
       OpCodeSyn: begin
         bit [6:0] syndrome;
         syndrome = 7'h00;

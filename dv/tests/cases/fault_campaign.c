@@ -4,10 +4,11 @@
 // and peripheral words, with a fault of a random kind (fault_campaign.h, KIND_*) injected
 // every few accesses: TCM single- and double-bit errors read by the core and through the AXI
 // slave port (the test bench's ECC injector and host),
-// D-cache data and tag errors (INJ_MEM_*), SLVERR, DECERR and missing responses on uncached
-// loads and posted stores (INJ_AXI and the data agent's error responses), peripheral errors
-// and timeouts on loads (INJ_PP), the error word loaded and stored, windowed-watchdog
-// barks and wrong keys, and, at the end with the fatal NMI masked, retire-watchdog expiries.
+// D-cache data and tag errors and I-cache data and tag parity errors (INJ_MEM_*), SLVERR,
+// DECERR and missing responses on uncached loads and posted stores (INJ_AXI and the data
+// agent's error responses), peripheral errors and timeouts on loads (INJ_PP), the error word
+// loaded and stored, windowed-watchdog barks and wrong keys, and, at the end with the fatal
+// NMI masked, retire-watchdog expiries.
 //
 // Each fault has its list of expected log entries, computed here from what was injected and
 // from doc/fault.rst and doc/dcache.rst (source, class, syndrome, ID, byte enables, master and
@@ -29,6 +30,11 @@ static uint32_t extra_entries;
 static uint32_t lost_fatal;
 static uint32_t missing;
 static uint32_t nmi_due;
+
+// A function in Memory, fetched through the I-cache (the I-cache faults).
+__attribute__((section(".mem_text"), noinline, aligned(LINE_BYTES))) uint32_t mem_fn(uint32_t x) {
+  return x * 3u + 1u;
+}
 
 static expect_t expq[EXPECT_MAX];
 static uint32_t nexp;
@@ -186,6 +192,27 @@ static void tcm_axi_fault(uint32_t kind) {
   }
 }
 
+// A parity error in the I-cache line of mem_fn (which two calls leave in the cache): a data
+// word's (the word address) or the tag's (the line address), each a corrected event, the
+// line fetched again; the function's result is checked. Syndrome 1 (parity, as the D-cache
+// reports it); the way is not checked.
+static void icache_fault(uint32_t kind) {
+  uint32_t a = (uint32_t)(uintptr_t)&mem_fn;
+  uint32_t x = rnd();
+  expect_eq(mem_fn(x), x * 3u + 1u, 0x120);
+  expect_eq(mem_fn(x + 1), (x + 1) * 3u + 1u, 0x121);
+  spin(REFILL_CYCLES);
+  if (kind == KIND_ICACHE_TAG) {
+    (void)arm_mem(IB_FAULT_INJ_ICACHE_TAG, a, 0, TAG_BITS);
+    expect(INFO(CLASS_CORR, IB_FAULT_SRC_ICACHE, 1, 0, 0, 0), INFO_NO_WAY, a, LINE_MASK);
+  } else {
+    (void)arm_mem(IB_FAULT_INJ_ICACHE_DATA, a, 0, ICACHE_WORD_BITS);
+    expect(INFO(CLASS_CORR, IB_FAULT_SRC_ICACHE, 1, 0, 0, 0), INFO_NO_WAY, a, ~3u);
+  }
+  expect_eq(mem_fn(x + 2), (x + 2) * 3u + 1u, 0x122);
+  expect_disarmed(0x100 + kind);
+}
+
 static void dcache_fault(uint32_t kind) {
   if (kind == KIND_DCACHE_TAG) {
     // A line that only this fault reads stays clean: a tag parity error on it is corrected
@@ -193,6 +220,8 @@ static void dcache_fault(uint32_t kind) {
     // flipped bit is one of the tag's ({parity, valid, tag}: the tag in the low bits).
     uint32_t a = MEM_CLEAN_BASE + LINE_BYTES * pick(CLEAN_LINES);
     sink = load32(a);
+    // The refill is over: the way of an active MSHR's victim is not checked (doc/dcache.rst).
+    spin(REFILL_CYCLES);
     (void)arm_mem(IB_FAULT_INJ_DCACHE_TAG, a, 0, TAG_BITS);
     expect(INFO(CLASS_CORR, IB_FAULT_SRC_DCACHE, 1, 0, BE_WORD, 0), INFO_NO_WAY, a, LINE_MASK);
     sink = load32(a);
@@ -202,6 +231,7 @@ static void dcache_fault(uint32_t kind) {
   int two = kind == KIND_DCACHE_2;
   uint32_t a = word_addr(REGION_MEM, pick(WORDS));
   sink = load32(a);
+  spin(REFILL_CYCLES);
   if (two) mb_call(MB_OP_POISON, a, 1, 0);
   uint32_t bits = arm_mem(IB_FAULT_INJ_DCACHE_DATA, a, two, CODE_BITS);
   uint32_t syn = mb_call(MB_OP_CODE_SYN, bits, two, 0);
@@ -372,6 +402,8 @@ static uint32_t fault(uint32_t k) {
     case KIND_DCACHE_1:
     case KIND_DCACHE_2:
     case KIND_DCACHE_TAG: dcache_fault(k); return 0;
+    case KIND_ICACHE_DATA:
+    case KIND_ICACHE_TAG: icache_fault(k); return 0;
     case KIND_AXI_RD_SLVERR:
     case KIND_AXI_RD_DECERR:
     case KIND_AXI_RD_NO_RESPONSE:
@@ -430,6 +462,8 @@ int main(void) {
   rng = 0x9e3779b9u ^ (mb_call(MB_OP_SEED, 0, 0, 0) * 0x85ebca6bu);
   if (rng == 0) rng = 1;
   uint32_t faults = mb_call(MB_OP_FAULTS, 0, 0, 0);
+  // The I-cache kinds (the last two) only with +campaign_icache (fault_campaign_icache_*).
+  uint32_t kinds = mb_call(MB_OP_ICACHE, 0, 0, 0) ? KINDS : KINDS_NO_ICACHE;
   uint32_t rwdt_faults = faults / RWDT_SHARE;
   uint32_t main_faults = faults - rwdt_faults;
   for (uint32_t r = 0; r < REGIONS; r++) {
@@ -443,8 +477,8 @@ int main(void) {
   for (uint32_t f = 0; f < main_faults; f++) {
     uint32_t n = pick(ACCESSES_MAX + 1);
     for (uint32_t j = 0; j < n; j++) plain_access();
-    // Every kind once in the first KINDS faults, then at random.
-    uint32_t k = f < KINDS ? f : pick(KINDS);
+    // Every kind once in the first faults, then at random.
+    uint32_t k = f < kinds ? f : pick(kinds);
     injected++;
     injected_by_kind[k]++;
     uint32_t repair = fault(k);

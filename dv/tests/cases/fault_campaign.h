@@ -12,6 +12,7 @@
 #define MB_OP_CODE_SYN 26u     // ARG0 INJ_MEM_BITS, ARG1 TWO: RESULT = syndrome of those bits
 #define MB_OP_PIN_ID 27u       // ARG0 address, ARG1 write: RESULT = ID of its last AR (AW)
 #define MB_OP_REPORT_MORE 28u  // ARG0 extra entries, ARG1 missing, ARG2 lost uncorrected/fatal
+#define MB_OP_ICACHE 29u       // RESULT = 1 with +campaign_icache: the I-cache kinds are drawn
 
 // Fault kinds
 #define KIND_DTCM_1 0u
@@ -41,7 +42,10 @@
 #define KIND_DTCM_AXI_2 24u
 #define KIND_ITCM_AXI_1 25u
 #define KIND_ITCM_AXI_2 26u
-#define KINDS 27u
+#define KIND_ICACHE_DATA 27u
+#define KIND_ICACHE_TAG 28u
+#define KINDS 29u
+#define KINDS_NO_ICACHE 27u
 // One retire-watchdog expiry per RWDT_SHARE faults, after the others.
 #define RWDT_SHARE 40u
 
@@ -73,10 +77,12 @@
 #define WAIT_POLLS 400u
 #define SETTLE_CYCLES 60u
 #define DRAIN_CYCLES 40u
+#define REFILL_CYCLES 400u  // a line refill (and the I-cache's prefetch) at the agents' latency
 #define LOG_READ_MAX 16u
 #define EXPECT_MAX 4u
 #define CODE_BITS 39u  // a D-cache data codeword
-#define TAG_BITS 19u   // the D-cache tag's bits in ftl (21 in channel)
+#define TAG_BITS 19u   // a cache tag's bits in ftl (21 in channel)
+#define ICACHE_WORD_BITS 34u  // an I-cache data word and its two parity bits
 
 // Fields of the expected entries (doc/fault.rst, "Event sources"; doc/dcache.rst)
 #define RESP_SLVERR 2u
