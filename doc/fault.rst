@@ -636,6 +636,16 @@ seeds 1 to 3. Not reached by the campaign (the test bench of ``ib_test_fault`` h
 them): the scrubber's reads, the instruction master's error responses and timeouts, dead
 ports (AR, AW and W not accepted) with isolation and release, and injected peripheral stores
 (the store monitor expects every retired peripheral store at the pins).
+Run (seed of the test bench 1): on ftl ``fault_campaign_1`` to ``_3`` pass (340 faults each)
+and the ``make bench`` run on seed 7 gives 1,000 injected, 1,000 logged and 0 silent, extra,
+missing, lost-fatal and hangs; on channel the three fail, each only on its D-cache tag
+parity injections (no event logged). ``fault_campaign_icache_1`` fails on both: the I-cache's
+data parity event has the other word's address, and the run ends in a reference-model
+mismatch at the function's first instruction. A copy of ``ib_fault_log`` with the syndrome of
+peripheral events, the class of uncorrected D-cache events, the ID of ``ERR_SRC_AXI_READ``
+events and the byte enables of fatal events cleared was caught (175 of 340 faults silent,
+each figure missed); so was one with DTCM core addresses off by 4 and ``master`` set on AXI
+timeouts.
 
 The instruction master's timeouts run at the top level in ``icache_tmo`` (``make bench``:
 ``iaxi_timeout_nmi_cycles``).
@@ -644,7 +654,7 @@ Run on this collector (seed 1): the seven unit benches above pass. At the top le
 on channel, ``fault_log``, ``fault_axi``, ``fault_axi_err``, ``fault_axi_err_unit``,
 ``fault_axi_unit``, ``fault_periph``, ``fault_periph_inj``, ``fault_wdt``, ``fault_ecc_guard``,
 ``fault_inj_mem``, ``fault_inj_tcm``, ``fault_axi_refill``, ``fault_rmw_lost``,
-``fault_load_cycles``, ``fault_campaign_1`` to ``_3``, ``nmi_wfi``, ``debug_halts``,
+``fault_load_cycles``, ``nmi_wfi``, ``debug_halts``,
 ``reset_core_dma``, ``reset_ndm_dma`` and ``icache_tmo`` pass; so do, on both, ``ecc_load``,
 ``ecc_fetch``, ``ecc_axi``, ``ecc_scrub``, ``dcache_bus_err``, ``periph_err``,
 ``icache_axi_err``, ``icache_parity``, ``dcache_wb_err``, ``dcache_victim_ue`` and the random
