@@ -570,8 +570,20 @@ TCM write-back guards: load, then   ``fault_ecc_guard``       model, self, CODE_
 a full or byte store 0 to 3                                   codeword), sva
 instructions later, DTCM and ITCM                             (``ib_tcm_wb_guard`` in every
                                                               bank, every test)
-Fault campaign: 120 random faults   ``fault_campaign_<seed>`` model, self (each fault's
-of 11 kinds among random accesses   seeds 1 to 3              entry), cycle watchdog
+Fault campaign: 340 random faults   ``fault_campaign_<seed>`` model, self (each fault's
+of 27 kinds among random accesses   seeds 1 to 3              entries in full: source,
+(TCM data read by the core and by                             class, address, syndrome, ID,
+the host, D-cache data and tags,                              byte enables, master; an extra
+SLVERR, DECERR and missing                                    or missing entry fails), NMI
+responses on                                                  count, cycle watchdog
+uncached loads and posted stores,
+peripheral errors and timeouts,
+windowed-watchdog barks and wrong
+keys), then retire-watchdog
+expiries
+The campaign with its I-cache       ``fault_campaign``        as above (fails:
+kinds as well: data and tag parity  ``_icache_1``             ``dv/known_failing.txt``)
+errors in a function in Memory
 Halts at random points and in wfi,  ``debug_halts``,          dbgops, apb4, model, self
 under DMA, with and without AMOs    ``debug_halts_noamo``
 Abstract access of every GPR and    ``debug_regs``            dbgops, apb4, model, self
@@ -871,17 +883,22 @@ Figure                                    Program                     Definition
                                                                       instruction, for a prefetch whose
                                                                       response comes after 4 x the limit,
                                                                       NMI_EN.UNC set (measured in part 2)
-``fault_campaign_injected``,              ``fault_campaign``          faults injected (120 of 11 kinds),
-``fault_campaign_logged`` (reported)      (seed 7)                    faults whose entry (source, address)
-                                                                      was found in the log
-``fault_campaign_silent`` (0)             ``fault_campaign``          faults with no entry; the model
+``fault_campaign_injected`` (>= 1000)     ``fault_campaign`` (seed 7, faults injected (1,000 of 27 kinds
+                                          1,000 faults)               and retire-watchdog expiries)
+``fault_campaign_logged`` (reported)      ``fault_campaign``          faults whose expected entries were
+                                                                      all in the log and nothing else
+``fault_campaign_silent`` (0)             ``fault_campaign``          faults whose entries were not
+                                                                      exactly the expected ones; the model
                                                                       checks every retirement, so a
                                                                       corrupted value consumed fails the
                                                                       run
+``fault_campaign_extra``,                 ``fault_campaign``          log entries that match no expected
+``fault_campaign_missing`` (0, 0)                                     entry; expected entries not found
+``fault_campaign_lost_fatal`` (0)         ``fault_campaign``          expected uncorrected or fatal
+                                                                      entries not found in the log
 ``fault_campaign_hangs`` (0)              ``fault_campaign``          0 when the program ended under the
                                                                       cycle watchdog (a hang fails the run
-                                                                      and the figure is not measured) the
-                                                                      same workload
+                                                                      and the figure is not measured)
 ``warm_reset_runs`` (>= 50)               ``warm_reset``              core resets (rst_ni or ndmreset at
                                           (``+warm_kind=mixed``, 60   random) that met a running program
                                           resets)                     and a burst in flight on the pins
