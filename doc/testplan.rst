@@ -66,10 +66,12 @@ order      posted uncached and device stores at the data master's pins against l
            request until every older posted store has its B
 forbid     no AR or AW of the data master into the window ``+daxi_forbid_base`` /
            ``+daxi_forbid_bytes`` of the run (accesses that only a wrong path names)
-idle       ``fault_o`` rises only after a TCM or D-cache error event, ``fault_fatal_o`` and
-idle       ``fault_o`` rises only after a TCM, load-store unit, I-cache or instruction-master
-           timeout-unit error event (or a peripheral error answer), ``fault_fatal_o`` and
-           ``safe_state_o`` stay low
+idle       ``fault_o`` rises only after an error event of a TCM, the load-store unit, a cache,
+           an AXI master adapter or the peripheral timeout unit (or a peripheral error answer);
+           ``fault_fatal_o`` and ``safe_state_o`` stay low until a fatal event (a TCM partial
+           store lost, retired stores lost by the D-cache, a write burst cut by a core reset);
+           the events seen are kept across a core reset, as the outputs are, and forgotten at
+           the power-on reset
            the window, byte enables on writes; read data sampled in the cycle after the request
 apb        every debug-port access completes within 16 cycles; accesses outside the debug
            module's register map get PSLVERR and read 0
@@ -461,8 +463,8 @@ returns to the interrupted main                               mncause and NMIE k
 line
 U-mode cache-block operations on a  ``pmp_cbo_user``          model, self (four denials with
 line without U-mode access, and on                            mcause 7 and mtval, the dirty
-a block half inside a U-mode                                  words kept); fails
-region: denied; a wholly                                      (``dv/known_failing.txt``)
+a block half inside a U-mode                                  words kept, written back after
+region: denied; a wholly                                      M-mode turns the regions off)
 permitted line: performed
 TCM single-bit errors corrected in  ``ecc_load``,             model, self, ecc, axi
 line, written back and reported     ``ecc_fetch``,
@@ -654,15 +656,20 @@ run after a reset checked                                     resets that met a 
 A response dropped on every         ``bus_lost``              model (each faulting word marked
 transaction kind of both masters                              before its load), self (causes,
 (refill, uncached and device load,                            one AXI_TIMEOUT entry naming
-write-back, uncached store, I-cache                           each line), the data agent's
-refill and prefetch), then 100                                count of dropped responses, no
-device loads and 100 refills with                             hang (400,000-cycle watchdog)
-every response dropped; late
-responses, IDs released
-Data AR, AW and W and instruction   ``bus_dead_port``         model, self (causes, entries,
-AR channels that stop accepting:                              AXI_ISO before and after the
-isolation, a refused access,                                  release, the agents' count of
-release through AXI_ISO, recovery                             stalls), no hang
+write-back, uncached store, I-cache                           each line, and the D-cache's
+refill and prefetch), then 100                                fatal entry beside it for the
+device loads and 100 refills with                             lost write-back and store), the
+every response dropped; late                                  data agent's count of dropped
+responses, IDs released                                       responses, no hang (400,000-cycle
+                                                              watchdog)
+Data AR, AW and W and instruction   ``bus_dead_port``         model (the store whose AW is
+AR channels that stop accepting:                              never accepted is lost: its word
+isolation, a refused access,                                  marked, not compared), self
+release through AXI_ISO, recovery                             (causes, entries, the D-cache's
+                                                              fatal entry of each lost store,
+                                                              AXI_ISO before and after the
+                                                              release, the agents' count of
+                                                              stalls), no hang
 Posted uncached and device stores   ``bus_order``             order, model
 against later peripheral accesses
 and fences, at the pins

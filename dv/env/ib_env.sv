@@ -156,11 +156,11 @@ class ib_env;
 
   // At each core clock edge: the retire port, the DTCM request, the fault outputs. The fault
   // collector logs every error event (doc/fault.rst): fault_o may rise only after a TCM, the
-  // D-cache or the load-store unit has reported one or the peripheral agent has answered with
-  // err; none of
-  // these is fatal but a TCM's partial store lost to a double-bit error (ERR_SRC_TCM_RMW) and
-  // retired stores lost by the D-cache, and SAFE_EN resets to fatal events only, so the fatal
-  // and safe-state outputs must stay low until such an event.
+  // D-cache, the load-store unit or an AXI master adapter has reported one or the peripheral
+  // agent has answered with err; none of these is fatal but a TCM's partial store lost to a
+  // double-bit error (ERR_SRC_TCM_RMW), retired stores lost by the D-cache and a write burst
+  // cut by a core reset, and SAFE_EN resets to fatal events only, so the fatal and safe-state
+  // outputs must stay low until such an event.
   task probe_thread();
     bit tcm_event_seen;
     bit rmw_fatal_seen;
@@ -174,7 +174,11 @@ class ib_env;
       cov_dtcm.sample();
       nmi_mon.sample();
       cov_dcache.sample();
-      if (!probe.cb.core_rst_n) begin
+      // The log, fault_fatal_o and safe_state_o live on the power-on reset and are kept by a
+      // core reset (doc/fault.rst, "Reset domains"), so what allows them is forgotten only on
+      // the power-on reset: a fatal event logged before a core reset (a write burst that an
+      // earlier core reset cut) still explains the outputs after it.
+      if (!ctrl.por_rst_n) begin
         tcm_event_seen = 1'b0;
         rmw_fatal_seen = 1'b0;
       end
@@ -199,7 +203,8 @@ class ib_env;
         end
         // Retired stores that the D-cache lost (an error response to a write-back or a posted
         // store, stores merged into a failed refill, a dirty line dropped for a tag error)
-        // are fatal events too.
+        // are fatal events too, and so is a write burst that a core reset cut at the data
+        // master (its W beats padded, doc/fault.rst): logged alone, it raises fault_o too.
         if (probe.cb.fault_events[i].fatal &&
             probe.cb.fault_events[i].src inside {ib_if_pkg::ERR_SRC_AXI_WRITE,
                                                  ib_if_pkg::ERR_SRC_AXI_READ,
@@ -209,7 +214,7 @@ class ib_env;
       end
 
       if (fault_outputs_checked && probe.cb.core_rst_n && fault_error == "" &&
-          ((probe.cb.fault && !tcm_event_seen) ||
+          ((probe.cb.fault && !tcm_event_seen && !rmw_fatal_seen) ||
            ((probe.cb.fault_fatal || probe.cb.safe_state) && !rmw_fatal_seen))) begin
         fault_error = $sformatf(
           "fault output raised (fault %0d, fatal %0d, safe state %0d)",

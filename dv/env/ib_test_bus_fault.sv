@@ -41,6 +41,9 @@ class ib_test_bus_fault extends ib_test_fault;
     super.new(env);
     om = new(env.probe, env.dmem.vif, env.periph.vif);
     order_check = $test$plusargs("order_check");
+    // The order program (bus_order) uses no mailbox: the order monitor judges it at the pins,
+    // and end_checks fails it when no posted store was checked there.
+    ops_required = !order_check;
     wb_line = '0;
     wb_first = 0;
   endfunction

@@ -75,6 +75,7 @@ class ib_test_ecc extends ib_test_base;
   ib_err_monitor   errmon;
   bit [31:0]       last_cmd;
   int unsigned     ops_done;
+  bit              ops_required;  // the program must run a mailbox operation
   int unsigned     ops_of[bit [7:0]];
   bit              stream_on;
   bit [31:0]       stream_addr;
@@ -91,6 +92,7 @@ class ib_test_ecc extends ib_test_base;
     errmon = new(env.probe, cfg, inj);
     last_cmd = '0;
     ops_done = 0;
+    ops_required = 1'b1;
     stream_on = 1'b0;
     stream_addr = '0;
     stream_reads = 0;
@@ -517,7 +519,7 @@ class ib_test_ecc extends ib_test_base;
     if (errmon.errors != 0) fail(errmon.first_error);
     word = errmon.unchecked();
     if (word != "") fail($sformatf("the error injected at %s was never checked", word));
-    if (ops_done == 0) fail("the program ran no mailbox operation");
+    if (ops_required && ops_done == 0) fail("the program ran no mailbox operation");
   endtask
 
   function void ecc_report();

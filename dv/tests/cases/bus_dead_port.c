@@ -1,8 +1,9 @@
 // bus_dead_port.c: AXI channels that stop accepting (ib_test_bus_fault; doc/fault.rst, AXI
 // master adapters). For each of the data master's AR, AW and W channels and the instruction
 // master's AR, the test bench stops the channel at the next request of a chosen word (STALL):
-// the access ends at the handshake limit (AXI_HS_TMO at its reset value) with an error (a load or fetch access fault; a store
-// posted, no trap), one AXI_TIMEOUT entry names it, and the master is isolated (AXI_ISO); a
+// the access ends at the handshake limit (AXI_HS_TMO at its reset value) with an error (a load
+// or fetch access fault; a store posted, no trap, its data lost: the D-cache's fatal entry), one
+// AXI_TIMEOUT entry names it, and the master is isolated (AXI_ISO); a
 // second access through the isolated master is refused at once with an error and its entry.
 // The bench then accepts again (the downstream reset), software releases the isolation and the
 // quarantined IDs, and an access of the same kind completes without a trap (the fetch: its
@@ -76,11 +77,16 @@ int main(void) {
   sink = load32(DEV_WORD + 8u);
   expect_no_trap(0x150);
 
-  // Data AW: an uncached store whose address is never accepted
+  // Data AW: an uncached store whose address is never accepted. The timeout unit completes it
+  // with an error: its data is lost (the D-cache's fatal entry beside the unit's), and what the
+  // word holds once the reset slave accepts again is the slave's, not the core's. The word is
+  // marked in the model, which then keeps nothing of the store, and the end-of-test compare
+  // skips it; no load of it follows.
   mb_call(MB_OP_STALL, UNC_WORD, CHAN_D_AW, 0);
+  mb_call(MB_OP_POISON, UNC_WORD, 1, 0);
   traps_clear();
   store32(UNC_WORD, 0x11111111u);
-  expect_timeout_entry(UNC_WORD, 1, 0x200);
+  expect_lost_write_entries(UNC_WORD, 1, 0x200);
   faulting_load(UNC_WORD + 0x20u, 0x210);  // refused
   expect_timeout_entry(UNC_WORD + 0x20u, 1, 0x220);
   release(IB_FAULT_AXI_ISO_D, 0x230);
@@ -93,7 +99,7 @@ int main(void) {
   mb_call(MB_OP_STALL, UNC_WORD + 0x80u, CHAN_D_W, 0);
   traps_clear();
   store32(UNC_WORD + 0x80u, 0x33333333u);
-  expect_timeout_entry(UNC_WORD + 0x80u, 1, 0x300);
+  expect_lost_write_entries(UNC_WORD + 0x80u, 1, 0x300);
   release(IB_FAULT_AXI_ISO_D, 0x310);
   traps_clear();
   store32(UNC_WORD + 0xC0u, 0x44444444u);

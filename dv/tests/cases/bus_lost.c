@@ -73,17 +73,18 @@ int main(void) {
   expect_timeout_entry(DEV_WORD, 0, 0x150);
   drops += 3;
 
-  // Write-back of a dirty line and an uncached store: no trap, one entry each (the D-cache
-  // may add its own entry of the lost data)
+  // Write-back of a dirty line and an uncached store: no trap; each completed with an error by
+  // the timeout unit, whose entry names the line beside the D-cache's fatal entry of the lost
+  // data
   uint32_t wb = MISS_BASE + 0x1000u;
   store32(wb, 0x12345678u);
   mb_call(MB_OP_DROP_KIND, MASTER_D, KIND_WRITE_BACK, 1);
   traps_clear();
   __asm__ volatile("cbo.flush (%0)" : : "r"(wb) : "memory");
-  expect_timeout_entry(wb, 1, 0x160);
+  expect_lost_write_entries(wb, 1, 0x160);
   mb_call(MB_OP_DROP_KIND, MASTER_D, KIND_UNCACHED_STORE, 1);
   store32(UNC_WORD + 4u, 0xCAFEF00Du);
-  expect_timeout_entry(UNC_WORD + 4u, 1, 0x170);
+  expect_lost_write_entries(UNC_WORD + 4u, 1, 0x170);
   expect_no_trap(0x17a);
   // The lost write-back and store wrote their data in the agent's memory; the model keeps it.
   drops += 2;

@@ -91,4 +91,34 @@ static inline void expect_timeout_entry(uint32_t addr, int others_allowed, uint3
   if (!others_allowed) expect_eq(others, 0, code + 2);
 }
 
+// A write-back or posted store completed with an error by the data master's timeout unit: its
+// retired data is lost, so two entries name the line, in either order: the timeout unit's
+// (not fatal) and the D-cache's fatal ERR_SRC_AXI_WRITE entry of the lost data (doc/dcache.rst,
+// "AXI4 data master"). Waits (bounded) for two entries, then pops every entry; fails with
+// code + 1 unless exactly one unit entry names the line, code + 3 unless exactly one fatal
+// entry does, and code + 2 on an entry of another source unless others_allowed.
+static inline void expect_lost_write_entries(uint32_t addr, int others_allowed, uint32_t code) {
+  ib_fault_entry_t e;
+  uint32_t unit = 0;
+  uint32_t lost = 0;
+  uint32_t others = 0;
+  wait_log(2, code);
+  spin(200);
+  while (ib_fault_log_pop(&e)) {
+    uint32_t src = IB_FAULT_LOG_SRC(e.info);
+    int in_line = (e.addr & LINE_MASK) == (addr & LINE_MASK);
+    int adapter = src == SRC_AXI_TIMEOUT || src == SRC_AXI_READ || src == SRC_AXI_WRITE;
+    if (in_line && src == SRC_AXI_WRITE && IB_FAULT_LOG_CLASS(e.info) == CLASS_FATAL) {
+      lost++;
+    } else if (in_line && adapter) {
+      unit++;
+    } else {
+      others++;
+    }
+  }
+  expect_eq(unit, 1, code + 1);
+  expect_eq(lost, 1, code + 3);
+  if (!others_allowed) expect_eq(others, 0, code + 2);
+}
+
 #endif

@@ -11,7 +11,10 @@
 //   2 cbo.inval of LINE_P, whose block is only half inside a U-mode region: denied;
 //   3 cbo.flush of LINE_U, wholly inside a U-mode region: performed (no trap);
 // and returns by ecall. M-mode then reads LINE_M and LINE_P: the dirty words are still there
-// (a cbo.inval that skipped the PMP would have dropped them).
+// (a cbo.inval that skipped the PMP would have dropped them). A region that covers part of a
+// block denies the operation in M-mode as well (doc/pmp.rst; the privileged architecture's
+// rule that the matching region must hold every byte of the access), so M-mode turns every
+// region off before its final flushes write the three lines back for the memory compare.
 #include "ib_test.h"
 
 #define PMP_TOR 0x08
@@ -81,6 +84,7 @@ main:
   CHECK_EQ(t1, VAL_P, 9)
   lw t1, 0(s3)
   CHECK_REGS(t1, s3, 10)
+  csrw pmpcfg0, zero
   cbo.flush (s1)
   cbo.flush (s2)
   cbo.flush (s3)
