@@ -27,9 +27,8 @@ Checks
 Check      What it compares
 ========== ===================================================================================
 model      each retirement (PC, instruction, destination and value, memory effect, trap cause
-           and mtval; privilege and CSR write where the record carries them, not in this
-           tree) against the reference model; the first mismatch ends the test. Across debug
-           mode too: each entry (dpc, dcsr cause and prv), each resume, the single step's one
+           and mtval; privilege and CSR write) against the reference model; the first
+           mismatch ends the test. Across debug mode too: each entry (dpc, dcsr cause and prv), each resume, the single step's one
            record and every abstract register access the core answered (``doc/model.rst``)
 self       the program's own checks; a failed check ends the test with its code
 spike      the RTL retire trace (``+trace``) against Spike's ``--log-commits`` trace of the same
@@ -47,7 +46,6 @@ store      every write of the core into ITCM and DTCM (the LSU's TCM data ports)
            enables, data, program order
            (``dv/env/ib_store_monitor.sv``); every top-level test. The run ends at the tohost
            store: later writes are not matched (TCM ones go to the model's memory)
-apb        every debug-port access completes within 16 cycles with PSLVERR, reads return 0
 memory     at the end, every word of both TCMs (SRAM backdoor, corrected) and of the AXI
            memory image against the model's memory; host DMA reads against the model's memory
            where no write or store raced them (``dv/env/ib_mem_compare.sv``,
@@ -72,7 +70,6 @@ idle       ``fault_o`` rises only after an error event of a TCM, the load-store 
            store lost, retired stores lost by the D-cache, a write burst cut by a core reset);
            the events seen are kept across a core reset, as the outputs are, and forgotten at
            the power-on reset
-           the window, byte enables on writes; read data sampled in the cycle after the request
 apb        every debug-port access completes within 16 cycles; accesses outside the debug
            module's register map get PSLVERR and read 0
 debug      ``ib_test_debug``: halt, dcsr and dpc, every written GPR against the checked records,
@@ -80,9 +77,6 @@ debug      ``ib_test_debug``: halt, dcsr and dpc, every written GPR against the 
            halfword and byte accesses of DTCM, ITCM words against the model's image with
            auto-increment, an unmapped and a misaligned access (sberror 2, 3), one single step
            (one record, at dpc; cause 4) and the resume; the program then ends as usual
-idle       the AXI masters issue no request (no cache is built); the fault outputs stay low
-idle       a master's memory agent flags a request while the model's region settings say that
-           no unit behind it is built (``mem`` off for the instruction master)
 nmi        every nmi_i pulse of the test bench gives exactly one NMI entry on the retire port,
            none comes without one (``dv/env/ib_nmi_monitor.sv``)
 irq        every interrupt request of the program gives exactly one controller entry on the
@@ -100,7 +94,6 @@ sva        the concurrent assertions of the RTL (``--assert``) and of the probe 
            request, ``doc/tcm.rst``), and a DTCM port
            that lost 3 cycles in a row is granted next unless an RMW write or a write-back
            has its bank (``a_dtcm_starved_core_wins``); every top-level test
-sva        the concurrent assertions of the RTL (``--assert``)
 apb4       the APB4 rules on the debug port, every debug-clock cycle of every test
            (``dv/tb/ib_apb_checker.sv``): PENABLE only with PSEL, one setup cycle then the
            access phase, address, direction, data, strobes and protection stable from setup
