@@ -15,14 +15,15 @@ missing, failing or untimed.
             |  +----+---------+--------------------+------------+-------+-------+    |
             |       | fetch   | fetch              | data       | data  | sysreg     |
             |  +----v----+ +--v------+      +------v---+  +-----v---+ +-v---------+  |
- iaxi <-----|--| timeout |-| I-cache |      | D-cache  |--| timeout |-|--> daxi   |  |
+ iaxi <-----|--| adapter |-| I-cache |      | D-cache  |--| adapter |-|--> daxi   |  |
             |  +---------+ +---------+      +----------+  +---------+ +-----------+  |
  saxi ----->|--> ib_axi_slave --> ITCM ctrl, DTCM ctrl (SECDED, RMW, scrubber)         |
  pp_* <---->|<-- peripheral timeout unit <-- load-store unit                            |
  irq_i ---->|--> interrupt controller, machine timer  } on the system-register bus     |
-            |    fault collector, cache control       } at 0x5000_0000                 |
+            |    fault collector, cache control,      } at 0x5000_0000                 |
+            |    trace encoder and trace buffer       }                                |
  dbg APB <->|--> debug module (dbg_clk_i): run control, abstract access, triggers      |
- fault,safe<|<-- fault collector: logs, watchdogs (wdt_clk_i), injection, safe state    |
+ fault,safe<|<-- fault collector: logs, watchdogs (wdt_clk_i), escalation, reset request|
             +--------------------------------------------------------------------------+
 ```
 
@@ -35,7 +36,12 @@ failing tests, the parts not built and the weaknesses found.
 - Dual-issue, in-order pipeline of seven stages (two fetch, decode, issue with register read,
   execute, memory, writeback); pairing rules, scoreboard, forwarding from both pipes, a
   pipelined two-cycle multiplier and an early-out radix-4 divider (channel: an iterative
-  multiplier and a radix-2 divider, `MulImpl` and `DivImpl`) (`doc/backend.rst`).
+  multiplier and a radix-2 divider, `MulImpl` and `DivImpl`) (`doc/backend.rst`). A memory
+  operation not answered in its memory cycle (a miss, an uncached, device or peripheral
+  access, a TCM word being corrected) moves to writeback marked waiting and the stages behind
+  it hold from that register: no late memory signal reaches a stage enable
+  (`doc/backend.rst`, "Memory wait"); interrupts and NMIs are taken while an operation waits
+  that has started no side effect.
 - Frontend: 64-bit fetch from ITCM or the I-cache, gshare, set-associative BTB and return
   stack in F1 (gshare counters and BTB targets in register-file macros in ftl, the counters
   initialized by a walk after reset; history, return-stack pointer and top entry restored on
@@ -44,12 +50,16 @@ failing tests, the parts not built and the weaknesses found.
   credited and tagged fetch response path (`doc/frontend.rst`).
 - I-cache (`doc/icache.rst`): 32 KiB 4-way (channel 4 KiB 2-way), 32-byte lines, tag walk
   after reset, critical-word-first WRAP refills served as beats arrive, next-line prefetch over
-  several outstanding AXI reads, tag and data parity with invalidate and refetch, invalidate
-  by line and whole, `fence.i`.
+  several outstanding AXI reads (stopping at 4 KiB boundaries), tag and data parity: every
+  error invalidates and refetches, never a trap, and a way with a stuck bit is disabled and
+  reported; invalidate by line and whole, `fence.i`.
 - D-cache (`doc/dcache.rst`): 32 KiB 4-way (channel 4 KiB 2-way) write-back, write-allocate,
   SECDED data, parity tags, two MSHRs (channel one) with hit-under-miss, a write-back buffer,
   uncached and device paths, LR/SC and AMOs in cacheable memory, `cbo.clean`, `cbo.flush`,
-  `cbo.inval` and whole-cache maintenance through the cache-control registers.
+  `cbo.inval` and whole-cache maintenance through the cache-control registers; a line is
+  never written back twice, a lost write-back or posted store and a dirty line lost to a tag
+  parity error are fatal events, the uncached answer is registered, and whole-cache walks stop
+  at a line boundary and resume; fences and peripheral accesses wait for posted writes.
 - Load-store unit: a store buffer with load forwarding, TCM, D-cache, peripheral and
   system-register ports, locked read-modify-write AMOs in DTCM, peripheral wait states and
   error answers (`doc/lsu.rst`).
@@ -62,27 +72,49 @@ failing tests, the parts not built and the weaknesses found.
   contents and the slave answers every host transaction through it (`doc/integration.rst`).
 - Machine and user mode; precise exceptions in either slot; PMP with 16 regions (channel 4),
   OFF/TOR/NA4/NAPOT, locks and MPRV, checked beside the fetch ports and in the memory stage
-  (`doc/pmp.rst`); resumable NMIs (Smrnmi); `mcounteren`, `menvcfg`, `mseccfg`
-  (`doc/registers.rst`).
+  (`doc/pmp.rst`; a cache-block operation is checked over its whole 32-byte block); resumable
+  NMIs (Smrnmi, with an exception vector of their own, `mnevec`); `mcounteren`, `menvcfg`,
+  `mseccfg` (`doc/registers.rst`).
 - Interrupt controller (`doc/irq.rst`): 64 sources (channel 16), level or edge, priorities,
   vectored entry straight to each source's handler, hardware nesting with a context stack and
-  tail-chaining; machine timer and software interrupt; the system-register bus.
+  tail-chaining, the pop on the `mret` that ends a pushed handler, an entry guard after entries
+  from U-mode (no nested entry before the handler has switched stacks), a documented offer
+  window the reference model predicts exactly; machine timer and software interrupt with
+  levels of their own in the same priority order; the system-register bus.
 - Debug module over APB4 (`doc/debug.rst`): halt, resume, single step, halt-on-reset, abstract
-  GPR and CSR access, system-bus memory access, four triggers, debug mode in the core.
-- Fault collector (`doc/fault.rst`): AXI timeouts per ID on both masters, a peripheral
-  timeout, retire and windowed watchdogs, a severity-classed error log, error injection into
-  the TCMs and the caches, the NMI and the safe state.
+  GPR and CSR access, system-bus memory access, four triggers, debug mode in the core; driven
+  by OpenOCD 0.12 and gdb-multiarch through a test-bench JTAG transport (`debug_openocd`,
+  `debug_gdb`); `dbg_ndmreset_o`, `dbg_disable_i`, `dbg_auth_i` (`doc/integration.rst`).
+- AXI master adapters between each cache and its pins (`doc/fault.rst`,
+  `doc/integration.rst`): on the power-on reset, pin IDs allocated over all 16, every pin output
+  from a flop, every handshake timed, error completion toward the cache, isolation of a dead
+  port with a release register, quarantine of IDs whose response never came, late responses
+  dropped and counted; a core reset finishes every open write burst and absorbs the responses
+  of transactions issued before it.
+- Fault collector (`doc/fault.rst`): a peripheral timeout, retire and windowed (bark and bite,
+  lockable) watchdogs, an event queue that keeps room for uncorrected and fatal events, a
+  severity-classed log and a first-event record on the power-on reset, per-class thresholds
+  and an escalation timer to the safe state and `rst_req_o`, error injection into the TCMs and
+  the caches, an NMI level held until acknowledged.
+- Instruction trace (`doc/trace.rst`): RISC-V Efficient Trace branch trace (formats 1, 2 and 3)
+  for both retire slots a cycle, address and privilege filters, a trace buffer in a RAM macro
+  (ftl 4 KiB, channel 1 KiB) read through the system-register bus, drops counted and never a
+  stall; checked by the `riscv-etrace` decoder (Rust, `dv/trace`).
 - Verification (`doc/verification.rst`, `doc/testplan.rst`): a C++ reference model over DPI
   checks every retirement (PC, registers, memory effects, privilege, CSR writes) and models the
   PMP, Smrnmi, the interrupt controller, the triggers and debug mode; Spike commit-log
   comparison; AXI memory agents with random latency, reordering and error injection, protocol
   checkers for AXI4 and APB4; memory images compared with the model at the end of every test;
-  constrained-random streams from TCM and from cacheable memory; unit benches for the common
-  cells, execute units, frontend, TCMs, caches and fault collector; the sign-off checks in CI:
-  `make formal` (SymbiYosys proofs of the FIFO, arbiter and credit counter, the same
-  properties as concurrent SVA in Verilator), `make coverage` (line and branch coverage of
-  `rtl/` over every top-level test, 90 % required) and `make mutants` (30 deliberate one-line
-  test bugs, each applied to a copy of the source and caught by its test).
+  constrained-random streams from TCM and from cacheable memory on five seeds; warm resets at
+  random cycles with traffic in flight, lost responses and dead ports on both masters with
+  memory agents on their own reset, a 1,020-fault campaign whose every entry is checked in
+  full; unit benches for the common cells, execute units, frontend, TCMs, caches and fault
+  collector; the sign-off checks in CI: `make formal` (SymbiYosys proofs of the FIFO, the
+  round-robin arbiter at the widths the product uses, the TCM bank arbiter's wait bound and the
+  store buffer's drain order, the same properties as concurrent SVA in Verilator), `make
+  coverage` (line and branch coverage of `rtl/` over every top-level test, 90 % required, and
+  the test plan's covergroup bins) and `make mutants` (30 deliberate one-line test bugs, each
+  applied to a copy of the source and caught by its test).
 
 ## Configurations
 
@@ -96,6 +128,8 @@ failing tests, the parts not built and the weaknesses found.
 | multiplier (`MulImpl`) | pipelined, 2 cycles | iterative, 18 or 19 cycles |
 | divider (`DivImpl`) | radix 4, at most 20 cycles | radix 2, at most 36 cycles |
 | PMP regions / interrupt sources | 16 / 64 | 4 / 16 |
+| I-cache fill buffers (`IcacheFillBufs`) | 4 | 2 |
+| trace buffer (`TraceBufBytes`) | 4 KiB | 1 KiB |
 
 All fields: `rtl/pkg/ib_pkg.sv` and `doc/architecture.rst`.
 
@@ -108,13 +142,17 @@ make lint test elab formal coverage mutants
                          # with a target is one of its tests; formal, coverage and mutants are
                          # the sign-off checks (doc/verification.rst)
 make bench               # measured cycle figures against the targets
-make synth               # ASAP7 synthesis, floorplan and placement timing of ftl (OpenROAD
-                         # flow, not part of CI)
+make synth               # ASAP7 synthesis, floorplan, placement and post-placement repair
+                         # timing of ftl (SYN_CFG=channel for channel; OpenROAD flow, not CI)
+make pnr                 # channel laid out unit by unit, sign-off per unit (not CI)
 ```
 
 The build needs Verilator, slang, Yosys with `read_slang`, Verible, the Debian packages
 `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `device-tree-compiler`, and the
-PyPI package `spike` (a Spike binary) in `build/venv`; `.ci/run` installs the last four.
+PyPI package `spike` (a Spike binary) in `build/venv` (a make rule creates it when missing),
+and for the debug and trace tests the Debian packages `openocd`, `gdb-multiarch` and `cargo`
+(the trace decoder fetches the crate `riscv-etrace` from crates.io into `build/`); `.ci/run`
+installs the Debian packages.
 
 ## Measured results
 
