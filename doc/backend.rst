@@ -328,11 +328,16 @@ A load hit in a TCM or the D-cache, answered in its memory cycle, costs nothing:
 one bubble and ``dcache_load_hit_use_cycles`` equals the DTCM's.
 
 Interrupts, NMIs and halts are taken while an operation waits (see "Interrupts"): the
-operation is abandoned with ``lsu_flush_o`` (the D-cache's kill for a D-cache load, a refused
-D-cache request included) and executed again after the handler, ``mepc`` being slot 0 of the
-waiting pair. An operation whose side effect has started (a device or peripheral load on its
-bus, LR, SC, AMO, cbo, fence.i's cache sequence) completes first; ``doc/integration.rst``
-gives the bound. A single step does not halt before its memory operation is answered.
+operation is abandoned with ``lsu_flush_o`` (the D-cache's kill for a D-cache operation, a
+refused D-cache request included, and for LR, SC, AMO and cbo not yet answered) and executed
+again after the handler, ``mepc`` being slot 0 of the waiting pair. The entry decision is
+taken from registers. An operation whose side effect has started (a device or peripheral load
+on its bus, an SC or AMO in DTCM after its write or locked read started, fence.i's cache
+sequence except a stopped D-cache walk, an uncached load executed again after an interrupt
+abandoned it) completes first; ``doc/integration.rst`` gives the bounds. While an interrupt
+or NMI waits only for such a side effect, writeback raises ``lsu_irq_wait_o`` (from
+registers), with which the load-store unit stops fence.i's D-cache walk at a line boundary.
+A single step does not halt before its memory operation is answered.
 
 What was run for the memory wait: ``make lint`` and ``make elab`` (ftl and channel); the
 top-level tests random_mem_1 to 4, random_memdma_1 to 4, random_dcache_1 to 4, random_traps_1

@@ -183,23 +183,52 @@ Interrupts
 ``irq_i[Cfg.IrqSources-1:0]`` (level or edge per source, configured in the interrupt controller)
 and ``nmi_i``, both in the core clock domain: synchronize asynchronous sources before them.
 
-Memory accesses in flight when an interrupt or NMI arrives. A load waiting for its answer
-(a D-cache miss or an uncached load of Memory, a TCM load waiting for its bank or its corrected
-word) does not delay the entry: it is abandoned and executed again after the handler, and a
-D-cache miss's refill completes in the D-cache. An access whose side effect has started
-completes first, and the entry waits for it:
+Memory accesses in flight when an interrupt or NMI arrives. The entry decision comes from
+registers. An operation that waits for its answer does not delay the entry: it is abandoned
+(the D-cache's kill drops what the D-cache still owes it) and executed again after the
+handler, ``mepc`` pointing at it:
 
-* a device load, LR, SC, AMO or cbo granted by the D-cache: until the D-cache answers, at
-  most the data master's AXI timeout (the fault collector's limit) plus the completion of the
-  timed-out access;
+* a D-cache miss or an uncached load of Memory: a refill completes and installs its line in
+  the D-cache, so the load executed again hits; an uncached read already on the bus completes
+  there and its data is dropped;
+* a TCM load waiting for its bank or its corrected word, a store waiting for room in the store
+  buffer, and any operation waiting for an empty store buffer or for ``lsu_nonspec``;
+* LR, SC, AMO and ``cbo.*`` granted by the D-cache and not yet answered: an SC or AMO answers
+  and writes in the same lookup, so one that has not answered has not written; an LR's
+  reservation is dropped; a ``cbo`` finishes the line it works on in the write-back buffer,
+  and the one executed again, or a load of that line, waits for that write-back;
+* ``fence.i`` during the D-cache's clean: the load-store unit raises the D-cache's
+  ``maint_abort_i`` while the interrupt waits; the walk stops at its next line boundary (at
+  most one line copy, nine cycles with the array port, plus the wait for a free write-back
+  entry) and keeps its set in registers; the entry follows the stop; the ``fence.i`` executed
+  after the handler resumes the walk there. Every attempt finishes at least one line, so the
+  walk completes after at most as many attempts as the cache has lines, plus the lines the
+  handlers dirty again in sets already walked.
+
+The entry waits for an operation whose side effect has started, with these bounds beyond the
+20 cycles of the specification:
+
+* a device load granted by the D-cache: its AXI read, at most the data master's handshake and
+  response timeouts (the fault collector's limits) plus the completion of a timed-out access;
 * a peripheral or system-register access on its port: the peripheral's wait states, at most
   the fault collector's peripheral timeout, plus the registered answer (one cycle);
-* fence.i: the D-cache's clean of the whole cache and the I-cache's invalidation.
+* an SC write or an AMO read-modify-write in DTCM: at most four cycles;
+* ``fence.i`` after its D-cache clean has finished: the I-cache's invalidate, one cycle a set
+  (256 cycles in ftl, 64 in channel), and the sequence's done cycle;
+* an uncached load executed again after an interrupt abandoned it on its bus: from the cycle
+  after it is granted with nothing older that can trap, it completes before the next entry,
+  within the abandoned read and its own (two uncached reads, each within the data master's
+  timeouts). Its address is kept for that purpose until it answers, so an uncached load is
+  abandoned again only in the cycle it is first seen granted, and interrupts arriving faster
+  than an uncached read do not starve it. The first answer is not buffered: the load reads
+  the bus again.
 
-An operation that waits for an empty store buffer (a fence, a peripheral, device or atomic
-access) waits at most for the drain of the buffer's entries ahead of it (``StoreBufDepth``:
-4 in ftl, 2 in channel), each within its port's wait bound; an interrupt abandons it during
-that wait.
+Store-buffer drains ahead of an entry. The entry never waits for the store buffer: committed
+stores stay in it and drain in order while the handler runs. The handler's first store, and
+any operation of it that waits for an empty buffer, waits at most for the drain of the
+entries ahead of it (``StoreBufDepth``: 4 in ftl, 2 in channel), each within its port's wait
+bound (DTCM: the specification's four cycles; the D-cache: its lookup, or for a store to a
+missing line the refill of that line).
 
 Faults
 ~~~~~~

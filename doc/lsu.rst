@@ -177,9 +177,39 @@ enough (``a_req_when_free``, ``a_pend_behind_wait``). A flush clears it.
 A flush (trap, interrupt, NMI, halt) abandons the operation in any state that has started no
 side effect: a TCM load waiting for its grant or its corrected word, a D-cache load (cached or
 uncached) waiting for its answer or for the D-cache's ready, a store waiting for room, a
-peripheral, device, LR, SC, AMO or cbo operation not yet issued. A D-cache request refused
-before the flush stays presented in the flush cycle with ``dcache_kill_o``, which the D-cache
-answers by refusing it and dropping every owed response; it is gone in the next cycle.
+peripheral or device operation not yet issued, and an LR, SC, AMO or cbo of the D-cache
+before its answer, granted or not. A D-cache request refused before the flush stays presented
+in the flush cycle with ``dcache_kill_o``, which the D-cache answers by refusing it and
+dropping every owed response; it is gone in the next cycle. The D-cache's kill drops an SC or
+AMO whole (it answers and writes in the same lookup, so one not answered has not written) and
+an LR's reservation, and lets a killed cbo finish its line in the write-back buffer; the
+operation is executed again after the handler.
+
+Side effects (``lsu_side_effect_o``, from registers; the backend takes no interrupt, NMI or
+halt while it is high): a peripheral or system-register access from its issue, a device load
+from its memory-stage grant, an SC write or an AMO's locked read in DTCM through its write,
+fence.i's cache sequence (below), and an uncached load executed again after a flush abandoned
+it on its bus (below), each until it answers.
+
+fence.i. In ``MEM_FENCEI`` the unit raises ``dcache_maint_abort_o`` while ``lsu_irq_wait_i``
+(an interrupt or NMI waits, held off only by a side effect; from the backend's registers) is
+high. The D-cache stops its whole-cache walk at a line boundary and pulses
+``dcache_maint_stopped_i``; ``ib_cache_ctrl`` waits for the abort to drop. From the cycle
+after the pulse (``fencei_stopped_q``) fence.i is no side effect and the entry abandons it;
+``fencei_req_o`` then drops and the sequence ends unfinished. Executed again after the
+handler, fence.i resumes the walk at the set where it stopped (``doc/dcache.rst``: every
+attempt finishes at least one line, so the walk completes). If the interrupt stops waiting
+before it is taken, the abort drops and the walk resumes. The I-cache's invalidate after a
+finished walk is not stopped (one cycle a set). ``a_fencei_flush_stopped`` checks that
+fence.i is abandoned only after the stop.
+
+Uncached loads executed again. A flush of an uncached load in ``MEM_DC_RSP`` (granted; its
+read may be on the bus, where it completes and its data is dropped) keeps its address
+(``uc_retry_addr_q``). The next uncached load of that address sets the side-effect flag in a
+cycle of ``MEM_DC_RSP`` with ``lsu_nonspec_i`` and then completes before any entry; its answer
+releases the address. It is thereby abandoned again only in its first cycle in
+``MEM_DC_RSP``, and a stream of interrupts faster than an uncached read cannot starve it
+(``a_uc_retry_not_flushed``). The bound this adds to an entry is in ``doc/integration.rst``.
 
 Address decode and exceptions
 -----------------------------

@@ -48,6 +48,7 @@ module ib_backend #(
   output logic                          lsu_nonspec_o,
   output logic                          lsu_commit_o,
   output logic                          lsu_flush_o,
+  output logic                          lsu_irq_wait_o,     // interrupt or NMI waits (registers)
   output logic                          lsu_wait_o,         // the operation waits in WB
   input  logic                          lsu_side_effect_i,  // started in MEM, cannot be undone
   input  logic                          lsu_hold_i,         // hold MEM: a late read (register)
@@ -517,6 +518,7 @@ module ib_backend #(
     .lsu_nonspec_o   (lsu_nonspec_o),
     .lsu_commit_o    (lsu_commit_o),
     .lsu_flush_o     (lsu_flush_o),
+    .lsu_irq_wait_o  (lsu_irq_wait_o),
     .core_sleep_o    (core_sleep_o),
     .retire_o        (retire_o)
   );

@@ -86,6 +86,9 @@ module ib_core #(
   // fence.i: level after the store buffer drained, until the caches pulse done
   output logic                fencei_req_o,
   input  logic                fencei_done_i,
+  // D-cache whole-cache walk: stop it at a line boundary for an interrupt; it has stopped
+  output logic                dcache_maint_abort_o,
+  input  logic                dcache_maint_stopped_i,
   // D-cache: an Uncached or Device store it accepted has no B response yet (a register)
   input  logic                dc_posted_wr_i,
   // Interrupt controller: offer, acknowledge, popping mret, top of the nesting stack
@@ -150,6 +153,7 @@ module ib_core #(
   logic               lsu_nonspec;
   logic               lsu_commit;
   logic               lsu_flush;
+  logic               lsu_irq_wait;      // an interrupt or NMI waits for a started side effect
   logic               lsu_wait;
   logic               lsu_hold;          // memory stage held for a read started late
   logic               lsu_op_load;
@@ -228,6 +232,7 @@ module ib_core #(
     .lsu_nonspec_o    (lsu_nonspec),
     .lsu_commit_o     (lsu_commit),
     .lsu_flush_o      (lsu_flush),
+    .lsu_irq_wait_o   (lsu_irq_wait),
     .lsu_wait_o       (lsu_wait),
     .lsu_side_effect_i(lsu_side_effect),
     .lsu_hold_i       (lsu_hold),
@@ -324,6 +329,7 @@ module ib_core #(
     .lsu_commit_i     (mux_commit),
     .lsu_flush_i      (mux_flush),
     .lsu_side_effect_o(lsu_side_effect),
+    .lsu_irq_wait_i   (lsu_irq_wait),
     .lsu_hold_o       (lsu_hold),
     .op_load_o        (lsu_op_load),
     .op_req_o         (lsu_op_req),
@@ -347,6 +353,8 @@ module ib_core #(
     .dcache_kill_o    (dcache_kill_o),
     .fencei_req_o     (fencei_req_o),
     .fencei_done_i    (fencei_done_i),
+    .dcache_maint_abort_o  (dcache_maint_abort_o),
+    .dcache_maint_stopped_i(dcache_maint_stopped_i),
     .dc_posted_wr_i   (dc_posted_wr_i),
     .periph_req_o     (periph_req_o),
     .periph_rsp_i     (periph_rsp_i),

@@ -26,7 +26,8 @@
 // oldest slot is mepc; the operation is abandoned by lsu_flush_o and executed again) unless
 // the operation's side effect has started.
 // Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
-// lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken.
+// lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken;
+// lsu_irq_wait_o = an interrupt or NMI is held off only by a started side effect.
 // Debug mode (doc/debug.rst): a halt request is taken like an interrupt but also when both
 // slots retire, before interrupts; ebreak enters debug mode when dcsr asks for it; a single
 // step halts when its instruction retires or after the trap it caused. dbg_enter_o gives the
@@ -119,6 +120,7 @@ module ib_wb_stage #(
   output logic                                lsu_nonspec_o,
   output logic                                lsu_commit_o,
   output logic                                lsu_flush_o,
+  output logic                                lsu_irq_wait_o,  // an interrupt or NMI waits
   // Status and retire port
   output logic                                core_sleep_o,
   output retire_t [1:0]                       retire_o
@@ -201,6 +203,7 @@ module ib_wb_stage #(
   logic step_halt;
   logic take_halt;
   logic irq_step_ok;
+  logic irq_wait;
 
   assign wake = irq_wake_i || nmi_pending_i || dbg_halt_req_i || dbg_step_i;
   assign wfi_wait = ok0 && wb_q[0].wfi && !wake;
@@ -208,8 +211,12 @@ module ib_wb_stage #(
   assign irq_step_ok = !dbg_step_i || dbg_stepie_i;
   assign irq_req = ((irq_enabled_i && irq_step_ok) || nmi_pending_i) && !dbg_halt_req_i &&
                    !dbg_halted_i;
-  assign take_irq = irq_req && npc_valid_q && !lsu_side_effect_i && !take_halt &&
-                    !(ok0 && (wb_q[0].csr_we || wb_q[0].mret)) && !(ok0 && ok1 && !wb_wait_q);
+  // An interrupt or NMI that only the memory operation's started side effect keeps out: the
+  // load-store unit stops fence.i's D-cache walk for it (lsu_irq_wait_o).
+  assign irq_wait = irq_req && npc_valid_q && !(ok0 && (wb_q[0].csr_we || wb_q[0].mret)) &&
+                    !(ok0 && ok1 && !wb_wait_q);
+  assign take_irq = irq_wait && !lsu_side_effect_i && !take_halt;
+  assign lsu_irq_wait_o = irq_wait;
   // Debug-mode entry. mret and fence.i redirect: a halt waits until their target is the
   // architectural next PC. The halt leaves no retire record, so both slots may retire.
   assign is_ebreak0 = (wb_q[0].exc_cause == EXC_BREAKPOINT) &&

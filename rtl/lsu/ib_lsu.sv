@@ -15,9 +15,9 @@
 // Latency: a TCM load or D-cache hit answers in the cycle after execute, a TCM word with an
 // error one cycle later. Handshakes: TCM and D-cache ports valid/ready (TCM read one cycle
 // after the grant, D-cache in order, any latency); a request not granted is held, except a
-// speculative read, a TCM drain and an SC write in DTCM. lsu_flush_i kills the operation, the
-// pending request (dcache_kill_o drops a D-cache response) and every uncommitted store-buffer
-// entry; pmp_deny_i, trig_deny_i: an access fault, no access. lsu_side_effect_o: started.
+// speculative read, a TCM drain and an SC write in DTCM. lsu_flush_i kills the operation (also
+// an unanswered D-cache LR, SC, AMO or cbo: dcache_kill_o), the pending request and uncommitted
+// stores; pmp_deny_i, trig_deny_i: access fault. dcache_maint_abort_o stops fence.i's walk.
 module ib_lsu #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type lsu_req_t = ib_if_pkg::ib_lsu_req_t,
@@ -51,6 +51,7 @@ module ib_lsu #(
   input  logic        lsu_commit_i,        // the memory operation in writeback retires
   input  logic        lsu_flush_i,         // kill memory stage and uncommitted stores
   output logic        lsu_side_effect_o,   // memory-stage access started, cannot be undone
+  input  logic        lsu_irq_wait_i,      // an interrupt or NMI waits for it (registers)
   output logic        lsu_hold_o,          // hold the memory stage: a pending read starts
   // ---------------------------------------------------------------- operation towards the PMP
   output logic        op_load_o,           // an operation enters the operation registers
@@ -80,6 +81,9 @@ module ib_lsu #(
   // ---------------------------------------------------------------- fence.i
   output logic        fencei_req_o,        // store buffer drained: clean D-cache, invalidate I
   input  logic        fencei_done_i,       // pulse: the caches are done
+  // ---------------------------------------------------------------- D-cache walk abort
+  output logic        dcache_maint_abort_o,   // stop fence.i's D-cache walk at a line boundary
+  input  logic        dcache_maint_stopped_i, // pulse: the walk has stopped (progress kept)
   // ---------------------------------------------------------------- D-cache posted writes
   input  logic        dc_posted_wr_i,      // an Uncached or Device store has no B response yet
   // ---------------------------------------------------------------- peripheral port
@@ -667,32 +671,93 @@ module ib_lsu #(
   assign mem_fire = lsu_rsp_valid_o;
 
   // Side effect started: from the issue of a peripheral or system-register access, the grant
-  // of a memory-stage D-cache request of a device load, LR, SC, AMO or cbo, of a DTCM SC write
-  // or of a DTCM AMO's locked read (the bank is held for its write from then on), and during
-  // the fence.i cache sequence, until the operation answers. The backend takes no interrupt or
-  // NMI while it is set, so such an operation always retires. Each of these starts only with
-  // lsu_nonspec_i, which is low in a cycle that takes a trap, so the registered flag is never
-  // late. A load of Memory or Uncached (a retry or an uncached read) is no side effect: a
-  // flush abandons it and the D-cache's kill drops its answer.
+  // of a memory-stage D-cache request of a device load, of a DTCM SC write or of a DTCM AMO's
+  // locked read (the bank is held for its write from then on), until the operation answers.
+  // The backend takes no interrupt, NMI or halt while it is set, so such an operation always
+  // retires. Each of these starts only with lsu_nonspec_i, which is low in a cycle that takes a
+  // trap, so the registered flag is never late. A D-cache LR, SC, AMO or cbo is no side effect
+  // until it answers: a flush abandons it and the D-cache's kill drops it (an SC or AMO whose
+  // lookup has not written, an LR with its reservation; a cbo finishes its line in the
+  // write-back buffer), and it is executed again after the handler. A load of Memory or
+  // Uncached is none either, except an uncached load executed again after a flush abandoned
+  // it on its bus (below).
   logic side_effect_q;
   logic dc_side_effect;   // the D-cache request granted now has a side effect
+  logic uc_retry_hold;    // an uncached load executed again completes before an entry
 
-  assign dc_side_effect = !((mem_op_q == LSU_LOAD) && (mem_pma_q != PMA_DEVICE));
+  assign dc_side_effect = (mem_op_q == LSU_LOAD) && (mem_pma_q == PMA_DEVICE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_effect_q <= 1'b0;
     end else if (lsu_flush_i || mem_fire) begin
       side_effect_q <= 1'b0;
-    end else if (io_issue || (dc_mem_granted && dc_side_effect) ||
+    end else if (io_issue || (dc_mem_granted && dc_side_effect) || uc_retry_hold ||
                  (mem_granted && (mem_write_state || (mem_state_q == MEM_AMO_READ)))) begin
       side_effect_q <= 1'b1;
     end
   end
 
+  // Uncached loads. A flush that abandons an uncached load after its grant leaves its bus read
+  // to complete in the D-cache, whose data is dropped; the load executed again reads again. So
+  // that interrupts arriving faster than the read cannot starve it, the address of such a load
+  // is kept, and the next uncached load of that address, granted and with nothing older that
+  // can trap (lsu_nonspec_i, as every side effect), completes before an entry: it then waits
+  // for at most the abandoned read and its own. Its answer releases the address. Only the
+  // cycle in which it is first seen granted can abandon it again.
+  logic        uc_load;            // the operation is an uncached load
+  logic        uc_abandon;         // a flush abandons it after its grant
+  logic        uc_retry_valid_q;   // an abandoned uncached load's address is kept
+  logic [31:0] uc_retry_addr_q;
+  logic        uc_retry_match;     // the operation is that load, executed again
+
+  assign uc_load = (mem_op_q == LSU_LOAD) && (mem_pma_q == PMA_UNCACHED);
+  assign uc_abandon = lsu_flush_i && uc_load && (mem_state_q == MEM_DC_RSP);
+  assign uc_retry_match = uc_retry_valid_q && uc_load && (mem_addr_q == uc_retry_addr_q);
+  assign uc_retry_hold = (mem_state_q == MEM_DC_RSP) && uc_retry_match && lsu_nonspec_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uc_retry_valid_q <= 1'b0;
+    end else if (uc_abandon) begin
+      uc_retry_valid_q <= 1'b1;
+    end else if (mem_fire && uc_retry_match) begin
+      uc_retry_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (uc_abandon) begin
+      uc_retry_addr_q <= mem_addr_q;
+    end
+  end
+
+  // fence.i. Its cache sequence holds off an entry, except the D-cache's walk: while an
+  // interrupt or NMI waits, dcache_maint_abort_o stops the walk at its next line boundary
+  // (progress kept in the D-cache); once it has stopped (dcache_maint_stopped_i) the sequence
+  // waits in ib_cache_ctrl for the abort to drop, fence.i is no side effect, and the entry
+  // abandons it. Executed again after the handler, it resumes the walk; every attempt finishes
+  // at least one line, so the walk completes (doc/dcache.rst). If the interrupt no longer
+  // waits, the abort drops and the walk resumes. The I-cache's invalidate (one cycle a set)
+  // after a finished walk is not stopped.
+  logic fencei_stopped_q;  // fence.i's D-cache walk has stopped under the abort
+
+  assign dcache_maint_abort_o = (mem_state_q == MEM_FENCEI) && lsu_irq_wait_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fencei_stopped_q <= 1'b0;
+    end else if (!dcache_maint_abort_o) begin
+      fencei_stopped_q <= 1'b0;
+    end else if (dcache_maint_stopped_i) begin
+      fencei_stopped_q <= 1'b1;
+    end
+  end
+
   // An AMO in DTCM enters its locked read only once nothing older can trap; from then on it
   // always completes, so it blocks interrupts and halts through its write.
-  assign lsu_side_effect_o = side_effect_q || (mem_state_q == MEM_FENCEI) ||
+  assign lsu_side_effect_o = side_effect_q ||
+                             ((mem_state_q == MEM_FENCEI) && !fencei_stopped_q) ||
                              (mem_state_q == MEM_AMO_READ) || (mem_state_q == MEM_AMO_RSP) ||
                              (mem_state_q == MEM_AMO_CALC) || (mem_state_q == MEM_AMO_WRITE);
 
@@ -1032,6 +1097,17 @@ module ib_lsu #(
   a_amo_read_nonspec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (mem_state_q == MEM_AMO_WAIT) && (mem_state_d == MEM_AMO_READ) |-> lsu_nonspec_i);
+  // fence.i in its cache sequence is abandoned only once its D-cache walk has stopped, and the
+  // abort stays up until the flush (ib_cache_ctrl resumes the walk when it drops).
+  a_fencei_flush_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_flush_i && (mem_state_q == MEM_FENCEI) |-> fencei_stopped_q && dcache_maint_abort_o)
+  else $error("ib_lsu: fence.i abandoned while its D-cache walk runs");
+  // An uncached load executed again after an abandonment, once held, is not abandoned again.
+  a_uc_retry_not_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    side_effect_q && uc_retry_match |-> !lsu_flush_i)
+  else $error("ib_lsu: an uncached load held against an entry was abandoned");
   // A locked read-modify-write is never abandoned between its read and its write.
   a_amo_not_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -255,6 +255,8 @@ module ib_top #(
   logic             dcache_posted_wr;  // posted Uncached/Device stores without their B
   logic             fencei_req;
   logic             fencei_done;
+  logic             dcache_maint_abort;    // the load-store unit stops the D-cache's walk
+  logic             dcache_maint_stopped;  // the walk has stopped at a line boundary
   logic             sysreg_req_valid;
   ib_sysreg_req_t   sysreg_req;
   ib_sysreg_rsp_t   sysreg_rsp;
@@ -356,6 +358,8 @@ module ib_top #(
     .dcache_kill_o         (dcache_kill),
     .fencei_req_o          (fencei_req),
     .fencei_done_i         (fencei_done),
+    .dcache_maint_abort_o  (dcache_maint_abort),
+    .dcache_maint_stopped_i(dcache_maint_stopped),
     .dc_posted_wr_i        (dcache_posted_wr),
     .sysreg_req_valid_o    (sysreg_req_valid),
     .sysreg_req_o          (sysreg_req),
@@ -832,11 +836,6 @@ module ib_top #(
   logic           dcache_maint_ready;
   logic           dcache_maint_done;
   logic           dcache_busy;
-  logic           dcache_maint_stopped;
-  logic           dcache_maint_abort;
-
-  // The load-store unit's abort of a whole-cache walk (to take an interrupt): driven by lsu.
-  assign dcache_maint_abort = 1'b0;
 
   ib_dcache #(
     .Cfg        (Cfg),
