@@ -340,7 +340,12 @@ Maintenance
   (nine cycles when it has the array port) plus the wait for a free write-back entry.
   ``ib_cache_ctrl`` waits after a stop until the abort drops, then requests the walk again
   (a register command), or ends an abandoned ``fence.i`` sequence whose request has dropped
-  (the re-executed ``fence.i`` resumes the clean).
+  (the re-executed ``fence.i`` resumes the clean). Its ``fencei_abandon_ok_o`` (from
+  registers) tells the load-store unit when fence.i may be abandoned: while the stopped walk
+  waits, while the sequence has not started, and while the I-cache's invalidate runs (that
+  invalidate then completes without a done pulse; the next sequence's invalidate is not
+  abandonable until a fence.i is done, so that fence.i completes). A done pulse answers only
+  a fence.i whose sequence ran whole (``a_done_with_req``).
 * Flush and inval clear the reservation of the lines they invalidate.
 * A dirty eviction racing a clean of the same line: while the victim's MSHR is active the
   ``cbo.clean`` retries (step 6); once the MSHR has installed its line the victim is no longer

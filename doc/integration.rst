@@ -203,7 +203,10 @@ handler, ``mepc`` pointing at it:
   entry) and keeps its set in registers; the entry follows the stop; the ``fence.i`` executed
   after the handler resumes the walk there. Every attempt finishes at least one line, so the
   walk completes after at most as many attempts as the cache has lines, plus the lines the
-  handlers dirty again in sets already walked.
+  handlers dirty again in sets already walked;
+* ``fence.i`` during the I-cache's invalidate: the invalidate completes on its own and the
+  sequence gives no done; the ``fence.i`` executed again runs a whole new sequence (clean and
+  invalidate), whose invalidate is then not abandoned (below), so fence.i always completes.
 
 The entry waits for an operation whose side effect has started, with these bounds beyond the
 20 cycles of the specification:
@@ -213,8 +216,9 @@ The entry waits for an operation whose side effect has started, with these bound
 * a peripheral or system-register access on its port: the peripheral's wait states, at most
   the fault collector's peripheral timeout, plus the registered answer (one cycle);
 * an SC write or an AMO read-modify-write in DTCM: at most four cycles;
-* ``fence.i`` after its D-cache clean has finished: the I-cache's invalidate, one cycle a set
-  (256 cycles in ftl, 64 in channel), and the sequence's done cycle;
+* ``fence.i`` executed again after an abandonment in its I-cache invalidate, once its new
+  clean has finished: the I-cache's invalidate, one cycle a set (256 cycles in ftl, 64 in
+  channel), and the sequence's done cycle;
 * an uncached load executed again after an interrupt abandoned it on its bus: from the cycle
   after it is granted with nothing older that can trap, it completes before the next entry,
   within the abandoned read and its own (two uncached reads, each within the data master's
@@ -229,6 +233,18 @@ any operation of it that waits for an empty buffer, waits at most for the drain 
 entries ahead of it (``StoreBufDepth``: 4 in ftl, 2 in channel), each within its port's wait
 bound (DTCM: the specification's four cycles; the D-cache: its lookup, or for a store to a
 missing line the refill of that line).
+
+Measured (``irq_work_mix``, seed 1, 60-cycle data memory): the entries at fence.i, cbo.flush,
+AMO misses and 60-cycle loads stay within 20 cycles except those behind fence.i's walk stop
+(21 and 24 cycles on ftl); the worst figures, 35 cycles on ftl and 37 on channel, and the
+worst preemptions (40 and 50) are requests asked for while the NMI handler ran, which wait
+for its ``mnret``; other preemptions take 21 to 23 cycles right after the handler's six
+controller writes. NMIs wait up to the I-cache invalidate of a fence.i executed again after
+an abandoned invalidate, which this workload, executing fence.i again and again, meets often
+(up to 233 cycles on ftl, 69 on channel); on ftl two NMI pulses then came while an earlier one
+waited and were entered once, so that run's reported NMI figure (1,178) pairs entries with
+older pulses. All are above the specification's 20 cycles; ``dv/known_failing.txt`` lists
+the tests.
 
 Faults
 ~~~~~~

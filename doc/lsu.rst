@@ -193,15 +193,19 @@ it on its bus (below), each until it answers.
 
 fence.i. In ``MEM_FENCEI`` the unit raises ``dcache_maint_abort_o`` while ``lsu_irq_wait_i``
 (an interrupt or NMI waits, held off only by a side effect; from the backend's registers) is
-high. The D-cache stops its whole-cache walk at a line boundary and pulses
-``dcache_maint_stopped_i``; ``ib_cache_ctrl`` waits for the abort to drop. From the cycle
-after the pulse (``fencei_stopped_q``) fence.i is no side effect and the entry abandons it;
-``fencei_req_o`` then drops and the sequence ends unfinished. Executed again after the
-handler, fence.i resumes the walk at the set where it stopped (``doc/dcache.rst``: every
-attempt finishes at least one line, so the walk completes). If the interrupt stops waiting
-before it is taken, the abort drops and the walk resumes. The I-cache's invalidate after a
-finished walk is not stopped (one cycle a set). ``a_fencei_flush_stopped`` checks that
-fence.i is abandoned only after the stop.
+high. The D-cache stops its whole-cache walk at a line boundary and ``ib_cache_ctrl`` waits
+for the abort to drop. fence.i is a side effect unless ``fencei_abandon_ok_i`` (from the
+controller's registers) is high: while the stopped walk waits, while the I-cache's invalidate
+runs (one cycle a set; it completes with no done pulse), and while the fence.i's sequence has
+not started. The entry then abandons fence.i; ``fencei_req_o`` drops and the sequence ends
+unfinished. Executed again after the handler, fence.i starts a new sequence whose D-cache
+walk resumes at the set where a stopped one left off (``doc/dcache.rst``: every attempt
+finishes at least one line, so the walk completes). A sequence abandoned in its I-cache
+invalidate makes the next one's invalidate not abandonable, until a fence.i is done, so that
+fence.i completes under any interrupt rate. If the interrupt stops waiting before it is
+taken, the abort drops and the walk resumes. ``a_fencei_flush_allowed`` checks that fence.i
+is abandoned only where the controller allows it; the controller's ``a_done_with_req`` that
+an abandoned sequence never answers a later fence.i.
 
 Uncached loads executed again. A flush of an uncached load in ``MEM_DC_RSP`` (granted; its
 read may be on the bus, where it completes and its data is dropped) keeps its address

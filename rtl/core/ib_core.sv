@@ -86,9 +86,9 @@ module ib_core #(
   // fence.i: level after the store buffer drained, until the caches pulse done
   output logic                fencei_req_o,
   input  logic                fencei_done_i,
-  // D-cache whole-cache walk: stop it at a line boundary for an interrupt; it has stopped
+  // fence.i for an interrupt: stop the D-cache's walk; the sequence may be abandoned now
   output logic                dcache_maint_abort_o,
-  input  logic                dcache_maint_stopped_i,
+  input  logic                fencei_abandon_ok_i,
   // D-cache: an Uncached or Device store it accepted has no B response yet (a register)
   input  logic                dc_posted_wr_i,
   // Interrupt controller: offer, acknowledge, popping mret, top of the nesting stack
@@ -353,8 +353,8 @@ module ib_core #(
     .dcache_kill_o    (dcache_kill_o),
     .fencei_req_o     (fencei_req_o),
     .fencei_done_i    (fencei_done_i),
-    .dcache_maint_abort_o  (dcache_maint_abort_o),
-    .dcache_maint_stopped_i(dcache_maint_stopped_i),
+    .dcache_maint_abort_o(dcache_maint_abort_o),
+    .fencei_abandon_ok_i (fencei_abandon_ok_i),
     .dc_posted_wr_i   (dc_posted_wr_i),
     .periph_req_o     (periph_req_o),
     .periph_rsp_i     (periph_rsp_i),

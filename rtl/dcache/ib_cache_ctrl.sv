@@ -7,8 +7,10 @@
 // invalidate, then a one-cycle fencei_done_o. A D-cache walk stopped by the load-store unit's
 // abort (dc_stopped_i) waits until the abort has dropped; then a register command requests
 // it again (it resumes where it stopped), and fence.i does too if its request is still up,
-// else the sequence ends unfinished (the re-executed fence.i resumes it). A command written
-// while a job runs, a write to STATUS, an unmapped offset and any U-mode access answer err.
+// else the sequence ends unfinished (the re-executed fence.i resumes it). fencei_abandon_ok_o
+// (registers): fence.i may be abandoned now (its walk stopped, or its I-cache invalidate runs,
+// which then completes with no done; not twice in a row). Command written while a job runs,
+// a write to STATUS, an unmapped offset and any U-mode access: err.
 // Latency: register response in the cycle after the request. Handshakes: system-register
 // bus (one-cycle request, response next cycle); maintenance ports valid/ready with done.
 module ib_cache_ctrl #(
@@ -27,6 +29,7 @@ module ib_cache_ctrl #(
   // ---------------------------------------------------------------- fence.i
   input  logic        fencei_req_i,       // level until fencei_done_o
   output logic        fencei_done_o,      // pulse: D-cache clean, I-cache invalid
+  output logic        fencei_abandon_ok_o, // fence.i may be abandoned now (registers)
   // ---------------------------------------------------------------- D-cache maintenance
   output logic        dc_maint_valid_o,
   output maint_req_t  dc_maint_req_o,
@@ -69,6 +72,10 @@ module ib_cache_ctrl #(
   logic         fencei_q;
   ib_maint_op_e dc_op_q;
   logic         fencei_served_q;
+  logic         fencei_lost_q;    // the running sequence's fence.i was abandoned
+  logic         fencei_lost;      // ... or is abandoned now
+  logic         ic_no_abandon_q;  // the next I-cache invalidate of fence.i is not abandonable
+  logic         ic_phase;
   sysreg_rsp_t  rsp_q;
 
   // ---------------------------------------------------------------- register decode
@@ -155,12 +162,50 @@ module ib_cache_ctrl #(
           end
         end
         S_IC_REQ: if (ic_maint_ready_i) state_q <= S_IC_WAIT;
-        S_IC_WAIT: if (ic_maint_done_i) state_q <= fencei_q ? S_FENCEI_DONE : S_IDLE;
+        S_IC_WAIT: begin
+          if (ic_maint_done_i) begin
+            state_q <= (fencei_q && !fencei_lost) ? S_FENCEI_DONE : S_IDLE;
+          end
+        end
         S_FENCEI_DONE: state_q <= S_IDLE;
         default: state_q <= S_IDLE;
       endcase
     end
   end
+
+  // Abandoned fence.i. The load-store unit abandons fence.i for an interrupt while its walk is
+  // stopped (S_DC_PAUSE), while its I-cache invalidate runs (one cycle a set; it is not
+  // stopped and completes without a done pulse), and while its sequence is not running. The
+  // fence.i executed again starts a new sequence, whose D-cache walk resumes where a stopped
+  // one left off; so that it completes, a sequence abandoned in its I-cache invalidate makes
+  // the next one's invalidate not abandonable (ic_no_abandon_q, until a fence.i is done).
+  assign fencei_lost = fencei_lost_q || !fencei_req_i;
+  assign ic_phase = (state_q == S_IC_REQ) || (state_q == S_IC_WAIT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fencei_lost_q <= 1'b0;
+    end else if (start_fencei) begin
+      fencei_lost_q <= 1'b0;
+    end else if (fencei_q && busy && !fencei_req_i) begin
+      fencei_lost_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ic_no_abandon_q <= 1'b0;
+    end else if (state_q == S_FENCEI_DONE) begin
+      ic_no_abandon_q <= 1'b0;
+    end else if ((state_q == S_IC_WAIT) && ic_maint_done_i && fencei_q && fencei_lost) begin
+      ic_no_abandon_q <= 1'b1;
+    end
+  end
+
+  // Not in the invalidate's done cycle, which already moves on to the done pulse.
+  assign fencei_abandon_ok_o = !(fencei_q && busy) || fencei_lost_q ||
+                               (state_q == S_DC_PAUSE) ||
+                               (ic_phase && !ic_no_abandon_q && !ic_maint_done_i);
 
   // A fence.i request is served once; the next one starts after the level has dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,6 +258,9 @@ module ib_cache_ctrl #(
     $onehot0({start_fencei, start_dc, start_ic}));
   a_done_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fencei_done_o |=> !fencei_done_o);
+  // A done pulse answers the fence.i whose sequence ran, never one that was abandoned.
+  a_done_with_req : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fencei_done_o |-> fencei_req_i && !fencei_lost_q);
   // verilog_format: on
 `endif
 

@@ -83,7 +83,7 @@ module ib_lsu #(
   input  logic        fencei_done_i,       // pulse: the caches are done
   // ---------------------------------------------------------------- D-cache walk abort
   output logic        dcache_maint_abort_o,   // stop fence.i's D-cache walk at a line boundary
-  input  logic        dcache_maint_stopped_i, // pulse: the walk has stopped (progress kept)
+  input  logic        fencei_abandon_ok_i,    // fence.i may be abandoned now (registers)
   // ---------------------------------------------------------------- D-cache posted writes
   input  logic        dc_posted_wr_i,      // an Uncached or Device store has no B response yet
   // ---------------------------------------------------------------- peripheral port
@@ -732,32 +732,20 @@ module ib_lsu #(
     end
   end
 
-  // fence.i. Its cache sequence holds off an entry, except the D-cache's walk: while an
-  // interrupt or NMI waits, dcache_maint_abort_o stops the walk at its next line boundary
-  // (progress kept in the D-cache); once it has stopped (dcache_maint_stopped_i) the sequence
-  // waits in ib_cache_ctrl for the abort to drop, fence.i is no side effect, and the entry
-  // abandons it. Executed again after the handler, it resumes the walk; every attempt finishes
-  // at least one line, so the walk completes (doc/dcache.rst). If the interrupt no longer
-  // waits, the abort drops and the walk resumes. The I-cache's invalidate (one cycle a set)
-  // after a finished walk is not stopped.
-  logic fencei_stopped_q;  // fence.i's D-cache walk has stopped under the abort
-
+  // fence.i. Its cache sequence holds off an entry while it cannot be abandoned. While an
+  // interrupt or NMI waits, dcache_maint_abort_o stops the D-cache's walk at its next line
+  // boundary (progress kept in the D-cache); ib_cache_ctrl then waits for the abort to drop
+  // and raises fencei_abandon_ok_i (from its registers), as it does while the I-cache's
+  // invalidate runs (not twice in a row) and while fence.i's sequence has not started. Then
+  // fence.i is no side effect and the entry abandons it; executed again after the handler, it
+  // resumes the walk (every attempt finishes at least one line: doc/dcache.rst). If the
+  // interrupt no longer waits, the abort drops and the walk resumes.
   assign dcache_maint_abort_o = (mem_state_q == MEM_FENCEI) && lsu_irq_wait_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fencei_stopped_q <= 1'b0;
-    end else if (!dcache_maint_abort_o) begin
-      fencei_stopped_q <= 1'b0;
-    end else if (dcache_maint_stopped_i) begin
-      fencei_stopped_q <= 1'b1;
-    end
-  end
 
   // An AMO in DTCM enters its locked read only once nothing older can trap; from then on it
   // always completes, so it blocks interrupts and halts through its write.
   assign lsu_side_effect_o = side_effect_q ||
-                             ((mem_state_q == MEM_FENCEI) && !fencei_stopped_q) ||
+                             ((mem_state_q == MEM_FENCEI) && !fencei_abandon_ok_i) ||
                              (mem_state_q == MEM_AMO_READ) || (mem_state_q == MEM_AMO_RSP) ||
                              (mem_state_q == MEM_AMO_CALC) || (mem_state_q == MEM_AMO_WRITE);
 
@@ -1097,12 +1085,12 @@ module ib_lsu #(
   a_amo_read_nonspec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (mem_state_q == MEM_AMO_WAIT) && (mem_state_d == MEM_AMO_READ) |-> lsu_nonspec_i);
-  // fence.i in its cache sequence is abandoned only once its D-cache walk has stopped, and the
+  // fence.i in its cache sequence is abandoned only where ib_cache_ctrl allows it, and the
   // abort stays up until the flush (ib_cache_ctrl resumes the walk when it drops).
-  a_fencei_flush_stopped :
+  a_fencei_flush_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_flush_i && (mem_state_q == MEM_FENCEI) |-> fencei_stopped_q && dcache_maint_abort_o)
-  else $error("ib_lsu: fence.i abandoned while its D-cache walk runs");
+    lsu_flush_i && (mem_state_q == MEM_FENCEI) |-> fencei_abandon_ok_i && dcache_maint_abort_o)
+  else $error("ib_lsu: fence.i abandoned while its cache sequence cannot be");
   // An uncached load executed again after an abandonment, once held, is not abandoned again.
   a_uc_retry_not_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

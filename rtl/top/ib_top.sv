@@ -257,6 +257,7 @@ module ib_top #(
   logic             fencei_done;
   logic             dcache_maint_abort;    // the load-store unit stops the D-cache's walk
   logic             dcache_maint_stopped;  // the walk has stopped at a line boundary
+  logic             fencei_abandon_ok;     // the fence.i sequence may be abandoned now
   logic             sysreg_req_valid;
   ib_sysreg_req_t   sysreg_req;
   ib_sysreg_rsp_t   sysreg_rsp;
@@ -359,7 +360,7 @@ module ib_top #(
     .fencei_req_o          (fencei_req),
     .fencei_done_i         (fencei_done),
     .dcache_maint_abort_o  (dcache_maint_abort),
-    .dcache_maint_stopped_i(dcache_maint_stopped),
+    .fencei_abandon_ok_i   (fencei_abandon_ok),
     .dc_posted_wr_i        (dcache_posted_wr),
     .sysreg_req_valid_o    (sysreg_req_valid),
     .sysreg_req_o          (sysreg_req),
@@ -885,6 +886,7 @@ module ib_top #(
     .sysreg_rsp_o      (cache_sysreg_rsp),
     .fencei_req_i      (fencei_req),
     .fencei_done_o     (fencei_done),
+    .fencei_abandon_ok_o(fencei_abandon_ok),
     .dc_maint_valid_o  (dcache_maint_valid),
     .dc_maint_req_o    (dcache_maint_req),
     .dc_maint_ready_i  (dcache_maint_ready),
