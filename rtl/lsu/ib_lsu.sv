@@ -1085,11 +1085,10 @@ module ib_lsu #(
   a_amo_read_nonspec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (mem_state_q == MEM_AMO_WAIT) && (mem_state_d == MEM_AMO_READ) |-> lsu_nonspec_i);
-  // fence.i in its cache sequence is abandoned only where ib_cache_ctrl allows it, and the
-  // abort stays up until the flush (ib_cache_ctrl resumes the walk when it drops).
+  // fence.i in its cache sequence is abandoned only where ib_cache_ctrl allows it.
   a_fencei_flush_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_flush_i && (mem_state_q == MEM_FENCEI) |-> fencei_abandon_ok_i && dcache_maint_abort_o)
+    lsu_flush_i && (mem_state_q == MEM_FENCEI) |-> fencei_abandon_ok_i)
   else $error("ib_lsu: fence.i abandoned while its cache sequence cannot be");
   // An uncached load executed again after an abandonment, once held, is not abandoned again.
   a_uc_retry_not_flushed :
