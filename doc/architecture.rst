@@ -342,8 +342,12 @@ The port of the reference document's peripheral bus (*VSBUS Protocol*) completes
 one cycle: the request is on the port in one cycle, ``pp_ready_i`` is high in the next with
 the read data. Sequencer registers that need wait states answer with ``pp_ready_i`` low in
 the cycles after the request; the request stays on the port, unchanged, in every such cycle
-and is gone in the cycle in which ``pp_ready_i`` is high (the port's request outputs depend
-on ``pp_ready_i`` in that cycle, through two gates). An error answer (``pp_err_i``) and a
+and is gone in the cycle in which ``pp_ready_i`` is high. The pins are driven from registers
+of the fault collector's peripheral timeout unit (``doc/fault.rst``, *Peripheral timeout
+unit*): the address, byte enables and write data do not depend on ``pp_ready_i``, and
+``pp_rd_o``/``pp_wr_o`` are a register gated by ``pp_ready_i``, one gate. The copy into those
+registers puts a request on the pins one cycle after the load-store unit presents it, which
+adds one cycle to every peripheral access as the core sees it. An error answer (``pp_err_i``) and a
 wait past the fault collector's limit complete the access with an error: a precise access fault
 on a load, an imprecise error event on a store (stores are posted: the load-store unit reports
 the error on its error-event output with source ``ERR_SRC_PERIPH_TIMEOUT``, the address and

@@ -330,25 +330,35 @@ Peripheral timeout unit
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The load-store unit presents a request (``rd`` or ``wr``) and holds it until a cycle in which
-``ready`` is high; that cycle completes it with ``rdata`` and ``err``. The unit is transparent
-while the pins answer in time: the pins see the request, the load-store unit sees the pins'
-``ready``, ``rdata`` and ``err``. Rules:
+``ready`` is high; that cycle completes it with ``rdata`` and ``err``. The pins are driven
+from registers of the unit: in the cycle a request starts, the unit copies it, and the copy is
+on the pins from the next cycle. ``pp_addr_o``, ``pp_be_o`` and ``pp_wdata_o`` come from the
+copy; ``pp_rd_o`` and ``pp_wr_o`` from their registers, gated by ``pp_ready_i`` (one gate) so
+that the request is gone in the cycle of the pins' ready. No pin follows the load-store unit's
+side in the same cycle, so the only path from an input to an output is ``pp_ready_i`` to
+``pp_rd_o``/``pp_wr_o``. The pins' ``ready``, ``rdata`` and ``err`` reach the load-store unit in
+the cycle they arrive. The copy costs one cycle per access: a request answered in the cycle
+after it reached the pins (the single-cycle case at the pins) completes toward the load-store
+unit two cycles after its start. Rules:
 
 1. A request starts in the first cycle ``rd`` or ``wr`` is high while no request is in
-   progress; the cycle that completes a request ends it; ``rd``/``wr`` in that cycle belong to
-   the completed request, and the next request starts one cycle later at the earliest.
-2. The counter holds the number of cycles since the start (0 in the start cycle *S*, *k* in
-   cycle *S* + *k*); the limit is ``PP_TMO`` (16 bits, 0 disables). A request completes from
-   the pins when ``pp_ready_i`` is high in a cycle after its start (``pp_ready_i`` in the
-   start cycle is ignored). When the counter equals the limit in a cycle without
-   ``pp_ready_i``, the unit completes the request toward the load-store unit in that cycle
-   with ``ready`` = 1, ``err`` = 1, ``rdata`` = 0: a request started in cycle *S* is
-   completed in cycle *S* + ``PP_TMO`` at the latest. Same-cycle rule: ``pp_ready_i`` in the
-   limit cycle wins and completes the request normally.
-3. After a timeout the pins keep the request (from a copy in the unit) until ``pp_ready_i``;
-   that answer is dropped. A new request of the load-store unit meanwhile does not reach the
-   pins: it waits and counts toward its own limit, reaches the pins in the cycle after the
-   late answer, or is completed with ``err`` at its limit.
+   progress (cycle *S*); the cycle that completes a request ends it; ``rd``/``wr`` in that
+   cycle belong to the completed request, and the next request starts one cycle later at the
+   earliest. Unless it is injected or held back by rule 3, the request is on the pins from
+   cycle *P* = *S* + 1.
+2. The counter holds the number of cycles since *P* (0 in cycle *P*, *k* in cycle *P* + *k*,
+   counted from *S* + 1 also for a request that has not reached the pins); the limit is
+   ``PP_TMO`` (16 bits, 0 disables). A request completes from the pins when ``pp_ready_i`` is
+   high in a cycle after its first cycle on the pins (``pp_ready_i`` in that first cycle is
+   ignored). When the counter equals the limit in a cycle without that answer, the unit
+   completes the request toward the load-store unit in that cycle with ``ready`` = 1,
+   ``err`` = 1, ``rdata`` = 0: a request started in cycle *S* is completed in cycle
+   *S* + 1 + ``PP_TMO`` at the latest, having been on the pins for ``PP_TMO`` cycles.
+   Same-cycle rule: ``pp_ready_i`` in the limit cycle wins and completes the request normally.
+3. After a timeout the pins keep the request (the unit's copy) until ``pp_ready_i``; that
+   answer is dropped. A new request of the load-store unit meanwhile does not reach the
+   pins: it waits and counts toward its own limit, is copied in the cycle of the late answer
+   and so reaches the pins in the cycle after it, or is completed with ``err`` at its limit.
 4. An error answer (``pp_err_i`` with ``pp_ready_i``) is passed on and logged (syndrome 2).
    Every timeout is logged (syndrome 1). The event leaves the unit from a register, in the
    cycle after the completion; ``fault_nmi`` rises one cycle later. A late answer after a
@@ -357,7 +367,8 @@ while the pins answer in time: the pins see the request, the load-store unit see
    The next request that starts takes the armed mode (the field reads 0 from the next cycle)
    and does not reach the pins. With
    error it completes one cycle after its start with ``err``; with timeout it completes at its
-   limit with ``err`` (with the limit 0: never). Both are logged with syndrome bit 2.
+   limit (cycle *S* + 1 + ``PP_TMO``) with ``err`` (with the limit 0: never). Both are logged
+   with syndrome bit 2.
 
 Retire watchdog
 ~~~~~~~~~~~~~~~
@@ -559,7 +570,8 @@ test``), Verilator with assertions on, random initial state, seed 1:
   (the watchdog off, ``WDT_CTRL`` and ``WDT_STATUS`` 0, no event for two timeouts); a watchdog
   reset alone at 12 points (running again with the registers' configuration, the bark at its
   threshold after the reset).
-* ``tb_fault_pp``: the peripheral unit: answers after 1, 6, 9, 10 (the limit) and 11 cycles,
+* ``tb_fault_pp``: the peripheral unit: answers after 1, 6, 9, 10 (the limit) and 11 cycles
+  on the pins (each completing one cycle later toward the load-store unit),
   error answers, a pins answer that never comes with a request waiting behind it, the late
   answer releasing the waiting request, injected error and timeout, and limit 0.
 

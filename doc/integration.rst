@@ -120,9 +120,10 @@ A peripheral without wait states ties ``pp_ready_i`` high and answers every read
 cycle (the reference document's peripheral bus, *VSBUS Protocol*). ``pp_ready_i`` in a cycle
 answers the request of the cycle before: a request is on the port in its first cycle and in
 every following cycle in which ``pp_ready_i`` is low, and is gone in the cycle in which it is
-high. After the first cycle ``pp_rd_o`` and ``pp_wr_o`` are therefore the core's request
-register gated by ``pp_ready_i``: a combinational path of two gates from ``pp_ready_i`` to
-``pp_rd_o``/``pp_wr_o`` that the SoC's port constraints must include. Stores are posted: an
+high. Every ``pp_`` output comes from a register of the core complex: the address, byte
+enables and write data directly, ``pp_rd_o`` and ``pp_wr_o`` through one gate with
+``pp_ready_i``, a combinational path from ``pp_ready_i`` to ``pp_rd_o``/``pp_wr_o`` that the
+SoC's port constraints must include. Stores are posted: an
 error answer to a store is reported as an error event of the load-store unit, not as an
 exception. Accesses are in program
 order and never speculative. A request waiting past the fault collector's limit is completed

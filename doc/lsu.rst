@@ -135,8 +135,9 @@ load partly covered by a buffered store until that store drains, then a TCM read
 store to a TCM                          1 when the store buffer has a free entry
 peripheral store                        2 after the store buffer is empty, nonspec and
                                         the port free (posted)
-peripheral load                         4 + wait states after the buffer is empty,
-                                        nonspec and the port free
+peripheral load                         5 + wait states after the buffer is empty,
+                                        nonspec and the port free (one cycle of
+                                        them in the fault collector, below)
 system-register load or store           3 after the same
 fence                                   until the store buffer is empty (at least 1)
 fence.i                                 buffer empty and nonspec, then until fencei_done
@@ -588,10 +589,14 @@ register gated by ``ready`` after the first cycle). ``rdata`` and ``err`` are va
   collector, and the store has no effect that the unit knows of.
 
 With no wait states a peripheral store answers 1 cycle after the decision and a load 3 (the
-answer register adds one); each wait state adds a cycle to a load, and delays the next access
-after a store. Every peripheral and system-register access also waits while the D-cache has an
-Uncached or Device store without its B response (``dc_posted_wr_i``), so the port's accesses
-stay ordered after the AXI port's posted stores.
+answer register adds one) at this port; each wait state adds a cycle to a load, and delays the
+next access after a store. In ``ib_top`` the fault collector's peripheral timeout unit sits
+between this port and the ``pp_`` pins and drives the pins from its own copy of the request,
+which reaches the pins one cycle after it leaves this port (``doc/fault.rst``, *Peripheral
+timeout unit*): a load answers 4 cycles after the decision, and the port stays busy one cycle
+longer after every access. Every peripheral and system-register access also waits while the
+D-cache has an Uncached or Device store without its B response (``dc_posted_wr_i``), so the
+port's accesses stay ordered after the AXI port's posted stores.
 
 **System-register port** (``ib_sysreg_req_t``, ``ib_sysreg_rsp_t``, 0x5000_0000 window).
 The request is valid for one cycle with write enable, the byte offset in the window

@@ -2,9 +2,10 @@
 //
 // A load-store-unit model issues reads and writes and holds each until ready; a pins model
 // answers after a chosen number of cycles, with or without err, or only when told. Every
-// expectation comes from doc/fault.rst ("Peripheral timeout unit"): completion in the cycle
-// the pins answer when it is at most the limit after the start (the limit cycle included),
-// else completion with err exactly at the limit, the pins keeping the request until their
+// expectation comes from doc/fault.rst ("Peripheral timeout unit"): the request on the pins in
+// the cycle after its start, completion in the cycle the pins answer when it is at most the
+// limit after the request reached the pins (the limit cycle included), else completion with
+// err exactly at the limit, the pins keeping the request until their
 // late answer, a new request waiting meanwhile, injection of an error and a timeout that never
 // reach the pins, limit 0, and the event of each error or timeout one cycle after it. Prints
 // PASS tb_fault_pp or FAIL tb_fault_pp as its last line.
@@ -209,21 +210,21 @@ module tb_fault_pp;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    check("single cycle read", 0, 1, 0, 1, 0, 0, 2'd0);
-    check("single cycle write", 1, 1, 0, 1, 0, 0, 2'd0);
-    check("wait states", 0, 6, 0, 6, 0, 0, 2'd0);
-    check("answer one cycle before the limit", 0, 9, 0, 9, 0, 0, 2'd0);
-    check("answer at the limit wins", 0, 10, 0, 10, 0, 0, 2'd0);
-    check("error answer", 1, 3, 1, 3, 1, 1, PpSynError);
-    check("error answer at the limit", 0, 10, 1, 10, 1, 1, PpSynError);
+    check("single cycle read", 0, 1, 0, 2, 0, 0, 2'd0);
+    check("single cycle write", 1, 1, 0, 2, 0, 0, 2'd0);
+    check("wait states", 0, 6, 0, 7, 0, 0, 2'd0);
+    check("answer one cycle before the limit", 0, 9, 0, 10, 0, 0, 2'd0);
+    check("answer at the limit wins", 0, 10, 0, 11, 0, 0, 2'd0);
+    check("error answer", 1, 3, 1, 4, 1, 1, PpSynError);
+    check("error answer at the limit", 0, 10, 1, 11, 1, 1, PpSynError);
     // One cycle past the limit: timeout at the limit, the pins keep the request, late answer
-    check("answer after the limit", 0, 11, 0, 10, 1, 1, PpSynTimeout);
+    check("answer after the limit", 0, 11, 0, 11, 1, 1, PpSynTimeout);
     repeat (3) @(negedge clk);
     if (pin_busy) fail("the pins' late answer did not end the request");
     // A pins answer that never comes by itself: the next request waits, then times out too
     np = pin_requests;
-    check("no answer", 1, 0, 0, 10, 1, 1, PpSynTimeout);
-    check("request behind an unanswered one", 0, 0, 0, 10, 1, 1, PpSynTimeout);
+    check("no answer", 1, 0, 0, 11, 1, 1, PpSynTimeout);
+    check("request behind an unanswered one", 0, 0, 0, 11, 1, 1, PpSynTimeout);
     if (pin_requests != np + 1) fail("a request reached the pins while they held another");
     // The late answer comes while a new request waits: that one reaches the pins next cycle
     fork
@@ -255,14 +256,14 @@ module tb_fault_pp;
     check("injected error", 0, 1, 0, 1, 1, 1, PpSynError, 1);
     if (inj_mode != PP_INJ_NONE) fail("injected error not taken");
     inj_mode = PP_INJ_TIMEOUT;
-    check("injected timeout", 1, 1, 0, 10, 1, 1, PpSynTimeout, 1);
+    check("injected timeout", 1, 1, 0, 11, 1, 1, PpSynTimeout, 1);
     if (inj_mode != PP_INJ_NONE) fail("injected timeout not taken");
     if (pin_requests != np) fail("an injected request reached the pins");
-    check("after injection", 0, 2, 0, 2, 0, 0, 2'd0);
+    check("after injection", 0, 2, 0, 3, 0, 0, 2'd0);
 
     // Limit 0: no timeout
     limit = 16'd0;
-    check("limit 0, late answer", 0, 300, 0, 300, 0, 0, 2'd0);
+    check("limit 0, late answer", 0, 300, 0, 301, 0, 0, 2'd0);
 
     if (errors == 0) begin
       $display("PASS tb_fault_pp");

@@ -1,12 +1,16 @@
 // ib_periph_timeout: peripheral-port timeout unit between the load-store unit and the pp_ pins.
 //
-// Transparent while the pins answer in time. A request still waiting limit_i cycles after its
-// start is completed toward the load-store unit with err; the pins then keep the request from
-// a copy until their late ready, which is dropped, and a new request waits meanwhile. Error
-// answers of the pins are passed on and logged. Injection: the next request does not reach
-// the pins and completes with err after one cycle (error) or at its limit (timeout)
-// (doc/fault.rst, "Peripheral timeout unit").
-// Latency: none while transparent; event_o is a register, one cycle after the completion.
+// The pins are driven from registers: a request the load-store unit presents in cycle S is
+// copied and reaches the pins in cycle S + 1; addr, be and wdata come from the copy, rd and wr
+// from their registers gated by pp_ready_i (gone in the cycle of the pins' ready), so no data
+// field and no request depends on the load-store unit's side in the same cycle. A request
+// still waiting limit_i cycles after it reached the pins is completed toward the load-store
+// unit with err; the pins then keep the copy until their late ready, which is dropped, and a
+// new request waits meanwhile. Error answers of the pins are passed on and logged. Injection:
+// the next request does not reach the pins and completes with err after one cycle (error) or
+// at its limit (timeout) (doc/fault.rst, "Peripheral timeout unit").
+// Latency: one cycle from the load-store unit to the pins; the pins' ready, rdata and err pass
+// to the load-store unit in the same cycle; event_o is a register, one cycle after completion.
 // Handshakes: a request (rd or wr) is held by the load-store unit until ready; the cycle with
 // ready completes it; the next request starts one cycle later at the earliest.
 module ib_periph_timeout #(
@@ -34,18 +38,25 @@ module ib_periph_timeout #(
   import ib_fault_pkg::*;
 
   logic            busy_q;       // a request is in progress
-  logic            fwd_q;        // it has been on the pins since an earlier cycle
+  logic            fwd_q;        // it is on the pins (from the cycle after its copy is loaded)
   logic            orphan_q;     // the pins hold a timed-out request until their ready
   pp_inj_e         inj_q;        // injection applied to the request in progress
-  logic [TmoW-1:0] cnt_q;        // cycles since the start
-  periph_req_t     req_q;        // the request in progress (for the log and the orphan copy)
-  periph_req_t     orphan_req_q;
+  logic [TmoW-1:0] cnt_q;        // cycles since the request reached (or would reach) the pins
+  logic [31:0]     log_addr_q;   // the request in progress, for the log
+  logic [3:0]      log_be_q;
+  logic            log_wr_q;
+  // The request on the pins: rd and wr are control state, the rest a datapath copy.
+  logic            pin_rd_q;
+  logic            pin_wr_q;
+  logic            pin_wait_q;   // it has been on the pins since an earlier cycle
+  periph_req_t     pin_data_q;
 
   logic start;
   logic inj_take;
-  logic fwd_start;      // the request starts on the pins in this cycle
-  logic fwd_late;       // a waiting request reaches the pins in this cycle
-  logic pins_done;      // the pins complete the request
+  logic pins_free;      // the pins hold no request after this cycle
+  logic pin_load;       // the request in progress is copied to the pins in this cycle
+  logic pin_answer;     // the pins answer the request they hold (ready after its first cycle)
+  logic pins_done;      // the pins complete the request in progress
   logic timeout;
   logic inj_err_done;
   logic complete;
@@ -53,13 +64,17 @@ module ib_periph_timeout #(
   assign start = !busy_q && (core_req_i.rd || core_req_i.wr);
   assign inj_take = start && ((inj_mode_i == PP_INJ_ERROR) || (inj_mode_i == PP_INJ_TIMEOUT));
   assign inj_taken_o = inj_take;
-  assign fwd_start = start && !inj_take && !orphan_q;
-  assign pins_done = busy_q && fwd_q && !orphan_q && pin_rsp_i.ready;
+  assign pin_answer = pin_wait_q && pin_rsp_i.ready;
+  assign pins_free = !orphan_q || pin_answer;
+  assign pins_done = busy_q && fwd_q && !orphan_q && pin_answer;
   assign inj_err_done = busy_q && (inj_q == PP_INJ_ERROR);
   assign timeout = busy_q && !pins_done && !inj_err_done && (limit_i != '0) &&
                    (cnt_q >= limit_i);
-  assign fwd_late = busy_q && !fwd_q && !orphan_q && (inj_q == PP_INJ_NONE) && !timeout;
   assign complete = pins_done || inj_err_done || timeout;
+  // A new request is copied in its start cycle; one waiting behind an orphan is copied in the
+  // cycle of the orphan's late ready, and so reaches the pins in the cycle after it.
+  assign pin_load = pins_free && ((start && !inj_take) ||
+                                  (busy_q && !fwd_q && (inj_q == PP_INJ_NONE) && !timeout));
 
   // ---------------------------------------------------------------------------------------------
   // Control state
@@ -67,18 +82,23 @@ module ib_periph_timeout #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-      fwd_q <= 1'b0;
       inj_q <= PP_INJ_NONE;
     end else if (start) begin
       busy_q <= 1'b1;
-      fwd_q <= fwd_start;
       inj_q <= inj_take ? inj_mode_i : PP_INJ_NONE;
     end else if (complete) begin
       busy_q <= 1'b0;
-      fwd_q <= 1'b0;
       inj_q <= PP_INJ_NONE;
-    end else if (fwd_late) begin
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_q <= 1'b0;
+    end else if (pin_load) begin
       fwd_q <= 1'b1;
+    end else if (complete) begin
+      fwd_q <= 1'b0;
     end
   end
 
@@ -87,53 +107,73 @@ module ib_periph_timeout #(
       orphan_q <= 1'b0;
     end else if (timeout && fwd_q) begin
       orphan_q <= 1'b1;
-    end else if (orphan_q && pin_rsp_i.ready) begin
+    end else if (pin_answer) begin
       orphan_q <= 1'b0;
     end
   end
 
+  // The counter starts at 0 in the cycle after the start, the cycle the request reaches the
+  // pins when nothing holds it back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_q <= '0;
     end else if (start) begin
-      cnt_q <= TmoW'(1);
+      cnt_q <= '0;
     end else if (busy_q && (cnt_q != '1)) begin
       cnt_q <= cnt_q + TmoW'(1);
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Request copies
+  // Pins
+  // ---------------------------------------------------------------------------------------------
+  // The copy on the pins is loaded from the load-store unit's request, which it holds unchanged
+  // until its completion; the pins keep it after a timeout (the orphan) until their ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_rd_q <= 1'b0;
+      pin_wr_q <= 1'b0;
+      pin_wait_q <= 1'b0;
+    end else if (pin_load) begin
+      pin_rd_q <= core_req_i.rd;
+      pin_wr_q <= core_req_i.wr;
+      pin_wait_q <= 1'b0;
+    end else if (pin_answer) begin
+      pin_rd_q <= 1'b0;
+      pin_wr_q <= 1'b0;
+      pin_wait_q <= 1'b0;
+    end else if (pin_rd_q || pin_wr_q) begin
+      pin_wait_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pin_load) begin
+      pin_data_q <= core_req_i;
+    end
+  end
+
+  // rd and wr are gone in the cycle of the pins' ready: one gate from pp_ready_i to each.
+  always_comb begin
+    pin_req_o = pin_data_q;
+    pin_req_o.rd = pin_rd_q && !pin_answer;
+    pin_req_o.wr = pin_wr_q && !pin_answer;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Request copy for the log
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (start) begin
-      req_q <= core_req_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (timeout && fwd_q) begin
-      orphan_req_q <= req_q;
+      log_addr_q <= core_req_i.addr;
+      log_be_q <= core_req_i.be;
+      log_wr_q <= core_req_i.wr;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Pins and response
+  // Response
   // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    pin_req_o = '0;
-    if (orphan_q) begin
-      // Gone in the cycle of the pins' late ready, as a request of the load-store unit is.
-      pin_req_o = pin_rsp_i.ready ? '0 : orphan_req_q;
-    end else if (timeout && fwd_q) begin
-      // The completion toward the load-store unit lets it drop its request in this cycle: the
-      // pins keep the copy, which is the orphan from the next cycle on.
-      pin_req_o = req_q;
-    end else if (fwd_start || fwd_late || (busy_q && fwd_q)) begin
-      pin_req_o = core_req_i;
-    end
-  end
-
   always_comb begin
     core_rsp_o = '0;
     core_rsp_o.rdata = pin_rsp_i.rdata;
@@ -158,11 +198,11 @@ module ib_periph_timeout #(
     if (timeout || inj_err_done || (pins_done && pin_rsp_i.err)) begin
       event_d.uncorrected = 1'b1;
       event_d.src = ERR_SRC_PERIPH_TIMEOUT;
-      event_d.addr = req_q.addr;
-      event_d.be = req_q.be;
+      event_d.addr = log_addr_q;
+      event_d.be = log_be_q;
       event_d.syndrome[1:0] = timeout ? PpSynTimeout : PpSynError;
       event_d.syndrome[PpSynInjected] = (inj_q != PP_INJ_NONE);
-      event_d.syndrome[PpSynWrite] = req_q.wr;
+      event_d.syndrome[PpSynWrite] = log_wr_q;
     end
   end
 
@@ -181,8 +221,21 @@ module ib_periph_timeout #(
   // A request on the pins stays there, unchanged, while the pins hold ready low; it leaves in
   // the cycle of their ready (doc/architecture.rst, "Peripheral port").
   a_pins_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                 (busy_q && fwd_q || orphan_q) && !pin_rsp_i.ready |=>
-                                 pin_rsp_i.ready || $stable(pin_req_o));
+                                 (pin_rd_q || pin_wr_q) && !pin_answer |=>
+                                 (pin_rd_q || pin_wr_q) && $stable(pin_data_q) &&
+                                 $stable({pin_rd_q, pin_wr_q}));
+  // The pins' fields come from registers: addr, be and wdata change only in the cycle after the
+  // copy is loaded, and rd or wr rises only then (no pin follows the load-store unit's side in
+  // the same cycle).
+  a_pins_registered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       !pin_load |=>
+                                       $stable({pin_req_o.addr, pin_req_o.be, pin_req_o.wdata}) &&
+                                       !$rose(pin_req_o.rd) && !$rose(pin_req_o.wr));
+  // A request that is neither injected nor held back by an orphan is on the pins in the cycle
+  // after its start.
+  a_pins_next_cycle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       start && !inj_take && !orphan_q |=>
+                                       (pin_req_o.rd || pin_req_o.wr));
   // The load-store unit holds its request until it completes.
   a_core_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                  busy_q && !complete |-> $stable(core_req_i));
@@ -191,6 +244,8 @@ module ib_periph_timeout #(
                                       $onehot0({pins_done, inj_err_done, timeout}));
   a_never_rd_wr : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    !(core_req_i.rd && core_req_i.wr));
+  a_pins_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  !$isunknown({pin_req_o.rd, pin_req_o.wr}));
   // verilog_format: on
 `endif
 

@@ -387,9 +387,11 @@ package ib_if_pkg;
   // =============================================================================================
   // 32-bit peripheral port. A request is rd or wr with its address, held until the peripheral
   // answers ready in the cycle after it (ready = 1 there completes a request in one cycle,
-  // the single-cycle case); read data and err are valid in the cycle ready is high. A request
-  // still waiting after the fault collector's limit is completed by the fault collector with
-  // err (doc/architecture.rst, "Peripheral port").
+  // the single-cycle case); read data and err are valid in the cycle ready is high, and rd/wr
+  // are gone in that cycle. At the pins the fault collector's timeout unit drives the request
+  // from its registers, one cycle after the load-store unit presents it; a request still
+  // waiting after the fault collector's limit is completed by it with err
+  // (doc/architecture.rst, "Peripheral port").
   // =============================================================================================
   typedef struct packed {
     logic        rd;
