@@ -253,6 +253,9 @@ TESTS_TOP += $(TESTS_TOP_DCACHE)
 # A refill bus error with a dirty victim, then a store to the victim and cbo.clean of it: one
 # write-back of the line at the pins (ib_test_bus_fault).
 TB_TEST_dcache_wb_once := bus_fault
+# The D-cache programs' trap log and hook.
+$(foreach c,$(CFGS),$(foreach t,dcache_port dcache_lines dcache_bus_err dcache_device,\
+  $(BUILD)/sw/$(c)/$(t).elf)): dv/tests/cases/dcache_test.h
 
 # Instruction trace encoder and trace buffer (doc/trace.rst): the program traces itself, dumps
 # the buffer of each session, and the decoder of dv/trace (Rust, over the riscv-etrace package)

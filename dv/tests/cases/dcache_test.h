@@ -48,7 +48,9 @@ dc_count:                 \
 // Trap hook (sw/ib_drv.h: a0 = mcause, a1 = mepc, a2 = mtval): logs mcause and mtval of an
 // exception and resumes after the instruction (2 or 4 bytes, from its first halfword); an
 // interrupt or the NMI (the fault collector's, for a store the D-cache lost) is not logged and
-// resumes at the interrupted instruction.
+// resumes at the interrupted instruction, after acknowledging the collector's NMI (NMI_ACK at
+// 0x5000_209C, written and read back: the collector's NMI is a level until then,
+// doc/fault.rst; an acknowledge with no NMI pending has no effect).
 #define DC_HOOK            \
 dc_hook:                   \
   bltz a0, 5f;             \
@@ -70,6 +72,10 @@ dc_hook:                   \
 4:                         \
   ret;                     \
 5:                         \
+  li t0, 0x5000209C;       \
+  li t1, 1;                \
+  sw t1, 0(t0);            \
+  lw t1, 0(t0);            \
   mv a0, a1;               \
   ret
 
