@@ -377,7 +377,13 @@ matching ``*_done_o``): data on read flips the codeword of the hit word at ``add
 lookup; data on write flips the codeword written to the word at ``addr`` (store, AMO, scrub
 or install); tag on read flips the entry of the way holding the line of ``addr`` in a
 lookup; tag on write flips the entry written when that line is installed. Victim-copy reads
-take no injection.
+take no injection. A read injection is taken (``*_done_o``) only by the lookup that reports
+it: a tag injection by a lookup that takes the tag parity path with the injected way as the
+reported one, a data injection by a load, store, SC or AMO hit that decodes the injected word
+(not one answered from the store-write stage's word). A lookup that is flushed, retried
+before its tag check (an older access waiting, maintenance running, an answer pending), or
+whose parity check is masked (the way invalidated in that cycle, or the victim way of an
+active MSHR) leaves the injection armed for the next lookup of the line.
 
 Cache-control registers (system-register block 3, 0x5000_3000)
 ---------------------------------------------------------------

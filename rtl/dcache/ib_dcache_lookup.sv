@@ -172,7 +172,23 @@ module ib_dcache_lookup #(
     end
   end
 
-  assign inject_tag_done_o = tag_inj && (|match_w) && (done_o || retry_o);
+  // A read injection is taken only by the access that reports it: the tag parity branch of the
+  // decision below with the injected way as the reported one, or a hit that decodes the
+  // injected word. An access that leaves earlier (a flushed load, a retry behind an older
+  // access, maintenance or a pending answer) or whose parity check is masked (the way is
+  // invalidated this cycle, or is an active MSHR's victim) leaves the injection armed.
+  logic tag_checked;   // the decision takes the tag parity branch
+  logic data_checked;  // the hit branch decodes the array word for a load, store, SC or AMO
+
+  logic [Ways-1:0] pway_w;  // one-hot: the way whose tag parity error is reported
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      pway_w[w] = pway == way_idx_t'(w);
+    end
+  end
+
+  assign inject_tag_done_o = tag_inj && tag_checked && (|(match_w & perr_w & pway_w));
 
   // ---------------------------------------------------------------- data
   code_t       code;
@@ -214,7 +230,7 @@ module ib_dcache_lookup #(
   assign old_word = fwd_hit ? fwd_word_i : dec_data;
   assign single_err = !fwd_hit && dec_single;
   assign double_err = !fwd_hit && dec_double;
-  assign inject_data_done_o = data_inj && (done_o || retry_o);
+  assign inject_data_done_o = data_inj && data_checked;
 
   // ---------------------------------------------------------------- MSHRs, buffer, victim
   logic [Mshrs-1:0] mline;
@@ -309,6 +325,8 @@ module ib_dcache_lookup #(
     cbo_op_o = MAINT_CLEAN;
     resv_set_o = 1'b0;
     resv_clr_o = 1'b0;
+    tag_checked = 1'b0;
+    data_checked = 1'b0;
     evt = '0;
     evt.src = ERR_SRC_DCACHE;
     evt.addr = {req_i.addr[31:2], 2'b00};
@@ -361,6 +379,7 @@ module ib_dcache_lookup #(
       // event). A dirty line cannot be written back without its address: its retired stores
       // are lost (fatal event); a load, LR or AMO that hits no healthy way may have wanted
       // that line and answers ecc_err.
+      tag_checked = 1'b1;
       w2_valid_o = 1'b1;
       w2_o.tag_inv = 8'(1) << pway;
       evt.way = 2'(pway);
@@ -406,6 +425,7 @@ module ib_dcache_lookup #(
       evt.syndrome = syndrome;
       evt.corrected = single_err;
       evt.uncorrected = double_err;
+      data_checked = !is_cbo && !fwd_hit;
       case (req_i.op)
         DC_LOAD, DC_LR: begin
           done_o = 1'b1;
