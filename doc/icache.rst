@@ -152,8 +152,9 @@ parity bit per halfword. In F2:
 * a way whose tag fails parity never hits; it is invalidated (one tag write in the next cycle)
   and reported as a corrected event (``ERR_SRC_ICACHE``, the line address, ``way``); the
   lookup continues as a miss or a hit of another way;
-* a data parity error in the hit way invalidates the way, reports a corrected event (the word
-  address, ``way``) and refetches the line as a miss into the same way; the fetch is answered
+* a data parity error in the hit way invalidates the way, reports a corrected event (the
+  address of the 32-bit word that fails parity, the low word of the 64-bit block when both
+  fail; ``way``) and refetches the line as a miss into the same way; the fetch is answered
   from the line-fill buffer as its beats arrive.
 
 Parity never answers ``bus_err``: every parity error is recovered by a refetch, so a transient

@@ -418,7 +418,8 @@ module ib_icache #(
           par_data = 1'b1;
           par_evt = 1'b1;
           par_evt_uncorr = way_disable;
-          par_evt_addr = {lk_addr[31:3], !good_lo, 2'b00};
+          // The word with the error; the low word when both fail.
+          par_evt_addr = {lk_addr[31:3], good_lo, 2'b00};
           inval_req = 1'b1;
           want_alloc = 1'b1;
           want_way = way_disable ? alt_way : hit_way;
