@@ -22,6 +22,11 @@ main:
   addi sp, sp, -16
   sw ra, 12(sp)
   SET_TRAP_HOOK(ecc_hook)
+  // NMI_EN.UNC is on at reset (doc/fault.rst); this program takes no NMI for the uncorrected
+  // event of the disabled way: mask it (FATAL | WDT stay).
+  li t0, 0x50002008
+  li t1, 0xC
+  sw t1, 0(t0)
   TRAP_EXPECT(96f)
 
   call sd_fn
