@@ -233,6 +233,17 @@ TESTS_TOP += $(TESTS_TOP_DCACHE)
 # write-back of the line at the pins (ib_test_bus_fault).
 TB_TEST_dcache_wb_once := bus_fault
 
+# Tests that kill mutants no earlier test killed (dv/mutants/mutants.tsv).
+TESTS_TOP_MUTANT := dcache_plru icache_inval_status
+TESTS_TOP += $(TESTS_TOP_MUTANT)
+# The D-cache victim is the least recently used way: a dirty line is written back when, and
+# only when, it is the least recently used of its set at a miss (ib_test_bus_fault).
+TB_TEST_dcache_plru := bus_fault
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_plru.elf): dv/tests/cases/bus_mailbox.h \
+  dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
+# An I-cache invalidate-all stays running in IB_CACHE_STATUS for the whole walk (Sets cycles).
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/icache_inval_status.elf): dv/tests/cases/fault_mailbox.h
+
 # irq_work with NMI traffic (ib_test_irq), its NMI latency measured (make bench takes
 # nmi_latency_cycles from irq_work_mix).
 TB_TEST_irq_work_nmi := irq

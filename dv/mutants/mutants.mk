@@ -3,7 +3,10 @@
 # each row's make at -j1 under a wall-clock limit. Writes $(BUILD)/mutants/<id>.result once
 # (remove it to run the row again; rm -rf $(BUILD)/mutants runs every row again) and
 # fails unless every row is KILLED or EQUIVALENT, apart from at most two rows waived in the
-# table's note column with a reason.
+# table's note column with a reason. It then prints mutant_units: U of V, the units (folders of
+# rtl/) with more than 3 % of the population (dv/mutants/population.sh, on this tree) and of
+# those the U with a row, and fails unless every one of them has a row. The table's second part
+# (the previous campaign's rows, ids old-*) is not run.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_OUT := $(BUILD)/mutants
 MUTANT_TIMEOUT_S ?= 3600
@@ -19,7 +22,16 @@ mutants: $(MUTANT_IDS:%=$(MUTANT_OUT)/%.result)
 	  $$1 != "KILLED" && $$1 != "EQUIVALENT" { bad++ } \
 	  END { printf "mutants: %d rows, %d killed, %d equivalent, %d survived (%d waived), " \
 	    "%d errors\n", NR, n["KILLED"], n["EQUIVALENT"], n["SURVIVED"], w, n["ERROR"]; \
-	    exit (bad > 0 || w > 2 || NR != 30) }'
+	    exit (bad > 0 || w > 2 || NR != 30) }'; rows=$$?; \
+	dv/mutants/population.sh > $(MUTANT_OUT)/population.tsv || exit 1; \
+	awk -F'\t' ' \
+	  FNR == NR { split($$1, p, "/"); n[p[2]]++; total++; next } \
+	  $$1 ~ /^[0-9]+$$/ { split($$2, p, "/"); row[p[2]] = 1 } \
+	  END { for (u in n) if (n[u] > 0.03 * total) { v++; if (u in row) k++; else miss = miss " " u } \
+	    printf "mutant_units: %d of %d (units with a row of those with more than 3 %% of the " \
+	      "%d logic lines)%s\n", k, v, total, (miss == "" ? "" : "; without a row:" miss); \
+	    exit (total == 0 || k != v) }' $(MUTANT_OUT)/population.tsv $(MUTANT_TABLE) && \
+	exit $$rows
 
 $(MUTANT_OUT)/%.result:
 	@mkdir -p $(MUTANT_OUT)

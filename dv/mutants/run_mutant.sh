@@ -2,8 +2,8 @@
 # One row of the mutant table (dv/mutants/mutants.tsv), run from the repository root by
 # make mutants. Exports HEAD into OUT/<id> (git archive), keeps the original of the row's file
 # under OUT/<id>/gold/, replaces the old text by the new one (the row fails unless the old text
-# occurs exactly once in the file), then runs the row's test target there with make -j1 under
-# a wall-clock limit. Prints one line:
+# occurs exactly once in the file; a \n in the row's text is a line break), then runs the row's
+# test target there with make -j1 under a wall-clock limit. Prints one line:
 #   KILLED <id> (<the test's FAIL line>)      the test failed on the mutant, by its own check,
 #                                             its cycle watchdog or a concurrent assertion
 #   SURVIVED <id> (<the test's PASS line>)    the test passed; with a note "equivalent <eqy>",
@@ -34,6 +34,9 @@ fi
 if ! python3 - "$dir/$file" "$old" "$new" <<'EOF'; then
 import sys
 path, old, new = sys.argv[1:4]
+# a row's text spans lines where it holds \n (a line alone is not unique in its file)
+old = old.replace("\\n", "\n")
+new = new.replace("\\n", "\n")
 text = open(path).read()
 n = text.count(old)
 if n != 1:
@@ -44,6 +47,9 @@ EOF
   echo "ERROR $id (not applied: old text not found exactly once)"
   exit 0
 fi
+# A fault that leaves a signal of its file unread is for the test to find, not for the lint:
+# in the copy only, the unused-signal warnings of that one file are waived.
+printf 'lint_off -rule UNUSEDSIGNAL -file "*%s"\n' "$file" >> "$dir/lint/verilator.vlt"
 (cd "$dir" && timeout "$limit" make --no-print-directory -j1 "$test") > "$dir/make.log" 2>&1
 status=$?
 verdict=$(grep -E '^(PASS|FAIL) ' "$dir/$test" 2>/dev/null | tail -n 1)

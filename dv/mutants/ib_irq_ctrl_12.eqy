@@ -1,0 +1,23 @@
+# Equivalence of mutant 12 of dv/mutants/mutants.tsv (the default of the priority-register read
+# word in ib_irq_ctrl), in the channel configuration (16 sources): run by
+# dv/mutants/run_mutant.sh inside the mutant's copy, where gold/ holds the original file and rtl/
+# the mutated one. The read word is used only for the priority registers that exist (two words
+# of eight sources each), whose eight fields are all assigned after the default; the word
+# itself differs for the absent indices, so it is not a match point, and eqy proves the
+# module's outputs and state equal.
+[gold]
+read_slang --ignore-assertions -DSYNTHESIS -I rtl/pkg rtl/pkg/ib_pkg.sv rtl/pkg/ib_riscv_pkg.sv rtl/pkg/ib_if_pkg.sv rtl/irq/ib_irq_prio_tree.sv rtl/irq/ib_irq_stack.sv gold/rtl/irq/ib_irq_ctrl.sv dv/mutants/ib_irq_ctrl_channel.sv --top ib_irq_ctrl_channel
+prep -flatten -top ib_irq_ctrl_channel
+
+[gate]
+read_slang --ignore-assertions -DSYNTHESIS -I rtl/pkg rtl/pkg/ib_pkg.sv rtl/pkg/ib_riscv_pkg.sv rtl/pkg/ib_if_pkg.sv rtl/irq/ib_irq_prio_tree.sv rtl/irq/ib_irq_stack.sv rtl/irq/ib_irq_ctrl.sv dv/mutants/ib_irq_ctrl_channel.sv --top ib_irq_ctrl_channel
+prep -flatten -top ib_irq_ctrl_channel
+
+[match *]
+gold-nomatch *prio_word*
+gate-nomatch *prio_word*
+
+# Every partition is combinational between matched registers: Yosys' SAT solver decides each.
+[strategy sat]
+use sat
+depth 1
