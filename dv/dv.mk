@@ -243,6 +243,12 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_plru.elf): dv/tests/cases/bus_mailbo
   dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 # An I-cache invalidate-all stays running in IB_CACHE_STATUS for the whole walk (Sets cycles).
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/icache_inval_status.elf): dv/tests/cases/fault_mailbox.h
+# A lost write response quarantines its pin ID until released (ib_test_bus_fault).
+TESTS_TOP_MUTANT += bus_lost_wr
+TB_TEST_bus_lost_wr := bus_fault
+TB_ARGS_bus_lost_wr := +timeout=400000
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/bus_lost_wr.elf): dv/tests/cases/bus_mailbox.h \
+  dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 
 # irq_work with NMI traffic (ib_test_irq), its NMI latency measured (make bench takes
 # nmi_latency_cycles from irq_work_mix).
