@@ -243,6 +243,10 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_plru.elf): dv/tests/cases/bus_mailbo
   dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 # An I-cache invalidate-all stays running in IB_CACHE_STATUS for the whole walk (Sets cycles).
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/icache_inval_status.elf): dv/tests/cases/fault_mailbox.h
+# An interrupt inside an exception handler inside a controller handler: its mret restores the
+# open exception, so the exception's mret does not pop (ib_test_irq).
+TESTS_TOP_MUTANT += irq_exc_nest
+TB_TEST_irq_exc_nest := irq
 # A lost write response quarantines its pin ID until released (ib_test_bus_fault).
 TESTS_TOP_MUTANT += bus_lost_wr
 TB_TEST_bus_lost_wr := bus_fault
