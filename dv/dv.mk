@@ -247,6 +247,8 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/icache_inval_status.elf): dv/tests/cases/fa
 # open exception, so the exception's mret does not pop (ib_test_irq).
 TESTS_TOP_MUTANT += irq_exc_nest
 TB_TEST_irq_exc_nest := irq
+# A predicted jal costs at most one bubble: a loop of jal hops timed with mcycle.
+TESTS_TOP_MUTANT += jal_taken_cycles
 # A lost write response quarantines its pin ID until released (ib_test_bus_fault).
 TESTS_TOP_MUTANT += bus_lost_wr
 TB_TEST_bus_lost_wr := bus_fault
