@@ -370,82 +370,156 @@ hit, 133 never hit and excluded with a reason, 222 never hit and not excluded.
 
 The table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line test bugs: file, line, kind
 (control or datapath, 15 each), configuration, test, old text, new text and a note. They are
-applied to an exported copy of the source and are never a switch of the product. Its header
-gives the command that drew the lines, once, with ``shuf`` over the RTL's logic lines (the
-assignments and conditions of every ``rtl/**/*.sv`` file, without declarations, comments and
-generate checks) with a fixed random source, the commit the line numbers come from
-(``1d35216``), the rule that took them in order (15 of each kind; a line whose text is not
-unique in its file was passed over) and the meaning of the kinds. The lines in files that
-other work changes at the same time (``ib_wb_stage.sv``, the debug module, ``ib_dbg_triggers.sv``)
-keep their old text as the key, so a row still applies after its line moves; a row whose old
-text is no longer found exactly once fails, and its line number must then be drawn again from
-the row's commit.
+applied to an exported copy of the source and are never a switch of the product.
 
-For each row, ``dv/mutants/run_mutant.sh`` exports HEAD with ``git archive`` into
+Population and draw. ``dv/mutants/population.sh`` prints every line of ``rtl/`` that holds
+logic with its class: a line is counted when, with its comments removed, it is not blank and
+is not a declaration, a port list or module header, a typedef body, an instance's parameter or
+port connection, a line of ``begin``/``end``/``else``/``endcase`` keywords and labels only, a
+generate condition or ``for`` loop header, an unused-signal sink, or an assertion (the
+``ifndef SYNTHESIS`` blocks and any ``assert``, ``assume`` or ``cover``). A condition (``if``,
+``case``), a case item and an assignment to a signal whose name holds a control word (valid,
+ready, request, acknowledge, enables and strobes, selects and indices, state, pointers and
+counters, errors, privilege and interrupt-enable bits) is control; an assignment of data,
+addresses, IDs or register contents is datapath; a continuation line is control when it holds
+a logical or comparison operator. On the tree the rows were drawn from (``adbd273``) that is
+7,894 lines, 4,061 control and 3,833 datapath. The order is ``shuf`` with a seeded random
+source, stated in the table's header (seed 20261219, expanded by AES-256-CTR with ``openssl``,
+the seeded source of the GNU coreutils manual; the repeating stream of ``yes <seed>`` that the
+previous campaign used gives an order that follows the file order). The rows are the first 15
+control and the first 15 datapath lines of that order whose text is unique in its file.
+
+Spread. Every unit (a folder of ``rtl/``) with more than 3 % of the population must have a
+row. Twelve units do: fault (17.3 %), dcache (13.6 %), execute (9.8 %), lsu (8.1 %), frontend
+(7.9 %), csr (7.5 %), tcm (6.6 %), decode (6.1 %), debug (6.1 %), icache (5.6 %), irq (3.9 %)
+and common (3.4 %). The draw missed decode; the rule applied: the missing unit's first line
+in the same order (id 47, datapath) replaces the last row of its class taken from the unit with
+the most rows (fault, id 24). The 30 rows then fall in fault 10, dcache 3, debug 3, csr 2, irq
+2, tcm 2, top 2, common 1, decode 1, execute 1, frontend 1, icache 1 and lsu 1. ``make mutants``
+recomputes the population on the tree it runs on and prints ``mutant_units: U of V``: of the
+V units above 3 %, the U that have a row; it fails when one has none. The spread above is that
+of the 30 rows as drawn; the replacements below keep every unit's count.
+
+Runs. For each row, ``dv/mutants/run_mutant.sh`` exports HEAD with ``git archive`` into
 ``build/mutants/<id>``, keeps the original file under ``gold/``, replaces the old text (the row
-fails unless it occurs exactly once), and runs the row's test target there with ``make -j1``
-under a wall-clock limit (``MUTANT_TIMEOUT_S``, default 3,600 s). The configuration is the
-smallest that has the line: a unit bench where one has it (its own parameters), else channel
-at the top level. A kill is the test's FAIL: its own checks, its cycle watchdog, or a
-concurrent assertion that stopped the run. A build error, a crash without a failed assertion
-or the wall-clock limit is no kill and fails the row. A survivor passes only with a note
-``equivalent <eqy file>`` whose ``eqy`` run proves the mutated module equivalent to the
-original, or with a note ``waived <reason>`` (at most two). ``make mutants`` runs the rows in
-parallel under the make's ``-j`` and prints the counts; it fails unless all 30 rows are killed
-or proved equivalent, apart from the waived ones. A row's result is written once
-(``build/mutants/<id>.result``); remove it to run the row again.
+fails unless it occurs exactly once; a ``\n`` in the text is a line break, for a line whose
+text alone is not unique), waives the unused-signal lint warnings of that one file in the copy
+(a fault that leaves a signal unread is for the test to find, not for the lint), and runs the
+row's test target there with ``make -j1`` under a wall-clock limit (``MUTANT_TIMEOUT_S``,
+default 3,600 s). The configuration is the smallest that has the line: a unit bench where one
+has it (its own parameters), else channel at the top level. A kill is the test's FAIL: its own
+checks, its cycle watchdog, or a concurrent assertion that stopped the run. A build error, a
+crash without a failed assertion or the wall-clock limit is no kill and fails the row. A
+survivor passes only with a note ``equivalent <eqy file>`` whose ``eqy`` run proves the mutated
+module equivalent to the original, or with a note ``waived <reason>`` (at most two).
+``make mutants`` runs the rows in parallel under the make's ``-j`` and prints ``mutants: N
+rows, K killed, ...``; it fails unless all 30 rows are killed or proved equivalent, apart from
+the waived ones. A row's result is written once (``build/mutants/<id>.result``); remove it to
+run the row again. The table's second part keeps the previous campaign's 30 rows (ids
+``old-<n>``, drawn from ``1d35216``) for the record; ``make mutants`` does not run them.
 
-Measured with ``make -j3 mutants`` from an empty ``build/mutants``: wall clock 965 s with
-other builds on the machine (a top-level row takes about three minutes with its channel bench
-build, a unit bench's row 10 to 70 s); 29 rows killed, row 36 proved equivalent, none
-survived, none waived, no row failed. Row 19's fault was rewritten afterwards
-(``start_overflow && a_i[0]`` in place of dropping ``start_overflow``), as the unit benches now
-stop on an unused signal; the ``.ci/run`` of this tree ran all 30 rows again: ``mutants: 30
-rows, 29 killed, 1 equivalent, 0 survived (0 waived), 0 errors``. The test column names the test that judged each row
-(a unit bench's test, or ``channel/<name>`` at the top level); the result is what killed it:
-the reference model's retirement check, the program's own check (its exit code), the bench's
-error count or watchdog, or the concurrent assertion that stopped the run.
+Rows whose text moves. The I-cache, the load-store unit and a new trace unit change on other
+branches while the table is drawn: before the table lands every row's old text is checked
+against the newest integration tree (unique in its file); a row whose text is gone is replaced
+by the next line of the same order in the same unit and class, run again, and marked so in its
+note (rows 106 and 48, below). The new trace unit's lines are not in the population, which is
+this tree's.
 
-=== =============================== ======== ========================== ==========================
-Row Line                            Kind     Test                       Result
-=== =============================== ======== ========================== ==========================
-1   dcache/ib_dcache_lookup.sv:340  control  dcache/directed_channel    killed: 2 errors
-2   debug/ib_dbg_core_if.sv:185     datapath channel/debug_regs         killed: PSLVERR
-3   csr/ib_csr.sv:260               datapath channel/pmp_csr            killed: model mismatch
-4   dcache/ib_dcache_wbuf.sv:255    control  dcache/random_channel      killed: a_aw_held
-5   fault/ib_fault_regs.sv:403      datapath channel/fault_log          killed: exit code 0x203
-7   csr/ib_csr_nmi.sv:77            control  channel/nmi_csr            killed: model mismatch
-8   csr/ib_csr_pmp.sv:133           datapath channel/pmp_machine        killed: model mismatch
-9   dcache/ib_dcache.sv:558         control  dcache/random_channel      killed: bench watchdog
-10  csr/ib_csr_pmp.sv:122           control  channel/pmp_csr            killed: model mismatch
-11  fault/ib_axi_timeout.sv:165     control  fault/tb_fault_axi         killed: a_one_ack
-12  common/ib_arb_rr.sv:43          control  common/tb_arb              killed: 208 errors
-13  csr/ib_csr_nmi.sv:103           datapath channel/nmi_wfi            killed: model mismatch
-14  fault/ib_axi_timeout_wr.sv:500  datapath fault/tb_fault_axi         killed: 4822 errors
-15  csr/ib_csr.sv:336               control  channel/ecall              killed: model mismatch
-17  fault/ib_fault_regs.sv:317      control  channel/fault_periph_inj   killed: exit code 0x400
-18  dcache/ib_dcache_lookup.sv:411  datapath dcache/directed_channel    killed: 15 errors
-19  execute/ib_div.sv:90            control  exec/div                   killed: FAIL
-20  csr/ib_csr.sv:345               control  channel/counter_csr        killed: model mismatch
-21  debug/ib_dbg_apb.sv:416         control  channel/debug_bringup      killed: no halt
-22  fault/ib_fault_regs.sv:452      datapath fault/tb_fault_log         killed: 1 error
-23  execute/ib_wb_stage.sv:275      control  channel/debug_triggers     killed: hit0 not set
-24  common/ib_fifo_async.sv:79      control  common/tb_cdc              killed: a_wr_gray_one_bit
-26  decode/ib_issue.sv:124          datapath channel/alu_pairs          killed: model mismatch
-27  csr/ib_csr.sv:362               control  channel/isa/traps          killed: model mismatch
-30  csr/ib_dbg_triggers.sv:118      datapath channel/debug_triggers     killed: tdata1 value
-34  fault/ib_fault_regs.sv:341      datapath fault/tb_fault_log         killed: 2 errors
-36  csr/ib_dbg_triggers.sv:161      datapath channel/debug_triggers     equivalent (eqy)
-39  csr/ib_csr.sv:401               datapath channel/irq_nest           killed: mret pop count
-44  csr/ib_csr.sv:404               datapath channel/ecall              killed: model mismatch
-55  fault/ib_axi_timeout_wr.sv:501  datapath fault/tb_fault_axi         killed: 4822 errors
-=== =============================== ======== ========================== ==========================
+Measured with ``make -j3 mutants`` from an empty ``build/mutants`` on a loaded machine (every
+row at most three at a time, Verilator ``-j 2`` each): the first pass over the 30 rows took 48
+minutes of wall clock (a top-level row takes 5 to 10 minutes with its channel bench build, a
+unit bench's row 1 to 4 minutes); the rows whose first test let the fault through, and row 3
+(stopped by an unused-signal warning before the lint waiver of the copy), were run again after
+the new tests and the changed test names. The last run printed ``mutants: 30 rows, 26 killed,
+1 equivalent, 3 survived (1 waived), 0 errors`` and ``mutant_units: 12 of 12 (units with a row
+of those with more than 3 % of the 7894 logic lines)``, and failed on the two survivors that
+are not waived, rows 15 and 34 (below). The test column names the test that
+judged each row (a unit bench's test, or ``channel/<name>`` at the top level); the result is
+what killed it: the reference model's retirement check, the program's own check (its exit
+code), the bench's error count or watchdog, or the concurrent assertion that stopped the run.
 
-Row 36 changes the default of the ``tdata1`` write value in ``ib_dbg_triggers`` from zeros to
-ones; every field of the value is assigned after that default, so no fault of that line can
-change behaviour. ``dv/mutants/ib_dbg_triggers_36.eqy`` proves the mutated module equivalent
-to the original with ``eqy`` (SymbiYosys, ``smtbmc`` with bitwuzla, about 5 minutes); the same
-script on a change that is not equivalent (a trigger's load bit taken from the store bit of the
-write) reports a failed proof. Rows 7 and 20 pass ``nmi_nest`` and ``isa/csr``, which never
-write ``mncause`` or a non-zero ``minstreth``; ``nmi_csr`` and ``counter_csr`` kill them. Rows 5
-and 17 pass ``tb_fault_log`` (``doc/known-issues.rst``) and are judged at the top level.
+=== =============================== ======== ============================ ==========================
+Row Line                            Kind     Test                         Result
+=== =============================== ======== ============================ ==========================
+2   fault/ib_axi_timeout.sv:100     datapath fault/tb_fault_axi           killed: a_alloc_free
+3   dcache/ib_dcache_mshr.sv:352    datapath dcache/random_channel        killed: 2865 errors
+4   fault/ib_fault_regs.sv:148      control  fault/tb_fault_log           killed: 39 errors
+5   top/ib_top.sv:937               control  channel/dcache_lines         killed: model mismatch
+6   fault/ib_axi_timeout_wr.sv:128  control  channel/bus_lost_wr          killed: exit code 288
+7   dcache/ib_dcache.sv:719         datapath channel/dcache_plru          killed: exit code 272
+8   debug/ib_dbg_apb.sv:274         datapath channel/debug_sbbusy         waived
+9   fault/ib_fault_regs.sv:493      datapath fault/tb_fault_log           killed: 1 errors
+106 icache/ib_icache_lfb.sv:333     control  channel/icache_smc           killed: exit code 448
+11  tcm/ib_tcm_bank.sv:326          datapath tcm/ecc_guard_channel        killed: a_itcm_wb_latest
+12  irq/ib_irq_ctrl.sv:533          datapath channel/irq_tiebreak         equivalent (eqy)
+13  fault/ib_fault_regs.sv:233      datapath channel/fault_wdt            killed: exit code 257
+14  top/ib_top.sv:670               datapath channel/dma_stress           killed: own check
+15  fault/ib_axi_timeout_wr.sv:560  control  channel/bus_lost_wr          survived
+16  frontend/ib_rvc_expand.sv:92    datapath channel/alu_pairs            killed: model mismatch
+17  csr/ib_csr_debug.sv:160         control  channel/debug_halts          killed: own check
+18  csr/ib_csr.sv:572               datapath channel/isa/csr              killed: model mismatch
+19  fault/ib_fault_regs.sv:228      datapath channel/fault_wdt            killed: exit code 515
+20  tcm/ib_axi_slave_wr.sv:285      datapath tcm/axi_basic_channel        killed: 94 errors
+21  common/ib_fifo_async.sv:74      control  common/tb_cdc                killed: a_wr_gray_one_bit
+22  dcache/ib_dcache_mshr.sv:313    control  dcache/random_channel        killed: 1407 errors
+23  lsu/ib_lsu_io.sv:130            datapath channel/periph_regs          killed: own check
+47  decode/ib_backend_pkg.sv:146    datapath channel/forwarding           killed: model mismatch
+25  irq/ib_irq_ctrl.sv:396          control  channel/irq_exc_nest         killed: own check
+29  debug/ib_dbg_lsu_mux.sv:102     control  channel/debug_sysbus         killed: own check
+31  fault/ib_fault_regs.sv:187      control  channel/fault_wdt            killed: exit code 256
+48  fault/ib_fault_queue.sv:96      control  channel/fault_log            killed: exit code 256
+33  debug/ib_dbg_apb.sv:394         control  channel/debug_bringup        killed: own check
+34  execute/ib_ex_pipe.sv:104       control  channel/jal_taken_cycles     survived
+39  fault/ib_fault_log.sv:211       control  fault/tb_fault_log           killed: 3 errors
+=== =============================== ======== ============================ ==========================
+
+Survivors and what was done. The test first named for rows 6, 7, 10, 11, 18, 19, 25 and 34
+let the fault through (``tb_fault_axi``, ``dcache/random_channel``, ``icache_maint_channel``,
+``tcm/mixed_channel``, ``counter_csr``, ``fault_rwdt_halt``, ``irq_pop_exc`` and ``calls``);
+row 15's first test, ``tb_fault_axi``, found errors from cycle 193 but reached the wall-clock
+limit before its own bound of 600,000 cycles, which is no kill, and row 15 is judged by
+``bus_lost_wr`` instead.
+Rows 11, 18 and 19 are judged by existing tests that exercise the line's behaviour:
+``tcm/ecc_guard_channel`` (a whole-word write to the row of a correction being loaded),
+``isa/csr`` (``mcounteren`` written with CY and IR but not TM, read back) and ``fault_wdt``
+(the retire watchdog armed with a limit of 30; ``fault_rwdt_halt`` leaves it at 0). Five new
+top-level tests were written for the others, each run on the unmutated tree and passing there
+(channel and ftl):
+
+* ``dcache_plru`` (row 7: the pseudo-LRU state never updated): A and B fill a set, a load of
+  A makes B the victim of the miss on C, then a load of C makes A the victim of the miss on D;
+  the data agent counts A's write bursts (0 after C, 1 after D).
+* ``icache_inval_status`` (row 10: ``maint_done_o`` from the walk's flag, so done comes
+  during the walk): an I-cache invalidate-all stays running in ``IB_CACHE_STATUS`` for at
+  least ``Sets`` cycles, three times.
+* ``bus_lost_wr`` (row 6: a lost write response not quarantined; also named for row 15,
+  which it does not kill): the B response of an uncached store is dropped; after its timeout
+  ``AXI_QUAR_D`` shows one pin ID, released after the late response.
+* ``irq_exc_nest`` (row 25: the open exceptions pushed as zero): an ecall inside a
+  controller handler takes a higher-priority interrupt; after that interrupt's ``mret`` the
+  ecall's ``mret`` must return without a pop (level 3 at depth 1).
+* ``jal_taken_cycles`` (written for row 34, which it does not kill): a loop of four jal
+  hops and the loop branch takes at most 12 cycles an iteration.
+
+Row 12 changes the default of the priority-register read word in ``ib_irq_ctrl``; on both
+shipped configurations (16 and 64 sources, multiples of eight) every field of every existing
+word is assigned after the default, so ``dv/mutants/ib_irq_ctrl_12.eqy`` proves the mutated
+module equivalent in the channel configuration (``dv/mutants/ib_irq_ctrl_channel.sv``
+instantiates it with 16 sources; the same script reports a failed proof when the gate's read
+data is changed instead). Row 8 is waived with its reason in the table: the reset value of a
+register read only while an operation it was written for is open.
+
+Rows 15 and 34 survive: ``bus_lost_wr`` passes with the late write response not marking the
+slot's port side done (row 15; the slot is still freed when software releases the ID), and
+``jal_taken_cycles`` passes with jal judged by the jalr rule (row 34), so neither new test
+reaches the difference; each needs a test of its own or a proof, and ``make mutants`` fails
+until then.
+
+Rows 106 and 48 replace rows 10 and 32, whose text the newest integration tree checked
+(``d7ca148``, the I-cache and the peripheral-port timeout rewritten) no longer has: each is
+the next line of the same order in the same unit and class whose text is unique in both trees.
+Row 10 had been killed by ``icache_inval_status`` and row 32 waived (the load-store unit's
+request is held through its completion cycle), and those tests and reasons stay with the lines
+they were written for. Row 106 passed ``icache_maint_channel`` and is judged by
+``icache_smc``; row 48's first test, ``tb_fault_queue``, does not build on this tree (two
+missing pins of its bench's instance), and it is judged by ``fault_log``.
