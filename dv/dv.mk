@@ -286,6 +286,29 @@ TESTS_TOP_ICACHE2 := icache_par_transient icache_stuck_data icache_stuck_tag ica
 TESTS_TOP += $(TESTS_TOP_ICACHE2)
 $(foreach t,$(TESTS_TOP_ICACHE2),$(eval TB_TEST_$(t) := icache))
 
+# Tests that kill mutants no earlier test killed (dv/mutants/mutants.tsv).
+TESTS_TOP_MUTANT := dcache_plru icache_inval_status
+TESTS_TOP += $(TESTS_TOP_MUTANT)
+# The D-cache victim is the least recently used way: a dirty line is written back when, and
+# only when, it is the least recently used of its set at a miss (ib_test_bus_fault).
+TB_TEST_dcache_plru := bus_fault
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/dcache_plru.elf): dv/tests/cases/bus_mailbox.h \
+  dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
+# An I-cache invalidate-all stays running in IB_CACHE_STATUS for the whole walk (Sets cycles).
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/icache_inval_status.elf): dv/tests/cases/fault_mailbox.h
+# An interrupt inside an exception handler inside a controller handler: its mret restores the
+# open exception, so the exception's mret does not pop (ib_test_irq).
+TESTS_TOP_MUTANT += irq_exc_nest
+TB_TEST_irq_exc_nest := irq
+# A predicted jal costs at most one bubble: a loop of jal hops timed with mcycle.
+TESTS_TOP_MUTANT += jal_taken_cycles
+# A lost write response quarantines its pin ID until released (ib_test_bus_fault).
+TESTS_TOP_MUTANT += bus_lost_wr
+TB_TEST_bus_lost_wr := bus_fault
+TB_ARGS_bus_lost_wr := +timeout=400000
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/bus_lost_wr.elf): dv/tests/cases/bus_mailbox.h \
+  dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
+
 # irq_work with NMI traffic (ib_test_irq), its NMI latency measured (make bench takes
 # nmi_latency_cycles from irq_work_mix).
 TB_TEST_irq_work_nmi := irq
