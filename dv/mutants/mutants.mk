@@ -5,8 +5,9 @@
 # fails unless every row is KILLED or EQUIVALENT, apart from at most two rows waived in the
 # table's note column with a reason and the rows whose survival is a listed known issue. It
 # then prints mutant_units: U of V, the units (folders of rtl/) with more than 3 % of the
-# population (dv/mutants/population.sh, on this tree) and of those the U with a row, and fails unless every one of them has a row. The table's second part
-# (the previous campaign's rows, ids old-*) is not run.
+# population (dv/mutants/population.sh, on this tree) and of those the U with a row, and
+# fails unless every one of them has a row. The table's second part (the previous campaign's
+# rows, ids old-*) is not run.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_OUT := $(BUILD)/mutants
 MUTANT_TIMEOUT_S ?= 3600
