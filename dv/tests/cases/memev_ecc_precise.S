@@ -44,6 +44,11 @@ i_words:
   .globl main
 main:
   SET_TRAP_HOOK(ecc_hook)
+  // NMI_EN.UNC is on at reset (doc/fault.rst); this program takes no NMI for its uncorrected
+  // events (their loads fault precisely): mask it (FATAL | WDT stay).
+  li t0, 0x50002008
+  li t1, 0xC
+  sw t1, 0(t0)
   la s0, d_words
   la s1, i_words
   li s4, OLD_0
