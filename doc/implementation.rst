@@ -209,6 +209,13 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     test bench and macro models of this repository only: ``reset`` and ``isa_rv32i`` pass
     (about 35 minutes on the loaded machine).
 
+15. ``make synth SYN_CFG=channel`` (with the post-placement repair stage) on a tree of the
+    restructures: the registered memory wait of the backend and load-store unit, the AXI master
+    adapters, the D-cache's ordering, write-back and maintenance changes, the interrupt
+    controller and CSR changes and the debug module changes; not yet the trace unit, the fault
+    collector's rebuild, the I-cache's changes, the interrupt abandon of cache operations or the
+    registered peripheral pins, which came after it. On the loaded machine.
+
 Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
 machine several hours); the netlist test on the netlists of runs 4 to 11.
 
@@ -219,6 +226,22 @@ Run 12 (channel, ``synth_figures.txt``): 200,641 cells, 48,266 um2 after synthes
 -403 ps at the floorplan stage and -567 ps after placement (2,778 failing endpoints, 2,445 of
 them from the top level into the backend, 185 into the load-store unit), BC setup -80 ps, BC
 hold +12 ps. The cells per unit are those of run 10 below.
+
+Run 15 (channel): 208,845 cells after synthesis (ib_frontend 32,629, ib_dcache 29,517,
+ib_icache 26,615, ib_ex_stage 16,847, ib_backend 14,523, ib_regfile 12,460, ib_fault 10,035,
+ib_irq_ctrl 8,944, ib_axi_slave 7,421, ITCM 7,301, DTCM 6,540, ib_lsu 6,343, ib_csr 4,736,
+ib_dbg_triggers 4,737, ib_dbg_module 2,756). Floorplan stage: WC setup -159 ps with 68 failing
+endpoints (run 12: -403 ps, 1,499), every one of them a ``pp_*`` output: the path runs from
+``pp_ready_i`` (40 % input delay) through the peripheral timeout unit, the load-store unit's
+port and the timeout unit's pin multiplexer back to the pins (570 ps of logic against 40 %
+output delay); no endpoint inside the pipeline fails. BC setup +137 ps, WC hold +48 ps, BC
+hold +10 ps. After placement: WC setup -363 ps with 83 failing endpoints (run 12: -567 ps, 2,778): 70 are
+the same ``pp_*`` outputs, and 13 are bits of the load-store unit's AMO result register
+(``amo_new_q``, at most -9 ps), on a path from the fault collector's memory-injection
+registers through the D-cache's injected read and correction into the AMO arithmetic. BC setup
++21 ps, WC hold +49 ps, BC hold +8 ps. @@RUN15REPAIR@@ After this run the peripheral timeout unit drives every ``pp_*``
+pin from its own registers (``doc/fault.rst``), which takes that path out by construction; no
+run has timed it.
 
 Run 13 (``signoff.rpt`` of ``ib_dbg_module``): every net routed, 0 router DRC violations,
 2,864 cells (424 um2) on a 1,434 um2 die; WC setup -148 ps, BC setup -101 ps, WC hold +39 ps,

@@ -146,7 +146,8 @@ its return; and a session with privilege changes (``mret`` into a U-mode loop, w
 with ``ecall`` from U-mode). The test bench records the retire port,
 and the program's dumps are read from the reference model's memory. The decoder
 ``dv/trace`` (a Rust program over the ``riscv-etrace`` package, an implementation of the
-Efficient Trace decoder not written here; built with cargo by ``make``) decodes each dump with
+Efficient Trace decoder not written here; built with cargo by ``make``, with Rust 1.88 or
+later: the build machine's rustup toolchain, as ``dv/dv.mk`` says) decodes each dump with
 the program's ELF and the encoder parameters, rebuilds the instruction sequence and requires
 each stretch of trace between losses to equal a contiguous run of the retire log, traps (cause
 and interrupt flag) included. A wrapped dump is decoded from the first byte offset at which the

@@ -263,11 +263,16 @@ $(foreach c,$(CFGS),$(foreach t,dcache_port dcache_lines dcache_bus_err dcache_d
 # retire-port records (ib_test_trace).
 TESTS_TOP_TRACE := trace_basic
 TESTS_TOP += $(TESTS_TOP_TRACE)
-CARGO ?= /usr/bin/cargo
+# The decoder needs Rust 1.88 or later (riscv-etrace 0.10 uses let chains; Debian's cargo is
+# 1.85): it is built with the build machine's rustup toolchain, through the rustup proxy on
+# PATH and the installation's RUSTUP_HOME (the .rustup folder beside the proxy's .cargo), which
+# an empty HOME would hide from the proxy. Without it the build, and so the test, fails.
+CARGO ?= $(shell command -v cargo)
+RUSTUP_HOME ?= $(abspath $(dir $(CARGO))/../../.rustup)
 TRACE_DECODER := $(BUILD)/trace/release/ib_trace_decode
 $(TRACE_DECODER): dv/trace/Cargo.toml dv/trace/Cargo.lock $(wildcard dv/trace/src/*.rs)
 	@mkdir -p $(BUILD)/trace
-	CARGO_HOME=$(abspath $(BUILD))/cargo $(CARGO) build --release --locked --quiet \
+	RUSTUP_HOME=$(RUSTUP_HOME) CARGO_HOME=$(abspath $(BUILD))/cargo $(CARGO) build --release --locked --quiet \
 	  --manifest-path dv/trace/Cargo.toml --target-dir $(BUILD)/trace
 $(foreach t,$(TESTS_TOP_TRACE),$(eval TB_TEST_$(t) := trace))
 $(foreach t,$(TESTS_TOP_TRACE),$(eval TB_ARGS_$(t) := +trace_decoder=$(TRACE_DECODER) \

@@ -361,9 +361,9 @@ void CheckRegions() {
     Expect(r.trap && r.cause == ib::kExcStoreAccess, "an AMO on Device faults (7)");
   }
   {
-    // Core-local registers: the RTL's value in M-mode; U-mode and unmapped blocks fault
+    // Core-local registers: the RTL's value in M-mode; U-mode and unmapped blocks (5 and up) fault
     std::vector<uint32_t> p = EnterUser(8);
-    p.insert(p.begin(), {Lui(10, kSysreg >> 12), Lw(11, 10, 0x10), Lui(12, (kSysreg >> 12) + 4)});
+    p.insert(p.begin(), {Lui(10, kSysreg >> 12), Lw(11, 10, 0x10), Lui(12, (kSysreg >> 12) + 5)});
     p.push_back(Lw(14, 10, 0));  // word 8, in U-mode
     ib::IbModel m = Program(p, all);
     StepN(m, 1);
@@ -371,7 +371,7 @@ void CheckRegions() {
     ib::Retirement r = m.Step(&reg_value);
     Expect(!r.trap && r.external_value && m.xreg(11) == reg_value,
            "a core-local register load takes the RTL's value in M-mode");
-    m = Program({Lui(12, (kSysreg >> 12) + 4), Lw(13, 12, 0)}, all);
+    m = Program({Lui(12, (kSysreg >> 12) + 5), Lw(13, 12, 0)}, all);
     r = StepN(m, 2);
     Expect(r.trap && r.cause == ib::kExcLoadAccess, "a block without a target faults (5)");
     m = Program(p, all);

@@ -124,6 +124,7 @@ module tb_dcache_top;
     .sysreg_rsp_o      (sr_rsp),
     .fencei_req_i      (fencei_req),
     .fencei_done_o     (fencei_done),
+    .fencei_abandon_ok_o(),
     .dc_maint_valid_o  (ctrl_maint_valid),
     .dc_maint_req_o    (ctrl_maint_req),
     .dc_maint_ready_i  (maint_ready),

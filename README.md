@@ -150,9 +150,10 @@ make pnr                 # channel laid out unit by unit, sign-off per unit (not
 The build needs Verilator, slang, Yosys with `read_slang`, Verible, the Debian packages
 `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `device-tree-compiler`, and the
 PyPI package `spike` (a Spike binary) in `build/venv` (a make rule creates it when missing),
-and for the debug and trace tests the Debian packages `openocd`, `gdb-multiarch` and `cargo`
-(the trace decoder fetches the crate `riscv-etrace` from crates.io into `build/`); `.ci/run`
-installs the Debian packages.
+and for the debug tests the Debian packages `openocd` and `gdb-multiarch`; the trace decoder
+needs Rust 1.88 or later (the crate `riscv-etrace` 0.10, fetched from crates.io into `build/`),
+built with the machine's rustup toolchain (Debian's cargo 1.85 is too old for the crate);
+`.ci/run` installs the Debian packages.
 
 ## Measured results
 
