@@ -14,10 +14,10 @@ MUTANT_TIMEOUT_S ?= 3600
 MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE))
 MUTANT_WAIVED := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$9 ~ /^waived ./ { print $$1 }' \
   $(MUTANT_TABLE))
-# Rows whose survival is a listed known issue (note "known survivor: <reason>", also in
+# Rows whose survival is a listed known issue ("known survivor: <reason>" in the note, also in
 # doc/known-issues.rst): printed as survivors, like a listed failing test they do not fail the
 # run, and they are no waiver.
-MUTANT_KNOWN := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$9 ~ /^known survivor: ./ { print $$1 }' \
+MUTANT_KNOWN := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$9 ~ /known survivor: ./ { print $$1 }' \
   $(MUTANT_TABLE))
 
 .PHONY: mutants
