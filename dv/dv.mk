@@ -598,8 +598,13 @@ coverage-runs: $(COV_RESULTS)
 # them); spike_cmd's fourth argument is the first PC (default the ITCM base)
 # ------------------------------------------------------------------------------------------------
 SPIKE_MEM_AXI := ,0x80000000:0x100000,0xc0000000:0x1000
-SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000$(SPIKE_MEM_AXI)
-SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000$(SPIKE_MEM_AXI)
+# The fault collector's register block as plain memory in Spike: the random streams with
+# peripheral error answers mask the collector's uncorrected-event NMI with one store there in
+# their prologue (dv/env/ib_instr_gen.sv); no program compared with Spike reads the block.
+SPIKE_MEM_FAULT := ,0x50002000:0x1000
+SPIKE_MEM_MORE := $(SPIKE_MEM_AXI)$(SPIKE_MEM_FAULT)
+SPIKE_MEM_ftl := -m0x10000000:0x20000,0x20000000:0x20000,0x40000000:0x1000$(SPIKE_MEM_MORE)
+SPIKE_MEM_channel := -m0x10000000:0x2000,0x20000000:0x2000,0x40000000:0x1000$(SPIKE_MEM_MORE)
 SPIKE_ISA ?= rv32imac_zicntr_zicsr_zifencei_zba_zbb_zbs_zbkb_zicond_zicbom_smrnmi
 spike_cmd = timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) \
   --priv=mu --pc=$(or $(4),0x10000000) $(SPIKE_MEM_$(1)) --dtb=$(BUILD)/test/spike/$(1).dtb \
