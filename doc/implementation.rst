@@ -239,7 +239,9 @@ hold +10 ps. After placement: WC setup -363 ps with 83 failing endpoints (run 12
 the same ``pp_*`` outputs, and 13 are bits of the load-store unit's AMO result register
 (``amo_new_q``, at most -9 ps), on a path from the fault collector's memory-injection
 registers through the D-cache's injected read and correction into the AMO arithmetic. BC setup
-+21 ps, WC hold +49 ps, BC hold +8 ps. @@RUN15REPAIR@@ After this run the peripheral timeout unit drives every ``pp_*``
++21 ps, WC hold +49 ps, BC hold +8 ps. After the post-placement repair: WC setup -341 ps with 71 failing endpoints,
+the 70 ``pp_*`` outputs and one ``amo_new_q`` bit at -1 ps; BC setup +34 ps, WC hold +49 ps,
+BC hold +10 ps; 208,845 cells, 49,394 um2 after synthesis. After this run the peripheral timeout unit drives every ``pp_*``
 pin from its own registers (``doc/fault.rst``), which takes that path out by construction; no
 run has timed it.
 
