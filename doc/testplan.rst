@@ -653,8 +653,9 @@ random cycles with refills, write-  ``warm_reset_ndm``        core reset, no VAL
 backs, uncached stores and                                    of the power-on reset), model
 prefetches in flight, the memory                              (every fetch and load of each
 agents on the power-on reset; every                           run after a reset), premise (50
-run after a reset checked                                     resets that met a burst in
-                                                              flight, each target kind met),
+run after a reset checked                                     resets of 60 that met a burst
+                                                              in flight, each target kind
+                                                              met),
                                                               every accepted burst answered
                                                               within 4,000 cycles of the
                                                               reset, memory

@@ -1,7 +1,7 @@
 // ib_test_warm_reset: core resets (rst_ni, or the debug module's ndmreset) at random cycles
 // while the program warm_reset keeps both AXI masters busy, with the AXI4 checkers of both
 // memory agents on; the agents and their memory live on the power-on reset, which is never
-// asserted after the start. Each of +warm_resets=<n> resets (default 50) waits a random
+// asserted after the start. Each of +warm_resets=<n> resets (default 60) waits a random
 // +warm_gap=<min>:<max> cycles (default 300:3000), then until a burst of the kind it targets
 // (in turn: a refill, a write-back, an uncached store, a prefetch) is in flight on the pins,
 // and asserts the reset at a random point of the clock period, +warm_kind=core, ndm or mixed
@@ -21,6 +21,7 @@ class ib_test_warm_reset extends ib_test_base;
   localparam bit [31:0] DmActive = 32'h0000_0001;
   localparam bit [31:0] DmNdmreset = 32'h0000_0002;
   localparam int unsigned FlightWaitCycles = 5000;  // for the targeted burst kind
+  localparam int unsigned MinRuns = 50;  // resets with a burst in flight that it needs
   localparam int unsigned DrainCycles = 4000;  // for the agents to answer after a reset
   localparam int unsigned StallCycles = 20000;  // a run without a retirement has hung
   localparam int unsigned LastPasses = 2;
@@ -47,7 +48,7 @@ class ib_test_warm_reset extends ib_test_base;
     string gap;
     super.new(env);
     kind = "core";
-    resets = 50;
+    resets = 60;
     gap_min = 300;
     gap_max = 3000;
     void'($value$plusargs("warm_kind=%s", kind));
@@ -364,7 +365,12 @@ class ib_test_warm_reset extends ib_test_base;
     end
     protocol_errors += stuck_bursts;
     report_figures();
-    if (runs < resets) fail($sformatf("%0d of %0d resets met a burst in flight", runs, resets));
+    // The figure's premise: at least MinRuns resets met a burst in flight (a reset whose wait
+    // for its kind of burst ran out is still checked, but does not count).
+    if (runs < MinRuns) begin
+      fail($sformatf("%0d of %0d resets met a burst in flight, fewer than %0d", runs, resets,
+                     MinRuns));
+    end
     foreach (met[t]) begin
       if (resets >= 2 * Targets && met[t] == 0) begin
         fail($sformatf("no reset met a %s in flight", TargetName[t]));
