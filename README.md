@@ -157,44 +157,55 @@ built with the machine's rustup toolchain (Debian's cargo 1.85 is too old for th
 
 ## Measured results
 
-`make bench` on ftl (each figure from a simulation; targets from the requirements; every figure
-with a target is also a test of `make test`; these are from the `.ci/run` of this tree):
+`make bench` figures on ftl (each from a simulation; targets from the requirements; every
+figure with a target is also a test of `make test`; these are from the `.ci/run` of this tree,
+`build/test/bench.log`):
 
 | figure | measured | target |
 |---|---|---|
-| `ftl_ipc` (FTL kernel from ITCM) | 1.315 | >= 1.25 |
+| `ftl_ipc` (FTL kernel from ITCM) | 1.321 | >= 1.25 |
 | `alu_pair_ipc` (independent ALU stream from ITCM) | 1.992 | >= 1.9 |
-| `icache_hit_fetch_ipc` (the same stream from cacheable memory, after warm-up) | 1.925 | >= 1.9 |
+| `icache_hit_fetch_ipc` (the same stream from cacheable memory, after warm-up) | 1.897 (missed) | >= 1.9 |
 | `branch_taken_predicted_bubbles` (ITCM; and `_icache`, a loop in Memory) | 0; 0 | <= 1 |
 | `branch_mispredict_cycles` (worst over target alignments) | 4 | <= 4 |
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
-| `irq_latency_cycles` (worst, source to handler's first instruction, ITCM, random workload) | 14 | <= 20 |
-| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler) | 13 | <= 20 |
-| `nmi_latency_cycles` (worst, NMI to its handler's first instruction, ITCM, random workload with AMOs) | 11 | <= 20 |
-| `dcache_load_hit_use_cycles` (D-cache hit against DTCM, same run) | 3.00 | equal to DTCM (3.00) |
-| `fault_campaign_silent`, `fault_campaign_hangs` (120 injected faults, 120 logged) | 0, 0 | 0 |
-| `axi_timeout_nmi_cycles` (data master: the limit's expiry to the NMI handler, worst of 16) | 11 | <= 16 |
-| `iaxi_timeout_nmi_cycles` (instruction master: AR handshake plus the limit to the NMI handler) | 11 | <= 16 |
+| `irq_latency_cycles` (worst over `irq_work_mix`: fence.i, cbo.flush, AMO misses, 60-cycle loads, controller writes) | 35 (missed) | <= 20 |
+| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler, same workload) | 31 (missed) | <= 20 |
+| `nmi_latency_cycles` (worst NMI entry, same workload) | 658 (missed) | <= 20 |
+| `irq_latency_device_cycles` (entries behind a device or peripheral access on its bus) | 76, 37 beyond the access (missed) | 20 + the access |
+| `dcache_load_hit_use_cycles` (D-cache hit against DTCM) | 3.00 | equal to DTCM (3.00) |
+| `fault_campaign_injected`, `_silent`, `_extra`, `_missing`, `_lost_fatal`, `_hangs` (every entry checked in full) | 1000, 0, 0, 0, 0, 0 | >= 1000, 0 |
+| `axi_timeout_nmi_cycles` (data master: the limit's expiry to the NMI handler, worst of 16) | 14 | <= 16 |
+| `iaxi_timeout_nmi_cycles` (instruction master) | 12 | <= 16 |
+| `warm_reset_runs`, `_protocol_errors`, `_corruptions` (core resets with bursts in flight) | 60, 0, 0 | >= 50, 0, 0 |
+| `lost_response_hangs` (a response dropped on every transaction kind, then 200 loads) | 0 | 0 |
+| `trace_bits_per_instr`, `trace_overflow_drops` (FTL kernel with trace on) | 0.272, 0 | <= 1.0, 0 |
 
-Reported without a target: `icache_miss_first_instr_cycles` 17, `dcache_miss_first_use_cycles`
-7, `dcache_stream_read_bytes_per_cycle` 1.142, `debug_halt_latency_cycles` 1,
+The interrupt figures miss: an interrupt asked for while the NMI handler runs waits for its
+`mnret`, and an NMI can wait behind the I-cache invalidate of a fence.i executed again after an
+abandoned one (`doc/known-issues.rst`). Reported without a target:
+`icache_miss_first_instr_cycles` 18, `dcache_miss_first_use_cycles` 8,
+`dcache_stream_read_bytes_per_cycle` 1.103, `debug_halt_latency_cycles` 1,
 `debug_abstract_read_dbg_cycles` 7.
 
-Sign-off checks (the same `.ci/run`, `doc/verification.rst`): `make coverage` 97.0 % of the
-RTL's lines and 96.7 % of its branches over 329 top-level runs (target 90 %); `make mutants`
-30 rows, 29 killed by their tests, 1 proved equivalent by eqy; `make formal` every proof
-passes.
+Sign-off checks (the same `.ci/run`, `doc/verification.rst`): `make coverage` 96.1 % of the
+RTL's lines and 96.1 % of its branches over every top-level run (target 90 %), and of the test
+plan's 1,418 covergroup bins 1,077 hit, 134 excluded with a reason and 207 neither (a missed
+target); `make mutants` 30 rows drawn over every RTL unit with more than 3 % of the logic
+lines, 25 killed by their tests, 1 proved equivalent by eqy, 1 waived with a reason, 3
+survivors that are listed known issues (`mutant_units: 13 of 13`); `make formal` every proof passes.
 
-Timing (`make synth`, `doc/implementation.rst`): 425 MHz is not met after placement. With
-every unit in, the worst setup slack at the slow corner with placement parasitics and 60 ps of
-clock uncertainty was -2939 ps before the memory-access, predictor and backend restructures
-(run 8); after them (run 9) ftl gave -3564 ps (worst path from the I-cache fill buffer into
-its data macros; -389 ps at the floorplan stage; 254,724 cells, 168,574 um2) and channel
--533 ps (-168 ps at the floorplan stage). Its worst paths run
-from the PMP and trigger registers through the memory-stage checks into the backend's advance;
-with the change that takes that denial off the response (after run 9), channel's floorplan
-stage gives -403 ps, now on the D-cache refill response from the `daxi_r` pins into the
-pipeline's advance (not placed).
-`make pnr` is not reached: the unit-by-unit layout flow is not built (every unit of channel is
-under 40,000 cells, the largest 32,601).
+Timing (`make synth SYN_CFG=channel`, `doc/implementation.rst` run 15): 425 MHz is not met
+after placement. With the registered memory wait and the AXI master adapters, channel reaches
+-341 ps at the slow corner after placement and the flow's post-placement repair (placement
+parasitics, 60 ps clock uncertainty) with 71 failing endpoints: 70 are `pp_*` outputs, on a
+path from `pp_ready_i` that the peripheral timeout unit now drives from registers (a change made
+after that run, not yet timed), and one is at -1 ps; BC setup and hold pass. Before the
+restructures (run 12) channel gave -567 ps with 2,778 failing endpoints, most of them from the
+pins into the backend's advance. ftl was not timed on this tree (run 9: -3564 ps).
+
+Layout (`make pnr`, `doc/implementation.rst`): the unit-by-unit flow is built; one unit
+(`ib_dbg_module`) was laid out: every net routed, 0 DRC violations, WC setup -148 ps on an
+input-to-output path of the unit. The other units were not run, and channel has 208,845 cells
+after synthesis against a budget of 100,000.
