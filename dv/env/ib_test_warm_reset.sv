@@ -368,8 +368,8 @@ class ib_test_warm_reset extends ib_test_base;
     // The figure's premise: at least MinRuns resets met a burst in flight (a reset whose wait
     // for its kind of burst ran out is still checked, but does not count).
     if (runs < MinRuns) begin
-      fail($sformatf("%0d of %0d resets met a burst in flight, fewer than %0d", runs, resets,
-                     MinRuns));
+      fail($sformatf(
+           "%0d of %0d resets met a burst in flight, fewer than %0d", runs, resets, MinRuns));
     end
     foreach (met[t]) begin
       if (resets >= 2 * Targets && met[t] == 0) begin
