@@ -111,8 +111,11 @@ of 2353 ps (425 MHz), ``dbg_clk`` on ``dbg_clk_i`` (10000 ps) and ``wdt_clk`` on
 skew and jitter that the clock tree and the SoC's clock source add; after clock-tree synthesis
 the propagated clocks replace the ideal latency and the uncertainty stays as the jitter
 margin) and a transition of 20 ps at the sinks. Every input is driven by a ``BUFx2_ASAP7_75t_R``
-(clocks included), every output drives 2 fF. Every input and output except the clocks has an
-input or output delay of 40 % of its domain's period, the reset inputs included; the debug
+(clocks included), every output drives 2 fF. Every input and output except the clocks has a
+maximum input or output delay of 40 % of its domain's period (setup), the reset inputs
+included, and a minimum of 0 ps (hold): an input may change at the clock edge and an output
+is sampled with no hold margin beyond the hold uncertainty, so every hold path through a port
+is checked and repaired by the flow; the debug
 module's ``dbg_ndmreset_o`` (a debug-domain register) belongs to the debug clock. One
 exception: no path from ``dbg_disable_i`` and ``dbg_auth_i`` is timed (``set_false_path``).
 Reason: both are asynchronous levels, each sampled only by the first flop of an ``ib_sync_2ff``
@@ -131,8 +134,11 @@ outputs (``dbg_pready_o``, ``dbg_prdata_o``, ``dbg_pslverr_o``) the output delay
 Unit constraints (``syn/ib_unit.sdc``): the clocks, uncertainties, crossing limits, driving cell
 and load of ``ib_top.sdc`` on the unit's ports. Budget: a signal between two units leaves one
 unit's output and enters the other's input in one core period, so each side gets half of it
-(input and output delays of 50 % of the core period on every core-clock port of a unit and on
-the ``<instance>.<port>`` ports of a unit that contains others). The pins of ``ib_top`` keep
+(maximum input and output delays of 50 % of the core period on every core-clock port of a
+unit and on the ``<instance>.<port>`` ports of a unit that contains others). Hold budget: a
+minimum input and output delay of 0 ps on every unit port, so each unit repairs hold on its
+own side of a boundary as if its input changed at the clock edge, and the two sides together
+meet it. The pins of ``ib_top`` keep
 the 40 % of ``ib_top.sdc``, which leaves the top level 10 % of the period for its wiring
 between a pin and a unit; the debug port and the watchdog reset run from the pins to their
 unit with no logic between, so their ports keep 40 % in every unit. A unit path from an input

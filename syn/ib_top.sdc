@@ -49,17 +49,25 @@ set_false_path -hold -from [get_clocks core_clk] -to [get_clocks wdt_clk]
 set_false_path -hold -from [get_clocks dbg_clk] -to [get_clocks wdt_clk]
 set_false_path -hold -from [get_clocks wdt_clk] -to [get_clocks dbg_clk]
 
-# Ports: 40 % of the period is taken outside the complex on each side.
+# Ports: at most 40 % of the period is taken outside the complex on each side (-max, for
+# setup). For hold, an input may change as early as the clock edge and an output may be
+# sampled with no hold margin beyond the clock's hold uncertainty (-min 0): the SoC guarantees
+# no more than that, so every hold path through a port is checked and repaired by the flow.
+set port_min_delay 0
 # OpenSTA (OpenROAD) has no remove_from_collection; delete_from_list is its command for
 # removing objects from a list of ports.
 set core_in [delete_from_list [all_inputs] [get_ports {clk_i dbg_clk_i wdt_clk_i rst_ni \
   por_rst_ni dbg_rst_ni wdt_rst_ni dbg_p* dbg_disable_i dbg_auth_i}]]
 set core_out [delete_from_list [all_outputs] [get_ports {dbg_p* dbg_ndmreset_o}]]
-set_input_delay [expr 0.4 * $core_period] -clock core_clk $core_in
-set_output_delay [expr 0.4 * $core_period] -clock core_clk $core_out
-set_input_delay [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports {dbg_p*_i}]
-set_output_delay [expr 0.4 * $dbg_period] -clock dbg_clk \
-  [get_ports {dbg_pready_o dbg_prdata_o* dbg_pslverr_o dbg_ndmreset_o}]
+set dbg_out [get_ports {dbg_pready_o dbg_prdata_o* dbg_pslverr_o dbg_ndmreset_o}]
+set_input_delay -max [expr 0.4 * $core_period] -clock core_clk $core_in
+set_input_delay -min $port_min_delay -clock core_clk $core_in
+set_output_delay -max [expr 0.4 * $core_period] -clock core_clk $core_out
+set_output_delay -min $port_min_delay -clock core_clk $core_out
+set_input_delay -max [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports {dbg_p*_i}]
+set_input_delay -min $port_min_delay -clock dbg_clk [get_ports {dbg_p*_i}]
+set_output_delay -max [expr 0.4 * $dbg_period] -clock dbg_clk $dbg_out
+set_output_delay -min $port_min_delay -clock dbg_clk $dbg_out
 # The debug-disable and authentication inputs are asynchronous levels: each is sampled only by
 # the first flop of an ib_sync_2ff in the debug and in the core clock domain (doc/debug.rst,
 # "Integration"), so no path from them has a clock to be timed against.
@@ -67,12 +75,16 @@ set_false_path -from [get_ports {dbg_disable_i dbg_auth_i}]
 
 # Reset inputs assert asynchronously and are released through ib_rst_sync in each domain; they
 # are constrained as inputs of their own domain.
-set_input_delay [expr 0.4 * $core_period] -clock core_clk [get_ports rst_ni]
+set_input_delay -max [expr 0.4 * $core_period] -clock core_clk [get_ports rst_ni]
+set_input_delay -min $port_min_delay -clock core_clk [get_ports rst_ni]
 # The power-on reset feeds two synchronizers of the core clock (the TCMs and the AXI slave, and
 # through the core reset's input gate the core): an input of the core clock domain like rst_ni.
-set_input_delay [expr 0.4 * $core_period] -clock core_clk [get_ports por_rst_ni]
-set_input_delay [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports dbg_rst_ni]
-set_input_delay [expr 0.4 * $wdt_period] -clock wdt_clk [get_ports wdt_rst_ni]
+set_input_delay -max [expr 0.4 * $core_period] -clock core_clk [get_ports por_rst_ni]
+set_input_delay -min $port_min_delay -clock core_clk [get_ports por_rst_ni]
+set_input_delay -max [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports dbg_rst_ni]
+set_input_delay -min $port_min_delay -clock dbg_clk [get_ports dbg_rst_ni]
+set_input_delay -max [expr 0.4 * $wdt_period] -clock wdt_clk [get_ports wdt_rst_ni]
+set_input_delay -min $port_min_delay -clock wdt_clk [get_ports wdt_rst_ni]
 
 # Every input is driven by a two-times buffer of the SoC (clocks included, so that the first
 # stage of the clock tree sees a real slew); every output drives 2 fF, about four gate inputs

@@ -6,10 +6,14 @@
 # complex in ib_top.sdc, so the 50 % here leaves 10 % for the top level's wiring.
 # A unit that passes a signal from an input to an output without a register has no budget
 # left for it and fails its check: such a path is a finding, not a constraint to relax.
+# Hold budget: an input of a unit may change as early as the clock edge and an output may be
+# sampled with no hold margin beyond the clock's hold uncertainty (-min 0 on both sides), so
+# each unit repairs hold on its own side of every boundary and the two sides together meet it.
 set core_period 2353
 set dbg_period 10000
 set wdt_period 20000
 set budget 0.5
+set min_delay 0
 
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 set clocks [list core_clk]
@@ -40,12 +44,20 @@ foreach from $clocks {
 
 # Ports of a list that are inputs (or outputs): the list less what is not in all_inputs.
 proc ports_among {all ports} { delete_from_list $all [delete_from_list $all $ports] }
-# Delays of the ports of one list against one clock: a fraction of its period on each side.
+# Delays of the ports of one list against one clock: at most a fraction of its period on each
+# side.
+# The minimum of every port is min_delay.
 proc budget_ports {ports clock period fraction} {
   set in [ports_among [all_inputs] $ports]
   set out [ports_among [all_outputs] $ports]
-  if {[llength $in]} { set_input_delay [expr {$fraction * $period}] -clock $clock $in }
-  if {[llength $out]} { set_output_delay [expr {$fraction * $period}] -clock $clock $out }
+  if {[llength $in]} {
+    set_input_delay -max [expr {$fraction * $period}] -clock $clock $in
+    set_input_delay -min $::min_delay -clock $clock $in
+  }
+  if {[llength $out]} {
+    set_output_delay -max [expr {$fraction * $period}] -clock $clock $out
+    set_output_delay -min $::min_delay -clock $clock $out
+  }
 }
 
 # Clock pins, and the clock outputs that a removed child instance leaves behind
