@@ -361,7 +361,7 @@ Atomics and the reservation
 LR, SC and AMOs are done in cacheable memory only. The reservation is one line address: set
 when an LR is accepted (hit, waiting on an MSHR, or allocating one); cleared by SC, by a
 store to the line, by an AMO to the line, by the line's eviction (when it is chosen as a
-victim) and by a flush or inval of it. An AMO's read-modify-write happens in S1 and W2 on a
+victim) and by a flush or inval of it. A trap or interrupt does not clear it. An AMO's read-modify-write happens in S1 and W2 on a
 hit line; a missing AMO first allocates the refill and is performed when the line is in.
 
 Errors and injection
@@ -377,7 +377,9 @@ loss of retired stores is fatal (class fatal, which raises the fault NMI with th
 reset NMI_EN): those two, a dirty line dropped for a tag parity error, a partial store into a
 word with a double-bit error and a double-bit error in a victim copy. The AXI error
 responses themselves are logged by the masters' timeout units (``doc/fault.rst``) as
-uncorrected events; the cache reports the stores lost by them. Injection (``inject_data_i``, ``inject_tag_i``, held armed until the
+uncorrected events; the cache reports the stores lost by them. A tag parity event's ``addr``
+is the address of the lookup that found it, which gives the set; ``way`` gives the way; the
+failing line's own address is lost with its tag. Injection (``inject_data_i``, ``inject_tag_i``, held armed until the
 matching ``*_done_o``): data on read flips the codeword of the hit word at ``addr`` in a
 lookup; data on write flips the codeword written to the word at ``addr`` (store, AMO, scrub
 or install); tag on read flips the entry of the way holding the line of ``addr`` in a

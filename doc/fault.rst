@@ -282,8 +282,9 @@ adapter runs on the power-on reset (see rule 12). Rules:
    above (the address or beat stays presented: a VALID is never withdrawn) and isolates the
    master (``AXI_ISO``). While a master is isolated, and while every slot of a direction is
    quarantined, every new request of it is refused: a read gets its len + 1 SLVERR beats at
-   once, a write has its W beats taken and dropped and one SLVERR B, and the first refusal of
-   a run is logged (``ERR_SRC_AXI_READ``/``_WRITE``, syndrome bit 4). Writing 1 to the master's
+   once, a write has its W beats taken and dropped and one SLVERR B, and a refusal is logged
+   unless a refusal report of that master is still waiting to be sent (``ERR_SRC_AXI_READ``/
+   ``_WRITE``, syndrome bit 4). Writing 1 to the master's
    ``AXI_ISO`` bit releases it; software does so after resetting the slave behind it.
 9. **Burst length.** The cache always gets len + 1 beats with RLAST on the last. A burst whose
    RLAST comes early gets its missing beats with SLVERR; a burst without RLAST on its last

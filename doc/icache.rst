@@ -159,7 +159,8 @@ parity bit per halfword. In F2:
 
 Parity never answers ``bus_err``: every parity error is recovered by a refetch, so a transient
 error never traps, however often the line failed before, and a lookup dropped by a redirect
-(a wrong path) leaves nothing behind but the invalidation.
+(a wrong path) leaves nothing behind but the invalidation. A refetched (corrected) parity
+event has syndrome 1.
 
 Stuck bits. Each way records the entry of its last parity error: the tag of a set, or one
 64-bit data block of a set. A clean read of the recorded entry (a lookup of the set whose tag

@@ -233,7 +233,10 @@ stores stay in it and drain in order while the handler runs. The handler's first
 any operation of it that waits for an empty buffer, waits at most for the drain of the
 entries ahead of it (``StoreBufDepth``: 4 in ftl, 2 in channel), each within its port's wait
 bound (DTCM: the specification's four cycles; the D-cache: its lookup, or for a store to a
-missing line the refill of that line).
+missing line the refill of that line). The handler's first peripheral or system-register
+access and a fence wait for those entries plus the Uncached and Device stores the D-cache has
+taken and not completed (its store slot and those waiting for a B; Device accesses one at a
+time).
 
 Measured (``irq_work_mix``, seed 1, 60-cycle data memory): the entries at fence.i, cbo.flush,
 AMO misses and 60-cycle loads stay within 20 cycles except those behind fence.i's walk stop
@@ -315,8 +318,7 @@ What a core reset loses. The reset is a loss of data for everything not yet writ
 
 Only the last is reported by the hardware, by the fatal events above (counted in
 ``CNT_FATAL`` once the collector is out of reset). The store buffer and the dirty lines are not
-reported: the collector is itself reset by the core reset, and nothing outside the reset core
-knows their contents. Software that must keep them writes them back before the reset is asked
+reported: no event is sent for them: nothing outside the reset core knows their contents. Software that must keep them writes them back before the reset is asked
 for (``fence`` then a whole D-cache clean through ``DC_CMD``, ``doc/registers.rst``), and a
 reset from ``rst_ni`` or the debugger's ``ndmreset`` without that is a loss of the data held in
 the core.

@@ -42,14 +42,16 @@ The load-store unit reaches the window 0x5000_0000 .. 0x5000_FFFF over ``ib_sysr
   response in the next cycle. Blocks 5 to 15 answer ``err`` = 1 and ``rdata`` = 0 from the
   fabric itself. A block whose unit is not built answers the same way.
 * A target answers ``err`` = 1 for: a U-mode access (``user`` = 1); an offset with no register;
-  a write to a read-only register; a write with ``be`` other than 1111. On ``err`` a write has
+  a write to a read-only register; a write with ``be`` other than 1111 (blocks 0 to 2; block 3
+  acts on a write with byte 0 enabled and ignores one without it, block 4 writes the enabled
+  bytes). On ``err`` a write has
   no effect and ``rdata`` is 0. Reads have no side effect in blocks 0 and 1.
 * The ``user`` bit is the load-store unit's ``lsu_user_i`` (the effective privilege of data
   accesses); see ``doc/known-issues.rst`` for its state.
 * The load-store unit performs a system-register access in the memory stage only when
   ``lsu_nonspec`` is given and the store buffer is empty; loads and stores of any size are
   sent as a word request (a load extracts and extends its bytes from ``rdata``; a sub-word
-  store sends its lane byte enables and therefore gets ``err``). ``err`` is a precise load or
+  store sends its lane byte enables and therefore gets ``err`` from blocks 0 to 2). ``err`` is a precise load or
   store access fault (mcause 5 or 7, mtval = the address). Stores to the window do not enter
   the store buffer: a store is performed in the memory stage, before it retires, so that its
   error is precise. An LR, SC or AMO to the window is an access fault without a bus request

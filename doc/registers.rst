@@ -92,8 +92,10 @@ Address   Name                  Access Reset      Fields
 
 Not implemented (illegal-instruction exception in both modes): ``hpmcounter3-31``/
 ``hpmcounter3h-31h`` (0xC03-0xC1F, 0xC83-0xC9F: the ISA has Zicntr but not Zihpm; the
-machine-mode ``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), the debug and trigger
-CSRs (0x7A0-0x7BF).
+machine-mode ``mhpmcounter`` and ``mhpmevent`` CSRs exist and read 0), the debug CSRs
+``dcsr``, ``dpc``, ``dscratch0/1`` outside debug mode and the other numbers of 0x7A0-0x7BF;
+``tselect``, ``tdata1-3``, ``tinfo`` and ``tcontrol`` (0x7A0-0x7A5) are M-mode CSRs
+(``doc/debug.rst``, "Triggers").
 
 User-mode access
 ~~~~~~~~~~~~~~~~
@@ -368,13 +370,16 @@ Offset Name                     Access Reset       Fields
                                                    ``trTeInstSyncMax``: a sync packet after
                                                    2**(n+4) packets. Other fields read 0
                                                    (``trTeInstStallEna`` 0: the core never
-                                                   stalls; ``trTeFormat`` 0: Efficient Trace)
+                                                   stalls; ``trTeFormat`` 0: Efficient Trace).
+                                                   ``trTeInstMode`` always reads 3;
+                                                   ``trTeInstSyncMode`` written 2 or 3 reads 1
 0x004  ``trTeImpl``             RO     0x0000_0101 [3:0] version 1, [8] a RAM sink is present
 0x008  ``trTeInstFeatures``     RO     0           every optional mode off: differential
                                                    addresses, trap addresses sent, no sequential
                                                    jumps, no implicit return, no branch
                                                    prediction, no jump target cache
-0x00C  ``trTeInstFilters``      RW     0           [0]: filter 0 applies to instruction trace
+0x00C  ``trTeInstFilters``      RW     0           [0]: filter 0 applies to instruction trace;
+                                                   any nonzero write reads 1
 0x0F0  drop counter             RW     0           packets dropped since the last write (any
                                                    write clears it), saturating
 0x400  filter 0 control         RW     0           [0] enable; [1] match privilege; [2] match

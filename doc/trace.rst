@@ -41,8 +41,10 @@ The encoder implements the reference compressed branch trace algorithm of the Ef
 specification ("Reference Compressed Branch Trace Algorithm") for a two-wide retirement: each
 cycle it runs the algorithm for slot 0 and then for slot 1 (two copies of one function), so
 that the packets are the ones a one-at-a-time encoder makes. An instruction is decided when the
-next element is known (the algorithm's "next" instruction): it is held until then. For the held
-instruction H and the next element N, in this order:
+next element is known (the algorithm's "next" instruction): it is held until then. The store
+that sets ``trTeEnable`` is the first instruction traced; the store that clears it is not traced
+(the write takes effect before the store retires). For the held instruction H and the next
+element N, in this order:
 
 * H is the first qualified instruction (tracing started, or restarts after lost packets):
   format 3 subformat 0 (start) with the full address of H;
@@ -120,8 +122,9 @@ Trace buffer
 
 The RAM sink writes one word a cycle at the write pointer, between ``trRamStart`` and
 ``trRamLimit``. At the limit the pointer returns to the start and ``trRamWrap`` is set
-(circular), or with ``trRamStopOnWrap`` the sink stops taking words; the packer then waits and
-the encoder drops packets once its FIFO is full. A register read of ``trRamData`` reads the RAM
+(circular), or with ``trRamStopOnWrap`` the pointer returns to the start, ``trRamWrap`` is
+set and the sink stops taking words; the packer's words then wait, so ``trTeEmpty`` stays 0
+and ``ib_trace_stop`` returns -1, and the encoder drops packets once its FIFO is full. A register read of ``trRamData`` reads the RAM
 at the read pointer in the request cycle (the packer's word waits that cycle) and answers in the
 next.
 
