@@ -264,8 +264,7 @@ ready travel beside the struct.
    in F1/F2 and in the memory stage: an array of ``ib_pkg::PmpMaxRegions`` (16) entries, the
    ones at or above ``PmpRegions`` all zero (OFF).
 
-``ib_err_event_t`` (memories, caches, AXI masters, peripheral port and watchdogs to the fault
-collector)
+``ib_err_event_t`` (memories, caches, AXI masters, peripheral port, watchdogs to the collector)
    Corrected, uncorrected or fatal; source, address, syndrome, cache way, AXI ID, byte enables
    of a lost store and the master. One event per source a cycle; the fault collector logs every
    one (``doc/fault.rst``).

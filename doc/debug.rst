@@ -141,22 +141,22 @@ Bits      Field            Access Function
 
 ``dmstatus`` (0x044), read-only
 
-========= ======================== ===========================================================
-Bits      Field                    Value
-========= ======================== ===========================================================
-22        impebreak                0
-19, 18    allhavereset, anyhavereset 1 from a core reset (either cause) or a debug reset until
-                                   ``ackhavereset``
-17, 16    allresumeack, anyresumeack 0 from a ``resumereq`` write until the core has resumed
-                                   (or has been reset)
-13, 12    allunavail, anyunavail   1 while the core domain is in reset
-11, 10    allrunning, anyrunning   1 while the core is out of reset and not halted
-9, 8      allhalted, anyhalted     1 while the core is in debug mode
-7         authenticated            1 unless the module is locked (``dbg_disable_i`` high or
-                                   ``dbg_auth_i`` low)
-5         hasresethaltreq          1
-3:0       version                  3 (specification 1.0)
-========= ======================== ===========================================================
+========= =========================== ===========================================================
+Bits      Field                       Value
+========= =========================== ===========================================================
+22        impebreak                   0
+19, 18    allhavereset, anyhavereset  1 from a core reset (either cause) or a debug reset until
+                                      ``ackhavereset``
+17, 16    allresumeack, anyresumeack  0 from a ``resumereq`` write until the core has resumed
+                                      (or has been reset)
+13, 12    allunavail, anyunavail      1 while the core domain is in reset
+11, 10    allrunning, anyrunning      1 while the core is out of reset and not halted
+9, 8      allhalted, anyhalted        1 while the core is in debug mode
+7         authenticated               1 unless the module is locked (``dbg_disable_i`` high or
+                                      ``dbg_auth_i`` low)
+5         hasresethaltreq             1
+3:0       version                     3 (specification 1.0)
+========= =========================== ===========================================================
 
 The run-control status comes from the core domain as one word (halted, running, and a bit
 that toggles each time the core leaves debug mode) through a handshake crossing that is sent

@@ -318,14 +318,16 @@ What a core reset loses. The reset is a loss of data for everything not yet writ
 
 Only the last is reported by the hardware, by the fatal events above (counted in
 ``CNT_FATAL`` once the collector is out of reset). The store buffer and the dirty lines are not
-reported: no event is sent for them: nothing outside the reset core knows their contents. Software that must keep them writes them back before the reset is asked
-for (``fence`` then a whole D-cache clean through ``DC_CMD``, ``doc/registers.rst``), and a
+reported: no event is sent for them: nothing outside the reset core knows their contents.
+Software that must keep them writes them back before the reset is asked for (``fence`` then a
+whole D-cache clean through ``DC_CMD``, ``doc/registers.rst``), and a
 reset from ``rst_ni`` or the debugger's ``ndmreset`` without that is a loss of the data held in
 the core.
-  ``reset_core_dma`` (``rst_ni``) and ``reset_ndm_dma`` (``ndmreset``) run a core reset under
-  host DMA in both configurations and compare both TCMs with the model's memory afterwards;
-  ``reset_traffic`` runs the power-on reset and checks that the TCMs hold zero codewords
-  after it (``doc/testplan.rst``).
+
+``reset_core_dma`` (``rst_ni``) and ``reset_ndm_dma`` (``ndmreset``) run a core reset under
+host DMA in both configurations and compare both TCMs with the model's memory afterwards;
+``reset_traffic`` runs the power-on reset and checks that the TCMs hold zero codewords
+after it (``doc/testplan.rst``).
 
 Ordering: assert ``por_rst_ni`` at power-on (with the other resets or alone; it asserts the core
 reset by itself) and release it no later than ``rst_ni``; the core reset's synchronizer cannot

@@ -10,19 +10,19 @@ sit in ``ib_core`` around the frontend's fetch ports and beside the load-store u
 Registers
 ---------
 
-========= =============== ========================================================================
-Address   Name            Implementation
-========= =============== ========================================================================
-0x3A0-3A3 ``pmpcfg0-3``   one byte per region, regions 4n..4n+3 in ``pmpcfg``\ n; bytes of regions
-                          at or above ``PmpRegions`` read 0 and ignore writes (channel: only
-                          ``pmpcfg0`` holds regions)
-0x3A4-3AF ``pmpcfg4-15``  read 0, writes ignored
-0x3B0-3BF ``pmpaddr0-15`` address bits [33:2] of the region, all 32 bits stored; registers at or
-                          above ``PmpRegions`` read 0 and ignore writes
+========= ================ ========================================================================
+Address   Name             Implementation
+========= ================ ========================================================================
+0x3A0-3A3 ``pmpcfg0-3``    one byte per region, regions 4n..4n+3 in ``pmpcfg``\ n; bytes of regions
+                           at or above ``PmpRegions`` read 0 and ignore writes (channel: only
+                           ``pmpcfg0`` holds regions)
+0x3A4-3AF ``pmpcfg4-15``   read 0, writes ignored
+0x3B0-3BF ``pmpaddr0-15``  address bits [33:2] of the region, all 32 bits stored; registers at or
+                           above ``PmpRegions`` read 0 and ignore writes
 0x3C0-3EF ``pmpaddr16-63`` read 0, writes ignored
-0x747     ``mseccfg``     reads 0, writes ignored (no enhanced PMP: MML, MMWP and RLB are 0)
-0x757     ``mseccfgh``    reads 0, writes ignored
-========= =============== ========================================================================
+0x747     ``mseccfg``      reads 0, writes ignored (no enhanced PMP: MML, MMWP and RLB are 0)
+0x757     ``mseccfgh``     reads 0, writes ignored
+========= ================ ========================================================================
 
 Each ``pmpcfg`` byte: R [0], W [1], X [2], A [4:3] (0 OFF, 1 TOR, 2 NA4, 3 NAPOT), L [7];
 bits [6:5] read 0. W is stored as ``W and R``: the reserved combination R = 0, W = 1 reads

@@ -161,23 +161,6 @@ Behaviour
   load/store access fault (``mtval`` = the address), 8 ``ecall`` from U-mode, 11 ``ecall``
   from M-mode.
 
-Offset Name       Access Reset Fields
-====== ========== ====== ===== ===========================================================
-0x000  DC_CMD     W      0     a write with byte 0 enabled starts a whole D-cache
-                               operation, OP [1:0]: 0 invalidate (dirty data dropped),
-                               1 clean, 2 flush; OP = 3 answers err. Reads 0.
-0x004  IC_CMD     W      0     a write with byte 0 enabled and bit 0 = 1 invalidates the
-                               whole I-cache. Reads 0.
-0x008  STATUS     RO     0     [0] D-cache operation running (also while a walk stopped
-                               by an interrupt waits to resume), [1] I-cache invalidate
-                               running, [2] ``fence.i`` sequence running, [3] D-cache busy
-                               (tag initialization after reset, or maintenance)
-====== ========== ====== ===== ===========================================================
-
-A command written while an operation or a ``fence.i`` sequence runs, a write to STATUS, any
-other offset and any U-mode access answer ``err``. Software writes a command and polls STATUS
-until bits [2:0] read 0.
-=======
 Core-local registers
 --------------------
 
@@ -342,7 +325,24 @@ Cache-control registers
 System-register block 3, at 0x5000_3000 (``ib_cache_ctrl``, ``doc/dcache.rst``). Responses
 come in the cycle after the request; ``err`` is a precise load or store access fault.
 
-====== ========== ====== ===== ====================================================
+====== ========== ====== ===== ===========================================================
+Offset Name       Access Reset Fields
+====== ========== ====== ===== ===========================================================
+0x000  DC_CMD     W      0     a write with byte 0 enabled starts a whole D-cache
+                               operation, OP [1:0]: 0 invalidate (dirty data dropped),
+                               1 clean, 2 flush; OP = 3 answers err. Reads 0.
+0x004  IC_CMD     W      0     a write with byte 0 enabled and bit 0 = 1 invalidates the
+                               whole I-cache. Reads 0.
+0x008  STATUS     RO     0     [0] D-cache operation running (also while a walk stopped
+                               by an interrupt waits to resume), [1] I-cache invalidate
+                               running, [2] ``fence.i`` sequence running, [3] D-cache busy
+                               (tag initialization after reset, or maintenance)
+====== ========== ====== ===== ===========================================================
+
+A command written while an operation or a ``fence.i`` sequence runs, a write to STATUS, any
+other offset and any U-mode access answer ``err``. Software writes a command and polls STATUS
+until bits [2:0] read 0.
+
 Trace registers
 ---------------
 
