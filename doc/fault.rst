@@ -232,7 +232,9 @@ AXI master adapters
 ~~~~~~~~~~~~~~~~~~~
 
 Each master has one adapter (``ib_axi_timeout``: ``ib_axi_timeout_rd`` for AR and R,
-``ib_axi_timeout_wr`` for AW, W and B on the data master) between the cache and the pins. It
+``ib_axi_timeout_wr`` for AW, W and B on the data master, with its cache-side W order and
+refusal register in ``ib_axi_timeout_wr_cache_w`` and its port-side W order and padding in
+``ib_axi_timeout_wr_port_w``) between the cache and the pins. It
 has ``Cfg.AxiMaxReads`` read slots and, on the data master, as many write slots; a slot holds
 one transaction from the cycle its address is taken from the cache until the cache has its
 last response and the port has given the last beat of its response (or never will). The
@@ -248,11 +250,21 @@ adapter runs on the power-on reset (see rule 12). Rules:
    by two transactions and a response is never mistaken for a later transaction's. The
    response goes to the cache under the cache's ID.
 3. **Pins from flops.** A taken AR or AW goes to the pins through a two-entry skid buffer, W
-   beats through another in the order of the taken AWs (AWVALID does not wait for WVALID and
-   the reverse), and R and B come from the pins through a skid buffer each: ``arvalid``,
-   ``awvalid``, ``wvalid``, ``rready``, ``bready`` and every payload pin are flops, and no path
-   runs from a pin to the cache in the same cycle. Each direction adds one cycle of latency and
-   keeps one beat a cycle.
+   beats through another (AWVALID does not wait for WVALID and the reverse), and R and B come
+   from the pins through a skid buffer each: ``arvalid``, ``awvalid``, ``wvalid``, ``rready``,
+   ``bready`` and every payload pin are flops, and no path runs from a pin to the cache in the
+   same cycle. Each direction adds one cycle of latency and keeps one beat a cycle.
+
+   **Two W orders.** The cache's W beats are taken in the order of the AWs taken from the
+   cache, refused ones included; the W beats at the pins follow the order of the AWs sent to
+   the pins (a refused write and one with a missing-response injection never reach them). A
+   live write's beat passes from the cache to the pins when that write heads both orders. The
+   beats of a refused, expired or absorbed write are taken from the cache and dropped at once,
+   and the beats of an expired or orphaned burst that the pins still miss (rules 6 and 12) are
+   sent at the pins on their own, so no beat owed to the pins ever holds a beat of a write that
+   the adapter answers itself: its B comes however long the W channel stalls. A live write
+   whose beats queue behind such padding waits like any W beat and expires at its response
+   limit (rule 4: none of its beats is presented at the pins).
 4. **Counter.** Each slot counts cycles from the cycle after its address was taken and restarts
    (value 1 in the next cycle) on every progress of the slot, seen at the pins: the address
    accepted there, a W beat of it accepted there or taken from the cache, an R beat or the B of
@@ -535,6 +547,20 @@ test``), Verilator with assertions on, random initial state, seed 1:
   6775 reads, 2596 timeouts, 38 beats at the limit, 3799 refused. Both run with 64-bit data
   (ftl); the 32-bit variant of channel is elaborated by ``make lint`` and ``make elab`` and
   runs at the top level.
+* ``tb_fault_axi_wdead``: the data-master adapter (ftl) with a W channel that stops
+  accepting (``AXI_HS_TMO`` = 80, ``AXI_TMO_D`` = 300), directed. The port takes a
+  write-back's AW and then holds WREADY low: checked are the SLVERR B of the expired burst,
+  its timeout event (syndrome bits 5 and 6), ``ISO`` and ``HELD``; then, with the burst's
+  padding still owed to the pins, a one-beat store, a four-beat burst and another store are
+  each refused with one SLVERR B within 48 to 96 cycles, the first refusal logged (syndrome
+  bit 4 and its address), a load refused with SLVERR, and no AW of theirs at the pins. When
+  the port takes W again, every burst at the pins has AxLEN + 1 beats with WLAST on the last
+  (the missing ones with WSTRB = 0), the late B is dropped and counted in ``LATE``, and after
+  the release a write and a read complete with OKAY. Also a write taken behind the dead burst
+  before the isolation (it expires at its response limit, then a refusal behind it is
+  answered) and a core reset of the cache side while the padding is owed (the stores and the
+  load after it are refused and answered). Seed 1 ran 932 cycles (7 AWs, 24 W beats of which
+  8 padded at the pins); seeds 2 and 3 also pass.
 * ``tb_fault_log``: ``ib_fault`` through its register port: reset values of every register,
   access errors, the configuration outputs, one event (the NMI level one cycle after it, held
   until ``NMI_ACK``; ``fault_o``, ``FIRST_*``, pop), an event on all 14 inputs in one cycle

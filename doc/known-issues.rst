@@ -68,8 +68,9 @@ Features not yet complete
   ``mip``'s MSIP, MTIP and MEIP take the RTL's value (only the undefined bits are checked).
 * The 600-line rule: ``rtl/lsu/ib_lsu.sv`` (1,045 lines, about 800 of logic: the operation
   state machine and registers), ``rtl/core/ib_backend.sv`` (714), ``rtl/dcache/ib_dcache.sv``
-  (about 740 of logic), ``rtl/fault/ib_axi_timeout_rd.sv`` (751) and
-  ``rtl/fault/ib_axi_timeout_wr.sv`` (835) are past the split point. The D-cache's AMO
+  (about 740 of logic), ``rtl/fault/ib_axi_timeout_rd.sv`` (751, about 590 of logic) and
+  ``rtl/fault/ib_axi_timeout_wr.sv`` (781, about 620 of logic; its W paths are in two
+  sub-modules) are at or past the split point. The D-cache's AMO
   arithmetic is not shared with ``ib_lsu_amo``.
 
 Failing tests

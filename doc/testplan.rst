@@ -1076,7 +1076,9 @@ data written to its row (``doc/tcm.rst``, *What was run*).
 The fault collector has its own benches (``dv/tb_fault``, ``make test-fault``):
 ``tb_fault_axi`` and ``tb_fault_axi_i`` (AXI timeout unit of the data and instruction
 masters against a model of ``doc/fault.rst``, responses early, at the limit, past it and
-never, injection, stray responses, quarantine), ``tb_fault_log`` (registers, event queue and
+never, injection, stray responses, quarantine), ``tb_fault_axi_wdead`` (the data master with a
+W channel that stops accepting: refused writes and reads answered while the padding of the
+expired burst is owed to the pins), ``tb_fault_log`` (registers, event queue and
 log, counters, NMI, sticky outputs, lock, injection registers, retire watchdog),
 ``tb_fault_wdt`` (windowed watchdog on two clocks: bark, bite, locks, a reset of either domain
 alone), ``tb_fault_queue`` (event queue under bursts, arrival times, log room and eviction,

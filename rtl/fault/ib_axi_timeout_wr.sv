@@ -1,18 +1,19 @@
 // ib_axi_timeout_wr: write half of an AXI master adapter (AW, W and B channels).
 //
 // One slot per outstanding write (Slots). A taken AW gets a free pin ID (id_alloc_i) and goes
-// to the pins through a skid buffer; W beats go in AW order through a skid buffer; B comes from
-// the pins through a skid buffer and is mapped back to the cache's ID. A slot without progress
-// for its limit expires (hs_limit_i while its AW or a W beat of it waits at the pins, else
-// rsp_limit_i): the unit takes and drops the cache's remaining W beats, sends the beats the
-// port still misses with WSTRB = 0, answers the cache with one SLVERR B and quarantines the pin
-// ID until the late B (dropped) or a software release. While isolated_i, or while every slot is
-// quarantined, an AW is refused: its W beats are taken and dropped and one SLVERR B answers
-// it. core_rst_i orphans every slot: its missing W beats are sent with WSTRB = 0 (reported as a
-// fatal event once the core reset has ended) and its B is dropped (doc/fault.rst, "AXI master
-// adapters"). Latency: AW and W one cycle to the pins, B one cycle from the pins.
-// Handshakes: AXI4 valid/ready on both sides; every pin output from a flop. Reports as in
-// ib_axi_timeout_rd.
+// to the pins through a skid buffer; B comes from the pins through a skid buffer and is mapped
+// back to the cache's ID. The cache's W beats follow the cache's AW order
+// (ib_axi_timeout_wr_cache_w, with the refusal register), the port's W beats the AW order at
+// the pins (ib_axi_timeout_wr_port_w): a beat owed to the port never holds one owed to the
+// cache. A slot without progress for its limit expires (hs_limit_i while its AW or a W beat of
+// it waits at the pins, else rsp_limit_i): the cache's remaining W beats are taken and dropped,
+// the port's missing beats are sent with WSTRB = 0, the cache gets one SLVERR B and the pin ID
+// is quarantined until the late B (dropped) or a software release. While isolated_i, or while
+// every slot is quarantined, an AW is refused: W beats dropped, one SLVERR B. core_rst_i
+// orphans every slot: its missing W beats are sent with WSTRB = 0 (a fatal report after the
+// reset) and its B is dropped (doc/fault.rst, "AXI master adapters"). Latency: AW and W one
+// cycle to the pins, B one cycle from the pins. Handshakes: AXI4 valid/ready on both sides;
+// every pin output from a flop. Reports as in ib_axi_timeout_rd.
 module ib_axi_timeout_wr #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type             req_t = logic,
@@ -109,8 +110,6 @@ module ib_axi_timeout_wr #(
   logic [IdW-1:0]   cid_q[Slots];
   logic [IdW-1:0]   pid_q[Slots];
   logic [31:0]      addr_q[Slots];
-  logic [7:0]       len_q[Slots];
-  logic [7:0]       w_beats_q[Slots];    // W beats sent toward the port so far
   logic [1:0]       force_resp_q[Slots];
   logic [6:0]       oth_syn_q[Slots];
   logic             oth_fatal_q[Slots];
@@ -137,11 +136,6 @@ module ib_axi_timeout_wr #(
     slot_t slot;
   } aw_out_t;
 
-  typedef struct packed {
-    logic  refused;   // the refusal register's write
-    slot_t slot;
-  } order_t;
-
   logic    inj_drop;
   vec_t    free_vec;
   vec_t    alloc_vec;
@@ -151,7 +145,8 @@ module ib_axi_timeout_wr #(
   logic    refuse;
   logic    ref_match;
   logic    aw_skid_ready;
-  logic    order_in_ready;
+  logic    order_in_ready;     // the cache-side W order has room
+  logic    port_order_ready;   // the port-side W order has room
   logic    aw_ready;
   logic    aw_hs;
   logic    ref_take;
@@ -160,9 +155,8 @@ module ib_axi_timeout_wr #(
   aw_out_t aw_out;
   logic    aw_out_valid;
   logic    pin_aw_hs;
-  logic    ref_valid_q;
-  logic [IdW-1:0] ref_cid_q;
-  order_t  order_in;
+  logic    ref_valid;          // the refusal register holds a write
+  logic [IdW-1:0] ref_cid;
 
   assign inj_drop = (inj_mode_i == AXI_INJ_DROP);
   assign free_vec = ~valid_q;
@@ -178,14 +172,15 @@ module ib_axi_timeout_wr #(
 
   assign refuse = isolated_i || all_quar;
   // The refusal being answered holds its cache ID like a slot.
-  assign ref_match = ref_valid_q && (ref_cid_q == slv_req_i.aw.id);
+  assign ref_match = ref_valid && (ref_cid == slv_req_i.aw.id);
   always_comb begin
     aw_ready = 1'b0;
     if (!core_rst_i && (id_match == '0) && !ref_match && order_in_ready) begin
       if (refuse) begin
-        aw_ready = !ref_valid_q;
+        aw_ready = !ref_valid;
       end else begin
-        aw_ready = (free_vec != '0) && id_avail_i && (inj_drop || aw_skid_ready);
+        aw_ready = (free_vec != '0) && id_avail_i &&
+                   (inj_drop || (aw_skid_ready && port_order_ready));
       end
     end
   end
@@ -199,8 +194,6 @@ module ib_axi_timeout_wr #(
     aw_in.ax = slv_req_i.aw;
     aw_in.ax.id = id_alloc_i;
     aw_in.slot = alloc_slot;
-    order_in.refused = refuse;
-    order_in.slot = alloc_slot;
   end
 
   ib_skid_buffer #(
@@ -219,97 +212,106 @@ module ib_axi_timeout_wr #(
   assign pin_aw_hs = aw_out_valid && mst_rsp_i.aw_ready;
 
   // ---------------------------------------------------------------------------------------------
-  // W: beats in AW order. The head of the order FIFO owns the W channel.
+  // W: the cache's beats in the cache's AW order, the port's beats in the AW order at the pins.
+  // A live slot's beat passes when the slot heads both orders; a refused, expired or absorbed
+  // write's beats are dropped at once, and the port side pads expired and orphaned bursts on
+  // its own, so nothing owed to the port holds what is owed to the cache.
   // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    w_t    w;
-    slot_t slot;
-  } w_out_t;
+  logic              w_pass_valid;
+  logic [SlotW-1:0]  w_pass_slot;
+  w_t                w_pass_w;
+  logic              w_pass_ready;
+  vec_t              w_cache_vec;      // a W beat of the slot was taken from the cache
+  logic              w_cache_last;
+  logic              w_cache_pass;     // the beat taken was passed toward the port
+  vec_t              w_push_vec;       // a W beat of the slot went into the W skid buffer
+  logic              w_push_last;
+  logic              w_push_pad;       // the beat pushed was made by the unit (WSTRB = 0)
+  vec_t              w_pin_vec;        // a W beat of the slot was accepted at the pins
+  vec_t              w_stall_vec;      // a W beat of the slot waits at the pins
+  logic              w_held;           // a W beat waits at the pins
+  logic              slv_w_ready;      // WREADY to the cache
+  logic              mst_w_valid;      // WVALID at the pins
+  w_t                mst_w;
+  logic              ref_b_valid;      // the refused write's B is due
+  logic              ref_hs;
+  logic              ref_rpt;
+  logic              ref_rpt_ack;
+  logic [31:0]       ref_addr;
+  logic              cw_head_valid;
+  logic              cw_head_ref;
+  slot_t             cw_head;
+  logic              pw_head_valid;
+  slot_t             pw_head;
 
-  logic   head_valid;
-  order_t head_entry;
-  slot_t  head;
-  logic   head_ref;     // the head is the refused write
-  logic   head_pop;
-  logic   w_pass;       // the head is live: the cache's beats go to the port
-  logic   w_sink;       // the head expired, is absorbed or refused: the cache's beats dropped
-  logic   w_pad;        // the head expired or was orphaned: the unit sends the missing beats
-  logic   skid_in_valid;
-  logic   skid_in_ready;
-  w_out_t skid_in;
-  logic   cache_w_hs;
-  logic   skid_push;
-  logic   ref_w_done_q;
-
-  ib_fifo #(
-    .data_t     (order_t),
-    .Depth      (Slots + 1),
-    .FallThrough(1'b0)
-  ) u_order (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (aw_hs),
-    .in_ready_o (order_in_ready),
-    .in_data_i  (order_in),
-    .out_valid_o(head_valid),
-    .out_ready_i(head_pop),
-    .out_data_o (head_entry),
-    .count_o    ()
+  ib_axi_timeout_wr_cache_w #(
+    .w_t  (w_t),
+    .Slots(Slots),
+    .IdW  (IdW)
+  ) u_cache_w (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .core_rst_i   (core_rst_i),
+    .aw_hs_i      (aw_hs),
+    .aw_refused_i (refuse),
+    .aw_slot_i    (alloc_slot),
+    .aw_id_i      (slv_req_i.aw.id),
+    .aw_addr_i    (slv_req_i.aw.addr),
+    .aw_ready_o   (order_in_ready),
+    .expired_i    (expired_q),
+    .absorbed_i   (absorbed_q),
+    .w_valid_i    (slv_req_i.w_valid),
+    .w_i          (slv_req_i.w),
+    .w_ready_o    (slv_w_ready),
+    .pass_valid_o (w_pass_valid),
+    .pass_slot_o  (w_pass_slot),
+    .pass_w_o     (w_pass_w),
+    .pass_ready_i (w_pass_ready),
+    .take_vec_o   (w_cache_vec),
+    .take_last_o  (w_cache_last),
+    .take_pass_o  (w_cache_pass),
+    .ref_valid_o  (ref_valid),
+    .ref_cid_o    (ref_cid),
+    .ref_b_valid_o(ref_b_valid),
+    .ref_b_hs_i   (ref_hs),
+    .ref_rpt_o    (ref_rpt),
+    .ref_addr_o   (ref_addr),
+    .ref_rpt_ack_i(ref_rpt_ack),
+    .head_valid_o (cw_head_valid),
+    .head_ref_o   (cw_head_ref),
+    .head_slot_o  (cw_head)
   );
 
-  assign head = head_entry.slot;
-  assign head_ref = head_valid && head_entry.refused;
-
-  always_comb begin
-    w_pass = head_valid && !head_ref && !expired_q[head] && !orphan_q[head] &&
-             !absorbed_q[head] && !w_cache_done_q[head];
-    w_sink = head_valid && !head_ref && (expired_q[head] || absorbed_q[head]) &&
-             !w_cache_done_q[head];
-    w_pad = head_valid && !head_ref && (expired_q[head] || orphan_q[head]) &&
-            !absorbed_q[head] && !w_port_done_q[head];
-  end
-
-  logic ref_sink;
-
-  assign ref_sink = head_ref && ref_valid_q && !ref_w_done_q && !core_rst_i;
-
-  always_comb begin
-    skid_in = '0;
-    skid_in.slot = head;
-    if (w_pass) begin
-      skid_in.w = slv_req_i.w;
-    end else begin
-      skid_in.w.last = (w_beats_q[head] == len_q[head]);
-    end
-  end
-
-  assign skid_in_valid = w_pass ? (slv_req_i.w_valid && !core_rst_i) : w_pad;
-  assign skid_push = skid_in_valid && skid_in_ready;
-  assign cache_w_hs = slv_req_i.w_valid && !core_rst_i &&
-                      (w_pass ? skid_in_ready : (w_sink || ref_sink));
-
-  logic   w_out_valid;
-  w_out_t w_out;
-  logic   pin_w_hs;
-  logic   w_stall;      // a W beat waits at the pins
-
-  ib_skid_buffer #(
-    .data_t(w_out_t)
-  ) u_w_skid (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (skid_in_valid),
-    .in_ready_o (skid_in_ready),
-    .in_data_i  (skid_in),
-    .out_valid_o(w_out_valid),
-    .out_ready_i(mst_rsp_i.w_ready),
-    .out_data_o (w_out)
+  ib_axi_timeout_wr_port_w #(
+    .w_t  (w_t),
+    .Slots(Slots)
+  ) u_port_w (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .aw_push_i   (aw_push),
+    .aw_slot_i   (alloc_slot),
+    .aw_len_i    (slv_req_i.aw.len),
+    .aw_ready_o  (port_order_ready),
+    .expired_i   (expired_q),
+    .orphan_i    (orphan_q),
+    .pass_valid_i(w_pass_valid),
+    .pass_slot_i (w_pass_slot),
+    .pass_w_i    (w_pass_w),
+    .pass_ready_o(w_pass_ready),
+    .push_vec_o  (w_push_vec),
+    .push_last_o (w_push_last),
+    .push_pad_o  (w_push_pad),
+    .w_valid_o   (mst_w_valid),
+    .w_o         (mst_w),
+    .w_ready_i   (mst_rsp_i.w_ready),
+    .pin_vec_o   (w_pin_vec),
+    .stall_vec_o (w_stall_vec),
+    .held_o      (w_held),
+    .head_valid_o(pw_head_valid),
+    .head_slot_o (pw_head)
   );
 
-  assign pin_w_hs = w_out_valid && mst_rsp_i.w_ready;
-  assign w_stall = w_out_valid && !mst_rsp_i.w_ready;
-  assign held_o = aw_out_valid || w_out_valid;
+  assign held_o = aw_out_valid || w_held;
 
   // ---------------------------------------------------------------------------------------------
   // B from the pins through a skid buffer: BREADY is the skid register's free flag
@@ -370,7 +372,6 @@ module ib_axi_timeout_wr #(
   slot_t          synth_slot;
   vec_t           synth_cand;
   logic           slv_b_hs;
-  logic [31:0]    ref_addr_q;
 
   assign synth_cand = valid_q & expired_q & ~cache_done_q & ~orphan_q & w_cache_done_q;
 
@@ -386,7 +387,7 @@ module ib_axi_timeout_wr #(
       bsel = bsel_q;
     end else if (synth_cand != '0) begin
       bsel = BSEL_SYNTH;
-    end else if (ref_valid_q && ref_w_done_q) begin
+    end else if (ref_b_valid) begin
       bsel = BSEL_REF;
     end else if (fwd_ok) begin
       bsel = BSEL_PORT;
@@ -413,7 +414,7 @@ module ib_axi_timeout_wr #(
   always_comb begin
     slv_rsp_o = '0;
     slv_rsp_o.aw_ready = aw_ready;
-    slv_rsp_o.w_ready = !core_rst_i && (w_pass ? skid_in_ready : (w_sink || ref_sink));
+    slv_rsp_o.w_ready = slv_w_ready;
     slv_rsp_o.b_valid = (bsel != BSEL_NONE);
     unique case (bsel)
       BSEL_SYNTH: begin
@@ -421,7 +422,7 @@ module ib_axi_timeout_wr #(
         slv_rsp_o.b.resp = AXI_RESP_SLVERR;
       end
       BSEL_REF: begin
-        slv_rsp_o.b.id = ref_cid_q;
+        slv_rsp_o.b.id = ref_cid;
         slv_rsp_o.b.resp = AXI_RESP_SLVERR;
       end
       BSEL_PORT: begin
@@ -439,56 +440,13 @@ module ib_axi_timeout_wr #(
     mst_req_o = '0;
     mst_req_o.aw_valid = aw_out_valid;
     mst_req_o.aw = aw_out.ax;
-    mst_req_o.w_valid = w_out_valid;
-    mst_req_o.w = w_out.w;
+    mst_req_o.w_valid = mst_w_valid;
+    mst_req_o.w = mst_w;
     mst_req_o.b_ready = b_ready_pin;
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Refusal register: an AW whose W beats are taken and dropped, then one SLVERR B
-  // ---------------------------------------------------------------------------------------------
-  logic ref_hs;
-  logic ref_w_last;
-  logic ref_rpt_q;
-  logic ref_rpt_ack;
-
+  // The refusal register (in u_cache_w) is free again once its B is taken.
   assign ref_hs = slv_b_hs && (bsel == BSEL_REF);
-  assign ref_w_last = ref_sink && slv_req_i.w_valid && slv_req_i.w.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_valid_q <= 1'b0;
-      ref_w_done_q <= 1'b0;
-    end else if (core_rst_i) begin
-      ref_valid_q <= 1'b0;
-      ref_w_done_q <= 1'b0;
-    end else if (ref_take) begin
-      ref_valid_q <= 1'b1;
-      ref_w_done_q <= 1'b0;
-    end else begin
-      if (ref_w_last) ref_w_done_q <= 1'b1;
-      if (ref_hs) ref_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_rpt_q <= 1'b0;
-    end else if (ref_take && !ref_rpt_q) begin
-      ref_rpt_q <= 1'b1;
-    end else if (ref_rpt_ack) begin
-      ref_rpt_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ref_take) begin
-      ref_cid_q <= slv_req_i.aw.id;
-    end
-    if (ref_take && !ref_rpt_q) begin
-      ref_addr_q <= slv_req_i.aw.addr;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Per-slot next state
@@ -496,11 +454,7 @@ module ib_axi_timeout_wr #(
   vec_t fwd_hs_vec;
   vec_t synth_hs_vec;
   vec_t drop_hs_vec;      // a B of the slot was taken from the port and dropped
-  vec_t w_cache_vec;      // a W beat of the slot was taken from the cache
-  vec_t w_push_vec;       // a W beat of the slot went into the skid buffer
-  vec_t w_pin_vec;        // a W beat of the slot was accepted at the pins
   vec_t pin_aw_vec;
-  vec_t w_stall_vec;
   vec_t progress_vec;
   vec_t pin_hit_vec;      // the pins offer a B of the slot
   vec_t pin_b_vec;        // a B of the slot is taken from the pins into the skid buffer
@@ -530,10 +484,6 @@ module ib_axi_timeout_wr #(
       fwd_hs_vec[i] = slv_b_hs && (bsel == BSEL_PORT) && hit_vec[i];
       synth_hs_vec[i] = slv_b_hs && (bsel == BSEL_SYNTH) && (synth_slot == slot_t'(i));
       drop_hs_vec[i] = drop_b && hit_vec[i];
-      w_cache_vec[i] = cache_w_hs && !head_ref && (head == slot_t'(i));
-      w_push_vec[i] = skid_push && (head == slot_t'(i));
-      w_pin_vec[i] = pin_w_hs && (w_out.slot == slot_t'(i));
-      w_stall_vec[i] = w_stall && (w_out.slot == slot_t'(i));
       pin_aw_vec[i] = pin_aw_hs && (aw_out.slot == slot_t'(i));
       // Progress is counted at the pins (AW, W and B as they are taken there) and at the
       // cache's W beats, so the limits count from the pins whatever the skid buffers hold.
@@ -541,7 +491,7 @@ module ib_axi_timeout_wr #(
                        (pid_q[i] == mst_rsp_i.b.id);
       pin_b_vec[i] = pin_hit_vec[i] && b_ready_pin;
       waiting_vec[i] = pin_hit_vec[i] || (queued_q[i] != 2'd0);
-      progress_vec[i] = (w_cache_vec[i] && w_pass) || w_pin_vec[i] || pin_aw_vec[i] ||
+      progress_vec[i] = (w_cache_vec[i] && w_cache_pass) || w_pin_vec[i] || pin_aw_vec[i] ||
                         pin_b_vec[i] || synth_hs_vec[i];
       counting_vec[i] = valid_q[i] && !expired_q[i] && (!port_done_q[i] || !cache_done_q[i]);
       hs_phase[i] = (noaddr_q[i] && !absorbed_q[i]) || w_stall_vec[i];
@@ -550,18 +500,18 @@ module ib_axi_timeout_wr #(
                                      ((rsp_limit_i != '0) && (cnt_q[i] >= rsp_limit_i)));
       // A write is released only while no W beat waits at the pins, so that no beat of it
       // can be left in the W skid buffer when its slot is reused.
-      release_vec[i] = quar_vec[i] && !noaddr_q[i] && w_port_done_q[i] && !w_out_valid &&
+      release_vec[i] = quar_vec[i] && !noaddr_q[i] && w_port_done_q[i] && !w_held &&
                        !waiting_vec[i] &&
                        id_release_i[pid_q[i]];
       err_first_vec[i] = fwd_hs_vec[i] && fwd_resp[1];
-      cut_first_vec[i] = w_push_vec[i] && !w_pass && orphan_q[i] && !expired_q[i] &&
+      cut_first_vec[i] = w_push_vec[i] && w_push_pad && orphan_q[i] && !expired_q[i] &&
                          !cut_q[i];
       late_vec[i] = drop_hs_vec[i] && expired_q[i];
       port_done_d[i] = port_done_q[i] || fwd_hs_vec[i] || drop_hs_vec[i] || release_vec[i];
       cache_done_d[i] = cache_done_q[i] || core_rst_i || fwd_hs_vec[i] || synth_hs_vec[i];
       w_cache_done_d[i] = w_cache_done_q[i] || core_rst_i ||
-                          (w_cache_vec[i] && slv_req_i.w.last);
-      w_port_done_d[i] = w_port_done_q[i] || (w_push_vec[i] && skid_in.w.last);
+                          (w_cache_vec[i] && w_cache_last);
+      w_port_done_d[i] = w_port_done_q[i] || (w_push_vec[i] && w_push_last);
       rpt_tmo_d[i] = expire_vec[i] || (rpt_tmo_q[i] && !(tmo_ack_i && tmo_pick[i]));
       rpt_oth_d[i] = err_first_vec[i] || cut_first_vec[i] ||
                      (rpt_oth_q[i] && !(oth_ack_i && oth_pick[i]));
@@ -571,10 +521,6 @@ module ib_axi_timeout_wr #(
   // An AW or a W beat that the port did not accept within its limit blocks its channel.
   assign iso_set_o = (expire_vec & hs_phase) != '0;
   assign late_o = (late_vec != '0);
-
-  assign head_pop = head_valid &&
-                    (head_ref ? (!ref_valid_q || ref_w_done_q || ref_w_last) :
-                                (w_cache_done_d[head] && w_port_done_d[head]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -656,7 +602,6 @@ module ib_axi_timeout_wr #(
         cid_q[i] <= slv_req_i.aw.id;
         pid_q[i] <= id_alloc_i;
         addr_q[i] <= slv_req_i.aw.addr;
-        len_q[i] <= slv_req_i.aw.len;
         force_resp_q[i] <= (inj_mode_i == AXI_INJ_SLVERR) ? AXI_RESP_SLVERR :
                            (inj_mode_i == AXI_INJ_DECERR) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
       end
@@ -669,16 +614,6 @@ module ib_axi_timeout_wr #(
         oth_syn_q[i] <= '0;
         oth_syn_q[i][AxiSynBurst] <= 1'b1;
         oth_fatal_q[i] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < Slots; i++) begin
-      if (take_o && alloc_vec[i]) begin
-        w_beats_q[i] <= '0;
-      end else if (w_push_vec[i]) begin
-        w_beats_q[i] <= w_beats_q[i] + 8'd1;
       end
     end
   end
@@ -752,12 +687,12 @@ module ib_axi_timeout_wr #(
 
   assign tmo_pick = lowest(rpt_tmo_q);
   assign oth_pick = lowest(rpt_oth_q);
-  assign ref_rpt_ack = oth_ack_i && (rpt_oth_q == '0) && ref_rpt_q;
-  assign stray_pick = (rpt_oth_q == '0) && !ref_rpt_q && stray_q;
+  assign ref_rpt_ack = oth_ack_i && (rpt_oth_q == '0) && ref_rpt;
+  assign stray_pick = (rpt_oth_q == '0) && !ref_rpt && stray_q;
   assign tmo_idx = encode(tmo_pick);
   assign oth_idx = encode(oth_pick);
   assign tmo_valid_o = (rpt_tmo_q != '0);
-  assign oth_valid_o = (rpt_oth_q != '0) || ref_rpt_q || stray_q;
+  assign oth_valid_o = (rpt_oth_q != '0) || ref_rpt || stray_q;
 
   always_comb begin
     tmo_event_o = '0;
@@ -781,8 +716,8 @@ module ib_axi_timeout_wr #(
       oth_event_o.addr = addr_q[oth_idx];
       oth_event_o.id = 4'(pid_q[oth_idx]);
       oth_event_o.syndrome = oth_syn_q[oth_idx];
-    end else if (ref_rpt_q) begin
-      oth_event_o.addr = ref_addr_q;
+    end else if (ref_rpt) begin
+      oth_event_o.addr = ref_addr;
       oth_event_o.syndrome[1:0] = AXI_RESP_SLVERR;
       oth_event_o.syndrome[AxiSynNoAddr] = 1'b1;
     end else begin
@@ -797,16 +732,27 @@ module ib_axi_timeout_wr #(
   a_b_held : assert property (@(posedge clk_i) disable iff (!rst_ni || core_rst_i)
                               slv_rsp_o.b_valid && !slv_req_i.b_ready |=> core_rst_i ||
                               (slv_rsp_o.b_valid && $stable(slv_rsp_o.b)));
-  // AW and W at the pins: held and stable until accepted, through core resets too.
+  // AW at the pins: held and stable until accepted, through core resets too (W: u_port_w).
   a_aw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=>
                                mst_req_o.aw_valid && $stable(mst_req_o.aw));
-  a_w_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                              mst_req_o.w_valid && !mst_rsp_i.w_ready |=>
-                              mst_req_o.w_valid && $stable(mst_req_o.w));
-  // The order FIFO has a place for every slot and the refusal.
+  // The cache-side W order has a place for every slot and the refusal, the port-side one for
+  // every slot.
   a_order_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                   (take_o || ref_take) |-> order_in_ready);
+  a_port_order_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       aw_push |-> port_order_ready);
+  // Each order's head is a live slot that still owes beats on that side: the cache side holds
+  // no orphaned slot (the core reset empties it), the port side no absorbed one.
+  a_cw_head_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                    cw_head_valid && !cw_head_ref |-> valid_q[cw_head] &&
+                                    !w_cache_done_q[cw_head] && !orphan_q[cw_head]);
+  a_pw_head_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                    pw_head_valid |-> valid_q[pw_head] &&
+                                    !w_port_done_q[pw_head] && !absorbed_q[pw_head]);
+  // The refused write's B is offered only when due, and taken once (u_cache_w checks the rest).
+  a_ref_b_due : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                 (bsel == BSEL_REF) |-> ref_b_valid);
   for (genvar gi = 0; gi < Slots; gi++) begin : g_id_once
     for (genvar gj = gi + 1; gj < Slots; gj++) begin : g_pair
       a_id_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -820,7 +766,7 @@ module ib_axi_timeout_wr #(
                                             (cache_done_q & (fwd_hs_vec | synth_hs_vec)) == '0);
   a_iso_answers : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    isolated_i && !core_rst_i && slv_req_i.aw_valid &&
-                                   !ref_valid_q && (id_match == '0) && order_in_ready |->
+                                   !ref_valid && (id_match == '0) && order_in_ready |->
                                    slv_rsp_o.aw_ready);
   for (genvar gi = 0; gi < Slots; gi++) begin : g_bounded
     a_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
