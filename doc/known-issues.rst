@@ -182,7 +182,10 @@ Weaknesses found by tests, probes or reading
   the registers' limits and release pulses cross from the core reset's domain into the
   power-on adapters without a reset-domain qualifier (a compare in the cycle the core reset
   asserts may see the old or the new limit); the adapters assume a core reset of at least two
-  cycles (``u_core_rst_sync`` gives that).
+  cycles (``u_core_rst_sync`` gives that); a write taken before the isolation whose W beats
+  queue behind the padding of a burst that the W channel no longer takes expires only at its
+  response limit (``AXI_TMO_D``, as none of its beats is presented at the pins; never with 0),
+  and a refused write given after it by the cache waits as long for its B.
 * Fault collector (``doc/fault.rst``): the first-event record holds the first uncorrected or
   fatal event to leave the queue, which may not be the first to arrive when several arrive
   within a few cycles; a core reset asserts asynchronously into the power-on-domain collector,
