@@ -4,8 +4,8 @@
 # state on a fixed seed with assertions on, and writes its last "PASS <name>" or "FAIL <name>"
 # line to the .result file; a failed build, a crash, a failed assertion or a log without a
 # verdict gives a FAIL line.
-TESTS_FAULT := tb_fault_axi tb_fault_axi_i tb_fault_axi_wdead tb_fault_log tb_fault_wdt tb_fault_pp tb_fault_queue \
-  tb_fault_esc
+TESTS_FAULT := tb_fault_axi tb_fault_axi_i tb_fault_axi_wdead tb_fault_log tb_fault_wdt \
+  tb_fault_pp tb_fault_queue tb_fault_esc
 
 BUILD ?= build
 VERILATOR ?= verilator
