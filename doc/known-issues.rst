@@ -68,8 +68,9 @@ Features not yet complete
   ``mip``'s MSIP, MTIP and MEIP take the RTL's value (only the undefined bits are checked).
 * The 600-line rule: ``rtl/lsu/ib_lsu.sv`` (1,045 lines, about 800 of logic: the operation
   state machine and registers), ``rtl/core/ib_backend.sv`` (714), ``rtl/dcache/ib_dcache.sv``
-  (about 740 of logic), ``rtl/fault/ib_axi_timeout_rd.sv`` (751) and
-  ``rtl/fault/ib_axi_timeout_wr.sv`` (835) are past the split point. The D-cache's AMO
+  (about 740 of logic), ``rtl/fault/ib_axi_timeout_rd.sv`` (751, about 590 of logic) and
+  ``rtl/fault/ib_axi_timeout_wr.sv`` (781, about 620 of logic; its W paths are in two
+  sub-modules) are at or past the split point. The D-cache's AMO
   arithmetic is not shared with ``ib_lsu_amo``.
 
 Failing tests
@@ -168,7 +169,10 @@ Weaknesses found by tests, probes or reading
   the registers' limits and release pulses cross from the core reset's domain into the
   power-on adapters without a reset-domain qualifier (a compare in the cycle the core reset
   asserts may see the old or the new limit); the adapters assume a core reset of at least two
-  cycles (``u_core_rst_sync`` gives that).
+  cycles (``u_core_rst_sync`` gives that); a write taken before the isolation whose W beats
+  queue behind the padding of a burst that the W channel no longer takes expires only at its
+  response limit (``AXI_TMO_D``, as none of its beats is presented at the pins; never with 0),
+  and a refused write given after it by the cache waits as long for its B.
 * Fault collector (``doc/fault.rst``): the first-event record holds the first uncorrected or
   fatal event to leave the queue, which may not be the first to arrive when several arrive
   within a few cycles; a core reset asserts asynchronously into the power-on-domain collector,

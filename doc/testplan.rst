@@ -679,6 +679,20 @@ release through AXI_ISO, recovery                             (causes, entries, 
 Posted uncached and device stores   ``bus_order``             order, model
 against later peripheral accesses
 and fences, at the pins
+A write-back whose AW was accepted  ``bus_dead_w_refuse``     self (every field of the write-
+and whose W channel then stops for                            back's timeout entry and of the
+good (AXI_HS_TMO 80), then an                                 D-cache's fatal entry, against the
+uncached store, a fence and a load                            AW's pin ID; AXI_ISO = ISO_D |
+through the isolated master; then                             HELD_D; the refusal's entry, all
+release and recovery                                          but its ID, and the D-cache's fatal
+                                                              entry of the refused store; no AW
+                                                              of the store at the pins; the
+                                                              load's access fault), model, no
+                                                              hang (100,000-cycle watchdog)
+The same with the write-back's AW  ``bus_dead_aw_refuse``    as ``bus_dead_w_refuse`` (the
+never accepted (its W beats wait                              timeout's syndrome with bit 4, no
+for their address)                                            AW handshake at the pins, one
+                                                              write-back ID in both entries)
 A refill that ends in SLVERR with a ``dcache_wb_once``        self (the data agent's count of
 dirty victim, then a store to the                             write bursts of the line at the
 victim and cbo.clean of it                                    pins: exactly 1, the victim's
@@ -1076,7 +1090,9 @@ data written to its row (``doc/tcm.rst``, *What was run*).
 The fault collector has its own benches (``dv/tb_fault``, ``make test-fault``):
 ``tb_fault_axi`` and ``tb_fault_axi_i`` (AXI timeout unit of the data and instruction
 masters against a model of ``doc/fault.rst``, responses early, at the limit, past it and
-never, injection, stray responses, quarantine), ``tb_fault_log`` (registers, event queue and
+never, injection, stray responses, quarantine), ``tb_fault_axi_wdead`` (the data master with a
+W channel that stops accepting: refused writes and reads answered while the padding of the
+expired burst is owed to the pins), ``tb_fault_log`` (registers, event queue and
 log, counters, NMI, sticky outputs, lock, injection registers, retire watchdog),
 ``tb_fault_wdt`` (windowed watchdog on two clocks: bark, bite, locks, a reset of either domain
 alone), ``tb_fault_queue`` (event queue under bursts, arrival times, log room and eviction,
