@@ -296,8 +296,8 @@ adapter runs on the power-on reset (see rule 12). Rules:
    quarantined, every new request of it is refused: a read gets its len + 1 SLVERR beats at
    once, a write has its W beats taken and dropped and one SLVERR B, and a refusal is logged
    unless a refusal report of that master is still waiting to be sent (``ERR_SRC_AXI_READ``/
-   ``_WRITE``, syndrome bit 4). Writing 1 to the master's
-   ``AXI_ISO`` bit releases it; software does so after resetting the slave behind it.
+   ``_WRITE``, syndrome bit 4). Writing 1 to the master's ``AXI_ISO`` bit releases it;
+   software does so after resetting the slave behind it.
 9. **Burst length.** The cache always gets len + 1 beats with RLAST on the last. A burst whose
    RLAST comes early gets its missing beats with SLVERR; a burst without RLAST on its last
    expected beat gives that beat as the last with SLVERR and the port's further beats are
