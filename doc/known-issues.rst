@@ -89,6 +89,14 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   then not a latency); a preemption right after a handler's six controller writes takes 21 to
   23 cycles; device entries reach 39 cycles beyond the access. Entries at a waiting load itself
   stay within 20 (``doc/integration.rst``).
+* ``irq_entry_periph_*``, ``irq_entry_device_*`` and ``irq_entry_nmi_*`` (seeds 1 to 3, ftl
+  and channel; source 0 or the NMI raised at a random phase of a load on its bus, in a loop of
+  eight peripheral loads with 27 wait states or Device loads of 40 cycles): in the cycle the
+  load in progress answers, the next load of the loop starts its access (peripheral port, or
+  granted by the D-cache) although the entry is already requested, and the entry waits for one
+  or two further accesses begun after the request: the handler's first instruction comes 74
+  cycles (peripheral loads, the NMI too) and 109 to 111 cycles (Device loads) after the answer
+  of the access in progress, against the bound of 37, and 99 to 152 cycles after the request.
 * ``icache_hit_fetch_ipc`` (``make bench``, target >= 1.9): 1.897 in the ``.ci/run`` of this
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before

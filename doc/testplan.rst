@@ -84,6 +84,14 @@ irq        every interrupt request of the program gives exactly one controller e
            there is no request matching, the model checks every entry and at least one line
            raised in four must have been entered; every device read at the data master
            belongs to one retired device load (none repeated) (``dv/env/ib_test_irq.sv``)
+entry      ``ib_test_irq_entry``, the test bench driving irq_i[0] or nmi_i itself: one entry per
+           request and none else, every round run; behind an access in progress (the line
+           raised at a random phase of a peripheral or Device load on its bus, at least 6
+           cycles before its answer): the entry after the answer, the handler's first
+           instruction at most 37 cycles after it, no access begun at the pins after the
+           request before the entry, the worst printed against 20 cycles beyond the access;
+           the premise (the access on the pins at the request); device reads at the data
+           master equal to device loads retired (``dv/env/ib_test_irq_entry.sv``)
 slot       a directed trap test's premise: every instruction the program names with a symbol
            ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
            (``ib_checker::trap_slot_error``)
@@ -413,6 +421,17 @@ AMO misses with eviction, loads at                            (``dv/known_failin
 handlers that write the controller
 six times), device and peripheral
 loads
+Entry behind a peripheral load in   ``irq_entry_periph_*``    model, self, entry, periph;
+progress: a loop of eight loads                               fails (``dv/known_failing.txt``)
+(27 wait states each), source 0
+raised at a random phase of a load
+on the port, 32 entries, seeds 1-3
+Entry behind a Device load in       ``irq_entry_device_*``    model, self, entry, axi; fails
+progress: the same loop on Device                             (``dv/known_failing.txt``)
+words read in 40 cycles
+NMI entry behind a peripheral load  ``irq_entry_nmi_*``       model, self, entry, periph;
+in progress: the same loop, nmi_i                             fails (``dv/known_failing.txt``)
+instead of the source
 Equal priorities pending in one     ``irq_tiebreak``          model (the exact winner), self
 cycle: the lower source number                                (entry order from IVR)
 first, in one group, across groups

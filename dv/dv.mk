@@ -218,6 +218,24 @@ TB_TEST_irq_user_sp_guard := irq
 # The pop on the mret that ends a controller handler with an exception taken inside it.
 TB_TEST_irq_pop_exc := irq
 
+# Entries measured at the pins behind the accesses a loop keeps on its bus (ib_test_irq_entry,
+# dv/tests/cases/irq_entry.h; doc/integration.rst, "Interrupts"), 60-cycle data memory: source 0
+# behind peripheral loads with 27 wait states and behind Device loads of 40 cycles, and the NMI
+# behind the peripheral loads; each on three seeds (+verilator+seed+<n> seeds the request
+# phases and delays of the test bench).
+IRQ_ENTRY_KINDS := periph device nmi
+IRQ_ENTRY_SEEDS := 1 2 3
+TESTS_TOP_IRQ_ENTRY := $(foreach k,$(IRQ_ENTRY_KINDS),\
+  $(foreach s,$(IRQ_ENTRY_SEEDS),irq_entry_$(k)_$(s)))
+TESTS_TOP += $(TESTS_TOP_IRQ_ENTRY)
+$(foreach k,$(IRQ_ENTRY_KINDS),$(foreach s,$(IRQ_ENTRY_SEEDS),\
+  $(eval TB_TEST_irq_entry_$(k)_$(s) := irq_entry)\
+  $(eval TB_ELF_irq_entry_$(k)_$(s) := irq_entry_$(k))\
+  $(eval TB_ARGS_irq_entry_$(k)_$(s) := +daxi_latency=60 +verilator+seed+$(s))))
+$(foreach c,$(CFGS),$(foreach k,$(IRQ_ENTRY_KINDS),$(BUILD)/sw/$(c)/irq_entry_$(k).elf)): \
+  dv/tests/cases/irq_entry.h
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_device.elf): dv/tests/cases/irq_entry_periph.S
+
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood
 TESTS_TOP += $(TESTS_TOP_FAULTC)
