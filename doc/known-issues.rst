@@ -97,6 +97,19 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   or two further accesses begun after the request: the handler's first instruction comes 74
   cycles (peripheral loads, the NMI too) and 109 to 111 cycles (Device loads) after the answer
   of the access in progress, against the bound of 37, and 99 to 152 cycles after the request.
+* ``irq_entry_uncached_*`` (seeds 1 to 3, ftl and channel; a loop of one Uncached load at
+  60-cycle data memory, a first interrupt that abandons the load on its bus, a second 20 to 70
+  cycles after the first handler's ``mret``): the load executed again after the abandonment
+  is not abandonable, and the second entry waits for its whole bus read: 72 to 91 cycles after
+  the request, 27 to 32 of 64 entries above the specification's 20 cycles and 19 to 24 above
+  35 (first entries take 11).
+* ``irq_entry_fencei_*`` (seeds 1 to 3, ftl and channel; a loop of six stores to Memory and
+  ``fence.i``, a first interrupt at a random cycle, a second 20 to 300 cycles after the first
+  handler's ``mret``): an entry that meets a ``fence.i`` executed again after one abandoned in
+  its I-cache invalidate waits for that invalidate (one cycle a set): up to 271 cycles on ftl,
+  61 on channel, 3 or 4 of 64 entries above 20 cycles. Entries that abandon a ``fence.i`` take
+  up to 26 cycles; on channel, entries in the first round, at the run's first ``fence.i``
+  whose six stores miss, took 89, 269 and 49 cycles (seeds 1, 2 and 3).
 * ``icache_hit_fetch_ipc`` (``make bench``, target >= 1.9): 1.897 in the ``.ci/run`` of this
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before

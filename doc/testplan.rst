@@ -90,8 +90,10 @@ entry      ``ib_test_irq_entry``, the test bench driving irq_i[0] or nmi_i itsel
            cycles before its answer): the entry after the answer, the handler's first
            instruction at most 37 cycles after it, no access begun at the pins after the
            request before the entry, the worst printed against 20 cycles beyond the access;
-           the premise (the access on the pins at the request); device reads at the data
-           master equal to device loads retired (``dv/env/ib_test_irq_entry.sv``)
+           otherwise every entry within 20 cycles of its request; the premise of each kind
+           (the access on the pins at the request; most first Uncached entries abandon their
+           read; some first entries at the fence.i); device reads at the data master equal to
+           device loads retired (``dv/env/ib_test_irq_entry.sv``)
 slot       a directed trap test's premise: every instruction the program names with a symbol
            ``ib_trap_slot<s>_<name>`` trapped at least once in retire slot ``s``
            (``ib_checker::trap_slot_error``)
@@ -432,6 +434,16 @@ words read in 40 cycles
 NMI entry behind a peripheral load  ``irq_entry_nmi_*``       model, self, entry, periph;
 in progress: the same loop, nmi_i                             fails (``dv/known_failing.txt``)
 instead of the source
+A second interrupt 20 to 70 cycles  ``irq_entry_uncached_*``  model, self, entry; fails
+after the mret of one that                                    (``dv/known_failing.txt``)
+abandoned an Uncached load on its
+bus (a loop of one Uncached load,
+60-cycle data memory), 32 rounds
+Two interrupts a round over a loop  ``irq_entry_fencei_*``    model, self, entry, memory;
+of six stores to Memory and                                   fails (``dv/known_failing.txt``)
+fence.i, the second 20 to 300
+cycles after the first handler's
+mret, 32 rounds
 Equal priorities pending in one     ``irq_tiebreak``          model (the exact winner), self
 cycle: the lower source number                                (entry order from IVR)
 first, in one group, across groups

@@ -202,10 +202,10 @@ Classes
    when the program asks for one through ``IB_TB_NMI_ARM``, a given number of cycles after
    that store retires), the check that each pulse was taken once and, with
    ``+nmi_latency``, the NMI latency; ``ib_test_irq_entry`` drives irq_i[0] or nmi_i itself, at
-   random phases of the peripheral or Device reads that a program's loop keeps on its bus, and
-   measures each entry at the pins: the edge that captures the request, the answer of the access
-   in progress and the retirement of the handler's first instruction
-   (``dv/tests/cases/irq_entry.h``).
+   random phases of the peripheral, Device or Uncached reads that a program's loop keeps on its
+   bus or at random cycles of a loop of stores and fence.i, and measures each entry at the pins:
+   the edge that captures the request, the answer of the access in progress and the retirement
+   of the handler's first instruction (``dv/tests/cases/irq_entry.h``).
 
 Software
 --------

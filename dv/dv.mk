@@ -220,10 +220,11 @@ TB_TEST_irq_pop_exc := irq
 
 # Entries measured at the pins behind the accesses a loop keeps on its bus (ib_test_irq_entry,
 # dv/tests/cases/irq_entry.h; doc/integration.rst, "Interrupts"), 60-cycle data memory: source 0
-# behind peripheral loads with 27 wait states and behind Device loads of 40 cycles, and the NMI
-# behind the peripheral loads; each on three seeds (+verilator+seed+<n> seeds the request
-# phases and delays of the test bench).
-IRQ_ENTRY_KINDS := periph device nmi
+# behind peripheral loads with 27 wait states and behind Device loads of 40 cycles, the NMI
+# behind the peripheral loads, a second interrupt after one that abandoned an Uncached load,
+# and two interrupts a round over stores and fence.i; each on three seeds
+# (+verilator+seed+<n> seeds the request phases and delays of the test bench).
+IRQ_ENTRY_KINDS := periph device nmi uncached fencei
 IRQ_ENTRY_SEEDS := 1 2 3
 TESTS_TOP_IRQ_ENTRY := $(foreach k,$(IRQ_ENTRY_KINDS),\
   $(foreach s,$(IRQ_ENTRY_SEEDS),irq_entry_$(k)_$(s)))
@@ -235,6 +236,7 @@ $(foreach k,$(IRQ_ENTRY_KINDS),$(foreach s,$(IRQ_ENTRY_SEEDS),\
 $(foreach c,$(CFGS),$(foreach k,$(IRQ_ENTRY_KINDS),$(BUILD)/sw/$(c)/irq_entry_$(k).elf)): \
   dv/tests/cases/irq_entry.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_device.elf): dv/tests/cases/irq_entry_periph.S
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_fencei.elf): dv/tests/cases/dcache_test.h
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood
