@@ -96,7 +96,9 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   granted by the D-cache) although the entry is already requested, and the entry waits for one
   or two further accesses begun after the request: the handler's first instruction comes 74
   cycles (peripheral loads, the NMI too) and 109 to 111 cycles (Device loads) after the answer
-  of the access in progress, against the bound of 37, and 99 to 152 cycles after the request.
+  of the access in progress, against the test's bound of 37 (the target of such entries is 20
+  cycles plus the access, ``irq_latency_device_cycles``), and 99 to 152 cycles after the
+  request.
 * ``irq_entry_uncached_*`` (seeds 1 to 3, ftl and channel; a loop of one Uncached load at
   60-cycle data memory, a first interrupt that abandons the load on its bus, a second 20 to 70
   cycles after the first handler's ``mret``): the load executed again after the abandonment
