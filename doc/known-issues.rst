@@ -110,8 +110,9 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   handler's ``mret``): an entry that meets a ``fence.i`` executed again after one abandoned in
   its I-cache invalidate waits for that invalidate (one cycle a set): up to 271 cycles on ftl,
   61 on channel, 3 or 4 of 64 entries above 20 cycles. Entries that abandon a ``fence.i`` take
-  up to 26 cycles; on channel, entries in the first round, at the run's first ``fence.i``
-  whose six stores miss, took 89, 269 and 49 cycles (seeds 1, 2 and 3).
+  up to 26 cycles. On channel, an entry requested while the run's first ``fence.i`` waits for
+  the store buffer to drain its six stores, which miss (one MSHR, 60-cycle refills), waits for
+  the whole drain: 89, 269 and 49 cycles (seeds 1, 2 and 3).
 * ``icache_hit_fetch_ipc`` (``make bench``, target >= 1.9): 1.897 in the ``.ci/run`` of this
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before
