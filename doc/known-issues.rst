@@ -98,6 +98,14 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   installing; with this seed's memory latencies the install takes the injection. It passes on
   ftl and on channel with seeds 2, 3 and 6 to 9; the program needs to wait for the install.
 
+* ``bus_dead_w_refuse`` (ftl and channel): after a write-back's W beat times out at a port
+  that accepted its AW and never takes a W beat, the data master is isolated as specified, but
+  the uncached store that follows is never answered: its refusal waits behind the expired
+  write, whose padded W beats the port never takes (``ib_axi_timeout_wr``), so no SLVERR B
+  reaches the D-cache, the fence after the store never completes and the core hangs until the
+  cycle watchdog ends the run (``doc/fault.rst``, "AXI master adapters" rule 8, and "Reset
+  domains": every bus access ends within its timeout).
+
 Missed targets
 --------------
 
@@ -133,6 +141,9 @@ Missed targets
 Data loss and hangs that these leave open
 -----------------------------------------
 
+* A write refused by the isolated data master behind a write whose W beats the port never
+  takes is never answered, and the core hangs at the next fence (``bus_dead_w_refuse``,
+  above).
 * A core reset loses the store buffer's retired stores and the D-cache's dirty lines without a
   report (above).
 * A dirty D-cache line whose tag has a parity error is lost: the access that finds it answers

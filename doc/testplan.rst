@@ -679,6 +679,17 @@ release through AXI_ISO, recovery                             (causes, entries, 
 Posted uncached and device stores   ``bus_order``             order, model
 against later peripheral accesses
 and fences, at the pins
+A write-back whose AW was accepted  ``bus_dead_w_refuse``     self (every field of the write-
+and whose W channel then stops for                            back's timeout entry and of the
+good (AXI_HS_TMO 80), then an                                 D-cache's fatal entry, against the
+uncached store, a fence and a load                            AW's pin ID; AXI_ISO = ISO_D |
+through the isolated master; then                             HELD_D; the refusal's entry, all
+release and recovery                                          but its ID, and the D-cache's fatal
+                                                              entry of the refused store; no AW
+                                                              of the store at the pins; the
+                                                              load's access fault), model, no
+                                                              hang (100,000-cycle watchdog);
+                                                              fails (``doc/known-issues.rst``)
 A refill that ends in SLVERR with a ``dcache_wb_once``        self (the data agent's count of
 dirty victim, then a store to the                             write bursts of the line at the
 victim and cbo.clean of it                                    pins: exactly 1, the victim's
