@@ -104,7 +104,9 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   write, whose padded W beats the port never takes (``ib_axi_timeout_wr``), so no SLVERR B
   reaches the D-cache, the fence after the store never completes and the core hangs until the
   cycle watchdog ends the run (``doc/fault.rst``, "AXI master adapters" rule 8, and "Reset
-  domains": every bus access ends within its timeout).
+  domains": every bus access ends within its timeout). ``bus_dead_aw_refuse`` hangs the same
+  way when the port never accepts the write-back's AW and so takes none of its W beats (an
+  AXI4 slave may wait for the address before it takes the data).
 
 Missed targets
 --------------
@@ -143,7 +145,7 @@ Data loss and hangs that these leave open
 
 * A write refused by the isolated data master behind a write whose W beats the port never
   takes is never answered, and the core hangs at the next fence (``bus_dead_w_refuse``,
-  above).
+  ``bus_dead_aw_refuse``, above).
 * A core reset loses the store buffer's retired stores and the D-cache's dirty lines without a
   report (above).
 * A dirty D-cache line whose tag has a parity error is lost: the access that finds it answers

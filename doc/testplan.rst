@@ -690,6 +690,11 @@ release and recovery                                          but its ID, and th
                                                               load's access fault), model, no
                                                               hang (100,000-cycle watchdog);
                                                               fails (``doc/known-issues.rst``)
+The same with the write-back's AW  ``bus_dead_aw_refuse``    as ``bus_dead_w_refuse`` (the
+never accepted (its W beats wait                              timeout's syndrome with bit 4, no
+for their address)                                            AW handshake at the pins, one
+                                                              write-back ID in both entries);
+                                                              fails (``doc/known-issues.rst``)
 A refill that ends in SLVERR with a ``dcache_wb_once``        self (the data agent's count of
 dirty victim, then a store to the                             write bursts of the line at the
 victim and cbo.clean of it                                    pins: exactly 1, the victim's

@@ -174,17 +174,19 @@ $(foreach t,bus_lost bus_dead_port bus_order,$(eval TB_TEST_$(t) := bus_fault))
 TB_ARGS_bus_order := +order_check
 # A hang is found within 400,000 cycles (each lost response is timed out within a few thousand).
 $(foreach t,bus_lost bus_dead_port,$(eval TB_ARGS_$(t) := +timeout=400000))
-$(foreach c,$(CFGS),$(foreach t,bus_lost bus_dead_port dcache_wb_once bus_dead_w_refuse,\
-  $(BUILD)/sw/$(c)/$(t).elf)): \
+$(foreach c,$(CFGS),$(foreach t,bus_lost bus_dead_port dcache_wb_once bus_dead_w_refuse \
+  bus_dead_aw_refuse,$(BUILD)/sw/$(c)/$(t).elf)): \
   dv/tests/cases/bus_mailbox.h dv/tests/cases/fault_mailbox.h sw/include/ib_fault.h
 # A write-back whose AW was accepted and whose W channel then stops for good (AXI_HS_TMO = 80),
 # then an uncached store, a fence and a load through the isolated master: the store is refused
 # at once, every entry is compared in full, and a hang is ended by the cycle watchdog at
-# 100,000 cycles (ib_test_bus_fault).
-TESTS_TOP_BUS += bus_dead_w_refuse
-TESTS_TOP += bus_dead_w_refuse
-TB_TEST_bus_dead_w_refuse := bus_fault
-TB_ARGS_bus_dead_w_refuse := +timeout=100000
+# 100,000 cycles (ib_test_bus_fault). bus_dead_aw_refuse: the same with the write-back's AW
+# never accepted.
+TESTS_TOP_BUS += bus_dead_w_refuse bus_dead_aw_refuse
+TESTS_TOP += bus_dead_w_refuse bus_dead_aw_refuse
+$(foreach t,bus_dead_w_refuse bus_dead_aw_refuse,$(eval TB_TEST_$(t) := bus_fault)\
+  $(eval TB_ARGS_$(t) := +timeout=100000))
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/bus_dead_aw_refuse.elf): dv/tests/cases/bus_dead_w_refuse.c
 
 # Interrupt controller entry, nesting and privilege (doc/irq.rst, doc/pmp.rst).
 TESTS_TOP_IRQ := irq_tiebreak irq_edge_iar irq_pop_mret irq_disabled_entry irq_user_sp \

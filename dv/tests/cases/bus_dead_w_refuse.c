@@ -23,6 +23,9 @@
 // (4) The bench accepts again, software releases the quarantined IDs and the isolation, and an
 //     uncached store and load complete. A hang anywhere is ended by the test bench's cycle
 //     watchdog (+timeout of dv/dv.mk) and fails the test.
+// With DEAD_AW (bus_dead_aw_refuse.c) the agent never accepts the write-back's AW instead: the
+// timeout entry has syndrome bit 4 as well (0x72), no AW handshake is seen at the pins, and
+// both entries carry one write-back ID; the rest is the same.
 #include "bus_mailbox.h"
 
 #define HS_TMO 80u
@@ -35,7 +38,18 @@
 #define WB_ID_LAST 7u
 #define STORE_ID 8u
 #define SYN_SLVERR 2u
+#ifdef DEAD_AW
+// bus_dead_aw_refuse: the write-back's AW is never accepted either (its W beats, presented at
+// the pins beside it, are not taken before their address), so the timeout names the address
+#define STALL_WORD WB_LINE
+#define STALL_CHAN CHAN_D_AW
+#define SYN_WB_TMO \
+  (SYN_SLVERR | IB_FAULT_AXI_SYN_NO_ADDR | IB_FAULT_AXI_SYN_WRITE | IB_FAULT_AXI_SYN_W_CHAN)
+#else
+#define STALL_WORD WB_WORD
+#define STALL_CHAN CHAN_D_W
 #define SYN_WB_TMO (SYN_SLVERR | IB_FAULT_AXI_SYN_WRITE | IB_FAULT_AXI_SYN_W_CHAN)
+#endif
 #define SYN_REFUSED (SYN_SLVERR | IB_FAULT_AXI_SYN_NO_ADDR)
 #define NO_PIN_ID 0xFFu
 #define ID_MASK (0xFu << 12)
@@ -88,11 +102,16 @@ int main(void) {
   store32(WB_WORD, 0x5EED1234u);
   __asm__ volatile("fence rw, rw" : : : "memory");
   mb_call(MB_OP_POISON, WB_WORD, 1, 0);
-  mb_call(MB_OP_STALL, WB_WORD, CHAN_D_W, 0);
+  mb_call(MB_OP_STALL, STALL_WORD, STALL_CHAN, 0);
   (void)mb_call(MB_OP_PIN_ID, 0, 1, 0);  // forgets the AWs seen so far
   __asm__ volatile("cbo.flush (%0)" : : "r"(WB_LINE) : "memory");
   wait_log(2, 0x110);
   uint32_t wb_id = mb_call(MB_OP_PIN_ID, WB_LINE, 1, 0);
+#ifdef DEAD_AW
+  // No AW handshake at the pins: the ID is the one both entries give, the cache's own.
+  expect_eq(wb_id, NO_PIN_ID, 0x112);
+  wb_id = IB_FAULT_LOG_ID(fr(IB_FAULT_LOG_INFO));
+#endif
   check(wb_id >= WB_ID_FIRST && wb_id <= WB_ID_LAST, 0x111);
   expect_pair(INFO(CLASS_UNC, SRC_AXI_TIMEOUT, SYN_WB_TMO, wb_id, 0, 0), INFO_ALL,
               INFO(CLASS_FATAL, SRC_AXI_WRITE, SYN_SLVERR, wb_id, 0, 0), WB_LINE, 0x120);
