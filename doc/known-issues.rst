@@ -108,7 +108,7 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   way when the port never accepts the write-back's AW and so takes none of its W beats (an
   AXI4 slave may wait for the address before it takes the data).
 
-* ``reset_tcm_phase_1`` to ``_3`` (ftl): a core reset, by ``rst_ni`` or by the
+* ``reset_tcm_phase_1`` to ``_3`` (ftl and channel): a core reset, by ``rst_ni`` or by the
   debug module's ``ndmreset`` (a flop of the debug clock), asserted inside a ``clk_i`` cycle
   changes inputs of the TCM banks' macros (request, write enable, address, write codeword) in
   that instant, away from a rising edge of ``clk_i``: the core reset clears core-domain flops
