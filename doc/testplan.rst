@@ -260,8 +260,9 @@ of the debug clock (three seeds),   ``reset_tcm_phase_3``     edge of clk_i), me
 while word, halfword and byte                                 reset both TCMs against the model:
 stores drain into both TCMs and DMA                           each store in flight done whole or
 runs through the slave port; eight                            not at all, every completed DMA
-resets a run, each followed by a                              write, no other row), model (every
-checked restart                                               run), premise (monitors in every
+resets a run (rst_ni while a                                  write, no other row), model (every
+retired store waits for its TCM),                             run), premise (monitors in every
+each followed by a checked restart
                                                               bank, core writes into both TCMs,
                                                               a reset that met a store in
                                                               flight); fails

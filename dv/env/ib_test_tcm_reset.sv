@@ -5,7 +5,8 @@
 // a random picosecond inside the cycle, held 3 to 40 cycles, released at a random picosecond)
 // and the debug module's ndmreset (set and cleared through the APB4 port; a flop of the debug
 // clock, whose phase against clk_i the bench draws at random with +dbg_phase_random), each
-// after a random 300 to 3,000 cycles of the running program. Checks:
+// after a random 300 to 3,000 cycles of the running program (a reset by rst_ni then at the
+// first edge after which a retired store still waits to be written into a TCM). Checks:
 //   pins    ib_tcm_pin_monitor, bound into every bank of both TCMs: no input of a TCM bank's
 //           RAM wrapper (request, write enable, address, write codeword) changes anywhere but
 //           at a rising edge of clk_i, from the start to the end of the test;
@@ -30,6 +31,7 @@ class ib_test_tcm_reset extends ib_test_reset;
   localparam int unsigned HoldMax = 40;
   localparam int unsigned PeriodPs = 2353;
   localparam int unsigned DmaAfterCycles = 200;  // DMA with the core held after the reset
+  localparam int unsigned StoreWaitCycles = 2000;  // for a store in flight before rst_ni
   localparam bit [31:0] LastPasses = 2;
 
   int unsigned resets;
@@ -201,44 +203,41 @@ class ib_test_tcm_reset extends ib_test_reset;
     env.host.wait_done(t);
   endtask
 
-  // One core reset at a random phase; returns once the core has left it, held (fetch_enable
-  // low). rst_ni: the lost writes of the last edge before it; ndmreset: of the last edge at
-  // which the core reset was still high.
+  // One core reset at a random phase, started 1 ps after an edge; returns once the core has
+  // left it, held (fetch_enable low). The lost writes are those of the last edge after which the core still ran (its reset
+  // seen high 1 ps after the edge), so that a core reset that asserts some edges after its
+  // request is followed as well as one that asserts at once.
   task phase_reset(bit use_ndm);
     int unsigned hold;
     bit          ndm_written;
     hold = $urandom_range(HoldMax, HoldMin);
+    ndm_written = 1'b0;
+    note_with_data();
     if (!use_ndm) begin
-      @(env.ctrl.cb);
-      #1;
-      note_with_data();
       #($urandom_range(PeriodPs - 60, 1));
       ctrl_core_reset(1'b0);
-      @(env.ctrl.cb);
-      #1;
-      snap_after();
-      repeat (hold) @(env.ctrl.cb);
-      #($urandom_range(PeriodPs - 1, 1));
-      ctrl_core_reset(1'b1);
-      rst_ni_resets++;
     end else begin
-      ndm_written = 1'b0;
       fork
         begin
           apb_dmcontrol(DmActive | DmNdmreset);
           ndm_written = 1'b1;
         end
       join_none
-      forever begin
-        @(env.ctrl.cb);
-        if (!env.probe.cb.core_rst_n) break;
-        #1;
-        note_with_data();
-      end
+    end
+    forever begin
+      @(env.ctrl.cb);
       #1;
-      snap_after();
-      env.ctrl.fetch_enable = 1'b0;
-      repeat (hold) @(env.ctrl.cb);
+      if (env.probe.core_rst_n !== 1'b1) break;
+      note_with_data();
+    end
+    snap_after();
+    env.ctrl.fetch_enable = 1'b0;
+    repeat (hold) @(env.ctrl.cb);
+    if (!use_ndm) begin
+      #($urandom_range(PeriodPs - 1, 1));
+      ctrl_core_reset(1'b1);
+      rst_ni_resets++;
+    end else begin
       wait (ndm_written);
       apb_dmcontrol(DmActive);
       ndm_resets++;
@@ -270,12 +269,24 @@ class ib_test_tcm_reset extends ib_test_reset;
     if (err != "") fail($sformatf("after reset %0d: %s", r, err));
   endtask
 
-  // The run until the next reset: a random number of cycles, the program still running.
-  task run_gap(int unsigned r);
+  function bit stores_in_flight();
+    return env.store_mon.exp_addr[0].size() + env.store_mon.exp_addr[1].size() != 0;
+  endfunction
+
+  // The run until the next reset: a random number of cycles, the program still running; then,
+  // for a reset by rst_ni, the first edge (at most StoreWaitCycles on) after which a retired
+  // store still waits to be written into a TCM. Returns 1 ps after an edge.
+  task run_gap(int unsigned r, bit target_store);
     int unsigned gap;
     gap = $urandom_range(GapMax, GapMin);
     repeat (gap) begin
       @(env.ctrl.cb);
+      if (env.scoreboard.failed || env.scoreboard.done) break;
+    end
+    for (int unsigned c = 0; c < StoreWaitCycles; c++) begin
+      @(env.ctrl.cb);
+      #1;
+      if (!target_store || stores_in_flight()) break;
       if (env.scoreboard.failed || env.scoreboard.done) break;
     end
     if (env.scoreboard.failed) fail($sformatf("run %0d: %s", r, env.scoreboard.fail_msg));
@@ -335,6 +346,13 @@ class ib_test_tcm_reset extends ib_test_reset;
     $display("ib_tb: %0d resets (%0d rst_ni, %0d ndmreset), %0d met a store in flight, %0d %s",
              rst_ni_resets + ndm_resets, rst_ni_resets, ndm_resets, resets_with_stores,
              settled_words, "words of stores in flight settled");
+    if (ib_tcm_pin_log::total_off_edge != 0) begin
+      fail($sformatf(
+           "%0d TCM macro input changes away from a rising edge of clk_i, first: %s",
+           ib_tcm_pin_log::total_off_edge,
+           ib_tcm_pin_log::first_error
+           ));
+    end
     if (ib_tcm_pin_log::banks_of(1'b1) != banks || ib_tcm_pin_log::banks_of(1'b0) != banks) begin
       fail($sformatf(
            "premise: %0d ITCM and %0d DTCM bank monitors, %0d banks each",
@@ -352,13 +370,6 @@ class ib_test_tcm_reset extends ib_test_reset;
     end
     if (resets_with_stores == 0) fail("premise: no reset met a TCM store in flight");
     if (rst_ni_resets == 0 || ndm_resets == 0) fail("premise: not both kinds of reset ran");
-    if (ib_tcm_pin_log::total_off_edge != 0) begin
-      fail($sformatf(
-           "%0d TCM macro input changes away from a rising edge of clk_i, first: %s",
-           ib_tcm_pin_log::total_off_edge,
-           ib_tcm_pin_log::first_error
-           ));
-    end
   endfunction
 
   virtual task run();
@@ -380,9 +391,9 @@ class ib_test_tcm_reset extends ib_test_reset;
     start_dma();
     for (int unsigned r = 0; r < resets && !failed; r++) begin
       bit use_ndm;
-      run_gap(r);
-      if (failed) break;
       use_ndm = r[0];
+      run_gap(r, !use_ndm);
+      if (failed) break;
       if (cfg.verbose) begin
         $display("[%0t] ib_tb: reset %0d (%s), %0d retired", $time, r,
                  use_ndm ? "ndmreset" : "rst_ni", env.scoreboard.retired);
