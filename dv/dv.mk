@@ -160,7 +160,6 @@ $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/memev_irq_wait.elf): dv/tests/cases/nmi_ent
 # Bus masters: warm resets with traffic in flight, lost responses, ports that stop
 # accepting, write ordering at the pins (doc/integration.rst, doc/fault.rst).
 TESTS_TOP_BUS := tohost_loop warm_reset_core warm_reset_ndm
-TESTS_TOP += $(TESTS_TOP_BUS)
 # Core resets (rst_ni, ndmreset) at 50 random cycles with refills, write-backs, uncached stores
 # and prefetches in flight, the memory agents on the power-on reset (ib_test_warm_reset).
 $(foreach k,core ndm,$(eval TB_TEST_warm_reset_$(k) := warm_reset)\
@@ -183,7 +182,8 @@ $(foreach c,$(CFGS),$(foreach t,bus_lost bus_dead_port dcache_wb_once bus_dead_w
 # 100,000 cycles (ib_test_bus_fault). bus_dead_aw_refuse: the same with the write-back's AW
 # never accepted.
 TESTS_TOP_BUS += bus_dead_w_refuse bus_dead_aw_refuse
-TESTS_TOP += bus_dead_w_refuse bus_dead_aw_refuse
+# Added once the list is whole (TESTS_TOP is a simple variable: += expands at once).
+TESTS_TOP += $(TESTS_TOP_BUS)
 $(foreach t,bus_dead_w_refuse bus_dead_aw_refuse,$(eval TB_TEST_$(t) := bus_fault)\
   $(eval TB_ARGS_$(t) := +timeout=100000))
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/bus_dead_aw_refuse.elf): dv/tests/cases/bus_dead_w_refuse.c
