@@ -52,6 +52,10 @@ module ib_trace_regs #(
 
   localparam logic [31:0] TeImplValue = 32'h0000_0101;  // version 1, RAM sink present
   localparam logic [31:0] RamImplValue = 32'h0000_0101;  // version 1, SRAM mode
+  // Filter 0 addresses are halfword aligned ([0] reads 0); the high address resets to the
+  // highest halfword, so that the range admits every address.
+  localparam logic [31:0] FltAddrMask = 32'hFFFF_FFFE;
+  localparam logic [31:0] FltHiReset = 32'hFFFF_FFFE;
 
   // ---------------------------------------------------------------------------------------------
   // Request decode
@@ -176,7 +180,7 @@ module ib_trace_regs #(
       te_filters_q <= 1'b0;
       flt_ctl_q <= '0;
       flt_lo_q <= '0;
-      flt_hi_q <= '1;
+      flt_hi_q <= FltHiReset;
     end else if (wr) begin
       if (off == RegTeInstFilters) begin
         te_filters_q <= merge({31'd0, te_filters_q}, req_i.wdata, wmask) != 32'd0;
@@ -185,10 +189,10 @@ module ib_trace_regs #(
         flt_ctl_q <= merge(flt_ctl_q, req_i.wdata, wmask) & 32'h0000_0F07;
       end
       if (off == RegTeFilter0AddrLow) begin
-        flt_lo_q <= merge(flt_lo_q, req_i.wdata, wmask) & 32'hFFFF_FFFE;
+        flt_lo_q <= merge(flt_lo_q, req_i.wdata, wmask) & FltAddrMask;
       end
       if (off == RegTeFilter0AddrHigh) begin
-        flt_hi_q <= merge(flt_hi_q, req_i.wdata, wmask) & 32'hFFFF_FFFE;
+        flt_hi_q <= merge(flt_hi_q, req_i.wdata, wmask) & FltAddrMask;
       end
     end
   end
