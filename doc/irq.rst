@@ -150,12 +150,17 @@ Level source (``TRIG`` bit 0), pending bit ``ip[i]``:
 6. else unchanged.
 
 The controller keeps one bit per source that records whether the pending bit was set by
-``ISP`` (cleared with the pending bit); it is not a register. While a level source is in
+``ISP``, in either trigger mode; it is not a register. An ``ISP`` write of 1 sets it; it is
+cleared with the pending bit, and by an ``IAR`` write of 1 or the acknowledge of the source
+even when a rising edge of the same cycle keeps an edge source's pending bit set (that bit is
+then a new request of the line, not of software). While a level source is in
 service (``act[i]`` = 1) its line does not set ``ip[i]``: a device that keeps its line high
 does not re-enter its own handler. When the handler returns (``act[i]`` cleared, below) and the
 line is still high, the source is pending again one cycle later and is taken again.
 
-Changing ``TRIG[i]`` does not change ``ip[i]``; the new rules apply from the next cycle.
+Changing ``TRIG[i]`` changes neither ``ip[i]`` nor that record; the new rules apply from the
+next cycle. A request set by ``ISP`` while the source is edge-triggered therefore stays pending
+with the line low after a switch to level.
 
 In service, ``act[i]``: set when the controller applies the entry of source ``i``; cleared
 when it applies the pop of that handler's stack entry (the cycle after the ``mret`` that

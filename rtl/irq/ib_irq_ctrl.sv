@@ -172,7 +172,7 @@ module ib_irq_ctrl #(
   // ---------------------------------------------------------------------------------------------
   logic [N-1:0]          line_q;      // irq_i registered
   logic [N-1:0]          ip_q;        // pending
-  logic [N-1:0]          sw_q;        // level source: pending set by software
+  logic [N-1:0]          sw_q;        // pending bit set by software (ISP)
   logic [N-1:0]          ie_q;        // enable
   logic [N-1:0]          trig_q;      // 1: edge, 0: level
   logic [N-1:0]          act_q;       // in service
@@ -215,24 +215,35 @@ module ib_irq_ctrl #(
     assign done_hit[i] = pop_q && cur_valid_q && (cur_kind_q == KindSource) &&
                          (cur_id_q == IdW'(i));
 
+    // sw_d records whether the pending bit was set by ISP, in either trigger mode, and is
+    // cleared with the pending bit (and by IAR or the acknowledge, which end the software
+    // request even when a rising edge of the same cycle keeps the bit set as a new request).
+    // A TRIG write changes neither ip nor this record: the rules of the new mode apply to
+    // both from the next cycle.
     always_comb begin
       ip_d[i] = ip_q[i];
-      sw_d[i] = 1'b0;
+      sw_d[i] = sw_q[i];
       if (trig_q[i]) begin
         // Edge: precedence ISP, rising edge, IAR, acknowledge: a rising edge in the cycle of
         // an IAR write or of the acknowledge is a new request and keeps the bit set.
         if (wr_isp && wbits[i]) begin
           ip_d[i] = 1'b1;
+          sw_d[i] = 1'b1;
         end else if (irq_i[i] && !line_q[i]) begin
           ip_d[i] = 1'b1;
+          if ((wr_iar && wbits[i]) || ack_hit[i]) begin
+            sw_d[i] = 1'b0;
+          end
         end else if (wr_iar && wbits[i]) begin
           ip_d[i] = 1'b0;
+          sw_d[i] = 1'b0;
         end else if (ack_hit[i]) begin
           ip_d[i] = 1'b0;
+          sw_d[i] = 1'b0;
         end
       end else begin
-        // Level: precedence IAR, ISP, acknowledge, line high and not in service, line low.
-        sw_d[i] = sw_q[i];
+        // Level: precedence IAR, ISP, acknowledge, line high and not in service, line low
+        // while the bit was not set by software.
         if (wr_iar && wbits[i]) begin
           ip_d[i] = 1'b0;
           sw_d[i] = 1'b0;
@@ -642,6 +653,9 @@ module ib_irq_ctrl #(
   a_ack_blanks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_q |=> !irq_req_valid_o)
   else $error("ib_irq_ctrl: offer valid in the cycle after an entry was applied");
+  a_sw_record_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sw_q & ~ip_q) == '0)
+  else $error("ib_irq_ctrl: software-set record of a source that is not pending");
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sysreg_req_valid_i |-> !$isunknown(
     sysreg_req_i
