@@ -226,10 +226,11 @@ Weaknesses found by tests, probes or reading
   could match a later operation's tag only after eight operations in flight (seven debug
   resets in one access); the GDB port is found by binding and closing a socket (a small race
   with other processes).
-* Trace: an exception at the target of an uninferable discontinuity with no instruction retired
-  between, and back-to-back traps, give one trap packet (the decoder cannot place the first
-  trap's EPC); ``mnret`` is an uninferable jump to the encoder that riscv-etrace does not know,
-  so a trace through an NMI's return is not checked.
+* Trace: ``mnret`` is an uninferable jump to the encoder that riscv-etrace does not know, so a
+  trace through an NMI's return is not checked. A trap taken just before the first traced
+  instruction (tracing switched on, or restarting after lost packets) has no packet: the trace
+  starts at its handler, where the Efficient Trace specification would send it with
+  ``thaddr`` = 0 and its EPC first (``doc/trace.rst``, "Limits").
 * ``fault_load_cycles`` takes the least of four trials for each timed load: in ITCM a fetch
   outranks a core request without priority, and the refused load is granted one cycle later
   (inside the proved 2-cycle bound of ``dv/formal``); on channel a 64-bit fetch takes both

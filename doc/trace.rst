@@ -44,8 +44,9 @@ that the packets are the ones a one-at-a-time encoder makes. An instruction is d
 next element is known (the algorithm's "next" instruction): it is held until then. For the held
 instruction H and the next element N, in this order:
 
-* H is the first qualified instruction (tracing started, or restarts after lost packets):
-  format 3 subformat 0 (start) with the full address of H;
+* H is the first qualified instruction (tracing started, or restarts after lost packets), or
+  the trap taken just before H was sent with ``thaddr`` = 0 (below): format 3 subformat 0
+  (start) with the full address of H;
 * a trap was taken between the instruction before H and H: format 3 subformat 1 with
   ``thaddr`` = 1, the address of H (the handler's first instruction), ``ecause``,
   ``interrupt`` and, for an exception, ``tval``;
@@ -59,11 +60,26 @@ instruction H and the next element N, in this order:
   unreported: format 2 or 1 with the address of H, so that the decoder follows up to H;
 * 31 branches are unreported: format 1 with ``branches`` = 0 (a full map, no address).
 
-When N is unqualified (tracing stopped by register, or filter 0 no longer admits the
-instructions), H is reported as above, and the next step that makes no packet of its own (at
-the latest the one that takes the next qualified instruction, before its start packet) sends
-format 3 subformat 3 (support) with ``qual_status`` = ended, reported: the decoder stops
-following there.
+A trap is an element of its own (no instruction retired), and the instruction before it has
+been reported when it comes (N is a trap). The trap is normally sent by its handler's first
+instruction, as above. The element after the trap sends it at once instead, as format 3
+subformat 1 with ``thaddr`` = 0, the trap's EPC as the address, its privilege (the one it was
+taken from), ``ecause``, ``interrupt`` and ``tval``, when that element is another trap (a trap
+taken before the handler of the first retired an instruction: an NMI or interrupt taken at an
+exception handler's entry, an exception at the first instruction of a handler), or when the
+trap is an exception at the target of an uninferable discontinuity (its EPC cannot be inferred
+by the decoder; the handler's first instruction then sends a start packet). Each trap of a
+chain of back-to-back traps thus has its packet; the last one goes with ``thaddr`` = 1 at its
+handler's first instruction (Efficient Trace specification, "Format 3 thaddr, address and
+privilege fields").
+
+Tracing ends when N is unqualified (tracing stopped by register, or filter 0 no longer admits
+the instructions: an instruction outside the range, or a trap into a handler outside the
+address range or at a privilege the filter does not admit). H is reported as above; after a
+trap, the instruction before the trap was reported and the trap itself, whose handler is not
+traced, has no packet. The next step that makes no packet of its own (at the latest the one
+that takes the next qualified instruction, before its start packet) sends format 3 subformat 3
+(support) with ``qual_status`` = ended, reported: the decoder stops following there.
 
 A conditional branch's outcome is taken when N's address differs from the branch's next
 sequential address; it joins the branch map (1 = not taken, oldest in bit 0) unless a format 3
@@ -166,11 +182,11 @@ cycle: a sustained mix that makes more than one packet a cycle (every retirement
 an uninferable discontinuity, two a cycle), or packets of more than four bytes at one a cycle,
 fills the FIFO and drops packets; the FTL kernel makes one packet per about 100 instructions.
 
-Limits: an exception taken at the target of an uninferable discontinuity with no instruction
-retired in between (``thaddr`` = 0 in the specification's algorithm) and a trap taken before the
-first instruction of another trap's handler are reported with one format 3 subformat 1 packet
-at the next retired instruction: the decoder follows the instruction sequence, but cannot place
-the first trap's EPC. ``mnret`` is an uninferable discontinuity to the encoder; the decoder
+Limits: a trap taken before the first qualified instruction (tracing switched on, or after
+lost packets, with a trap as the next element) is not sent: the trace starts at its handler's
+first instruction with a start packet. An interrupt at the target of an uninferable
+discontinuity goes with ``thaddr`` = 1 at its handler (the specification's ``thaddr`` = 0 rule
+is for exceptions). ``mnret`` is an uninferable discontinuity to the encoder; the decoder
 package does not know it, so a trace through the NMI's return is not checked. The privilege
 filter, stop-on-wrap and the resynchronization with branches unreported are not covered by a
 test yet.

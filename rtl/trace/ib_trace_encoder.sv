@@ -1,27 +1,25 @@
 // ib_trace_encoder: RISC-V Efficient Trace branch-trace encoder (te_inst formats 1, 2, 3).
 //
-// Takes both trace elements of a retirement group each cycle and runs the specification's
-// reference compressed branch trace algorithm once per element, slot 0 then slot 1, so that
-// the packets are those of a one-at-a-time encoder. An instruction is decided when the next
-// element is known (the algorithm's "next" instruction): it is held until then. Per held
-// instruction H and next element N:
-//   - H first qualified (start, or after lost packets): format 3 subformat 0 (start);
+// Runs the specification's reference compressed branch trace algorithm once per trace
+// element, slot 0 then slot 1, so that the packets are those of a one-at-a-time encoder. A
+// retired instruction is held until the next element N is known; per held instruction H:
+//   - H first qualified (start, or after lost packets), or the trap before H was sent with
+//     thaddr = 0: format 3 subformat 0 (start);
 //   - a trap before H: format 3 subformat 1 (thaddr = 1, address of H, the handler);
-//   - H ran at another privilege than the instruction before it, or a resynchronization is
-//     due with no branch unreported: format 3 subformat 0;
-//   - H follows an uninferable discontinuity: format 2, or 1 with branches (updiscon set when
-//     N is a trap, a privilege change or unqualified);
-//   - N is a trap, a privilege change or unqualified, or a resynchronization is due with
-//     branches unreported: format 2 or 1 with the address of H;
-//   - 31 branches unreported: format 1 without address.
-// When N is unqualified, the next step that makes no packet sends a format 3 subformat 3
-// (support) packet with qual_status "ended, reported" (tracing stopped or the filter no longer
-// admits the instructions).
-// Addresses of formats 1 and 2 are differential (H minus the last address sent). A
-// resynchronization is due after 2**(sync_max+4) packets. Packets go into a FIFO of Depth
-// entries, two writes a cycle; when fewer than two entries are free, the cycle's packets are
-// dropped and counted, and the first packet when room returns is a format 3 subformat 3
-// (support) with qual_status trace lost, followed by a start packet.
+//   - H at another privilege than the one before, or a resync due with no branch unreported:
+//     format 3 subformat 0;
+//   - H follows an updiscon: format 2, or 1 with branches (updiscon set when N is a trap, a
+//     privilege change or unqualified);
+//   - N a trap, a privilege change or unqualified, or a resync due with branches unreported:
+//     format 2 or 1 with the address of H;  31 branches unreported: format 1 without address.
+// A trap is sent by the element after it with thaddr = 0 and its EPC when that element is
+// another trap, or when the trap is an exception at the target of an updiscon.
+// When qualification ends (N unqualified after H or after a trap), the next step that makes
+// no packet sends a format 3 subformat 3 (support) with qual_status "ended, reported".
+// Formats 1 and 2 carry H minus the last address sent; a resync is due after 2**(sync_max+4)
+// packets. Packets go into a FIFO of Depth entries, two writes a cycle; a cycle's packets that
+// find fewer than two entries free are dropped and counted, and the first packet after that is
+// a support packet with qual_status "trace lost", followed by a start packet.
 // Latency: one cycle from elem_i to the FIFO. Handshakes: desc_valid_o/desc_ready_i.
 module ib_trace_encoder #(
   parameter int unsigned Depth = 8
@@ -57,16 +55,21 @@ module ib_trace_encoder #(
     logic                   hold;        // an instruction is held, waiting for the next
     trace_elem_t            h;           // the held instruction
     logic                   h_first;     // H is the first qualified instruction
-    logic                   h_trap;      // a trap was taken just before H
+    logic                   h_trap;      // a trap was taken just before H: H sends it
+    logic                   h_restart;   // the trap before H went with thaddr = 0: H starts
     logic                   h_upd_prev;  // the instruction before H is an updiscon
     logic                   h_ppccd;     // H runs at another privilege than the one before
-    logic                   trap_pend;   // a trap was taken after the last instruction
+    logic                   trap_pend;   // a trap was taken after the last element
+    logic                   t_live;      // the pending trap: taken while the trace ran
+    logic                   t_updisc;    // the pending trap: exception at an updiscon target
     logic                   t_irq;       // the pending trap: interrupt
     logic [EcauseWidth-1:0] t_cause;     // the pending trap: cause
     logic [31:0]            t_tval;      // the pending trap: tval
+    logic [31:0]            t_epc;       // the pending trap: address it was taken at
+    logic [PrivWidth-1:0]   t_priv;      // the pending trap: privilege it was taken from
     logic                   first_pend;  // the next qualified instruction starts the trace
     logic                   lost;        // packets were dropped: a support packet is owed
-    logic                   ended;       // tracing ended after H: a support packet is owed
+    logic                   ended;       // qualification ended: a support packet is owed
     logic [31:0]            last_addr;   // last address sent
     logic [4:0]             bcount;      // branches not yet reported
     logic [BranchMapBits-1:0] bmap;      // their outcomes, 1 = not taken, oldest in bit 0
@@ -79,6 +82,8 @@ module ib_trace_encoder #(
   function automatic void step(input enc_state_t s, input trace_elem_t e, input logic [63:0] now,
                                output enc_state_t n, output logic pkt, output te_desc_t d);
     logic       decide;       // H is decided by this element
+    logic       trap_now;     // the pending trap is sent now, with thaddr = 0
+    logic       trap_unq;     // the pending trap's handler is not qualified
     logic       next_trap;
     logic       next_unq;
     logic       next_ppccd;
@@ -86,6 +91,7 @@ module ib_trace_encoder #(
     logic [4:0] bcount;
     logic [BranchMapBits-1:0] bmap;
     logic       report_next;
+    logic       sync_h;       // H is reported with a format 3 packet
     n = s;
     pkt = 1'b0;
     d = '0;
@@ -96,6 +102,12 @@ module ib_trace_encoder #(
     next_trap = e.trap && e.qualified;
     next_unq = !e.qualified;
     next_ppccd = !e.trap && e.qualified && (e.priv != s.h.priv);
+    // A pending trap of the running trace cannot wait for its handler's first instruction when
+    // another trap follows at once, or when it is an exception at the target of an updiscon
+    // (the decoder cannot infer its EPC): this element sends it with thaddr = 0 and the EPC.
+    trap_now = e.valid && s.trap_pend && s.t_live && next_trap;
+    trap_now = trap_now || (e.valid && s.trap_pend && s.t_live && e.qualified && s.t_updisc);
+    trap_unq = e.valid && s.trap_pend && s.t_live && next_unq;
     taken = (s.h.itype == ItypeBranch) && (e.pc != s.h.npc);
     // The held branch's outcome joins the map unless a format 3 packet carries it.
     bcount = s.bcount;
@@ -105,12 +117,13 @@ module ib_trace_encoder #(
       bcount = bcount + 5'd1;
     end
     report_next = next_trap || next_unq || next_ppccd || (s.resync && bcount != '0);
+    sync_h = s.h_first || s.h_trap || s.h_restart || s.h_ppccd || (s.resync && s.bcount == '0);
     d.branch = !taken;
     d.branch_map = bmap;
     d.branches = bcount;
     if (decide) begin
       n.hold = 1'b0;
-      if (s.h_first || s.h_trap || s.h_ppccd || (s.resync && s.bcount == '0)) begin
+      if (sync_h) begin
         pkt = 1'b1;
         d.format = FmtSync;
         d.subformat = s.h_trap && !s.h_first ? SubTrap : SubStart;
@@ -139,10 +152,26 @@ module ib_trace_encoder #(
         n.bcount = bcount;
         n.bmap = bmap;
       end
+    end else if (trap_now) begin
+      // Nothing is held after a trap (the instruction before it was reported when the trap
+      // came), so no branch is unreported here.
+      pkt = 1'b1;
+      d.format = FmtSync;
+      d.subformat = SubTrap;
+      d.branch = 1'b1;
+      d.priv = s.t_priv;
+      d.irq = s.t_irq;
+      d.thaddr = 1'b0;
+      d.ecause = s.t_cause;
+      d.tval = s.t_tval;
+      d.address = s.t_epc;
+      n.last_addr = s.t_epc;
     end
     // The end of qualification: a support packet (ended, last instruction reported) in the
     // first step after the report that makes no packet of its own (at the latest the step in
-    // which the next qualified instruction is taken, so before its start packet).
+    // which the next qualified instruction is taken, so before its start packet). It ends the
+    // trace too when a trap's handler is not qualified: the instruction before the trap was
+    // the last one reported.
     if (!pkt && s.ended) begin
       pkt = 1'b1;
       d = '0;
@@ -151,7 +180,7 @@ module ib_trace_encoder #(
       d.qual_status = QualEndedRep;
       n.ended = 1'b0;
     end
-    if (decide && next_unq) begin
+    if ((decide && next_unq) || trap_unq) begin
       n.ended = 1'b1;
     end
     // After lost packets the first packet is a support packet, and tracing restarts. (When
@@ -173,15 +202,22 @@ module ib_trace_encoder #(
         n.bcount = '0;
         n.bmap = '0;
       end else if (e.trap) begin
+        // A trap before the trace runs (or after lost packets) is not sent: the trace starts
+        // at its handler.
         n.trap_pend = 1'b1;
+        n.t_live = !n.first_pend;
+        n.t_updisc = !e.irq && s.hold && (s.h.itype == ItypeUpdisc);
         n.t_irq = e.irq;
         n.t_cause = e.cause;
         n.t_tval = e.tval;
+        n.t_epc = e.pc;
+        n.t_priv = e.priv;
       end else begin
         n.hold = 1'b1;
         n.h = e;
         n.h_first = n.first_pend;
-        n.h_trap = s.trap_pend;
+        n.h_trap = s.trap_pend && !s.t_updisc;
+        n.h_restart = s.trap_pend && s.t_updisc;
         n.h_upd_prev = s.hold && (s.h.itype == ItypeUpdisc);
         n.h_ppccd = s.hold && (s.h.priv != e.priv);
         n.first_pend = 1'b0;
@@ -245,8 +281,9 @@ module ib_trace_encoder #(
     if (resync_due) begin
       state_d.resync = 1'b1;
     end
-    // Trace off: nothing is held, and the next qualified instruction starts the trace.
-    if (!tracing_i && !state_1.hold) begin
+    // Trace off: nothing is held or owed, and the next qualified instruction starts the trace.
+    // (A trap of the running trace stays pending until the element after it ends the trace.)
+    if (!tracing_i && !state_1.hold && !(state_1.trap_pend && state_1.t_live)) begin
       state_d.first_pend = 1'b1;
     end
   end
@@ -310,7 +347,8 @@ module ib_trace_encoder #(
 
   assign desc_valid_o = (count_q != '0);
   assign desc_o = fifo_q[rptr_q];
-  assign idle_o = !state_q.hold && !state_q.ended && (count_q == '0);
+  assign idle_o = !state_q.hold && !(state_q.trap_pend && state_q.t_live) && !state_q.ended &&
+                  (count_q == '0);
   assign drop_o = drop ? 2'(pkt_0) + 2'(pkt_1) : 2'd0;
 
 `ifndef SYNTHESIS
@@ -325,6 +363,10 @@ module ib_trace_encoder #(
     desc_o
   ))
   else $error("ib_trace_encoder: packet withdrawn before it was taken");
+  // After each element either an instruction is held or a trap is pending, never both.
+  a_hold_or_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(state_q.hold && state_q.trap_pend))
+  else $error("ib_trace_encoder: an instruction held and a trap pending at once");
   a_known_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({pkt_0, pkt_1}))
   else $error("ib_trace_encoder: packet decision unknown");
