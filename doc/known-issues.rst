@@ -241,7 +241,9 @@ Weaknesses found by tests, probes or reading
   trace through an NMI's return is not checked. A trap taken just before the first traced
   instruction (tracing switched on, or restarting after lost packets) has no packet: the trace
   starts at its handler, where the Efficient Trace specification would send it with
-  ``thaddr`` = 0 and its EPC first (``doc/trace.rst``, "Limits").
+  ``thaddr`` = 0 and its EPC first; an exception at the target of an uninferable jump that is
+  followed at once by a second trap leaves the second trap's EPC unplaced (``doc/trace.rst``,
+  "Limits").
 * ``fault_load_cycles`` takes the least of four trials for each timed load: in ITCM a fetch
   outranks a core request without priority, and the refused load is granted one cycle later
   (inside the proved 2-cycle bound of ``dv/formal``); on channel a 64-bit fetch takes both

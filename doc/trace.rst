@@ -63,15 +63,22 @@ instruction H and the next element N, in this order:
 A trap is an element of its own (no instruction retired), and the instruction before it has
 been reported when it comes (N is a trap). The trap is normally sent by its handler's first
 instruction, as above. The element after the trap sends it at once instead, as format 3
-subformat 1 with ``thaddr`` = 0, the trap's EPC as the address, its privilege (the one it was
-taken from), ``ecause``, ``interrupt`` and ``tval``, when that element is another trap (a trap
-taken before the handler of the first retired an instruction: an NMI or interrupt taken at an
-exception handler's entry, an exception at the first instruction of a handler), or when the
-trap is an exception at the target of an uninferable discontinuity (its EPC cannot be inferred
-by the decoder; the handler's first instruction then sends a start packet). Each trap of a
-chain of back-to-back traps thus has its packet; the last one goes with ``thaddr`` = 1 at its
-handler's first instruction (Efficient Trace specification, "Format 3 thaddr, address and
-privilege fields").
+subformat 1 with ``thaddr`` = 0, its privilege (the one it was taken from), ``ecause``,
+``interrupt`` and ``tval``, in two cases:
+
+* that element is another trap, taken before the handler of the first retired an instruction
+  (an NMI or interrupt taken at an exception handler's entry, an exception at the first
+  instruction of a handler): the address is the EPC of that second trap (the first trap's
+  handler address), from which the decoder places the second trap; the first trap's EPC it
+  infers from the instruction sequence;
+* the trap is an exception at the target of an uninferable discontinuity, whose EPC the decoder
+  cannot infer: the address is its EPC, and the handler's first instruction sends a start
+  packet (when a second trap follows at once, it too goes by this rule).
+
+Each trap of a chain of back-to-back traps thus has its packet; the last one goes with
+``thaddr`` = 1 at its handler's first instruction (Efficient Trace specification, "Format 3
+thaddr, address and privilege fields", where the address of the first case is left to the
+encoder).
 
 Tracing ends when N is unqualified (tracing stopped by register, or filter 0 no longer admits
 the instructions: an instruction outside the range, or a trap into a handler outside the
@@ -178,8 +185,7 @@ on U-mode only with a U-mode loop whose ``ecall`` traps go to the M-mode handler
 ``trace_traps`` (``ib_test_trace_nmi``, two sessions): a ``jalr`` to an illegal instruction,
 and an ``ecall`` at whose trap the test bench raises ``nmi_i``, so that the NMI is taken at the
 exception handler's first instruction with nothing retired between (the NMI handler stops the
-trace, as the decoder does not follow ``mnret``). Both fail on this tree
-(``doc/known-issues.rst``).
+trace, as the decoder does not follow ``mnret``).
 
 ``make bench`` runs ``trace_ftl`` (``dv/tests/cases/trace_ftl.c``: the FTL kernel of
 ``ftl_bench.c`` with trace on, circular buffer, a sync packet every 256 packets) and reports
@@ -198,6 +204,8 @@ Limits: a trap taken before the first qualified instruction (tracing switched on
 lost packets, with a trap as the next element) is not sent: the trace starts at its handler's
 first instruction with a start packet. An interrupt at the target of an uninferable
 discontinuity goes with ``thaddr`` = 1 at its handler (the specification's ``thaddr`` = 0 rule
-is for exceptions). ``mnret`` is an uninferable discontinuity to the encoder; the decoder
+is for exceptions). When an exception at the target of an uninferable discontinuity is
+followed at once by a second trap, its packet carries its own EPC, so the decoder cannot place
+the second trap's EPC (the handler address of the first). ``mnret`` is an uninferable discontinuity to the encoder; the decoder
 package does not know it, so a trace through the NMI's return is not checked. Stop-on-wrap
 and the resynchronization with branches unreported are not covered by a test yet.

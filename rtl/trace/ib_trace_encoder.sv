@@ -1,25 +1,18 @@
 // ib_trace_encoder: RISC-V Efficient Trace branch-trace encoder (te_inst formats 1, 2, 3).
 //
-// Runs the specification's reference compressed branch trace algorithm once per trace
-// element, slot 0 then slot 1, so that the packets are those of a one-at-a-time encoder. A
-// retired instruction is held until the next element N is known; per held instruction H:
-//   - H first qualified (start, or after lost packets), or the trap before H was sent with
-//     thaddr = 0: format 3 subformat 0 (start);
-//   - a trap before H: format 3 subformat 1 (thaddr = 1, address of H, the handler);
-//   - H at another privilege than the one before, or a resync due with no branch unreported:
-//     format 3 subformat 0;
-//   - H follows an updiscon: format 2, or 1 with branches (updiscon set when N is a trap, a
-//     privilege change or unqualified);
-//   - N a trap, a privilege change or unqualified, or a resync due with branches unreported:
-//     format 2 or 1 with the address of H;  31 branches unreported: format 1 without address.
-// A trap is sent by the element after it with thaddr = 0 and its EPC when that element is
-// another trap, or when the trap is an exception at the target of an updiscon.
-// When qualification ends (N unqualified after H or after a trap), the next step that makes
-// no packet sends a format 3 subformat 3 (support) with qual_status "ended, reported".
-// Formats 1 and 2 carry H minus the last address sent; a resync is due after 2**(sync_max+4)
-// packets. Packets go into a FIFO of Depth entries, two writes a cycle; a cycle's packets that
-// find fewer than two entries free are dropped and counted, and the first packet after that is
-// a support packet with qual_status "trace lost", followed by a start packet.
+// Runs the specification's reference compressed branch trace algorithm once per trace element,
+// slot 0 then slot 1, so that the packets are those of a one-at-a-time encoder (doc/trace.rst,
+// "Encoder"). A retired instruction H is held until the next element N is known: a start
+// packet when H is first qualified or follows a trap sent with thaddr = 0; a trap packet
+// (thaddr = 1) when a trap came before H; a start packet on a privilege change or a resync;
+// format 2, or 1 with branches, after an updiscon, before a trap, a privilege change or an
+// unqualified N, or with 31 branches. A trap followed at once by another trap, or an exception
+// at an updiscon's target, is sent by the next element with thaddr = 0. When qualification
+// ends (N unqualified after H or after a trap), the next step without a packet sends a support
+// packet (qual_status ended). Formats 1 and 2 carry H minus the last address sent.
+// Packets go into a FIFO of Depth entries, two writes a cycle; a cycle's packets that find
+// fewer than two entries free are dropped and counted, and the first packet after that is a
+// support packet (qual_status trace lost), followed by a start packet.
 // Latency: one cycle from elem_i to the FIFO. Handshakes: desc_valid_o/desc_ready_i.
 module ib_trace_encoder #(
   parameter int unsigned Depth = 8
@@ -103,8 +96,11 @@ module ib_trace_encoder #(
     next_unq = !e.qualified;
     next_ppccd = !e.trap && e.qualified && (e.priv != s.h.priv);
     // A pending trap of the running trace cannot wait for its handler's first instruction when
-    // another trap follows at once, or when it is an exception at the target of an updiscon
-    // (the decoder cannot infer its EPC): this element sends it with thaddr = 0 and the EPC.
+    // another trap follows at once, or when it is an exception at the target of an updiscon:
+    // this element sends it with thaddr = 0. The address is an EPC: the trap's own when the
+    // decoder cannot infer it (updiscon target), else that of the trap following it (the
+    // address at which that one was taken, the first trap's handler), so that a decoder can
+    // place both.
     trap_now = e.valid && s.trap_pend && s.t_live && next_trap;
     trap_now = trap_now || (e.valid && s.trap_pend && s.t_live && e.qualified && s.t_updisc);
     trap_unq = e.valid && s.trap_pend && s.t_live && next_unq;
@@ -164,8 +160,8 @@ module ib_trace_encoder #(
       d.thaddr = 1'b0;
       d.ecause = s.t_cause;
       d.tval = s.t_tval;
-      d.address = s.t_epc;
-      n.last_addr = s.t_epc;
+      d.address = s.t_updisc ? s.t_epc : e.pc;
+      n.last_addr = d.address;
     end
     // The end of qualification: a support packet (ended, last instruction reported) in the
     // first step after the report that makes no packet of its own (at the latest the step in
