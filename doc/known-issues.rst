@@ -44,7 +44,7 @@ Features not yet complete
 * Debugger memory accesses do not get the PMP verdict of their own access (``doc/debug.rst``).
 * Trace (``doc/trace.rst``): start and stop by register only (not by the triggers' trace
   actions); no return-address stack, branch prediction, jump target cache or full-address
-  mode; no test of the privilege filter, stop-when-full, resync with branches pending, reads
+  mode; no test of stop-when-full, resync with branches pending, reads
   of the buffer through the debug module's system-bus access, nested interrupts, NMI, debug
   halt or random streams with trace on; the CoreMark-like figure is not measured. The packer
   takes one packet a cycle: a mix that makes more than one packet a cycle for long drops
@@ -118,7 +118,8 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before
   and fails now.
-* ``dcache_victim_ue`` on channel (seed 1): the program arms the D-cache's on-write injection
+* ``dcache_victim_ue`` on channel with ``TB_SEED`` 1 (the entry ``dcache_victim_ue@channel:1``;
+  a failure on ftl or on another seed fails ``make test``): the program arms the D-cache's on-write injection
   while the refill of its line, with the program's first store merged into it, may still be
   installing; with this seed's memory latencies the install takes the injection. It passes on
   ftl and on channel with seeds 2, 3 and 6 to 9; the program needs to wait for the install.
@@ -259,10 +260,13 @@ Weaknesses found by tests, probes or reading
   could match a later operation's tag only after eight operations in flight (seven debug
   resets in one access); the GDB port is found by binding and closing a socket (a small race
   with other processes).
-* Trace: an exception at the target of an uninferable discontinuity with no instruction retired
-  between, and back-to-back traps, give one trap packet (the decoder cannot place the first
-  trap's EPC); ``mnret`` is an uninferable jump to the encoder that riscv-etrace does not know,
-  so a trace through an NMI's return is not checked.
+* Trace: ``mnret`` is an uninferable jump to the encoder that riscv-etrace does not know, so a
+  trace through an NMI's return is not checked. A trap taken just before the first traced
+  instruction (tracing switched on, or restarting after lost packets) has no packet: the trace
+  starts at its handler, where the Efficient Trace specification would send it with
+  ``thaddr`` = 0 and its EPC first; an exception at the target of an uninferable jump that is
+  followed at once by a second trap leaves the second trap's EPC unplaced (``doc/trace.rst``,
+  "Limits").
 * ``fault_load_cycles`` takes the least of four trials for each timed load: in ITCM a fetch
   outranks a core request without priority, and the refused load is granted one cycle later
   (inside the proved 2-cycle bound of ``dv/formal``); on channel a 64-bit fetch takes both
