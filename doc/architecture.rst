@@ -368,7 +368,9 @@ Each domain has an active-low reset input that asserts asynchronously and deasse
 ``ib_rst_sync`` of that domain. The core clock domain has two: the power-on reset
 (``por_rst_ni``) of the TCMs and the AXI slave, and the core reset (``rst_ni``, the debug
 module's ``ndmreset`` or the power-on reset) of everything else, so a core reset keeps the TCMs'
-contents and the host's transactions (``doc/integration.rst``). Crossings between the domains
+contents and the host's transactions (``doc/integration.rst``). The core reset's synchronizer
+(``ib_rst_sync_guard``) asserts it, too, at a clock edge, and closes the TCMs' core-side ports
+one cycle before. Crossings between the domains
 go through the common cells (``ib_sync_2ff``, ``ib_sync_pulse``, ``ib_sync_handshake``,
 ``ib_fifo_async``).
 

@@ -29,6 +29,9 @@ Cell                  Latency                       Behaviour
                                                     write of the same word returns the old word
 ``ib_clk_gate``       --                            latch-based clock gate
 ``ib_rst_sync``       ``Stages`` edges on release   asynchronous assertion, synchronous release
+``ib_rst_sync_guard`` assertion 4 edges, release    synchronous assertion and release of a
+                      ``Stages`` + 3                reset domain beside a running one; guard
+                                                    one edge before and after (below)
 ``ib_sync_2ff``       2 to 3 destination edges      two flops per bit, levels or gray code only
 ``ib_sync_pulse``     2 to 3 destination edges      toggle crossing, pulses 3 destination
                                                     cycles apart; ``ResetTolerant``: a
@@ -145,6 +148,30 @@ bit of the same synchronizer (reset value 0): it reads 1 from the edge on which 
 a sampled value (``ib_dbg_module`` holds APB4 transfers until then). A level shorter than a
 destination period may be missed; the source must hold what must be seen (the debug module's
 "core out of reset" stays low for longer than a debug clock period after every core reset).
+
+Reset synchronizers
+-------------------
+
+``ib_rst_sync`` asserts its domain's reset at once with its input and releases it
+``Stages`` edges after the input rises: the domain's flops change asynchronously when it
+asserts, which is safe only where every flop that reads them is reset with them.
+
+``ib_rst_sync_guard`` is for a reset domain whose flops feed a domain of the same clock that
+keeps running (in ``ib_top`` the core reset beside the power-on domain of the TCMs). Its
+request ``req_ni`` (an asynchronous level) passes two synchronizer flops and one more flop;
+the reset ``rst_no`` is then cleared and set through the data inputs of its release chain, so
+it asserts and releases only at a rising edge of ``clk_i`` and the flops it resets change only
+at clock edges. The request reaches ``guard_no`` at the third rising edge of ``clk_i`` after it
+falls and ``rst_no`` at the fourth (three to four cycles; one edge more if the first flop
+misses it); ``rst_no`` releases ``Stages`` + 3 edges after the request rises and ``guard_no``
+one edge later. ``guard_no`` is a flop: low from one edge before ``rst_no`` asserts until one
+edge after it releases, also for a request of one cycle; the running domain closes with it the
+ports that the reset domain drives, so that no flop cleared by ``rst_no`` reaches them.
+Once asserted, ``rst_no`` lasts at least ``Stages`` cycles. A request shorter than a clock
+period may be missed. The cell's own ``rst_ni`` (the running domain's reset, asynchronous)
+clears every flop at once: ``rst_no`` and ``guard_no`` assert with it, without a clock.
+Assertions check the guard's cover on both sides, the latency from the synchronized request
+and the minimum reset length.
 
 What was run
 ------------

@@ -33,7 +33,7 @@ Structure
                  |   <--- ib_sync_2ff         core out of reset
                  |   ---> ib_sync_2ff         haltreq, resethaltreq levels
                  |   ---> ib_sync_pulse       resumereq
-                 +-- ndmreset --> core reset synchronizer (ib_rst_sync of clk_i)
+                 +-- ndmreset --> core reset synchronizer (ib_rst_sync_guard of clk_i)
 
 The registers live in the debug clock domain and keep their state through a core reset
 (``rst_ni`` or ``ndmreset``). They are reset by ``dbg_rst_ni`` and by ``dmcontrol.dmactive``
@@ -372,10 +372,10 @@ Clock-domain crossings and resets
   ``haltreq`` and ``resethaltreq`` into the core domain and "core out of reset" into the debug
   domain, and synchronizes ``dbg_disable_i`` (both domains) and ``dbg_auth_i``;
   ``ib_sync_pulse`` carries ``resumereq`` in.
-* ``ndmreset`` is a register of the debug domain; it is combined with ``rst_ni`` (and the
-  power-on reset) in front of the core reset's ``ib_rst_sync``, so it asserts the core reset
-  asynchronously and releases it synchronously to ``clk_i``. It does not reset the TCMs or the
-  AXI slave.
+* ``ndmreset`` is a register of the debug domain; it is combined with ``rst_ni`` in front of
+  the core reset's ``ib_rst_sync_guard``, whose first flop samples it, so it asserts and
+  releases the core reset synchronously to ``clk_i`` (three to four core cycles after it
+  rises, ``doc/integration.rst``). It does not reset the TCMs or the AXI slave.
 * Every crossing tolerates a reset of one side while the other runs. The resume crossing is
   ``ib_sync_pulse`` with ``ResetTolerant`` = 1 (``doc/common.rst``): a reset of either side
   makes no resume; a pulse that a reset of the destination meets is dropped. The synchronizer

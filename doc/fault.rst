@@ -221,9 +221,16 @@ Reset domains
   (``doc/debug.rst``); every bus access of the core ends within its timeout, so the core can
   be halted after a hang unless a limit was set to 0. A core that cannot be halted is reset
   with ndmreset (and halt-on-reset): the records are kept and read then.
-* The core reset is asserted asynchronously. A register access or a configuration pulse in
-  the cycle it asserts may be lost (as for the TCMs' core ports); nothing of the power-on
-  domain is reset by it.
+* The core reset asserts and releases at a rising edge of ``clk_i`` (``u_core_rst_sync``,
+  ``doc/integration.rst``, "Clocking and reset sequence"), three to four cycles after
+  ``rst_ni`` falls or ``ndmreset`` rises; nothing of the power-on domain is reset by it. A
+  register write or a configuration pulse answered or given before that edge takes effect
+  whole; one not yet taken at that edge is not done at all. At that edge the registers return
+  to their reset values and the core units' events stop; the log, the counters and the
+  timeout units see those changes as the outputs of registers of the core clock, not through
+  a synchronizer or the guard that closes the TCMs' core-side ports, so they rely on the
+  clear of each core flop reaching them within the cycle (not timed by the flow:
+  ``doc/implementation.rst``, "Constraints").
 
 Timeouts
 --------

@@ -121,6 +121,21 @@ exception: no path from ``dbg_disable_i`` and ``dbg_auth_i`` is timed (``set_fal
 Reason: both are asynchronous levels, each sampled only by the first flop of an ``ib_sync_2ff``
 in the debug and in the core clock domain.
 
+Resets: ``por_rst_ni``, ``dbg_rst_ni`` and ``wdt_rst_ni`` assert asynchronously and are released
+through an ``ib_rst_sync`` of their domain. The core reset asserts and releases synchronously
+to ``core_clk``: ``rst_ni`` (with ``ndmreset``, a debug-clock register under the crossing limit
+below) reaches only the data input of the first flop of ``u_core_rst_sync``
+(``ib_rst_sync_guard``), and the core reset comes from the last flop of its chain, three to four
+core cycles after the request (``doc/integration.rst``, "Clocking and reset sequence"). Both
+edges of the core reset are launched by ``core_clk``; recovery and removal check its net at
+every flop it resets (after placement, as above). The cell's guard flop closes the TCMs'
+core-side ports from one cycle before the assertion, so no reset-to-output path of a core flop
+reaches a TCM macro or a TCM register. The other reset-to-output paths of the core reset into
+the power-on domain (the AXI master adapters' inputs, the fault collector's log) are not timed:
+OpenSTA times no preset or clear arc by default (``sta_preset_clear_arcs_enabled`` 0), and the
+constraints do not turn it on (it would time the asynchronous assertion of the other resets
+too, whose flops are all in reset with their readers).
+
 Crossings between the three clocks are not cut: every path from one clock to another is limited
 to one period of the destination clock with clock latency ignored (``set_max_delay
 -ignore_clock_latency``), and hold is not checked between them (``set_false_path -hold``).

@@ -28,7 +28,8 @@ Clocks and resets
 Port             Dir Width Description
 ================ === ===== ======================================================================
 ``clk_i``        in  1     core clock, 425 MHz: core, TCMs, AXI ports, peripheral port
-``rst_ni``       in  1     core reset (warm reset), active low, asynchronous assertion
+``rst_ni``       in  1     core reset request (warm reset), active low, sampled on ``clk_i``
+                           (asynchronous level): hold it low for at least two ``clk_i`` cycles
 ``por_rst_ni``   in  1     power-on reset of the TCMs and the AXI slave (and of the core),
                            active low, asynchronous assertion
 ``dbg_clk_i``    in  1     debug clock, 100 MHz: APB4 debug port
@@ -260,9 +261,10 @@ clock domain (``doc/fault.rst``, "NMI and escalation").
 Clocking and reset sequence
 ---------------------------
 
-The three clocks are unrelated. Each reset input asserts asynchronously and is released
-synchronously inside the complex by an ``ib_rst_sync`` (two flops) of its domain, so the first
-active edge after release is the third edge of that clock.
+The three clocks are unrelated. ``por_rst_ni``, ``dbg_rst_ni`` and ``wdt_rst_ni`` assert
+asynchronously and are released synchronously inside the complex by an ``ib_rst_sync`` (two
+flops) of their domain, so the first active edge after release is the third edge of that
+clock. The core reset asserts and releases synchronously to ``clk_i`` (below).
 
 The core clock domain has two resets:
 
@@ -272,25 +274,43 @@ The core clock domain has two resets:
   release the TCM initializers write a valid codeword to every word (``TcmBytes / 4 / TcmBanks``
   cycles: 8192 cycles in ftl, 1024 in channel); requests from the core and the AXI slave wait
   until then.
-* The core reset (synchronizer ``u_core_rst_sync`` on ``clk_i``) resets everything else of the
-  domain: core, caches, peripheral port, interrupt controller, fault collector and the
-  core-side half of the debug module. Its input is ``rst_ni && por_rst_ni && !ndmreset``:
-  ``rst_ni``, the debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``) or the power-on
-  reset assert it. A core reset alone keeps both TCMs' contents (no initialization) and lets
-  the AXI slave finish and answer every host transaction, also those in flight when it came;
-  the TCMs' core-side ports (fetch and data) take no request while the core is in reset and in
-  its first cycle after it, and a core reset ends an AMO's lock of a DTCM bank.
+* The core reset (``core_rst_n``, synchronizer ``u_core_rst_sync``, an
+  ``ib_rst_sync_guard``, ``doc/common.rst``) resets everything else of the domain: core,
+  caches, peripheral port, interrupt controller, the fault collector's registers and watchdogs
+  and the core-side half of the debug module. Its request is ``rst_ni && !ndmreset``:
+  ``rst_ni`` or the debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``); the
+  synchronized power-on reset resets the synchronizer itself and so asserts the core reset at
+  once. The request is sampled by the synchronizer's first flop and passes three flops; the
+  core reset then asserts at a rising edge of ``clk_i``: the core's flops are cleared at the
+  fourth rising edge after ``rst_ni`` falls (or after ``ndmreset`` rises in the core clock
+  domain), three to four cycles after the request, one edge more if the first flop misses
+  it. A request held low for less than a ``clk_i`` period may be missed; ``clk_i`` must run.
+  Once asserted, the core reset lasts at least two cycles; it releases at a rising edge of
+  ``clk_i`` five edges after the request ends.
+* A core reset alone keeps both TCMs' contents (no initialization) and lets the AXI slave
+  finish and answer every host transaction, also those in flight when it came. The TCMs'
+  core-side ports (fetch and data) are closed by the synchronizer's guard
+  (``core_guard_n``, a flop of the power-on domain): it falls one edge before the core's flops
+  are cleared and rises one edge after their release. While it is low no fetch or core
+  request is granted, the core's address and data reach no TCM macro pin and no register of
+  the TCM or its arbiter, and an AMO's lock of a DTCM bank ends. A core access granted
+  before the guard falls is done whole (a partial store's read-modify-write writes its row in
+  the next cycle from the TCM's own registers); one not granted by then is not done at all,
+  and no other row is written. Every input of a TCM macro therefore changes only at a rising
+  edge of ``clk_i`` across a core reset.
 * The two AXI master adapters and their timeout state run on the power-on reset and see the
-  core reset as an input. The core reset (``core_rst_n``, the output of ``u_core_rst_sync``)
-  asserts asynchronously, so each adapter synchronizes it again with an ``ib_sync_2ff``
+  core reset as an input: each synchronizes it again with an ``ib_sync_2ff``
   (``u_iaxi_timeout.u_core_rst_sync``, ``u_daxi_timeout.u_core_rst_sync``) and sees it two
-  cycles late; the caches, already in reset in those cycles, present no request. This assumes
-  that the core reset lasts at least two ``clk_i`` cycles, which ``u_core_rst_sync``
-  guarantees (it releases two edges after its input), so that the adapters see the reset
-  before the caches leave it. The adapters' configuration inputs (the limits and the command
+  cycles after the caches are reset; the caches, already in reset in those cycles, present no
+  request. This assumes that the core reset lasts at least two ``clk_i`` cycles, which
+  ``u_core_rst_sync`` guarantees, so that the adapters see the reset before the caches leave
+  it. The caches' requests and the adapters' configuration inputs (the limits and the command
   pulses of the fault collector's registers) come from flops on the core reset: they change
-  asynchronously only when it asserts, to their reset values, and a counter compare in that
-  cycle may see the old or the new limit (no reset-domain qualifier on this crossing).
+  to their reset values at the clock edge on which the core reset asserts. These inputs, the
+  core units' error events into the fault collector's log and its registers' outputs into its
+  power-on half are not closed by the guard: they rely on the clear of a core flop reaching
+  them within the cycle, a path the flow does not time (``doc/implementation.rst``,
+  "Constraints").
 
 What a core reset does at the AXI masters (``rst_ni`` or ``ndmreset``), with traffic running:
 
@@ -307,7 +327,8 @@ What a core reset does at the AXI masters (``rst_ni`` or ``ndmreset``), with tra
 What a core reset loses. The reset is a loss of data for everything not yet written to memory:
 
 * stores that the core had retired but not yet written from its store buffer
-  (``doc/lsu.rst``);
+  (``doc/lsu.rst``), including a store to a TCM whose request the TCM had not granted when
+  the guard fell (a granted one is written whole);
 * every dirty line of the D-cache (the write-back cache is reset, its contents are not written
   back);
 * the data of write bursts that the D-cache had started but not finished giving (completed with
@@ -326,9 +347,10 @@ the core.
   after it (``doc/testplan.rst``).
 
 Ordering: assert ``por_rst_ni`` at power-on (with the other resets or alone; it asserts the core
-reset by itself) and release it no later than ``rst_ni``; the core reset's synchronizer cannot
-release before the power-on reset's, so the core never runs while the TCMs are held. Assert
-``rst_ni`` alone for a warm reset of the core at any time, with the host's DMA running. Do not
+reset by itself, without ``clk_i``) and release it no later than ``rst_ni``; the core reset's
+synchronizer is held by the synchronized power-on reset, so the core never runs while the TCMs
+are held. Assert ``rst_ni`` alone (for at least two ``clk_i`` cycles, with ``clk_i`` running)
+for a warm reset of the core at any time, with the host's DMA running. Do not
 assert ``por_rst_ni`` while the host has transactions in flight on the slave port (they are
 dropped: the slave drives no response while it is held). The debug domain keeps its state
 through any core reset, and ``dbg_rst_ni`` resets the debug domain alone (but for the debug

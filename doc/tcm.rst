@@ -353,11 +353,17 @@ Initializer
 data 0 at that word's address (``A * a XOR 7'h41`` as check bits, encoded in each bank) to one
 row of every bank in parallel, 8192 cycles in
 ftl and 1024 in channel. Until it is done every ready output is low (requests wait, nothing is
-dropped) and the scrubber is idle; ``init_done_o`` then rises and stays high. The core reset
-(``core_rst_ni``) resets only the lock of an AMO's locked read-modify-write, so that a core
-reset between the AMO's read and its write does not hold the AXI side off that bank; the
-words, the scrubber, the arbiters and the AXI side keep running. ``ib_top`` keeps the
-core-side requests (fetch and data) off while the core is in reset.
+dropped) and the scrubber is idle; ``init_done_o`` then rises and stays high. A core reset
+resets nothing of the TCM: ``core_on_i`` (in ``ib_top`` the core reset's guard, a register
+that falls one cycle before the core's flops are cleared and rises one cycle after their
+release, ``doc/integration.rst``) closes the fetch and core ports while it is low. The core's
+requests, urgency and claims then reach neither the arbiter nor a bank: no core request is
+granted, its row, codeword and byte enables reach no RAM pin (the core owns no bank) and no
+register, and the lock of an AMO's locked read-modify-write ends at the next edge, so that a
+core reset between the AMO's read and its write does not hold the AXI side off that bank. A
+core access granted before ``core_on_i`` falls completes, its read-modify-write write
+included (from the bank's registers); the words, the scrubber, the arbiters and the AXI side
+keep running.
 
 Scrubber
 --------

@@ -8,6 +8,9 @@
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 // The reset synchronizer's last register is the reset of its domain, so it is the same net.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/ib_rst_sync.sv" -match "*sync_q*"
+// The guarded synchronizer's last register is the reset of its domain and also, through its
+// data input, releases the guard one edge later (same clock, a timed path).
+lint_off -rule SYNCASYNCNET -file "*rtl/common/ib_rst_sync_guard.sv" -match "*rst_q*"
 
 // Packages hold the whole project's constants and address-map helpers; a given unit uses a
 // few of them, so unused package parameters and unused configuration fields are expected.

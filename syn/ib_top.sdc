@@ -24,9 +24,9 @@ set_clock_transition $clk_transition [all_clocks]
 # two destination cycles, and sampled directly by the destination; ib_sync_2ff carries levels
 # and ib_sync_pulse toggles. The debug module crosses between dbg_clk and core_clk
 # (doc/debug.rst: haltreq, resethaltreq, halted, running, resume, abstract commands; the
-# ndmreset register drives the core reset synchronizer's asynchronous input), the windowed
-# watchdog between core_clk and wdt_clk (doc/fault.rst: its configuration, refresh and expiry
-# words). Every path between two clocks is limited to one destination period with clock
+# ndmreset register drives the data input of the core reset synchronizer's first flop), the
+# windowed watchdog between core_clk and wdt_clk (doc/fault.rst: its configuration, refresh
+# and expiry words). Every path between two clocks is limited to one destination period with clock
 # latency ignored, so a held word has settled before it is sampled and a synchronizer's first
 # flop sees its input change at most once per cycle. Hold does not apply between unrelated
 # clocks.
@@ -73,12 +73,26 @@ set_output_delay -min $port_min_delay -clock dbg_clk $dbg_out
 # "Integration"), so no path from them has a clock to be timed against.
 set_false_path -from [get_ports {dbg_disable_i dbg_auth_i}]
 
-# Reset inputs assert asynchronously and are released through ib_rst_sync in each domain; they
-# are constrained as inputs of their own domain.
+# Reset inputs are constrained as inputs of their own domain. por_rst_ni, dbg_rst_ni and
+# wdt_rst_ni assert asynchronously and are released through ib_rst_sync in each domain.
+# The core reset asserts and releases synchronously: rst_ni (with the debug module's ndmreset
+# register, limited above as a dbg_clk to core_clk path) reaches only the data input of the
+# first flop of u_core_rst_sync (ib_rst_sync_guard), and the core reset core_rst_n comes from
+# the last flop of its chain, which changes only at a rising edge of core_clk, three or four
+# cycles after the request. Both edges of core_rst_n are launched by core_clk through the reset
+# net: its release is checked at every flop of the core reset by recovery and removal, and its
+# assertion reaches the same pins through the same net. The guard flop of u_core_rst_sync
+# closes the TCMs' core-side ports from one cycle before that assertion, so no path from a
+# core flop's clear (its reset-to-output arc) reaches a TCM macro or a TCM register. Other
+# reset-to-output paths of the core reset into the power-on domain (the AXI master adapters'
+# inputs, the fault collector's log) are not timed: OpenSTA times no preset or clear arc
+# (sta_preset_clear_arcs_enabled is 0, its default), and those units do not close their inputs
+# with the guard.
 set_input_delay -max [expr 0.4 * $core_period] -clock core_clk [get_ports rst_ni]
 set_input_delay -min $port_min_delay -clock core_clk [get_ports rst_ni]
-# The power-on reset feeds two synchronizers of the core clock (the TCMs and the AXI slave, and
-# through the core reset's input gate the core): an input of the core clock domain like rst_ni.
+# The power-on reset feeds the power-on synchronizers of the core and the debug clock (the
+# TCMs, the AXI slave and the adapters, and through u_core_rst_sync, which it resets, the
+# core): an input of the core clock domain like rst_ni.
 set_input_delay -max [expr 0.4 * $core_period] -clock core_clk [get_ports por_rst_ni]
 set_input_delay -min $port_min_delay -clock core_clk [get_ports por_rst_ni]
 set_input_delay -max [expr 0.4 * $dbg_period] -clock dbg_clk [get_ports dbg_rst_ni]

@@ -38,7 +38,7 @@ module tb_tcm_top;
   ) u_itcm (
     .clk_i            (clk),
     .rst_ni           (ctrl.rst_n),
-    .core_rst_ni      (ctrl.rst_n),
+    .core_on_i        (ctrl.rst_n),
     .init_done_o      (itcm_if.init_done),
     .fetch_req_valid_i(itcm_if.fetch_valid),
     .fetch_req_i      (itcm_if.fetch_req),
@@ -72,7 +72,7 @@ module tb_tcm_top;
   ) u_dtcm (
     .clk_i            (clk),
     .rst_ni           (ctrl.rst_n),
-    .core_rst_ni      (ctrl.rst_n),
+    .core_on_i        (ctrl.rst_n),
     .init_done_o      (dtcm_if.init_done),
     .fetch_req_valid_i(1'b0),
     .fetch_req_i      ('0),

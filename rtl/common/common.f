@@ -1,5 +1,6 @@
 rtl/common/ib_secded_pkg.sv
 rtl/common/ib_rst_sync.sv
+rtl/common/ib_rst_sync_guard.sv
 rtl/common/ib_sync_2ff.sv
 rtl/common/ib_sync_pulse.sv
 rtl/common/ib_sync_handshake.sv

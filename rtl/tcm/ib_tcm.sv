@@ -1,24 +1,22 @@
 // ib_tcm: one tightly coupled memory (ITCM or DTCM) of Bytes bytes at Base, SECDED-protected.
 //
 // Cfg.TcmBanks word-interleaved banks (ib_tcm_bank; bank = word address bits [BankBits-1:0])
-// serve four requesters: the 64-bit fetch port (HasFetchPort), the 32-bit core data port, the
-// 64-bit AXI-side port and the scrubber (ib_tcm_scrub); a 64-bit block uses two adjacent
-// banks. Requests to different banks proceed in the same cycle; ib_tcm_bank_arb arbitrates
-// each bank with starvation counters, from registers and the fetch, AXI-side and scrubber
-// requests: the core's request (late, from the execute-stage adder) only selects a bank it
-// owns, and no other grant depends on it. Reads return corrected data; a single error is written
-// back corrected, a double error is flagged (fetch: per word, core and AXI: ecc_err) and never
-// written back. Partial writes (core be != 4'hF, AXI words with some strobes) read, merge and
-// write in two consecutive cycles of the bank. After rst_ni (the power-on reset) ib_tcm_init
-// writes a zero codeword to every word; all ready outputs stay low until init_done_o. A core
-// reset alone (core_rst_ni, with rst_ni high) keeps every word and ends a core lock only.
-// Latency: fetch and core responses (reads and writes) one cycle after the grant, AXI-side
-// responses two (registered after the correction); err_event_o two cycles after the grant
-// at the earliest (index 0 fetch, 1 core, 2 AXI, 3 scrubber).
-// snoop_valid_o/snoop_addr_o: the cycle after the grant of an AXI-side write, the 8-byte
-// aligned address of its block. A core read with lock locks its bank against the AXI side
-// and the scrubber until the core port's next grant. Handshakes: valid/ready requests (ready
-// is a combinational grant); responses have no ready.
+// serve the 64-bit fetch port (HasFetchPort), the 32-bit core data port, the 64-bit AXI-side
+// port and the scrubber (ib_tcm_scrub); a 64-bit block uses two adjacent banks, requests to
+// different banks proceed in the same cycle. ib_tcm_bank_arb arbitrates each bank with
+// starvation counters from registers and the other requests: the core's request (late, from
+// the execute-stage adder) only selects a bank it owns. Reads return corrected data; a single
+// error is written back corrected, a double error flagged (fetch: per word, core and AXI:
+// ecc_err) and never written back. Partial writes read, merge and write in two consecutive
+// cycles of the bank. After rst_ni (the power-on reset) ib_tcm_init writes a zero codeword to
+// every word; all ready outputs stay low until init_done_o. While core_on_i (the core reset's
+// guard) is low, no fetch or core request is granted or reaches a RAM pin or a register, and
+// a core lock ends. A core read with lock locks its bank against the AXI side and the
+// scrubber until the core port's next grant. snoop_valid_o/snoop_addr_o: the cycle after the
+// grant of an AXI-side write, the 8-byte aligned address of its block.
+// Latency: fetch and core responses one cycle after the grant, AXI-side responses two;
+// err_event_o two cycles after the grant at the earliest (0 fetch, 1 core, 2 AXI, 3 scrubber).
+// Handshakes: valid/ready requests (ready is a combinational grant); responses have no ready.
 module ib_tcm #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter int unsigned     Bytes = Cfg.ItcmBytes,
@@ -35,7 +33,7 @@ module ib_tcm #(
   // ---------------------------------------------------------------- clock and reset
   input  logic                           clk_i,              // core clock
   input  logic                           rst_ni,             // power-on reset, asynchronous
-  input  logic                           core_rst_ni,        // core reset: ends a core lock
+  input  logic                           core_on_i,          // fetch and core ports open
   output logic                           init_done_o,        // every word initialized
   // ---------------------------------------------------------------- fetch port (64-bit)
   input  logic                           fetch_req_valid_i,
@@ -179,7 +177,15 @@ module ib_tcm #(
   row_t       axi_row;
   logic [1:0] axi_word_en;   // words of the AXI beat with an enabled byte
 
-  assign fetch_valid = HasFetchPort && fetch_req_valid_i && fetch_space;
+  // The core-side requests pass only while the core is out of reset (core_on_i, a register):
+  // the core's flops change at the clock edge that starts or ends its reset, and none of them
+  // then reaches a bank, the arbiter or a register of this TCM.
+  logic core_valid;
+  logic core_urgent;
+
+  assign fetch_valid = HasFetchPort && fetch_req_valid_i && core_on_i && fetch_space;
+  assign core_valid = core_req_valid_i && core_on_i;
+  assign core_urgent = core_req_i.urgent && core_on_i;
   assign axi_valid = axi_req_valid_i && axi_space;
 
   // A 64-bit block starts in an even bank: word address bit 0 (byte address bit 2) is zero.
@@ -218,13 +224,13 @@ module ib_tcm #(
     end
   end
 
-  // A core reset in the middle of an AMO ends its lock, so that the AXI side is not held.
-  logic lock_rst_n;
-
-  assign lock_rst_n = rst_ni && core_rst_ni;
-
-  always_ff @(posedge clk_i or negedge lock_rst_n) begin
-    if (!lock_rst_n) begin
+  // A core reset in the middle of an AMO ends its lock at the edge the ports close, so that
+  // the AXI side is not held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= '0;
+      lock_rsp_q <= 1'b0;
+    end else if (!core_on_i) begin
       lock_q <= '0;
       lock_rsp_q <= 1'b0;
     end else begin
@@ -254,9 +260,9 @@ module ib_tcm #(
     .enable_i     (init_done),
     .fetch_valid_i(fetch_valid),
     .fetch_mask_i (fetch_mask),
-    .core_valid_i (core_req_valid_i),
+    .core_valid_i (core_valid),
     .core_mask_i  (core_mask),
-    .core_urgent_i(core_req_i.urgent),
+    .core_urgent_i(core_urgent),
     .axi_valid_i  (axi_valid),
     .axi_mask_i   (axi_mask),
     .scrub_valid_i(scrub_valid),
@@ -400,7 +406,7 @@ module ib_tcm #(
       .rst_ni          (rst_ni),
       .init_i          (init_busy),
       .init_row_i      (init_row),
-      .core_own_i      (core_own[b]),
+      .core_own_i      (core_own[b] && core_on_i),
       .core_sel_i      (sel_core),
       .core_we_i       (core_req_i.we),
       .core_rmw_i      (core_rmw),
@@ -741,7 +747,7 @@ module ib_tcm #(
   };
   wide_req_t axi_req_q;
 
-  assign core_waiting = init_done && core_req_valid_i && !core_req_ready_o;
+  assign core_waiting = init_done && core_valid && !core_req_ready_o;
   assign axi_waiting = init_done && axi_valid && !axi_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,10 +5,9 @@
 // controller and the machine timer (doc/irq.rst), the fault collector and the debug module, and
 // synchronizes the four reset inputs. The power-on reset holds the TCMs (with their
 // initializers and scrubbers) and the AXI slave; the core reset (rst_ni, the debug module's
-// ndmreset, or the power-on reset) all the rest of the core clock domain, so a core reset
-// keeps the TCMs' contents and lets the AXI slave answer the host. Ports are flat and grouped
-// by interface
-// (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
+// ndmreset, or the power-on reset; asserted and released at a clk_i edge) all the rest of the
+// core clock domain, so a core reset keeps the TCMs' contents and lets the AXI slave answer
+// the host. Ports are flat and grouped by interface (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
 // The peripheral port holds a request until pp_ready_i (high in the cycle after the request:
 // single cycle); read data and pp_err_i are sampled with pp_ready_i.
 // Units not yet built drive their outputs to idle values (doc/integration.rst, "Idle values").
@@ -25,7 +24,7 @@ module ib_top #(
 ) (
   // ---------------------------------------------------------------- clocks and resets
   input  logic               clk_i,            // core clock, 425 MHz
-  input  logic               rst_ni,           // core reset, asynchronous, active low
+  input  logic               rst_ni,           // core reset request, active low, on clk_i
   input  logic               por_rst_ni,       // power-on reset: TCMs, AXI slave (and core)
   input  logic               dbg_clk_i,        // debug clock, 100 MHz
   input  logic               dbg_rst_ni,       // debug reset, asynchronous, active low
@@ -171,31 +170,38 @@ module ib_top #(
   ib_cfg_check #(.Cfg(Cfg)) u_cfg_check ();
 
   // ---------------------------------------------------------------------------------------------
-  // Resets: asynchronous assertion, synchronized deassertion per domain
+  // Resets: per domain one synchronizer; the core reset asserts and releases on clk_i
   // ---------------------------------------------------------------------------------------------
   logic core_rst_n;
+  logic core_guard_n;      // the core's ports into the power-on domain are open
   logic por_rst_n;
   logic dbg_rst_n;
   logic wdt_rst_n;
   logic ndmreset;          // debug module: hold the core domain in reset (debug domain flop)
   logic core_rst_in_n;
 
-  // The power-on reset is released through its own synchronizer; it also resets the core, so
-  // the core never runs while the TCMs or the AXI slave are held.
+  // The power-on reset asserts asynchronously and is released through its own synchronizer.
   ib_rst_sync u_por_rst_sync (
     .clk_i (clk_i),
     .rst_ni(por_rst_ni),
     .rst_no(por_rst_n)
   );
 
-  // ndmreset and the power-on reset assert the core reset asynchronously; the synchronizer
-  // releases it on clk_i, never before the power-on reset's own release.
-  assign core_rst_in_n = rst_ni && por_rst_ni && !ndmreset;
+  // The core reset shares clk_i with the power-on domain (TCMs, AXI slave, AXI master adapters,
+  // the fault collector's log), which keeps running through it. rst_ni and ndmreset are sampled
+  // by the synchronizer's first flop, and the core reset asserts and releases only at a rising
+  // edge of clk_i, four edges after the request; the guard closes the TCMs' core-side ports one
+  // edge before the core's flops are cleared and opens them one edge after their release. The
+  // power-on reset resets the synchronizer itself: it asserts the core reset at once, and the
+  // core never leaves reset before the power-on domain (doc/integration.rst).
+  assign core_rst_in_n = rst_ni && !ndmreset;
 
-  ib_rst_sync u_core_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(core_rst_in_n),
-    .rst_no(core_rst_n)
+  ib_rst_sync_guard u_core_rst_sync (
+    .clk_i   (clk_i),
+    .rst_ni  (por_rst_n),
+    .req_ni  (core_rst_in_n),
+    .rst_no  (core_rst_n),
+    .guard_no(core_guard_n)
   );
 
   ib_rst_sync u_dbg_rst_sync (
@@ -554,19 +560,10 @@ module ib_top #(
   logic             itcm_inject_done;
   logic             dtcm_inject_done;
 
-  // The TCMs and the AXI slave run on the power-on reset. Their core-side ports (fetch and
-  // data) take no request while the core is in reset and in the first cycle after it; a grant
-  // needs a request, so no handshake is left half done across a core reset.
-  logic core_ports_on_q;
-
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      core_ports_on_q <= 1'b0;
-    end else begin
-      core_ports_on_q <= 1'b1;
-    end
-  end
-
+  // The TCMs and the AXI slave run on the power-on reset. The TCMs' core-side ports (fetch and
+  // data) are closed by the core reset's guard: from one cycle before the core's flops are
+  // cleared to the first cycle after their release no core request is granted, the core's
+  // address and data reach no macro pin and no register of the TCM, and a core lock ends.
   ib_tcm #(
     .Cfg         (Cfg),
     .Bytes       (Cfg.ItcmBytes),
@@ -576,14 +573,14 @@ module ib_top #(
   ) u_itcm (
     .clk_i            (clk_i),
     .rst_ni           (por_rst_n),
-    .core_rst_ni      (core_rst_n),
+    .core_on_i        (core_guard_n),
     .init_done_o      (itcm_init_done),
-    .fetch_req_valid_i(itcm_fetch_req_valid && core_ports_on_q),
+    .fetch_req_valid_i(itcm_fetch_req_valid),
     .fetch_req_i      (itcm_fetch_req),
     .fetch_req_ready_o(itcm_fetch_req_ready),
     .fetch_rsp_valid_o(itcm_fetch_rsp_valid),
     .fetch_rsp_o      (itcm_fetch_rsp),
-    .core_req_valid_i (itcm_data_req_valid && core_ports_on_q),
+    .core_req_valid_i (itcm_data_req_valid),
     .core_req_i       (itcm_data_req),
     .core_req_ready_o (itcm_data_req_ready),
     .core_rsp_valid_o (itcm_data_rsp_valid),
@@ -610,14 +607,14 @@ module ib_top #(
   ) u_dtcm (
     .clk_i            (clk_i),
     .rst_ni           (por_rst_n),
-    .core_rst_ni      (core_rst_n),
+    .core_on_i        (core_guard_n),
     .init_done_o      (dtcm_init_done),
     .fetch_req_valid_i(1'b0),
     .fetch_req_i      ('0),
     .fetch_req_ready_o(),
     .fetch_rsp_valid_o(),
     .fetch_rsp_o      (),
-    .core_req_valid_i (dtcm_data_req_valid && core_ports_on_q),
+    .core_req_valid_i (dtcm_data_req_valid),
     .core_req_i       (dtcm_data_req),
     .core_req_ready_o (dtcm_data_req_ready),
     .core_rsp_valid_o (dtcm_data_rsp_valid),
