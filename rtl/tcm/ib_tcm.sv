@@ -10,8 +10,8 @@
 // ecc_err) and never written back. Partial writes read, merge and write in two consecutive
 // cycles of the bank. After rst_ni (the power-on reset) ib_tcm_init writes a zero codeword to
 // every word; all ready outputs stay low until init_done_o. While core_on_i (the core reset's
-// guard) is low, no fetch or core request is granted or reaches a RAM pin or a register, and
-// a core lock ends. A core read with lock locks its bank against the AXI side and the
+// guard) is low, no fetch or core request is granted or reaches a RAM pin or a register, a
+// core lock ends, an armed injection waits and scrub_interval_i is held (taken a cycle late). A core read with lock locks its bank against the AXI side and the
 // scrubber until the core port's next grant. snoop_valid_o/snoop_addr_o: the cycle after the
 // grant of an AXI-side write, the 8-byte aligned address of its block.
 // Latency: fetch and core responses one cycle after the grant, AXI-side responses two;
@@ -144,6 +144,19 @@ module ib_tcm #(
     .done_o(init_done)
   );
 
+  // The scrubber's interval comes from a register of the fault collector, which the core reset
+  // clears: it is taken one cycle late and held while core_on_i is low, so that its clear does
+  // not reach the scrubber's request, the arbiter or a RAM pin.
+  logic [31:0] scrub_interval_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_interval_q <= '0;
+    end else if (core_on_i) begin
+      scrub_interval_q <= scrub_interval_i;
+    end
+  end
+
   ib_tcm_scrub #(
     .Words(Words),
     .Banks(Banks)
@@ -151,7 +164,7 @@ module ib_tcm #(
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .enable_i   (init_done),
-    .interval_i (scrub_interval_i),
+    .interval_i (scrub_interval_q),
     .req_valid_o(scrub_valid),
     .req_bank_o (scrub_bank),
     .req_row_o  (scrub_row),
@@ -334,7 +347,12 @@ module ib_tcm #(
   bank_mask_t inj_hit;
   logic       inj_used_q;
 
-  assign inj_here = inject_i.armed && !inj_used_q &&
+  // The injection register is on the core reset too: while core_on_i is low it counts as
+  // disarmed, so that its clear does not reach a codeword at a RAM pin.
+  logic inj_armed;
+
+  assign inj_armed = inject_i.armed && core_on_i;
+  assign inj_here = inj_armed && !inj_used_q &&
                     ((inject_i.addr & ~(Bytes - 1)) == Base);
   assign inj_bank = inject_i.addr[RowLsb-1:2];
   assign inj_row = inject_i.addr[RowLsb+:RowBits];
@@ -344,7 +362,7 @@ module ib_tcm #(
       inj_used_q <= 1'b0;
       inject_done_o <= 1'b0;
     end else begin
-      inj_used_q <= inject_i.armed && (inj_used_q || (inj_hit != '0));
+      inj_used_q <= inj_armed && (inj_used_q || (inj_hit != '0));
       inject_done_o <= inj_hit != '0;
     end
   end
