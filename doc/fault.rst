@@ -197,8 +197,9 @@ a write of ``RST_REQ`` with bit 31 set (software) each escalate: ``safe_state_o`
 cause bit is set in ``RST_REQ.CAUSE`` (sticky until the power-on reset, a write of 1 clears
 it), and with ``ESC_CTRL.RST_EN`` (1 at reset) the reset request ``rst_req_o`` rises in the
 next cycle. ``rst_req_o`` is a register on the power-on reset; it falls once the collector sees
-the core reset asserted (through a synchronizer, two to three cycles), so an SoC may drive the
-core reset from it directly and gets a pulse of at least two cycles. The SoC decides what the
+the core reset asserted (through a synchronizer: three cycles after the core reset's edge,
+which comes three to four cycles after ``rst_ni`` falls), so an SoC may drive ``rst_ni`` from
+it directly and gets a pulse of at least seven cycles. The SoC decides what the
 request resets; the collector keeps its records across a core reset (below).
 
 Reset domains

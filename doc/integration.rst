@@ -255,7 +255,7 @@ Faults
 fatal event arrived: lost data or a watchdog; set until the power-on reset), ``safe_state_o``
 (the complex requests the safe state; set until the power-on reset) and ``rst_req_o`` (the
 fault collector requests a reset after an escalation: drive ``rst_ni``, or a wider reset, from
-it; it falls two to three cycles after the core reset asserts), all from registers in the core
+it; it falls three cycles after the core reset asserts), all from registers in the core
 clock domain (``doc/fault.rst``, "NMI and escalation").
 
 Clocking and reset sequence

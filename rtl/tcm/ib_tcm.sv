@@ -11,9 +11,10 @@
 // cycles of the bank. After rst_ni (the power-on reset) ib_tcm_init writes a zero codeword to
 // every word; all ready outputs stay low until init_done_o. While core_on_i (the core reset's
 // guard) is low, no fetch or core request is granted or reaches a RAM pin or a register, a
-// core lock ends, an armed injection waits and scrub_interval_i is held (taken a cycle late). A core read with lock locks its bank against the AXI side and the
-// scrubber until the core port's next grant. snoop_valid_o/snoop_addr_o: the cycle after the
-// grant of an AXI-side write, the 8-byte aligned address of its block.
+// core lock ends, an armed injection waits and scrub_interval_i (taken a cycle late) is held.
+// A core read with lock locks its bank against the AXI side and the scrubber until the core
+// port's next grant. snoop_valid_o/snoop_addr_o: the cycle after the grant of an AXI-side
+// write, the 8-byte aligned address of its block.
 // Latency: fetch and core responses one cycle after the grant, AXI-side responses two;
 // err_event_o two cycles after the grant at the earliest (0 fetch, 1 core, 2 AXI, 3 scrubber).
 // Handshakes: valid/ready requests (ready is a combinational grant); responses have no ready.

@@ -7,7 +7,8 @@
 // initializers and scrubbers) and the AXI slave; the core reset (rst_ni, the debug module's
 // ndmreset, or the power-on reset; asserted and released at a clk_i edge) all the rest of the
 // core clock domain, so a core reset keeps the TCMs' contents and lets the AXI slave answer
-// the host. Ports are flat and grouped by interface (doc/integration.rst). AXI ports are AXI4 with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
+// the host. Ports are flat and grouped by interface (doc/integration.rst). AXI ports are AXI4
+// with Cfg.AxiIdWidth IDs and Cfg.AxiDataWidth data.
 // The peripheral port holds a request until pp_ready_i (high in the cycle after the request:
 // single cycle); read data and pp_err_i are sampled with pp_ready_i.
 // Units not yet built drive their outputs to idle values (doc/integration.rst, "Idle values").
