@@ -278,19 +278,20 @@ The core clock domain has two resets:
   ``ib_rst_sync_guard``, ``doc/common.rst``) resets everything else of the domain: core,
   caches, peripheral port, interrupt controller, the fault collector's registers and watchdogs
   and the core-side half of the debug module. Its request is ``rst_ni && !ndmreset``:
-  ``rst_ni`` or the debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``); the
-  synchronized power-on reset resets the synchronizer itself and so asserts the core reset at
-  once. The request is sampled by the synchronizer's first flop and passes three flops; the
-  core reset then asserts at a rising edge of ``clk_i``: the core's flops are cleared at the
-  fourth rising edge after ``rst_ni`` falls (or after ``ndmreset`` rises in the core clock
-  domain), three to four cycles after the request, one edge more if the first flop misses
-  it. A request held low for less than a ``clk_i`` period may be missed; ``clk_i`` must run.
-  Once asserted, the core reset lasts at least two cycles; it releases at a rising edge of
-  ``clk_i`` five edges after the request ends.
+  ``rst_ni`` or the debug module's ``dmcontrol.ndmreset`` (``doc/debug.rst``). The request is
+  sampled by the synchronizer's first flop and passes three flops; the core reset then
+  asserts at a rising edge of ``clk_i``: the core's flops are cleared at the fourth rising
+  edge after ``rst_ni`` falls (or after ``ndmreset`` rises in the core clock domain), three
+  to four cycles after the request, one edge more if the first flop misses it. A request held
+  low for less than a ``clk_i`` period may be missed; ``clk_i`` must run. Once asserted, the
+  core reset lasts at least two cycles; it releases at a rising edge of ``clk_i`` five edges
+  after the request ends. The power-on reset ``por_rst_ni`` clears the synchronizer itself
+  and so asserts the core reset at once, without ``clk_i``; the synchronizer then releases the
+  core reset five edges after ``por_rst_ni`` rises, three after ``u_por_rst_sync``.
 * A core reset alone keeps both TCMs' contents (no initialization) and lets the AXI slave
   finish and answer every host transaction, also those in flight when it came. The TCMs'
   core-side ports (fetch and data) are closed by the synchronizer's guard
-  (``core_guard_n``, a flop of the power-on domain): it falls one edge before the core's flops
+  (``core_guard_n``, a flop on the power-on reset only): it falls one edge before the core's flops
   are cleared and rises one edge after their release. While it is low no fetch or core
   request is granted, the core's address and data reach no TCM macro pin and no register of
   the TCM or its arbiter, and an AMO's lock of a DTCM bank ends. A core access granted
@@ -348,8 +349,8 @@ the core.
 
 Ordering: assert ``por_rst_ni`` at power-on (with the other resets or alone; it asserts the core
 reset by itself, without ``clk_i``) and release it no later than ``rst_ni``; the core reset's
-synchronizer is held by the synchronized power-on reset, so the core never runs while the TCMs
-are held. Assert ``rst_ni`` alone (for at least two ``clk_i`` cycles, with ``clk_i`` running)
+synchronizer releases three edges after the power-on reset's, so the core never runs while the
+TCMs are held. Assert ``rst_ni`` alone (for at least two ``clk_i`` cycles, with ``clk_i`` running)
 for a warm reset of the core at any time, with the host's DMA running. Do not
 assert ``por_rst_ni`` while the host has transactions in flight on the slave port (they are
 dropped: the slave drives no response while it is held). The debug domain keeps its state

@@ -193,13 +193,14 @@ module ib_top #(
   // by the synchronizer's first flop, and the core reset asserts and releases only at a rising
   // edge of clk_i, four edges after the request; the guard closes the TCMs' core-side ports one
   // edge before the core's flops are cleared and opens them one edge after their release. The
-  // power-on reset resets the synchronizer itself: it asserts the core reset at once, and the
-  // core never leaves reset before the power-on domain (doc/integration.rst).
+  // power-on reset pin clears the synchronizer itself: it asserts the core reset at once, and
+  // the chain releases it five edges after the pin, three after the power-on domain's release
+  // (u_por_rst_sync), so the core never runs while the power-on domain is held.
   assign core_rst_in_n = rst_ni && !ndmreset;
 
   ib_rst_sync_guard u_core_rst_sync (
     .clk_i   (clk_i),
-    .rst_ni  (por_rst_n),
+    .rst_ni  (por_rst_ni),
     .req_ni  (core_rst_in_n),
     .rst_no  (core_rst_n),
     .guard_no(core_guard_n)
