@@ -165,14 +165,18 @@ Weaknesses found by tests, probes or reading
 * AXI master adapters (``doc/fault.rst``): only the first refused request of a run is logged
   while its report waits; R and B take one more cycle to the caches (miss and uncached-load
   latency one cycle longer, the miss figures of ``make bench`` not re-measured on this tree);
-  the registers' limits and release pulses cross from the core reset's domain into the
-  power-on adapters without a reset-domain qualifier (a compare in the cycle the core reset
-  asserts may see the old or the new limit); the adapters assume a core reset of at least two
-  cycles (``u_core_rst_sync`` gives that).
+  the caches' requests and the registers' limits and release pulses cross from the core
+  reset's domain into the power-on adapters without a reset-domain qualifier: the core reset
+  asserts at a clock edge, but the adapters' inputs then change through the clear of core
+  flops, a reset-to-output path that the flow does not time (``doc/implementation.rst``,
+  "Constraints"; closing them with the core reset's guard, as the TCMs do, would fix it); the
+  adapters assume a core reset of at least two cycles (``u_core_rst_sync`` gives that).
 * Fault collector (``doc/fault.rst``): the first-event record holds the first uncorrected or
   fatal event to leave the queue, which may not be the first to arrive when several arrive
-  within a few cycles; a core reset asserts asynchronously into the power-on-domain collector,
-  so a register access in that cycle may be lost (no reset-domain-crossing analysis was run);
+  within a few cycles; the core units' events and the collector's registers reach its
+  power-on half through the clear of core flops at the core reset's edge, a reset-to-output
+  path that the flow does not time (the TCMs close theirs with the core reset's guard; no
+  reset-domain-crossing analysis was run);
   ``NMI_EN.UNC`` and ``FATAL`` are on at reset and, once cleared, cannot be set again before
   the next core reset (one reading of "firmware may mask it, not the reverse"); the windowed
   watchdog keeps counting while the debug module halts the core; ``sw/crt0.S`` does not

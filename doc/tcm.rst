@@ -370,10 +370,12 @@ Scrubber
 
 ``ib_tcm_scrub`` requests a read of the next word (word addresses in order, all banks,
 wrapping) ``scrub_interval_i`` cycles after its previous read was granted (0 turns it
-off). ``scrub_interval_i`` is an input of ``ib_tcm`` for a register of the fault collector; a
-new value applies to the count in progress (a count already past it makes the read due at
-once). Until the fault collector is built, ``ib_top`` drives ``Cfg.TcmScrubInterval``. It has the lowest priority, rising above the core and the AXI side once starved, so it
-progresses under any traffic at a cost of one bank cycle per interval. Its reads are plain
+off). ``scrub_interval_i`` is an input of ``ib_tcm`` for a register of the fault collector (on the
+core reset); the TCM registers it while ``core_on_i`` is high and holds it while it is low,
+so a new value applies one cycle after it is written, to the count in progress (a count
+already past it makes the read due at once), and the register's clear at a core reset
+reaches the scrubber only once the core-side ports open again. The scrubber has the lowest
+priority, rising above the core and the AXI side once starved, so it progresses under any traffic at a cost of one bank cycle per interval. Its reads are plain
 reads: a single error is written back through the correction register, every error is
 reported with the scrubber as source. A full pass takes ``Bytes/4 * TcmScrubInterval``
 cycles: 33.6 M cycles (79 ms at 425 MHz) for a 128 KiB TCM with the interval of 1024.
@@ -382,7 +384,8 @@ Error injection
 ---------------
 
 ``inject_i`` (``ib_err_inject_t``) comes from the fault collector's ``INJ_MEM_*`` registers
-(``doc/fault.rst``). While ``armed`` and ``addr`` lies in this TCM, the bank of the word flips
+(``doc/fault.rst``, on the core reset). While ``armed``, ``core_on_i`` is high and ``addr``
+lies in this TCM, the bank of the word flips
 the bits of ``mask`` in the codeword of the next access of the selected kind to its row:
 
 * ``on_write`` = 0: the next read of the word (fetch, core, AXI side, scrubber, or the read of
