@@ -171,12 +171,20 @@ class ib_test_reset extends ib_test_base;
     bit          ndm_written;
     if (kind == "ndm") apb_dmcontrol(DmActive);
     // The store monitor's unmatched writes at the last edge before the core reset are lost.
+    // The core reset asserts at a clock edge a few cycles after its request (rst_ni or
+    // ndmreset, doc/integration.rst), so they are noted at every edge until it is seen.
     if (kind == "core") begin
       @(env.ctrl.cb);
       #1;
       note_lost();
       #($urandom_range(2300, 1));
       ctrl_core_reset(1'b0);
+      forever begin
+        @(env.ctrl.cb);
+        if (!env.probe.cb.core_rst_n) break;
+        #1;
+        note_lost();
+      end
     end else begin
       ndm_written = 1'b0;
       fork
