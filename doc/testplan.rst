@@ -104,6 +104,9 @@ dbgops     ``ib_test_debug_ops`` on ``debug_target``: at each halt nothing retir
            record after each resume is at dpc; register, system-bus and trigger results
            against the test's own models and ``doc/debug.rst`` (the header of the class lists
            each case's checks)
+pins       ``ib_test_tcm_reset``: no input of a TCM bank's RAM wrapper (request, write enable,
+           address, write codeword, in every bank of both TCMs) changes at any time other than
+           a rising edge of clk_i (``dv/tb/ib_tcm_pin_monitor.sv``), over the whole run
 ========== ===================================================================================
 
 Features, tests and checks
@@ -251,6 +254,18 @@ debug module's ndmreset, under DMA  ``reset_ndm_dma``         image compared wit
 that runs through it: both TCMs                               memory), axi (every burst
 keep their contents and every host                            answered, some during the
 burst gets its response                                       reset), self
+Core resets, rst_ni and ndmreset in ``reset_tcm_phase_1``,    pins (no input of a TCM bank's RAM
+turn, at random phases of clk_i and ``reset_tcm_phase_2``,    wrapper changes away from a rising
+of the debug clock (three seeds),   ``reset_tcm_phase_3``     edge of clk_i), memory (after each
+while word, halfword and byte                                 reset both TCMs against the model:
+stores drain into both TCMs and DMA                           each store in flight done whole or
+runs through the slave port; eight                            not at all, every completed DMA
+resets a run, each followed by a                              write, no other row), model (every
+checked restart                                               run), premise (monitors in every
+                                                              bank, core writes into both TCMs,
+                                                              a reset that met a store in
+                                                              flight); fails
+                                                              (``doc/known-issues.rst``)
 PMP in M-mode: WARL pmpcfg and      ``pmp_machine``           model (PMP), self, spike
 pmpaddr, unlocked regions without
 effect, locked NA4, NAPOT and TOR

@@ -107,6 +107,15 @@ Classes
    is an uncached or device AR or AW or a peripheral request after a fence (W or O in its
    predecessor set) before every older posted store has its B. Run by ``ib_test_bus_fault``
    with ``+order_check``.
+``ib_tcm_pin_monitor`` and ``ib_tcm_pin_log``
+   A module bound into every TCM bank (``ib_tcm_bank``, beside ``ib_tcm_wb_guard``): each
+   change of an input of the bank's RAM wrapper (``u_ram``: request, write enable, address,
+   write codeword, the macro's pins) is timed against the last rising edge of clk_i; a change
+   at any other time (an asynchronous reset or another clock's flop driving them through logic
+   inside the cycle) is reported to the static record ``ib_tcm_pin_log``, which counts and
+   prints them while a test has enabled it (``ib_test_tcm_reset``), and the core's writes into
+   each bank are counted at the edges. The debug clock's first edge is 1,733 ps unless
+   ``+dbg_phase_ps=<ps>`` sets it or ``+dbg_phase_random`` draws it from the run's seed.
 ``ib_mem_compare``
    At the end of every top-level test (``ib_test_base::memory_check``, 64 cycles after the
    end so that the store buffer drains, and after the test's DMA has drained): every word of
@@ -192,7 +201,12 @@ Classes
    ``ib_test_reset`` a reset under traffic and a clean rerun (``ib_test_icache_reset`` a reset
    while an I-cache refill is in flight; ``ib_test_warm_reset`` 50 core resets, rst_ni or
    ndmreset, at random cycles with bursts of a targeted kind in flight, each followed by a
-   drain of the agents, a reload and a checked run, and the figures ``warm_reset_*``),
+   drain of the agents, a reload and a checked run, and the figures ``warm_reset_*``;
+   ``ib_test_tcm_reset`` core resets, rst_ni and ndmreset in turn, at random phases of clk_i
+   and of the debug clock while stores drain into both TCMs and DMA runs, each followed by the
+   check that every store in flight was done whole or not at all, a compare of both TCMs with
+   the model and a restart of the model from the TCMs' contents, with the TCM macro-input
+   monitor below),
    ``ib_test_bus_fault`` lost responses, stalled channels and write-back counts on request of
    the program's mailbox (``dv/tests/cases/bus_mailbox.h``) and the order monitor,
    ``ib_test_fault_rec`` core resets, ndmresets and debug halts on request of the program

@@ -37,7 +37,7 @@ $(SPIKE_VENV)/bin/spike:
 TB_SOURCES := dv/tb/ib_axi_if.sv dv/tb/ib_periph_if.sv dv/tb/ib_tcm_wb_guard.sv \
   dv/tb/ib_irq_if.sv dv/tb/ib_apb_if.sv dv/tb/ib_ctrl_if.sv dv/tb/ib_probe_if.sv \
   dv/tb/ib_apb_checker.sv \
-  dv/env/ib_env_pkg.sv dv/tb/ib_tb_top.sv
+  dv/env/ib_env_pkg.sv dv/tb/ib_tcm_pin_monitor.sv dv/tb/ib_tb_top.sv
 TB_RTL ?= -f rtl/ib_top.f
 TB_MODEL_SOURCES ?= $(IB_MODEL_DPI_SRCS)
 TB_MODEL_CFLAGS ?= -Idv/model
@@ -405,6 +405,16 @@ TB_ELF_reset_traffic := dtcm_stress
 # contents and the AXI slave answers every burst (ib_test_reset, +reset_kind).
 $(foreach k,core ndm,$(eval TB_TEST_reset_$(k)_dma := reset)$(eval TB_ELF_reset_$(k)_dma := \
   dtcm_stress)$(eval TB_ARGS_reset_$(k)_dma := +reset_kind=$(k)))
+# Warm resets (rst_ni and ndmreset, alternating) at random phases of clk_i and of the debug
+# clock while stores drain into both TCMs and DMA runs: no TCM macro input changes away from
+# a rising edge of clk_i, and after each reset both TCMs equal the model (ib_test_tcm_reset),
+# on three seeds.
+TCM_RESET_SEEDS := 1 2 3
+TESTS_TOP_TCM_RESET := $(foreach s,$(TCM_RESET_SEEDS),reset_tcm_phase_$(s))
+TESTS_TOP += $(TESTS_TOP_TCM_RESET)
+$(foreach s,$(TCM_RESET_SEEDS),$(eval TB_TEST_reset_tcm_phase_$(s) := tcm_reset)\
+  $(eval TB_ELF_reset_tcm_phase_$(s) := reset_tcm_stores)\
+  $(eval TB_ARGS_reset_tcm_phase_$(s) := +verilator+seed+$(s) +dbg_phase_random))
 TB_TEST_apb_idle := apb_idle
 TB_ELF_apb_idle := alu_pairs
 TB_TEST_debug_bringup := debug

@@ -74,9 +74,17 @@ module ib_tb_top;
     release dut.core_rst_in_n;
   end
 
+  // The debug clock's first edge: DbgPhasePs, or +dbg_phase_ps=<ps>, or with
+  // +dbg_phase_random a phase drawn from the run's seed, so that the debug module's flops
+  // (ndmreset) change at other points of the clk_i cycle.
+  int unsigned dbg_phase_ps;
   initial begin
     dbg_clk = 1'b0;
-    #(DbgPhasePs);
+    dbg_phase_ps = DbgPhasePs;
+    if ($test$plusargs("dbg_phase_random")) dbg_phase_ps = $urandom_range(2 * DbgHalfPs, 1);
+    void'($value$plusargs("dbg_phase_ps=%d", dbg_phase_ps));
+    if (dbg_phase_ps != DbgPhasePs) $display("ib_tb: debug clock phase %0d ps", dbg_phase_ps);
+    #(dbg_phase_ps);
     forever #(DbgHalfPs) dbg_clk = ~dbg_clk;
   end
 
@@ -566,6 +574,7 @@ module ib_tb_top;
       `IB_TB_TEST("prog", ib_test_prog)
       `IB_TB_TEST("dma", ib_test_dma)
       `IB_TB_TEST("reset", ib_test_reset)
+      `IB_TB_TEST("tcm_reset", ib_test_tcm_reset)
       `IB_TB_TEST("apb_idle", ib_test_apb_idle)
       `IB_TB_TEST("random", ib_test_random)
       `IB_TB_TEST("nmi", ib_test_nmi)
