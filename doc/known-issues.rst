@@ -98,7 +98,7 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   installing; with this seed's memory latencies the install takes the injection. It passes on
   ftl and on channel with seeds 2, 3 and 6 to 9; the program needs to wait for the install.
 
-* ``reset_tcm_phase_1`` to ``_3`` (ftl): a core reset, by ``rst_ni`` or by the
+* ``reset_tcm_phase_1`` to ``_3`` (ftl and channel): a core reset, by ``rst_ni`` or by the
   debug module's ``ndmreset`` (a flop of the debug clock), asserted inside a ``clk_i`` cycle
   changes inputs of the TCM banks' macros (request, write enable, address, write codeword) in
   that instant, away from a rising edge of ``clk_i``: the core reset clears core-domain flops
