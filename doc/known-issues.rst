@@ -98,16 +98,17 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   installing; with this seed's memory latencies the install takes the injection. It passes on
   ftl and on channel with seeds 2, 3 and 6 to 9; the program needs to wait for the install.
 
-* ``reset_tcm_phase_1`` to ``_3`` (ftl and channel): a core reset, by ``rst_ni`` or by the
-  debug module's ``ndmreset`` (a flop of the debug clock), asserted inside a ``clk_i`` cycle
-  changes inputs of the TCM banks' macros (request, write enable, address, write codeword) in
-  that instant, away from a rising edge of ``clk_i``: the core reset clears core-domain flops
-  asynchronously, and they drive the macros through the banks' selects while the core owns a
-  bank. In a layout such a change can fall into a macro's setup window and write a wrong row
-  or a mixed codeword; zero-delay simulation shows the change, not the corruption (the
-  contents compared after every reset agree with the model). Every change the monitor reports
-  falls in the time step of a core reset's assertion (``doc/integration.rst``, "Clocking and
-  reset sequence": a warm reset at any time keeps both TCMs).
+* ``reset_tcm_phase_1`` to ``_3`` (channel; ftl with seeds 1 and 2, seed 3 passes): after a
+  core reset by ``rst_ni`` the test takes the stores in flight (those the store monitor has
+  not matched) at the last edge before ``rst_ni`` falls, as for a reset that asserts at once.
+  The core reset now asserts at a rising edge of ``clk_i`` three to four cycles after
+  ``rst_ni`` falls (``doc/integration.rst``, "Clocking and reset sequence"), so a store that
+  retires in those cycles and is still in the store buffer when the TCMs' core-side ports
+  close is lost (as a retired store is, "What a core reset loses") without being taken as in
+  flight, and the memory compare after the reset reports its word. The pin check passes: no
+  TCM macro input changes away from a rising edge of ``clk_i``. Taking the stores in flight at
+  every edge until the core reset is seen, as the test does for ``ndmreset``, made all three
+  pass on channel (tried on a copy of the test).
 
 Missed targets
 --------------
@@ -144,8 +145,6 @@ Missed targets
 Data loss and hangs that these leave open
 -----------------------------------------
 
-* A core reset asserted inside a ``clk_i`` cycle drives the TCM macros' inputs
-  asynchronously, which can corrupt a TCM word in silicon (``reset_tcm_phase_*``, above).
 * A core reset loses the store buffer's retired stores and the D-cache's dirty lines without a
   report (above).
 * A dirty D-cache line whose tag has a parity error is lost: the access that finds it answers
