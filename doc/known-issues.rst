@@ -108,7 +108,7 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   flight, and the memory compare after the reset reports its word. The pin check passes: no
   TCM macro input changes away from a rising edge of ``clk_i``. Taking the stores in flight at
   every edge until the core reset is seen, as the test does for ``ndmreset``, made all three
-  pass on channel (tried on a copy of the test).
+  pass on ftl and on channel (tried on a copy of the test).
 
 Missed targets
 --------------
