@@ -213,8 +213,10 @@ Weaknesses found by tests, probes or reading
   and a refused write given after it by the cache waits as long for its B.
 * Fault collector (``doc/fault.rst``): the first-event record holds the first uncorrected or
   fatal event to leave the queue, which may not be the first to arrive when several arrive
-  within a few cycles; a core reset asserts asynchronously into the power-on-domain collector,
-  so a register access in that cycle may be lost (no reset-domain-crossing analysis was run);
+  within a few cycles; the core units' events and the collector's registers reach its
+  power-on half through the clear of core flops at the core reset's edge, a reset-to-output
+  path that the flow does not time (the TCMs close theirs with the core reset's guard; no
+  reset-domain-crossing analysis was run);
   ``NMI_EN.UNC`` and ``FATAL`` are on at reset and, once cleared, cannot be set again before
   the next core reset (one reading of "firmware may mask it, not the reverse"); the windowed
   watchdog keeps counting while the debug module halts the core; ``sw/crt0.S`` does not

@@ -353,21 +353,29 @@ Initializer
 data 0 at that word's address (``A * a XOR 7'h41`` as check bits, encoded in each bank) to one
 row of every bank in parallel, 8192 cycles in
 ftl and 1024 in channel. Until it is done every ready output is low (requests wait, nothing is
-dropped) and the scrubber is idle; ``init_done_o`` then rises and stays high. The core reset
-(``core_rst_ni``) resets only the lock of an AMO's locked read-modify-write, so that a core
-reset between the AMO's read and its write does not hold the AXI side off that bank; the
-words, the scrubber, the arbiters and the AXI side keep running. ``ib_top`` keeps the
-core-side requests (fetch and data) off while the core is in reset.
+dropped) and the scrubber is idle; ``init_done_o`` then rises and stays high. A core reset
+resets nothing of the TCM: ``core_on_i`` (in ``ib_top`` the core reset's guard, a register
+that falls one cycle before the core's flops are cleared and rises one cycle after their
+release, ``doc/integration.rst``) closes the fetch and core ports while it is low. The core's
+requests, urgency and claims then reach neither the arbiter nor a bank: no core request is
+granted, its row, codeword and byte enables reach no RAM pin (the core owns no bank) and no
+register, and the lock of an AMO's locked read-modify-write ends at the next edge, so that a
+core reset between the AMO's read and its write does not hold the AXI side off that bank. A
+core access granted before ``core_on_i`` falls completes, its read-modify-write write
+included (from the bank's registers); the words, the scrubber, the arbiters and the AXI side
+keep running.
 
 Scrubber
 --------
 
 ``ib_tcm_scrub`` requests a read of the next word (word addresses in order, all banks,
 wrapping) ``scrub_interval_i`` cycles after its previous read was granted (0 turns it
-off). ``scrub_interval_i`` is an input of ``ib_tcm`` for a register of the fault collector; a
-new value applies to the count in progress (a count already past it makes the read due at
-once). Until the fault collector is built, ``ib_top`` drives ``Cfg.TcmScrubInterval``. It has the lowest priority, rising above the core and the AXI side once starved, so it
-progresses under any traffic at a cost of one bank cycle per interval. Its reads are plain
+off). ``scrub_interval_i`` is an input of ``ib_tcm`` for a register of the fault collector (on the
+core reset); the TCM registers it while ``core_on_i`` is high and holds it while it is low,
+so a new value applies one cycle after it is written, to the count in progress (a count
+already past it makes the read due at once), and the register's clear at a core reset
+reaches the scrubber only once the core-side ports open again. The scrubber has the lowest
+priority, rising above the core and the AXI side once starved, so it progresses under any traffic at a cost of one bank cycle per interval. Its reads are plain
 reads: a single error is written back through the correction register, every error is
 reported with the scrubber as source. A full pass takes ``Bytes/4 * TcmScrubInterval``
 cycles: 33.6 M cycles (79 ms at 425 MHz) for a 128 KiB TCM with the interval of 1024.
@@ -376,7 +384,8 @@ Error injection
 ---------------
 
 ``inject_i`` (``ib_err_inject_t``) comes from the fault collector's ``INJ_MEM_*`` registers
-(``doc/fault.rst``). While ``armed`` and ``addr`` lies in this TCM, the bank of the word flips
+(``doc/fault.rst``, on the core reset). While ``armed``, ``core_on_i`` is high and ``addr``
+lies in this TCM, the bank of the word flips
 the bits of ``mask`` in the codeword of the next access of the selected kind to its row:
 
 * ``on_write`` = 0: the next read of the word (fetch, core, AXI side, scrubber, or the read of
