@@ -107,7 +107,7 @@ $(BUILD)/test/lint/bad_cfg.result: FORCE
 test:
 	@rm -f $(TEST_RESULTS)
 	@$(MAKE) --no-print-directory -k $(TEST_RESULTS) || true
-	@dv/scripts/summary.sh dv/known_failing.txt $(TEST_RESULTS)
+	@dv/scripts/summary.sh -s $(TB_SEED) dv/known_failing.txt $(TEST_RESULTS)
 
 # ------------------------------------------------------------------------------------------------
 # Sign-off checks (doc/verification.rst): make coverage (dv/dv.mk), make mutants

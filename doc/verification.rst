@@ -266,6 +266,16 @@ error words in the model (``dv/env/ib_axi_mem_agent.sv``), ``+model_<key>=<hex>`
 setting, ``doc/model.rst``), ``+no_compare_cached`` (the end-of-test comparison leaves Memory out);
 Verilator's ``+verilator+seed+N`` and ``+verilator+rand+reset+2``.
 
+Known failures. ``make test`` ends with ``dv/scripts/summary.sh -s $(TB_SEED)
+dv/known_failing.txt`` over every result file: a failure fails the run unless an entry of
+``dv/known_failing.txt`` covers it. An entry is the first word of a line, ``name``,
+``name@cfg`` or ``name@cfg:seed``, its reason after it or in the comment above it (and in
+``doc/known-issues.rst``). ``name`` is the result file's base name, which is the same for the
+ftl and the channel run of a test; ``@cfg`` limits the entry to the results under a folder of
+that name (``build/test/top/<cfg>/``), ``:seed`` further to runs with that ``TB_SEED`` (default
+1). An entry without ``@cfg`` covers every configuration and seed. A line whose first word is
+not of that form fails the summary.
+
 Sign-off checks
 ---------------
 
