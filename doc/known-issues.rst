@@ -99,6 +99,13 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   installing; with this seed's memory latencies the install takes the injection. It passes on
   ftl and on channel with seeds 2, 3 and 6 to 9; the program needs to wait for the install.
 
+* ``irq_trig_isp``: a pending bit set by ``ISP`` is lost when its source is switched to edge
+  and back to level (``IPR0`` bit 0 reads 0 after ``TRIG0`` = 0, with the line low), against
+  ``doc/irq.rst``, "Sources": the record of a software request is not kept while the source
+  is edge-triggered.
+* ``trace_flt_reset``: trace filter 0's address high register (0x410) reads 0xFFFF_FFFF after
+  the power-on reset, where ``doc/registers.rst`` gives 0xFFFF_FFFE.
+
 Missed targets
 --------------
 

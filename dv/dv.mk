@@ -284,6 +284,13 @@ $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE) trace_ftl,$(BUILD)/sw/$(c)/$(
   sw/include/ib_trace.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/trace_ftl.elf): dv/tests/cases/ftl_bench.c
 
+# Register rules that a program reads back (ib_test_prog): a pending bit set by ISP kept across
+# changes of TRIG (doc/irq.rst, "Sources"); trace filter 0's address reset values
+# (doc/registers.rst, "Trace registers").
+TESTS_TOP_REGS := irq_trig_isp trace_flt_reset
+TESTS_TOP += $(TESTS_TOP_REGS)
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/trace_flt_reset.elf): sw/include/ib_trace.h
+
 # I-cache parity recovery: transient errors on a line that failed before, stuck data and tag
 # bits (the way taken out of use), a wrong-path error before the correct-path fetch
 # (doc/icache.rst, "Parity and recovery").
