@@ -22,16 +22,28 @@ Targets
    ``place_timing.rpt`` and ``place_repair_timing.rpt``: one summary line per corner and check
    (worst slack, total negative
    slack, failing endpoints), the failing setup endpoints counted by the unit of their start
-   and end point, every failing endpoint, the 200 worst setup paths with fanout, capacitance
-   and slew, and the 20 worst hold paths at BC. The floorplan figure has zero wire
+   and end point, the hold check through the ports (below), every failing endpoint, the 200
+   worst setup paths with fanout, capacitance and slew, the 20 worst hold paths at BC and the
+   five worst hold paths from the inputs and to the outputs at BC. The hold check through the
+   ports (``syn/port_hold.tcl``, in the summary and in ``signoff.rpt``) reads the constraints
+   back from the loaded design (``write_sdc``) and prints ``port minimum input delay: largest
+   <d> ps (limit <l> ps), <u> ports without a minimum`` and the same for outputs, then per
+   corner ``<WC|BC> hold from inputs: <n> ports, worst slack <s> ps, <f> failing endpoints``
+   and ``... hold to outputs: ...``. The limit is ``SYN_PORT_MIN_DELAY_PS`` (``syn/syn.mk``,
+   0 ps: the least an SoC or the next unit is assumed to guarantee). It fails when a port
+   other than a clock has a maximum delay but no minimum (its hold paths are not checked), a
+   minimum is above the limit (a hold path through that port would pass unchecked), a worst
+   slack is negative, or no hold path is found through the ports of a direction. The floorplan figure has zero wire
    capacitance: the ASAP7 libraries have no wire-load models and OpenSTA uses none (warning
    ``EST-0027``), so it is not a figure to close on. The placement figure uses placement
    parasitics (``estimate_parasitics -placement``) and checks recovery and removal too, since
    the place stage has buffered the reset trees. Cells and area per unit are in
    ``synth_stat.txt``; ``synth_figures.txt`` lists the figures as ``name: value`` lines (cells,
-   area, worst WC setup, BC setup and BC hold slack of each stage), which ``make synth``
-   prints. The target fails when a figure is missing or any setup or hold check fails, at
-   either corner, after the post-placement repair. Run it on a copy of the tree that nothing edits meanwhile: each flow call
+   area, worst WC setup, BC setup and BC hold slack of each stage, the worst BC hold slack
+   from the inputs and to the outputs, the largest minimum input and output delay), which
+   ``make synth`` prints. The target fails when a figure is missing (a report without the port
+   section included) or any setup or hold check or the port check fails, at either corner,
+   after the post-placement repair. Run it on a copy of the tree that nothing edits meanwhile: each flow call
    starts synthesis anew when a source is newer than the netlist.
 ``make pnr``
    The smallest configuration (channel) laid out unit by unit, as the sign-off rule asks of a
@@ -48,9 +60,13 @@ Targets
    macros (the platform's macro grid, M4 to M5) and pin placement are the flow's. The
    sign-off script of each unit reads the final layout with the extracted parasitics and
    propagated clocks and writes ``signoff.rpt``: worst setup and hold slack at WC and BC
-   (recovery and removal included), the router's DRC count (a missing report is a failure),
+   (recovery and removal included), the hold check through the ports (above), the router's
+   DRC count (a missing report is a failure),
    signal nets with no wire, logic cells, macros, their area and the die area, and a verdict.
-   ``syn/pnr_report.sh`` prints them as ``pnr_<unit>_<figure>: value`` lines with each unit's
+   ``syn/pnr_report.sh`` prints them as ``pnr_<unit>_<figure>: value`` lines (the port
+   section as ``<wc|bc>_hold_<in|out>_wns_ps``, ``port_min_<input|output>_delay_ps`` and
+   ``ports_without_min_<input|output>_delay``; a missing section, a minimum above its limit or
+   a port without a minimum fails) with each unit's
    cells after synthesis (a unit past ``SYN_PNR_MAX_CELLS``, 40,000, fails), the totals
    (``pnr_total_cells``, ``pnr_total_area_um2``), ``pnr_units_done: N of M`` (units whose flow
    finished) and ``pnr_units_passed: N of M``, and fails on a missing report, an unparsed
@@ -221,6 +237,22 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     controller and CSR changes and the debug module changes; not yet the trace unit, the fault
     collector's rebuild, the I-cache's changes, the interrupt abandon of cache operations or the
     registered peripheral pins, which came after it. On the loaded machine.
+
+16. The timing script of ``make synth`` (``SYN_TIMING_TCL`` of ``syn/syn.mk`` as written for
+    the place stage) under OpenSTA alone, on a netlist of ``ib_dbg_module`` that Yosys
+    synthesized by itself (channel's parameters, ABC mapping to the WC library; no placement,
+    no clock tree, no hold repair), with ``syn/ib_unit.sdc``, with the unit constraints of
+    commit a14cb56 (one value per port) and with the minimum lines removed; a stand-in for
+    the flow's ``load.tcl`` read the netlist, both corners' Liberty files and the SDC. Port
+    section: a14cb56's constraints give a largest minimum input and output delay of 4,000 ps
+    (the debug port's 40 %) against the limit of 0 ps, and hold slacks of +1,144 ps from the
+    inputs and +1,206 ps to the outputs at BC, so the check fails on the minimum while the
+    paths pass; ``syn/ib_unit.sdc`` gives 0 ps and 0 ports without a minimum, BC hold -33 ps
+    from the inputs (170 failing endpoints, before any hold repair) and +4 ps to the outputs;
+    without the minimum lines 130 inputs and 153 outputs have no minimum and no hold path is
+    timed (fail). ``syn/pnr_report.sh`` was run on hand-made ``signoff.rpt`` files (with the
+    section of each of these cases, and without it). The stock flow's hold repair was not run
+    on these constraints.
 
 Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
 machine several hours); the netlist test on the netlists of runs 4 to 11.

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Figures of make pnr (syn/syn.mk) as `name: value` lines: per layout unit the sign-off
-# report's figures (syn/syn.mk, SYN_SIGNOFF_TCL) and the unit's cells after synthesis, then
-# the totals, the count of units whose flow finished and of those that pass. Exits 1 when a
-# unit has no report, a figure is missing or not a number, a unit fails its sign-off, or a
-# unit is past the cell limit.
+# report's figures (syn/syn.mk, SYN_SIGNOFF_TCL), its hold check through the ports
+# (syn/port_hold.tcl: worst hold slack from the inputs and to the outputs at WC and BC, the
+# largest minimum input and output delay, the ports without a minimum) and the unit's cells
+# after synthesis, then the totals, the count of units whose flow finished and of those that
+# pass. Exits 1 when a unit has no report, a figure or the port section is missing or not a
+# number, a unit fails its sign-off, or a unit is past the cell limit.
 # Usage: pnr_report.sh <pnr folder> <cell limit> <unit>...
 set -u
 dir=$1
@@ -47,6 +49,34 @@ for unit in "$@"; do
       cells) total_cells=$((total_cells + v)) ;;
       area_um2) total_area=$((total_area + v)) ;;
     esac
+  done
+  # The port hold section: "<scene> hold from inputs: <n> ports, worst slack <s> ps, ..." and
+  # "port minimum input delay: largest <d> ps (limit <l> ps), <u> ports without a minimum".
+  for scene in WC BC; do
+    for side in "from inputs:in" "to outputs:out"; do
+      f=$(echo "$scene" | tr 'A-Z' 'a-z')_hold_${side##*:}_wns_ps
+      v=$(sed -n "s/^$scene hold ${side%%:*}: .*worst slack \([^ ]*\) ps.*/\1/p" "$rpt" |
+        head -n 1)
+      [[ $v =~ ^-?[0-9]+$ ]] || fail=1
+      echo "pnr_${unit}_$f: ${v:-missing}"
+    done
+  done
+  for side in input output; do
+    line=$(sed -n "s/^port minimum $side delay: //p" "$rpt" | head -n 1)
+    v=$(echo "$line" | sed -n 's/^largest \([^ ]*\) ps.*/\1/p')
+    u=$(echo "$line" | sed -n 's/.*, \([0-9]*\) ports without a minimum$/\1/p')
+    l=$(echo "$line" | sed -n 's/.*(limit \([^ ]*\) ps).*/\1/p')
+    if [[ $v =~ ^-?[0-9]+$ && $u =~ ^[0-9]+$ && $l =~ ^-?[0-9]+$ ]]; then
+      if (( v > l )); then
+        echo "pnr: $unit: a minimum $side delay of $v ps, above the limit of $l ps"
+        fail=1
+      fi
+    else
+      fail=1
+    fi
+    echo "pnr_${unit}_port_min_${side}_delay_ps: ${v:-missing}"
+    echo "pnr_${unit}_ports_without_min_${side}_delay: ${u:-missing}"
+    [[ ! $u =~ ^[0-9]+$ ]] || (( u == 0 )) || fail=1
   done
   done=$((done + 1))
   verdict=$(sed -n 's/^verdict: //p' "$rpt" | head -n 1)

@@ -5,7 +5,8 @@
 #                and its post-placement timing repair (place_repair_timing: repair_timing with
 #                placement parasitics, then detailed placement); setup and hold reports at the
 #                three stages, those after placement with placement parasitics
-#                (estimate_parasitics -placement) and the SDC's clock uncertainty
+#                (estimate_parasitics -placement) and the SDC's clock uncertainty, each with
+#                the hold check through the ports against their minimum delays
 #                -> build/syn/ftl/reports/asap7/ib_top_ftl/base/synth_stat.txt (cells and
 #                   area per unit), <stage>_timing_summary.txt for the stages floorplan,
 #                   place and place_repair (worst and total negative slack per corner and
@@ -39,6 +40,9 @@ SYN_CFG ?= ftl
 SYN_PNR_CFG ?= channel
 SYN_NUM_CORES ?= 2
 SYN_PNR_MAX_CELLS ?= 40000
+# The least delay an SoC (or the next unit) can guarantee on a port for hold: the largest
+# minimum input or output delay that the port hold check accepts (syn/port_hold.tcl).
+SYN_PORT_MIN_DELAY_PS ?= 0
 BUILD ?= build
 
 # ORFS make for configuration $(1); the flow variables come from syn/config.mk.
@@ -59,8 +63,11 @@ syn_results = $(SYN_BUILD)/$(1)/results/asap7/ib_top_$(1)/base
 # after placement, where the flow's repair has buffered the reset trees. The report starts
 # with one summary line per corner and check (worst slack, total negative slack, failing
 # endpoints), then the failing endpoints counted by the units of their start and end points,
-# then the endpoints and full paths. @STAGE@_timing_summary.txt holds the summary and,
-# written last, PASS or FAIL (a setup check fails at WC).
+# then the hold check through the ports (syn/port_hold.tcl: the largest minimum input and
+# output delay against SYN_PORT_MIN_DELAY_PS and the ports without a minimum, then per corner
+# the worst hold slack from the inputs and to the outputs), then the endpoints and full paths.
+# @STAGE@_timing_summary.txt holds the summary and, written last, PASS or FAIL (any negative
+# slack, a port minimum above the limit or missing, or no hold path through the ports).
 # ------------------------------------------------------------------------------------------------
 define SYN_TIMING_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
@@ -108,6 +115,8 @@ if {[info exists units]} {
     puts $$out [format "  %6d  %s" $$n $$key]
   }
 }
+source $(SYN_ROOT)/syn/port_hold.tcl
+if {[port_hold_report $$out {WC BC} $(SYN_PORT_MIN_DELAY_PS) $$rpt.sdc]} { set fail 1 }
 close $$out
 file copy -force $$rpt.summary $$rpt
 report_checks -path_delay max -scenes WC -group_path_count 100000 -endpoint_path_count 1 \
@@ -116,17 +125,23 @@ report_checks -path_delay max -scenes WC -group_path_count 200 -endpoint_path_co
   -fields {fanout cap slew} -digits 0 >> $$rpt
 report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_count 1 \
   -format end -digits 0 >> $$rpt
+report_checks -path_delay min -scenes BC -from [all_inputs] -group_path_count 5 \
+  -endpoint_path_count 1 -digits 0 >> $$rpt
+report_checks -path_delay min -scenes BC -to [all_outputs] -group_path_count 5 \
+  -endpoint_path_count 1 -digits 0 >> $$rpt
 report_design_area
 # The summary with its verdict, written last: a run that stops early leaves no verdict.
 file copy -force $$rpt.summary $$::env(REPORTS_DIR)/@STAGE@_timing_summary.txt
 set out [open $$::env(REPORTS_DIR)/@STAGE@_timing_summary.txt a]
-puts $$out [expr {$$fail ? "FAIL: setup or hold violations" : "PASS: no setup or hold violation"}]
+puts $$out [expr {$$fail ? "FAIL: setup or hold violations, or a failed port hold check" : \
+  "PASS: no setup or hold violation"}]
 close $$out
 endef
 
 # ------------------------------------------------------------------------------------------------
 # Sign-off check of the routed layout: parasitics extracted by OpenRCX, propagated clocks,
-# setup and hold (recovery and removal included) at both corners; the router's DRC report.
+# setup and hold (recovery and removal included) at both corners; the hold check through the
+# ports (syn/port_hold.tcl, as in the timing report above); the router's DRC report.
 # Exits non-zero on any failure, so that `pnr` fails.
 # ------------------------------------------------------------------------------------------------
 define SYN_SIGNOFF_TCL
@@ -152,6 +167,8 @@ foreach scene {WC BC} {
     if {$$slack eq "none" || $$slack < 0} { set fail 1 }
   }
 }
+source $(SYN_ROOT)/syn/port_hold.tcl
+if {[port_hold_report $$out {WC BC} $(SYN_PORT_MIN_DELAY_PS) $$rpt.sdc]} { set fail 1 }
 # A missing DRC report is a failure, not a count of zero.
 set drc_file $$::env(REPORTS_DIR)/5_route_drc.rpt
 set drc missing
@@ -190,12 +207,15 @@ set die [$$block getDieArea]
 puts $$out "die_um2: [format %.0f [expr {double([$$die dx]) * [$$die dy] / $$dbu / $$dbu}]]"
 puts $$out "verdict: [expr {$$fail ? "FAIL" : "PASS"}]"
 close $$out
-# The worst paths: five per path group for each corner and check.
+# The worst paths: five per path group for each corner and check, then the worst hold paths
+# from the inputs and to the outputs at BC.
 foreach scene {WC BC} {
   foreach delay {max min} {
     report_checks -path_delay $$delay -scenes $$scene -group_path_count 5 -digits 0 >> $$rpt
   }
 }
+report_checks -path_delay min -scenes BC -from [all_inputs] -group_path_count 5 -digits 0 >> $$rpt
+report_checks -path_delay min -scenes BC -to [all_outputs] -group_path_count 5 -digits 0 >> $$rpt
 endef
 
 .PHONY: synth pnr syn-check-flow FORCE
@@ -213,8 +233,9 @@ syn_timing = $(shell mkdir -p $(SYN_BUILD)/$(1))$(file >$(SYN_BUILD)/$(1)/$(2)_t
   RUN_SCRIPT=$(SYN_BUILD)/$(1)/$(2)_timing.tcl RUN_LOG_NAME_STEM=$(2)_timing
 
 # The figures of one configuration as `name: value` lines: cells and area after synthesis,
-# worst setup and hold slack (ps) at each stage; a figure whose report line is missing is
-# printed as `missing`, and synth then fails.
+# worst setup and hold slack (ps) at each stage, the worst hold slack at BC from the inputs and
+# to the outputs and the largest minimum input and output delay of the ports; a figure whose
+# report line is missing is printed as `missing`, and synth then fails.
 define SYN_FIGURES_SH
 r=$(call syn_reports,$(1)); \
 cells=$$(awk '/=== design hierarchy ===/ { h = 1 } h && / cells$$/ { print $$1; exit }' \
@@ -223,10 +244,16 @@ area=$$(awk '/Chip area for top module/ { print $$NF; exit }' $$r/synth_stat.txt
 echo "synth_cells_$(1): $${cells:-missing}"; \
 echo "synth_area_um2_$(1): $${area:-missing}"; \
 for stage in floorplan place place_repair; do \
-  for check in "WC max:setup_wc" "BC max:setup_bc" "BC min:hold_bc"; do \
-    v=$$(sed -n "s/^$${check%%:*}: worst slack \([-0-9.none]*\) ps.*/\1/p" \
+  for check in "WC max:setup_wc" "BC max:setup_bc" "BC min:hold_bc" \
+      "BC hold from inputs:hold_in_bc" "BC hold to outputs:hold_out_bc"; do \
+    v=$$(sed -n "s/^$${check%%:*}: .*worst slack \([-0-9.none]*\) ps.*/\1/p" \
       $$r/$${stage}_timing_summary.txt 2> /dev/null); \
     echo "$${stage}_$${check##*:}_slack_ps_$(1): $${v:-missing}"; \
+  done; \
+  for side in input output; do \
+    v=$$(sed -n "s/^port minimum $$side delay: largest \([-0-9none]*\) ps.*/\1/p" \
+      $$r/$${stage}_timing_summary.txt 2> /dev/null); \
+    echo "$${stage}_port_min_$${side}_delay_ps_$(1): $${v:-missing}"; \
   done; \
 done
 endef
