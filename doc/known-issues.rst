@@ -44,7 +44,7 @@ Features not yet complete
 * Debugger memory accesses do not get the PMP verdict of their own access (``doc/debug.rst``).
 * Trace (``doc/trace.rst``): start and stop by register only (not by the triggers' trace
   actions); no return-address stack, branch prediction, jump target cache or full-address
-  mode; no test of the privilege filter, stop-when-full, resync with branches pending, reads
+  mode; no test of stop-when-full, resync with branches pending, reads
   of the buffer through the debug module's system-bus access, nested interrupts, NMI, debug
   halt or random streams with trace on; the CoreMark-like figure is not measured. The packer
   takes one packet a cycle: a mix that makes more than one packet a cycle for long drops
@@ -105,6 +105,17 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   is edge-triggered.
 * ``trace_flt_reset``: trace filter 0's address high register (0x410) reads 0xFFFF_FFFF after
   the power-on reset, where ``doc/registers.rst`` gives 0xFFFF_FFFE.
+
+* ``trace_filter``: a trap from code that trace filter 0 admits into a handler that it does
+  not admit (filter 0 on an address range around a loop with an ``ecall``; filter 0 on U-mode
+  with traps to an M-mode handler) ends the qualification without a support packet: the
+  next start packet comes while the decoder still follows the stretch before it, and the
+  decoder follows the ``ecall`` as if it had retired (``doc/trace.rst``, "Encoder"; the
+  Efficient Trace specification, "Format 3 subformat 3 qual_status field").
+* ``trace_traps``: back-to-back traps give one trap packet: an illegal instruction at the
+  target of a ``jalr`` is placed by the decoder at the wrong EPC, and of an ``ecall`` and the
+  NMI taken at its handler's first instruction the decoder sees only the NMI (the Efficient
+  Trace specification, "Format 3 thaddr, address and privilege fields").
 
 Missed targets
 --------------
@@ -228,7 +239,7 @@ Weaknesses found by tests, probes or reading
   with other processes).
 * Trace: an exception at the target of an uninferable discontinuity with no instruction retired
   between, and back-to-back traps, give one trap packet (the decoder cannot place the first
-  trap's EPC); ``mnret`` is an uninferable jump to the encoder that riscv-etrace does not know,
+  trap's EPC; ``trace_traps`` above); ``mnret`` is an uninferable jump to the encoder that riscv-etrace does not know,
   so a trace through an NMI's return is not checked.
 * ``fault_load_cycles`` takes the least of four trials for each timed load: in ITCM a fetch
   outranks a core request without priority, and the refused load is granted one cycle later

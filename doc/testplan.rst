@@ -436,6 +436,10 @@ the write)                                                    set for an edge in
                                                               one edge in the write's cycle),
                                                               model, self (IPR clear at the
                                                               end, after the line has fallen)
+A pending bit set by ISP kept       ``irq_trig_isp``          model (IPR reads), self (IPR0
+across TRIG changes (level to edge                            bit 0 after each write and 20
+and back, edge to level), the line                            cycles later; IAR clears it)
+low
 U-mode with a hostile sp (into      ``irq_user_sp``           self (the pattern around the
 M-mode data) interrupted, the entry                           U-mode sp intact after every
 preempted by a higher source swept                            round), model, irq; handlers
@@ -689,6 +693,15 @@ across a core reset and an ndmreset                           oldest entry, FIRS
                                                               FIRST_ADDR against the bench's
                                                               injected syndrome and address in
                                                               each of three runs), model
+A core reset (rst_ni) that cuts a   ``fault_wb_reset``        self (one log entry: fatal,
+D-cache write-back held at the                                ERR_SRC_AXI_WRITE, syndrome bit
+data master's W channel, the                                  6, the burst's address and AWID
+memory agents on the power-on                                 at the pins; CNT_FATAL 1,
+reset                                                         STATUS.FATAL, fault_fatal_o, one
+                                                              fault NMI; none of them before
+                                                              the reset), premise (fewer beats
+                                                              than the burst's left the D-cache
+                                                              before the reset), model
 A fault NMI that is not             ``fault_esc``             self (STATUS.SAFE and RST_REQ
 acknowledged escalates to the safe                            with cause ESC_TIMEOUT seen from
 state and the reset request                                   the NMI handler, not before the
@@ -717,6 +730,19 @@ reset alone: handshake words,                                 order, corrupted o
 pulses in both directions                                     destination reset; no pulse from
                                                               a reset, a pulse sent during a
                                                               destination reset arrives once)
+Trace filter 0's address reset      ``trace_flt_reset``       self (0x408 reads 0, 0x410
+values                                                        0xFFFF_FFFE, bit 0 of a write
+                                                              reads 0)
+Trace filter 0 across traps into a  ``trace_filter``          trace decoder (each stretch a run
+handler it does not admit: an                                 of the retire log; every start
+address range around a loop with                              packet after the first follows a
+an ecall, and U-mode only with                                support packet that ended the
+traps to an M-mode handler                                    stretch; no ecall followed as if
+                                                              it retired), self
+Back-to-back traps: a jalr to an    ``trace_traps``           trace decoder (as above, with
+illegal instruction, and an NMI                               each exception's EPC), premise
+taken at an ecall handler's first                             (the record after the ecall's
+instruction                                                   trap is the NMI's entry), self
 AXI masters idle (caches not built) every test                idle
 Fault outputs idle                  every test but the fault  idle
                                     tests

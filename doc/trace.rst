@@ -150,8 +150,20 @@ Efficient Trace decoder not written here; built with cargo by ``make``, with Rus
 later: the build machine's rustup toolchain, as ``dv/dv.mk`` says) decodes each dump with
 the program's ELF and the encoder parameters, rebuilds the instruction sequence and requires
 each stretch of trace between losses to equal a contiguous run of the retire log, traps (cause
-and interrupt flag) included. A wrapped dump is decoded from the first byte offset at which the
-whole dump decodes and matches.
+and interrupt flag, and each exception's EPC) included; an ``ecall`` or ``ebreak`` that the
+decoder follows as a retired instruction is an error. With ``+trace_decode_check=ended`` it
+also requires every start packet after the first to follow a support packet that ended the
+stretch before it. A wrapped dump is decoded from the first byte offset at which the whole
+dump decodes and matches; every session is decoded, and the first one rejected fails the test.
+
+``trace_filter`` (two sessions, ``ended`` check): filter 0 on the address range of a loop of
+``addi; addi; ecall; addi; addi; bnez`` whose trap handler is outside the range, and filter 0
+on U-mode only with a U-mode loop whose ``ecall`` traps go to the M-mode handler.
+``trace_traps`` (``ib_test_trace_nmi``, two sessions): a ``jalr`` to an illegal instruction,
+and an ``ecall`` at whose trap the test bench raises ``nmi_i``, so that the NMI is taken at the
+exception handler's first instruction with nothing retired between (the NMI handler stops the
+trace, as the decoder does not follow ``mnret``). Both fail on this tree
+(``doc/known-issues.rst``).
 
 ``make bench`` runs ``trace_ftl`` (``dv/tests/cases/trace_ftl.c``: the FTL kernel of
 ``ftl_bench.c`` with trace on, circular buffer, a sync packet every 256 packets) and reports
@@ -171,6 +183,5 @@ retired in between (``thaddr`` = 0 in the specification's algorithm) and a trap 
 first instruction of another trap's handler are reported with one format 3 subformat 1 packet
 at the next retired instruction: the decoder follows the instruction sequence, but cannot place
 the first trap's EPC. ``mnret`` is an uninferable discontinuity to the encoder; the decoder
-package does not know it, so a trace through the NMI's return is not checked. The privilege
-filter, stop-on-wrap and the resynchronization with branches unreported are not covered by a
-test yet.
+package does not know it, so a trace through the NMI's return is not checked. Stop-on-wrap
+and the resynchronization with branches unreported are not covered by a test yet.

@@ -231,6 +231,16 @@ $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_FAULTC),$(BUILD)/sw/$(c)/$(t).elf)):
   dv/tests/cases/fault_rec.h dv/tests/cases/bus_mailbox.h dv/tests/cases/fault_mailbox.h \
   sw/include/ib_fault.h
 
+# A core reset (rst_ni) that cuts a D-cache write-back at the data master's W channel: the
+# adapter's fatal ERR_SRC_AXI_WRITE entry, CNT_FATAL and fault_fatal_o after it
+# (ib_test_fault_wb_reset; doc/fault.rst, "AXI master adapters" rule 12).
+TESTS_TOP += fault_wb_reset
+TB_TEST_fault_wb_reset := fault_wb_reset
+TB_ARGS_fault_wb_reset := +timeout=1000000 +no_compare_cached
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fault_wb_reset.elf): dv/tests/cases/fault_rec.h \
+  dv/tests/cases/bus_mailbox.h dv/tests/cases/fault_mailbox.h dv/tests/cases/dcache_evict.h \
+  sw/include/ib_fault.h
+
 # Debug module driven by a standard debugger (doc/debug.rst).
 DEBUG_ROBUST_CASES := dmactive_read module_reset reset_tag resume_sysbus status_word integration
 TESTS_TOP_DBG := debug_openocd debug_gdb $(foreach c,$(DEBUG_ROBUST_CASES),debug_$(c))
@@ -280,8 +290,24 @@ $(foreach t,$(TESTS_TOP_TRACE),$(eval TB_ARGS_$(t) := +trace_decoder=$(TRACE_DEC
 TB_ARGS_trace_basic += +trace_sessions=5
 $(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE),$(BUILD)/test/top/$(c)/$(t).result)): \
   $(TRACE_DECODER)
-$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE) trace_ftl,$(BUILD)/sw/$(c)/$(t).elf)): \
-  sw/include/ib_trace.h
+# Filter 0 across traps into a handler it does not admit, on an address range and on U-mode
+# only: each new start packet follows a support packet that ended the stretch before it
+# (the decoder's check +trace_decode_check=ended). Back-to-back traps: a jalr to an illegal
+# instruction, and an NMI that the bench raises at an ecall's trap (ib_test_trace_nmi), so
+# that it is taken at the handler's first instruction; each trap's packet places it (the
+# decoder compares every exception's EPC).
+TESTS_TOP_TRACE2 := trace_filter trace_traps
+TESTS_TOP += $(TESTS_TOP_TRACE2)
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE2),$(BUILD)/test/top/$(c)/$(t).result)): \
+  $(TRACE_DECODER)
+$(foreach t,$(TESTS_TOP_TRACE2),$(eval TB_TEST_$(t) := trace)\
+  $(eval TB_ARGS_$(t) := +trace_decoder=$(TRACE_DECODER) +trace_params=dv/trace/ib_trace.params \
+  +trace_dir=$(BUILD)/test/trace +trace_sessions=2))
+TB_ARGS_trace_filter += +trace_decode_check=ended
+TB_TEST_trace_traps := trace_nmi
+TB_ARGS_trace_traps += +trace_nmi_cause=11
+$(foreach c,$(CFGS),$(foreach t,$(TESTS_TOP_TRACE) $(TESTS_TOP_TRACE2) trace_ftl,\
+  $(BUILD)/sw/$(c)/$(t).elf)): sw/include/ib_trace.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/trace_ftl.elf): dv/tests/cases/ftl_bench.c
 
 # Register rules that a program reads back (ib_test_prog): a pending bit set by ISP kept across

@@ -62,4 +62,6 @@ package ib_env_pkg;
   `include "ib_test_bus_fault.sv"
   `include "ib_test_fault_rec.sv"
   `include "ib_test_trace.sv"
+  `include "ib_test_trace_nmi.sv"
+  `include "ib_test_fault_wb_reset.sv"
 endpackage

@@ -11,7 +11,8 @@
 // dv/trace, with the encoder parameters of +trace_params) on each session with the program's
 // ELF, telling it when the buffer wrapped (ib_tr_wp[k], the write pointer with its wrap flag);
 // the test passes when the program passes and the decoder accepts every session (its
-// reconstruction matches the retire log).
+// reconstruction matches the retire log). +trace_decode_check=ended passes the decoder's check
+// that every start packet after the first follows a support packet that ended the stretch.
 class ib_test_trace extends ib_test_base;
   localparam int unsigned MaxSessions = 8;
 
@@ -78,6 +79,8 @@ class ib_test_trace extends ib_test_base;
     string decoder;
     string retire_file;
     string params;
+    string check;
+    int rejected;
     int fd;
     bit [31:0] wp_addr;
     bit [31:0] words_addr;
@@ -95,6 +98,8 @@ class ib_test_trace extends ib_test_base;
       return;
     end
     if (!$value$plusargs("trace_sessions=%d", sessions)) sessions = 1;
+    if (!$value$plusargs("trace_decode_check=%s", check)) check = "";
+    rejected = -1;
     if (sessions > MaxSessions) begin
       fail($sformatf("+trace_sessions=%0d: at most %0d sessions", sessions, MaxSessions));
       return;
@@ -136,15 +141,21 @@ class ib_test_trace extends ib_test_base;
       $fclose(fd);
       // A buffer that wrapped (trRamWrap, bit 0 of the write pointer) starts inside a packet.
       wrap_arg = (model_word(wp_addr + 4 * k) & 32'd1) != 0 ? "wrap" : "";
-      cmd = $sformatf("%s %s %s %s %s %s", decoder, params, cfg.elf, bin, retire_file, wrap_arg);
+      cmd = $sformatf("%s %s %s %s %s %s %s", decoder, params, cfg.elf, bin, retire_file, wrap_arg,
+                      check);
       status = $system($sformatf("%s > %s_s%0d.decode 2>&1", cmd, base, k));
       $display("ib_tb: trace session %0d: %0d words, decoder exit %0d (%s_s%0d.decode)", k, n,
                status, base, k);
-      if (status != 0) begin
-        fail($sformatf(
-             "trace session %0d: the decoder rejects the trace (%s_s%0d.decode)", k, base, k));
-        return;
-      end
+      // Every session is decoded; the first one the decoder rejects fails the test.
+      if (status != 0 && rejected < 0) rejected = k;
+    end
+    if (rejected >= 0) begin
+      fail($sformatf(
+           "trace session %0d: the decoder rejects the trace (%s_s%0d.decode)",
+           rejected,
+           base,
+           rejected
+           ));
     end
   endtask
   // make bench: trace_bits_per_instr from the decoder's report of session 0 (bits of the dump

@@ -586,6 +586,8 @@ module ib_tb_top;
       `IB_TB_TEST("bus_fault", ib_test_bus_fault)
       `IB_TB_TEST("fault_rec", ib_test_fault_rec)
       `IB_TB_TEST("trace", ib_test_trace)
+      `IB_TB_TEST("trace_nmi", ib_test_trace_nmi)
+      `IB_TB_TEST("fault_wb_reset", ib_test_fault_wb_reset)
       default: begin
         $display("FAIL %s: unknown test +test=%s", cfg.run_name, cfg.test_name);
         $fatal(1, "unknown test");

@@ -2,7 +2,7 @@
 //! (a decoder and tracer of the RISC-V Efficient Trace specification) and checks the
 //! instruction sequence it rebuilds against the core's retire log.
 //!
-//! Usage: ib_trace_decode PARAMS ELF TRACE RETIRE [wrap]
+//! Usage: ib_trace_decode PARAMS ELF TRACE RETIRE [wrap] [ended]
 //!   PARAMS  encoder parameters, one `name = value` a line (dv/trace/ib_trace.params)
 //!   ELF     the traced program
 //!   TRACE   the buffer, oldest byte first: encapsulation packets (RISC-V unformatted trace
@@ -10,11 +10,18 @@
 //!   RETIRE  the retire log: `I <pc>` per retired instruction, `T <cause> <irq> <pc>` per trap
 //!   wrap    the buffer wrapped: its first bytes may be the tail of a packet, so decoding
 //!           starts at the first offset from which the whole dump decodes and matches
+//!   ended   every start packet after the first must follow a support packet that ended the
+//!           stretch before it (qualification ended or trace lost): for sessions in which every
+//!           gap in the trace is a loss of qualification (no resynchronization, no privilege
+//!           change inside the qualified code)
 //!
 //! Every stretch of trace between support packets that end it (qual_status "trace lost", or
 //! qualification ended: tracing stopped, or the filter no longer admits the instructions) must
 //! equal a contiguous run of the retire log, the stretches in order, instructions and traps
-//! (cause and interrupt flag) alike. Exit status 0 when it does, 1 otherwise.
+//! (cause and interrupt flag; for an exception also its EPC) alike. An `ecall` or `ebreak`
+//! that the tracer reports as a retired instruction is an error: both always trap, so the trace
+//! has made the decoder follow a path that did not retire. Exit status 0 when it matches, 1
+//! otherwise.
 
 use std::num::NonZeroU8;
 use std::process::ExitCode;
@@ -22,6 +29,7 @@ use std::process::ExitCode;
 use riscv_etrace::binary;
 use riscv_etrace::config;
 use riscv_etrace::instruction;
+use riscv_etrace::instruction::info::Info as _;
 use riscv_etrace::packet;
 use riscv_etrace::packet::payload::{InstructionTrace, Payload};
 use riscv_etrace::packet::sync::{QualStatus, Synchronization};
@@ -31,7 +39,13 @@ use riscv_etrace::tracer::{self, item, Tracer};
 #[derive(Clone, Copy, Debug, PartialEq, Eq)]
 enum Record {
     Insn(u64),
-    Trap { cause: u16, irq: bool },
+    /// `epc`: the trapping instruction's address for an exception; none for an interrupt
+    /// (the retire log gives the interrupted address, the tracer the last retired one).
+    Trap {
+        cause: u16,
+        irq: bool,
+        epc: Option<u64>,
+    },
 }
 
 /// What the trace gives: the records of each stretch between losses.
@@ -95,7 +109,9 @@ fn read_retire(path: &str) -> Result<Vec<Record>, String> {
             Some("T") => {
                 let cause = hex(f.next(), i + 1)? as u16;
                 let irq = hex(f.next(), i + 1)? != 0;
-                out.push(Record::Trap { cause, irq });
+                let pc = hex(f.next(), i + 1)?;
+                let epc = (!irq).then_some(pc);
+                out.push(Record::Trap { cause, irq, epc });
             }
             None => {}
             _ => return Err(format!("{path}:{}: bad line", i + 1)),
@@ -109,6 +125,7 @@ fn reconstruct(
     params: &config::Parameters,
     elf_data: &[u8],
     data: &[u8],
+    require_ended: bool,
 ) -> Result<Reconstruction, String> {
     let elf = elf::ElfBytes::<elf::endian::LittleEndian>::minimal_parse(elf_data)
         .map_err(|e| format!("ELF: {e:?}"))?;
@@ -148,6 +165,12 @@ fn reconstruct(
         if let InstructionTrace::Synchronization(sync) = te {
             match sync {
                 Synchronization::Start(_) | Synchronization::Trap(_) => {
+                    if require_ended && synced && matches!(sync, Synchronization::Start(_)) {
+                        return Err(format!(
+                            "byte {at}: start packet while the stretch before it is followed: \
+                             no support packet ended the qualification before it"
+                        ));
+                    }
                     if rec.syncs == 0 {
                         rec.first_sync_at = at;
                     }
@@ -182,10 +205,20 @@ fn reconstruct(
                 eprintln!("  {:x} {:?}", i.pc(), i.kind());
             }
             match i.kind() {
-                item::Kind::Regular(_) => stretch.push(Record::Insn(i.pc())),
+                item::Kind::Regular(insn) => {
+                    if insn.info.is_ecall_or_ebreak() {
+                        return Err(format!(
+                            "byte {at}: the tracer follows the ecall or ebreak at {:x} as if it \
+                             retired (no trap packet for it)",
+                            i.pc()
+                        ));
+                    }
+                    stretch.push(Record::Insn(i.pc()))
+                }
                 item::Kind::Trap(info) => stretch.push(Record::Trap {
                     cause: info.ecause,
                     irq: info.is_interrupt(),
+                    epc: (!info.is_interrupt()).then_some(i.pc()),
                 }),
                 item::Kind::Context(_) => {}
             }
@@ -232,18 +265,27 @@ fn compare(rec: &Reconstruction, retire: &[Record]) -> Result<usize, String> {
 
 fn run(args: &[String]) -> Result<(), String> {
     if args.len() < 5 {
-        return Err("usage: ib_trace_decode PARAMS ELF TRACE RETIRE [wrap]".into());
+        return Err("usage: ib_trace_decode PARAMS ELF TRACE RETIRE [wrap] [ended]".into());
     }
     let params = read_params(&args[1])?;
     let elf_data = std::fs::read(&args[2]).map_err(|e| format!("{}: {e}", args[2]))?;
     let data = std::fs::read(&args[3]).map_err(|e| format!("{}: {e}", args[3]))?;
     let retire = read_retire(&args[4])?;
-    let wrapped = args.get(5).is_some_and(|a| a == "wrap");
+    let mut wrapped = false;
+    let mut require_ended = false;
+    for a in &args[5..] {
+        match a.as_str() {
+            "wrap" => wrapped = true,
+            "ended" => require_ended = true,
+            "" => {}
+            _ => return Err(format!("unknown option {a}")),
+        }
+    }
     // A wrapped buffer starts inside a packet: the first offset that decodes and matches.
     let last_offset = if wrapped { data.len().min(32) } else { 1 };
     let mut first_error = None;
     for offset in 0..last_offset {
-        let result = reconstruct(&params, &elf_data, &data[offset..])
+        let result = reconstruct(&params, &elf_data, &data[offset..], require_ended)
             .and_then(|rec| compare(&rec, &retire).map(|n| (rec, n)));
         match result {
             Ok((rec, n)) => {
