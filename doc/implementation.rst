@@ -283,6 +283,10 @@ BC hold +10 ps; 208,845 cells, 49,394 um2 after synthesis. After this run the pe
 pin from its own registers (``doc/fault.rst``), which takes that path out by construction; no
 run has timed it.
 
+Runs 1 to 15 had constraints with one delay per port, which served as the minimum too (40 %
+or 50 % of the period): their hold figures check no hold path through a port against a
+minimum an SoC can guarantee, and their reports have no port section.
+
 Run 13 (``signoff.rpt`` of ``ib_dbg_module``): every net routed, 0 router DRC violations,
 2,864 cells (424 um2) on a 1,434 um2 die; WC setup -148 ps, BC setup -101 ps, WC hold +39 ps,
 BC hold +5 ps. The failing setup path is the unit-boundary finding that the budget is there to

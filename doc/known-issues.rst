@@ -93,11 +93,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before
   and fails now.
-* ``dcache_victim_ue`` on channel with ``TB_SEED`` 1 (the entry ``dcache_victim_ue@channel:1``;
-  a failure on ftl or on another seed fails ``make test``): the program arms the D-cache's on-write injection
-  while the refill of its line, with the program's first store merged into it, may still be
-  installing; with this seed's memory latencies the install takes the injection. It passes on
-  ftl and on channel with seeds 2, 3 and 6 to 9; the program needs to wait for the install.
 
 * ``irq_trig_isp``: a pending bit set by ``ISP`` is lost when its source is switched to edge
   and back to level (``IPR0`` bit 0 reads 0 after ``TRIG0`` = 0, with the line low), against

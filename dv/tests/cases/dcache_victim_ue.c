@@ -2,8 +2,9 @@
 // doc/dcache.rst, "Write-back buffer, victim copy and writes" and "Errors and injection";
 // doc/fault.rst, "Error injection into the memories"). The victim-copy reads take no
 // injection, so the error is put into the array before: a line of Memory is read (clean),
-// the fault collector arms a double-bit data injection on write (target 4, ON_WRITE, TWO) at
-// one word, and a store to that word hits and writes the flipped codeword (ARM clears). The
+// a load of another line of its set waits for its install, the fault collector arms a
+// double-bit data injection on write (target 4, ON_WRITE, TWO) at one word, and a store to
+// that word hits and writes the flipped codeword (ARM clears). The
 // word is marked in the reference model (its written-back value is not compared), and loads
 // of conflicting lines evict the dirty line without reading the word again: the copy engine
 // finds the double-bit error, a fatal event (ERR_SRC_DCACHE, class fatal, the word's
@@ -26,6 +27,12 @@ int main(void) {
   traps_clear();
   store32(LINE, 0x11111111u);  // the line is allocated and dirty
   sink = load32(WORD);
+  // The refill of LINE, with the store merged into it, may still be writing the line into the
+  // array, and an install is a write that takes the armed injection (doc/dcache.rst, "Errors
+  // and injection"). A miss in a set with an active MSHR waits until that MSHR is done, so the
+  // load of another line of the set returns only once LINE is installed; that line's own
+  // install writes other addresses.
+  sink = load32(LINE + DC_SET_STRIDE);
   fw(IB_FAULT_INJ_MEM_ADDR, WORD);
   fw(IB_FAULT_INJ_MEM_BITS, (17u << 8) | 3u);
   fw(IB_FAULT_INJ_MEM_CTRL,
