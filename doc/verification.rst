@@ -196,7 +196,10 @@ Classes
    ``ib_test_bus_fault`` lost responses, stalled channels and write-back counts on request of
    the program's mailbox (``dv/tests/cases/bus_mailbox.h``) and the order monitor,
    ``ib_test_fault_rec`` core resets, ndmresets and debug halts on request of the program
-   (``dv/tests/cases/fault_rec.h``), ``ib_test_apb_idle`` debug-port
+   (``dv/tests/cases/fault_rec.h``; ``ib_test_fault_wb_reset`` a core reset while a
+   write-back is held at the data master's W channel, the D-cache's beats counted),
+   ``ib_test_trace_nmi`` the trace test with ``nmi_i`` raised at an exception of a given cause
+   (``+trace_nmi_cause``), ``ib_test_apb_idle`` debug-port
    accesses outside the register map, ``ib_test_debug`` the debug bring-up (halt, register and
    memory access, single step, resume), ``ib_test_nmi`` NMI pulses (when the core sleeps in wfi, after a random delay, and
    when the program asks for one through ``IB_TB_NMI_ARM``, a given number of cycles after
