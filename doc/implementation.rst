@@ -254,6 +254,16 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     section of each of these cases, and without it). The stock flow's hold repair was not run
     on these constraints.
 
+17. ``port_hold_report`` of ``syn/port_hold.tcl`` in OpenROAD on a copy of the floorplan
+    database (``2_1_floorplan.odb``, before placement, clock tree and hold repair) of a
+    ``make synth`` of ftl on a tree with the minimum of 0 ps, with the flow's SDC of that run
+    and with the ``ib_top.sdc`` of commit a14cb56, no parasitics. With the minimum: 577 inputs
+    and 454 outputs, largest minimum 0 ps, BC hold -34 ps from the inputs (679 failing
+    endpoints, of that stage's 819 failing BC hold endpoints) and +7 ps to the outputs, WC
+    -41 ps (348) and +37 ps. With a14cb56's constraints: largest minimum input delay 8,000 ps
+    (``wdt_rst_ni``'s 40 % of the watchdog period) and output delay 4,000 ps, BC hold +908 ps
+    from the inputs and +970 ps to the outputs: the check fails on the minimum.
+
 Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
 machine several hours); the netlist test on the netlists of runs 4 to 11.
 
