@@ -264,6 +264,18 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     (``wdt_rst_ni``'s 40 % of the watchdog period) and output delay 4,000 ps, BC hold +908 ps
     from the inputs and +970 ps to the outputs: the check fails on the minimum.
 
+18. The unit steps of ``make pnr`` (the flow's ``synth`` from a given netlist, ``route``,
+    ``do-finish`` and ``SYN_SIGNOFF_TCL``, with 2 cores) on ``ib_dbg_module`` with
+    ``syn/ib_unit.sdc``, from the netlist of run 16 (Yosys alone, not the unit taken out of
+    a channel synthesis; 2,386 cells): the clock-tree stage's hold repair found 460 endpoints
+    with hold violations and inserted 199 hold buffers. ``signoff.rpt``: every net routed,
+    0 DRC violations, 3,962 cells (463 um2) on a 1,239 um2 die, WC setup -182 ps (the
+    input-to-output path of run 13), BC setup -118 ps, WC hold +40 ps, BC hold +6 ps; port
+    section: largest minimum input and output delay 0 ps, no port without a minimum, hold
+    from the inputs +44 ps (WC) and +6 ps (BC) over 130 inputs, to the outputs +74 ps and
+    +24 ps over 153 outputs; verdict FAIL (setup). ``syn/pnr_report.sh`` on it prints the
+    port figures and fails on the unit's verdict.
+
 Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
 machine several hours); the netlist test on the netlists of runs 4 to 11.
 
