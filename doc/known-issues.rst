@@ -35,7 +35,9 @@ Features not yet complete
   area; ftl keeps it.
 * ``make pnr`` (``doc/implementation.rst``): the unit-by-unit flow is built and was run on one
   unit (``ib_dbg_module``, run 13: routed, 0 DRC violations, WC setup -148 ps on an
-  input-to-output path of the unit); the other units were not run (several hours of layout on
+  input-to-output path of the unit; run 18, with the ports' minimum delay of 0 ps and from a
+  netlist of the unit synthesized alone: -182 ps on that path, hold through the ports met);
+  the other units were not run (several hours of layout on
   this machine), so no release figure exists.
 * A core reset (``rst_ni`` or ``ndmreset``) loses what the core domain holds: the store
   buffer's retired stores and the D-cache's dirty lines. Neither is drained before the reset
