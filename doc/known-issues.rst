@@ -35,7 +35,9 @@ Features not yet complete
   area; ftl keeps it.
 * ``make pnr`` (``doc/implementation.rst``): the unit-by-unit flow is built and was run on one
   unit (``ib_dbg_module``, run 13: routed, 0 DRC violations, WC setup -148 ps on an
-  input-to-output path of the unit); the other units were not run (several hours of layout on
+  input-to-output path of the unit; run 18, with the ports' minimum delay of 0 ps and from a
+  netlist of the unit synthesized alone: -182 ps on that path, hold through the ports met);
+  the other units were not run (several hours of layout on
   this machine), so no release figure exists.
 * A core reset (``rst_ni`` or ``ndmreset``) loses what the core domain holds: the store
   buffer's retired stores and the D-cache's dirty lines. Neither is drained before the reset
@@ -118,11 +120,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before
   and fails now.
-* ``dcache_victim_ue`` on channel with ``TB_SEED`` 1 (the entry ``dcache_victim_ue@channel:1``;
-  a failure on ftl or on another seed fails ``make test``): the program arms the D-cache's on-write injection
-  while the refill of its line, with the program's first store merged into it, may still be
-  installing; with this seed's memory latencies the install takes the injection. It passes on
-  ftl and on channel with seeds 2, 3 and 6 to 9; the program needs to wait for the install.
 
 * ``reset_tcm_phase_1`` to ``_3`` (ftl and channel): a core reset, by ``rst_ni`` or by the
   debug module's ``ndmreset`` (a flop of the debug clock), asserted inside a ``clk_i`` cycle
