@@ -342,10 +342,10 @@ Maintenance
   (a register command), or ends an abandoned ``fence.i`` sequence whose request has dropped
   (the re-executed ``fence.i`` resumes the clean). Its ``fencei_abandon_ok_o`` (from
   registers) tells the load-store unit when fence.i may be abandoned: while the stopped walk
-  waits, while the sequence has not started, and while the I-cache's invalidate runs (that
-  invalidate then completes without a done pulse; the next sequence's invalidate is not
-  abandonable until a fence.i is done, so that fence.i completes). A done pulse answers only
-  a fence.i whose sequence ran whole (``a_done_with_req``).
+  waits, while the sequence has not started, and while the I-cache's invalidate is requested
+  or runs (that invalidate is then stopped at a set boundary and resumed by the next
+  ``fence.i``: "Cache-control registers" below). A done pulse answers only a fence.i whose
+  sequence ran whole (``a_done_with_req``).
 * Flush and inval clear the reservation of the lines they invalidate.
 * A dirty eviction racing a clean of the same line: while the victim's MSHR is active the
   ``cbo.clean`` retries (step 6); once the MSHR has installed its line the victim is no longer
@@ -420,6 +420,36 @@ has dropped; if the ``fence.i`` request has dropped meanwhile (the instruction w
 for an interrupt) the sequence ends without ``fencei_done_o`` and the re-executed ``fence.i``
 resumes the clean where it stopped; a register command is requested again and resumes.
 STATUS bit 0 stays 1 meanwhile.
+
+``fence.i`` abandoned in its I-cache invalidate (requested or running; the entry does not
+wait for it). From the cycle after the request has dropped the sequencer raises the
+I-cache's ``maint_abort_i`` (a register), and the I-cache's walk stops after the set of the
+cycle it sees it in (one to three more sets; every attempt clears at least one set) or
+finishes; the sequence then ends without ``fencei_done_o``, and STATUS bit 1 stays 1 until
+then. The I-cache keeps the set after the last one a whole-cache walk cleared (none left when
+it finished). The next ``fence.i`` runs its whole sequence again, the D-cache clean first, so
+that the stores made between the attempts reach Memory before the I-cache is invalidated
+further; its invalidate then resumes after that set (``maint_resume_i``, nothing but the done
+cycle when none is left) if the D-cache's data master has presented no write (``AWVALID``) since
+the clean that preceded the stopped invalidate finished; after any such write it starts again
+at set 0. Why this is enough: every accepted whole-cache invalidate discards the I-cache's
+line-fill buffers, and no line is refilled while a walk runs, so every line that the sets
+already cleared hold at the resume was read from Memory after that earlier clean; the new
+clean finds nothing dirty without presenting a write, so when no write came Memory holds what
+it held then and those lines equal it, and the sets not yet cleared are invalidated by the
+resumed walk. A write between the attempts (the write-back of a store made meanwhile, an
+uncached store, a ``DC_CMD`` clean) could have changed code that such a line holds, so the
+invalidate starts over. The rule covers every ``fence.i`` that comes next, for any code, and
+the stores of this core only: Memory written by another master while the stopped invalidate
+waits is not seen; software that loads code that way invalidates with ``IC_CMD``, which
+always walks every set and leaves nothing to resume. A core reset clears both caches and
+the state kept for the resume. A debug halt abandons ``fence.i`` like an interrupt; memory
+written by the debugger goes through the D-cache and counts as a write. Progress: a stream of
+interrupts that write no Memory between the attempts lets each attempt clear at least one
+more set, so ``fence.i`` completes after at most ``Sets`` attempts of its invalidate (each
+after a whole D-cache clean, itself stopped and resumed per line); handlers that write Memory
+between every two attempts make each invalidate start again, and those attempts are not
+bounded.
 
 Figures
 -------

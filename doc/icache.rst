@@ -193,21 +193,42 @@ next read of it that hits. ``inject_tag_i`` flips ``mask`` in the tag codeword o
 Maintenance
 -----------
 
-``maint_req_ready_o`` is high when no walk runs. ``MAINT_INVAL`` and ``MAINT_FLUSH`` of the whole
-cache discard every line-fill buffer (its beats are still absorbed, it never hits and is never
-written) and walk every set, clearing all ways (``Sets`` cycles); of one address they discard
-its buffer and clear every way of the line's set (one cycle), which may drop other lines of
-that set too, which is always safe for an instruction cache. ``MAINT_CLEAN`` has nothing to do:
-``done`` follows in the next cycle. ``maint_done_o`` pulses in the cycle after the walk's last
-set. The same walk runs after reset before the first request is accepted; ITCM fetches never
-wait for it.
+``maint_req_ready_o`` is high when no walk runs; a whole-cache request also waits while a
+refill line is being written into the arrays or waits to be (at most one line per line-fill
+buffer, four cycles each), so that no line write is ever cut short by it. ``MAINT_INVAL`` and
+``MAINT_FLUSH`` of the whole cache discard every line-fill buffer (its beats are still
+absorbed, it never hits and is never written) and walk every set, clearing all ways (``Sets``
+cycles); of one address they discard its buffer and clear every way of the line's set (one
+cycle), which may drop other lines of that set too, which is always safe for an instruction
+cache. ``MAINT_CLEAN`` has nothing to do: ``done`` follows in the next cycle. ``maint_done_o``
+pulses in the cycle after the walk's last set. The same walk runs after reset before the first
+request is accepted; ITCM fetches never wait for it.
+
+Stopping and resuming a whole-cache walk (``ib_icache_walk``). ``maint_abort_i`` (a level from
+``ib_cache_ctrl``'s registers) stops a whole-cache maintenance walk after the set of the cycle
+in which it is seen; the walk then pulses ``maint_stopped_o`` in the next cycle instead of
+``maint_done_o``. A walk sees it only from the cycle after its acceptance, so every attempt
+clears at least one set; on the last set it finishes with ``done``. The walk keeps the set
+after the last one a whole-cache walk cleared (``Sets`` when it finished, and after reset). A
+whole-cache request accepted with ``maint_resume_i`` high begins there instead of at set 0, and
+when nothing is left it pulses ``done`` in the next cycle without walking; it discards every
+line-fill buffer either way. No line is written into the arrays while a walk runs (the walk
+owns the port), so the sets that a stopped walk has cleared hold afterwards only lines whose
+reads were issued after its acceptance. When a resume is allowed is ``ib_cache_ctrl``'s rule
+(``doc/dcache.rst``, "Cache-control registers"): only ``fence.i`` resumes, and only if the
+D-cache's data master has written nothing since the clean before the stopped walk.
+``IC_CMD`` and by-address requests always walk their whole range and are never stopped.
 
 fence.i. The load-store unit raises ``fencei_req`` once the store buffer has drained; the
 D-cache's ``ib_cache_ctrl`` cleans the D-cache and then sends the invalidate-all. From the
 acceptance of that request the I-cache takes ``Sets`` + 1 cycles (257 on ftl, 65 on channel)
 to pulse ``done``, after which the frontend is redirected; the first fetch of the new code
 then misses and is answered one AXI read latency plus two cycles later (AR register, beat
-register). The top-level test ``icache_smc`` runs code rewritten by stores after ``fence.i``.
+register). An interrupt, NMI or halt does not wait for the invalidate: it abandons the
+``fence.i``, whose walk is then stopped one to three sets later, and the ``fence.i`` executed
+again after the handler cleans the D-cache again and resumes the walk where it ended, or walks
+every set again when the data master wrote meanwhile (``doc/dcache.rst``). The top-level test
+``icache_smc`` runs code rewritten by stores after ``fence.i``.
 
 Timing
 ------

@@ -205,9 +205,14 @@ handler, ``mepc`` pointing at it:
   after the handler resumes the walk there. Every attempt finishes at least one line, so the
   walk completes after at most as many attempts as the cache has lines, plus the lines the
   handlers dirty again in sets already walked;
-* ``fence.i`` during the I-cache's invalidate: the invalidate completes on its own and the
-  sequence gives no done; the ``fence.i`` executed again runs a whole new sequence (clean and
-  invalidate), whose invalidate is then not abandoned (below), so fence.i always completes.
+* ``fence.i`` during the I-cache's invalidate (requested or running): the entry does not wait;
+  the invalidate stops at a set boundary one to three sets later and the sequence gives no
+  done. The ``fence.i`` executed again runs the D-cache clean again (stopped and resumed as
+  above) and then resumes the invalidate where it ended, or starts it again at set 0 when the
+  data master wrote between the attempts (``doc/dcache.rst``, "Cache-control registers").
+  Every attempt clears at least one set, so with handlers that write no Memory the invalidate
+  completes after at most as many attempts as the I-cache has sets; handlers that write
+  Memory between every two attempts restart it each time.
 
 The entry waits for an operation whose side effect has started, with these bounds beyond the
 20 cycles of the specification:
@@ -217,9 +222,8 @@ The entry waits for an operation whose side effect has started, with these bound
 * a peripheral or system-register access on its port: the peripheral's wait states, at most
   the fault collector's peripheral timeout, plus the registered answer (one cycle);
 * an SC write or an AMO read-modify-write in DTCM: at most four cycles;
-* ``fence.i`` executed again after an abandonment in its I-cache invalidate, once its new
-  clean has finished: the I-cache's invalidate, one cycle a set (256 cycles in ftl, 64 in
-  channel), and the sequence's done cycle;
+* ``fence.i``'s sequence in the cycle its I-cache invalidate answers ``done`` and in the
+  following done cycle: two cycles;
 * an uncached load executed again after an interrupt abandoned it on its bus: from the cycle
   after it is granted with nothing older that can trap, it completes before the next entry,
   within the abandoned read and its own (two uncached reads, each within the data master's

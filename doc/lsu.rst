@@ -197,14 +197,13 @@ fence.i. In ``MEM_FENCEI`` the unit raises ``dcache_maint_abort_o`` while ``lsu_
 high. The D-cache stops its whole-cache walk at a line boundary and ``ib_cache_ctrl`` waits
 for the abort to drop. fence.i is a side effect unless ``fencei_abandon_ok_i`` (from the
 controller's registers) is high: while the stopped walk waits, while the I-cache's invalidate
-runs (one cycle a set; it completes with no done pulse), and while the fence.i's sequence has
-not started. The entry then abandons fence.i; ``fencei_req_o`` drops and the sequence ends
-unfinished. Executed again after the handler, fence.i starts a new sequence whose D-cache
-walk resumes at the set where a stopped one left off (``doc/dcache.rst``: every attempt
-finishes at least one line, so the walk completes). A sequence abandoned in its I-cache
-invalidate makes the next one's invalidate not abandonable, until a fence.i is done, so that
-fence.i completes under any interrupt rate. If the interrupt stops waiting before it is
-taken, the abort drops and the walk resumes. ``a_fencei_flush_allowed`` checks that fence.i
+is requested or runs (the controller then stops it at a set boundary; it ends with no done
+pulse), and while the fence.i's sequence has not started. The entry then abandons fence.i;
+``fencei_req_o`` drops and the sequence ends unfinished. Executed again after the handler,
+fence.i starts a new sequence whose D-cache walk resumes at the set where a stopped one left
+off and whose I-cache invalidate resumes where the stopped one ended, unless the data master
+wrote meanwhile (``doc/dcache.rst``: every attempt finishes at least one line or set). If the
+interrupt stops waiting before it is taken, the abort drops and the walk resumes. ``a_fencei_flush_allowed`` checks that fence.i
 is abandoned only where the controller allows it; the controller's ``a_done_with_req`` that
 an abandoned sequence never answers a later fence.i.
 

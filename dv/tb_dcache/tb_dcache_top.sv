@@ -134,8 +134,12 @@ module tb_dcache_top;
     .dc_busy_i         (busy),
     .ic_maint_valid_o  (ic_valid),
     .ic_maint_req_o    (ic_req),
+    .ic_maint_resume_o (),
     .ic_maint_ready_i  (1'b1),
-    .ic_maint_done_i   (ic_done)
+    .ic_maint_done_i   (ic_done),
+    .ic_maint_abort_o  (),
+    .ic_maint_stopped_i(1'b0),
+    .dc_axi_aw_valid_i (axi_req.aw_valid)
   );
 
   always @(posedge clk) begin

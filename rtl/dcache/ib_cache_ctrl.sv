@@ -7,10 +7,12 @@
 // invalidate, then a one-cycle fencei_done_o. A D-cache walk stopped by the load-store unit's
 // abort (dc_stopped_i) waits until the abort has dropped; then a register command requests
 // it again (it resumes where it stopped), and fence.i does too if its request is still up,
-// else the sequence ends unfinished (the re-executed fence.i resumes it). fencei_abandon_ok_o
-// (registers): fence.i may be abandoned now (its walk stopped, or its I-cache invalidate runs,
-// which then completes with no done; not twice in a row). Command written while a job runs,
-// a write to STATUS, an unmapped offset and any U-mode access: err.
+// else the sequence ends unfinished. fence.i abandoned in its I-cache invalidate stops that
+// walk at a set boundary (ic_maint_abort_o); the next fence.i resumes it where it ended
+// (ic_maint_resume_o) unless the data master presented a write since the clean before it.
+// fencei_abandon_ok_o (registers): fence.i may be abandoned now (not started, walk stopped,
+// or I-cache invalidate running). Command written while a job runs, a write to STATUS, an
+// unmapped offset and any U-mode access: err.
 // Latency: register response in the cycle after the request. Handshakes: system-register
 // bus (one-cycle request, response next cycle); maintenance ports valid/ready with done.
 module ib_cache_ctrl #(
@@ -41,8 +43,13 @@ module ib_cache_ctrl #(
   // ---------------------------------------------------------------- I-cache maintenance
   output logic        ic_maint_valid_o,
   output maint_req_t  ic_maint_req_o,
+  output logic        ic_maint_resume_o,  // with the request: resume the last walk (register)
   input  logic        ic_maint_ready_i,
-  input  logic        ic_maint_done_i
+  input  logic        ic_maint_done_i,
+  output logic        ic_maint_abort_o,   // stop the walk of an abandoned fence.i (register)
+  input  logic        ic_maint_stopped_i, // pulse: the walk stopped at a set boundary
+  // ---------------------------------------------------------------- data master writes
+  input  logic        dc_axi_aw_valid_i   // the D-cache's AXI master presents a write
 );
   import ib_if_pkg::*;
 
@@ -74,8 +81,12 @@ module ib_cache_ctrl #(
   logic         fencei_served_q;
   logic         fencei_lost_q;    // the running sequence's fence.i was abandoned
   logic         fencei_lost;      // ... or is abandoned now
-  logic         ic_no_abandon_q;  // the next I-cache invalidate of fence.i is not abandonable
   logic         ic_phase;
+  logic         ic_end;           // the I-cache walk ends (done or stopped) in this cycle
+  logic         ic_abort_q;       // stop the walk: its fence.i has been abandoned
+  logic         ic_written_q;     // a data-master write since this fence.i's clean finished
+  logic         ic_resume_ok_q;   // the next fence.i may resume the I-cache walk
+  logic         ic_resume_q;      // the request of this job resumes the walk
   sysreg_rsp_t  rsp_q;
 
   // ---------------------------------------------------------------- register decode
@@ -165,6 +176,8 @@ module ib_cache_ctrl #(
         S_IC_WAIT: begin
           if (ic_maint_done_i) begin
             state_q <= (fencei_q && !fencei_lost) ? S_FENCEI_DONE : S_IDLE;
+          end else if (ic_maint_stopped_i) begin
+            state_q <= S_IDLE;  // stopped only for an abandoned fence.i
           end
         end
         S_FENCEI_DONE: state_q <= S_IDLE;
@@ -174,13 +187,21 @@ module ib_cache_ctrl #(
   end
 
   // Abandoned fence.i. The load-store unit abandons fence.i for an interrupt while its walk is
-  // stopped (S_DC_PAUSE), while its I-cache invalidate runs (one cycle a set; it is not
-  // stopped and completes without a done pulse), and while its sequence is not running. The
-  // fence.i executed again starts a new sequence, whose D-cache walk resumes where a stopped
-  // one left off; so that it completes, a sequence abandoned in its I-cache invalidate makes
-  // the next one's invalidate not abandonable (ic_no_abandon_q, until a fence.i is done).
+  // stopped (S_DC_PAUSE), while its I-cache invalidate is requested or runs, and while its
+  // sequence is not running. The fence.i executed again starts a new sequence, whose D-cache
+  // walk resumes where a stopped one left off. An I-cache invalidate whose fence.i was
+  // abandoned is stopped after its current set (ic_abort_q, from the cycle after the request
+  // dropped); every attempt thereby clears at least one set. The next fence.i's invalidate
+  // resumes after the last set cleared (the I-cache keeps it; nothing is left when that walk
+  // ended with done), provided no data-master write came since the clean that preceded the
+  // abandoned invalidate (ic_resume_ok_q): lines refilled meanwhile into sets already cleared
+  // were read after that clean, and Memory has not changed since, so they hold what the new
+  // clean left there. Any write (a write-back of a store made meanwhile, an uncached store)
+  // makes the next invalidate start again at set 0. Every accepted invalidate discards the
+  // I-cache's line-fill buffers, so no refill issued before it is written into the arrays.
   assign fencei_lost = fencei_lost_q || !fencei_req_i;
   assign ic_phase = (state_q == S_IC_REQ) || (state_q == S_IC_WAIT);
+  assign ic_end = (state_q == S_IC_WAIT) && (ic_maint_done_i || ic_maint_stopped_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,18 +215,53 @@ module ib_cache_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ic_no_abandon_q <= 1'b0;
-    end else if (state_q == S_FENCEI_DONE) begin
-      ic_no_abandon_q <= 1'b0;
-    end else if ((state_q == S_IC_WAIT) && ic_maint_done_i && fencei_q && fencei_lost) begin
-      ic_no_abandon_q <= 1'b1;
+      ic_abort_q <= 1'b0;
+    end else begin
+      ic_abort_q <= fencei_q && ic_phase && fencei_lost && !ic_end;
+    end
+  end
+
+  // The clean of fence.i has finished: its I-cache invalidate is requested next.
+  logic fencei_ic_start;
+  assign fencei_ic_start = (state_q == S_DC_WAIT) && dc_maint_done_i && do_ic_q && fencei_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ic_written_q <= 1'b0;
+    end else if (dc_axi_aw_valid_i) begin
+      ic_written_q <= 1'b1;
+    end else if (fencei_ic_start) begin
+      ic_written_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ic_resume_ok_q <= 1'b0;
+    end else if (dc_axi_aw_valid_i) begin
+      ic_resume_ok_q <= 1'b0;
+    end else if (ic_end) begin
+      // Kept only by the invalidate of an abandoned fence.i; a finished fence.i or an
+      // IC_CMD invalidate leaves nothing to resume.
+      ic_resume_ok_q <= fencei_q && fencei_lost && !ic_written_q;
+    end
+  end
+
+  // Decided when the job's invalidate is requested and held with the request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ic_resume_q <= 1'b0;
+    end else if (fencei_ic_start) begin
+      ic_resume_q <= ic_resume_ok_q && !dc_axi_aw_valid_i;
+    end else if (state_q == S_IDLE) begin
+      ic_resume_q <= 1'b0;
     end
   end
 
   // Not in the invalidate's done cycle, which already moves on to the done pulse.
   assign fencei_abandon_ok_o = !(fencei_q && busy) || fencei_lost_q ||
                                (state_q == S_DC_PAUSE) ||
-                               (ic_phase && !ic_no_abandon_q && !ic_maint_done_i);
+                               (ic_phase && !ic_maint_done_i);
 
   // A fence.i request is served once; the next one starts after the level has dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,6 +279,8 @@ module ib_cache_ctrl #(
   assign dc_maint_req_o = '{op: dc_op_q, all: 1'b1, addr: '0};
   assign ic_maint_valid_o = state_q == S_IC_REQ;
   assign ic_maint_req_o = '{op: MAINT_INVAL, all: 1'b1, addr: '0};
+  assign ic_maint_resume_o = ic_resume_q;
+  assign ic_maint_abort_o = ic_abort_q;
 
   // ---------------------------------------------------------------- register response
   logic [31:0] status;
@@ -253,7 +311,8 @@ module ib_cache_ctrl #(
   a_dc_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     dc_maint_valid_o && !dc_maint_ready_i |=> dc_maint_valid_o && $stable(dc_maint_req_o));
   a_ic_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ic_maint_valid_o && !ic_maint_ready_i |=> ic_maint_valid_o && $stable(ic_maint_req_o));
+    ic_maint_valid_o && !ic_maint_ready_i |=> ic_maint_valid_o && $stable(ic_maint_req_o) &&
+                                              $stable(ic_maint_resume_o));
   a_one_start : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0({start_fencei, start_dc, start_ic}));
   a_done_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -261,6 +320,11 @@ module ib_cache_ctrl #(
   // A done pulse answers the fence.i whose sequence ran, never one that was abandoned.
   a_done_with_req : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fencei_done_o |-> fencei_req_i && !fencei_lost_q);
+  // The I-cache walk is stopped only for an abandoned fence.i, and only fence.i resumes it.
+  a_ic_stop_lost : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ic_maint_stopped_i |-> state_q == S_IC_WAIT && fencei_q && fencei_lost);
+  a_ic_resume_fencei : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ic_maint_valid_o && ic_maint_resume_o |-> fencei_q);
   // verilog_format: on
 `endif
 

@@ -1,13 +1,21 @@
 // ib_icache_walk: tag walk, maintenance handshake and parity invalidation of the I-cache.
 //
 // The walk clears every way of a range of sets, one set a cycle: all sets after reset (then
-// init_done_o rises), all sets for an invalidate or flush of the whole cache, one set for an
+// init_done_o rises), the sets of a whole-cache invalidate or flush, one set for an
 // invalidate or flush of one address. A clean has nothing to do and is done in the next cycle.
-// maint_done_o pulses in the cycle after the last set of a maintenance walk. A parity
-// invalidation (inval_req_i, one way of one set) is held while a walk owns the arrays, so that
-// a walk accepted in the cycle of the error does not drop it; it is written after the walk.
+// maint_done_o pulses in the cycle after the last set of a maintenance walk. A whole-cache
+// walk begins at set 0, or with maint_resume_i high at acceptance at the set after the last
+// one cleared by the previous whole-cache walk (resume_set_q; Sets when that walk finished:
+// nothing is left and done follows in the next cycle). maint_abort_i stops a whole-cache walk
+// after the set of the cycle it is seen in (every attempt clears at least one set);
+// maint_stopped_o then pulses instead of maint_done_o. Every accepted whole-cache request,
+// resumed or not, discards every line-fill buffer; it is accepted only when no refill line is
+// being written or waits to be (wr_pending_i), so a line write is never cut short where a
+// stopped walk would leave the old tag over new blocks. A parity invalidation (inval_req_i,
+// one way of one set) is held while a walk owns the arrays and written after it.
 // Latency: the walk starts in the cycle after acceptance. Handshakes: maint_req valid/ready,
-// maint_req_ready_o high when no walk runs after the initial one.
+// maint_req_ready_o high when no walk runs after the initial one (and for a whole-cache
+// request no line write is pending); one done or stopped pulse per accepted request.
 module ib_icache_walk #(
   parameter int unsigned  Sets = 256,
   parameter int unsigned  Ways = 4,
@@ -25,7 +33,11 @@ module ib_icache_walk #(
   input  maint_req_t          maint_req_i,
   output logic                maint_req_ready_o,
   output logic                maint_done_o,
+  input  logic                maint_abort_i,       // stop a whole-cache walk after this set
+  input  logic                maint_resume_i,      // whole cache: begin at resume_set_q
+  output logic                maint_stopped_o,     // pulse: the walk stopped, not done
   output logic                maint_walk_o,        // a walk is accepted this cycle
+  input  logic                wr_pending_i,        // a refill line is written or waits
   // Line-fill buffers to discard with the accepted walk
   output logic                discard_all_o,
   output logic                discard_line_valid_o,
@@ -47,22 +59,34 @@ module ib_icache_walk #(
   if (Sets < 2) begin : g_bad_sets
     $fatal(1, "ib_icache_walk: Sets must be at least 2, is %0d", Sets);
   end
+  if ((1 << SetBits) != Sets) begin : g_bad_pow2
+    $fatal(1, "ib_icache_walk: Sets must be a power of two, is %0d", Sets);
+  end
+
+  localparam int unsigned ResumeBits = SetBits + 1;  // 0 .. Sets
 
   typedef logic [SetBits-1:0] set_t;
+  typedef logic [ResumeBits-1:0] resume_t;
 
-  logic walk_active_q;
-  set_t walk_set_q;
-  set_t walk_last_q;
-  logic walk_maint_q;
-  logic init_done_q;
-  logic maint_done_q;
-  logic maint_accept;
-  logic maint_walk;
-  logic inval_valid_q;
-  set_t inval_set_q;
+  logic    walk_active_q;
+  set_t    walk_set_q;
+  set_t    walk_last_q;
+  logic    walk_maint_q;
+  logic    walk_all_q;      // the running walk is a whole-cache maintenance walk
+  logic    init_done_q;
+  logic    maint_done_q;
+  logic    stopped_q;
+  resume_t resume_set_q;    // the set after the last one the last whole-cache walk cleared
+  logic    maint_accept;
+  logic    maint_walk;
+  logic    resume_empty;    // a resumed request finds nothing left to walk
+  set_t    first_set;
+  logic    stop_walk;
+  logic    inval_valid_q;
+  set_t    inval_set_q;
   logic [WaysBits-1:0] inval_way_q;
 
-  assign maint_req_ready_o = init_done_q && !walk_active_q;
+  assign maint_req_ready_o = init_done_q && !walk_active_q && !(maint_req_i.all && wr_pending_i);
   assign maint_accept = maint_req_valid_i && maint_req_ready_o;
   assign maint_walk = maint_accept && maint_req_i.op != MAINT_CLEAN;
   assign maint_walk_o = maint_walk;
@@ -70,12 +94,19 @@ module ib_icache_walk #(
   assign discard_line_valid_o = maint_walk && !maint_req_i.all;
   assign discard_line_o = maint_req_i.addr[31:OffBits];
   assign maint_done_o = maint_done_q;
+  assign maint_stopped_o = stopped_q;
   assign walk_active_o = walk_active_q;
   assign walk_set_o = walk_set_q;
   assign init_done_o = init_done_q;
   assign inval_valid_o = inval_valid_q;
   assign inval_set_o = inval_set_q;
   assign inval_way_o = inval_way_q;
+
+  assign resume_empty = maint_resume_i && resume_set_q == resume_t'(Sets);
+  assign first_set = maint_resume_i ? resume_set_q[SetBits-1:0] : '0;
+  // Stop after the set of this cycle; on the last set the walk finishes instead.
+  assign stop_walk = walk_active_q && walk_maint_q && walk_all_q && maint_abort_i &&
+                     walk_set_q != walk_last_q;
 
   // Fetch-block offsets of the maintenance address are not used.
   logic unused_addr;
@@ -87,26 +118,49 @@ module ib_icache_walk #(
       walk_set_q <= '0;
       walk_last_q <= set_t'(Sets - 1);
       walk_maint_q <= 1'b0;
+      walk_all_q <= 1'b0;
       init_done_q <= 1'b0;
       maint_done_q <= 1'b0;
+      stopped_q <= 1'b0;
     end else begin
       maint_done_q <= 1'b0;
+      stopped_q <= 1'b0;
       if (walk_active_q) begin
         walk_set_q <= walk_set_q + set_t'(1);
         if (walk_set_q == walk_last_q) begin
           walk_active_q <= 1'b0;
           walk_maint_q <= 1'b0;
+          walk_all_q <= 1'b0;
           init_done_q <= 1'b1;
           maint_done_q <= walk_maint_q;
+        end else if (stop_walk) begin
+          walk_active_q <= 1'b0;
+          walk_maint_q <= 1'b0;
+          walk_all_q <= 1'b0;
+          stopped_q <= 1'b1;
         end
+      end else if (maint_walk && maint_req_i.all && resume_empty) begin
+        maint_done_q <= 1'b1;  // the resumed walk had cleared every set
       end else if (maint_walk) begin
         walk_active_q <= 1'b1;
         walk_maint_q <= 1'b1;
-        walk_set_q <= maint_req_i.all ? '0 : maint_req_i.addr[OffBits+:SetBits];
+        walk_all_q <= maint_req_i.all;
+        walk_set_q <= maint_req_i.all ? first_set : maint_req_i.addr[OffBits+:SetBits];
         walk_last_q <= maint_req_i.all ? set_t'(Sets - 1) : maint_req_i.addr[OffBits+:SetBits];
       end else if (maint_accept) begin
         maint_done_q <= 1'b1;  // clean: an I-cache holds no dirty data
       end
+    end
+  end
+
+  // Progress of whole-cache walks, for a resumed request. The walk after reset leaves Sets.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_set_q <= resume_t'(Sets);
+    end else if (walk_active_q && walk_all_q && walk_set_q == walk_last_q) begin
+      resume_set_q <= resume_t'(Sets);
+    end else if (stop_walk) begin
+      resume_set_q <= resume_t'(walk_set_q) + resume_t'(1);
     end
   end
 
@@ -139,6 +193,18 @@ module ib_icache_walk #(
   // No request is accepted while a walk runs.
   a_no_accept_in_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                          maint_accept |-> !walk_active_q);
+  // A stop ends a whole-cache maintenance walk that saw the abort, never with a done.
+  a_stop_after_abort : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        stopped_q |-> $past(walk_active_q && walk_all_q &&
+                                                            walk_maint_q && maint_abort_i) &&
+                                                      !maint_done_q);
+  // A whole-cache walk never starts beside a line write (none is cut short).
+  a_whole_no_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                      maint_walk && maint_req_i.all |-> !wr_pending_i);
+  // A stopped walk leaves a set to resume from inside the cache.
+  a_resume_in_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       stopped_q |-> resume_set_q != resume_t'(0) &&
+                                                     resume_set_q < resume_t'(Sets));
   // verilog_format: on
 `endif
 

@@ -736,10 +736,10 @@ module ib_lsu #(
   // interrupt or NMI waits, dcache_maint_abort_o stops the D-cache's walk at its next line
   // boundary (progress kept in the D-cache); ib_cache_ctrl then waits for the abort to drop
   // and raises fencei_abandon_ok_i (from its registers), as it does while the I-cache's
-  // invalidate runs (not twice in a row) and while fence.i's sequence has not started. Then
+  // invalidate is requested or runs and while fence.i's sequence has not started. Then
   // fence.i is no side effect and the entry abandons it; executed again after the handler, it
-  // resumes the walk (every attempt finishes at least one line: doc/dcache.rst). If the
-  // interrupt no longer waits, the abort drops and the walk resumes.
+  // resumes both walks (each attempt finishes at least one line or set: doc/dcache.rst). If
+  // the interrupt no longer waits, the abort drops and the walk resumes.
   assign dcache_maint_abort_o = (mem_state_q == MEM_FENCEI) && lsu_irq_wait_i;
 
   // An AMO in DTCM enters its locked read only once nothing older can trap; from then on it

@@ -710,6 +710,9 @@ module ib_top #(
   ib_maint_req_t  icache_maint_req;
   logic           icache_maint_ready;
   logic           icache_maint_done;
+  logic           icache_maint_abort;
+  logic           icache_maint_resume;
+  logic           icache_maint_stopped;
   ib_err_event_t  icache_err_event;
   ib_err_inject_t icache_inject_data;
   ib_err_inject_t icache_inject_tag;
@@ -733,6 +736,9 @@ module ib_top #(
     .maint_req_i       (icache_maint_req),
     .maint_req_ready_o (icache_maint_ready),
     .maint_done_o      (icache_maint_done),
+    .maint_abort_i     (icache_maint_abort),
+    .maint_resume_i    (icache_maint_resume),
+    .maint_stopped_o   (icache_maint_stopped),
     .axi_req_o         (icache_axi_req),
     .axi_rsp_i         (icache_axi_rsp),
     .err_event_o       (icache_err_event),
@@ -917,8 +923,13 @@ module ib_top #(
     .dc_busy_i         (dcache_busy),
     .ic_maint_valid_o  (icache_maint_valid),
     .ic_maint_req_o    (icache_maint_req),
+    .ic_maint_resume_o (icache_maint_resume),
     .ic_maint_ready_i  (icache_maint_ready),
-    .ic_maint_done_i   (icache_maint_done)
+    .ic_maint_done_i   (icache_maint_done),
+    .ic_maint_abort_o  (icache_maint_abort),
+    .ic_maint_stopped_i(icache_maint_stopped),
+    // Memory may change: the I-cache walk of an abandoned fence.i is then not resumed.
+    .dc_axi_aw_valid_i (dcache_axi_req.aw_valid)
   );
 
   assign daxi_awid_o = daxi_req.aw.id;
