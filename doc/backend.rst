@@ -333,7 +333,7 @@ refused D-cache request included, and for LR, SC, AMO and cbo not yet answered) 
 again after the handler, ``mepc`` being slot 0 of the waiting pair. The entry decision is
 taken from registers. An operation whose side effect has started (a device or peripheral load
 on its bus, an SC or AMO in DTCM after its write or locked read started, fence.i's cache
-sequence except a stopped D-cache walk and the I-cache's invalidate, an uncached load executed
+sequence in its two done cycles, an uncached load executed
 again after an interrupt abandoned it) completes first; ``doc/integration.rst`` gives the bounds. While an interrupt
 or NMI waits only for such a side effect, writeback raises ``lsu_irq_wait_o`` (from
 registers), with which the load-store unit stops fence.i's D-cache walk at a line boundary.

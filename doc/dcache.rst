@@ -338,14 +338,17 @@ Maintenance
   after each stop completes after at most as many attempts as the cache has lines (plus
   those lines dirtied again between attempts). The time to stop is at most one line copy
   (nine cycles when it has the array port) plus the wait for a free write-back entry.
-  ``ib_cache_ctrl`` waits after a stop until the abort drops, then requests the walk again
-  (a register command), or ends an abandoned ``fence.i`` sequence whose request has dropped
-  (the re-executed ``fence.i`` resumes the clean). Its ``fencei_abandon_ok_o`` (from
-  registers) tells the load-store unit when fence.i may be abandoned: while the stopped walk
-  waits, while the sequence has not started, and while the I-cache's invalidate is requested
-  or runs (that invalidate is then stopped at a set boundary and resumed by the next
-  ``fence.i``: "Cache-control registers" below). A done pulse answers only a fence.i whose
-  sequence ran whole (``a_done_with_req``).
+  The D-cache's ``maint_abort_i`` comes from ``ib_cache_ctrl``: the load-store unit's abort
+  (an interrupt waits at the ``fence.i``), or the controller's own once that ``fence.i`` has
+  been abandoned. ``ib_cache_ctrl`` waits after a stop until the abort drops, then requests
+  the walk again (a register command, or a ``fence.i`` still waiting), or ends an abandoned
+  ``fence.i`` sequence (the re-executed ``fence.i`` resumes the clean). Its
+  ``fencei_abandon_ok_o`` (from registers) tells the load-store unit when fence.i may be
+  abandoned: at any time but in the two cycles of the sequence's done (the I-cache's done
+  and ``fencei_done_o``). The running walk of an abandoned sequence is then stopped: this
+  clean as above, the I-cache's invalidate at a set boundary ("Cache-control registers"
+  below). A done pulse answers only a fence.i whose sequence ran whole
+  (``a_done_with_req``).
 * Flush and inval clear the reservation of the lines they invalidate.
 * A dirty eviction racing a clean of the same line: while the victim's MSHR is active the
   ``cbo.clean`` retries (step 6); once the MSHR has installed its line the victim is no longer
@@ -416,13 +419,22 @@ starts a D-cache clean of the whole cache, then an I-cache invalidate of the who
 then one cycle of ``fencei_done_o``; a second sequence starts only after the level has
 dropped. It has priority over a register command of the same cycle. When the load-store
 unit's abort stops the D-cache clean (``dc_stopped_i``), the sequencer waits until the abort
-has dropped; if the ``fence.i`` request has dropped meanwhile (the instruction was abandoned
-for an interrupt) the sequence ends without ``fencei_done_o`` and the re-executed ``fence.i``
-resumes the clean where it stopped; a register command is requested again and resumes.
-STATUS bit 0 stays 1 meanwhile.
+has dropped, then requests the clean again; a register command is requested again and
+resumes. STATUS bit 0 stays 1 meanwhile.
+
+``fence.i`` abandoned in its D-cache clean (an interrupt, NMI or halt takes it at once; the
+load-store unit's ``fencei_abandon_ok_i`` is high there). From the cycle after the request
+has dropped the sequencer raises the D-cache's abort (``dc_maint_abort_o``, a register ORed
+with the load-store unit's); the clean stops at its next line boundary once this attempt has
+finished a line (as above: at most one line copy plus the wait for a free write-back entry)
+and the sequence ends without ``fencei_done_o``. The handler's first instruction does not wait
+for it, but the D-cache takes no request before the stop, so a handler's first access to
+cacheable, Uncached or Device memory waits for it (TCM and peripheral accesses do not). A
+clean that finishes instead moves on to the I-cache invalidate, which is then stopped as
+below. The re-executed ``fence.i`` resumes the clean where it stopped.
 
 ``fence.i`` abandoned in its I-cache invalidate (requested or running; the entry does not
-wait for it). From the cycle after the request has dropped the sequencer raises the
+wait for it either). From the cycle after the request has dropped the sequencer raises the
 I-cache's ``maint_abort_i`` (a register), and the I-cache's walk stops after the set of the
 cycle it sees it in (one to three more sets; every attempt clears at least one set) or
 finishes; the sequence then ends without ``fencei_done_o``, and STATUS bit 1 stays 1 until

@@ -198,11 +198,12 @@ handler, ``mepc`` pointing at it:
   and writes in the same lookup, so one that has not answered has not written; an LR's
   reservation is dropped; a ``cbo`` finishes the line it works on in the write-back buffer,
   and the one executed again, or a load of that line, waits for that write-back;
-* ``fence.i`` during the D-cache's clean: the load-store unit raises the D-cache's
-  ``maint_abort_i`` while the interrupt waits; the walk stops at its next line boundary (at
+* ``fence.i`` during the D-cache's clean: the entry does not wait; the cache controller then
+  raises the D-cache's ``maint_abort_i`` and the walk stops at its next line boundary (at
   most one line copy, nine cycles with the array port, plus the wait for a free write-back
-  entry) and keeps its set in registers; the entry follows the stop; the ``fence.i`` executed
-  after the handler resumes the walk there. Every attempt finishes at least one line, so the
+  entry) and keeps its set in registers; the handler's first access to the D-cache (cacheable,
+  Uncached or Device memory) waits for that stop, its TCM and peripheral accesses do not; the
+  ``fence.i`` executed after the handler resumes the walk there. Every attempt finishes at least one line, so the
   walk completes after at most as many attempts as the cache has lines, plus the lines the
   handlers dirty again in sets already walked;
 * ``fence.i`` during the I-cache's invalidate (requested or running): the entry does not wait;

@@ -195,9 +195,10 @@ Weaknesses found by tests, probes or reading
   its entry; stuck bits are emulated by re-armed read injection (no persistent fault model in
   the arrays); with two fill buffers channel's miss stream runs at 0.291 blocks a cycle (0.384
   with four).
-* D-cache (``doc/dcache.rst``): a whole-cache walk stopped by an interrupt stops after at most
-  one line copy plus the wait for a free write-back entry (memory write latency), which can
-  exceed the 20-cycle entry target with slow memory; a tag parity error in the victim way of
+* D-cache (``doc/dcache.rst``): the clean of a ``fence.i`` abandoned for an interrupt stops
+  after at most one line copy plus the wait for a free write-back entry (memory write
+  latency); the entry does not wait for it, but the handler's first access to the D-cache
+  does; a tag parity error in the victim way of
   an active MSHR is not checked until that refill ends; a store takes the arrays twice, so the
   store buffer drains into the D-cache at one store every two cycles; an MSHR writing its line,
   a victim copy and a whole-cache operation hold off new requests; a miss in a set with an

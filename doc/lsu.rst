@@ -194,16 +194,17 @@ it on its bus (below), each until it answers.
 
 fence.i. In ``MEM_FENCEI`` the unit raises ``dcache_maint_abort_o`` while ``lsu_irq_wait_i``
 (an interrupt or NMI waits, held off only by a side effect; from the backend's registers) is
-high. The D-cache stops its whole-cache walk at a line boundary and ``ib_cache_ctrl`` waits
-for the abort to drop. fence.i is a side effect unless ``fencei_abandon_ok_i`` (from the
-controller's registers) is high: while the stopped walk waits, while the I-cache's invalidate
-is requested or runs (the controller then stops it at a set boundary; it ends with no done
-pulse), and while the fence.i's sequence has not started. The entry then abandons fence.i;
-``fencei_req_o`` drops and the sequence ends unfinished. Executed again after the handler,
-fence.i starts a new sequence whose D-cache walk resumes at the set where a stopped one left
-off and whose I-cache invalidate resumes where the stopped one ended, unless the data master
-wrote meanwhile (``doc/dcache.rst``: every attempt finishes at least one line or set). If the
-interrupt stops waiting before it is taken, the abort drops and the walk resumes. ``a_fencei_flush_allowed`` checks that fence.i
+high; ``ib_cache_ctrl`` passes it to the D-cache, which stops its whole-cache walk at a line
+boundary, and waits for the abort to drop. fence.i is a side effect only while
+``fencei_abandon_ok_i`` (from the controller's registers) is low: in the two cycles of its
+sequence's done. The entry abandons fence.i at any other time; ``fencei_req_o`` drops, the
+controller stops the running walk (the D-cache's clean at a line boundary, the I-cache's
+invalidate at a set boundary) and the sequence ends unfinished. Executed again after the
+handler, fence.i starts a new sequence whose D-cache walk resumes at the set where a stopped
+one left off and whose I-cache invalidate resumes where the stopped one ended, unless the
+data master wrote meanwhile (``doc/dcache.rst``: every attempt finishes at least one line or
+set). If the interrupt stops waiting before it is taken, the abort drops and the walk
+resumes. ``a_fencei_flush_allowed`` checks that fence.i
 is abandoned only where the controller allows it; the controller's ``a_done_with_req`` that
 an abandoned sequence never answers a later fence.i.
 

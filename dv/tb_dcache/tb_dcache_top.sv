@@ -131,6 +131,7 @@ module tb_dcache_top;
     .dc_maint_done_i   (maint_done),
     .dc_stopped_i      (maint_stopped),
     .dc_abort_i        (maint_abort),
+    .dc_maint_abort_o  (),
     .dc_busy_i         (busy),
     .ic_maint_valid_o  (ic_valid),
     .ic_maint_req_o    (ic_req),

@@ -7,11 +7,11 @@
 // invalidate, then a one-cycle fencei_done_o. A D-cache walk stopped by the load-store unit's
 // abort (dc_stopped_i) waits until the abort has dropped; then a register command requests
 // it again (it resumes where it stopped), and fence.i does too if its request is still up,
-// else the sequence ends unfinished. fence.i abandoned in its I-cache invalidate stops that
-// walk at a set boundary (ic_maint_abort_o); the next fence.i resumes it where it ended
-// (ic_maint_resume_o) unless the data master presented a write since the clean before it.
-// fencei_abandon_ok_o (registers): fence.i may be abandoned now (not started, walk stopped,
-// or I-cache invalidate running). Command written while a job runs, a write to STATUS, an
+// else the sequence ends unfinished. fence.i may be abandoned at any time but in its two done
+// cycles (fencei_abandon_ok_o, registers): its running walk is then stopped at a line
+// (dc_maint_abort_o) or set boundary (ic_maint_abort_o), and the next fence.i resumes the
+// I-cache walk where it ended (ic_maint_resume_o) unless the data master presented a write
+// since the clean before it. Command written while a job runs, a write to STATUS, an
 // unmapped offset and any U-mode access: err.
 // Latency: register response in the cycle after the request. Handshakes: system-register
 // bus (one-cycle request, response next cycle); maintenance ports valid/ready with done.
@@ -39,6 +39,7 @@ module ib_cache_ctrl #(
   input  logic        dc_maint_done_i,
   input  logic        dc_stopped_i,       // pulse: the walk stopped at a line boundary
   input  logic        dc_abort_i,         // the load-store unit's abort of the walk
+  output logic        dc_maint_abort_o,   // dc_abort_i, or the walk's fence.i was abandoned
   input  logic        dc_busy_i,          // initialization or maintenance running
   // ---------------------------------------------------------------- I-cache maintenance
   output logic        ic_maint_valid_o,
@@ -81,6 +82,8 @@ module ib_cache_ctrl #(
   logic         fencei_served_q;
   logic         fencei_lost_q;    // the running sequence's fence.i was abandoned
   logic         fencei_lost;      // ... or is abandoned now
+  logic         dc_phase;         // fence.i's D-cache clean is requested or runs
+  logic         dc_abort_q;       // stop that walk: its fence.i has been abandoned
   logic         ic_phase;
   logic         ic_end;           // the I-cache walk ends (done or stopped) in this cycle
   logic         ic_abort_q;       // stop the walk: its fence.i has been abandoned
@@ -166,7 +169,7 @@ module ib_cache_ctrl #(
           end
         end
         S_DC_PAUSE: begin
-          if (fencei_q && !fencei_req_i) begin
+          if (fencei_q && fencei_lost) begin
             state_q <= S_IDLE;
           end else if (!dc_abort_i) begin
             state_q <= S_DC_REQ;
@@ -186,20 +189,24 @@ module ib_cache_ctrl #(
     end
   end
 
-  // Abandoned fence.i. The load-store unit abandons fence.i for an interrupt while its walk is
-  // stopped (S_DC_PAUSE), while its I-cache invalidate is requested or runs, and while its
-  // sequence is not running. The fence.i executed again starts a new sequence, whose D-cache
-  // walk resumes where a stopped one left off. An I-cache invalidate whose fence.i was
-  // abandoned is stopped after its current set (ic_abort_q, from the cycle after the request
-  // dropped); every attempt thereby clears at least one set. The next fence.i's invalidate
-  // resumes after the last set cleared (the I-cache keeps it; nothing is left when that walk
-  // ended with done), provided no data-master write came since the clean that preceded the
-  // abandoned invalidate (ic_resume_ok_q): lines refilled meanwhile into sets already cleared
-  // were read after that clean, and Memory has not changed since, so they hold what the new
-  // clean left there. Any write (a write-back of a store made meanwhile, an uncached store)
-  // makes the next invalidate start again at set 0. Every accepted invalidate discards the
-  // I-cache's line-fill buffers, so no refill issued before it is written into the arrays.
+  // Abandoned fence.i. The load-store unit abandons fence.i for an interrupt, NMI or halt in
+  // any state of its sequence but the two cycles of its done (the I-cache's done, then
+  // fencei_done_o), and while its sequence is not running. From the cycle after the request
+  // dropped the running walk is stopped: the D-cache's clean at its next line boundary once
+  // this attempt has finished a line (dc_abort_q; the D-cache takes no new request before),
+  // the I-cache's invalidate after its current set (ic_abort_q); every attempt thereby
+  // finishes at least one line or set. The sequence then ends without done. The fence.i
+  // executed again starts a new sequence, whose D-cache walk resumes where a stopped one left
+  // off and whose I-cache invalidate resumes after the last set cleared (the I-cache keeps
+  // it; nothing is left when that walk ended with done), provided no data-master write came
+  // since the clean that preceded the stopped invalidate (ic_resume_ok_q): lines refilled
+  // meanwhile into sets already cleared were read after that clean, and Memory has not
+  // changed since, so they hold what the new clean left there. Any write (a write-back of a
+  // store made meanwhile, an uncached store) makes the next invalidate start again at set 0.
+  // Every accepted invalidate discards the I-cache's line-fill buffers, so no refill issued
+  // before it is written into the arrays.
   assign fencei_lost = fencei_lost_q || !fencei_req_i;
+  assign dc_phase = (state_q == S_DC_REQ) || (state_q == S_DC_WAIT);
   assign ic_phase = (state_q == S_IC_REQ) || (state_q == S_IC_WAIT);
   assign ic_end = (state_q == S_IC_WAIT) && (ic_maint_done_i || ic_maint_stopped_i);
 
@@ -215,11 +222,16 @@ module ib_cache_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      dc_abort_q <= 1'b0;
       ic_abort_q <= 1'b0;
     end else begin
+      dc_abort_q <= fencei_q && dc_phase && fencei_lost &&
+                    !((state_q == S_DC_WAIT) && (dc_maint_done_i || dc_stopped_i));
       ic_abort_q <= fencei_q && ic_phase && fencei_lost && !ic_end;
     end
   end
+
+  assign dc_maint_abort_o = dc_abort_i || dc_abort_q;
 
   // The clean of fence.i has finished: its I-cache invalidate is requested next.
   logic fencei_ic_start;
@@ -258,10 +270,11 @@ module ib_cache_ctrl #(
     end
   end
 
-  // Not in the invalidate's done cycle, which already moves on to the done pulse.
+  // Not in the invalidate's done cycle, which already moves on to the done pulse, nor in
+  // that pulse.
   assign fencei_abandon_ok_o = !(fencei_q && busy) || fencei_lost_q ||
-                               (state_q == S_DC_PAUSE) ||
-                               (ic_phase && !ic_maint_done_i);
+                               !((state_q == S_FENCEI_DONE) ||
+                                 ((state_q == S_IC_WAIT) && ic_maint_done_i));
 
   // A fence.i request is served once; the next one starts after the level has dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin

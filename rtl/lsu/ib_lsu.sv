@@ -732,14 +732,14 @@ module ib_lsu #(
     end
   end
 
-  // fence.i. Its cache sequence holds off an entry while it cannot be abandoned. While an
-  // interrupt or NMI waits, dcache_maint_abort_o stops the D-cache's walk at its next line
-  // boundary (progress kept in the D-cache); ib_cache_ctrl then waits for the abort to drop
-  // and raises fencei_abandon_ok_i (from its registers), as it does while the I-cache's
-  // invalidate is requested or runs and while fence.i's sequence has not started. Then
-  // fence.i is no side effect and the entry abandons it; executed again after the handler, it
-  // resumes both walks (each attempt finishes at least one line or set: doc/dcache.rst). If
-  // the interrupt no longer waits, the abort drops and the walk resumes.
+  // fence.i. Its cache sequence holds off an entry only while it cannot be abandoned:
+  // ib_cache_ctrl's fencei_abandon_ok_i (from its registers) is low only in the two cycles of
+  // the sequence's done. The entry abandons fence.i at any other time; the controller then
+  // stops the running walk at a line or set boundary, and fence.i executed again after the
+  // handler resumes both walks (each attempt finishes at least one line or set:
+  // doc/dcache.rst). While an interrupt or NMI waits, dcache_maint_abort_o also stops the
+  // D-cache's walk at its next line boundary; if the interrupt no longer waits, the walk
+  // resumes.
   assign dcache_maint_abort_o = (mem_state_q == MEM_FENCEI) && lsu_irq_wait_i;
 
   // An AMO in DTCM enters its locked read only once nothing older can trap; from then on it

@@ -864,6 +864,7 @@ module ib_top #(
   logic           dcache_maint_ready;
   logic           dcache_maint_done;
   logic           dcache_busy;
+  logic           dcache_walk_abort;  // the LSU's abort, or the walk's fence.i was abandoned
 
   ib_dcache #(
     .Cfg        (Cfg),
@@ -888,7 +889,7 @@ module ib_top #(
     .maint_req_i       (dcache_maint_req),
     .maint_ready_o     (dcache_maint_ready),
     .maint_done_o      (dcache_maint_done),
-    .maint_abort_i     (dcache_maint_abort),
+    .maint_abort_i     (dcache_walk_abort),
     .maint_stopped_o   (dcache_maint_stopped),
     .busy_o            (dcache_busy),
     .axi_req_o         (dcache_axi_req),
@@ -920,6 +921,7 @@ module ib_top #(
     .dc_maint_done_i   (dcache_maint_done),
     .dc_stopped_i      (dcache_maint_stopped),
     .dc_abort_i        (dcache_maint_abort),
+    .dc_maint_abort_o  (dcache_walk_abort),
     .dc_busy_i         (dcache_busy),
     .ic_maint_valid_o  (icache_maint_valid),
     .ic_maint_req_o    (icache_maint_req),
