@@ -511,7 +511,8 @@ four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo
 uncached and device accesses, loads that get a bus error, cached and uncached loads killed
 0 to 12 cycles after their grant (waiting on a refill or in the replay queue),
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
-STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate), ``perf``,
+STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate; not an abandoned
+``fence.i``, whose stop and resume only the top-level tests run), ``perf``,
 ``wb_once`` (in four sets, every way dirty, a refill of the set that answers SLVERR, then a
 store and a ``cbo.clean`` of every line: each line is written back exactly once and memory
 equals the model), ``tag_parity`` (a dirty line installed with a tag parity error beside a

@@ -265,7 +265,10 @@ read: its way out of use), ``prefetch_page`` (demand misses in the last lines of
 page: no line read past its end before the next page is fetched), ``maint`` (the
 image rewritten, an invalidate-all, only new data after it, then lines invalidated by
 address, which must give new data), ``throughput`` (the figures
-above). The assertions at the end of each module check the AR handshake, that every R beat
+above). The bench does not stop or resume a walk (``maint_abort_i`` and ``maint_resume_i`` are
+tied low); the top-level tests ``irq_entry_fencei_1`` to ``_3`` abandon ``fence.i`` in its
+invalidate and resume it (on ftl with seed 1: six stops, each resumed), with every retirement
+checked by the reference model, but no project test rewrites code between the attempts. The assertions at the end of each module check the AR handshake, that every R beat
 belongs to an open burst and ``RLAST`` marks its last beat, one buffer per line, one hit way
 per set, one array writer a cycle, and that a response answers an outstanding request.
 

@@ -240,17 +240,19 @@ entries ahead of it (``StoreBufDepth``: 4 in ftl, 2 in channel), each within its
 bound (DTCM: the specification's four cycles; the D-cache: its lookup, or for a store to a
 missing line the refill of that line).
 
-Measured (``irq_work_mix``, seed 1, 60-cycle data memory): the entries at fence.i, cbo.flush,
-AMO misses and 60-cycle loads stay within 20 cycles except those behind fence.i's walk stop
-(21 and 24 cycles on ftl); the worst figures, 35 cycles on ftl and 37 on channel, and the
-worst preemptions (40 and 50) are requests asked for while the NMI handler ran, which wait
-for its ``mnret``; other preemptions take 21 to 23 cycles right after the handler's six
-controller writes. NMIs wait up to the I-cache invalidate of a fence.i executed again after
-an abandoned invalidate, which this workload, executing fence.i again and again, meets often
-(up to 233 cycles on ftl, 69 on channel); on ftl two NMI pulses then came while an earlier one
-waited and were entered once, so that run's reported NMI figure (1,178) pairs entries with
-older pulses. All are above the specification's 20 cycles; ``dv/known_failing.txt`` lists
-the tests.
+Measured (``irq_work_mix``, seed 1, 60-cycle data memory, ``make
+build/test/top/<cfg>/irq_work_mix.result``): the entries at fence.i, cbo.flush, AMO misses and
+60-cycle loads stay within 20 cycles. On ftl every main-line entry above 20 cycles (21 to 31)
+and the worst preemption (43) are requests asked for while the NMI handler ran, which wait for
+its ``mnret``; other preemptions take 21 to 23 cycles right after the handler's six controller
+writes. On channel the worst preemption (33) waits for the ``mnret`` as well, and five
+main-line entries during the loop's TCM work take 26 to 37 cycles for a cause not traced
+(none at a fence.i). NMIs: every pulse gave one entry (241 on ftl, 157 on channel), the worst
+59 cycles on ftl and 39 on channel, not traced entry by entry (an NMI waits like an interrupt
+for a device load or a peripheral access on its bus). ``irq_entry_fencei_1`` to ``_3``
+(interrupts over a loop of six stores to Memory and fence.i, 60-cycle data memory) enter
+every request in 11 cycles on ftl and channel. The figures above 20 cycles miss the
+specification; ``dv/known_failing.txt`` lists the tests.
 
 Faults
 ~~~~~~

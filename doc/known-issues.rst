@@ -82,13 +82,12 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   (``make bench`` over ``irq_work_mix``'s workload: fence.i, cbo.flush of dirty lines, AMO
   misses with eviction, loads at 60-cycle memory, controller writes, peripheral loads with wait
   states; target 20 cycles, device entries 20 plus the access): an interrupt asked for while
-  the NMI handler runs waits for its ``mnret`` (35 to 37 cycles); an entry behind a stopped
-  fence.i walk takes up to 24 cycles; an NMI waits behind the I-cache invalidate of a fence.i
-  executed again after an abandoned invalidate (one cycle a set: up to 233 cycles on ftl, 69
-  on channel), and on ftl two NMI pulses then merge into one entry (the reported NMI figure is
-  then not a latency); a preemption right after a handler's six controller writes takes 21 to
-  23 cycles; device entries reach 39 cycles beyond the access. Entries at a waiting load itself
-  stay within 20 (``doc/integration.rst``).
+  the NMI handler runs waits for its ``mnret`` (up to 31 cycles on ftl, preemptions 43 on ftl
+  and 33 on channel); on channel five entries during the main line's TCM work take 26 to 37
+  cycles, a cause not traced; NMIs take up to 59 cycles on ftl and 39 on channel, not traced
+  entry by entry; a preemption right after a handler's six controller writes takes 21 to 23
+  cycles; device entries reach 37 cycles beyond the access. Entries at a waiting load and at
+  fence.i stay within 20 (``doc/integration.rst``).
 * ``irq_entry_periph_*``, ``irq_entry_device_*`` and ``irq_entry_nmi_*`` (seeds 1 to 3, ftl
   and channel; source 0 or the NMI raised at a random phase of a load on its bus, in a loop of
   eight peripheral loads with 27 wait states or Device loads of 40 cycles): in the cycle the
@@ -103,13 +102,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   is not abandonable, and the second entry waits for its whole bus read: 72 to 91 cycles after
   the request, 27 to 32 of 64 entries above the specification's 20 cycles and 19 to 24 above
   35 (first entries take 11).
-* ``irq_entry_fencei_*`` (seeds 1 to 3, ftl and channel; a loop of six stores to Memory and
-  ``fence.i``, a first interrupt at a random cycle, a second 20 to 300 cycles after the first
-  handler's ``mret``): an entry that meets a ``fence.i`` executed again after one abandoned in
-  its I-cache invalidate waits for that invalidate (one cycle a set): up to 271 cycles on ftl,
-  61 on channel, 3 or 4 of 64 entries above 20 cycles. Entries that abandon a ``fence.i`` take
-  up to 26 cycles; on channel, entries in the first round, at the run's first ``fence.i``
-  whose six stores miss, took 89, 269 and 49 cycles (seeds 1, 2 and 3).
 * ``icache_hit_fetch_ipc`` (``make bench``, target >= 1.9): 1.897 in the ``.ci/run`` of this
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before

@@ -439,8 +439,8 @@ after the mret of one that                                    (``dv/known_failin
 abandoned an Uncached load on its
 bus (a loop of one Uncached load,
 60-cycle data memory), 32 rounds
-Two interrupts a round over a loop  ``irq_entry_fencei_*``    model, self, entry, memory;
-of six stores to Memory and                                   fails (``dv/known_failing.txt``)
+Two interrupts a round over a loop  ``irq_entry_fencei_*``    model, self, entry, memory
+of six stores to Memory and
 fence.i, the second 20 to 300
 cycles after the first handler's
 mret, 32 rounds

@@ -159,7 +159,8 @@ built with the machine's rustup toolchain (Debian's cargo 1.85 is too old for th
 
 `make bench` figures on ftl (each from a simulation; targets from the requirements; every
 figure with a target is also a test of `make test`; these are from the `.ci/run` of this tree,
-`build/test/bench.log`):
+`build/test/bench.log`, except the four interrupt figures, from
+`make build/test/top/ftl/irq_work_mix.result`, the same workload and seed):
 
 | figure | measured | target |
 |---|---|---|
@@ -170,10 +171,10 @@ figure with a target is also a test of `make test`; these are from the `.ci/run`
 | `branch_mispredict_cycles` (worst over target alignments) | 4 | <= 4 |
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
-| `irq_latency_cycles` (worst over `irq_work_mix`: fence.i, cbo.flush, AMO misses, 60-cycle loads, controller writes) | 35 (missed) | <= 20 |
-| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler, same workload) | 31 (missed) | <= 20 |
-| `nmi_latency_cycles` (worst NMI entry, same workload) | 658 (missed) | <= 20 |
-| `irq_latency_device_cycles` (entries behind a device or peripheral access on its bus) | 76, 37 beyond the access (missed) | 20 + the access |
+| `irq_latency_cycles` (worst over `irq_work_mix`: fence.i, cbo.flush, AMO misses, 60-cycle loads, controller writes) | 31 (missed) | <= 20 |
+| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler, same workload) | 43 (missed) | <= 20 |
+| `nmi_latency_cycles` (worst NMI entry, same workload) | 59 (missed) | <= 20 |
+| `irq_latency_device_cycles` (entries behind a device or peripheral access on its bus) | 88, 37 beyond the access (missed) | 20 + the access |
 | `dcache_load_hit_use_cycles` (D-cache hit against DTCM) | 3.00 | equal to DTCM (3.00) |
 | `fault_campaign_injected`, `_silent`, `_extra`, `_missing`, `_lost_fatal`, `_hangs` (every entry checked in full) | 1000, 0, 0, 0, 0, 0 | >= 1000, 0 |
 | `axi_timeout_nmi_cycles` (data master: the limit's expiry to the NMI handler, worst of 16) | 14 | <= 16 |
@@ -183,8 +184,8 @@ figure with a target is also a test of `make test`; these are from the `.ci/run`
 | `trace_bits_per_instr`, `trace_overflow_drops` (FTL kernel with trace on) | 0.272, 0 | <= 1.0, 0 |
 
 The interrupt figures miss: an interrupt asked for while the NMI handler runs waits for its
-`mnret`, and an NMI can wait behind the I-cache invalidate of a fence.i executed again after an
-abandoned one (`doc/known-issues.rst`). Reported without a target:
+`mnret`, and the worst NMI entry (59 cycles) is not traced to its cause; no entry waits for a
+fence.i but in its two done cycles (`doc/known-issues.rst`). Reported without a target:
 `icache_miss_first_instr_cycles` 18, `dcache_miss_first_use_cycles` 8,
 `dcache_stream_read_bytes_per_cycle` 1.103, `debug_halt_latency_cycles` 1,
 `debug_abstract_read_dbg_cycles` 7.
