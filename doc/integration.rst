@@ -199,16 +199,22 @@ handler, ``mepc`` pointing at it:
   and writes in the same lookup, so one that has not answered has not written; an LR's
   reservation is dropped; a ``cbo`` finishes the line it works on in the write-back buffer,
   and the one executed again, or a load of that line, waits for that write-back;
-* ``fence.i`` during the D-cache's clean: the load-store unit raises the D-cache's
-  ``maint_abort_i`` while the interrupt waits; the walk stops at its next line boundary (at
+* ``fence.i`` during the D-cache's clean: the entry does not wait; the cache controller then
+  raises the D-cache's ``maint_abort_i`` and the walk stops at its next line boundary (at
   most one line copy, nine cycles with the array port, plus the wait for a free write-back
-  entry) and keeps its set in registers; the entry follows the stop; the ``fence.i`` executed
-  after the handler resumes the walk there. Every attempt finishes at least one line, so the
+  entry) and keeps its set in registers; the handler's first access to the D-cache (cacheable,
+  Uncached or Device memory) waits for that stop, its TCM and peripheral accesses do not; the
+  ``fence.i`` executed after the handler resumes the walk there. Every attempt finishes at least one line, so the
   walk completes after at most as many attempts as the cache has lines, plus the lines the
   handlers dirty again in sets already walked;
-* ``fence.i`` during the I-cache's invalidate: the invalidate completes on its own and the
-  sequence gives no done; the ``fence.i`` executed again runs a whole new sequence (clean and
-  invalidate), whose invalidate is then not abandoned (below), so fence.i always completes.
+* ``fence.i`` during the I-cache's invalidate (requested or running): the entry does not wait;
+  the invalidate stops at a set boundary one to three sets later and the sequence gives no
+  done. The ``fence.i`` executed again runs the D-cache clean again (stopped and resumed as
+  above) and then resumes the invalidate where it ended, or starts it again at set 0 when the
+  data master wrote between the attempts (``doc/dcache.rst``, "Cache-control registers").
+  Every attempt clears at least one set, so with handlers that write no Memory the invalidate
+  completes after at most as many attempts as the I-cache has sets; handlers that write
+  Memory between every two attempts restart it each time.
 
 The entry waits for an operation whose side effect has started, with these bounds beyond the
 20 cycles of the specification:
@@ -218,9 +224,8 @@ The entry waits for an operation whose side effect has started, with these bound
 * a peripheral or system-register access on its port: the peripheral's wait states, at most
   the fault collector's peripheral timeout, plus the registered answer (one cycle);
 * an SC write or an AMO read-modify-write in DTCM: at most four cycles;
-* ``fence.i`` executed again after an abandonment in its I-cache invalidate, once its new
-  clean has finished: the I-cache's invalidate, one cycle a set (256 cycles in ftl, 64 in
-  channel), and the sequence's done cycle;
+* ``fence.i``'s sequence in the cycle its I-cache invalidate answers ``done`` and in the
+  following done cycle: two cycles;
 * an uncached load executed again after an interrupt abandoned it on its bus: from the cycle
   after it is granted with nothing older that can trap, it completes before the next entry,
   within the abandoned read and its own (two uncached reads, each within the data master's
@@ -239,17 +244,19 @@ access and a fence wait for those entries plus the Uncached and Device stores th
 taken and not completed (its store slot and those waiting for a B; Device accesses one at a
 time).
 
-Measured (``irq_work_mix``, seed 1, 60-cycle data memory): the entries at fence.i, cbo.flush,
-AMO misses and 60-cycle loads stay within 20 cycles except those behind fence.i's walk stop
-(21 and 24 cycles on ftl); the worst figures, 35 cycles on ftl and 37 on channel, and the
-worst preemptions (40 and 50) are requests asked for while the NMI handler ran, which wait
-for its ``mnret``; other preemptions take 21 to 23 cycles right after the handler's six
-controller writes. NMIs wait up to the I-cache invalidate of a fence.i executed again after
-an abandoned invalidate, which this workload, executing fence.i again and again, meets often
-(up to 233 cycles on ftl, 69 on channel); on ftl two NMI pulses then came while an earlier one
-waited and were entered once, so that run's reported NMI figure (1,178) pairs entries with
-older pulses. All are above the specification's 20 cycles; ``dv/known_failing.txt`` lists
-the tests.
+Measured (``irq_work_mix``, seed 1, 60-cycle data memory, ``make
+build/test/top/<cfg>/irq_work_mix.result``): the entries at fence.i, cbo.flush, AMO misses and
+60-cycle loads stay within 20 cycles. On ftl every main-line entry above 20 cycles (21 to 31)
+and the worst preemption (43) are requests asked for while the NMI handler ran, which wait for
+its ``mnret``; other preemptions take 21 to 23 cycles right after the handler's six controller
+writes. On channel the worst preemption (33) waits for the ``mnret`` as well, and five
+main-line entries during the loop's TCM work take 26 to 37 cycles for a cause not traced
+(none at a fence.i). NMIs: every pulse gave one entry (241 on ftl, 157 on channel), the worst
+59 cycles on ftl and 39 on channel, not traced entry by entry (an NMI waits like an interrupt
+for a device load or a peripheral access on its bus). ``irq_entry_fencei_1`` to ``_3``
+(interrupts over a loop of six stores to Memory and fence.i, 60-cycle data memory) enter
+every request in 11 cycles on ftl and channel. The figures above 20 cycles miss the
+specification; ``dv/known_failing.txt`` lists the tests.
 
 Faults
 ~~~~~~
