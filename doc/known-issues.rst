@@ -227,6 +227,12 @@ Weaknesses found by tests, probes or reading
   its entry; stuck bits are emulated by re-armed read injection (no persistent fault model in
   the arrays); with two fill buffers channel's miss stream runs at 0.291 blocks a cycle (0.384
   with four).
+* ``fence.i`` under frequent interrupts (``doc/dcache.rst``, ``doc/icache.rst``): a
+  ``fence.i`` abandoned in its I-cache invalidate resumes it only when the data master has
+  presented no write since the clean before it; handlers that write Memory between every two
+  attempts make each attempt start the invalidate again at set 0, so the ``fence.i`` has no
+  bound on its attempts (each attempt also redoes a whole D-cache clean). Entries stay bounded;
+  the ``fence.i`` itself can be delayed for as long as such a stream lasts.
 * D-cache (``doc/dcache.rst``): the clean of a ``fence.i`` abandoned for an interrupt stops
   after at most one line copy plus the wait for a free write-back entry (memory write
   latency); the entry does not wait for it, but the handler's first access to the D-cache
