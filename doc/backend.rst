@@ -333,10 +333,14 @@ refused D-cache request included, and for LR, SC, AMO and cbo not yet answered) 
 again after the handler, ``mepc`` being slot 0 of the waiting pair. The entry decision is
 taken from registers. An operation whose side effect has started (a device or peripheral load
 on its bus, an SC or AMO in DTCM after its write or locked read started, fence.i's cache
-sequence except a stopped D-cache walk and the I-cache's invalidate, an uncached load executed
-again after an interrupt abandoned it) completes first; ``doc/integration.rst`` gives the bounds. While an interrupt
-or NMI waits only for such a side effect, writeback raises ``lsu_irq_wait_o`` (from
-registers), with which the load-store unit stops fence.i's D-cache walk at a line boundary.
+sequence except a stopped D-cache walk and the I-cache's invalidate) completes first;
+``doc/integration.rst`` gives the bounds. No side effect starts while an interrupt or NMI
+entry is requested (``lsu_nonspec`` is low then, see "Interrupts"), so the entry waits only
+for one that started before the request. An uncached load abandoned on its bus is no side
+effect: the D-cache keeps its read's answer for the load executed again (``doc/lsu.rst``).
+While an interrupt or NMI waits only for a side effect, writeback raises ``lsu_irq_wait_o``
+(from registers), with which the load-store unit stops fence.i's D-cache walk at a line
+boundary.
 A single step does not halt before its memory operation is answered.
 
 What was run for the memory wait: ``make lint`` and ``make elab`` (ftl and channel); the
@@ -424,12 +428,21 @@ exception, which recurs on return), else the architectural next PC. It is not ta
   cycle with the new state);
 * while the load-store unit holds an operation whose side effect has started
   (``lsu_side_effect``: a peripheral or system-register access issued, a D-cache request of a
-  device load, LR, SC, AMO or cbo granted, an SC/AMO write in DTCM granted, fence.i's cache
+  device load granted, an SC write or AMO locked read in DTCM granted, fence.i's cache
   sequence; such an operation always retires). An operation that only waits, in memory or in
-  writeback (for a TCM grant or word, a D-cache answer of a cached or uncached load,
-  store-buffer room or an empty store buffer), is abandoned and executed again after the
-  handler (see "Memory wait"). The wait for an empty store buffer is bounded by the buffer's
-  depth: each entry ahead drains within the TCM's or the D-cache's wait;
+  writeback (for a TCM grant or word, a D-cache answer of a cached or uncached load, a
+  D-cache LR, SC, AMO or cbo not yet answered, store-buffer room or an empty store buffer),
+  is abandoned and executed again after the handler (see "Memory wait"). The wait for an
+  empty store buffer is bounded by the buffer's depth: each entry ahead drains within the
+  TCM's or the D-cache's wait. While an interrupt or NMI is requested (pending, enabled and
+  allowed, from the CSR unit's registers) ``lsu_nonspec`` is low, so no side effect starts
+  after the request, also not in a cycle where both slots retire: the entry waits at most for
+  the side effect that had started before it. The operation so held back is abandoned by the
+  entry and executed again after the handler; it is kept back only in cycles with an entry
+  requested, so a stream of interrupts holds it back only while it leaves the program fewer
+  cycles after each return than the operation needs to reach its start (its fetch and the
+  drain of the older stores and posted writes), when no instruction at that place would
+  retire either;
 * before the first instruction has entered decode after reset (no architectural PC yet).
 
 Vectored ``mtvec`` sends timer and software interrupts to ``base + 4 * cause``; exceptions
@@ -489,9 +502,9 @@ lsu_req_valid  EX to MEM move of the memory operation (MEM free), with ``ib_lsu_
 lsu_rsp_valid  the operation is answered: MEM takes the response in its memory cycle, WB
                when the operation waits there (late in the cycle: the wait flag's input and
                the answer fields only)
-lsu_nonspec    WB holds no instruction with an exception and no trap or interrupt is taken in
-               this cycle; once a side effect has started under it, no interrupt is taken
-               until that operation retires
+lsu_nonspec    WB holds no instruction with an exception, no trap or interrupt is taken in
+               this cycle and no interrupt or NMI entry is requested; once a side effect has
+               started under it, no interrupt is taken until that operation retires
 lsu_wait       WB's wait flag (a register): the operation of the load-store unit is in WB
 lsu_hold       from the load-store unit (a register): MEM holds one cycle for a read that
                starts from the unit's pending register

@@ -160,8 +160,9 @@ Requests, responses and order
   answered nothing is owed. An LR killed while it waits for its line also drops the
   reservation it took when accepted. A killed speculative miss: its refill, once allocated,
   completes and installs the line (the next access hits); an uncached or device read already
-  requested completes on the bus and its data is dropped (a device load's side effect takes
-  place). A killed ``cbo.*`` finishes the line it works on (a copy once started is never cut)
+  requested completes on the bus and its data is dropped, an Uncached read's answer being kept
+  for the load executed again (below; a device load is never killed once granted: the
+  load-store unit presents it only when nothing can flush it). A killed ``cbo.*`` finishes the line it works on (a copy once started is never cut)
   and leaves its write-back to the write-back buffer without waiting for its response and
   without an answer; the re-executed ``cbo`` or a load of that line waits for that entry
   (step 8 below, or the ``cbo``'s own drain). Killed LR, AMO and SC refills are thereby
@@ -279,6 +280,15 @@ Uncached and device paths
   the next cycle, so no path runs from the R channel to the response. ``RRESP`` SLVERR or
   DECERR answers ``bus_err``; the data master's timeout unit logs the error response
   (``ERR_SRC_AXI_READ``, ``doc/fault.rst``), the cache sends no event for it.
+* Kept read: the answer of an Uncached read whose response ``kill_i`` dropped (its beat, data
+  and ``bus_err``) stays registered in the uncached read slot (``uc_kept_q``; the slot is not
+  busy) until the next uncached read starts. A load of ``PMA_UNCACHED`` with ``reuse`` set and
+  the same address, size and ``user`` takes it in its lookup instead of a new read: the kept
+  answer is given in the next cycle, or a dropped read still in flight answers it when its
+  beat comes; killed again, the answer is kept again. The load-store unit sets ``reuse`` only
+  for the load executed again with no fence and no store to its word in between
+  (``doc/lsu.rst``, "Uncached loads executed again"); a load without it waits for a read in
+  flight and reads again. The kept answer is used once.
 * Stores: posted (granted means complete for the load-store unit; ``posted_wr_o`` tells it
   that one has no response yet): one beat at the address of the lowest enabled byte,
   ``AWSIZE`` = size, ``WSTRB`` = the byte enables in the beat's lanes, ID 8. One store waits

@@ -189,9 +189,11 @@ registers. An operation that waits for its answer does not delay the entry: it i
 (the D-cache's kill drops what the D-cache still owes it) and executed again after the
 handler, ``mepc`` pointing at it:
 
-* a D-cache miss or an uncached load of Memory: a refill completes and installs its line in
-  the D-cache, so the load executed again hits; an uncached read already on the bus completes
-  there and its data is dropped;
+* a D-cache miss or an uncached load: a refill completes and installs its line in the
+  D-cache, so the load executed again hits; an uncached read already on the bus completes
+  there and the D-cache keeps its answer, which answers the load executed again (unless a
+  fence or a store to its word came between, ``doc/lsu.rst``), so that load waits at most for
+  the rest of that read and never holds off an entry;
 * a TCM load waiting for its bank or its corrected word, a store waiting for room in the store
   buffer, and any operation waiting for an empty store buffer or for ``lsu_nonspec``;
 * LR, SC, AMO and ``cbo.*`` granted by the D-cache and not yet answered: an SC or AMO answers
@@ -209,8 +211,11 @@ handler, ``mepc`` pointing at it:
   sequence gives no done; the ``fence.i`` executed again runs a whole new sequence (clean and
   invalidate), whose invalidate is then not abandoned (below), so fence.i always completes.
 
-The entry waits for an operation whose side effect has started, with these bounds beyond the
-20 cycles of the specification:
+No side effect starts while an interrupt or NMI entry is requested (the load-store unit's
+``lsu_nonspec`` is low then): an access that would begin after the request is held back,
+abandoned by the entry and executed again after the handler. The entry waits only for an
+operation whose side effect had started before the request, with these bounds beyond the 20
+cycles of the specification:
 
 * a device load granted by the D-cache: its AXI read, at most the data master's handshake and
   response timeouts (the fault collector's limits) plus the completion of a timed-out access;
@@ -219,14 +224,7 @@ The entry waits for an operation whose side effect has started, with these bound
 * an SC write or an AMO read-modify-write in DTCM: at most four cycles;
 * ``fence.i`` executed again after an abandonment in its I-cache invalidate, once its new
   clean has finished: the I-cache's invalidate, one cycle a set (256 cycles in ftl, 64 in
-  channel), and the sequence's done cycle;
-* an uncached load executed again after an interrupt abandoned it on its bus: from the cycle
-  after it is granted with nothing older that can trap, it completes before the next entry,
-  within the abandoned read and its own (two uncached reads, each within the data master's
-  timeouts). Its address is kept for that purpose until it answers, so an uncached load is
-  abandoned again only in the cycle it is first seen granted, and interrupts arriving faster
-  than an uncached read do not starve it. The first answer is not buffered: the load reads
-  the bus again.
+  channel), and the sequence's done cycle.
 
 Store-buffer drains ahead of an entry. The entry never waits for the store buffer: committed
 stores stay in it and drain in order while the handler runs. The handler's first store, and

@@ -221,8 +221,9 @@ in that cycle (``doc/architecture.rst``, "Commit point, traps and side effects")
   them);
 * the entry guard is clear (only after an entry from U-mode, below);
 * the pipeline allows it: no CSR write or ``mret`` retiring in slot 0, not both slots
-  retiring, no memory operation in the memory stage whose side effect has started, no debug
-  halt request, and no single step without ``dcsr.stepie``.
+  retiring, no memory operation in the memory stage whose side effect has started (none
+  starts once the request is there, ``doc/backend.rst``), no debug halt request, and no
+  single step without ``dcsr.stepie``.
 
 In that cycle the core pulses ``irq_ack_o`` with ``irq_ack_kind_o`` (0 a controller source,
 1 the machine timer, 2 the machine software interrupt), ``irq_ack_ctx_o`` = {``mepc``,

@@ -16,7 +16,8 @@ Files (``rtl/lsu/lsu.f``):
 ================== ===========================================================================
 File               Contents
 ================== ===========================================================================
-ib_lsu.sv          operation registers and state machine, TCM side, denial, side effects
+ib_lsu.sv          operation registers and state machine, TCM side, denial
+ib_lsu_side.sv     started side effects; the address of an uncached load abandoned on its bus
 ib_lsu_pkg.sv      operation states and the state of an operation as it enters
 ib_lsu_pend.sv     pending request behind an operation that waits in writeback
 ib_lsu_port_sel.sv TCM port selection: requesters of each port, drain wait and lock, urgent
@@ -49,7 +50,8 @@ Port group                  Use
 ``lsu_rsp_valid_o/_o``      the operation is done; the backend takes it in this cycle, in its
                             memory stage or, if it left memory without its answer, in
                             writeback (*Memory wait*)
-``lsu_nonspec_i``           nothing older can trap; side effects may start
+``lsu_nonspec_i``           nothing older can trap and no interrupt or NMI entry is
+                            requested: side effects may start
 ``lsu_wait_i``              the operation waits in the backend's writeback (a register)
 ``lsu_hold_o``              hold the backend's memory stage for one cycle (a register): a read
                             that waited in the pending register starts
@@ -144,7 +146,8 @@ fence.i                                 buffer empty and nonspec, then until fen
 cached load (D-cache)                   1 on a hit granted in execute; else until the
                                         D-cache answers
 uncached load                           requested from the memory stage, until the
-                                        D-cache answers
+                                        D-cache answers; 2 after its grant when the
+                                        D-cache keeps the read a flush abandoned
 device load, D-cache LR, SC, AMO, cbo   buffer empty and nonspec, then until the D-cache
                                         answers
 store to Memory, Uncached or Device     1 when the store buffer has a free entry
@@ -189,8 +192,13 @@ operation is executed again after the handler.
 Side effects (``lsu_side_effect_o``, from registers; the backend takes no interrupt, NMI or
 halt while it is high): a peripheral or system-register access from its issue, a device load
 from its memory-stage grant, an SC write or an AMO's locked read in DTCM through its write,
-fence.i's cache sequence (below), and an uncached load executed again after a flush abandoned
-it on its bus (below), each until it answers.
+and fence.i's cache sequence (below), each until it answers (``ib_lsu_side``). Each of them
+starts only in a cycle with ``lsu_nonspec_i``, which the backend holds low while an interrupt
+or NMI entry is requested (``doc/backend.rst``, "Interrupts"): an entry waits only for a side
+effect that started before its request, and the operation held back is abandoned and
+executed again after the handler. The same holds for the operations of the D-cache that
+wait for ``lsu_nonspec_i`` (device load, LR, SC, AMO, cbo) and for fence.i's move to its
+cache sequence.
 
 fence.i. In ``MEM_FENCEI`` the unit raises ``dcache_maint_abort_o`` while ``lsu_irq_wait_i``
 (an interrupt or NMI waits, held off only by a side effect; from the backend's registers) is
@@ -209,12 +217,25 @@ is abandoned only where the controller allows it; the controller's ``a_done_with
 an abandoned sequence never answers a later fence.i.
 
 Uncached loads executed again. A flush of an uncached load in ``MEM_DC_RSP`` (granted; its
-read may be on the bus, where it completes and its data is dropped) keeps its address
-(``uc_retry_addr_q``). The next uncached load of that address sets the side-effect flag in a
-cycle of ``MEM_DC_RSP`` with ``lsu_nonspec_i`` and then completes before any entry; its answer
-releases the address. It is thereby abandoned again only in its first cycle in
-``MEM_DC_RSP``, and a stream of interrupts faster than an uncached read cannot starve it
-(``a_uc_retry_not_flushed``). The bound this adds to an entry is in ``doc/integration.rst``.
+read may be on the bus) kills its D-cache response; the read completes in the D-cache's
+uncached read slot, which keeps its answer (``doc/dcache.rst``, "Uncached and device
+paths"). ``ib_lsu_side`` records the load's address, unless a buffered store covers part of
+its word (whose bytes the kept answer may not hold once the store has drained). The next
+uncached load of that address sets ``reuse`` on its D-cache request; the D-cache answers it
+from the kept read of the same address, size and privilege (at once, or when the read's beat
+arrives) instead of reading the bus again. The record is cleared by the answer of any
+uncached load, by a fence or fence.i reaching the memory stage, and by a store to its word
+entering the store buffer; a load after any of them reads the bus again. Rule: the kept
+answer is the value the bus returned when the load first executed; handing it to the load
+executed again is the load performed before the handler's instructions, which the memory
+model allows unless a fence or a store of this hart to the same word lies between, and those
+clear it. Uncached memory is not DTCM: no snoop sees another master's writes there, and a
+write of another master between the two executions is ordered as it would be for a load
+performed at its first execution. The kept answer is used once: a second load of the address
+reads the bus. The read is thereby made once for the load however often an interrupt
+abandons it, and each execution after its beat is answered within the D-cache's lookup, so
+no entry waits for it (``doc/integration.rst``). A handler that makes an uncached read of
+its own takes the slot, and the abandoned load then reads again.
 
 Address decode and exceptions
 -----------------------------

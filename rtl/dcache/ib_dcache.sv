@@ -8,8 +8,9 @@
 // Requests: valid/ready, ready from registers only; one response per non-store request, in
 // order, no ready; a load hit answers the cycle after its grant, every other answer comes
 // from registers. kill_i drops every response owed for requests granted before it (the
-// request of that cycle is not granted). posted_wr_o (a register): an accepted Uncached or
-// Device store has not had its write response yet.
+// request of that cycle is not granted); the answer of an Uncached read so dropped is kept for
+// the next uncached load of its address that asks for it (reuse). posted_wr_o (a register):
+// an accepted Uncached or Device store has not had its write response yet.
 // Maintenance: cbo.* by line from the LSU; whole-cache clean, flush, invalidate on maint_*,
 // stopped at a line boundary by maint_abort_i and resumed by the next request of the same op.
 // AXI4 data master: refills (WRAP, critical word first), write-backs (INCR), uncached and
@@ -186,6 +187,8 @@ module ib_dcache #(
   logic                          inst_done;
   logic                          inst_dirty;
   logic                          uc_rd_busy;
+  logic                          uc_reuse_ok;
+  logic                          lk_uc_reuse;
   logic                          mshr_pending;
   logic                          mshr_rsp_valid;
   rsp_t                          mshr_rsp;
@@ -264,6 +267,7 @@ module ib_dcache #(
     .wbuf_valid_i      (wbuf_valid),
     .wbuf_line_i       (wbuf_line),
     .uc_rd_busy_i      (uc_rd_busy),
+    .uc_reuse_ok_i     (uc_reuse_ok),
     .uc_wr_full_i      (uc_wr_full),
     .uc_wr_pending_i   (uc_wr_pending),
     .maint_running_i   (mt_running),
@@ -292,6 +296,7 @@ module ib_dcache #(
     .merge_o           (lk_merge),
     .attach_o          (lk_attach),
     .uc_rd_o           (lk_uc_rd),
+    .uc_reuse_o        (lk_uc_reuse),
     .uc_wr_o           (lk_uc_wr),
     .cbo_start_o       (lk_cbo_start),
     .cbo_op_o          (lk_cbo_op),
@@ -355,6 +360,8 @@ module ib_dcache #(
     .uc_pma_i     (s1_req_q.pma),
     .uc_user_i    (s1_req_q.user),
     .uc_busy_o    (uc_rd_busy),
+    .uc_reuse_ok_o(uc_reuse_ok),
+    .uc_reuse_i   (lk_uc_reuse),
     .pending_o    (mshr_pending),
     .rsp_valid_o  (mshr_rsp_valid),
     .rsp_o        (mshr_rsp),

@@ -44,6 +44,7 @@ module ib_dcache_lookup #(
   input  logic [Entries-1:0]                      wbuf_valid_i,
   input  ib_dcache_pkg::line_addr_t [Entries-1:0] wbuf_line_i,
   input  logic                                    uc_rd_busy_i,
+  input  logic                                    uc_reuse_ok_i, // slot keeps this load's read
   input  logic                                    uc_wr_full_i,
   input  logic                                    uc_wr_pending_i,
   input  logic                                    maint_running_i,
@@ -73,6 +74,7 @@ module ib_dcache_lookup #(
   output logic                                    merge_o,
   output logic                                    attach_o,
   output logic                                    uc_rd_o,
+  output logic                                    uc_reuse_o,    // take the kept read instead
   output logic                                    uc_wr_o,
   output logic                                    cbo_start_o,
   output ib_if_pkg::ib_maint_op_e                 cbo_op_o,
@@ -320,6 +322,7 @@ module ib_dcache_lookup #(
     merge_o = 1'b0;
     attach_o = 1'b0;
     uc_rd_o = 1'b0;
+    uc_reuse_o = 1'b0;
     uc_wr_o = 1'b0;
     cbo_start_o = 1'b0;
     cbo_op_o = MAINT_CLEAN;
@@ -355,8 +358,13 @@ module ib_dcache_lookup #(
         done_o = 1'b1;
         rsp_valid_o = 1'b1;
       end else if (req_i.op == DC_LOAD) begin
-        // Loads wait for every earlier uncached store, so that they are ordered after them.
-        if (uc_rd_busy_i || uc_wr_pending_i) begin
+        // Loads wait for every earlier uncached store, so that they are ordered after them. A
+        // load executed again after a kill takes the read it had started, when the slot keeps
+        // it (the load-store unit asks only when no store to its word came after the kill).
+        if (req_i.reuse && uc_reuse_ok_i) begin
+          done_o = 1'b1;
+          uc_reuse_o = 1'b1;
+        end else if (uc_rd_busy_i || uc_wr_pending_i) begin
           retry_o = 1'b1;
         end else begin
           done_o = 1'b1;

@@ -8,7 +8,9 @@
 // tag with the first), releases the victim's write-back and frees itself; a refill with an
 // error response is dropped instead and cancels the victim's write-back (the victim stays).
 // The uncached read slot issues one single-beat read of the request's size and registers its
-// beat. AR requests are held until accepted (fixed priority, refills first); R beats are
+// beat; the beat of a read whose response was killed is kept (Uncached only), and an uncached
+// load of the same address, size and privilege asking for it (reuse) takes it, or the read
+// still in flight, instead of a new read. AR requests are held until accepted (fixed priority, refills first); R beats are
 // routed by ID. Every response comes from registers (line buffer or uncached beat register).
 // Latency: a waiting load or an uncached load answered one cycle after its beat. Handshakes:
 // AXI AR/R (RREADY a register); install requests held until granted.
@@ -76,6 +78,8 @@ module ib_dcache_mshr #(
   input  ib_if_pkg::ib_pma_e                uc_pma_i,
   input  logic                              uc_user_i,
   output logic                              uc_busy_o,      // the slot is in use
+  output logic                              uc_reuse_ok_o,  // it keeps a dropped read of uc_*_i
+  input  logic                              uc_reuse_i,     // an uncached load takes that read
   // ---------------------------------------------------------------- load responses
   output logic                              pending_o,      // a load response is owed
   output logic                              rsp_valid_o,
@@ -145,6 +149,7 @@ module ib_dcache_mshr #(
   logic                        uc_out_q;
   logic                        uc_drop_q;
   logic                        uc_rsp_q;    // the beat is registered, to be answered
+  logic                        uc_kept_q;   // the beat of a dropped Uncached read is kept
   logic [31:0]                 uc_rdata_q;
   logic                        uc_err_q;
   logic [31:0]                 uc_addr_q;
@@ -449,25 +454,51 @@ module ib_dcache_mshr #(
 
   // The beat is registered (uc_rsp_q) and answered in the next cycle, so that no path runs
   // from the R channel to the response. The slot stays busy until then.
+  // A kill drops the answer (uc_drop_q); the read goes on. An Uncached read (no side effect)
+  // whose answer was dropped keeps its beat registered (uc_kept_q, the slot no longer busy)
+  // until a new read starts. An uncached load of the same address, size and privilege that
+  // asks for it (uc_reuse_i, from the lookup stage, never in a kill cycle) takes the read: the
+  // kept beat is answered in the next cycle, a read still in flight answers it when its beat
+  // comes. Killed again, it is kept again. Loads and stores of the region keep their order: a
+  // read in flight keeps the slot busy, and the load-store unit asks for a kept read only
+  // when no store to its word and no fence came after it was abandoned (doc/lsu.rst).
+  logic uc_held;  // the slot holds a dropped read that an uncached load may take
+
+  assign uc_held = uc_kept_q || (uc_drop_q && uc_busy_o);
+  assign uc_reuse_ok_o = uc_held && (uc_pma_q == PMA_UNCACHED) && (uc_pma_i == PMA_UNCACHED) &&
+                         (uc_addr_q == uc_addr_i) && (uc_size_q == uc_size_i) &&
+                         (uc_user_q == uc_user_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       uc_pend_q <= 1'b0;
       uc_out_q <= 1'b0;
       uc_drop_q <= 1'b0;
       uc_rsp_q <= 1'b0;
+      uc_kept_q <= 1'b0;
     end else if (uc_launch_i) begin
       uc_pend_q <= 1'b1;
       uc_out_q <= 1'b0;
       uc_drop_q <= kill_i;
       uc_rsp_q <= 1'b0;
+      uc_kept_q <= 1'b0;
     end else begin
       if (uc_ar_fire) begin
         uc_pend_q <= 1'b0;
         uc_out_q <= 1'b1;
       end
       if (r_uc) uc_out_q <= 1'b0;
-      uc_rsp_q <= r_uc && uc_out_q;
-      if (kill_i) uc_drop_q <= 1'b1;
+      uc_rsp_q <= (r_uc && uc_out_q) || (uc_reuse_i && (uc_kept_q || uc_rsp_q));
+      if (uc_reuse_i) begin
+        uc_drop_q <= 1'b0;
+      end else if (kill_i) begin
+        uc_drop_q <= 1'b1;
+      end
+      if (uc_reuse_i) begin
+        uc_kept_q <= 1'b0;
+      end else if (uc_rsp_q && (uc_drop_q || kill_i) && (uc_pma_q == PMA_UNCACHED)) begin
+        uc_kept_q <= 1'b1;
+      end
     end
   end
 
@@ -555,6 +586,10 @@ module ib_dcache_mshr #(
     merge_i |-> $onehot(match_sel_i) && (|(match_sel_i & active_q)));
   a_uc_launch_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
     uc_launch_i |-> !uc_busy_o);
+  a_uc_reuse_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uc_reuse_i |-> uc_reuse_ok_o && !kill_i && !uc_launch_i);
+  a_uc_kept_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uc_kept_q |-> !uc_pend_q && !uc_out_q);
   a_r_known_id : assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_fire |-> r_uc && uc_out_q || (|r_refill));
   a_wait_one : assert property (@(posedge clk_i) disable iff (!rst_ni)

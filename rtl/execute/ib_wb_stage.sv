@@ -25,7 +25,7 @@
 // While the pair waits neither slot retires; an interrupt, NMI or halt may be taken (the
 // oldest slot is mepc; the operation is abandoned by lsu_flush_o and executed again) unless
 // the operation's side effect has started.
-// Load-store: lsu_nonspec_o = no exception here and no trap or interrupt taken now;
+// Load-store: lsu_nonspec_o = no exception here, no trap or interrupt taken or requested now;
 // lsu_commit_o = the memory operation retires; lsu_flush_o = trap or interrupt taken;
 // lsu_irq_wait_o = an interrupt or NMI is held off only by a started side effect.
 // Debug mode (doc/debug.rst): a halt request is taken like an interrupt but also when both
@@ -377,7 +377,22 @@ module ib_wb_stage #(
   assign retire_count_o = {ret0 && ret1, ret0 && !ret1};
   assign retire_bp_after_o = {wb_q[1].bp_after, wb_q[0].bp_after};
 
-  assign lsu_nonspec_o = !exc0 && !exc1 && !take_irq && !take_halt;
+  // No side effect starts while an interrupt or NMI entry is requested (irq_req: the CSR unit's
+  // pending and enable registers and the debug module's registered request, early in the
+  // cycle), so that an entry waits only for a side effect that started before its request. In
+  // the cycle a pair retires (no entry possible then) the next operation's access does not
+  // start either; the entry follows at the next boundary and abandons that operation, which
+  // waits in memory or writeback and is executed again after the handler.
+  // Progress: the operation is held back only in cycles with an entry requested, and each such
+  // request is taken within a bounded number of cycles (nothing but a started side effect holds
+  // it, issue stops meanwhile). Executed again after the handler's return, the operation
+  // starts in the first cycle in which it is at its start with its preconditions met (the
+  // older stores and posted writes done, which drain while the handler runs too) and no entry
+  // requested. A stream of interrupts therefore keeps it back only while the program is left
+  // fewer cycles between a return and the next request than the operation needs from its fetch
+  // to its start; under such a stream no instruction at that place retires either, as an
+  // interrupt is taken ahead of every instruction that has not retired.
+  assign lsu_nonspec_o = !exc0 && !exc1 && !take_irq && !take_halt && !irq_req;
   assign lsu_commit_o = (ret0 && wb_q[0].is_lsu) || (ret1 && wb_q[1].is_lsu);
   assign lsu_flush_o = take_irq || exc_trap || take_halt;
 
@@ -569,6 +584,10 @@ module ib_wb_stage #(
   a_nonspec_no_halt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_side_effect_i |-> !take_halt)
   else $error("ib_wb_stage: halt while a non-speculative memory operation is in flight");
+  // No side effect may start once an interrupt or NMI entry is requested.
+  a_nonspec_no_irq_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_req |-> !lsu_nonspec_o)
+  else $error("ib_wb_stage: side effects allowed while an entry is requested");
   a_resume_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_resume_i |-> !wb_valid_q[0])
   else $error("ib_wb_stage: resume with an instruction in writeback");

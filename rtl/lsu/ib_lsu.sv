@@ -533,6 +533,7 @@ module ib_lsu #(
   logic dc_mem_valid;
   logic dc_mem_granted;
   logic dc_deny_kill_q;
+  logic uc_reuse;         // the memory-stage uncached load may take the kept read (ib_lsu_side)
 
   assign dc_ex_live = lsu_req_i.live && (lsu_req_i.op == LSU_LOAD) && ex_spec_state &&
                       !pend_valid_q;
@@ -564,6 +565,7 @@ module ib_lsu #(
     .mem_addr_i      (mem_addr_q),
     .mem_be_i        (mem_be_q),
     .mem_operand_i   (mem_operand_q),
+    .mem_reuse_i     (uc_reuse),
     .deny_now_i      (deny_now),
     .deny_wait_i     (deny_wait),
     .flush_i         (lsu_flush_i),
@@ -670,67 +672,39 @@ module ib_lsu #(
 
   assign mem_fire = lsu_rsp_valid_o;
 
-  // Side effect started: from the issue of a peripheral or system-register access, the grant
-  // of a memory-stage D-cache request of a device load, of a DTCM SC write or of a DTCM AMO's
-  // locked read (the bank is held for its write from then on), until the operation answers.
-  // The backend takes no interrupt, NMI or halt while it is set, so such an operation always
-  // retires. Each of these starts only with lsu_nonspec_i, which is low in a cycle that takes a
-  // trap, so the registered flag is never late. A D-cache LR, SC, AMO or cbo is no side effect
-  // until it answers: a flush abandons it and the D-cache's kill drops it (an SC or AMO whose
-  // lookup has not written, an LR with its reservation; a cbo finishes its line in the
-  // write-back buffer), and it is executed again after the handler. A load of Memory or
-  // Uncached is none either, except an uncached load executed again after a flush abandoned
-  // it on its bus (below).
+  // Side effect started (ib_lsu_side): from the issue of a peripheral or system-register
+  // access, the grant of a memory-stage D-cache request of a device load, of a DTCM SC write or
+  // of a DTCM AMO's locked read (the bank is held for its write from then on), until the
+  // operation answers. The backend takes no interrupt, NMI or halt while it is set, so such an
+  // operation always retires. Each of these starts only with lsu_nonspec_i, which is low in a
+  // cycle that takes a trap and while an interrupt or NMI entry is requested, so the registered
+  // flag is never late and an entry waits only for a side effect that started before its
+  // request. A D-cache LR, SC, AMO or cbo is no side effect until it answers: a flush abandons
+  // it and the D-cache's kill drops it (an SC or AMO whose lookup has not written, an LR with
+  // its reservation; a cbo finishes its line in the write-back buffer), and it is executed
+  // again after the handler. A load of Memory or Uncached is none either: an uncached load
+  // abandoned after its grant leaves its read to complete in the D-cache, which keeps the
+  // answer for the load executed again (dcache_req_o.reuse).
   logic side_effect_q;
-  logic dc_side_effect;   // the D-cache request granted now has a side effect
-  logic uc_retry_hold;    // an uncached load executed again completes before an entry
 
-  assign dc_side_effect = (mem_op_q == LSU_LOAD) && (mem_pma_q == PMA_DEVICE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_effect_q <= 1'b0;
-    end else if (lsu_flush_i || mem_fire) begin
-      side_effect_q <= 1'b0;
-    end else if (io_issue || (dc_mem_granted && dc_side_effect) || uc_retry_hold ||
-                 (mem_granted && (mem_write_state || (mem_state_q == MEM_AMO_READ)))) begin
-      side_effect_q <= 1'b1;
-    end
-  end
-
-  // Uncached loads. A flush that abandons an uncached load after its grant leaves its bus read
-  // to complete in the D-cache, whose data is dropped; the load executed again reads again. So
-  // that interrupts arriving faster than the read cannot starve it, the address of such a load
-  // is kept, and the next uncached load of that address, granted and with nothing older that
-  // can trap (lsu_nonspec_i, as every side effect), completes before an entry: it then waits
-  // for at most the abandoned read and its own. Its answer releases the address. Only the
-  // cycle in which it is first seen granted can abandon it again.
-  logic        uc_load;            // the operation is an uncached load
-  logic        uc_abandon;         // a flush abandons it after its grant
-  logic        uc_retry_valid_q;   // an abandoned uncached load's address is kept
-  logic [31:0] uc_retry_addr_q;
-  logic        uc_retry_match;     // the operation is that load, executed again
-
-  assign uc_load = (mem_op_q == LSU_LOAD) && (mem_pma_q == PMA_UNCACHED);
-  assign uc_abandon = lsu_flush_i && uc_load && (mem_state_q == MEM_DC_RSP);
-  assign uc_retry_match = uc_retry_valid_q && uc_load && (mem_addr_q == uc_retry_addr_q);
-  assign uc_retry_hold = (mem_state_q == MEM_DC_RSP) && uc_retry_match && lsu_nonspec_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      uc_retry_valid_q <= 1'b0;
-    end else if (uc_abandon) begin
-      uc_retry_valid_q <= 1'b1;
-    end else if (mem_fire && uc_retry_match) begin
-      uc_retry_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (uc_abandon) begin
-      uc_retry_addr_q <= mem_addr_q;
-    end
-  end
+  ib_lsu_side u_side (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flush_i        (lsu_flush_i),
+    .fire_i         (mem_fire),
+    .op_i           (mem_op_q),
+    .pma_i          (mem_pma_q),
+    .addr_i         (mem_addr_q),
+    .dc_rsp_state_i (mem_state_q == MEM_DC_RSP),
+    .fence_state_i  ((mem_state_q == MEM_FENCE) || (mem_state_q == MEM_FENCEI)),
+    .fwd_hit_i      (sb_fwd_hit),
+    .store_enq_i    (sb_enq_valid),
+    .io_issue_i     (io_issue),
+    .dc_granted_i   (dc_mem_granted),
+    .tcm_locked_i   (mem_granted && (mem_write_state || (mem_state_q == MEM_AMO_READ))),
+    .side_effect_q_o(side_effect_q),
+    .reuse_o        (uc_reuse)
+  );
 
   // fence.i. Its cache sequence holds off an entry while it cannot be abandoned. While an
   // interrupt or NMI waits, dcache_maint_abort_o stops the D-cache's walk at its next line
@@ -1090,11 +1064,6 @@ module ib_lsu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_flush_i && (mem_state_q == MEM_FENCEI) |-> fencei_abandon_ok_i)
   else $error("ib_lsu: fence.i abandoned while its cache sequence cannot be");
-  // An uncached load executed again after an abandonment, once held, is not abandoned again.
-  a_uc_retry_not_flushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    side_effect_q && uc_retry_match |-> !lsu_flush_i)
-  else $error("ib_lsu: an uncached load held against an entry was abandoned");
   // A locked read-modify-write is never abandoned between its read and its write.
   a_amo_not_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

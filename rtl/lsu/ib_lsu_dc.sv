@@ -45,6 +45,7 @@ module ib_lsu_dc #(
   input  logic [31:0]               mem_addr_i,
   input  logic [3:0]                mem_be_i,
   input  logic [31:0]               mem_operand_i,   // SC data, AMO operand
+  input  logic                      mem_reuse_i,     // uncached load: take the kept read
   input  logic                      deny_now_i,      // a denial withdraws the request now
   input  logic                      deny_wait_i,     // a denial answers from MEM_RESPOND next
   input  logic                      flush_i,         // the operation is flushed
@@ -127,6 +128,7 @@ module ib_lsu_dc #(
     mem_req.size = mem_size_i;
     mem_req.pma = mem_pma_i;
     mem_req.user = mem_user_i;
+    mem_req.reuse = mem_reuse_i;
     mem_req.addr = mem_addr_i;
     mem_req.be = mem_be_i;
     mem_req.wdata = ((mem_op_i == LSU_SC) || (mem_op_i == LSU_AMO)) ? mem_operand_i : '0;

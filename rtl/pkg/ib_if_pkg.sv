@@ -546,7 +546,10 @@ package ib_if_pkg;
   // buffer after it is committed and gets no response: its acceptance is its completion (a
   // bus error on it later is an imprecise error event). Device loads are presented only when
   // lsu_nonspec holds. kill drops the response of a load not yet answered (flush of the
-  // memory stage); the cache still finishes the refill it started.
+  // memory stage); the cache still finishes the refill it started, and keeps the answer of an
+  // uncached read it started, which the next uncached load of that address, size and privilege
+  // takes instead of a new read when it has reuse set (doc/dcache.rst, "Uncached and device
+  // paths").
   // =============================================================================================
   typedef enum logic [3:0] {
     DC_LOAD      = 4'd0,
@@ -565,6 +568,7 @@ package ib_if_pkg;
     ib_size_e    size;
     ib_pma_e     pma;
     logic        user;                // U-mode access (AxPROT[0] = 0 then)
+    logic        reuse;               // uncached load: may take the kept answer of its read
     logic [31:0] addr;                // byte address (loads), word aligned for stores
     logic [3:0]  be;                  // byte enables (stores, SC, AMO: 1111)
     logic [31:0] wdata;               // lane-aligned

@@ -41,7 +41,7 @@ failing tests, the parts not built and the weaknesses found.
   access, a TCM word being corrected) moves to writeback marked waiting and the stages behind
   it hold from that register: no late memory signal reaches a stage enable
   (`doc/backend.rst`, "Memory wait"); interrupts and NMIs are taken while an operation waits
-  that has started no side effect.
+  that has started no side effect, and no side effect starts once an entry is requested.
 - Frontend: 64-bit fetch from ITCM or the I-cache, gshare, set-associative BTB and return
   stack in F1 (gshare counters and BTB targets in register-file macros in ftl, the counters
   initialized by a walk after reset; history, return-stack pointer and top entry restored on
