@@ -16,7 +16,8 @@ Files (``rtl/lsu/lsu.f``):
 ================== ===========================================================================
 File               Contents
 ================== ===========================================================================
-ib_lsu.sv          operation registers and state machine, TCM side, denial
+ib_lsu.sv          operation registers, TCM side, denial, answer valid
+ib_lsu_fsm.sv      memory-stage state machine: next state, answer registers of MEM_RESPOND
 ib_lsu_side.sv     started side effects; the address of an uncached load abandoned on its bus
 ib_lsu_pkg.sv      operation states and the state of an operation as it enters
 ib_lsu_pend.sv     pending request behind an operation that waits in writeback
@@ -960,3 +961,23 @@ change (drain held its port until granted) in brackets:
   unchanged), gives one uncorrected event on ``err_event_o[1]`` with the word's address and
   ``ERR_SRC_DTCM_CORE``; a later load of the word takes a load access fault; a full-word store
   repairs it.
+
+For the entry rule (no side effect starts while an interrupt or NMI entry is requested) and the
+kept uncached read (``ib_lsu_side``, the D-cache's uncached read slot), with the state machine
+in ``ib_lsu_fsm``: Verilator ``--lint-only -Wall``, slang and the Yosys elaboration on ftl and
+channel; on both configurations the top-level tests irq_entry_periph, irq_entry_device,
+irq_entry_nmi and irq_entry_uncached (seeds 1 to 3), timer_irq, periph_regs, periph_err,
+dcache_device, dcache_port, store_buffer, debug_halts, debug_steps, random_dcache_1 to 3,
+random_traps_1 and 2, random_any_1, random_mem_1, random_memdma_1, irq_latency, irq_nest,
+irq_amo, irq_work, irq_work_amo, irq_work_nmi, irq_random, nmi_wfi, nmi_nest, nmi_fault_store,
+nmi_irq_entry, debug_nmi, fault_wdt, fault_axi, fault_axi_unit, dcache_bus_err, bus_lost,
+memev_miss, memev_replay, lrsc_dma and cbo_user, all passing, and periph_regs, store_buffer,
+random_dcache_1 to 3, random_traps_1 and 2 and random_any_1 against Spike, passing;
+irq_work_mix, memev_irq_wait and irq_entry_fencei fail as listed in ``dv/known_failing.txt``.
+Two programs run once and not kept in the suite: interrupts re-armed by their handler 30
+cycles after each entry over a loop of Uncached loads at 60-cycle memory (faster than the
+read): the loop made its 16 loads in about 2,000 cycles, and with ``reuse`` tied to 0 it did
+not finish them within a 400,000-cycle watchdog; a handler that stores to the Uncached word the
+interrupted load reads: the reference model agreed with every load, and with the store's
+clear of the record removed it reported the stale kept value. Not run: the unit benches,
+``make synth``, coverage and mutants.

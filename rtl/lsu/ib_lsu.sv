@@ -1,7 +1,7 @@
-// ib_lsu: load-store unit of the memory slot: alignment, address decode, operation registers
-// and state machine over the TCM side (ib_lsu_tcm), D-cache side (ib_lsu_dc), store buffer,
-// peripheral and system-register ports (ib_lsu_io), LR reservation (ib_lsu_resv), AMOs in DTCM
-// (ib_lsu_amo), fences, fence.i and the answer (ib_lsu_rsp).
+// ib_lsu: load-store unit of the memory slot: decode, operation registers, state (ib_lsu_fsm)
+// over the TCM ports (ib_lsu_port_sel), D-cache side (ib_lsu_dc), store buffer, peripheral and
+// system-register ports (ib_lsu_io), LR reservation (ib_lsu_resv), DTCM AMOs (ib_lsu_amo),
+// side effects (ib_lsu_side), fences, fence.i and the answer (ib_lsu_rsp).
 // Execute: while lsu_req_i.live, a load whose address has the ITCM or DTCM top nibble reads
 // that TCM speculatively, and an aligned load of Memory the D-cache port, from registers and
 // the address alone; a read granted as the load moves to memory (lsu_req_valid_i) returns its
@@ -237,11 +237,8 @@ module ib_lsu #(
   logic        mem_user_q;       // U-mode access
   logic        mem_sysreg_q;     // the access goes to the system-register port
   logic        exc_q;            // answer of MEM_RESPOND
-  logic        exc_d;
   exc_cause_e  cause_q;
-  exc_cause_e  cause_d;
   logic [31:0] result_q;
-  logic [31:0] result_d;
   logic [31:0] amo_new_q;
   logic [31:0] amo_new;
   logic [31:0] amo_old;          // a D-cache AMO's old word in its response, else result_q
@@ -765,148 +762,47 @@ module ib_lsu #(
   assign pend_state = entry_state(pend_req_q.op, pd_exc, pd_in_periph || pd_in_sysreg,
                                   pd_in_device, pd_in_dcache, 1'b0, 1'b0, 1'b0);
 
-  // Progress of the operation in the memory stage
-  always_comb begin
-    mem_state_d = mem_state_q;
-    unique case (mem_state_q)
-      MEM_LOAD_REQ: begin
-        if (mem_granted) begin
-          mem_state_d = exc_q ? MEM_RESPOND : MEM_LOAD_RSP;
-        end
-      end
-      MEM_LOAD_RSP: begin
-        if (mem_rsp_valid && fwd_partial) begin
-          mem_state_d = MEM_LOAD_WAIT;
-        end else if (load_fix) begin
-          mem_state_d = MEM_LOAD_FIX;
-        end
-      end
-      MEM_LOAD_WAIT: begin
-        if (!sb_fwd_hit) begin
-          mem_state_d = mem_dc_q ? MEM_DC_REQ : MEM_LOAD_REQ;
-        end
-      end
-      MEM_DC_WAIT: begin
-        if (dc_mem_granted) begin
-          mem_state_d = MEM_DC_RSP;
-        end else if (dc_mem_valid) begin
-          mem_state_d = MEM_DC_REQ;
-        end
-      end
-      MEM_DC_REQ: begin
-        if (dc_mem_granted) begin
-          mem_state_d = MEM_DC_RSP;
-        end
-      end
-      MEM_DC_RSP: begin
-        if (dcache_rsp_valid_i && mem_load_like && fwd_partial) begin
-          mem_state_d = MEM_LOAD_WAIT;
-        end
-      end
-      MEM_FENCE: begin
-        // fence.i asks the caches only once nothing older can trap: it is not flushed then.
-        if (fence_done && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
-          mem_state_d = MEM_FENCEI;
-        end
-      end
-      MEM_IO_WAIT: begin
-        if (io_issue) begin
-          mem_state_d = MEM_IO_RSP;
-        end
-      end
-      MEM_SC_WAIT: begin
-        if (!resv_ok) begin
-          mem_state_d = MEM_RESPOND;
-        end else if (sb_empty) begin
-          mem_state_d = MEM_SC_WRITE;
-        end
-      end
-      MEM_SC_WRITE: begin
-        if (mem_granted || !resv_ok) begin
-          mem_state_d = MEM_RESPOND;
-        end
-      end
-      MEM_AMO_WAIT: begin
-        if (sb_empty && lsu_nonspec_i) begin
-          mem_state_d = MEM_AMO_READ;
-        end
-      end
-      MEM_AMO_READ: begin
-        if (mem_granted) begin
-          mem_state_d = MEM_AMO_RSP;
-        end
-      end
-      MEM_AMO_RSP: begin
-        if (mem_rsp_valid) begin
-          mem_state_d = mem_rsp.ecc_err ? MEM_RESPOND : MEM_AMO_CALC;
-        end
-      end
-      MEM_AMO_CALC: mem_state_d = MEM_AMO_WRITE;
-      MEM_AMO_WRITE: begin
-        if (mem_granted) begin
-          mem_state_d = MEM_RESPOND;
-        end
-      end
-      default: ;
-    endcase
-    if (op_free) begin
-      if (pend_valid_q) begin
-        mem_state_d = pend_state;
-      end else begin
-        mem_state_d = capture ? ex_state : MEM_IDLE;
-      end
-    end
-    if (deny_wait) begin
-      mem_state_d = MEM_RESPOND;
-    end
-    if (lsu_flush_i) begin
-      mem_state_d = MEM_IDLE;
-    end
-  end
-
-  // Answer registers of MEM_RESPOND and the AMO's words
-  always_comb begin
-    exc_d = exc_q;
-    cause_d = cause_q;
-    result_d = result_q;
-    if (capture_op || pend_start) begin
-      exc_d = pend_valid_q ? pd_exc : ex_exc;
-      cause_d = pend_valid_q ? pd_cause : ex_cause;
-      result_d = '0;
-    end else begin
-      unique case (mem_state_q)
-        MEM_SC_WAIT: begin
-          result_d = 32'd1;
-        end
-        MEM_SC_WRITE: begin
-          result_d = mem_granted ? 32'd0 : 32'd1;
-        end
-        MEM_LOAD_RSP: begin
-          // The corrected word and its fault, for MEM_LOAD_FIX (registers after the
-          // correction logic). exc_q keeps the execute-stage fault otherwise (MEM_LOAD_REQ).
-          if (load_fix) begin
-            result_d = mem_rsp.rdata_corr;
-            exc_d = mem_rsp.ecc_err;
-            cause_d = EXC_LOAD_ACCESS;
-          end
-        end
-        MEM_AMO_RSP: begin
-          if (mem_rsp_valid) begin
-            result_d = mem_rsp.rdata_corr;
-            exc_d = mem_rsp.ecc_err;
-            cause_d = EXC_STORE_ACCESS;
-          end
-        end
-        default: ;
-      endcase
-      // A denial not answered now is answered from these registers in MEM_RESPOND.
-      if (deny_wait) begin
-        result_d = '0;
-        exc_d = 1'b1;
-        cause_d = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
-      end
-    end
-  end
+  // Next state and answer registers (ib_lsu_fsm)
+  ib_lsu_fsm u_fsm (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .capture_i       (capture),
+    .capture_op_i    (capture_op),
+    .pend_start_i    (pend_start),
+    .pend_valid_i    (pend_valid_q),
+    .ex_state_i      (ex_state),
+    .pend_state_i    (pend_state),
+    .ex_exc_i        (ex_exc),
+    .ex_cause_i      (ex_cause),
+    .pend_exc_i      (pd_exc),
+    .pend_cause_i    (pd_cause),
+    .op_free_i       (op_free),
+    .flush_i         (lsu_flush_i),
+    .deny_wait_i     (deny_wait),
+    .op_i            (mem_op_q),
+    .load_like_i     (mem_load_like),
+    .dc_op_i         (mem_dc_q),
+    .nonspec_i       (lsu_nonspec_i),
+    .tcm_granted_i   (mem_granted),
+    .tcm_rsp_valid_i (mem_rsp_valid),
+    .tcm_ecc_err_i   (mem_rsp.ecc_err),
+    .tcm_rdata_corr_i(mem_rsp.rdata_corr),
+    .load_fix_i      (load_fix),
+    .fwd_hit_i       (sb_fwd_hit),
+    .fwd_partial_i   (fwd_partial),
+    .dc_valid_i      (dc_mem_valid),
+    .dc_granted_i    (dc_mem_granted),
+    .dc_rsp_valid_i  (dcache_rsp_valid_i),
+    .fence_done_i    (fence_done),
+    .io_issue_i      (io_issue),
+    .resv_ok_i       (resv_ok),
+    .sb_empty_i      (sb_empty),
+    .mem_state_q_o   (mem_state_q),
+    .mem_state_d_o   (mem_state_d),
+    .exc_q_o         (exc_q),
+    .cause_q_o       (cause_q),
+    .result_q_o      (result_q)
+  );
 
   assign amo_old = (mem_state_q == MEM_DC_RSP) ? dcache_rsp_i.rdata : result_q;
 
@@ -916,18 +812,6 @@ module ib_lsu #(
     .operand_i(mem_operand_q),
     .new_o    (amo_new)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mem_state_q <= MEM_IDLE;
-      exc_q <= 1'b0;
-      cause_q <= EXC_LOAD_ACCESS;
-    end else begin
-      mem_state_q <= mem_state_d;
-      exc_q <= exc_d;
-      cause_q <= cause_d;
-    end
-  end
 
   // Operation registers: loaded when an operation enters them, from execute or from the
   // pending register (the select is a register: nothing enters from execute while a request
@@ -962,7 +846,6 @@ module ib_lsu #(
   end
 
   always_ff @(posedge clk_i) begin
-    result_q <= result_d;
     if (mem_state_q == MEM_AMO_CALC) begin
       amo_new_q <= amo_new;
     end

@@ -9,5 +9,6 @@ rtl/lsu/ib_lsu_pend.sv
 rtl/lsu/ib_lsu_resv.sv
 rtl/lsu/ib_lsu_io.sv
 rtl/lsu/ib_lsu_side.sv
+rtl/lsu/ib_lsu_fsm.sv
 rtl/lsu/ib_lsu_rsp.sv
 rtl/lsu/ib_lsu.sv
