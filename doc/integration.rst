@@ -233,17 +233,27 @@ entries ahead of it (``StoreBufDepth``: 4 in ftl, 2 in channel), each within its
 bound (DTCM: the specification's four cycles; the D-cache: its lookup, or for a store to a
 missing line the refill of that line).
 
-Measured (``irq_work_mix``, seed 1, 60-cycle data memory): the entries at fence.i, cbo.flush,
-AMO misses and 60-cycle loads stay within 20 cycles except those behind fence.i's walk stop
-(21 and 24 cycles on ftl); the worst figures, 35 cycles on ftl and 37 on channel, and the
-worst preemptions (40 and 50) are requests asked for while the NMI handler ran, which wait
-for its ``mnret``; other preemptions take 21 to 23 cycles right after the handler's six
-controller writes. NMIs wait up to the I-cache invalidate of a fence.i executed again after
-an abandoned invalidate, which this workload, executing fence.i again and again, meets often
-(up to 233 cycles on ftl, 69 on channel); on ftl two NMI pulses then came while an earlier one
-waited and were entered once, so that run's reported NMI figure (1,178) pairs entries with
-older pulses. All are above the specification's 20 cycles; ``dv/known_failing.txt`` lists
-the tests.
+Measured behind an access in progress (``irq_entry_periph_*``, ``irq_entry_device_*`` and
+``irq_entry_nmi_*``, seeds 1 to 3, ftl and channel, ``make test``): the handler's first
+instruction retires 10 cycles after the answer of a peripheral load in progress (an interrupt
+and the NMI alike) and 10 to 12 cycles after that of a Device load, at most 37 cycles after the
+request behind a peripheral load and 54 behind a Device load; no access begins at the pins
+after the request. ``irq_entry_uncached_*``: entries
+that abandon an Uncached load on its bus and second entries 20 to 70 cycles after the handler's
+``mret``, while the load executed again waits for its kept read, take 11 cycles.
+
+Measured (``irq_work_mix``, seed 1, 60-cycle data memory; ``make bench`` runs it on ftl): the
+worst entries, 35 cycles on ftl and 37 on channel, and the worst preemptions, 41 and 38, are
+requests asked for while the NMI handler ran, which wait for its ``mnret`` (on ftl each of the
+five preemptions above 16 cycles follows an ``mnret`` in the retire trace; channel was not
+traced); the other preemptions on ftl take 11 to 16 cycles. The device and peripheral window
+(``irq_latency_device_cycles``) gives at most 37 cycles (ftl) and 41 (channel) beyond the
+cycles of the device and peripheral accesses outstanding in each entry's window (not traced).
+NMIs wait up to the I-cache invalidate of a fence.i executed again after an abandoned
+invalidate, which this workload, executing fence.i again and again, meets often (644 cycles on
+ftl, where two pulses came while an earlier one waited and were entered once, and 26 on
+channel). All are above the specification's 20 cycles; ``dv/known_failing.txt`` lists the
+tests.
 
 Faults
 ~~~~~~

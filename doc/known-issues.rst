@@ -82,27 +82,13 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   (``make bench`` over ``irq_work_mix``'s workload: fence.i, cbo.flush of dirty lines, AMO
   misses with eviction, loads at 60-cycle memory, controller writes, peripheral loads with wait
   states; target 20 cycles, device entries 20 plus the access): an interrupt asked for while
-  the NMI handler runs waits for its ``mnret`` (35 to 37 cycles); an entry behind a stopped
+  the NMI handler runs waits for its ``mnret`` (35 to 41 cycles); an entry behind a stopped
   fence.i walk takes up to 24 cycles; an NMI waits behind the I-cache invalidate of a fence.i
   executed again after an abandoned invalidate (one cycle a set: up to 233 cycles on ftl, 69
   on channel), and on ftl two NMI pulses then merge into one entry (the reported NMI figure is
-  then not a latency); a preemption right after a handler's six controller writes takes 21 to
-  23 cycles; device entries reach 39 cycles beyond the access. Entries at a waiting load itself
-  stay within 20 (``doc/integration.rst``).
-* ``irq_entry_periph_*``, ``irq_entry_device_*`` and ``irq_entry_nmi_*`` (seeds 1 to 3, ftl
-  and channel; source 0 or the NMI raised at a random phase of a load on its bus, in a loop of
-  eight peripheral loads with 27 wait states or Device loads of 40 cycles): in the cycle the
-  load in progress answers, the next load of the loop starts its access (peripheral port, or
-  granted by the D-cache) although the entry is already requested, and the entry waits for one
-  or two further accesses begun after the request: the handler's first instruction comes 74
-  cycles (peripheral loads, the NMI too) and 109 to 111 cycles (Device loads) after the answer
-  of the access in progress, against the bound of 37, and 99 to 152 cycles after the request.
-* ``irq_entry_uncached_*`` (seeds 1 to 3, ftl and channel; a loop of one Uncached load at
-  60-cycle data memory, a first interrupt that abandons the load on its bus, a second 20 to 70
-  cycles after the first handler's ``mret``): the load executed again after the abandonment
-  is not abandonable, and the second entry waits for its whole bus read: 72 to 91 cycles after
-  the request, 27 to 32 of 64 entries above the specification's 20 cycles and 19 to 24 above
-  35 (first entries take 11).
+  then not a latency); device-window entries reach 37 cycles (ftl) and 41 (channel) beyond the
+  device and peripheral accesses outstanding in their window, which was not traced to its
+  cause. Entries at a waiting load itself stay within 20 (``doc/integration.rst``).
 * ``irq_entry_fencei_*`` (seeds 1 to 3, ftl and channel; a loop of six stores to Memory and
   ``fence.i``, a first interrupt at a random cycle, a second 20 to 300 cycles after the first
   handler's ``mret``): an entry that meets a ``fence.i`` executed again after one abandoned in

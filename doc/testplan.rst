@@ -423,19 +423,19 @@ AMO misses with eviction, loads at                            (``dv/known_failin
 handlers that write the controller
 six times), device and peripheral
 loads
-Entry behind a peripheral load in   ``irq_entry_periph_*``    model, self, entry, periph;
-progress: a loop of eight loads                               fails (``dv/known_failing.txt``)
+Entry behind a peripheral load in   ``irq_entry_periph_*``    model, self, entry, periph
+progress: a loop of eight loads
 (27 wait states each), source 0
 raised at a random phase of a load
 on the port, 32 entries, seeds 1-3
-Entry behind a Device load in       ``irq_entry_device_*``    model, self, entry, axi; fails
-progress: the same loop on Device                             (``dv/known_failing.txt``)
+Entry behind a Device load in       ``irq_entry_device_*``    model, self, entry, axi
+progress: the same loop on Device
 words read in 40 cycles
-NMI entry behind a peripheral load  ``irq_entry_nmi_*``       model, self, entry, periph;
-in progress: the same loop, nmi_i                             fails (``dv/known_failing.txt``)
+NMI entry behind a peripheral load  ``irq_entry_nmi_*``       model, self, entry, periph
+in progress: the same loop, nmi_i
 instead of the source
-A second interrupt 20 to 70 cycles  ``irq_entry_uncached_*``  model, self, entry; fails
-after the mret of one that                                    (``dv/known_failing.txt``)
+A second interrupt 20 to 70 cycles  ``irq_entry_uncached_*``  model, self, entry
+after the mret of one that
 abandoned an Uncached load on its
 bus (a loop of one Uncached load,
 60-cycle data memory), 32 rounds

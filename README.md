@@ -159,7 +159,8 @@ built with the machine's rustup toolchain (Debian's cargo 1.85 is too old for th
 
 `make bench` figures on ftl (each from a simulation; targets from the requirements; every
 figure with a target is also a test of `make test`; these are from the `.ci/run` of this tree,
-`build/test/bench.log`):
+`build/test/bench.log`, except the interrupt, preemption, NMI and device-window figures, which
+come from the same run of `irq_work_mix` alone, seed 1, after the entry changes):
 
 | figure | measured | target |
 |---|---|---|
@@ -171,9 +172,9 @@ figure with a target is also a test of `make test`; these are from the `.ci/run`
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
 | `irq_latency_cycles` (worst over `irq_work_mix`: fence.i, cbo.flush, AMO misses, 60-cycle loads, controller writes) | 35 (missed) | <= 20 |
-| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler, same workload) | 31 (missed) | <= 20 |
-| `nmi_latency_cycles` (worst NMI entry, same workload) | 658 (missed) | <= 20 |
-| `irq_latency_device_cycles` (entries behind a device or peripheral access on its bus) | 76, 37 beyond the access (missed) | 20 + the access |
+| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler, same workload) | 41 (missed) | <= 20 |
+| `nmi_latency_cycles` (worst NMI entry, same workload) | 644 (missed) | <= 20 |
+| `irq_latency_device_cycles` (entries behind a device or peripheral access on its bus) | 95, 37 beyond the access (missed) | 20 + the access |
 | `dcache_load_hit_use_cycles` (D-cache hit against DTCM) | 3.00 | equal to DTCM (3.00) |
 | `fault_campaign_injected`, `_silent`, `_extra`, `_missing`, `_lost_fatal`, `_hangs` (every entry checked in full) | 1000, 0, 0, 0, 0, 0 | >= 1000, 0 |
 | `axi_timeout_nmi_cycles` (data master: the limit's expiry to the NMI handler, worst of 16) | 14 | <= 16 |
