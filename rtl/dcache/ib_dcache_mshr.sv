@@ -10,8 +10,9 @@
 // The uncached read slot issues one single-beat read of the request's size and registers its
 // beat; the beat of a read whose response was killed is kept (Uncached only), and an uncached
 // load of the same address, size and privilege asking for it (reuse) takes it, or the read
-// still in flight, instead of a new read. AR requests are held until accepted (fixed priority, refills first); R beats are
-// routed by ID. Every response comes from registers (line buffer or uncached beat register).
+// still in flight, instead of a new read. AR requests are held until accepted (fixed priority,
+// refills first); R beats are routed by ID. Every response comes from registers (line buffer
+// or uncached beat register).
 // Latency: a waiting load or an uncached load answered one cycle after its beat. Handshakes:
 // AXI AR/R (RREADY a register); install requests held until granted.
 module ib_dcache_mshr #(
