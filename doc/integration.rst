@@ -190,9 +190,11 @@ registers. An operation that waits for its answer does not delay the entry: it i
 (the D-cache's kill drops what the D-cache still owes it) and executed again after the
 handler, ``mepc`` pointing at it:
 
-* a D-cache miss or an uncached load of Memory: a refill completes and installs its line in
-  the D-cache, so the load executed again hits; an uncached read already on the bus completes
-  there and its data is dropped;
+* a D-cache miss or an uncached load: a refill completes and installs its line in the
+  D-cache, so the load executed again hits; an uncached read already on the bus completes
+  there and the D-cache keeps its answer, which answers the load executed again (unless a
+  fence or a store to its word came between, ``doc/lsu.rst``), so that load waits at most for
+  the rest of that read and never holds off an entry;
 * a TCM load waiting for its bank or its corrected word, a store waiting for room in the store
   buffer, and any operation waiting for an empty store buffer or for ``lsu_nonspec``;
 * LR, SC, AMO and ``cbo.*`` granted by the D-cache and not yet answered: an SC or AMO answers
@@ -216,8 +218,11 @@ handler, ``mepc`` pointing at it:
   completes after at most as many attempts as the I-cache has sets; handlers that write
   Memory between every two attempts restart it each time.
 
-The entry waits for an operation whose side effect has started, with these bounds beyond the
-20 cycles of the specification:
+No side effect starts while an interrupt or NMI entry is requested (the load-store unit's
+``lsu_nonspec`` is low then): an access that would begin after the request is held back,
+abandoned by the entry and executed again after the handler. The entry waits only for an
+operation whose side effect had started before the request, with these bounds beyond the 20
+cycles of the specification:
 
 * a device load granted by the D-cache: its AXI read, at most the data master's handshake and
   response timeouts (the fault collector's limits) plus the completion of a timed-out access;
@@ -226,13 +231,6 @@ The entry waits for an operation whose side effect has started, with these bound
 * an SC write or an AMO read-modify-write in DTCM: at most four cycles;
 * ``fence.i``'s sequence in the cycle its I-cache invalidate answers ``done`` and in the
   following done cycle: two cycles;
-* an uncached load executed again after an interrupt abandoned it on its bus: from the cycle
-  after it is granted with nothing older that can trap, it completes before the next entry,
-  within the abandoned read and its own (two uncached reads, each within the data master's
-  timeouts). Its address is kept for that purpose until it answers, so an uncached load is
-  abandoned again only in the cycle it is first seen granted, and interrupts arriving faster
-  than an uncached read do not starve it. The first answer is not buffered: the load reads
-  the bus again.
 
 Store-buffer drains ahead of an entry. The entry never waits for the store buffer: committed
 stores stay in it and drain in order while the handler runs. The handler's first store, and
@@ -243,6 +241,15 @@ missing line the refill of that line). The handler's first peripheral or system-
 access and a fence wait for those entries plus the Uncached and Device stores the D-cache has
 taken and not completed (its store slot and those waiting for a B; Device accesses one at a
 time).
+
+Measured behind an access in progress (``irq_entry_periph_*``, ``irq_entry_device_*`` and
+``irq_entry_nmi_*``, seeds 1 to 3, ftl and channel, ``make test``): the handler's first
+instruction retires 10 cycles after the answer of a peripheral load in progress (an interrupt
+and the NMI alike) and 10 to 12 cycles after that of a Device load, at most 37 cycles after the
+request behind a peripheral load and 54 behind a Device load; no access begins at the pins
+after the request. ``irq_entry_uncached_*``: entries
+that abandon an Uncached load on its bus and second entries 20 to 70 cycles after the handler's
+``mret``, while the load executed again waits for its kept read, take 11 cycles.
 
 Measured (``irq_work_mix``, seed 1, 60-cycle data memory, ``make
 build/test/top/<cfg>/irq_work_mix.result``): the entries at fence.i, cbo.flush, AMO misses and

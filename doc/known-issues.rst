@@ -91,22 +91,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   entry by entry; a preemption right after a handler's six controller writes takes 21 to 23
   cycles; device entries reach 37 cycles beyond the access. Entries at a waiting load and at
   fence.i stay within 20 (``doc/integration.rst``).
-* ``irq_entry_periph_*``, ``irq_entry_device_*`` and ``irq_entry_nmi_*`` (seeds 1 to 3, ftl
-  and channel; source 0 or the NMI raised at a random phase of a load on its bus, in a loop of
-  eight peripheral loads with 27 wait states or Device loads of 40 cycles): in the cycle the
-  load in progress answers, the next load of the loop starts its access (peripheral port, or
-  granted by the D-cache) although the entry is already requested, and the entry waits for one
-  or two further accesses begun after the request: the handler's first instruction comes 74
-  cycles (peripheral loads, the NMI too) and 109 to 111 cycles (Device loads) after the answer
-  of the access in progress, against the test's bound of 37 (the target of such entries is 20
-  cycles plus the access, ``irq_latency_device_cycles``), and 99 to 152 cycles after the
-  request.
-* ``irq_entry_uncached_*`` (seeds 1 to 3, ftl and channel; a loop of one Uncached load at
-  60-cycle data memory, a first interrupt that abandons the load on its bus, a second 20 to 70
-  cycles after the first handler's ``mret``): the load executed again after the abandonment
-  is not abandonable, and the second entry waits for its whole bus read: 72 to 91 cycles after
-  the request, 27 to 32 of 64 entries above the specification's 20 cycles and 19 to 24 above
-  35 (first entries take 11).
 * ``icache_hit_fetch_ipc`` (``make bench``, target >= 1.9): 1.897 in the ``.ci/run`` of this
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before

@@ -1,7 +1,7 @@
-// ib_lsu: load-store unit of the memory slot: alignment, address decode, operation registers
-// and state machine over the TCM side (ib_lsu_tcm), D-cache side (ib_lsu_dc), store buffer,
-// peripheral and system-register ports (ib_lsu_io), LR reservation (ib_lsu_resv), AMOs in DTCM
-// (ib_lsu_amo), fences, fence.i and the answer (ib_lsu_rsp).
+// ib_lsu: load-store unit of the memory slot: decode, operation registers, state (ib_lsu_fsm)
+// over the TCM ports (ib_lsu_port_sel), D-cache side (ib_lsu_dc), store buffer, peripheral and
+// system-register ports (ib_lsu_io), LR reservation (ib_lsu_resv), DTCM AMOs (ib_lsu_amo),
+// side effects (ib_lsu_side), fences, fence.i and the answer (ib_lsu_rsp).
 // Execute: while lsu_req_i.live, a load whose address has the ITCM or DTCM top nibble reads
 // that TCM speculatively, and an aligned load of Memory the D-cache port, from registers and
 // the address alone; a read granted as the load moves to memory (lsu_req_valid_i) returns its
@@ -237,11 +237,8 @@ module ib_lsu #(
   logic        mem_user_q;       // U-mode access
   logic        mem_sysreg_q;     // the access goes to the system-register port
   logic        exc_q;            // answer of MEM_RESPOND
-  logic        exc_d;
   exc_cause_e  cause_q;
-  exc_cause_e  cause_d;
   logic [31:0] result_q;
-  logic [31:0] result_d;
   logic [31:0] amo_new_q;
   logic [31:0] amo_new;
   logic [31:0] amo_old;          // a D-cache AMO's old word in its response, else result_q
@@ -533,6 +530,7 @@ module ib_lsu #(
   logic dc_mem_valid;
   logic dc_mem_granted;
   logic dc_deny_kill_q;
+  logic uc_reuse;         // the memory-stage uncached load may take the kept read (ib_lsu_side)
 
   assign dc_ex_live = lsu_req_i.live && (lsu_req_i.op == LSU_LOAD) && ex_spec_state &&
                       !pend_valid_q;
@@ -564,6 +562,7 @@ module ib_lsu #(
     .mem_addr_i      (mem_addr_q),
     .mem_be_i        (mem_be_q),
     .mem_operand_i   (mem_operand_q),
+    .mem_reuse_i     (uc_reuse),
     .deny_now_i      (deny_now),
     .deny_wait_i     (deny_wait),
     .flush_i         (lsu_flush_i),
@@ -670,67 +669,39 @@ module ib_lsu #(
 
   assign mem_fire = lsu_rsp_valid_o;
 
-  // Side effect started: from the issue of a peripheral or system-register access, the grant
-  // of a memory-stage D-cache request of a device load, of a DTCM SC write or of a DTCM AMO's
-  // locked read (the bank is held for its write from then on), until the operation answers.
-  // The backend takes no interrupt, NMI or halt while it is set, so such an operation always
-  // retires. Each of these starts only with lsu_nonspec_i, which is low in a cycle that takes a
-  // trap, so the registered flag is never late. A D-cache LR, SC, AMO or cbo is no side effect
-  // until it answers: a flush abandons it and the D-cache's kill drops it (an SC or AMO whose
-  // lookup has not written, an LR with its reservation; a cbo finishes its line in the
-  // write-back buffer), and it is executed again after the handler. A load of Memory or
-  // Uncached is none either, except an uncached load executed again after a flush abandoned
-  // it on its bus (below).
+  // Side effect started (ib_lsu_side): from the issue of a peripheral or system-register
+  // access, the grant of a memory-stage D-cache request of a device load, of a DTCM SC write or
+  // of a DTCM AMO's locked read (the bank is held for its write from then on), until the
+  // operation answers. The backend takes no interrupt, NMI or halt while it is set, so such an
+  // operation always retires. Each of these starts only with lsu_nonspec_i, which is low in a
+  // cycle that takes a trap and while an interrupt or NMI entry is requested, so the registered
+  // flag is never late and an entry waits only for a side effect that started before its
+  // request. A D-cache LR, SC, AMO or cbo is no side effect until it answers: a flush abandons
+  // it and the D-cache's kill drops it (an SC or AMO whose lookup has not written, an LR with
+  // its reservation; a cbo finishes its line in the write-back buffer), and it is executed
+  // again after the handler. A load of Memory or Uncached is none either: an uncached load
+  // abandoned after its grant leaves its read to complete in the D-cache, which keeps the
+  // answer for the load executed again (dcache_req_o.reuse).
   logic side_effect_q;
-  logic dc_side_effect;   // the D-cache request granted now has a side effect
-  logic uc_retry_hold;    // an uncached load executed again completes before an entry
 
-  assign dc_side_effect = (mem_op_q == LSU_LOAD) && (mem_pma_q == PMA_DEVICE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_effect_q <= 1'b0;
-    end else if (lsu_flush_i || mem_fire) begin
-      side_effect_q <= 1'b0;
-    end else if (io_issue || (dc_mem_granted && dc_side_effect) || uc_retry_hold ||
-                 (mem_granted && (mem_write_state || (mem_state_q == MEM_AMO_READ)))) begin
-      side_effect_q <= 1'b1;
-    end
-  end
-
-  // Uncached loads. A flush that abandons an uncached load after its grant leaves its bus read
-  // to complete in the D-cache, whose data is dropped; the load executed again reads again. So
-  // that interrupts arriving faster than the read cannot starve it, the address of such a load
-  // is kept, and the next uncached load of that address, granted and with nothing older that
-  // can trap (lsu_nonspec_i, as every side effect), completes before an entry: it then waits
-  // for at most the abandoned read and its own. Its answer releases the address. Only the
-  // cycle in which it is first seen granted can abandon it again.
-  logic        uc_load;            // the operation is an uncached load
-  logic        uc_abandon;         // a flush abandons it after its grant
-  logic        uc_retry_valid_q;   // an abandoned uncached load's address is kept
-  logic [31:0] uc_retry_addr_q;
-  logic        uc_retry_match;     // the operation is that load, executed again
-
-  assign uc_load = (mem_op_q == LSU_LOAD) && (mem_pma_q == PMA_UNCACHED);
-  assign uc_abandon = lsu_flush_i && uc_load && (mem_state_q == MEM_DC_RSP);
-  assign uc_retry_match = uc_retry_valid_q && uc_load && (mem_addr_q == uc_retry_addr_q);
-  assign uc_retry_hold = (mem_state_q == MEM_DC_RSP) && uc_retry_match && lsu_nonspec_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      uc_retry_valid_q <= 1'b0;
-    end else if (uc_abandon) begin
-      uc_retry_valid_q <= 1'b1;
-    end else if (mem_fire && uc_retry_match) begin
-      uc_retry_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (uc_abandon) begin
-      uc_retry_addr_q <= mem_addr_q;
-    end
-  end
+  ib_lsu_side u_side (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flush_i        (lsu_flush_i),
+    .fire_i         (mem_fire),
+    .op_i           (mem_op_q),
+    .pma_i          (mem_pma_q),
+    .addr_i         (mem_addr_q),
+    .dc_rsp_state_i (mem_state_q == MEM_DC_RSP),
+    .fence_state_i  ((mem_state_q == MEM_FENCE) || (mem_state_q == MEM_FENCEI)),
+    .fwd_hit_i      (sb_fwd_hit),
+    .store_enq_i    (sb_enq_valid),
+    .io_issue_i     (io_issue),
+    .dc_granted_i   (dc_mem_granted),
+    .tcm_locked_i   (mem_granted && (mem_write_state || (mem_state_q == MEM_AMO_READ))),
+    .side_effect_q_o(side_effect_q),
+    .reuse_o        (uc_reuse)
+  );
 
   // fence.i. Its cache sequence holds off an entry only while it cannot be abandoned:
   // ib_cache_ctrl's fencei_abandon_ok_i (from its registers) is low only in the two cycles of
@@ -791,148 +762,47 @@ module ib_lsu #(
   assign pend_state = entry_state(pend_req_q.op, pd_exc, pd_in_periph || pd_in_sysreg,
                                   pd_in_device, pd_in_dcache, 1'b0, 1'b0, 1'b0);
 
-  // Progress of the operation in the memory stage
-  always_comb begin
-    mem_state_d = mem_state_q;
-    unique case (mem_state_q)
-      MEM_LOAD_REQ: begin
-        if (mem_granted) begin
-          mem_state_d = exc_q ? MEM_RESPOND : MEM_LOAD_RSP;
-        end
-      end
-      MEM_LOAD_RSP: begin
-        if (mem_rsp_valid && fwd_partial) begin
-          mem_state_d = MEM_LOAD_WAIT;
-        end else if (load_fix) begin
-          mem_state_d = MEM_LOAD_FIX;
-        end
-      end
-      MEM_LOAD_WAIT: begin
-        if (!sb_fwd_hit) begin
-          mem_state_d = mem_dc_q ? MEM_DC_REQ : MEM_LOAD_REQ;
-        end
-      end
-      MEM_DC_WAIT: begin
-        if (dc_mem_granted) begin
-          mem_state_d = MEM_DC_RSP;
-        end else if (dc_mem_valid) begin
-          mem_state_d = MEM_DC_REQ;
-        end
-      end
-      MEM_DC_REQ: begin
-        if (dc_mem_granted) begin
-          mem_state_d = MEM_DC_RSP;
-        end
-      end
-      MEM_DC_RSP: begin
-        if (dcache_rsp_valid_i && mem_load_like && fwd_partial) begin
-          mem_state_d = MEM_LOAD_WAIT;
-        end
-      end
-      MEM_FENCE: begin
-        // fence.i asks the caches only once nothing older can trap: it is not flushed then.
-        if (fence_done && (mem_op_q == LSU_FENCE_I) && lsu_nonspec_i) begin
-          mem_state_d = MEM_FENCEI;
-        end
-      end
-      MEM_IO_WAIT: begin
-        if (io_issue) begin
-          mem_state_d = MEM_IO_RSP;
-        end
-      end
-      MEM_SC_WAIT: begin
-        if (!resv_ok) begin
-          mem_state_d = MEM_RESPOND;
-        end else if (sb_empty) begin
-          mem_state_d = MEM_SC_WRITE;
-        end
-      end
-      MEM_SC_WRITE: begin
-        if (mem_granted || !resv_ok) begin
-          mem_state_d = MEM_RESPOND;
-        end
-      end
-      MEM_AMO_WAIT: begin
-        if (sb_empty && lsu_nonspec_i) begin
-          mem_state_d = MEM_AMO_READ;
-        end
-      end
-      MEM_AMO_READ: begin
-        if (mem_granted) begin
-          mem_state_d = MEM_AMO_RSP;
-        end
-      end
-      MEM_AMO_RSP: begin
-        if (mem_rsp_valid) begin
-          mem_state_d = mem_rsp.ecc_err ? MEM_RESPOND : MEM_AMO_CALC;
-        end
-      end
-      MEM_AMO_CALC: mem_state_d = MEM_AMO_WRITE;
-      MEM_AMO_WRITE: begin
-        if (mem_granted) begin
-          mem_state_d = MEM_RESPOND;
-        end
-      end
-      default: ;
-    endcase
-    if (op_free) begin
-      if (pend_valid_q) begin
-        mem_state_d = pend_state;
-      end else begin
-        mem_state_d = capture ? ex_state : MEM_IDLE;
-      end
-    end
-    if (deny_wait) begin
-      mem_state_d = MEM_RESPOND;
-    end
-    if (lsu_flush_i) begin
-      mem_state_d = MEM_IDLE;
-    end
-  end
-
-  // Answer registers of MEM_RESPOND and the AMO's words
-  always_comb begin
-    exc_d = exc_q;
-    cause_d = cause_q;
-    result_d = result_q;
-    if (capture_op || pend_start) begin
-      exc_d = pend_valid_q ? pd_exc : ex_exc;
-      cause_d = pend_valid_q ? pd_cause : ex_cause;
-      result_d = '0;
-    end else begin
-      unique case (mem_state_q)
-        MEM_SC_WAIT: begin
-          result_d = 32'd1;
-        end
-        MEM_SC_WRITE: begin
-          result_d = mem_granted ? 32'd0 : 32'd1;
-        end
-        MEM_LOAD_RSP: begin
-          // The corrected word and its fault, for MEM_LOAD_FIX (registers after the
-          // correction logic). exc_q keeps the execute-stage fault otherwise (MEM_LOAD_REQ).
-          if (load_fix) begin
-            result_d = mem_rsp.rdata_corr;
-            exc_d = mem_rsp.ecc_err;
-            cause_d = EXC_LOAD_ACCESS;
-          end
-        end
-        MEM_AMO_RSP: begin
-          if (mem_rsp_valid) begin
-            result_d = mem_rsp.rdata_corr;
-            exc_d = mem_rsp.ecc_err;
-            cause_d = EXC_STORE_ACCESS;
-          end
-        end
-        default: ;
-      endcase
-      // A denial not answered now is answered from these registers in MEM_RESPOND.
-      if (deny_wait) begin
-        result_d = '0;
-        exc_d = 1'b1;
-        cause_d = mem_load_like ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
-      end
-    end
-  end
+  // Next state and answer registers (ib_lsu_fsm)
+  ib_lsu_fsm u_fsm (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .capture_i       (capture),
+    .capture_op_i    (capture_op),
+    .pend_start_i    (pend_start),
+    .pend_valid_i    (pend_valid_q),
+    .ex_state_i      (ex_state),
+    .pend_state_i    (pend_state),
+    .ex_exc_i        (ex_exc),
+    .ex_cause_i      (ex_cause),
+    .pend_exc_i      (pd_exc),
+    .pend_cause_i    (pd_cause),
+    .op_free_i       (op_free),
+    .flush_i         (lsu_flush_i),
+    .deny_wait_i     (deny_wait),
+    .op_i            (mem_op_q),
+    .load_like_i     (mem_load_like),
+    .dc_op_i         (mem_dc_q),
+    .nonspec_i       (lsu_nonspec_i),
+    .tcm_granted_i   (mem_granted),
+    .tcm_rsp_valid_i (mem_rsp_valid),
+    .tcm_ecc_err_i   (mem_rsp.ecc_err),
+    .tcm_rdata_corr_i(mem_rsp.rdata_corr),
+    .load_fix_i      (load_fix),
+    .fwd_hit_i       (sb_fwd_hit),
+    .fwd_partial_i   (fwd_partial),
+    .dc_valid_i      (dc_mem_valid),
+    .dc_granted_i    (dc_mem_granted),
+    .dc_rsp_valid_i  (dcache_rsp_valid_i),
+    .fence_done_i    (fence_done),
+    .io_issue_i      (io_issue),
+    .resv_ok_i       (resv_ok),
+    .sb_empty_i      (sb_empty),
+    .mem_state_q_o   (mem_state_q),
+    .mem_state_d_o   (mem_state_d),
+    .exc_q_o         (exc_q),
+    .cause_q_o       (cause_q),
+    .result_q_o      (result_q)
+  );
 
   assign amo_old = (mem_state_q == MEM_DC_RSP) ? dcache_rsp_i.rdata : result_q;
 
@@ -942,18 +812,6 @@ module ib_lsu #(
     .operand_i(mem_operand_q),
     .new_o    (amo_new)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mem_state_q <= MEM_IDLE;
-      exc_q <= 1'b0;
-      cause_q <= EXC_LOAD_ACCESS;
-    end else begin
-      mem_state_q <= mem_state_d;
-      exc_q <= exc_d;
-      cause_q <= cause_d;
-    end
-  end
 
   // Operation registers: loaded when an operation enters them, from execute or from the
   // pending register (the select is a register: nothing enters from execute while a request
@@ -988,7 +846,6 @@ module ib_lsu #(
   end
 
   always_ff @(posedge clk_i) begin
-    result_q <= result_d;
     if (mem_state_q == MEM_AMO_CALC) begin
       amo_new_q <= amo_new;
     end
@@ -1090,11 +947,6 @@ module ib_lsu #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_flush_i && (mem_state_q == MEM_FENCEI) |-> fencei_abandon_ok_i)
   else $error("ib_lsu: fence.i abandoned while its cache sequence cannot be");
-  // An uncached load executed again after an abandonment, once held, is not abandoned again.
-  a_uc_retry_not_flushed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    side_effect_q && uc_retry_match |-> !lsu_flush_i)
-  else $error("ib_lsu: an uncached load held against an entry was abandoned");
   // A locked read-modify-write is never abandoned between its read and its write.
   a_amo_not_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
