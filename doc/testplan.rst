@@ -88,8 +88,8 @@ entry      ``ib_test_irq_entry``, the test bench driving irq_i[0] or nmi_i itsel
            request and none else, every round run; behind an access in progress (the line
            raised at a random phase of a peripheral or Device load on its bus, at least 6
            cycles before its answer): the entry after the answer, the handler's first
-           instruction at most 37 cycles after it, no access begun at the pins after the
-           request before the entry, the worst printed against 20 cycles beyond the access;
+           instruction at most 20 cycles after it (the target of 20 cycles plus the access),
+           no access begun at the pins after the request before the entry;
            otherwise every entry within 20 cycles of its request; the premise of each kind
            (the access on the pins at the request; most first Uncached entries abandon their
            read; some first entries at the fence.i); device reads at the data master equal to

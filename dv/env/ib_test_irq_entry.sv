@@ -16,8 +16,8 @@
 // access in progress at c is the one the entry may wait for. a: the answer of that access (the
 // cycle of ready, the R beat). Checked per entry: the access was on the pins at c and answered
 // at least Margin cycles after c (premise), the entry came after a, f - a <= AfterAccessBound,
-// and no access began at the pins after c up to the entry record; the worst f - a is also
-// printed against the specification's 20 cycles beyond the access. Device reads at the pins
+// and no access began at the pins after c up to the entry record (AfterAccessBound: the
+// specification's 20 cycles beyond the access). Device reads at the pins
 // must equal the Device loads retired (a Device read is never repeated).
 // Kind 4 (Uncached loads) and 5 (stores and fence.i): two requests a round. Kind 4: the first at
 // a random phase of an Uncached read on the bus, where it abandons the load (premise: most first
@@ -29,8 +29,9 @@
 // round run, and the program's own end checks; every retirement is checked by the model.
 class ib_test_irq_entry extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
-  // Entries behind an access in progress: at most this many cycles after its answer
-  localparam int unsigned AfterAccessBound = 37;
+  // Entries behind an access in progress: at most this many cycles after its answer (the
+  // target of such entries is 20 cycles plus the access)
+  localparam int unsigned AfterAccessBound = LatencyTarget;
   localparam int unsigned UncachedReportBound = 35;
   localparam int unsigned FenceiReportBound = 36;
   localparam int unsigned PulseCycles = 2;
