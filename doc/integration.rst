@@ -252,18 +252,16 @@ that abandon an Uncached load on its bus and second entries 20 to 70 cycles afte
 ``mret``, while the load executed again waits for its kept read, take 11 cycles.
 
 Measured (``irq_work_mix``, seed 1, 60-cycle data memory, ``make
-build/test/top/<cfg>/irq_work_mix.result``): the entries at fence.i, cbo.flush, AMO misses and
-60-cycle loads stay within 20 cycles. On ftl every main-line entry above 20 cycles (21 to 31)
-and the worst preemption (43) are requests asked for while the NMI handler ran, which wait for
-its ``mnret``; other preemptions take 21 to 23 cycles right after the handler's six controller
-writes. On channel the worst preemption (33) waits for the ``mnret`` as well, and five
-main-line entries during the loop's TCM work take 26 to 37 cycles for a cause not traced
-(none at a fence.i). NMIs: every pulse gave one entry (241 on ftl, 157 on channel), the worst
-59 cycles on ftl and 39 on channel, not traced entry by entry (an NMI waits like an interrupt
-for a device load or a peripheral access on its bus). ``irq_entry_fencei_1`` to ``_3``
-(interrupts over a loop of six stores to Memory and fence.i, 60-cycle data memory) enter
-every request in 11 cycles on ftl and channel. The figures above 20 cycles miss the
-specification; ``dv/known_failing.txt`` lists the tests.
+build/test/top/<cfg>/irq_work_mix.result``): worst entry 31 cycles on ftl and 37 on channel,
+worst preemption 36 and 21, worst NMI entry 40 and 75 (every pulse gave one entry: 245 on ftl),
+device and peripheral window 37 cycles beyond the accesses on the bus on both. These were not
+traced entry by entry on this tree. Traced on the trees of the two changes that bound the
+entries (each without the other), the ftl entries and preemptions above 20 cycles were requests
+asked for while the NMI handler ran, which wait for its ``mnret``; on channel five main-line
+entries during the loop's TCM work took 26 to 37 cycles for a cause not found (none at a
+fence.i). ``irq_entry_fencei_1`` to ``_3`` (interrupts over a loop of six stores to Memory and
+fence.i, 60-cycle data memory) enter every request within 20 cycles on ftl and channel. The
+figures above 20 cycles miss the specification; ``dv/known_failing.txt`` lists the tests.
 
 Faults
 ~~~~~~

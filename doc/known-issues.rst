@@ -84,13 +84,14 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   ``irq_preempt_latency_cycles``, ``nmi_latency_cycles`` and ``irq_latency_device_cycles``
   (``make bench`` over ``irq_work_mix``'s workload: fence.i, cbo.flush of dirty lines, AMO
   misses with eviction, loads at 60-cycle memory, controller writes, peripheral loads with wait
-  states; target 20 cycles, device entries 20 plus the access): an interrupt asked for while
-  the NMI handler runs waits for its ``mnret`` (up to 31 cycles on ftl, preemptions 43 on ftl
-  and 33 on channel); on channel five entries during the main line's TCM work take 26 to 37
-  cycles, a cause not traced; NMIs take up to 59 cycles on ftl and 39 on channel, not traced
-  entry by entry; a preemption right after a handler's six controller writes takes 21 to 23
-  cycles; device entries reach 37 cycles beyond the access. Entries at a waiting load and at
-  fence.i stay within 20 (``doc/integration.rst``).
+  states; target 20 cycles, device entries 20 plus the access): worst entry 31 cycles on ftl
+  and 37 on channel, preemption 36 and 21, NMI 40 and 75, device window 37 beyond the access
+  (``irq_work_mix``, seed 1); ``memev_irq_wait`` 36 on both. Traced on the trees of the two
+  entry changes before they were merged: an interrupt asked for while the NMI handler runs
+  waits for its ``mnret``, and on channel five entries during the main line's TCM work take 26
+  to 37 cycles, a cause not found; the NMI figures were not traced entry by entry. Entries
+  behind an access in progress and at fence.i stay within 20 (``irq_entry_*``,
+  ``doc/integration.rst``).
 * ``icache_hit_fetch_ipc`` (``make bench``, target >= 1.9): 1.897 in the ``.ci/run`` of this
   tree, 1.925 on the I-cache's own tree with its registered response (one more cycle on a hit
   from cacheable memory); the cause of the difference was not found. A test that passed before
