@@ -86,7 +86,8 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   misses with eviction, loads at 60-cycle memory, controller writes, peripheral loads with wait
   states; target 20 cycles, device entries 20 plus the access): worst entry 31 cycles on ftl
   and 37 on channel, preemption 36 and 21, NMI 40 and 75, device window 37 beyond the access
-  (``irq_work_mix``, seed 1); ``memev_irq_wait`` 36 on both. Traced on the trees of the two
+  (``irq_work_mix``, seed 1); ``memev_irq_wait`` 36 on both, its NMI 25 on ftl and 73 on
+  channel. Traced on the trees of the two
   entry changes before they were merged: an interrupt asked for while the NMI handler runs
   waits for its ``mnret``, and on channel five entries during the main line's TCM work take 26
   to 37 cycles, a cause not found; the NMI figures were not traced entry by entry. Entries
