@@ -229,7 +229,9 @@ register). An interrupt, NMI or halt does not wait for the invalidate: it abando
 ``fence.i``, whose walk is then stopped one to three sets later, and the ``fence.i`` executed
 again after the handler cleans the D-cache again and resumes the walk where it ended, or walks
 every set again when the data master wrote meanwhile (``doc/dcache.rst``). The top-level test
-``icache_smc`` runs code rewritten by stores after ``fence.i``.
+``icache_smc`` runs code rewritten by stores after ``fence.i``; ``irq_entry_smc_1`` to ``_3``
+do so across ``fence.i`` attempts abandoned by interrupts whose handlers refill the rewritten
+line, rewrite it again or write other lines of Memory between the attempts.
 
 Timing
 ------

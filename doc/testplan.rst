@@ -460,6 +460,17 @@ of six stores to Memory and
 fence.i, the second 20 to 300
 cycles after the first handler's
 mret, 32 rounds
+Self-modifying code in Memory       ``irq_entry_smc_*``       model (a stale fetch after the
+across fence.i attempts abandoned                             fence.i), self (the new constant
+by interrupts: the loop calls a                               after each fence.i; 16 or more
+function, stores a new ``li`` over                            entries at the fence.i, each
+it, fence.i, calls it again; the                              handler action run, a clean
+handler (ITCM) at the fence.i                                 stopped), entry, memory, bench
+rewrites the function, calls its                              (a read of the function's line
+line's neighbour (a refill) or                                inside such a handler)
+stores to other lines, drawn at
+random; as ``irq_entry_fencei``,
+64 rounds, seeds 1-3
 Equal priorities pending in one     ``irq_tiebreak``          model (the exact winner), self
 cycle: the lower source number                                (entry order from IVR)
 first, in one group, across groups

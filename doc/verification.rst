@@ -222,7 +222,9 @@ Classes
    random phases of the peripheral, Device or Uncached reads that a program's loop keeps on its
    bus or at random cycles of a loop of stores and fence.i, and measures each entry at the pins:
    the edge that captures the request, the answer of the access in progress and the retirement
-   of the handler's first instruction (``dv/tests/cases/irq_entry.h``).
+   of the handler's first instruction (``dv/tests/cases/irq_entry.h``); with ``+smc_line`` it
+   also counts the instruction master's reads of that line inside handlers entered at a
+   ``fence.i``, and fails when there are none.
 
 Software
 --------

@@ -233,9 +233,11 @@ TB_TEST_irq_pop_exc := irq
 # dv/tests/cases/irq_entry.h; doc/integration.rst, "Interrupts"), 60-cycle data memory: source 0
 # behind peripheral loads with 27 wait states and behind Device loads of 40 cycles, the NMI
 # behind the peripheral loads, a second interrupt after one that abandoned an Uncached load,
-# and two interrupts a round over stores and fence.i; each on three seeds
-# (+verilator+seed+<n> seeds the request phases and delays of the test bench).
-IRQ_ENTRY_KINDS := periph device nmi uncached fencei
+# two interrupts a round over stores and fence.i, and the same over self-modifying code in
+# Memory (irq_entry_smc: its handlers refill, rewrite and write Memory between fence.i attempts;
+# +smc_line names its function's line); each on three seeds (+verilator+seed+<n> seeds the
+# request phases and delays of the test bench).
+IRQ_ENTRY_KINDS := periph device nmi uncached fencei smc
 IRQ_ENTRY_SEEDS := 1 2 3
 TESTS_TOP_IRQ_ENTRY := $(foreach k,$(IRQ_ENTRY_KINDS),\
   $(foreach s,$(IRQ_ENTRY_SEEDS),irq_entry_$(k)_$(s)))
@@ -247,7 +249,10 @@ $(foreach k,$(IRQ_ENTRY_KINDS),$(foreach s,$(IRQ_ENTRY_SEEDS),\
 $(foreach c,$(CFGS),$(foreach k,$(IRQ_ENTRY_KINDS),$(BUILD)/sw/$(c)/irq_entry_$(k).elf)): \
   dv/tests/cases/irq_entry.h
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_device.elf): dv/tests/cases/irq_entry_periph.S
-$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_fencei.elf): dv/tests/cases/dcache_test.h
+$(foreach c,$(CFGS),$(foreach k,fencei smc,$(BUILD)/sw/$(c)/irq_entry_$(k).elf)): \
+  dv/tests/cases/dcache_test.h
+$(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_ARGS_irq_entry_smc_$(s) += +smc_line=80000000 \
+  +fencei_gap_max=3000))
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood

@@ -27,6 +27,12 @@
 // mret. Every entry must come within the specification's 20 cycles of its request; the count
 // above 35 (kind 4) or 36 (kind 5) is printed. All kinds: one entry per request, none else, every
 // round run, and the program's own end checks; every retirement is checked by the model.
+// +fencei_gap_max=<n> replaces FenceiGapMax. +smc_line=<hex> (kind 5, irq_entry_smc): entries
+// at a fence.i already seen retiring are told apart by whether the I-cache's maintenance port
+// took an invalidate since the last entry or fence.i retirement (abandoned in the invalidate)
+// or not (in the clean, or before it began); the instruction master's reads of that 32-byte
+// line while such a handler runs (from the entry to the retirement of its mret) are counted.
+// All three are printed; none of either kind of entry, or no such read, fails.
 class ib_test_irq_entry extends ib_test_base;
   localparam int unsigned LatencyTarget = 20;
   // Entries behind an access in progress: at most this many cycles after its answer
@@ -110,6 +116,15 @@ class ib_test_irq_entry extends ib_test_base;
   int unsigned     premise_misses;
   string           premise_msg;
   bit              fencei_pc[bit [31:0]];
+  bit              smc_watch;     // +smc_line given
+  bit [31:0]       smc_line;
+  bit              smc_in_handler;  // a handler entered at a fence.i runs
+  bit              smc_ic_taken;  // an I-cache invalidate accepted since the last entry
+  int unsigned     smc_in_clean;  // entries at a fence.i before its invalidate was accepted
+  int unsigned     smc_in_inval;  // entries at a fence.i after its invalidate was accepted
+  int unsigned     fencei_gap_max;
+  int unsigned     smc_entries;   // entries at a fence.i already seen retiring
+  int unsigned     smc_refills;   // reads of smc_line in those handlers
   longint unsigned dev_reads;
   longint unsigned dev_loads;
 
@@ -132,10 +147,21 @@ class ib_test_irq_entry extends ib_test_base;
     premise_msg = "";
     dev_reads = 0;
     dev_loads = 0;
+    smc_watch = 1'b0;
+    smc_line = '0;
+    smc_in_handler = 1'b0;
+    smc_ic_taken = 1'b0;
+    smc_in_clean = 0;
+    smc_in_inval = 0;
+    fencei_gap_max = FenceiGapMax;
+    smc_entries = 0;
+    smc_refills = 0;
   endfunction
 
   virtual task run();
     bit ok;
+    smc_watch = 1'($value$plusargs("smc_line=%h", smc_line));
+    void'($value$plusargs("fencei_gap_max=%d", fencei_gap_max));
     // The loops' windows: 27 wait states on every access of the eight peripheral words,
     // Device reads of the eight Device words answered 40 cycles after their AR.
     env.periph.slow_base = PeriphLoopBase;
@@ -256,6 +282,7 @@ class ib_test_irq_entry extends ib_test_base;
       for (int s = 0; s < 2; s++) begin
         if (r[s].valid) watch_record(r[s]);
       end
+      watch_refill();
       step_round(started);
       drive_line();
     end
@@ -325,6 +352,13 @@ class ib_test_irq_entry extends ib_test_base;
     if (r.irq) begin
       if (r.cause != cause) return;
       entries++;
+      if (smc_watch && fencei_pc.exists(r.pc)) begin
+        smc_entries++;
+        smc_in_handler = 1'b1;
+        if (smc_ic_taken) smc_in_inval++;
+        else smc_in_clean++;
+      end
+      smc_ic_taken = 1'b0;
       if (reqs.size() == 0 || reqs[$].captured == 0 || reqs[$].entry != 0) begin
         entries_unmatched++;
         awaiting = -1;
@@ -349,10 +383,22 @@ class ib_test_irq_entry extends ib_test_base;
       if (state == StWaitEntry) state = StWaitReturn;
     end
     if (r.trap || r.rvc) return;
-    if (r.raw == FenceiRaw) fencei_pc[r.pc] = 1'b1;
+    if (r.raw == FenceiRaw) begin
+      fencei_pc[r.pc] = 1'b1;
+      smc_ic_taken = 1'b0;
+    end
     if (r.raw == MretRaw || r.raw == MnretRaw) begin
+      smc_in_handler = 1'b0;
       if (state == StWaitReturn) returned();
     end
+  endfunction
+
+  // A read of the watched line on the instruction master inside a handler entered at a fence.i.
+  function void watch_refill();
+    if (env.probe.cb.ic_maint_valid && env.probe.cb.ic_maint_ready) smc_ic_taken = 1'b1;
+    if (!smc_watch || !smc_in_handler) return;
+    if (!env.imem.vif.mon_cb.arvalid || !env.imem.vif.mon_cb.arready) return;
+    if (env.imem.vif.mon_cb.araddr[31:5] == smc_line[31:5]) smc_refills++;
   endfunction
 
   function void print_req(int i);
@@ -393,7 +439,7 @@ class ib_test_irq_entry extends ib_test_base;
   endfunction
 
   function void start_gap();
-    count_left = $urandom_range(kind == KindFencei ? FenceiGapMax : GapMax, 0);
+    count_left = $urandom_range(kind == KindFencei ? fencei_gap_max : GapMax, 0);
     state = StGap;
   endfunction
 
@@ -592,6 +638,18 @@ class ib_test_irq_entry extends ib_test_base;
       end else begin
         $display("ib_tb: first entries at the fence.i: %0d of %0d", at_fencei, firsts);
         if (at_fencei == 0) fail("premise: no first entry was taken at the fence.i");
+        if (smc_watch) begin
+          $display("ib_tb: entries at the fence.i %0d (in the clean %0d, in the invalidate %0d)",
+                   smc_entries, smc_in_clean, smc_in_inval);
+          $display("ib_tb: reads of line 0x%08x in the handlers of those entries: %0d", smc_line,
+                   smc_refills);
+          if (smc_in_clean == 0 || smc_in_inval == 0) begin
+            fail("premise: no fence.i abandoned in its clean, or none in its invalidate");
+          end
+          if (smc_refills == 0) begin
+            fail("premise: no handler refilled the watched line between fence.i attempts");
+          end
+        end
       end
       if (worst_lat > int'(LatencyTarget)) begin
         fail($sformatf(
