@@ -232,7 +232,13 @@ Weaknesses found by tests, probes or reading
   presented no write since the clean before it; handlers that write Memory between every two
   attempts make each attempt start the invalidate again at set 0, so the ``fence.i`` has no
   bound on its attempts (each attempt also redoes a whole D-cache clean). Entries stay bounded;
-  the ``fence.i`` itself can be delayed for as long as such a stream lasts.
+  the ``fence.i`` itself can be delayed for as long as such a stream lasts. Seen with
+  ``irq_entry_smc``, whose handlers write Memory at about four in ten of the entries at its
+  ``fence.i``: on ftl with the first request of a round at most 600 cycles in (the default of
+  ``ib_test_irq_entry``; the ftl binary of ``irq_entry_smc_1`` run with
+  ``+fencei_gap_max=600``), two of its ``fence.i`` ran to the end over 128 entries (125 at the
+  ``fence.i``, 103 of them in the clean), and its check of 16 failed; the suite runs it with
+  ``+fencei_gap_max=3000`` (45 to 54 on ftl).
 * D-cache (``doc/dcache.rst``): the clean of a ``fence.i`` abandoned for an interrupt stops
   after at most one line copy plus the wait for a free write-back entry (memory write
   latency); the entry does not wait for it, but the handler's first access to the D-cache
