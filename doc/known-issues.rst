@@ -239,6 +239,12 @@ Weaknesses found by tests, probes or reading
   ``+fencei_gap_max=600``), two of its ``fence.i`` ran to the end over 128 entries (125 at the
   ``fence.i``, 103 of them in the clean), and its check of 16 failed; the suite runs it with
   ``+fencei_gap_max=3000`` (45 to 54 on ftl).
+* ``irq_entry_smc`` rewrites code in one I-cache line only (set 0, at 0x8000_0000): it catches
+  a ``fence.i`` whose invalidate resumes after a write between the attempts (tried on a copy
+  of ``ib_cache_ctrl`` with that condition dropped: a model mismatch at 0x8000_0000 on ftl and
+  channel, seeds 1 to 3), but not an invalidate that resumes one set too far (tried on a copy
+  of ``ib_icache_walk``, the kept set one higher: channel, seeds 1 to 3, passed), since the
+  skipped set never holds rewritten code there.
 * D-cache (``doc/dcache.rst``): the clean of a ``fence.i`` abandoned for an interrupt stops
   after at most one line copy plus the wait for a free write-back entry (memory write
   latency); the entry does not wait for it, but the handler's first access to the D-cache
