@@ -31,7 +31,8 @@ Cell                  Latency                       Behaviour
 ``ib_rst_sync``       ``Stages`` edges on release   asynchronous assertion, synchronous release
 ``ib_rst_sync_guard`` assertion 4 edges, release    synchronous assertion and release of a
                       ``Stages`` + 3                reset domain beside a running one; guard
-                                                    one edge before and after (below)
+                                                    one edge before and after, a flop copy
+                                                    of the reset for masks (below)
 ``ib_sync_2ff``       2 to 3 destination edges      two flops per bit, levels or gray code only
 ``ib_sync_pulse``     2 to 3 destination edges      toggle crossing, pulses 3 destination
                                                     cycles apart; ``ResetTolerant``: a
@@ -157,7 +158,8 @@ Reset synchronizers
 asserts, which is safe only where every flop that reads them is reset with them.
 
 ``ib_rst_sync_guard`` is for a reset domain whose flops feed a domain of the same clock that
-keeps running (in ``ib_top`` the core reset beside the power-on domain of the TCMs). Its
+keeps running (in ``ib_top`` the core reset beside the power-on domain of the TCMs, the AXI
+master adapters and the fault collector's log). Its
 request ``req_ni`` (an asynchronous level) passes two synchronizer flops and one more flop;
 the reset ``rst_no`` is then cleared and set through the data inputs of its release chain, so
 it asserts and releases only at a rising edge of ``clk_i`` and the flops it resets change only
@@ -167,11 +169,17 @@ misses it); ``rst_no`` releases ``Stages`` + 3 edges after the request rises and
 one edge later. ``guard_no`` is a flop: low from one edge before ``rst_no`` asserts until one
 edge after it releases, also for a request of one cycle; the running domain closes with it the
 ports that the reset domain drives, so that no flop cleared by ``rst_no`` reaches them.
+``run_o`` is a flop output for data inputs (a synthesis tool may share the flop with
+``rst_no``'s; Yosys ``synth`` of the cell alone does): it equals ``rst_no`` at every edge,
+falling at the edge on which ``rst_no`` asserts and rising at the edge of its release. The running
+domain masks with it, before any register, the inputs it takes from the reset domain's flops
+without the guard: it samples them up to the edge that clears them, from before the clear (a
+timed path), and never the clear itself (a reset-to-output arc, not timed by the flow).
 Once asserted, ``rst_no`` lasts at least ``Stages`` cycles. A request shorter than a clock
 period may be missed. The cell's own ``rst_ni`` (the running domain's reset, asynchronous)
-clears every flop at once: ``rst_no`` and ``guard_no`` assert with it, without a clock.
-Assertions check the guard's cover on both sides, the latency from the synchronized request
-and the minimum reset length.
+clears every flop at once: ``rst_no``, ``guard_no`` and ``run_o`` assert with it, without a
+clock. Assertions check the guard's cover on both sides, the latency from the synchronized
+request, the minimum reset length and that ``run_o`` equals ``rst_no``.
 
 What was run
 ------------

@@ -196,10 +196,10 @@ once; clearing the counter ends it.
 a write of ``RST_REQ`` with bit 31 set (software) each escalate: ``safe_state_o`` is set, the
 cause bit is set in ``RST_REQ.CAUSE`` (sticky until the power-on reset, a write of 1 clears
 it), and with ``ESC_CTRL.RST_EN`` (1 at reset) the reset request ``rst_req_o`` rises in the
-next cycle. ``rst_req_o`` is a register on the power-on reset; it falls once the collector sees
-the core reset asserted (through a synchronizer: three cycles after the core reset's edge,
-which comes three to four cycles after ``rst_ni`` falls), so an SoC may drive ``rst_ni`` from
-it directly and gets a pulse of at least seven cycles. The SoC decides what the
+next cycle. ``rst_req_o`` is a register on the power-on reset; it falls at the first edge
+after the core reset's edge (which comes three to four cycles after ``rst_ni`` falls; the
+collector sees that edge through ``core_run``, below), so an SoC may drive ``rst_ni`` from it
+directly and gets a pulse of at least five cycles. The SoC decides what the
 request resets; the collector keeps its records across a core reset (below).
 
 Reset domains
@@ -227,11 +227,19 @@ Reset domains
   ``rst_ni`` falls or ``ndmreset`` rises; nothing of the power-on domain is reset by it. A
   register write or a configuration pulse answered or given before that edge takes effect
   whole; one not yet taken at that edge is not done at all. At that edge the registers return
-  to their reset values and the core units' events stop; the log, the counters and the
-  timeout units see those changes as the outputs of registers of the core clock, not through
-  a synchronizer or the guard that closes the TCMs' core-side ports, so they rely on the
-  clear of each core flop reaching them within the cycle (not timed by the flow:
-  ``doc/implementation.rst``, "Constraints").
+  to their reset values and the core units' events stop.
+* The power-on half takes nothing from a core-reset flop while the core is in reset: the
+  synchronizer's ``run_o`` (``core_run`` in ``ib_top``, the collector's ``core_run_i``), a flop
+  output on the power-on reset pin, falls at the same edge as the core reset and rises at
+  the edge of its release. While it is low, the events of the core-reset sources (inputs 8, 9,
+  10, 13, 14 and 15) are taken as no event, the log and counter commands as idle, the
+  registers that reach the power-on half (``SAFE_EN``, ``SAFE_FORCE``, the ``RST_REQ`` causes
+  and clears) as their reset values, and ``rst_req_o`` falls. The edge on which the core's
+  flops are cleared still samples them before the clear (a timed path), so an event or a
+  command of the core's last cycle before the reset is taken whole; from the next edge on the
+  mask holds, so no clear of a core flop (its reset-to-output arc, not timed by the flow)
+  reaches a register of the power-on half. The events of the TCMs and the AXI master adapters
+  (inputs 0 to 7, 11 and 12; power-on units) are taken throughout.
 
 Timeouts
 --------
@@ -324,18 +332,22 @@ adapter runs on the power-on reset (see rule 12). Rules:
     master (8 slots), within the specification's bound of the timeout plus 16 cycles
     (``axi_timeout_nmi_cycles`` and ``iaxi_timeout_nmi_cycles`` of ``make bench`` measure it).
 12. **Core reset.** The adapter, its slots, its skid buffers and its registers run on the
-    power-on reset. The core reset (``rst_ni``, ``ndmreset`` or the power-on reset, through
-    ``u_core_rst_sync``) reaches it through a two-flop synchronizer (``ib_sync_2ff``), so the
-    adapter sees it two cycles after it asserts and two cycles after it ends. While it sees the
-    reset, it takes no request from the cache and gives no response to it, and every slot
-    becomes orphaned: the addresses and W beats already presented stay presented until
-    accepted, the W beats of every open write burst that the cache had not given are sent with
-    WSTRB = 0 (nothing is written; the write is logged after the reset as a fatal
-    ``ERR_SRC_AXI_WRITE`` event with syndrome bit 6, its address and pin ID), and the
-    responses of orphaned slots are dropped. An orphaned slot keeps its pin ID busy (rule 2)
-    until its response ends, or until it expires (then it is quarantined and logged as a
-    timeout). Reports wait while the core reset holds (the collector is in reset). Reads stay
-    at most ``Cfg.AxiMaxReads`` outstanding at the pins across any number of resets, as the
+    power-on reset. It sees the core reset (``rst_ni``, ``ndmreset`` or the power-on reset,
+    through ``u_core_rst_sync``) as ``core_run_i``, the synchronizer's ``run_o``: a flop on the
+    power-on reset pin that falls at the edge on which the cache's flops are cleared and rises
+    at the edge of their release. While it is low, the cache's request is masked to idle and the
+    configuration inputs from the collector's registers to their reset values (``AXI_TMO_*`` and
+    ``AXI_HS_TMO`` 1024, no release or clear pulse, no armed injection) before any register, so
+    the adapter samples the cache and the registers up to the edge that clears them and never
+    their clear. While the core is in reset the adapter takes no request from the cache and
+    gives no response to it, and every slot becomes orphaned: the addresses and W beats already
+    presented stay presented until accepted, the W beats of every open write burst that the
+    cache had not given are sent with WSTRB = 0 (nothing is written; the write is logged after
+    the reset as a fatal ``ERR_SRC_AXI_WRITE`` event with syndrome bit 6, its address and pin
+    ID), and the responses of orphaned slots are dropped. An orphaned slot keeps its pin ID busy
+    (rule 2) until its response ends, or until it expires (then it is quarantined and logged as
+    a timeout). Reports wait while the core is in reset and are sent from its release on. Reads
+    stay at most ``Cfg.AxiMaxReads`` outstanding at the pins across any number of resets, as the
     orphaned slots count.
 13. **Injection** (``INJ_AXI``, one 2-bit field per master: 0 none, 1 SLVERR, 2 DECERR, 3
     missing response). An armed field is taken by the next transaction that gets a slot (on
@@ -491,12 +503,13 @@ Integration
 -----------
 
 In ``ib_top`` the timeout units sit between the caches' AXI masters and the ``iaxi_`` and
-``daxi_`` ports, and between the core's peripheral port and the ``pp_`` pins. The collector
-runs on the synchronized power-on reset and core reset (``u_por_rst_sync``,
-``u_core_rst_sync``), takes the core's ``dbg_halted_o`` (retire watchdog and escalation timer)
-and drives ``fault_o``, ``fault_fatal_o``, ``safe_state_o``, the output pin ``rst_req_o`` (the
-reset request: the SoC asserts the core reset ``rst_ni``, or a wider reset, from it) and the
-core's ``fault_nmi_i``, independent of ``nmi_i``.
+``daxi_`` ports, and between the core's peripheral port and the ``pp_`` pins. The collector runs
+on the synchronized power-on reset and core reset (``u_por_rst_sync``, ``u_core_rst_sync``) and
+masks its power-on half's inputs from the core-reset flops with the synchronizer's ``run_o``
+("Reset domains"), takes the core's ``dbg_halted_o`` (retire watchdog and escalation timer) and
+drives ``fault_o``, ``fault_fatal_o``, ``safe_state_o``, the output pin ``rst_req_o`` (the reset
+request: the SoC asserts the core reset ``rst_ni``, or a wider reset, from it) and the core's
+``fault_nmi_i``, independent of ``nmi_i``.
 
 Area
 ----
@@ -549,11 +562,13 @@ test``), Verilator with assertions on, random initial state, seed 1:
   cache's or padded with WSTRB = 0 after an expiry or a core reset, one transaction per cache
   ID, the quarantine and late-count registers, and every event with its deadline (a timeout on
   the event output at most 2 + 2 x ``AxiMaxReads`` cycles after the expiry; a write cut by a
-  core reset logged as fatal once the reset has ended). Seed 1 counted 14234 transactions,
-  5783 timeouts, 40 beats offered exactly at the limit, 8336 padded beats, 3997 refused
-  requests and 49 writes cut by a core reset; seeds 2 to 8 also pass. ``tb_fault_axi_i`` runs
-  the same bench on the instruction-master variant (``HasWrite`` = 0, read channels only):
-  6775 reads, 2596 timeouts, 38 beats at the limit, 3799 refused. Both run with 64-bit data
+  core reset logged as fatal once the reset has ended). While ``core_run_i`` is low the cache
+  side drives random bits on every field of its request (valid bits included), and none may
+  be taken. Seed 1 counted 14272 transactions, 5902 timeouts, 34 beats offered exactly at the
+  limit, 8957 padded beats, 4223 refused requests and 47 writes cut by a core reset; seeds 2
+  to 8 also pass. ``tb_fault_axi_i`` runs the same bench on the instruction-master variant
+  (``HasWrite`` = 0, read channels only): 6720 reads, 2609 timeouts, 36 beats at the limit,
+  3752 refused; seeds 2 and 3 also pass. Both run with 64-bit data
   (ftl); the 32-bit variant of channel is elaborated by ``make lint`` and ``make elab`` and
   runs at the top level.
 * ``tb_fault_axi_wdead``: the data-master adapter (ftl) with a W channel that stops
@@ -576,7 +591,10 @@ test``), Verilator with assertions on, random initial state, seed 1:
   (the log keeps uncorrected entries only, the corrected ones count in ``DROP_CNT``, every
   entry matches a sent event), a 40-cycle flood (counted = sent, ``LOG_OVF`` + ``QUEUE_DROP``
   and ``DROP_CNT`` = sent - entries), two consecutive events of one source, fatal events and
-  the sticky outputs (kept by a core reset, cleared by the power-on reset), ``SAFE_EN``,
+  the sticky outputs (kept by a core reset, cleared by the power-on reset), a core reset with
+  events in flight (an event of a core-reset source in the cycle before it counted; random
+  events of the core-reset sources while it holds not taken; a TCM event in it counted),
+  ``SAFE_EN``,
   ``NMI_EN`` (the one-way mask of UNC and FATAL, an acknowledge in the cycle of a new
   request), the memory, AXI and peripheral injection registers, the lock, and the retire
   watchdog (no event with retirements, none while asleep or with fetch disabled, one fatal

@@ -128,13 +128,16 @@ below) reaches only the data input of the first flop of ``u_core_rst_sync``
 (``ib_rst_sync_guard``), and the core reset comes from the last flop of its chain, three to four
 core cycles after the request (``doc/integration.rst``, "Clocking and reset sequence"). Both
 edges of the core reset are launched by ``core_clk``; recovery and removal check its net at
-every flop it resets (after placement, as above). The cell's guard flop closes the TCMs'
-core-side ports from one cycle before the assertion, so no reset-to-output path of a core flop
-reaches a TCM macro or a TCM register. The other reset-to-output paths of the core reset into
-the power-on domain (the AXI master adapters' inputs, the fault collector's log) are not timed:
-OpenSTA times no preset or clear arc by default (``sta_preset_clear_arcs_enabled`` 0), and the
-constraints do not turn it on (it would time the asynchronous assertion of the other resets
-too, whose flops are all in reset with their readers).
+every flop it resets (after placement, as above). OpenSTA times no preset or clear arc by
+default (``sta_preset_clear_arcs_enabled`` 0), and the constraints do not turn it on (it would
+time the asynchronous assertion of the other resets too, whose flops are all in reset with
+their readers), so no reset-to-output path of a core flop reaches the power-on domain: the
+cell's guard flop closes the TCMs' core-side ports from one cycle before the assertion, and its
+``run_o`` flop (``core_run``), which falls at the assertion's edge, masks every other input that
+the power-on domain takes from core-reset flops (the AXI master adapters' cache-side and
+configuration inputs, the fault collector's events and register outputs into its power-on half)
+before any register. Both are flops of ``core_clk``: their paths to the gates they drive are
+timed.
 
 Crossings between the three clocks are not cut: every path from one clock to another is limited
 to one period of the destination clock with clock latency ignored (``set_max_delay

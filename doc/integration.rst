@@ -258,7 +258,7 @@ Faults
 fatal event arrived: lost data or a watchdog; set until the power-on reset), ``safe_state_o``
 (the complex requests the safe state; set until the power-on reset) and ``rst_req_o`` (the
 fault collector requests a reset after an escalation: drive ``rst_ni``, or a wider reset, from
-it; it falls three cycles after the core reset asserts), all from registers in the core
+it; it falls one cycle after the core reset asserts), all from registers in the core
 clock domain (``doc/fault.rst``, "NMI and escalation").
 
 Clocking and reset sequence
@@ -302,19 +302,18 @@ The core clock domain has two resets:
   the next cycle from the TCM's own registers); one not granted by then is not done at all,
   and no other row is written. Every input of a TCM macro therefore changes only at a rising
   edge of ``clk_i`` across a core reset.
-* The two AXI master adapters and their timeout state run on the power-on reset and see the
-  core reset as an input: each synchronizes it again with an ``ib_sync_2ff``
-  (``u_iaxi_timeout.u_core_rst_sync``, ``u_daxi_timeout.u_core_rst_sync``) and sees it two
-  cycles after the caches are reset; the caches, already in reset in those cycles, present no
-  request. This assumes that the core reset lasts at least two ``clk_i`` cycles, which
-  ``u_core_rst_sync`` guarantees, so that the adapters see the reset before the caches leave
-  it. The caches' requests and the adapters' configuration inputs (the limits and the command
-  pulses of the fault collector's registers) come from flops on the core reset: they change
-  to their reset values at the clock edge on which the core reset asserts. These inputs, the
-  core units' error events into the fault collector's log and its registers' outputs into its
-  power-on half are not closed by the guard: they rely on the clear of a core flop reaching
-  them within the cycle, a path the flow does not time (``doc/implementation.rst``,
-  "Constraints").
+* The two AXI master adapters and their timeout state run on the power-on reset; they and the
+  fault collector's power-on half (log, counters, records) see the core reset as the
+  synchronizer's ``run_o`` (``core_run``): a flop on the power-on reset pin that falls at the
+  same edge as the core reset and rises at the edge of its release. They mask with it every
+  input they take from core-reset flops before any register: the caches' AXI requests (to
+  idle), the configuration inputs of the adapters and the outputs of the collector's registers
+  (to their reset values) and the core units' error events (to no event). The edge on which
+  the core's flops are cleared is the last that samples those inputs, from before the clear
+  (timed paths); from the next edge on they are masked, so no clear of a core flop (its
+  reset-to-output arc, which the flow does not time: ``doc/implementation.rst``,
+  "Constraints") reaches a register of the power-on domain, and nothing a core unit sent in
+  its last cycle before the reset is lost.
 
 What a core reset does at the AXI masters (``rst_ni`` or ``ndmreset``), with traffic running:
 

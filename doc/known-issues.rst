@@ -204,19 +204,17 @@ Weaknesses found by tests, probes or reading
 * AXI master adapters (``doc/fault.rst``): only the first refused request of a run is logged
   while its report waits; R and B take one more cycle to the caches (miss and uncached-load
   latency one cycle longer, the miss figures of ``make bench`` not re-measured on this tree);
-  the registers' limits and release pulses cross from the core reset's domain into the
-  power-on adapters without a reset-domain qualifier (a compare in the cycle the core reset
-  asserts may see the old or the new limit); the adapters assume a core reset of at least two
-  cycles (``u_core_rst_sync`` gives that); a write taken before the isolation whose W beats
-  queue behind the padding of a burst that the W channel no longer takes expires only at its
-  response limit (``AXI_TMO_D``, as none of its beats is presented at the pins; never with 0),
-  and a refused write given after it by the cache waits as long for its B.
+  a write taken before the isolation whose W beats queue behind the padding of a burst that
+  the W channel no longer takes expires only at its response limit (``AXI_TMO_D``, as none of
+  its beats is presented at the pins; never with 0), and a refused write given after it by the
+  cache waits as long for its B.
 * Fault collector (``doc/fault.rst``): the first-event record holds the first uncorrected or
   fatal event to leave the queue, which may not be the first to arrive when several arrive
-  within a few cycles; the core units' events and the collector's registers reach its
-  power-on half through the clear of core flops at the core reset's edge, a reset-to-output
-  path that the flow does not time (the TCMs close theirs with the core reset's guard; no
-  reset-domain-crossing analysis was run);
+  within a few cycles; the windowed watchdog's core side is also reset by the watchdog reset
+  ``wdt_rst_ni`` alone, which asserts asynchronously to ``clk_i``, and its event output
+  reaches the event queue without a mask, a reset-to-output path that the flow does not time
+  (the inputs of the power-on domain from core-reset flops, closed by the core reset's guard
+  and ``core_run``, were found by reading the RTL: no reset-domain-crossing analysis was run);
   ``NMI_EN.UNC`` and ``FATAL`` are on at reset and, once cleared, cannot be set again before
   the next core reset (one reading of "firmware may mask it, not the reverse"); the windowed
   watchdog keeps counting while the debug module halts the core; ``sw/crt0.S`` does not

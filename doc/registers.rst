@@ -258,8 +258,8 @@ Offset Name               Access Lock  Domain Reset        Fields
 0x0AC  ``DROP_CNT``       RW           POR    0            events arrived but not in the log, per
                                                            class, saturating: [15:0] CORR, [23:16]
                                                            UNC, [31:24] FATAL; any write clears
-0x0B0  ``RST_REQ``        RW           POR    0            [0] REQ (``rst_req_o``, RO: falls two to
-                                                           three cycles into the core reset); [13:8]
+0x0B0  ``RST_REQ``        RW           POR    0            [0] REQ (``rst_req_o``, RO: falls one
+                                                           cycle into the core reset); [13:8]
                                                            CAUSE,
                                                            write 1 clears: [8] ESC_TIMEOUT, [9]
                                                            THRESH_CORR, [10] THRESH_UNC, [11]

@@ -81,13 +81,14 @@ set_false_path -from [get_ports {dbg_disable_i dbg_auth_i}]
 # the last flop of its chain, which changes only at a rising edge of core_clk, three or four
 # cycles after the request. Both edges of core_rst_n are launched by core_clk through the reset
 # net: its release is checked at every flop of the core reset by recovery and removal, and its
-# assertion reaches the same pins through the same net. The guard flop of u_core_rst_sync
-# closes the TCMs' core-side ports from one cycle before that assertion, so no path from a
-# core flop's clear (its reset-to-output arc) reaches a TCM macro or a TCM register. Other
-# reset-to-output paths of the core reset into the power-on domain (the AXI master adapters'
-# inputs, the fault collector's log) are not timed: OpenSTA times no preset or clear arc
-# (sta_preset_clear_arcs_enabled is 0, its default), and those units do not close their inputs
-# with the guard.
+# assertion reaches the same pins through the same net. OpenSTA times no preset or clear arc
+# (sta_preset_clear_arcs_enabled is 0, its default), so no path from a core flop's clear (its
+# reset-to-output arc) may reach the power-on domain, and none does: the guard flop of
+# u_core_rst_sync closes the TCMs' core-side ports from one cycle before that assertion, and
+# its run_o output (core_run, a flop), which falls at the assertion's edge, masks before any
+# register every other input that the power-on domain takes from core-reset flops (the AXI
+# master adapters' cache-side and configuration inputs, the fault collector's events and
+# register outputs). Both are core_clk flops whose paths are timed as data.
 set_input_delay -max [expr 0.4 * $core_period] -clock core_clk [get_ports rst_ni]
 set_input_delay -min $port_min_delay -clock core_clk [get_ports rst_ni]
 # The power-on reset feeds the power-on synchronizers of the core and the debug clock (the

@@ -11,7 +11,9 @@
 // responses, a late response that quarantines its pin ID while the cache ID goes on under
 // another pin ID and its release, an address (and on the data master a W beat) that the port
 // does not accept (isolation, refused requests, release, the late response counted), and core
-// resets with traffic in flight (open writes padded and logged, responses absorbed). With
+// resets with traffic in flight (open writes padded and logged, responses absorbed; while the
+// adapter's core_run_i is low the cache side drives random bits on every request field, as a
+// clear of the cache's flops may, and none may be taken). With
 // HasWrite = 0 (tb_fault_axi_i) the same on the instruction master's read channels.
 // Prints PASS <Name> or FAIL <Name> as its last line.
 module tb_fault_axi #(
@@ -91,7 +93,7 @@ module tb_fault_axi #(
   ) u_dut (
     .clk_i      (clk),
     .rst_ni     (rst_n),
-    .core_rst_ni(core_rst_n),
+    .core_run_i (core_rst_n),
     .slv_req_i  (slv_req),
     .slv_rsp_o  (slv_rsp),
     .mst_req_o  (mst_req),
@@ -115,6 +117,7 @@ module tb_fault_axi #(
   bit          gen_reads;      // the master issues random reads
   bit          gen_writes;     // the master issues random writes
   bit          cache_in_reset; // the cache side is held in its core reset
+  bit          cache_junk;     // ... and drives random bits on its request (core_run_i low)
   int unsigned rready_pct;
   int unsigned bready_pct;
   int unsigned wvalid_pct;
@@ -172,7 +175,13 @@ module tb_fault_axi #(
 
   always @(negedge clk) begin
     if (!rst_n || cache_in_reset) begin
-      slv_req <= '0;
+      if (rst_n && cache_junk) begin
+        logic [$bits(axi_req_t)-1:0] junk;
+        for (int unsigned k = 0; k < $bits(axi_req_t); k++) junk[k] = 1'($urandom_range(1));
+        slv_req <= axi_req_t'(junk);
+      end else begin
+        slv_req <= '0;
+      end
       mw_queue.delete();
       mw_beat = 0;
     end else begin
@@ -1115,10 +1124,15 @@ module tb_fault_axi #(
     cache_in_reset = 1;
     @(negedge clk);
     core_rst_n = 1'b0;
+    // From this change of core_run_i on, the adapter samples the cache side masked.
+    cache_junk = 1;
     if (cycle >= dbg_from && cycle < dbg_to) $display("%0d core reset (%0d cycles)", cycle, n);
     model_core_reset();
     wait_cycles(n);
     @(negedge clk);
+    cache_junk = 0;
+    // The driver may still give random bits at this edge: one more edge clears the request.
+    repeat (2) @(negedge clk);
     core_rst_n = 1'b1;
     cache_in_reset = 0;
   endtask

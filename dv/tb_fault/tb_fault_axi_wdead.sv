@@ -81,7 +81,7 @@ module tb_fault_axi_wdead;
   ) u_dut (
     .clk_i      (clk),
     .rst_ni     (rst_n),
-    .core_rst_ni(core_rst_n),
+    .core_run_i (core_rst_n),
     .slv_req_i  (slv_req),
     .slv_rsp_o  (slv_rsp),
     .mst_req_o  (mst_req),

@@ -56,6 +56,7 @@ module tb_fault_esc;
     .clk_i                    (clk),
     .por_rst_ni               (por_n),
     .rst_ni                   (rst_n),
+    .core_run_i               (rst_n),
     .wdt_clk_i                (wdt_clk),
     .wdt_rst_ni               (wdt_rst_n),
     .sysreg_req_valid_i       (req_valid),

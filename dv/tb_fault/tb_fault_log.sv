@@ -70,6 +70,7 @@ module tb_fault_log;
     .clk_i                    (clk),
     .por_rst_ni               (por_n),
     .rst_ni                   (rst_n),
+    .core_run_i               (rst_n),
     .wdt_clk_i                (wdt_clk),
     .wdt_rst_ni               (wdt_rst_n),
     .sysreg_req_valid_i       (req_valid),
@@ -461,11 +462,34 @@ module tb_fault_log;
     if (!fatal || !safe) fail("fault_fatal_o or safe_state_o fell before reset");
 
     // ------------------------------------------------------------ a core reset keeps them
-    @(negedge clk);
-    rst_n = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (3) @(negedge clk);
+    // A corrected event of a core-reset source (9) in the last cycle before the reset is
+    // counted; while the reset holds (core_run_i low), the core-reset sources 8, 9, 10 and 13
+    // drive random events, as the clear of their flops may, and none is taken, while a
+    // corrected event of a TCM source (1, on the power-on reset) is counted.
+    begin : b_reset_events
+      logic [31:0] corr0;
+      logic [31:0] unc0;
+      rd(RegCntCorr, corr0);
+      rd(RegCntUnc, unc0);
+      @(negedge clk);
+      events[9] = make_event(9, 1, 32'h6000_0000);
+      @(negedge clk);
+      rst_n = 1'b0;
+      events = '0;
+      for (int c = 0; c < 3; c++) begin
+        events[8] = make_event(8, 1 + $urandom_range(2), $urandom);
+        events[9] = make_event(9, 1 + $urandom_range(2), $urandom);
+        events[10] = make_event(10, 1 + $urandom_range(2), $urandom);
+        events[13] = make_event(13, 1 + $urandom_range(2), $urandom);
+        events[1] = (c == 1) ? make_event(1, 1, 32'h6000_0100) : '0;
+        @(negedge clk);
+      end
+      events = '0;
+      rst_n = 1'b1;
+      repeat (3) @(negedge clk);
+      rd_check(RegCntCorr, corr0 + 32'd2, "CNT_CORR: last event before a core reset, TCM in it");
+      rd_check(RegCntUnc, unc0, "CNT_UNC: an event of a core-reset source taken in the reset");
+    end
     if (!fatal || !safe) fail("a core reset cleared fault_fatal_o or safe_state_o");
     if (nmi) fail("the NMI survived a core reset");
     rd_check(RegCntFatal, 32'h1, "CNT_FATAL after a core reset");

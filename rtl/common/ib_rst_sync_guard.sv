@@ -4,12 +4,15 @@
 // req_ni (asynchronous level) passes two flops; rst_no then asserts and releases only at a
 // rising edge of clk_i, so the flops it resets change only at clock edges. guard_no (a flop)
 // asserts one edge before rst_no and releases one edge after it; the other domain closes the
-// ports the reset domain drives with it, so no flop cleared by rst_no reaches them.
-// rst_ni (that other domain's reset) asserts both at once. Once asserted, rst_no lasts at
+// ports the reset domain drives with it, so no flop cleared by rst_no reaches them. run_o (a
+// flop output for data inputs only; synthesis may share the flop with rst_no's) equals rst_no
+// at every edge; the other domain masks with it the inputs it still takes from the reset
+// domain, so it samples them up to the edge that clears them and never their clear.
+// rst_ni (that other domain's reset) asserts all three at once. Once asserted, rst_no lasts at
 // least Stages cycles. A request shorter than a clk_i period may be missed: hold it longer.
-// Latency: request to guard_no three edges, to rst_no four; release of the request to rst_no
-// Stages + 3 edges, to guard_no Stages + 4 (one more when the first flop misses the change).
-// Handshakes: none.
+// Latency: request to guard_no three edges, to rst_no and run_o four; release of the request
+// to rst_no and run_o Stages + 3 edges, to guard_no Stages + 4 (one more when the first flop
+// misses the change). Handshakes: none.
 module ib_rst_sync_guard #(
   parameter int unsigned Stages = 2
 ) (
@@ -17,7 +20,8 @@ module ib_rst_sync_guard #(
   input  logic rst_ni,    // reset of the domain that keeps running, asynchronous, active low
   input  logic req_ni,    // reset request, asynchronous level, active low
   output logic rst_no,    // reset of the domain, active low, asserted and released on clk_i
-  output logic guard_no   // low from one edge before rst_no asserts to one edge after release
+  output logic guard_no,  // low from one edge before rst_no asserts to one edge after release
+  output logic run_o      // high while rst_no is high: a flop copy for the other domain's logic
 );
   if (Stages < 2) begin : g_bad_stages
     $fatal(1, "ib_rst_sync_guard: Stages must be at least 2, is %0d", Stages);
@@ -28,6 +32,7 @@ module ib_rst_sync_guard #(
   logic              early_q;     // the synchronized request, one edge later: clears the chain
   logic              guard_q;
   logic [Stages-1:0] rst_q;       // release chain: the flops leave reset Stages edges later
+  logic              run_q;       // the chain's last flop again, for data inputs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,8 +67,22 @@ module ib_rst_sync_guard #(
     end
   end
 
+  // The copy takes the last flop's next value, so it changes at the same edges; it drives data
+  // inputs of the other domain only, never a flop's clear (a synthesis tool may merge the two
+  // flops: the paths from it to those inputs are timed as data either way).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else if (!early_q) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= rst_q[Stages-2];
+    end
+  end
+
   assign rst_no = rst_q[Stages-1];
   assign guard_no = guard_q;
+  assign run_o = run_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
@@ -86,6 +105,9 @@ module ib_rst_sync_guard #(
   // Release comes Stages edges after the chain's clear ends.
   a_release_delay : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                      $rose(rst_no) |-> $past(early_q, Stages));
+  // The copy equals the reset at every edge: it falls at the edge that asserts the reset and
+  // rises at the edge that releases it.
+  a_run_copy : assert property (@(posedge clk_i) disable iff (!rst_ni) run_o == rst_no);
   // verilog_format: on
 `endif
 

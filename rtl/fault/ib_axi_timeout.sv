@@ -7,8 +7,9 @@
 // handshake is timed (AXI_HS_TMO for AR, AW and W, limit_i for R and B); an expired
 // transaction is completed toward the cache with SLVERR and logged, and an address or W beat
 // not accepted in time isolates the port until software releases it. The unit runs on the
-// power-on reset; core_rst_ni (the core reset, asynchronous assertion) is synchronized here
-// and orphans the outstanding transactions (doc/fault.rst, "AXI master adapters").
+// power-on reset; core_run_i low (the core is in reset) orphans the outstanding transactions
+// and masks the cache's request and the configuration inputs (doc/fault.rst, "AXI master
+// adapters").
 // Latency: AR, AW and W one cycle to the pins, R and B one cycle from the pins; event_o is a
 // register. Handshakes: AXI4 on both sides, every pin output from a flop, no combinational
 // path from a pin to the cache. inj_mode_i is taken by the next address that gets a slot
@@ -28,7 +29,7 @@ module ib_axi_timeout #(
   // ---------------------------------------------------------------- clock and reset
   input  logic                     clk_i,
   input  logic                     rst_ni,        // power-on reset
-  input  logic                     core_rst_ni,   // core reset of the cache, asynchronous
+  input  logic                     core_run_i,    // 0: the cache is in reset (a flop)
   // ---------------------------------------------------------------- cache side
   input  req_t                     slv_req_i,
   output rsp_t                     slv_rsp_o,
@@ -55,20 +56,33 @@ module ib_axi_timeout #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Core reset: asserted asynchronously in the core domain, seen here two edges later through a
-  // synchronizer on the power-on reset (reads 1, in reset, while the power-on reset holds)
+  // Core reset: core_run_i is a flop of the power-on domain that falls at the edge on which the
+  // core's flops are cleared and rises at the edge of their release. The cache's request and
+  // the collector's registers (limits, pulses, injection) come from core-reset flops; they are
+  // masked here before any register, to idle and to the registers' reset values, so the edge
+  // that clears them is the last that samples them and no clear reaches a register.
   // ---------------------------------------------------------------------------------------------
-  logic core_rst;
+  logic          core_rst;       // the cache is in reset
+  req_t          slv_req;        // the cache's request, masked
+  logic [TmoW-1:0] limit;
+  axi_mst_ctrl_t ctrl;
+  axi_inj_e      inj_mode;
 
-  ib_sync_2ff #(
-    .Width     (1),
-    .ResetValue(1'b1)
-  ) u_core_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (!core_rst_ni),
-    .q_o   (core_rst)
-  );
+  assign core_rst = !core_run_i;
+
+  always_comb begin
+    slv_req = slv_req_i;
+    limit = limit_i;
+    ctrl = ctrl_i;
+    inj_mode = inj_mode_i;
+    if (core_rst) begin
+      slv_req = '0;
+      limit = AxiTmoReset;
+      ctrl = '0;
+      ctrl.hs_limit = AxiHsTmoReset;
+      inj_mode = AXI_INJ_NONE;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Pin IDs: a request keeps the cache's own ID while that ID is free at the pins; otherwise
@@ -101,14 +115,14 @@ module ib_axi_timeout #(
         rd_id_avail = 1'b1;
       end
     end
-    if (id_free[slv_req_i.ar.id]) begin
-      rd_id = slv_req_i.ar.id;
+    if (id_free[slv_req.ar.id]) begin
+      rd_id = slv_req.ar.id;
     end
   end
 
   always_comb begin
     wr_free = id_free;
-    if (slv_req_i.ar_valid) wr_free[rd_id] = 1'b0;
+    if (slv_req.ar_valid) wr_free[rd_id] = 1'b0;
     wr_id = '0;
     wr_id_avail = 1'b0;
     for (int i = 0; i < Ids; i++) begin
@@ -117,8 +131,8 @@ module ib_axi_timeout #(
         wr_id_avail = 1'b1;
       end
     end
-    if (wr_free[slv_req_i.aw.id]) begin
-      wr_id = slv_req_i.aw.id;
+    if (wr_free[slv_req.aw.id]) begin
+      wr_id = slv_req.aw.id;
     end
   end
 
@@ -140,7 +154,7 @@ module ib_axi_timeout #(
       iso_q <= 1'b0;
     end else if (rd_iso_set || wr_iso_set) begin
       iso_q <= 1'b1;
-    end else if (ctrl_i.iso_release) begin
+    end else if (ctrl.iso_release) begin
       iso_q <= 1'b0;
     end
   end
@@ -150,7 +164,7 @@ module ib_axi_timeout #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_q <= '0;
-    end else if (ctrl_i.late_clear) begin
+    end else if (ctrl.late_clear) begin
       late_q <= '0;
     end else if (late_inc != '0) begin
       late_q <= (late_q >= 16'hFFFE) ? 16'hFFFF : late_q + 16'(late_inc);
@@ -196,7 +210,7 @@ module ib_axi_timeout #(
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .core_rst_i  (core_rst),
-    .slv_req_i   (slv_req_i),
+    .slv_req_i   (slv_req),
     .slv_rsp_o   (rd_slv_rsp),
     .mst_req_o   (rd_mst_req),
     .mst_rsp_i   (mst_rsp_i),
@@ -204,10 +218,10 @@ module ib_axi_timeout #(
     .id_alloc_i  (rd_id),
     .id_busy_o   (rd_busy),
     .id_quar_o   (rd_quar),
-    .id_release_i(ctrl_i.quar_release),
-    .rsp_limit_i (limit_i),
-    .hs_limit_i  (ctrl_i.hs_limit),
-    .inj_mode_i  (inj_mode_i),
+    .id_release_i(ctrl.quar_release),
+    .rsp_limit_i (limit),
+    .hs_limit_i  (ctrl.hs_limit),
+    .inj_mode_i  (inj_mode),
     .take_o      (rd_take),
     .isolated_i  (iso_q),
     .iso_set_o   (rd_iso_set),
@@ -222,7 +236,7 @@ module ib_axi_timeout #(
   );
 
   // An AR and an AW in the same cycle: the AR takes the injection.
-  assign wr_inj_mode = rd_take ? AXI_INJ_NONE : inj_mode_i;
+  assign wr_inj_mode = rd_take ? AXI_INJ_NONE : inj_mode;
 
   if (HasWrite) begin : g_write
     ib_axi_timeout_wr #(
@@ -236,7 +250,7 @@ module ib_axi_timeout #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .core_rst_i  (core_rst),
-      .slv_req_i   (slv_req_i),
+      .slv_req_i   (slv_req),
       .slv_rsp_o   (wr_slv_rsp),
       .mst_req_o   (wr_mst_req),
       .mst_rsp_i   (mst_rsp_i),
@@ -244,9 +258,9 @@ module ib_axi_timeout #(
       .id_alloc_i  (wr_id),
       .id_busy_o   (wr_busy),
       .id_quar_o   (wr_quar),
-      .id_release_i(ctrl_i.quar_release),
-      .rsp_limit_i (limit_i),
-      .hs_limit_i  (ctrl_i.hs_limit),
+      .id_release_i(ctrl.quar_release),
+      .rsp_limit_i (limit),
+      .hs_limit_i  (ctrl.hs_limit),
       .inj_mode_i  (wr_inj_mode),
       .take_o      (wr_take),
       .isolated_i  (iso_q),
@@ -265,7 +279,7 @@ module ib_axi_timeout #(
 `ifndef SYNTHESIS
     a_no_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni || core_rst)
-                                  !slv_req_i.aw_valid && !slv_req_i.w_valid);
+                                  !slv_req.aw_valid && !slv_req.w_valid);
 `endif
     assign wr_slv_rsp = '0;
     assign wr_mst_req = '0;
@@ -301,7 +315,7 @@ module ib_axi_timeout #(
     slv_rsp_o.b_valid = wr_slv_rsp.b_valid;
   end
 
-  assign inj_taken_o = (inj_mode_i != AXI_INJ_NONE) && (rd_take || wr_take);
+  assign inj_taken_o = (inj_mode != AXI_INJ_NONE) && (rd_take || wr_take);
 
   // ---------------------------------------------------------------------------------------------
   // Reports: timeouts first (read, write), then errors and stray responses (read, write)
@@ -315,7 +329,7 @@ module ib_axi_timeout #(
     rd_oth_ack = 1'b0;
     wr_oth_ack = 1'b0;
     event_d = '0;
-    // While the core reset holds, the collector is in reset too: reports wait.
+    // While the core is in reset, reports wait: they are logged after its release.
     if (core_rst) begin
       event_d = '0;
     end else if (rd_tmo_valid) begin

@@ -27,7 +27,7 @@ module ib_axi_timeout_rd #(
   // ---------------------------------------------------------------- clock and reset
   input  logic                     clk_i,
   input  logic                     rst_ni,        // power-on reset
-  input  logic                     core_rst_i,    // the cache is in reset (synchronized)
+  input  logic                     core_rst_i,    // the cache is in reset (power-on flop)
   // ---------------------------------------------------------------- cache side (AR, R only)
   // The bundles carry all five channels; this half reads only the read channels.
   /* verilator lint_off UNUSEDSIGNAL */

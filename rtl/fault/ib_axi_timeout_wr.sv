@@ -29,7 +29,7 @@ module ib_axi_timeout_wr #(
   // ---------------------------------------------------------------- clock and reset
   input  logic                     clk_i,
   input  logic                     rst_ni,        // power-on reset
-  input  logic                     core_rst_i,    // the cache is in reset (synchronized)
+  input  logic                     core_rst_i,    // the cache is in reset (power-on flop)
   // ---------------------------------------------------------------- cache side (AW, W, B)
   // The bundles carry all five channels; this half reads only the write channels.
   /* verilator lint_off UNUSEDSIGNAL */

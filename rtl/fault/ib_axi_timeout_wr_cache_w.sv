@@ -22,7 +22,7 @@ module ib_axi_timeout_wr_cache_w #(
   // ---------------------------------------------------------------- clock and reset
   input  logic             clk_i,
   input  logic             rst_ni,          // power-on reset
-  input  logic             core_rst_i,      // the cache is in reset (synchronized)
+  input  logic             core_rst_i,      // the cache is in reset (power-on flop)
   // ---------------------------------------------------------------- AW order of the cache
   input  logic             aw_hs_i,         // an AW is taken from the cache
   input  logic             aw_refused_i,    // it is refused

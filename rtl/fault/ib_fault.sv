@@ -6,9 +6,11 @@
 // and escalates (ib_fault_esc), and holds the registers (ib_fault_regs) that configure the
 // timeout units, the watchdogs and the error injection (doc/fault.rst). The queue, the log,
 // the counters, the records, TIME and the sticky outputs are on the power-on reset; the
-// registers, the NMI and the watchdogs on the core reset. The windowed watchdog counts
-// wdt_clk_i. Latency: fault_nmi_o, fault_fatal_o and safe_state_o one cycle after an event
-// arrives, every output from a register; register responses one cycle after the request.
+// registers, the NMI and the watchdogs on the core reset. While core_run_i is low the power-on
+// half takes neither the core units' events nor the registers' outputs (reset values instead).
+// The windowed watchdog counts wdt_clk_i. Latency: fault_nmi_o, fault_fatal_o and safe_state_o
+// one cycle after an event arrives, every output from a register; register responses one
+// cycle after the request.
 // Handshakes: events are one cycle each, no ready; the system-register target answers in the
 // next cycle and never waits.
 module ib_fault #(
@@ -25,6 +27,7 @@ module ib_fault #(
   input  logic                    clk_i,              // core clock
   input  logic                    por_rst_ni,         // power-on reset, synchronized
   input  logic                    rst_ni,             // core reset, synchronized
+  input  logic                    core_run_i,         // 0: core in reset (flop, same edges)
   input  logic                    wdt_clk_i,          // watchdog clock, 50 MHz
   input  logic                    wdt_rst_ni,         // watchdog reset, synchronized
   // ---------------------------------------------------------------- system-register target
@@ -252,8 +255,18 @@ module ib_fault #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // All sources
+  // All sources. core_run_i falls at the edge on which the core's flops are cleared: that edge
+  // still takes the events and the register commands of the core's last cycle, and from the
+  // next edge on the power-on half takes neither the events of core-reset sources nor the
+  // registers' outputs (it uses their reset values), so no clear of a core flop reaches its
+  // registers. The TCMs and the AXI master adapters are on the power-on reset: their events
+  // are always taken.
   // ---------------------------------------------------------------------------------------------
+  localparam logic [Sources-1:0] CoreSources = Sources'((1 << SrcIcache) | (1 << SrcDcache) |
+                                                        (1 << SrcLsu) | (1 << SrcPeriph) |
+                                                        (1 << SrcRetireWdt) |
+                                                        (1 << SrcWindowWdt));
+
   event_t events[Sources];
 
   always_comb begin
@@ -262,7 +275,25 @@ module ib_fault #(
     end
     events[SrcRetireWdt] = rwdt_event;
     events[SrcWindowWdt] = wwdt_event;
+    for (int unsigned i = 0; i < Sources; i++) begin
+      if (CoreSources[i] && !core_run_i) events[i] = '0;
+    end
   end
+
+  // The registers' outputs into the power-on half: their reset values while the core is in
+  // reset (the commands idle, SAFE_EN at its reset value).
+  logic       log_pop_m;
+  logic       log_clear_m;
+  logic [4:0] cnt_clear_m;   // corr, unc, fatal, ovf, drop
+  logic [2:0] safe_en_m;
+  logic       safe_force_m;
+
+  assign log_pop_m = core_run_i && log_pop;
+  assign log_clear_m = core_run_i && log_clear;
+  assign cnt_clear_m = core_run_i ? {cnt_corr_clear, cnt_unc_clear, cnt_fatal_clear,
+                                     cnt_ovf_clear, drop_clear} : '0;
+  assign safe_en_m = core_run_i ? safe_en : SafeEnReset;
+  assign safe_force_m = core_run_i && safe_force;
 
   logic                               queue_valid;
   event_t                             queue_event;
@@ -299,13 +330,13 @@ module ib_fault #(
     .in_time_i        (queue_time),
     .arrived_i        (arrived),
     .queue_dropped_i  (queue_dropped),
-    .pop_i            (log_pop),
-    .clear_i          (log_clear),
-    .cnt_corr_clear_i (cnt_corr_clear),
-    .cnt_unc_clear_i  (cnt_unc_clear),
-    .cnt_fatal_clear_i(cnt_fatal_clear),
-    .cnt_ovf_clear_i  (cnt_ovf_clear),
-    .drop_clear_i     (drop_clear),
+    .pop_i            (log_pop_m),
+    .clear_i          (log_clear_m),
+    .cnt_corr_clear_i (cnt_clear_m[4]),
+    .cnt_unc_clear_i  (cnt_clear_m[3]),
+    .cnt_fatal_clear_i(cnt_clear_m[2]),
+    .cnt_ovf_clear_i  (cnt_clear_m[1]),
+    .drop_clear_i     (cnt_clear_m[0]),
     .head_o           (log_head),
     .count_o          (log_count),
     .fault_o          (fault_o),
@@ -329,27 +360,27 @@ module ib_fault #(
   logic safe_req;
   logic wdt_bite;
 
-  assign wdt_bite = wwdt_event.fatal && wwdt_event.syndrome[WdtSynBite];
+  assign wdt_bite = events[SrcWindowWdt].fatal && events[SrcWindowWdt].syndrome[WdtSynBite];
 
   always_comb begin
     nmi_req = 1'b0;
     fatal_arrival = 1'b0;
-    safe_req = safe_force;
+    safe_req = safe_force_m;
     for (int unsigned i = 0; i < Sources; i++) begin
       unique case (event_class(
         events[i].fatal, events[i].uncorrected, events[i].corrected
       ))
         CLASS_CORRECTED: begin
           nmi_req = nmi_req || nmi_en[EnCorr];
-          safe_req = safe_req || safe_en[EnCorr];
+          safe_req = safe_req || safe_en_m[EnCorr];
         end
         CLASS_UNCORRECTED: begin
           nmi_req = nmi_req || nmi_en[EnUnc];
-          safe_req = safe_req || safe_en[EnUnc];
+          safe_req = safe_req || safe_en_m[EnUnc];
         end
         CLASS_FATAL: begin
           nmi_req = nmi_req || nmi_en[EnFatal];
-          safe_req = safe_req || safe_en[EnFatal];
+          safe_req = safe_req || safe_en_m[EnFatal];
           fatal_arrival = 1'b1;
         end
         default: ;
@@ -357,7 +388,7 @@ module ib_fault #(
     end
     // The windowed watchdog: its bark, early refresh and wrong key have an NMI enable of their
     // own; its bite escalates (safe state and reset request) whatever SAFE_EN.
-    if (wwdt_event.uncorrected && !wwdt_event.fatal && nmi_en[EnWdt]) begin
+    if (events[SrcWindowWdt].uncorrected && !events[SrcWindowWdt].fatal && nmi_en[EnWdt]) begin
       nmi_req = 1'b1;
     end
   end
@@ -372,6 +403,7 @@ module ib_fault #(
     .clk_i        (clk_i),
     .por_rst_ni   (por_rst_ni),
     .rst_ni       (rst_ni),
+    .core_run_i   (core_run_i),
     .nmi_req_i    (nmi_req),
     .fatal_i      (fatal_arrival),
     .safe_req_i   (safe_req),
@@ -406,6 +438,9 @@ module ib_fault #(
   // A reset request comes only from an escalation, which always sets the safe state.
   a_rst_req_safe : assert property (@(posedge clk_i) disable iff (!por_rst_ni)
                                     rst_req_o |-> safe_state_o);
+  // The mask is the flop copy of the core reset: low at exactly the edges the reset is low.
+  a_run_is_reset : assert property (@(posedge clk_i) disable iff (!por_rst_ni)
+                                    core_run_i == rst_ni);
   // The fault outputs are known from the power-on reset on.
   a_outputs_known : assert property (@(posedge clk_i) disable iff (!por_rst_ni)
                                      !$isunknown({fault_o, fault_fatal_o, safe_state_o,

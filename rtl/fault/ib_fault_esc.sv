@@ -6,9 +6,9 @@
 // at ESC_TIMEOUT it escalates. So do a class counter at or above its nonzero threshold, a
 // bite of the windowed watchdog and a software request. An escalation sets safe_state_o and,
 // with ESC_CTRL.RST_EN, rst_req_o, and adds its cause to a sticky record. fault_fatal_o,
-// safe_state_o, the cause record and rst_req_o are on the power-on reset; rst_req_o falls once
-// the core reset is seen (through a synchronizer), the NMI and the timer are on the core
-// reset (doc/fault.rst, "NMI and escalation").
+// safe_state_o, the cause record and rst_req_o are on the power-on reset, the NMI and the
+// timer on the core reset; while core_run_i is low (the core is in reset) no cause is taken
+// or cleared and rst_req_o falls (doc/fault.rst, "NMI and escalation").
 // Latency: every output is a register; fault_nmi_o, fault_fatal_o and safe_state_o one cycle
 // after the request, rst_req_o one cycle after the escalation (a threshold two). Handshakes:
 // none; ack_i, sw_req_i and cause_clear_i are one-cycle commands.
@@ -22,6 +22,7 @@ module ib_fault_esc #(
   input  logic                             clk_i,
   input  logic                             por_rst_ni,      // power-on reset
   input  logic                             rst_ni,          // core reset
+  input  logic                             core_run_i,      // 0: core in reset (a flop)
   // ---------------------------------------------------------------- arrival effects
   input  logic                             nmi_req_i,
   input  logic                             fatal_i,         // a fatal event arrived
@@ -99,6 +100,10 @@ module ib_fault_esc #(
   logic [Causes-1:0] cause_new;
   logic              escalate;
 
+  logic [Causes-1:0] cause_clear;
+
+  // Every cause and the clear come from core-reset flops: masked while the core is in reset,
+  // so the edge that clears those flops is the last that takes them.
   always_comb begin
     cause_new = '0;
     cause_new[CauseEscTimeout] = esc_fire;
@@ -107,8 +112,10 @@ module ib_fault_esc #(
     end
     cause_new[CauseWdtBite] = wdt_bite_i;
     cause_new[CauseSoftware] = sw_req_i;
+    if (!core_run_i) cause_new = '0;
   end
 
+  assign cause_clear = core_run_i ? cause_clear_i : '0;
   assign escalate = (cause_new != '0);
 
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
@@ -117,28 +124,17 @@ module ib_fault_esc #(
       fault_fatal_o <= 1'b0;
       safe_state_o <= 1'b0;
     end else begin
-      cause_o <= (cause_o & ~cause_clear_i) | cause_new;
+      cause_o <= (cause_o & ~cause_clear) | cause_new;
       if (fatal_i) fault_fatal_o <= 1'b1;
       if (safe_req_i || escalate) safe_state_o <= 1'b1;
     end
   end
 
-  // The core reset as the power-on domain sees it, through a synchronizer: 0 while in reset.
-  logic core_running;
-
-  ib_sync_2ff #(
-    .Width(1)
-  ) u_core_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(por_rst_ni),
-    .d_i   (rst_ni),
-    .q_o   (core_running)
-  );
-
+  // The reset request falls at the first edge that sees the core in reset.
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
     if (!por_rst_ni) begin
       rst_req_o <= 1'b0;
-    end else if (!core_running) begin
+    end else if (!core_run_i) begin
       rst_req_o <= 1'b0;
     end else if (escalate && esc_ctrl_i[EscRstEn]) begin
       rst_req_o <= 1'b1;

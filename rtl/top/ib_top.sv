@@ -175,6 +175,7 @@ module ib_top #(
   // ---------------------------------------------------------------------------------------------
   logic core_rst_n;
   logic core_guard_n;      // the core's ports into the power-on domain are open
+  logic core_run;          // the core is out of reset: a flop copy of core_rst_n, as data
   logic por_rst_n;
   logic dbg_rst_n;
   logic wdt_rst_n;
@@ -195,7 +196,9 @@ module ib_top #(
   // edge before the core's flops are cleared and opens them one edge after their release. The
   // power-on reset pin clears the synchronizer itself: it asserts the core reset at once, and
   // the chain releases it five edges after the pin, three after the power-on domain's release
-  // (u_por_rst_sync), so the core never runs while the power-on domain is held.
+  // (u_por_rst_sync), so the core never runs while the power-on domain is held. core_run, a
+  // flop that falls and rises at the same edges as the core reset, masks the inputs that the
+  // AXI master adapters and the fault collector's power-on half take from core-reset flops.
   assign core_rst_in_n = rst_ni && !ndmreset;
 
   ib_rst_sync_guard u_core_rst_sync (
@@ -203,7 +206,8 @@ module ib_top #(
     .rst_ni  (por_rst_ni),
     .req_ni  (core_rst_in_n),
     .rst_no  (core_rst_n),
-    .guard_no(core_guard_n)
+    .guard_no(core_guard_n),
+    .run_o   (core_run)
   );
 
   ib_rst_sync u_dbg_rst_sync (
@@ -766,7 +770,8 @@ module ib_top #(
   ib_fault_pkg::axi_mst_ctrl_t [1:0]   axi_mst_ctrl;     // 1 instruction, 0 data master
   ib_fault_pkg::axi_mst_status_t [1:0] axi_mst_status;
 
-  // Both adapters run on the power-on reset and see the core reset as an input: a core reset
+  // Both adapters run on the power-on reset and see the core reset as core_run, a flop of the
+  // power-on domain: they mask their cache-side and configuration inputs with it, a core reset
   // never cuts a handshake at the pins, and the responses of the transactions issued before it
   // are absorbed (doc/integration.rst, "Bus behaviour across a core reset").
   ib_axi_timeout #(
@@ -782,7 +787,7 @@ module ib_top #(
   ) u_iaxi_timeout (
     .clk_i      (clk_i),
     .rst_ni     (por_rst_n),
-    .core_rst_ni(core_rst_n),
+    .core_run_i (core_run),
     .slv_req_i  (icache_axi_req),
     .slv_rsp_o  (icache_axi_rsp),
     .mst_req_o  (iaxi_req),
@@ -808,7 +813,7 @@ module ib_top #(
   ) u_daxi_timeout (
     .clk_i      (clk_i),
     .rst_ni     (por_rst_n),
-    .core_rst_ni(core_rst_n),
+    .core_run_i (core_run),
     .slv_req_i  (dcache_axi_req),
     .slv_rsp_o  (dcache_axi_rsp),
     .mst_req_o  (daxi_req),
@@ -1005,8 +1010,9 @@ module ib_top #(
 
   // ---------------------------------------------------------------------------------------------
   // Fault collector: its log, records, counters and sticky outputs on the power-on reset (a
-  // core reset or ndmreset keeps them), its registers and watchdogs on the core reset; the
-  // retire watchdog and the escalation timer pause while the debug module halts the core.
+  // core reset or ndmreset keeps them), its registers and watchdogs on the core reset (core_run
+  // masks their outputs and the core units' events into the power-on half); the retire
+  // watchdog and the escalation timer pause while the debug module halts the core.
   // ---------------------------------------------------------------------------------------------
   logic [ib_fault_pkg::ScrubBits-1:0] fault_scrub_interval;
   ib_err_event_t [ib_fault_pkg::SrcRetireWdt-1:0] fault_events;
@@ -1023,6 +1029,7 @@ module ib_top #(
     .clk_i                    (clk_i),
     .por_rst_ni               (por_rst_n),
     .rst_ni                   (core_rst_n),
+    .core_run_i               (core_run),
     .wdt_clk_i                (wdt_clk_i),
     .wdt_rst_ni               (wdt_rst_n),
     .sysreg_req_valid_i       (fault_sysreg_req_valid),
