@@ -112,17 +112,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   from cacheable memory); the cause of the difference was not found. A test that passed before
   and fails now.
 
-* ``reset_tcm_phase_1`` to ``_3`` (ftl and channel): a core reset, by ``rst_ni`` or by the
-  debug module's ``ndmreset`` (a flop of the debug clock), asserted inside a ``clk_i`` cycle
-  changes inputs of the TCM banks' macros (request, write enable, address, write codeword) in
-  that instant, away from a rising edge of ``clk_i``: the core reset clears core-domain flops
-  asynchronously, and they drive the macros through the banks' selects while the core owns a
-  bank. In a layout such a change can fall into a macro's setup window and write a wrong row
-  or a mixed codeword; zero-delay simulation shows the change, not the corruption (the
-  contents compared after every reset agree with the model). Every change the monitor reports
-  falls in the time step of a core reset's assertion (``doc/integration.rst``, "Clocking and
-  reset sequence": a warm reset at any time keeps both TCMs).
-
 Missed targets
 --------------
 
@@ -158,8 +147,6 @@ Missed targets
 Data loss and hangs that these leave open
 -----------------------------------------
 
-* A core reset asserted inside a ``clk_i`` cycle drives the TCM macros' inputs
-  asynchronously, which can corrupt a TCM word in silicon (``reset_tcm_phase_*``, above).
 * A core reset loses the store buffer's retired stores and the D-cache's dirty lines without a
   report (above).
 * A dirty D-cache line whose tag has a parity error is lost: the access that finds it answers

@@ -268,15 +268,16 @@ Core resets, rst_ni and ndmreset in ``reset_tcm_phase_1``,    pins (no input of 
 turn, at random phases of clk_i and ``reset_tcm_phase_2``,    wrapper changes away from a rising
 of the debug clock (three seeds),   ``reset_tcm_phase_3``     edge of clk_i), memory (after each
 while word, halfword and byte                                 reset both TCMs against the model:
-stores drain into both TCMs and DMA                           each store in flight done whole or
-runs through the slave port; eight                            not at all, every completed DMA
-resets a run (rst_ni while a                                  write, no other row), model (every
-retired store waits for its TCM),                             run), premise (monitors in every
-each followed by a checked restart
-                                                              bank, core writes into both TCMs,
-                                                              a reset that met a store in
-                                                              flight); fails
-                                                              (``doc/known-issues.rst``)
+stores drain into both TCMs and DMA                           each store in flight, retired and
+runs through the slave port; eight                            not written at the edge at which
+resets a run (rst_ni while a                                  the core reset asserts, that
+retired store waits for its TCM),                             edge's retirement included, done
+each followed by a checked restart                            whole or not at all, every
+                                                              completed DMA write, no other
+                                                              row), model (every run), premise
+                                                              (monitors in every bank, core
+                                                              writes into both TCMs, a reset
+                                                              that met a store in flight)
 PMP in M-mode: WARL pmpcfg and      ``pmp_machine``           model (PMP), self, spike
 pmpaddr, unlocked regions without
 effect, locked NA4, NAPOT and TOR

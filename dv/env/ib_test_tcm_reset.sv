@@ -12,10 +12,12 @@
 //           at a rising edge of clk_i, from the start to the end of the test;
 //   stores  after each reset, with the core held and the DMA drained: each word of a store
 //           that had retired but was not yet written (or was written and not retired) at the
-//           last edge before the reset holds its old value with a prefix of those stores
-//           applied in program order, each done whole or not at all (old: the word at that
-//           edge, or at the first edge after the reset, when a read-modify-write of an older
-//           store completes); the model takes that value;
+//           edge at which the core reset asserts (whose retirements still count: that edge
+//           clears the store buffer, and the TCMs' core ports closed one edge before) holds
+//           its old value with a prefix of those stores applied in program order, each done
+//           whole or not at all (old: the word at the last edge before the reset, or at the
+//           edge of the reset, when a read-modify-write of an older store completes); the
+//           model takes that value;
 //   memory  then both TCMs (and the AXI memory image) equal the model's memory: every store
 //           that retired before the reset, every completed DMA write, and no other row
 //           written; the model is then restarted from the TCMs' contents and the program from
@@ -41,8 +43,9 @@ class ib_test_tcm_reset extends ib_test_reset;
   int unsigned off_edge_of_kind[2];  // changes in the time step of a reset by rst_ni, ndmreset
   int unsigned settled_words;
   bit [31:0]   passes_addr;
-  // The lost writes' words at the last edge before the reset (snap0) and at the first edge
-  // after it (snap1), and the retired ones in program order (their data in their lanes).
+  // The lost writes' words at the last edge before the reset (snap0; a word first met at the
+  // edge of the reset: at that edge) and at the edge of the reset (snap1), and the retired
+  // ones in program order (their data in their lanes).
   bit [31:0]   snap0[bit [31:0]];
   bit [31:0]   snap1[bit [31:0]];
   bit [31:0]   ret_addr[$];
@@ -64,8 +67,11 @@ class ib_test_tcm_reset extends ib_test_reset;
   endfunction
 
   // The store monitor's unmatched TCM writes of this edge (note_lost), the retired ones in
-  // program order, and the words they touch as the TCMs hold them now.
-  task note_with_data();
+  // program order, and the words they touch as the TCMs hold them now. With keep, a word
+  // already noted at the edge before keeps the value it had then.
+  task note_with_data(bit keep = 1'b0);
+    bit [31:0] prev[bit [31:0]];
+    prev = snap0;
     note_lost();
     ret_addr.delete();
     ret_be.delete();
@@ -84,6 +90,10 @@ class ib_test_tcm_reset extends ib_test_reset;
       bit        ok;
       w = {lost_addr[i][31:2], 2'b00};
       if (snap0.exists(w)) continue;
+      if (keep && prev.exists(w)) begin
+        snap0[w] = prev[w];
+        continue;
+      end
       env.mem_cmp.tcm_word(w, data, ok);
       snap0[w] = ok ? data : 32'hxxxx_xxxx;
     end
@@ -204,9 +214,12 @@ class ib_test_tcm_reset extends ib_test_reset;
   endtask
 
   // One core reset at a random phase, started 1 ps after an edge; returns once the core has
-  // left it, held (fetch_enable low). The lost writes are those of the last edge after which the core still ran (its reset
-  // seen high 1 ps after the edge), so that a core reset that asserts some edges after its
-  // request is followed as well as one that asserts at once.
+  // left it, held (fetch_enable low). The lost writes are those the store monitor holds 1 ps
+  // after the edge at which the core reset asserts (the first edge after which it is seen
+  // low): that edge's retire record still reached the model, and the store it retired was
+  // cleared from the store buffer. Their words' old values are taken 1 ps after the edge
+  // before it (the last at which the core still ran) and after the edge of the reset, so
+  // that a core reset that asserts some edges after its request is followed as well.
   task phase_reset(bit use_ndm);
     int unsigned hold;
     bit          ndm_written;
@@ -230,6 +243,10 @@ class ib_test_tcm_reset extends ib_test_reset;
       if (env.probe.core_rst_n !== 1'b1) break;
       note_with_data();
     end
+    // The edge at which the core reset asserted still retired (the retire port's record of
+    // that edge went to the model) and cleared the store buffer: the stores it retired are
+    // lost as well; the words noted at the edge before keep their values of then.
+    note_with_data(1'b1);
     snap_after();
     env.ctrl.fetch_enable = 1'b0;
     repeat (hold) @(env.ctrl.cb);
