@@ -170,6 +170,12 @@ Weaknesses found by tests, probes or reading
 * Mutant row 8 is waived without an eqy proof (``dv/mutants/mutants.tsv`` gives the reason).
   The mutant population is that of the tree of the draw; the trace unit, added after it, got
   its row by the table's spread rule.
+* ``reset_tcm_phase_1`` to ``_3`` do not need the TCMs' guard (``core_on_i`` closing the core
+  ports one edge before the core reset asserts): with ``core_on_i`` taken out of the core
+  requests and bank ownership in ``rtl/tcm/ib_tcm.sv`` (on a copy) they pass on ftl seeds 1 to 3,
+  since in zero-delay simulation the core's flops still change only at an edge of ``clk_i``
+  and a store granted in the extra cycle is written whole. What the guard keeps out of the
+  TCMs' pins, the clear of the core's flops in a layout, no test of the bench shows.
 * ``bus_dead_port``: the word of the store whose address the port never accepted is left out of
   the end-of-test compare (its data is lost with a logged fatal event); what memory holds there
   afterwards is not checked.
