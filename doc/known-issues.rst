@@ -98,17 +98,6 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   from cacheable memory); the cause of the difference was not found. A test that passed before
   and fails now.
 
-* ``reset_tcm_phase_1`` to ``_3`` (ftl and channel): a core reset, by ``rst_ni`` or by the
-  debug module's ``ndmreset`` (a flop of the debug clock), asserted inside a ``clk_i`` cycle
-  changes inputs of the TCM banks' macros (request, write enable, address, write codeword) in
-  that instant, away from a rising edge of ``clk_i``: the core reset clears core-domain flops
-  asynchronously, and they drive the macros through the banks' selects while the core owns a
-  bank. In a layout such a change can fall into a macro's setup window and write a wrong row
-  or a mixed codeword; zero-delay simulation shows the change, not the corruption (the
-  contents compared after every reset agree with the model). Every change the monitor reports
-  falls in the time step of a core reset's assertion (``doc/integration.rst``, "Clocking and
-  reset sequence": a warm reset at any time keeps both TCMs).
-
 Missed targets
 --------------
 
@@ -144,8 +133,6 @@ Missed targets
 Data loss and hangs that these leave open
 -----------------------------------------
 
-* A core reset asserted inside a ``clk_i`` cycle drives the TCM macros' inputs
-  asynchronously, which can corrupt a TCM word in silicon (``reset_tcm_phase_*``, above).
 * A core reset loses the store buffer's retired stores and the D-cache's dirty lines without a
   report (above).
 * A dirty D-cache line whose tag has a parity error is lost: the access that finds it answers
@@ -169,6 +156,12 @@ Weaknesses found by tests, probes or reading
 * Mutant row 8 is waived without an eqy proof (``dv/mutants/mutants.tsv`` gives the reason).
   The mutant population is that of the tree of the draw; the trace unit, added after it, got
   its row by the table's spread rule.
+* ``reset_tcm_phase_1`` to ``_3`` do not need the TCMs' guard (``core_on_i`` closing the core
+  ports one edge before the core reset asserts): with ``core_on_i`` taken out of the core
+  requests and bank ownership in ``rtl/tcm/ib_tcm.sv`` (on a copy) they pass on ftl seeds 1 to 3,
+  since in zero-delay simulation the core's flops still change only at an edge of ``clk_i``
+  and a store granted in the extra cycle is written whole. What the guard keeps out of the
+  TCMs' pins, the clear of the core's flops in a layout, no test of the bench shows.
 * ``bus_dead_port``: the word of the store whose address the port never accepted is left out of
   the end-of-test compare (its data is lost with a logged fatal event); what memory holds there
   afterwards is not checked.
