@@ -68,8 +68,11 @@ failing tests, the parts not built and the weaknesses found.
   partial store lost to a double-bit error is a fatal event), scrubber, initializer, error
   injection and bank arbitration with starvation counters; an AXI4 slave into both
   (`doc/tcm.rst`). The TCMs and the AXI slave have their own power-on reset
-  (`por_rst_ni`): a core reset (`rst_ni` or the debug module's `ndmreset`) keeps both TCMs'
-  contents and the slave answers every host transaction through it (`doc/integration.rst`).
+  (`por_rst_ni`): a core reset (`rst_ni` or the debug module's `ndmreset`) asserts and
+  releases at a clock edge, three to four cycles after its request, with the TCMs' core ports
+  closed one cycle before it and the AXI master adapters' and fault collector's inputs from the
+  core masked from its edge; it keeps both TCMs' contents and the slave answers every host
+  transaction through it (`doc/integration.rst`).
 - Machine and user mode; precise exceptions in either slot; PMP with 16 regions (channel 4),
   OFF/TOR/NA4/NAPOT, locks and MPRV, checked beside the fetch ports and in the memory stage
   (`doc/pmp.rst`; a cache-block operation is checked over its whole 32-byte block); resumable
@@ -106,7 +109,8 @@ failing tests, the parts not built and the weaknesses found.
   comparison; AXI memory agents with random latency, reordering and error injection, protocol
   checkers for AXI4 and APB4; memory images compared with the model at the end of every test;
   constrained-random streams from TCM and from cacheable memory on five seeds; warm resets at
-  random cycles with traffic in flight, lost responses and dead ports on both masters with
+  random cycles with traffic in flight and at random phases of the clocks with a check of every
+  TCM macro input, lost responses and dead ports on both masters with
   memory agents on their own reset, a 1,020-fault campaign whose every entry is checked in
   full; unit benches for the common cells, execute units, frontend, TCMs, caches and fault
   collector; the sign-off checks in CI: `make formal` (SymbiYosys proofs of the FIFO, the
