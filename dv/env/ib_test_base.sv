@@ -103,6 +103,23 @@ class ib_test_base;
     end
   endfunction
 
+  // Writes a DTCM word through the slave port; the model hears of it.
+  task write_word(bit [31:0] addr, bit [31:0] value);
+    ib_axi_txn t;
+    int unsigned lane;
+    lane = addr & (cfg.axi_data_bytes - 1);
+    t = new(cfg.axi_data_bytes);
+    t.write = 1'b1;
+    t.id = 4'($urandom);
+    t.addr = addr & ~(cfg.axi_data_bytes - 1);
+    t.len = 8'd0;
+    t.data.push_back(64'(value) << (8 * lane));
+    t.strb.push_back(8'(8'h0f << lane));
+    t.notify_model = 1'b1;
+    env.host.queue(t);
+    env.host.wait_done(t);
+  endtask
+
   function longint unsigned run_cycles();
     if (env.scoreboard.done) return env.scoreboard.end_cycle - env.start_cycle + 1;
     return env.cycle() - env.start_cycle;

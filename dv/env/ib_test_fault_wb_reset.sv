@@ -64,23 +64,6 @@ class ib_test_fault_wb_reset extends ib_test_fault_rec;
     end
   endtask
 
-  // Writes a DTCM word through the slave port; the model hears of it.
-  task write_word(bit [31:0] addr, bit [31:0] value);
-    ib_axi_txn t;
-    int unsigned lane;
-    lane = addr & (cfg.axi_data_bytes - 1);
-    t = new(cfg.axi_data_bytes);
-    t.write = 1'b1;
-    t.id = 4'($urandom);
-    t.addr = addr & ~(cfg.axi_data_bytes - 1);
-    t.len = 8'd0;
-    t.data.push_back(64'(value) << (8 * lane));
-    t.strb.push_back(8'(8'h0f << lane));
-    t.notify_model = 1'b1;
-    env.host.queue(t);
-    env.host.wait_done(t);
-  endtask
-
   // The start-up code's trap hook (read before .bss is cleared) at the program's wb_nmi_hook.
   task set_nmi_hook();
     bit [31:0] hook_addr;

@@ -196,23 +196,6 @@ class ib_test_tcm_reset extends ib_test_reset;
     ok = 1'b1;
   endtask
 
-  // Writes a DTCM word through the slave port; the model hears of it.
-  task write_word(bit [31:0] addr, bit [31:0] value);
-    ib_axi_txn t;
-    int unsigned lane;
-    lane = addr & (cfg.axi_data_bytes - 1);
-    t = new(cfg.axi_data_bytes);
-    t.write = 1'b1;
-    t.id = 4'($urandom);
-    t.addr = addr & ~(cfg.axi_data_bytes - 1);
-    t.len = 8'd0;
-    t.data.push_back(64'(value) << (8 * lane));
-    t.strb.push_back(8'(8'h0f << lane));
-    t.notify_model = 1'b1;
-    env.host.queue(t);
-    env.host.wait_done(t);
-  endtask
-
   // One core reset at a random phase, started 1 ps after an edge; returns once the core has
   // left it, held (fetch_enable low). The lost writes are those the store monitor holds 1 ps
   // after the edge at which the core reset asserts (the first edge after which it is seen
