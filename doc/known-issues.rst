@@ -204,6 +204,15 @@ Weaknesses found by tests, probes or reading
   its entry; stuck bits are emulated by re-armed read injection (no persistent fault model in
   the arrays); with two fill buffers channel's miss stream runs at 0.291 blocks a cycle (0.384
   with four).
+* Interrupt entry tests (``doc/lsu.rst``, "Uncached loads executed again"):
+  ``irq_entry_uncached_*`` passes whether or not the load executed again takes the kept read
+  (the load is abandonable either way, so the entry bound holds); the forward progress of an
+  uncached load under interrupts faster than its read, and the clear of the kept read by a
+  store to its word, were seen only in programs run once and not kept in the suite. A handler
+  that makes an uncached read of its own takes the slot, so a stream of such handlers can still
+  hold the interrupted load back.
+* A debug halt request does not hold back side effects as an interrupt request does: a halt
+  still waits for a peripheral, device or DTCM SC/AMO access that began after the request.
 * ``fence.i`` under frequent interrupts (``doc/dcache.rst``, ``doc/icache.rst``): a
   ``fence.i`` abandoned in its I-cache invalidate resumes it only when the data master has
   presented no write since the clean before it; handlers that write Memory between every two
