@@ -294,6 +294,19 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     +24 ps over 153 outputs; verdict FAIL (setup). ``syn/pnr_report.sh`` on it prints the
     port figures and fails on the unit's verdict.
 
+19. ``make synth`` (ftl, ``SYN_NUM_CORES=3``) on a clone of commit 73369c2 (the RTL of run 15's
+    successors before the core-reset, AXI write-adapter, interrupt-entry and fence.i changes,
+    with the minimum port delays of 0 ps) on a machine shared with eight simulation jobs:
+    synthesis, the floorplan and its repair, and global placement finished; it was stopped at
+    the end of global placement after three hours, to leave the machine to ``.ci/run``, so it
+    has no place-stage or post-placement figure. Floorplan (``floorplan_timing_summary.txt``,
+    zero wire capacitance, no hold repair yet): WC setup -717 ps (35 failing endpoints; the
+    worst from the core reset synchronizer through the unbuffered core reset net of 9,207
+    sinks into the escalation unit's core-reset synchronizer, a path that the later change
+    removes, and 32 into the load-store unit's AMO word), BC setup +377 ps; hold -41 ps at WC
+    (348 endpoints) and -34 ps at BC (819), the port paths among them checked against the
+    minimum of 0 ps (run 17).
+
 Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
 machine several hours); the netlist test on the netlists of runs 4 to 11.
 
