@@ -294,9 +294,9 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     +24 ps over 153 outputs; verdict FAIL (setup). ``syn/pnr_report.sh`` on it prints the
     port figures and fails on the unit's verdict.
 
-19. ``make synth`` (ftl, ``SYN_NUM_CORES=3``) on a clone of commit 73369c2 (the RTL of run 15's
-    successors before the core-reset, AXI write-adapter, interrupt-entry and fence.i changes,
-    with the minimum port delays of 0 ps) on a machine shared with eight simulation jobs:
+19. ``make synth`` (ftl, ``SYN_NUM_CORES=3``) on a clone of commit 73369c2 (the tree before the
+    core-reset, AXI write-adapter, interrupt-entry and fence.i changes, with the minimum port
+    delays of 0 ps) on a machine shared with eight simulation jobs:
     synthesis, the floorplan and its repair, and global placement finished; it was stopped at
     the end of global placement after three hours, to leave the machine to ``.ci/run``, so it
     has no place-stage or post-placement figure. Floorplan (``floorplan_timing_summary.txt``,
