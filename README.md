@@ -206,9 +206,11 @@ after placement. With the registered memory wait and the AXI master adapters, ch
 -341 ps at the slow corner after placement and the flow's post-placement repair (placement
 parasitics, 60 ps clock uncertainty) with 71 failing endpoints: 70 are `pp_*` outputs, on a
 path from `pp_ready_i` that the peripheral timeout unit now drives from registers (a change made
-after that run, not yet timed), and one is at -1 ps; BC setup and hold pass. Before the
+after that run, not yet timed), and one is at -1 ps; BC setup and hold pass (that run's
+constraints gave the ports no minimum delay, so no hold path through a port was checked). Before the
 restructures (run 12) channel gave -567 ps with 2,778 failing endpoints, most of them from the
-pins into the backend's advance. ftl was not timed on this tree (run 9: -3564 ps).
+pins into the backend's advance. ftl was not timed after placement on this tree (run 9: -3564 ps;
+run 19, with the ports' minimum delays of 0 ps, was stopped after global placement).
 
 Layout (`make pnr`, `doc/implementation.rst`): the unit-by-unit flow is built; one unit
 (`ib_dbg_module`) was laid out: every net routed, 0 DRC violations, WC setup -148 ps on an
