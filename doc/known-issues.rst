@@ -118,9 +118,9 @@ Missed targets
 * The test plan's covergroup bins (``make coverage``): every bin is now part of the target,
   hit or excluded with a reason; the bins not hit are printed as a failed target
   (``covergroup_bins_target``) and do not stop ``make coverage`` (``doc/verification.rst``):
-  in the ``.ci/run`` of this tree 1,418 bins, 1,077 hit, 134 excluded with a reason, 207
+  in the ``.ci/run`` of this tree 1,418 bins, 1,084 hit, 133 excluded with a reason, 201
   neither (listed in ``build/coverage/coverage_user.txt``). Line and branch coverage meet their
-  target (96.1 % and 96.1 %).
+  target (97.4 % and 97.0 %).
 * ``make pnr``: not reached (above).
 * ``make mutants``: rows 15, 34 and 106 survive their tests with no new test or proof; they are
   listed known survivors, which ``make mutants`` reports without failing (row 8 is waived):

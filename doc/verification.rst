@@ -424,37 +424,38 @@ script fails when an exclusion has no reason or when no bin is found. A failing 
 stops on a failure writes no coverage file, so its points are not counted.
 
 Measured by ``make coverage`` in the ``.ci/run`` of this tree (``make lint test elab formal
-coverage mutants -j8`` on a clean clone, 8 cores; the whole run took 29 minutes): 329 runs
-on both configurations (``ftl_bench`` is ftl only), all passing. No line or branch is
-excluded:
+coverage mutants -j8`` on a clean clone, 8 cores shared with a layout run for its first
+50 minutes; the whole run took 79 minutes): 489 runs on both configurations (``ftl_bench`` is
+ftl only), 485 passing and the 4 listed failures (``irq_work_mix`` and ``memev_irq_wait`` on
+both). No line or branch is excluded:
 
 ========= ================== ======= ==================== =======
 Unit      Lines hit/total    %       Branches hit/total   %
 ========= ================== ======= ==================== =======
-common    54/54              100.0   58/60                96.7
+common    64/64              100.0   62/64                96.9
 core      7/7                100.0   14/14                100.0
-csr       110/114            96.5    108/110              98.2
-dcache    210/231            90.9    268/286              93.7
-debug     93/94              98.9    111/114              97.4
+csr       132/137            96.4    132/138              95.7
+dcache    270/290            93.1    315/334              94.3
+debug     100/101            99.0    127/130              97.7
 decode    161/164            98.2    49/50                98.0
-execute   224/230            97.4    178/178              100.0
-fault     224/227            98.7    271/284              95.4
-frontend  165/166            99.4    215/228              94.3
-icache    84/85              98.8    124/128              96.9
-irq       66/67              98.5    94/94                100.0
-lsu       190/196            96.9    209/214              97.7
-pmp       13/13              100.0   10/10                100.0
-sysreg    7/7                100.0   6/6                  100.0
-tcm       84/89              94.4    200/204              98.0
-top       3/3                100.0   4/4                  100.0
-**total** **1695/1747**      97.0    **1919/1984**        96.7
+execute   236/240            98.3    182/182              100.0
+fault     354/362            97.8    377/392              96.2
+frontend  165/166            99.4    219/228              96.1
+icache    106/108            98.1    153/156              98.1
+irq       74/74              100.0   107/108              99.1
+lsu       185/191            96.9    217/222              97.7
+pmp       13/13              100.0   16/16                100.0
+sysreg    8/8                100.0   6/6                  100.0
+tcm       89/94              94.7    200/204              98.0
+top       2/2                100.0   2/2                  100.0
+trace     74/74              100.0   140/144              97.2
+**total** **2040/2095**      97.4    **2318/2390**        97.0
 ========= ================== ======= ==================== =======
 
-Both totals meet the requirements' 90 %, and so does every unit; 117 points were never hit
-(``build/coverage/coverage_line.dat.missed``). Covergroups of the same runs: 1,418 bins, 1,063
-hit, 133 never hit and excluded with a reason, 222 never hit and not excluded. That
-measurement predates the bins' part in the target: with the same bins the target's line
-reads FAIL until each of them is hit or excluded with a true reason. The exclusions were read
+Both totals meet the requirements' 90 %, and so does every unit; 127 points were never hit
+(``build/coverage/coverage_line.dat.missed``). Covergroups of the same runs: 1,418 bins, 1,084
+hit, 133 never hit and excluded with a reason, 201 never hit and not excluded: the target's
+line reads FAIL until each of them is hit or excluded with a true reason. The exclusions were read
 against the RTL since: the software, timer and external interrupt bins are counted (the
 interrupt controller and the machine timer are built; ``timer_irq``, ``irq_nest`` and the
 ``irq_*`` tests take them), only the platform causes (16 and above, which the controller never
