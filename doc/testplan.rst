@@ -752,7 +752,7 @@ release and recovery                                          but its ID, and th
                                                               of the store at the pins; the
                                                               load's access fault), model, no
                                                               hang (100,000-cycle watchdog)
-The same with the write-back's AW  ``bus_dead_aw_refuse``    as ``bus_dead_w_refuse`` (the
+The same with the write-back's AW   ``bus_dead_aw_refuse``    as ``bus_dead_w_refuse`` (the
 never accepted (its W beats wait                              timeout's syndrome with bit 4, no
 for their address)                                            AW handshake at the pins, one
                                                               write-back ID in both entries)
