@@ -120,6 +120,22 @@ class ib_test_base;
     env.host.wait_done(t);
   endtask
 
+  // Points the start-up code's trap hook (ib_trap_hook, read before .bss is cleared) at the
+  // program's function named handler, through the slave port.
+  task set_trap_hook(string handler);
+    bit [31:0] hook_addr;
+    bit [31:0] handler_addr;
+    if (ib_model_symbol_prefix(
+        "ib_trap_hook", 0, hook_addr
+      ) == 0 || ib_model_symbol_prefix(
+        handler, 0, handler_addr
+      ) == 0) begin
+      fail($sformatf("the program has no symbols ib_trap_hook and %s", handler));
+      return;
+    end
+    write_word(hook_addr, handler_addr);
+  endtask
+
   function longint unsigned run_cycles();
     if (env.scoreboard.done) return env.scoreboard.end_cycle - env.start_cycle + 1;
     return env.cycle() - env.start_cycle;

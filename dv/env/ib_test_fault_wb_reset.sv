@@ -66,17 +66,7 @@ class ib_test_fault_wb_reset extends ib_test_fault_rec;
 
   // The start-up code's trap hook (read before .bss is cleared) at the program's wb_nmi_hook.
   task set_nmi_hook();
-    bit [31:0] hook_addr;
-    bit [31:0] handler;
-    if (ib_model_symbol_prefix(
-        "ib_trap_hook", 0, hook_addr
-      ) == 0 || ib_model_symbol_prefix(
-        "wb_nmi_hook", 0, handler
-      ) == 0) begin
-      fail("the program has no symbols ib_trap_hook and wb_nmi_hook");
-      return;
-    end
-    write_word(hook_addr, handler);
+    set_trap_hook("wb_nmi_hook");
   endtask
 
   // The reset that WB_CUT asked for, once the mailbox has acknowledged it.

@@ -223,17 +223,7 @@ class ib_test_warm_reset extends ib_test_base;
   // after the reset (a lost write is a fatal event) is taken as soon as the start-up code
   // enables the NMI, before it clears .bss and before main can install a hook.
   task set_nmi_hook();
-    bit [31:0] hook_addr;
-    bit [31:0] handler;
-    if (ib_model_symbol_prefix(
-        "ib_trap_hook", 0, hook_addr
-      ) == 0 || ib_model_symbol_prefix(
-        "warm_nmi_hook", 0, handler
-      ) == 0) begin
-      fail("the program has no symbols ib_trap_hook and warm_nmi_hook");
-      return;
-    end
-    write_word(hook_addr, handler);
+    set_trap_hook("warm_nmi_hook");
   endtask
 
   // Runs until the reset point; returns 0 if the run already failed or hung.
