@@ -472,6 +472,16 @@ line's neighbour (a refill) or                                inside such a hand
 stores to other lines, drawn at
 random; as ``irq_entry_fencei``,
 64 rounds, seeds 1-3
+fence.i executed again after        ``fencei_progress``       self (per phase: no run of
+interrupts: a loop of fence.i and a                           abandoned attempts reaching the
+peripheral store; level source 0                              bound 1 + ceil((Sd + Si) /
+raised every 1,000, then 600, then                            (v - h)) with h = 1 and v from
+300 cycles, 32 times each; the                                the interval, at least
+handler (ITCM) dirties one line of                            floor(32 / bound) - 1 completed;
+Memory; 60-cycle data memory                                  every request entered once
+                                                              within 20 cycles; handlers
+                                                              within the 80 cycles v assumes;
+                                                              the loop's count), model, memory
 Equal priorities pending in one     ``irq_tiebreak``          model (the exact winner), self
 cycle: the lower source number                                (entry order from IVR)
 first, in one group, across groups

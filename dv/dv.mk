@@ -254,6 +254,15 @@ $(foreach c,$(CFGS),$(foreach k,fencei smc,$(BUILD)/sw/$(c)/irq_entry_$(k).elf))
 $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_ARGS_irq_entry_smc_$(s) += +smc_line=80000000 \
   +fencei_gap_max=3000))
 
+# fence.i executed again after interrupts that abandon it (ib_test_fencei_progress): a level
+# source raised every 1,000 cycles 32 times, then every 600 and every 300 cycles, over a loop of
+# fence.i; its handler in ITCM dirties one line of Memory; 60-cycle data memory. Per phase, the
+# attempts per completed fence.i within the bound of doc/integration.rst, "Interrupts".
+TESTS_TOP += fencei_progress
+TB_TEST_fencei_progress := fencei_progress
+TB_ARGS_fencei_progress := +daxi_latency=60
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fencei_progress.elf): dv/tests/cases/dcache_test.h
+
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood
 TESTS_TOP += $(TESTS_TOP_FAULTC)
