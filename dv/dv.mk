@@ -262,6 +262,18 @@ TESTS_TOP += fencei_progress
 TB_TEST_fencei_progress := fencei_progress
 TB_ARGS_fencei_progress := +daxi_latency=60
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fencei_progress.elf): dv/tests/cases/dcache_test.h
+# Self-modifying code in lines of 32 sets spread over both caches (irq_entry_smc_sets, the
+# first, middle and last set among them) across fence.i attempts, handlers that refill and
+# rewrite those lines and write other lines of their sets (ib_test_irq_entry, kind 5; +smc_line
+# names the first function's line), on three seeds.
+TESTS_TOP_SMC_SETS := $(foreach s,$(IRQ_ENTRY_SEEDS),irq_entry_smc_sets_$(s))
+TESTS_TOP += $(TESTS_TOP_SMC_SETS)
+$(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_TEST_irq_entry_smc_sets_$(s) := irq_entry)\
+  $(eval TB_ELF_irq_entry_smc_sets_$(s) := irq_entry_smc_sets)\
+  $(eval TB_ARGS_irq_entry_smc_sets_$(s) := +daxi_latency=60 +verilator+seed+$(s) \
+  +smc_line=80000000))
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_smc_sets.elf): dv/tests/cases/irq_entry.h \
+  dv/tests/cases/dcache_test.h
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood

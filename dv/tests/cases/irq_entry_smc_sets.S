@@ -1,0 +1,308 @@
+// irq_entry_smc_sets: self-modifying code in lines of many cache sets across fence.i attempts
+// abandoned by interrupts (test bench test irq_entry, dv/env/ib_test_irq_entry.sv, kind 5: two
+// requests of irq_i[0] a round at random phases; 60-cycle data memory). FNS functions in Memory,
+// one per 32-byte line, function j in the line of set STRIDE * j + j % STRIDE of both caches
+// (they have the same set count and line size): every STRIDE-th set, the first and the last set
+// and the middle one among them, so that wherever an attempt stops, a rewritten line sits in
+// or next to the set where its walk stopped in one attempt out of about STRIDE. Each returns a
+// constant (one "li a0, k" at the line's start) and the line also holds nb_j ("li a0, NB_VALUE",
+// never rewritten). The loop stores a new constant into every function (through the D-cache:
+// the new code sits in dirty lines of FNS sets), runs fence.i and calls every function: each
+// must return its new constant (Zifencei; the model fetches what was stored, so a stale fetch
+// is also a model mismatch). The handler (ITCM), when it interrupted the fence.i (mepc at it):
+// calls nb_0 and nb_j1 (refills of the I-cache between attempts, into sets the invalidate may
+// have passed) and then rewrites f_j1 (a D-cache hit: its line holds the loop's store); on half
+// of them it also stores to WAYS other lines of Memory in the set of f_j2 (a line the clean may
+// have passed, which evicts f_j2's line from the D-cache) and then rewrites f_j2 (a miss: the
+// refill installs the line with the merged store); j1 and j2 drawn with a xorshift. No fetch of
+// a rewritten word happens between its store and the fence.i's retirement. The end prints the
+// counts and fails unless 16 or more entries came at the fence.i, the eviction ran and 16 or
+// more rewrites of the loop ran their fence.i to the end. Code = check number.
+#include "dcache_test.h"
+#include "irq_entry.h"
+
+#ifdef IB_CFG_CHANNEL
+#define SETS 64
+#define WAYS 2
+#else
+#define SETS 256
+#define WAYS 4
+#endif
+#define FNS 32
+#define STRIDE (SETS / FNS)
+#define WAY_BYTES (SETS * 32)
+#define EVICT_BASE 0x80080000
+#define ROUNDS 64
+#define LI_A0 0x513
+#define NB_VALUE 0x77
+#define MIN_ABANDONED 16
+#define MIN_ITER 16
+
+  .data
+  .balign 4
+count: .word 0
+rnd: .word 0x2545F491
+h_val: .word 0
+n_abandoned: .word 0
+n_evicts: .word 0
+n_iter: .word 0
+// The constant each function returns now
+expected:
+  .set fj, 0
+  .rept FNS
+  .word fj
+  .set fj, fj + 1
+  .endr
+
+  .section .rodata
+  .balign 4
+// The address of each function
+fn_tab:
+  .set fj, 0
+  .rept FNS
+  .word sets_fn_base + (STRIDE * fj + (fj % STRIDE)) * 32
+  .set fj, fj + 1
+  .endr
+s_head: .string "irq_entry_smc_sets: loop rounds 0x"
+s_ab: .string ", entries at the fence.i 0x"
+s_ev: .string ", evictions 0x"
+s_nl: .string "\n"
+
+  .text
+  .globl main
+main:
+  la s3, fn_tab
+  la s4, expected
+  li s2, 0
+  call check_all
+  ENTRY_IRQ_SETUP(handler)
+  ENTRY_START(ENTRY_KIND_FENCEI, ROUNDS)
+loop:
+  addi s2, s2, 1
+  li s5, 0
+1:
+  // expected[j] = ((n & 0x1F) << 5) | j, never the previous one nor a handler's (0x400 set)
+  andi t0, s2, 0x1F
+  slli t0, t0, 5
+  or t0, t0, s5
+  slli t1, s5, 2
+  add t2, s4, t1
+  sw t0, 0(t2)
+  add t2, s3, t1
+  lw t2, 0(t2)
+  slli t0, t0, 20
+  ori t0, t0, LI_A0
+  sw t0, 0(t2)
+  addi s5, s5, 1
+  li t0, FNS
+  bne s5, t0, 1b
+  .globl sets_fencei
+sets_fencei:
+  fence.i
+  call check_all
+  la t0, n_iter
+  lw t1, 0(t0)
+  addi t1, t1, 1
+  sw t1, 0(t0)
+  j loop
+
+// Calls every function and checks its constant (code 2). Uses t0-t2, t6, a0.
+check_all:
+  addi sp, sp, -8
+  sw ra, 0(sp)
+  sw s5, 4(sp)
+  li s5, 0
+1:
+  slli t1, s5, 2
+  add t2, s3, t1
+  lw t2, 0(t2)
+  jalr t2
+  slli t1, s5, 2
+  add t2, s4, t1
+  lw t0, 0(t2)
+  CHECK_REGS(a0, t0, 2)
+  addi s5, s5, 1
+  li t0, FNS
+  bne s5, t0, 1b
+  lw s5, 4(sp)
+  lw ra, 0(sp)
+  addi sp, sp, 8
+  ret
+
+// A fence.i abandoned in its D-cache clean leaves the walk stopped until a fence.i resumes it:
+// the end runs one more fence.i, with interrupts off, checks every function once more, prints
+// the counts, checks them and flushes the D-cache (memory is compared with the model).
+finish:
+  csrci mstatus, IB_MSTATUS_MIE
+  la t0, count
+  lw t1, 0(t0)
+  CHECK_EQ(t1, 2 * ROUNDS, 3)
+  fence.i
+  call check_all
+  la a0, s_head
+  call ib_puts
+  la t0, n_iter
+  lw a0, 0(t0)
+  call ib_puthex
+  la a0, s_ab
+  call ib_puts
+  la t0, n_abandoned
+  lw a0, 0(t0)
+  call ib_puthex
+  la a0, s_ev
+  call ib_puts
+  la t0, n_evicts
+  lw a0, 0(t0)
+  call ib_puthex
+  la a0, s_nl
+  call ib_puts
+  la t0, n_abandoned
+  lw t1, 0(t0)
+  li t2, MIN_ABANDONED
+  bgeu t1, t2, 1f
+  li a0, 5
+  j ib_fail
+1:
+  la t0, n_evicts
+  lw t1, 0(t0)
+  bnez t1, 1f
+  li a0, 7
+  j ib_fail
+1:
+  la t0, n_iter
+  lw t1, 0(t0)
+  li t2, MIN_ITER
+  bgeu t1, t2, 1f
+  li a0, 9
+  j ib_fail
+1:
+  DC_FLUSH_ALL
+  TEST_PASS
+
+// Increments the word at label. Uses t0, t1.
+#define BUMP(label) \
+  la t0, label;     \
+  lw t1, 0(t0);     \
+  addi t1, t1, 1;   \
+  sw t1, 0(t0)
+
+// Rewrites the function at t1 (index * 4 in a1) with the next handler constant 0x400 | n and
+// records it. Uses t0, t2.
+#define HANDLER_REWRITE \
+  la t0, h_val;         \
+  lw t2, 0(t0);         \
+  addi t2, t2, 1;       \
+  sw t2, 0(t0);         \
+  andi t2, t2, 0x3FF;   \
+  ori t2, t2, 0x400;    \
+  la t0, expected;      \
+  add t0, t0, a1;       \
+  sw t2, 0(t0);         \
+  slli t2, t2, 20;      \
+  ori t2, t2, LI_A0;    \
+  sw t2, 0(t1)
+
+// The controller handler of source 0 (ITCM): counts the entry (the last one returns to
+// finish); at the fence.i, the actions above.
+  .balign 4
+handler:
+  addi sp, sp, -32
+  sw t0, 0(sp)
+  sw t1, 4(sp)
+  sw t2, 8(sp)
+  sw t3, 12(sp)
+  sw t6, 16(sp)
+  sw a0, 20(sp)
+  sw a1, 24(sp)
+  sw ra, 28(sp)
+  la t1, count
+  lw t0, 0(t1)
+  addi t0, t0, 1
+  sw t0, 0(t1)
+  addi t0, t0, -(2 * ROUNDS)
+  bnez t0, 1f
+  la t0, finish
+  csrw mepc, t0
+  j 9f
+1:
+  csrr t0, mepc
+  la t1, sets_fencei
+  bne t0, t1, 9f
+  BUMP(n_abandoned)
+  // xorshift32 draw
+  la t1, rnd
+  lw t0, 0(t1)
+  slli t2, t0, 13
+  xor t0, t0, t2
+  srli t2, t0, 17
+  xor t0, t0, t2
+  slli t2, t0, 5
+  xor t0, t0, t2
+  sw t0, 0(t1)
+  mv t3, t0
+  // Refill set 0's line: nb_0
+  la t0, sets_fn_base + 8
+  jalr t0
+  CHECK_EQ(a0, NB_VALUE, 10)
+  // f_j1: refill its line through nb_j1, then rewrite it (a hit)
+  srli a1, t3, 8
+  andi a1, a1, FNS - 1
+  slli a1, a1, 2
+  la t0, fn_tab
+  add t0, t0, a1
+  lw t1, 0(t0)
+  addi t0, t1, 8
+  jalr t0
+  CHECK_EQ(a0, NB_VALUE, 11)
+  HANDLER_REWRITE
+  // Half: WAYS stores to other lines of f_j2's set, then rewrite f_j2 (a miss)
+  andi t0, t3, 16
+  beqz t0, 9f
+  srli a1, t3, 16
+  andi a1, a1, FNS - 1
+  slli a1, a1, 2
+  la t0, fn_tab
+  add t0, t0, a1
+  lw t1, 0(t0)
+  li t0, WAY_BYTES - 1
+  and t0, t1, t0
+  li t2, EVICT_BASE
+  add t0, t0, t2
+  li t2, WAY_BYTES
+  .rept WAYS
+  sw t3, 0(t0)
+  add t0, t0, t2
+  .endr
+  HANDLER_REWRITE
+  BUMP(n_evicts)
+9:
+  lw ra, 28(sp)
+  lw a1, 24(sp)
+  lw a0, 20(sp)
+  lw t6, 16(sp)
+  lw t3, 12(sp)
+  lw t2, 8(sp)
+  lw t1, 4(sp)
+  lw t0, 0(sp)
+  addi sp, sp, 32
+  mret
+
+// The functions, at the Memory base (way-aligned: the line of function j is in set
+// STRIDE * j + j % STRIDE); the bench's +smc_line names the first.
+  .section .mem_text, "ax", @progbits
+  .option push
+  .option norvc
+  .option norelax
+  .balign 32
+  .globl sets_fn_base
+sets_fn_base:
+  .set fj, 0
+  .rept FNS
+  .org (STRIDE * fj + (fj % STRIDE)) * 32
+  li a0, fj
+  ret
+  li a0, NB_VALUE
+  ret
+  .set fj, fj + 1
+  .endr
+  .option pop
