@@ -77,12 +77,18 @@ smc_fencei:
 
 // A fence.i abandoned in its D-cache clean leaves the walk stopped until a fence.i resumes it:
 // the end runs one more fence.i, with interrupts off, checks smc_fn once more, prints the
-// counts, checks them and flushes the D-cache (memory is compared with the model).
+// counts, checks them and flushes the D-cache (memory is compared with the model). The last
+// entry may have come between the loop's store of the record and its store of the code: the
+// end stores the recorded constant's code again before that fence.i.
 finish:
   csrci mstatus, IB_MSTATUS_MIE
   la t0, count
   lw t1, 0(t0)
   CHECK_EQ(t1, 2 * ROUNDS, 3)
+  lw t0, 0(s4)
+  slli t1, t0, 20
+  ori t1, t1, LI_A0
+  sw t1, 0(s3)
   fence.i
   call smc_fn
   lw t0, 0(s4)
