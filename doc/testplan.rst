@@ -474,15 +474,16 @@ random; as ``irq_entry_fencei``,
 64 rounds, seeds 1-3
 Self-modifying code in lines of 32  ``irq_entry_smc_sets_*``  model (a stale fetch after the
 sets spread over both caches (the                             fence.i), self (every function's
-first, middle and last set among                              new constant after each fence.i;
-them): the loop rewrites every                                16 or more entries at the
-function, fence.i, calls them all;                            fence.i, 16 or more loop rounds,
-the handler at the fence.i refills                            an eviction run), entry, memory,
-two lines and rewrites one (a                                 bench (a read of the first line
-D-cache hit), on half stores to                               inside such a handler)
-other lines of a function's set and
-rewrites it (a miss); as
-``irq_entry_smc``, seeds 1-3
+first, middle and last set among                              constant after each fence.i;
+them): a round rewrites every                                 16 or more entries at the
+fourth function, fence.i, calls                               fence.i, 16 or more loop rounds,
+them all; the handler at the                                  an eviction run), entry, memory,
+fence.i refills two lines and                                 bench (a read of the first line
+rewrites one (a D-cache hit), on a                            inside such a handler)
+quarter stores to other lines of a
+function's set and rewrites it (a
+miss); as ``irq_entry_smc``, 256
+rounds, seeds 1-3
 fence.i executed again after        ``fencei_progress``       self (per phase: no run of
 interrupts: a loop of fence.i and a                           abandoned attempts reaching the
 peripheral store; level source 0                              bound 1 + ceil((Sd + Si) /

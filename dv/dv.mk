@@ -263,9 +263,10 @@ TB_TEST_fencei_progress := fencei_progress
 TB_ARGS_fencei_progress := +daxi_latency=60
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/fencei_progress.elf): dv/tests/cases/dcache_test.h
 # Self-modifying code in lines of 32 sets spread over both caches (irq_entry_smc_sets, the
-# first, middle and last set among them) across fence.i attempts, handlers that refill and
-# rewrite those lines and write other lines of their sets (ib_test_irq_entry, kind 5; +smc_line
-# names the first function's line), on three seeds.
+# first, middle and last set among them; a round rewrites every fourth function) across fence.i
+# attempts, handlers that refill and rewrite those lines and write other lines of their sets
+# (ib_test_irq_entry, kind 5, 256 rounds; +smc_line names the first function's line), on three
+# seeds.
 TESTS_TOP_SMC_SETS := $(foreach s,$(IRQ_ENTRY_SEEDS),irq_entry_smc_sets_$(s))
 TESTS_TOP += $(TESTS_TOP_SMC_SETS)
 $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_TEST_irq_entry_smc_sets_$(s) := irq_entry)\

@@ -2,22 +2,24 @@
 // abandoned by interrupts (test bench test irq_entry, dv/env/ib_test_irq_entry.sv, kind 5: two
 // requests of irq_i[0] a round at random phases; 60-cycle data memory). FNS functions in Memory,
 // one per 32-byte line, function j in the line of set STRIDE * j + j % STRIDE of both caches
-// (they have the same set count and line size): every STRIDE-th set, the first and the last set
-// and the middle one among them, so that wherever an attempt stops, a rewritten line sits in
-// or next to the set where its walk stopped in one attempt out of about STRIDE. Each returns a
-// constant (one "li a0, k" at the line's start) and the line also holds nb_j ("li a0, NB_VALUE",
-// never rewritten). The loop stores a new constant into every function (through the D-cache:
-// the new code sits in dirty lines of FNS sets), runs fence.i and calls every function: each
-// must return its new constant (Zifencei; the model fetches what was stored, so a stale fetch
-// is also a model mismatch). The handler (ITCM), when it interrupted the fence.i (mepc at it):
-// calls nb_0 and nb_j1 (refills of the I-cache between attempts, into sets the invalidate may
-// have passed) and then rewrites f_j1 (a D-cache hit: its line holds the loop's store); on half
-// of them it also stores to WAYS other lines of Memory in the set of f_j2 (a line the clean may
-// have passed, which evicts f_j2's line from the D-cache) and then rewrites f_j2 (a miss: the
-// refill installs the line with the merged store); j1 and j2 drawn with a xorshift. No fetch of
-// a rewritten word happens between its store and the fence.i's retirement. The end prints the
+// (they have the same set count and line size): one in every STRIDE sets, the first, the
+// middle and the last set among them, spread so that walks stopped anywhere have rewritten
+// lines just before and after the set they stopped at. Each returns a constant (one
+// "li a0, k" at the line's start); the line also holds nb_j ("li a0, NB_VALUE", never
+// rewritten). Round n of the loop stores a new constant into every GROUPS-th function (through
+// the D-cache: new code in dirty lines spread over the sets), runs fence.i and calls every
+// function: each must return its constant (Zifencei; the model fetches what was stored, so a
+// stale fetch is also a model mismatch). The handler (ITCM), when it interrupted the fence.i
+// (mepc at it): calls nb_0 and nb_j1 (I-cache refills between attempts, into sets the
+// invalidate may have passed), then rewrites f_j1 (a D-cache hit: the line was written before
+// or refilled by a handler); on a quarter of them it also stores to WAYS other lines of Memory
+// in the set of f_j2 (dirty lines in a set the clean may have passed; they evict f_j2's line)
+// and then rewrites f_j2 (a miss: the refill installs the line with the merged store); j1 and
+// j2 drawn with a xorshift. So a resumed clean that misses a dirtied set, or a resumed
+// invalidate that misses a refilled set or skips one, leaves a stale fetch. No fetch of a
+// rewritten word happens between its store and the fence.i's retirement. The end prints the
 // counts and fails unless 16 or more entries came at the fence.i, the eviction ran and 16 or
-// more rewrites of the loop ran their fence.i to the end. Code = check number.
+// more rounds of the loop ran their fence.i to the end. Code = check number.
 #include "dcache_test.h"
 #include "irq_entry.h"
 
@@ -29,10 +31,11 @@
 #define WAYS 4
 #endif
 #define FNS 32
+#define GROUPS 4
 #define STRIDE (SETS / FNS)
 #define WAY_BYTES (SETS * 32)
 #define EVICT_BASE 0x80080000
-#define ROUNDS 64
+#define ROUNDS 256
 #define LI_A0 0x513
 #define NB_VALUE 0x77
 #define MIN_ABANDONED 16
@@ -77,9 +80,11 @@ main:
   call check_all
   ENTRY_IRQ_SETUP(handler)
   ENTRY_START(ENTRY_KIND_FENCEI, ROUNDS)
+// Round n rewrites the functions j = n % GROUPS + GROUPS * k (k = 0 to FNS / GROUPS - 1): every
+// GROUPS-th function, spread over the cache, all of them every GROUPS rounds.
 loop:
   addi s2, s2, 1
-  li s5, 0
+  andi s5, s2, GROUPS - 1
 1:
   // expected[j] = ((n & 0x1F) << 5) | j, never the previous one nor a handler's (0x400 set)
   andi t0, s2, 0x1F
@@ -93,9 +98,9 @@ loop:
   slli t0, t0, 20
   ori t0, t0, LI_A0
   sw t0, 0(t2)
-  addi s5, s5, 1
+  addi s5, s5, GROUPS
   li t0, FNS
-  bne s5, t0, 1b
+  bltu s5, t0, 1b
   .globl sets_fencei
 sets_fencei:
   fence.i
@@ -131,12 +136,27 @@ check_all:
 
 // A fence.i abandoned in its D-cache clean leaves the walk stopped until a fence.i resumes it:
 // the end runs one more fence.i, with interrupts off, checks every function once more, prints
-// the counts, checks them and flushes the D-cache (memory is compared with the model).
+// the counts, checks them and flushes the D-cache (memory is compared with the model). The
+// last entry may have come between the loop's store of a record and its store of the code:
+// the end stores every recorded constant's code again before that fence.i.
 finish:
   csrci mstatus, IB_MSTATUS_MIE
   la t0, count
   lw t1, 0(t0)
   CHECK_EQ(t1, 2 * ROUNDS, 3)
+  li s5, 0
+1:
+  slli t1, s5, 2
+  add t2, s4, t1
+  lw t0, 0(t2)
+  add t2, s3, t1
+  lw t2, 0(t2)
+  slli t0, t0, 20
+  ori t0, t0, LI_A0
+  sw t0, 0(t2)
+  addi s5, s5, 1
+  li t0, FNS
+  bne s5, t0, 1b
   fence.i
   call check_all
   la a0, s_head
@@ -255,9 +275,9 @@ handler:
   jalr t0
   CHECK_EQ(a0, NB_VALUE, 11)
   HANDLER_REWRITE
-  // Half: WAYS stores to other lines of f_j2's set, then rewrite f_j2 (a miss)
-  andi t0, t3, 16
-  beqz t0, 9f
+  // A quarter: WAYS stores to other lines of f_j2's set, then rewrite f_j2 (a miss)
+  andi t0, t3, 0x30
+  bnez t0, 9f
   srli a1, t3, 16
   andi a1, a1, FNS - 1
   slli a1, a1, 2
