@@ -20,6 +20,8 @@ Cell                  Latency                       Behaviour
 ``ib_arb_rr``         combinational grant           round robin; priority moves past the grant
                                                     only on ``advance_i``
 ``ib_arb_fixed``      combinational                 lowest index wins
+``ib_find_first``     combinational, log2(Width)    index of the lowest set bit of ``Width``
+                      levels                        bits (a power of two), ``found_o``
 ``ib_secded_enc``     combinational                 Hsiao (39,32) encoder
 ``ib_secded_dec``     combinational                 corrects one bit, detects two
 ``ib_parity``         combinational                 even or odd parity

@@ -9,6 +9,7 @@ rtl/common/ib_fifo.sv
 rtl/common/ib_skid_buffer.sv
 rtl/common/ib_arb_rr.sv
 rtl/common/ib_arb_fixed.sv
+rtl/common/ib_find_first.sv
 rtl/common/ib_secded_enc.sv
 rtl/common/ib_secded_dec.sv
 rtl/common/ib_parity.sv
