@@ -329,30 +329,49 @@ Maintenance
   write-back buffer is empty and answers.
 * Whole cache (``maint_valid_i``/``maint_req_i`` with ``all`` = 1, from ``ib_cache_ctrl``):
   accepted when nothing is in S1, the replay queue, an MSHR or W2; new requests wait meanwhile.
-  Then per set: read the tags, copy every dirty applicable way, write the invalid entry into
-  the ways to invalidate (and into every way with a tag parity error: one event a set, fatal
-  when a dirty line is lost, else corrected), next set; finally wait until the write-back
-  buffer is empty and pulse ``maint_done_o``. About three cycles a set plus nine per dirty
-  line copied.
+  Then per set of the walk record (below): read the tags, copy every dirty applicable way,
+  write the invalid entry into the ways to invalidate (and into every way with a tag parity
+  error: one event a set, fatal when a dirty line is lost, else corrected), next set; finally
+  wait until the write-back buffer is empty and pulse ``maint_done_o``. About four cycles a
+  set plus nine per dirty line copied.
+* Walk record (``ib_dcache_maint``): a mask ``todo_q`` with one bit per set (256 on ftl, 64
+  on channel), "this set must be visited by a resumed walk", with the operation it belongs to.
+  A fresh whole-cache request (``maint_resume_i`` low, or no record of the same operation)
+  sets every bit and replaces the record; the walk visits the sets whose bit is set in
+  increasing order (the lowest set bit first) and clears a set's bit once its dirty ways are
+  copied to the write-back buffer and its dirty bits and tags are written. A request with
+  ``maint_resume_i`` high and a record of its operation visits the sets still in the mask, in
+  the same order; when the mask is empty it goes straight to the final drain. Whenever a line
+  becomes dirty (a store, SC or AMO hit marking the hit way dirty in the lookup stage, or an
+  MSHR install of a line with merged stores; both in one cycle, in different sets, mark both)
+  the bit of its set is set, whatever runs. Invariant: a set whose bit is clear holds no dirty
+  line. A walk that completes (clean, flush or invalidate) leaves no dirty line, so its record
+  becomes a clean's, holding the sets dirtied since. The next set is chosen from registers
+  only (the mask without the current set, through ``ib_find_first``, a tree of eight levels
+  for 256 sets) and registered. A resumed flush or invalidate does not visit again a set it
+  has walked into which only clean lines were refilled since: those lines stay valid (no
+  dirty data is lost or left behind; ``fence.i`` uses a clean only).
 * Stopping and resuming a walk: while ``maint_abort_i`` is high a walk stops at its next line
   boundary (after the copy in progress, after a set, or before a copy not yet started) once
   the current attempt has finished at least one line, and also in its final drain; it then
-  pulses ``maint_stopped_o`` instead of ``maint_done_o`` and keeps in registers the operation
-  and the set to resume from (the copied lines are clean by then; the write-backs already
-  started complete in the buffer). ``maint_ready_o`` stays low until it has stopped. The next
-  whole-cache request of the same operation resumes at that set (another operation starts
-  from set 0). A line made dirty between attempts in a set already walked (a store hit, or
-  an install with merged stores) moves the resume point back to that set, so that the
-  finished walk also covers the stores done between its attempts. Forward progress: every
-  attempt finishes at least one line before it can stop, so a walk that is requested again
-  after each stop completes after at most as many attempts as the cache has lines (plus
-  those lines dirtied again between attempts). The time to stop is at most one line copy
-  (nine cycles when it has the array port) plus the wait for a free write-back entry.
+  pulses ``maint_stopped_o`` instead of ``maint_done_o``. The record keeps the mask as it is:
+  the set the walk stopped inside stays in it and is read again on resume (its copied lines
+  are clean by then; the write-backs already started complete in the buffer).
+  ``maint_ready_o`` stays low until it has stopped. By the invariant, a resumed walk that
+  completes leaves no dirty line, as a fresh one would, whatever ran between the attempts
+  (stores, uncached stores, ``cbo.*``, another master writing Memory). Forward progress: every
+  attempt finishes at least one line copy or one set before it can stop, and between
+  attempts only the sets in which a line was made dirty are put back, so a walk requested
+  again after each stop completes after at most as many attempts as it has set visits and
+  line copies to do: the sets of the mask plus its dirty lines, counting those made dirty
+  between attempts (and their sets). The time to stop is at most one line copy (nine cycles
+  when it has the array port) plus the wait for a free write-back entry.
   The D-cache's ``maint_abort_i`` comes from ``ib_cache_ctrl``: the load-store unit's abort
   (an interrupt waits at the ``fence.i``), or the controller's own once that ``fence.i`` has
   been abandoned. ``ib_cache_ctrl`` waits after a stop until the abort drops, then requests
-  the walk again (a register command, or a ``fence.i`` still waiting), or ends an abandoned
-  ``fence.i`` sequence (the re-executed ``fence.i`` resumes the clean). Its
+  the walk again with ``maint_resume_i`` (a register command, or a ``fence.i`` still
+  waiting), or ends an abandoned ``fence.i`` sequence (the re-executed ``fence.i`` resumes the
+  clean, "Cache-control registers" below). Its
   ``fencei_abandon_ok_o`` (from registers) tells the load-store unit when fence.i may be
   abandoned: at any time but in the two cycles of the sequence's done (the I-cache's done
   and ``fencei_done_o``). The running walk of an abandoned sequence is then stopped: this
@@ -431,8 +450,8 @@ starts a D-cache clean of the whole cache, then an I-cache invalidate of the who
 then one cycle of ``fencei_done_o``; a second sequence starts only after the level has
 dropped. It has priority over a register command of the same cycle. When the load-store
 unit's abort stops the D-cache clean (``dc_stopped_i``), the sequencer waits until the abort
-has dropped, then requests the clean again; a register command is requested again and
-resumes. STATUS bit 0 stays 1 meanwhile.
+has dropped, then requests the clean again; a register command is requested again too; both
+re-requests resume (``dc_maint_resume_o``). STATUS bit 0 stays 1 meanwhile.
 
 ``fence.i`` abandoned in its D-cache clean (an interrupt, NMI or halt takes it at once; the
 load-store unit's ``fencei_abandon_ok_i`` is high there). From the cycle after the request
@@ -443,37 +462,57 @@ and the sequence ends without ``fencei_done_o``. The handler's first instruction
 for it, but the D-cache takes no request before the stop, so a handler's first access to
 cacheable, Uncached or Device memory waits for it (TCM and peripheral accesses do not). A
 clean that finishes instead moves on to the I-cache invalidate, which is then stopped as
-below. The re-executed ``fence.i`` resumes the clean where it stopped.
+below. The re-executed ``fence.i`` resumes the clean (below).
 
 ``fence.i`` abandoned in its I-cache invalidate (requested or running; the entry does not
 wait for it either). From the cycle after the request has dropped the sequencer raises the
 I-cache's ``maint_abort_i`` (a register), and the I-cache's walk stops after the set of the
 cycle it sees it in (one to three more sets; every attempt clears at least one set) or
 finishes; the sequence then ends without ``fencei_done_o``, and STATUS bit 1 stays 1 until
-then. The I-cache keeps the set after the last one a whole-cache walk cleared (none left when
-it finished). The next ``fence.i`` runs its whole sequence again, the D-cache clean first, so
-that the stores made between the attempts reach Memory before the I-cache is invalidated
-further; its invalidate then resumes after that set (``maint_resume_i``, nothing but the done
-cycle when none is left) if the D-cache's data master has presented no write (``AWVALID``) since
-the clean that preceded the stopped invalidate finished; after any such write it starts again
-at set 0. Why this is enough: every accepted whole-cache invalidate discards the I-cache's
-line-fill buffers, and no line is refilled while a walk runs, so every line that the sets
-already cleared hold at the resume was read from Memory after that earlier clean; the new
-clean finds nothing dirty without presenting a write, so when no write came Memory holds what
-it held then and those lines equal it, and the sets not yet cleared are invalidated by the
-resumed walk. A write between the attempts (the write-back of a store made meanwhile, an
-uncached store, a ``DC_CMD`` clean) could have changed code that such a line holds, so the
-invalidate starts over. The rule covers every ``fence.i`` that comes next, for any code, and
-the stores of this core only: Memory written by another master while the stopped invalidate
-waits is not seen; software that loads code that way invalidates with ``IC_CMD``, which
-always walks every set and leaves nothing to resume. A core reset clears both caches and
-the state kept for the resume. A debug halt abandons ``fence.i`` like an interrupt; memory
-written by the debugger goes through the D-cache and counts as a write. Progress: a stream of
-interrupts that write no Memory between the attempts lets each attempt clear at least one
-more set, so ``fence.i`` completes after at most ``Sets`` attempts of its invalidate (each
-after a whole D-cache clean, itself stopped and resumed per line); handlers that write Memory
-between every two attempts make each invalidate start again, and those attempts are not
-bounded.
+then. The next ``fence.i`` runs its whole sequence again, the D-cache clean first, so that the
+stores made between the attempts reach Memory before the I-cache is invalidated further.
+
+Resumed walks of ``fence.i``. ``ib_cache_ctrl`` keeps a flag: a ``fence.i`` has been abandoned
+since the last ``fence.i`` that completed (set when a running ``fence.i`` sequence loses its
+request, cleared by the done cycle, 0 after reset). The D-cache request resumes
+(``dc_maint_resume_o``, a register held with the request) when it is the re-request of a
+register job's or a ``fence.i``'s walk after the load-store unit's abort stopped it, or the
+first request of a ``fence.i`` sequence while the flag is set; it is fresh for a DC_CMD job's
+first request and for the first ``fence.i`` after a completed one. The I-cache request resumes
+(``ic_maint_resume_o``, decided when the clean finishes and held with the request) for a
+``fence.i`` sequence while the flag is set; an IC_CMD invalidate is always fresh. The data
+master's writes play no part. Each cache keeps a record of its whole-cache walk, a mask of
+the sets a resumed walk must visit: the D-cache's as above, the I-cache's in
+``doc/icache.rst`` ("Maintenance"; every line-fill buffer write into the arrays sets its set's
+bit, no refill is written while a walk runs, and every accepted whole-cache walk discards the
+line-fill buffers).
+
+Why this is enough. A set that is not in the D-cache's mask holds no dirty line; a set that is
+not in the I-cache's mask holds no valid line. The resumed clean therefore leaves no dirty
+line, exactly as a fresh clean would, and the resumed invalidate leaves no line read before
+its own acceptance, which comes after that clean finished, exactly as a fresh invalidate
+would: whatever ran between the attempts (handler stores, uncached stores, another master
+writing Memory, a debugger's writes, DC_CMD and IC_CMD jobs), the ``fence.i`` that completes
+leaves both caches as an uninterrupted one does. A fresh DC_CMD operation replaces the
+D-cache's record (a completed one leaves a clean's record, which a later ``fence.i`` may
+resume; a ``fence.i`` whose record is of another operation runs a fresh clean). A core reset
+clears both caches and the flag: the D-cache has no record until its first whole-cache
+request, the I-cache's walk after reset is a fresh walk of every set. A debug halt abandons
+``fence.i`` like an interrupt.
+
+Bound on the attempts. Every abandoned attempt finishes at least one D-cache set (or one line
+copy) or one I-cache set before it stops. From a fresh start the work is at most Sd + Si set
+visits (the D-cache's sets plus the I-cache's: 256 + 256 on ftl, 64 + 64 on channel); the
+handlers put back only the sets they dirty (D-cache) or into which their fetches refill a line
+(I-cache). If the handlers between two attempts put back at most h sets and every attempt
+finishes at least v > h set visits, ``fence.i`` completes after at most
+1 + ceil((Sd + Si) / (v - h)) attempts. A D-cache set visit takes about four cycles (plus nine
+per dirty line copied, and the final drain of the write-back buffer, which waits for the write
+responses), an I-cache set one cycle. Example (a calculation, not a
+measurement): ftl, handlers that store one cacheable word (h = 1) and attempts of about 900
+cycles that finish at least v = 200 visits give at most 4 attempts. When the interrupts come
+so often, or the handlers dirty or refill so many sets, that an attempt finishes no more
+visits than the handlers put back (v <= h), there is no bound.
 
 Figures
 -------

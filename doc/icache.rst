@@ -23,8 +23,8 @@ ib_icache.sv          lookup and skid registers, port grants, tag and data parit
 ib_icache_port.sv     the arrays' one port: writer and reader priority, write codewords and
                       write injection, the arrays
 ib_icache_arrays.sv   tag and data arrays of every way (``ib_ram_1p``), tag padding
-ib_icache_walk.sv     tag walk after reset and for maintenance, maintenance handshake, parity
-                      invalidation register
+ib_icache_walk.sv     tag walk after reset and for maintenance, its record of the sets to
+                      visit, maintenance handshake, parity invalidation register
 ib_icache_prefetch.sv next-line prefetch chain (probe, allocation, 4 KiB stop)
 ib_icache_way_ctrl.sv record of each way's last failing entry, ways in use (stuck bits)
 ib_icache_tag_cmp.sv  F2 tag parity check and compare, free way, tag read injection
@@ -198,37 +198,50 @@ Maintenance
 refill line is being written into the arrays or waits to be (at most one line per line-fill
 buffer, four cycles each), so that no line write is ever cut short by it. ``MAINT_INVAL`` and
 ``MAINT_FLUSH`` of the whole cache discard every line-fill buffer (its beats are still
-absorbed, it never hits and is never written) and walk every set, clearing all ways (``Sets``
-cycles); of one address they discard its buffer and clear every way of the line's set (one
+absorbed, it never hits and is never written) and walk the sets of the walk record (below),
+clearing all ways (one cycle a set: ``Sets`` cycles for a fresh walk); of one address they
+discard its buffer and clear every way of the line's set (one
 cycle), which may drop other lines of that set too, which is always safe for an instruction
 cache. ``MAINT_CLEAN`` has nothing to do: ``done`` follows in the next cycle. ``maint_done_o``
 pulses in the cycle after the walk's last set. The same walk runs after reset before the first
 request is accepted; ITCM fetches never wait for it.
 
-Stopping and resuming a whole-cache walk (``ib_icache_walk``). ``maint_abort_i`` (a level from
-``ib_cache_ctrl``'s registers) stops a whole-cache maintenance walk after the set of the cycle
-in which it is seen; the walk then pulses ``maint_stopped_o`` in the next cycle instead of
-``maint_done_o``. A walk sees it only from the cycle after its acceptance, so every attempt
-clears at least one set; on the last set it finishes with ``done``. The walk keeps the set
-after the last one a whole-cache walk cleared (``Sets`` when it finished, and after reset). A
-whole-cache request accepted with ``maint_resume_i`` high begins there instead of at set 0, and
-when nothing is left it pulses ``done`` in the next cycle without walking; it discards every
-line-fill buffer either way. No line is written into the arrays while a walk runs (the walk
-owns the port), so the sets that a stopped walk has cleared hold afterwards only lines whose
-reads were issued after its acceptance. When a resume is allowed is ``ib_cache_ctrl``'s rule
-(``doc/dcache.rst``, "Cache-control registers"): only ``fence.i`` resumes, and only if the
-D-cache's data master has written nothing since the clean before the stopped walk.
-``IC_CMD`` and by-address requests always walk their whole range and are never stopped.
+Walk record (``ib_icache_walk``): a mask ``todo_q`` with one bit per set (256 on ftl, 64 on
+channel), "this set must be visited by a resumed walk". A fresh whole-cache walk
+(``maint_resume_i`` low at acceptance) sets every bit; the walk after reset is one too. The
+walk visits the sets whose bit is set in increasing order (the lowest set bit first) and
+clears a set's bit in the cycle its tags are written invalid. A request accepted with
+``maint_resume_i`` high visits the sets still in the mask, in the same order, and when the mask
+is empty pulses ``done`` in the next cycle without walking; it discards every line-fill
+buffer either way. Whenever a refill writes a line block into the arrays (the line-fill
+buffer's write, ``wr_valid`` and ``wr_ready`` in ``ib_icache``), the bit of its set is set. No
+refill is written while a walk runs (``wr_ready`` is low then) and every accepted whole-cache
+walk discards the line-fill buffers. Invariant: a set whose bit is clear holds no valid line.
+Hence a resumed walk that completes leaves no line that was read before its acceptance,
+exactly as a fresh walk does, whatever ran between the attempts. The next set is chosen from
+registers only (the mask without the current set, through ``ib_find_first``, a tree of eight
+levels for 256 sets) and registered. By-address requests neither read nor change the mask.
+
+Stopping a whole-cache walk. ``maint_abort_i`` (a level from ``ib_cache_ctrl``'s registers)
+stops a whole-cache maintenance walk after the set of the cycle in which it is seen; the walk
+then pulses ``maint_stopped_o`` in the next cycle instead of ``maint_done_o``. A walk sees it
+only from the cycle after its acceptance, so every attempt clears at least one set; on the
+last set of the mask it finishes with ``done``. The mask keeps the sets not yet visited. When
+a resume is asked for is ``ib_cache_ctrl``'s rule (``doc/dcache.rst``, "Cache-control
+registers"): only ``fence.i`` resumes, while a ``fence.i`` has been abandoned since the last
+one that completed. ``IC_CMD`` requests are always fresh, and neither they nor by-address
+requests are ever stopped.
 
 fence.i. The load-store unit raises ``fencei_req`` once the store buffer has drained; the
 D-cache's ``ib_cache_ctrl`` cleans the D-cache and then sends the invalidate-all. From the
-acceptance of that request the I-cache takes ``Sets`` + 1 cycles (257 on ftl, 65 on channel)
-to pulse ``done``, after which the frontend is redirected; the first fetch of the new code
+acceptance of that request the I-cache takes one cycle per set of the mask plus one to pulse
+``done`` (``Sets`` + 1 for a fresh walk: 257 on ftl, 65 on channel), after which the frontend is redirected; the first fetch of the new code
 then misses and is answered one AXI read latency plus two cycles later (AR register, beat
 register). An interrupt, NMI or halt does not wait for the invalidate: it abandons the
 ``fence.i``, whose walk is then stopped one to three sets later, and the ``fence.i`` executed
-again after the handler cleans the D-cache again and resumes the walk where it ended, or walks
-every set again when the data master wrote meanwhile (``doc/dcache.rst``). The top-level test
+again after the handler cleans the D-cache again and resumes the walk over the sets it had
+not cleared and those refilled since (``doc/dcache.rst``, "Cache-control registers", also for
+the bound on the attempts). The top-level test
 ``icache_smc`` runs code rewritten by stores after ``fence.i``; ``irq_entry_smc_1`` to ``_3``
 do so across ``fence.i`` attempts abandoned by interrupts whose handlers refill the rewritten
 line, rewrite it again or write other lines of Memory between the attempts.
@@ -270,8 +283,9 @@ image rewritten, an invalidate-all, only new data after it, then lines invalidat
 address, which must give new data), ``throughput`` (the figures
 above). The bench does not stop or resume a walk (``maint_abort_i`` and ``maint_resume_i`` are
 tied low); the top-level tests ``irq_entry_fencei_1`` to ``_3`` abandon ``fence.i`` in its
-invalidate and resume it (on ftl with seed 1: six stops, each resumed), with every retirement
-checked by the reference model, but no project test rewrites code between the attempts. The assertions at the end of each module check the AR handshake, that every R beat
+invalidate and resume it, with every retirement checked by the reference model, and
+``irq_entry_smc_1`` to ``_3`` rewrite and refill code in Memory between the attempts. The
+assertions at the end of each module check the AR handshake, that every R beat
 belongs to an open burst and ``RLAST`` marks its last beat, one buffer per line, one hit way
 per set, one array writer a cycle, and that a response answers an outstanding request.
 

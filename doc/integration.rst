@@ -204,19 +204,30 @@ handler, ``mepc`` pointing at it:
 * ``fence.i`` during the D-cache's clean: the entry does not wait; the cache controller then
   raises the D-cache's ``maint_abort_i`` and the walk stops at its next line boundary (at
   most one line copy, nine cycles with the array port, plus the wait for a free write-back
-  entry) and keeps its set in registers; the handler's first access to the D-cache (cacheable,
-  Uncached or Device memory) waits for that stop, its TCM and peripheral accesses do not; the
-  ``fence.i`` executed after the handler resumes the walk there. Every attempt finishes at least one line, so the
-  walk completes after at most as many attempts as the cache has lines, plus the lines the
-  handlers dirty again in sets already walked;
+  entry); the D-cache keeps the sets still to clean in its walk record. The handler's first
+  access to the D-cache (cacheable, Uncached or Device memory) waits for that stop, its TCM
+  and peripheral accesses do not. The ``fence.i`` executed after the handler resumes the
+  clean: it visits the sets the stopped walk left and those in which a line was made dirty
+  since, and no other;
 * ``fence.i`` during the I-cache's invalidate (requested or running): the entry does not wait;
   the invalidate stops at a set boundary one to three sets later and the sequence gives no
-  done. The ``fence.i`` executed again runs the D-cache clean again (stopped and resumed as
-  above) and then resumes the invalidate where it ended, or starts it again at set 0 when the
-  data master wrote between the attempts (``doc/dcache.rst``, "Cache-control registers").
-  Every attempt clears at least one set, so with handlers that write no Memory the invalidate
-  completes after at most as many attempts as the I-cache has sets; handlers that write
-  Memory between every two attempts restart it each time.
+  done. The ``fence.i`` executed again runs the D-cache clean again (resumed as above: a
+  clean that had finished visits only the sets dirtied since) and then resumes the
+  invalidate over the sets it had not cleared and those into which a fetch refilled a line
+  since (``doc/dcache.rst``, "Cache-control registers"; writes to Memory play no part).
+* Bound on the attempts of such a ``fence.i``: every abandoned attempt finishes at least one
+  D-cache set (or one line copy) or one I-cache set before it stops; from a fresh start the
+  work is at most Sd + Si set visits (the sets of the D-cache plus those of the I-cache: 256
+  + 256 on ftl, 64 + 64 on channel), and the handlers put back only the sets they dirty or
+  refill. If the handlers between two attempts put back at most h sets and every attempt
+  finishes at least v > h set visits, ``fence.i`` completes after at most
+  1 + ceil((Sd + Si) / (v - h)) attempts. A D-cache set takes about four cycles (plus nine per
+  dirty line copied, and the final drain of the write-back buffer, which waits for the write
+  responses), an I-cache set one cycle. For example (a calculation, not a measurement), on
+  ftl with handlers that store one cacheable word (h = 1) and attempts of about 900 cycles
+  that finish at least 200 visits, at most 4 attempts. Interrupts so frequent, or handlers
+  that dirty or refill so many sets, that an attempt finishes no more visits than the
+  handlers put back (v <= h) leave the ``fence.i`` without a bound.
 
 No side effect starts while an interrupt or NMI entry is requested (the load-store unit's
 ``lsu_nonspec`` is low then): an access that would begin after the request is held back,

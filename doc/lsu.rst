@@ -209,11 +209,11 @@ boundary, and waits for the abort to drop. fence.i is a side effect only while
 sequence's done. The entry abandons fence.i at any other time; ``fencei_req_o`` drops, the
 controller stops the running walk (the D-cache's clean at a line boundary, the I-cache's
 invalidate at a set boundary) and the sequence ends unfinished. Executed again after the
-handler, fence.i starts a new sequence whose D-cache walk resumes at the set where a stopped
-one left off and whose I-cache invalidate resumes where the stopped one ended, unless the
-data master wrote meanwhile (``doc/dcache.rst``: every attempt finishes at least one line or
-set). If the interrupt stops waiting before it is taken, the abort drops and the walk
-resumes. ``a_fencei_flush_allowed`` checks that fence.i
+handler, fence.i starts a new sequence whose D-cache clean and I-cache invalidate resume: each
+visits only the sets its walk had left and those that were dirtied (D-cache) or refilled
+(I-cache) since (``doc/dcache.rst``, "Cache-control registers": every attempt finishes at
+least one line or set; the bound on the attempts). If the interrupt stops waiting before it
+is taken, the abort drops and the walk resumes. ``a_fencei_flush_allowed`` checks that fence.i
 is abandoned only where the controller allows it; the controller's ``a_done_with_req`` that
 an abandoned sequence never answers a later fence.i.
 

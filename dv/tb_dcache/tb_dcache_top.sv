@@ -45,6 +45,7 @@ module tb_dcache_top;
   logic           maint_valid;
   ib_maint_req_t  maint_req;
   logic           maint_ready;
+  logic           maint_resume;
   logic           maint_done;
   logic           maint_abort;
   logic           maint_stopped;
@@ -78,6 +79,7 @@ module tb_dcache_top;
     .maint_valid_i     (maint_valid),
     .maint_req_i       (maint_req),
     .maint_ready_o     (maint_ready),
+    .maint_resume_i    (maint_resume),
     .maint_done_o      (maint_done),
     .maint_abort_i     (maint_abort),
     .maint_stopped_o   (maint_stopped),
@@ -99,6 +101,8 @@ module tb_dcache_top;
   ib_maint_req_t  tb_maint_req;
   logic           ctrl_maint_valid;
   ib_maint_req_t  ctrl_maint_req;
+  logic           ctrl_maint_resume;
+  logic           tb_maint_resume;
   logic           sr_valid;
   ib_sysreg_req_t sr_req;
   ib_sysreg_rsp_t sr_rsp;
@@ -113,6 +117,13 @@ module tb_dcache_top;
 
   assign maint_valid = use_ctrl ? ctrl_maint_valid : tb_maint_valid;
   assign maint_req = use_ctrl ? ctrl_maint_req : tb_maint_req;
+  assign maint_resume = use_ctrl ? ctrl_maint_resume : tb_maint_resume;
+
+  // A request on the direct port resumes the walk when the last one stopped.
+  always @(posedge clk) begin
+    if (!rst_n || maint_done) tb_maint_resume <= 1'b0;
+    else if (maint_stopped) tb_maint_resume <= 1'b1;
+  end
 
   ib_cache_ctrl #(
     .Cfg(Cfg)
@@ -127,6 +138,7 @@ module tb_dcache_top;
     .fencei_abandon_ok_o(),
     .dc_maint_valid_o  (ctrl_maint_valid),
     .dc_maint_req_o    (ctrl_maint_req),
+    .dc_maint_resume_o (ctrl_maint_resume),
     .dc_maint_ready_i  (maint_ready),
     .dc_maint_done_i   (maint_done),
     .dc_stopped_i      (maint_stopped),
@@ -139,8 +151,7 @@ module tb_dcache_top;
     .ic_maint_ready_i  (1'b1),
     .ic_maint_done_i   (ic_done),
     .ic_maint_abort_o  (),
-    .ic_maint_stopped_i(1'b0),
-    .dc_axi_aw_valid_i (axi_req.aw_valid)
+    .ic_maint_stopped_i(1'b0)
   );
 
   always @(posedge clk) begin

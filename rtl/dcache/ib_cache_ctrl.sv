@@ -9,10 +9,10 @@
 // it again (it resumes where it stopped), and fence.i does too if its request is still up,
 // else the sequence ends unfinished. fence.i may be abandoned at any time but in its two done
 // cycles (fencei_abandon_ok_o, registers): its running walk is then stopped at a line
-// (dc_maint_abort_o) or set boundary (ic_maint_abort_o), and the next fence.i resumes the
-// I-cache walk where it ended (ic_maint_resume_o) unless the data master presented a write
-// since the clean before it. Command written while a job runs, a write to STATUS, an
-// unmapped offset and any U-mode access: err.
+// (dc_maint_abort_o) or set boundary (ic_maint_abort_o). While a fence.i has been abandoned
+// since the last one completed, fence.i resumes both walks (dc_maint_resume_o,
+// ic_maint_resume_o): each visits the sets its walk left and those dirtied or refilled since.
+// Command written while a job runs, a write to STATUS, an unmapped offset, U-mode: err.
 // Latency: register response in the cycle after the request. Handshakes: system-register
 // bus (one-cycle request, response next cycle); maintenance ports valid/ready with done.
 module ib_cache_ctrl #(
@@ -35,6 +35,7 @@ module ib_cache_ctrl #(
   // ---------------------------------------------------------------- D-cache maintenance
   output logic        dc_maint_valid_o,
   output maint_req_t  dc_maint_req_o,
+  output logic        dc_maint_resume_o,  // with the request: resume the last walk (register)
   input  logic        dc_maint_ready_i,
   input  logic        dc_maint_done_i,
   input  logic        dc_stopped_i,       // pulse: the walk stopped at a line boundary
@@ -48,9 +49,7 @@ module ib_cache_ctrl #(
   input  logic        ic_maint_ready_i,
   input  logic        ic_maint_done_i,
   output logic        ic_maint_abort_o,   // stop the walk of an abandoned fence.i (register)
-  input  logic        ic_maint_stopped_i, // pulse: the walk stopped at a set boundary
-  // ---------------------------------------------------------------- data master writes
-  input  logic        dc_axi_aw_valid_i   // the D-cache's AXI master presents a write
+  input  logic        ic_maint_stopped_i  // pulse: the walk stopped at a set boundary
 );
   import ib_if_pkg::*;
 
@@ -87,9 +86,9 @@ module ib_cache_ctrl #(
   logic         ic_phase;
   logic         ic_end;           // the I-cache walk ends (done or stopped) in this cycle
   logic         ic_abort_q;       // stop the walk: its fence.i has been abandoned
-  logic         ic_written_q;     // a data-master write since this fence.i's clean finished
-  logic         ic_resume_ok_q;   // the next fence.i may resume the I-cache walk
-  logic         ic_resume_q;      // the request of this job resumes the walk
+  logic         fencei_abandoned_q; // a fence.i was abandoned since the last one completed
+  logic         dc_resume_q;      // the D-cache request of this job resumes the walk
+  logic         ic_resume_q;      // the I-cache request of this job resumes the walk
   sysreg_rsp_t  rsp_q;
 
   // ---------------------------------------------------------------- register decode
@@ -195,14 +194,12 @@ module ib_cache_ctrl #(
   // dropped the running walk is stopped: the D-cache's clean at its next line boundary once
   // this attempt has finished a line (dc_abort_q; the D-cache takes no new request before),
   // the I-cache's invalidate after its current set (ic_abort_q); every attempt thereby
-  // finishes at least one line or set. The sequence then ends without done. The fence.i
-  // executed again starts a new sequence, whose D-cache walk resumes where a stopped one left
-  // off and whose I-cache invalidate resumes after the last set cleared (the I-cache keeps
-  // it; nothing is left when that walk ended with done), provided no data-master write came
-  // since the clean that preceded the stopped invalidate (ic_resume_ok_q): lines refilled
-  // meanwhile into sets already cleared were read after that clean, and Memory has not
-  // changed since, so they hold what the new clean left there. Any write (a write-back of a
-  // store made meanwhile, an uncached store) makes the next invalidate start again at set 0.
+  // finishes at least one line or set. The sequence then ends without done. Each cache keeps
+  // a record of its whole-cache walk, the sets still to visit, to which it adds every set it
+  // makes dirty (D-cache) or refills (I-cache) meanwhile, whatever writes Memory. While a
+  // fence.i has been abandoned since the last completed one (fencei_abandoned_q), the
+  // fence.i executed again resumes both walks: each then leaves its cache as a fresh walk
+  // would, and only the sets that the work between the attempts touched are visited again.
   // Every accepted invalidate discards the I-cache's line-fill buffers, so no refill issued
   // before it is written into the arrays.
   assign fencei_lost = fencei_lost_q || !fencei_req_i;
@@ -239,32 +236,36 @@ module ib_cache_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ic_written_q <= 1'b0;
-    end else if (dc_axi_aw_valid_i) begin
-      ic_written_q <= 1'b1;
-    end else if (fencei_ic_start) begin
-      ic_written_q <= 1'b0;
+      fencei_abandoned_q <= 1'b0;
+    end else if (state_q == S_FENCEI_DONE) begin
+      fencei_abandoned_q <= 1'b0;
+    end else if (fencei_q && busy && !fencei_req_i) begin
+      fencei_abandoned_q <= 1'b1;
     end
   end
 
+  // D-cache: a register job's or fence.i's walk requested again after the load-store unit's
+  // abort stopped it resumes; so does the first request of fence.i after an abandoned one.
+  // Decided when the request is raised and held with it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ic_resume_ok_q <= 1'b0;
-    end else if (dc_axi_aw_valid_i) begin
-      ic_resume_ok_q <= 1'b0;
-    end else if (ic_end) begin
-      // Kept only by the invalidate of an abandoned fence.i; a finished fence.i or an
-      // IC_CMD invalidate leaves nothing to resume.
-      ic_resume_ok_q <= fencei_q && fencei_lost && !ic_written_q;
+      dc_resume_q <= 1'b0;
+    end else if (start_fencei) begin
+      dc_resume_q <= fencei_abandoned_q;
+    end else if (start_dc) begin
+      dc_resume_q <= 1'b0;
+    end else if (state_q == S_DC_PAUSE && !(fencei_q && fencei_lost) && !dc_abort_i) begin
+      dc_resume_q <= 1'b1;
     end
   end
 
-  // Decided when the job's invalidate is requested and held with the request.
+  // I-cache: fence.i's invalidate resumes after an abandoned fence.i, decided when its clean
+  // finishes and held with the request; an IC_CMD invalidate is always fresh.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ic_resume_q <= 1'b0;
     end else if (fencei_ic_start) begin
-      ic_resume_q <= ic_resume_ok_q && !dc_axi_aw_valid_i;
+      ic_resume_q <= fencei_abandoned_q;
     end else if (state_q == S_IDLE) begin
       ic_resume_q <= 1'b0;
     end
@@ -290,6 +291,7 @@ module ib_cache_ctrl #(
   assign fencei_done_o = state_q == S_FENCEI_DONE;
   assign dc_maint_valid_o = state_q == S_DC_REQ;
   assign dc_maint_req_o = '{op: dc_op_q, all: 1'b1, addr: '0};
+  assign dc_maint_resume_o = dc_resume_q;
   assign ic_maint_valid_o = state_q == S_IC_REQ;
   assign ic_maint_req_o = '{op: MAINT_INVAL, all: 1'b1, addr: '0};
   assign ic_maint_resume_o = ic_resume_q;
@@ -322,7 +324,8 @@ module ib_cache_ctrl #(
   // verilog_format: off  (keeps the assertions laid out by hand)
   // Maintenance requests held until ready; the sequencer runs one job at a time.
   a_dc_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dc_maint_valid_o && !dc_maint_ready_i |=> dc_maint_valid_o && $stable(dc_maint_req_o));
+    dc_maint_valid_o && !dc_maint_ready_i |=> dc_maint_valid_o && $stable(dc_maint_req_o) &&
+                                              $stable(dc_maint_resume_o));
   a_ic_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ic_maint_valid_o && !ic_maint_ready_i |=> ic_maint_valid_o && $stable(ic_maint_req_o) &&
                                               $stable(ic_maint_resume_o));
@@ -338,6 +341,15 @@ module ib_cache_ctrl #(
     ic_maint_stopped_i |-> state_q == S_IC_WAIT && fencei_q && fencei_lost);
   a_ic_resume_fencei : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ic_maint_valid_o && ic_maint_resume_o |-> fencei_q);
+  // A register job's first D-cache request is fresh; fence.i's first one resumes only after
+  // an abandoned fence.i.
+  a_dc_first_fresh : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_dc |=> !dc_maint_resume_o);
+  a_dc_first_fencei : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_fencei |=> dc_maint_resume_o == $past(fencei_abandoned_q));
+  // The flag is clear after every completed fence.i.
+  a_done_clears_flag : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fencei_done_o |=> !fencei_abandoned_q);
   // verilog_format: on
 `endif
 

@@ -12,7 +12,7 @@
 // the next uncached load of its address that asks for it (reuse). posted_wr_o (a register):
 // an accepted Uncached or Device store has not had its write response yet.
 // Maintenance: cbo.* by line from the LSU; whole-cache clean, flush, invalidate on maint_*,
-// stopped at a line boundary by maint_abort_i and resumed by the next request of the same op.
+// stopped at a line boundary by maint_abort_i, resumed by a request with maint_resume_i.
 // AXI4 data master: refills (WRAP, critical word first), write-backs (INCR), uncached and
 // device single accesses, each source with its own ID. Error events on err_event_o.
 module ib_dcache #(
@@ -38,6 +38,7 @@ module ib_dcache #(
   input  logic                     maint_valid_i,
   input  maint_req_t               maint_req_i,
   output logic                     maint_ready_o,
+  input  logic                     maint_resume_i,    // with the request: resume the walk
   output logic                     maint_done_o,      // pulse: finished
   input  logic                     maint_abort_i,     // stop a walk at a line boundary
   output logic                     maint_stopped_o,   // pulse: the walk stopped, not done
@@ -459,16 +460,12 @@ module ib_dcache #(
   assign axi_req_o.aw.qos = '0;
 
   // ---------------------------------------------------------------- maintenance engine
-  // A line made dirty (store hit, or an install with merged stores), for the progress of a
-  // stopped walk: the lower set when both happen in one cycle.
-  logic dirtied;
-  set_t dirtied_set;
+  // A line made dirty, for the walk record: a store, SC or AMO hit in the lookup stage, and
+  // an MSHR install with merged stores (both can happen in one cycle, in different sets).
   logic lk_dirtied;
   logic inst_dirtied;
   assign lk_dirtied = lk_done && lk_dirty_set;
   assign inst_dirtied = inst_done && inst_dirty;
-  assign dirtied = lk_dirtied || inst_dirtied;
-  assign dirtied_set = (inst_dirtied && (!lk_dirtied || inst_set < s1_set)) ? inst_set : s1_set;
 
   assign pipe_idle = !s1_valid_q && !(|q_valid_q) && !(|mshr_active) && !w2_valid_q;
 
@@ -480,6 +477,7 @@ module ib_dcache #(
     .maint_valid_i(maint_valid_i),
     .maint_req_i  (maint_req_i),
     .maint_ready_o(maint_ready_o),
+    .maint_resume_i(maint_resume_i),
     .maint_done_o (maint_done_o),
     .maint_abort_i(maint_abort_i),
     .stopped_o    (maint_stopped_o),
@@ -498,8 +496,10 @@ module ib_dcache #(
     .arr_gnt_i    (mt_gnt),
     .tag_entry_i  (tag_entry),
     .dirty_i      (dirty_q[mt_set]),
-    .dirtied_i    (dirtied),
-    .dirtied_set_i(dirtied_set),
+    .lk_dirtied_i (lk_dirtied),
+    .lk_dirtied_set_i(s1_set),
+    .inst_dirtied_i(inst_dirtied),
+    .inst_dirtied_set_i(inst_set),
     .dirty_clr_o  (mt_dirty_clr),
     .job_req_o    (mt_job_req),
     .job_line_o   (mt_job_line),

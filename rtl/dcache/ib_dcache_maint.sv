@@ -5,13 +5,16 @@
 // the lookup stage) starts at once, also while a whole-cache request waits. Per set: read the
 // tags of every way, pick the ways that the operation applies to (valid and, for a line, the
 // same tag), copy each dirty one to the write-back buffer, then write the invalid entry into
-// the ways to invalidate (flush, inval, and every way whose tag has a parity error). After
-// the last set it waits until the write-back buffer is empty (done: every dirty line written
-// and answered). maint_abort_i stops a whole-cache walk at its next line boundary once this
-// attempt has finished a line; the set to resume from is kept, and the next request of the
-// same operation starts there (stopped_o pulses instead of done). A killed line operation
-// finishes its line and leaves its write-back to the buffer, without an answer.
-// Latency: about three cycles a set plus the copies. Handshakes: maint_req valid/ready with a
+// the ways to invalidate (flush, inval, and every way whose tag has a parity error). A whole-
+// cache walk visits the sets of todo_q (a bit per set, lowest first): all of them when fresh,
+// with maint_resume_i those left in the record of the same operation; a finished set's bit
+// clears, a line made dirty sets its set's bit (a set outside todo_q holds no dirty line).
+// After the last set it waits until the write-back buffer is empty (done: every dirty line
+// written and answered; the record becomes a clean's). maint_abort_i stops a walk at its next
+// line boundary once this attempt has finished a line (stopped_o pulses instead of done); the
+// set it stopped inside stays in todo_q. A killed line operation finishes its line and leaves
+// its write-back to the buffer, without an answer.
+// Latency: about four cycles a set plus the copies. Handshakes: maint_req valid/ready with a
 // done or stopped pulse; cbo_rsp_o once per cbo_start_i that is not killed.
 module ib_dcache_maint #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
@@ -28,6 +31,7 @@ module ib_dcache_maint #(
   input  logic                           maint_valid_i, // whole-cache (or line) operation
   input  ib_if_pkg::ib_maint_req_t       maint_req_i,
   output logic                           maint_ready_o,
+  input  logic                           maint_resume_i, // with the request: resume the walk
   output logic                           maint_done_o,  // pulse: the operation finished
   input  logic                           maint_abort_i, // stop a walk at a line boundary
   output logic                           stopped_o,     // pulse: the walk stopped, not done
@@ -47,8 +51,10 @@ module ib_dcache_maint #(
   input  logic                           arr_gnt_i,
   input  logic [Ways-1:0][EntryBits-1:0] tag_entry_i,   // one cycle after the read
   input  logic [Ways-1:0]                dirty_i,       // dirty bits of set_o
-  input  logic                           dirtied_i,     // a line of dirtied_set_i became dirty
-  input  logic [SetBits-1:0]             dirtied_set_i,
+  input  logic                           lk_dirtied_i,  // a hit line became dirty (lookup)
+  input  logic [SetBits-1:0]             lk_dirtied_set_i,
+  input  logic                           inst_dirtied_i, // an MSHR installed a dirty line
+  input  logic [SetBits-1:0]             inst_dirtied_set_i,
   output logic                           dirty_clr_o,   // clear the dirty bits of tag_inv_o
   // ---------------------------------------------------------------- copies
   output logic                           job_req_o,
@@ -79,15 +85,15 @@ module ib_dcache_maint #(
     M_DONE
   } state_e;
 
-  localparam int unsigned WalkSetBits = SetBits + 1;  // 0 .. Sets
+  typedef logic [Sets-1:0] set_mask_t;
 
   state_e           state_q;
   logic             attempt_done_q;  // this attempt has finished a line
   logic             job_started_q;   // the buffer has started the current copy
   logic             stopped_q;
-  logic             walk_valid_q;    // a stopped walk can be resumed
-  ib_maint_op_e     walk_op_q;
-  logic [WalkSetBits-1:0] walk_set_q;
+  logic             rec_valid_q;     // todo_q is the record of a whole-cache walk
+  ib_maint_op_e     rec_op_q;        // ... of this operation
+  set_mask_t        todo_q;          // sets a resumed walk of rec_op_q must still visit
   ib_maint_op_e     op_q;
   logic             all_q;
   logic             from_cbo_q;
@@ -153,15 +159,35 @@ module ib_dcache_maint #(
   logic leave_copy;
   logic resume;
   logic resume_drain;
-  logic [SetBits-1:0] resume_set;
+  logic set_done;
+  logic whole_accept;
 
-  assign last_set = !all_q || set_q == SetBits'(Sets - 1);
+  // ---------------------------------------------------------------- next set
+  // From registers only: the lowest set of todo_q other than set_q (while a request waits:
+  // the lowest set of todo_q, where a resumed walk begins).
+  set_mask_t set_bit;
+  set_mask_t todo_rest;
+  logic      next_found;
+  logic [SetBits-1:0] next_set;
+
+  assign set_bit = set_mask_t'(1) << set_q;
+  assign todo_rest = todo_q & ~((state_q == M_WAIT_IDLE) ? '0 : set_bit);
+
+  ib_find_first #(
+    .Width(Sets)
+  ) u_next_set (
+    .bits_i (todo_rest),
+    .found_o(next_found),
+    .idx_o  (next_set)
+  );
+
+  assign last_set = !all_q || !next_found;
   assign stop_walk = all_q && !from_cbo_q && maint_abort_i;
   assign kill_cbo = from_cbo_q && cbo_kill_i;
   assign leave_copy = ((stop_walk && attempt_done_q) || kill_cbo) && !job_started_q;
-  assign resume = maint_req_i.all && walk_valid_q && walk_op_q == maint_req_i.op;
-  assign resume_drain = resume && walk_set_q == WalkSetBits'(Sets);
-  assign resume_set = resume ? walk_set_q[SetBits-1:0] : '0;
+  assign resume = maint_req_i.all && maint_resume_i && rec_valid_q && rec_op_q == maint_req_i.op;
+  assign resume_drain = resume && !next_found;
+  assign set_done = state_q == M_INVAL && (!(|inval_q) || arr_gnt_i);
 
   logic stop_now;
   always_comb begin
@@ -187,6 +213,7 @@ module ib_dcache_maint #(
   assign maint_done_o = state_q == M_DONE && !from_cbo_q;
   assign cbo_rsp_o = state_q == M_DONE && from_cbo_q;
   assign stopped_o = stopped_q;
+  assign whole_accept = maint_ready_o && maint_req_i.all;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,7 +260,13 @@ module ib_dcache_maint #(
             op_q <= maint_req_i.op;
             all_q <= maint_req_i.all;
             from_cbo_q <= 1'b0;
-            set_q <= maint_req_i.all ? resume_set : maint_req_i.addr[OffsetBits+:SetBits];
+            if (!maint_req_i.all) begin
+              set_q <= maint_req_i.addr[OffsetBits+:SetBits];
+            end else if (resume) begin
+              set_q <= next_set;
+            end else begin
+              set_q <= '0;
+            end
             attempt_done_q <= 1'b0;
           end
         end
@@ -270,8 +303,8 @@ module ib_dcache_maint #(
           end
         end
         M_INVAL: begin
-          if (!(|inval_q) || arr_gnt_i) begin
-            set_q <= set_q + 1'b1;
+          if (set_done) begin
+            set_q <= next_set;
             attempt_done_q <= 1'b1;
             if (last_set) begin
               state_q <= M_DRAIN;
@@ -296,30 +329,38 @@ module ib_dcache_maint #(
     end
   end
 
-  // ---------------------------------------------------------------- walk progress
-  // The set a stopped walk resumes from (Sets: only the final drain is left). A line made
-  // dirty meanwhile in a set already walked moves it back to that set, so that the resumed
-  // walk also covers stores done between its attempts.
-  logic [WalkSetBits-1:0] stop_set;
-  always_comb begin
-    stop_set = WalkSetBits'(set_q);
-    if (state_q == M_INVAL) stop_set = WalkSetBits'(set_q) + 1'b1;
-    if (state_q == M_DRAIN) stop_set = WalkSetBits'(Sets);
+  // ---------------------------------------------------------------- walk record
+  // A fresh whole-cache request replaces the record with every set to visit; a set's bit
+  // clears when the walk has copied its dirty ways and written its tags; a line made dirty
+  // (a store, SC or AMO hit in the lookup stage, an MSHR install with merged stores; two sets
+  // in one cycle) sets its set's bit, also while no record is kept. A completed walk of any
+  // operation leaves no dirty line: its record becomes a clean's, of the sets dirtied since.
+  set_mask_t todo_clr;
+  set_mask_t todo_set;
+
+  assign todo_clr = (set_done && all_q && !from_cbo_q) ? set_bit : '0;
+  assign todo_set = (set_mask_t'(lk_dirtied_i) << lk_dirtied_set_i) |
+                    (set_mask_t'(inst_dirtied_i) << inst_dirtied_set_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      todo_q <= '1;
+    end else if (whole_accept && !resume) begin
+      todo_q <= '1;
+    end else begin
+      todo_q <= (todo_q & ~todo_clr) | todo_set;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_valid_q <= 1'b0;
-      walk_op_q <= MAINT_CLEAN;
-      walk_set_q <= '0;
-    end else if (stop_now) begin
-      walk_valid_q <= 1'b1;
-      walk_op_q <= op_q;
-      walk_set_q <= stop_set;
-    end else if (maint_ready_o && maint_req_i.all) begin
-      walk_valid_q <= 1'b0;
-    end else if (walk_valid_q && dirtied_i && WalkSetBits'(dirtied_set_i) < walk_set_q) begin
-      walk_set_q <= WalkSetBits'(dirtied_set_i);
+      rec_valid_q <= 1'b0;
+      rec_op_q <= MAINT_CLEAN;
+    end else if (whole_accept) begin
+      rec_valid_q <= 1'b1;
+      rec_op_q <= maint_req_i.op;
+    end else if (maint_done_o && all_q) begin
+      rec_op_q <= MAINT_CLEAN;
     end
   end
 
@@ -388,6 +429,23 @@ module ib_dcache_maint #(
     stopped_o |-> !maint_done_o && state_q == M_IDLE);
   a_no_copy_left : assert property (@(posedge clk_i) disable iff (!rst_ni)
     stop_now |-> !job_started_q || job_done_i);
+  // A walk stopped before its final drain leaves a set to visit in todo_q.
+  a_stop_leaves_todo : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_now && state_q != M_DRAIN |=> rec_valid_q && (|todo_q));
+  // A resumed request with nothing left in todo_q goes straight to the final drain.
+  a_resume_empty_drain : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    whole_accept && resume_drain |=> state_q == M_DRAIN);
+  // A whole-cache walk reads only sets of todo_q, and the bit of a set it finished is clear.
+  a_walk_in_todo : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == M_TAG_RD && all_q && !from_cbo_q |-> todo_q[set_q]);
+  a_finished_set_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |todo_clr |=> !todo_q[$past(set_q)]);
+  // No line becomes dirty while a whole-cache walk owns the cache.
+  a_no_dirty_in_walk : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    running_o && all_q && !from_cbo_q |-> !lk_dirtied_i && !inst_dirtied_i);
+  // A completed whole-cache walk leaves a clean's record.
+  a_done_clean_record : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    maint_done_o && all_q |=> rec_valid_q && rec_op_q == MAINT_CLEAN);
   // verilog_format: on
 `endif
 

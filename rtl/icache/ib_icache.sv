@@ -16,8 +16,8 @@
 // data block); an error on that entry again before a clean read of it (a stuck bit) disables
 // the way (uncorrected event, way_disabled_o) unless it is the last way in use.
 // A fetch outside the Memory region answers bus_err at once, without a read.
-// Tags are cleared by a walk after reset and by invalidate maintenance (maint_req_*; done, or
-// stopped by maint_abort_i and resumed: ib_icache_walk). ITCM fetches never wait for it.
+// Tags are cleared by the walk after reset and by invalidate maintenance (ib_icache_walk; a
+// stopped walk resumes over the sets refilled since). ITCM fetches never wait for it.
 module ib_icache #(
   parameter ib_pkg::ib_cfg_t Cfg = ib_pkg::IbCfgFtl,
   parameter type req_t = ib_if_pkg::ib_ic_req_t,
@@ -44,7 +44,7 @@ module ib_icache #(
   output logic        maint_req_ready_o,
   output logic        maint_done_o,
   input  logic        maint_abort_i,        // stop a whole-cache walk after its current set
-  input  logic        maint_resume_i,       // whole cache: resume the last walk where it ended
+  input  logic        maint_resume_i,       // whole cache: walk the sets left by the last walk
   output logic        maint_stopped_o,      // pulse: the walk stopped, not done
   // AXI4 instruction master
   output axi_req_t    axi_req_o,
@@ -555,6 +555,8 @@ module ib_icache #(
     .maint_stopped_o     (maint_stopped_o),
     .maint_walk_o        (maint_walk),
     .wr_pending_i        (wr_valid),
+    .line_wr_i           (wr_valid && wr_ready),
+    .line_wr_set_i       (wr_line[SetBits-1:0]),
     .discard_all_o       (discard_all),
     .discard_line_valid_o(discard_line_valid),
     .discard_line_o      (discard_line),

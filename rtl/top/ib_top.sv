@@ -865,6 +865,7 @@ module ib_top #(
   logic           dcache_inject_tag_done;
   logic           dcache_maint_valid;
   ib_maint_req_t  dcache_maint_req;
+  logic           dcache_maint_resume;
   logic           dcache_maint_ready;
   logic           dcache_maint_done;
   logic           dcache_busy;
@@ -892,6 +893,7 @@ module ib_top #(
     .maint_valid_i     (dcache_maint_valid),
     .maint_req_i       (dcache_maint_req),
     .maint_ready_o     (dcache_maint_ready),
+    .maint_resume_i    (dcache_maint_resume),
     .maint_done_o      (dcache_maint_done),
     .maint_abort_i     (dcache_walk_abort),
     .maint_stopped_o   (dcache_maint_stopped),
@@ -921,6 +923,7 @@ module ib_top #(
     .fencei_abandon_ok_o(fencei_abandon_ok),
     .dc_maint_valid_o  (dcache_maint_valid),
     .dc_maint_req_o    (dcache_maint_req),
+    .dc_maint_resume_o (dcache_maint_resume),
     .dc_maint_ready_i  (dcache_maint_ready),
     .dc_maint_done_i   (dcache_maint_done),
     .dc_stopped_i      (dcache_maint_stopped),
@@ -933,9 +936,7 @@ module ib_top #(
     .ic_maint_ready_i  (icache_maint_ready),
     .ic_maint_done_i   (icache_maint_done),
     .ic_maint_abort_o  (icache_maint_abort),
-    .ic_maint_stopped_i(icache_maint_stopped),
-    // Memory may change: the I-cache walk of an abandoned fence.i is then not resumed.
-    .dc_axi_aw_valid_i (dcache_axi_req.aw_valid)
+    .ic_maint_stopped_i(icache_maint_stopped)
   );
 
   assign daxi_awid_o = daxi_req.aw.id;
