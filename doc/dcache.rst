@@ -571,9 +571,10 @@ clean line of its set: loads, a store and an AMO of the clean line answer as usu
 fatal event per lost line although several lookups see it, a load of the lost line that
 finds the error answers ``ecc_err``), ``wr_fatal`` (SLVERR and DECERR on two write-backs and
 two posted stores: four fatal ``ERR_SRC_AXI_WRITE`` events), ``abort`` (six whole-cache
-cleans and flushes stopped by ``maint_abort_i`` at random points and requested again, with
-stores and loads between the attempts, also into sets already walked: memory equals the
-model after each, one done pulse each) and ``kill`` (``cbo.flush`` and ``cbo.clean`` of a dirty
+cleans and flushes stopped by ``maint_abort_i`` at random points and requested again with
+``maint_resume_i``, with stores and loads between the attempts, also into sets already walked,
+which the walk record must put back: memory equals the model after each, one done pulse
+each) and ``kill`` (``cbo.flush`` and ``cbo.clean`` of a dirty
 line killed while they run, then a load of the line; an LR killed while its refill runs, then
 an SC that must fail; an AMO killed in its lookup or in the replay queue, which must have no
 effect). In every test the bench checks ``posted_wr_o`` each cycle against its own count of

@@ -263,9 +263,11 @@ that abandon an Uncached load on its bus and second entries 20 to 70 cycles afte
 ``mret``, while the load executed again waits for its kept read, take 11 cycles.
 
 Measured (``irq_work_mix``, seed 1, 60-cycle data memory, ``make
-build/test/top/<cfg>/irq_work_mix.result``): worst entry 31 cycles on ftl and 37 on channel,
-worst preemption 36 and 21, worst NMI entry 40 and 75 (every pulse gave one entry: 245 on ftl),
-device and peripheral window 37 cycles beyond the accesses on the bus on both. These were not
+build/test/top/<cfg>/irq_work_mix.result``): worst entry 37 cycles on ftl and 38 on channel,
+worst preemption 39 and 40, worst NMI entry 74 and 57 (every pulse gave one entry: 190 on ftl),
+device and peripheral window 37 and 38 cycles beyond the accesses on the bus. The worst NMI
+entry on ftl came behind a device load of the loop's device round (its ``mepc`` after that
+load; found with a print added to a copy of the bench's NMI monitor); the others were not
 traced entry by entry on this tree. Traced on the trees of the two changes that bound the
 entries (each without the other), the ftl entries and preemptions above 20 cycles were requests
 asked for while the NMI handler ran, which wait for its ``mnret``; on channel five main-line
