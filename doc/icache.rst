@@ -235,16 +235,16 @@ requests are ever stopped.
 fence.i. The load-store unit raises ``fencei_req`` once the store buffer has drained; the
 D-cache's ``ib_cache_ctrl`` cleans the D-cache and then sends the invalidate-all. From the
 acceptance of that request the I-cache takes one cycle per set of the mask plus one to pulse
-``done`` (``Sets`` + 1 for a fresh walk: 257 on ftl, 65 on channel), after which the frontend is redirected; the first fetch of the new code
-then misses and is answered one AXI read latency plus two cycles later (AR register, beat
-register). An interrupt, NMI or halt does not wait for the invalidate: it abandons the
-``fence.i``, whose walk is then stopped one to three sets later, and the ``fence.i`` executed
-again after the handler cleans the D-cache again and resumes the walk over the sets it had
-not cleared and those refilled since (``doc/dcache.rst``, "Cache-control registers", also for
-the bound on the attempts). The top-level test
-``icache_smc`` runs code rewritten by stores after ``fence.i``; ``irq_entry_smc_1`` to ``_3``
-do so across ``fence.i`` attempts abandoned by interrupts whose handlers refill the rewritten
-line, rewrite it again or write other lines of Memory between the attempts.
+``done`` (``Sets`` + 1 for a fresh walk: 257 on ftl, 65 on channel), after which the frontend is
+redirected; the first fetch of the new code then misses and is answered one AXI read latency
+plus two cycles later (AR register, beat register). An interrupt, NMI or halt does not wait for
+the invalidate: it abandons the ``fence.i``, whose walk is then stopped one to three sets later,
+and the ``fence.i`` executed again after the handler cleans the D-cache again and resumes the
+walk over the sets it had not cleared and those refilled since (``doc/dcache.rst``,
+"Cache-control registers", also for the bound on the attempts). The top-level test
+``icache_smc`` runs code rewritten by stores after ``fence.i``; ``irq_entry_smc_1`` to ``_3`` do
+so across ``fence.i`` attempts abandoned by interrupts whose handlers refill the rewritten line,
+rewrite it again or write other lines of Memory between the attempts.
 
 Timing
 ------
