@@ -472,6 +472,25 @@ line's neighbour (a refill) or                                inside such a hand
 stores to other lines, drawn at
 random; as ``irq_entry_fencei``,
 64 rounds, seeds 1-3
+The same loop, handlers that run    ``irq_entry_smc_cmd_*``   model (a stale fetch after the
+cache-control jobs between the                                fence.i), self (the new constant
+attempts: a whole D-cache clean                               after each fence.i; 16 or more
+waited for, a flush left running                              entries at the fence.i, each
+(the fence.i executed next waits                              action run), entry, memory,
+behind it), a clean then an                                   bench (a read of the function's
+invalidate, an I-cache invalidate                             line inside such a handler)
+waited for or left running, with
+rewrites and refills of the code's
+line, drawn at random; seeds 1-3
+Two rewritten functions in lines    ``irq_entry_smc_cbo_*``   model (a stale fetch), self
+of two sets across fence.i                                    (both constants after each
+attempts; the handler's body runs                             fence.i; 16 or more entries at
+from Memory (refilled between the                             the fence.i, each action run),
+attempts) and runs cbo.clean,                                 entry, memory, bench
+cbo.flush, cbo.clean then
+cbo.inval on the rewritten lines,
+rewrites both, calls functions in
+eight other sets; seeds 1-3
 Equal priorities pending in one     ``irq_tiebreak``          model (the exact winner), self
 cycle: the lower source number                                (entry order from IVR)
 first, in one group, across groups

@@ -253,6 +253,30 @@ $(foreach c,$(CFGS),$(foreach k,fencei smc,$(BUILD)/sw/$(c)/irq_entry_$(k).elf))
   dv/tests/cases/dcache_test.h
 $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_ARGS_irq_entry_smc_$(s) += +smc_line=80000000 \
   +fencei_gap_max=3000))
+# Self-modifying code in Memory across fence.i attempts whose handlers run cache-control jobs
+# between them (irq_entry_smc_cmd): whole D-cache clean, flush left running, clean then
+# invalidate, I-cache invalidate waited for or left running, with rewrites and refills of the
+# code's line (ib_test_irq_entry, kind 5; +smc_line names that line), on three seeds.
+TESTS_TOP_SMC_CMD := $(foreach s,$(IRQ_ENTRY_SEEDS),irq_entry_smc_cmd_$(s))
+TESTS_TOP += $(TESTS_TOP_SMC_CMD)
+$(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_TEST_irq_entry_smc_cmd_$(s) := irq_entry)\
+  $(eval TB_ELF_irq_entry_smc_cmd_$(s) := irq_entry_smc_cmd)\
+  $(eval TB_ARGS_irq_entry_smc_cmd_$(s) := +daxi_latency=60 +verilator+seed+$(s) \
+  +smc_line=80000000 +fencei_gap_max=3000))
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_smc_cmd.elf): dv/tests/cases/irq_entry.h \
+  dv/tests/cases/dcache_test.h
+# Self-modifying code in two lines of Memory across fence.i attempts whose handlers run from
+# cacheable Memory and run cbo.clean, cbo.flush and cbo.inval on the rewritten lines, with
+# refills of lines in eight other sets (irq_entry_smc_cbo; ib_test_irq_entry, kind 5; +smc_line
+# names the first function's line), on three seeds.
+TESTS_TOP_SMC_CBO := $(foreach s,$(IRQ_ENTRY_SEEDS),irq_entry_smc_cbo_$(s))
+TESTS_TOP += $(TESTS_TOP_SMC_CBO)
+$(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_TEST_irq_entry_smc_cbo_$(s) := irq_entry)\
+  $(eval TB_ELF_irq_entry_smc_cbo_$(s) := irq_entry_smc_cbo)\
+  $(eval TB_ARGS_irq_entry_smc_cbo_$(s) := +daxi_latency=60 +verilator+seed+$(s) \
+  +smc_line=80000000 +fencei_gap_max=3000))
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_smc_cbo.elf): dv/tests/cases/irq_entry.h \
+  dv/tests/cases/dcache_test.h
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood

@@ -1,0 +1,391 @@
+// irq_entry_smc_cbo: self-modifying code in two lines of Memory across fence.i attempts
+// abandoned by interrupts whose handlers run from cacheable Memory and run cbo.* on the
+// rewritten lines (test bench test irq_entry, dv/env/ib_test_irq_entry.sv, kind 5: two
+// requests of irq_i[0] a round at random phases; 60-cycle data memory). smc_fn (with smc_nb,
+// never rewritten, in the first line of .mem_text, the bench's +smc_line) and smc_fn2 (in a
+// line of another set) each return a constant (one "li a0, k"). The loop calls both and checks
+// them against its records, stores a new "li a0, k" over each (dirty D-cache lines), runs
+// fence.i and calls both again: the new constants must come back (a stale fetch is also a
+// model mismatch). The handler's first instructions are in ITCM; when it interrupted the
+// fence.i (mepc at it) it calls h_body, which is in Memory: the I-cache refills its lines
+// between the attempts. h_body draws with a xorshift, each draw from its own bits: a cbo on
+// smc_fn's line (none, cbo.clean, cbo.flush, or cbo.clean then cbo.inval), a rewrite of
+// smc_fn (before or after that cbo) and of smc_fn2 with constants of its own, cbo.flush of
+// smc_fn2's line, a call of smc_nb, and calls of eight functions in lines of eight other sets
+// (more refills between the attempts). cbo.inval only follows a cbo.clean of the same line, so
+// no store is dropped. The end prints the counts and fails unless 16 or more entries came at
+// the fence.i, each action ran and 16 or more rewrites by the loop ran their fence.i to the
+// end. Code = check number.
+#include "dcache_test.h"
+#include "irq_entry.h"
+
+#define ROUNDS 64
+#define LI_A0 0x513
+#define NB_VALUE 0x77
+#define MIN_ABANDONED 16
+#define MIN_ITER 16
+
+// Increments the word at label. Uses t0, t1.
+#define BUMP(label) \
+  la t0, label;     \
+  lw t1, 0(t0);     \
+  addi t1, t1, 1;   \
+  sw t1, 0(t0)
+
+// Fails with code when the word at label is zero. Uses t0, t1.
+#define NONZERO(label, code) \
+  la t0, label;              \
+  lw t1, 0(t0);              \
+  bnez t1, 6f;               \
+  li a0, code;               \
+  j ib_fail;                 \
+6:
+
+// Prints ", <text>0x<word at label>". Uses a0 and the caller-saved registers.
+#define PRINT_COUNT(text, label) \
+  la a0, text;                   \
+  call ib_puts;                  \
+  la t0, label;                  \
+  lw a0, 0(t0);                  \
+  call ib_puthex
+
+// CHECK_EQ for code in Memory, out of a jal's reach of ib_fail (ITCM). Uses t6.
+#define FAR_CHECK_EQ(reg, value, code) \
+  li t6, value;                        \
+  beq reg, t6, 8f;                     \
+  li a0, code;                         \
+  la t6, ib_fail;                      \
+  jr t6;                               \
+8:
+
+// Stores "li a0, value" over the function at fn and records value at rec. Uses t0, t1.
+#define WRITE_LI(value_reg, fn, rec) \
+  la t1, rec;                        \
+  sw value_reg, 0(t1);               \
+  slli t0, value_reg, 20;            \
+  ori t0, t0, LI_A0;                 \
+  la t1, fn;                         \
+  sw t0, 0(t1)
+
+  .data
+  .balign 4
+count: .word 0
+expected: .word 1
+expected2: .word 2
+rnd: .word 0x2545F491
+h_val: .word 0
+n_abandoned: .word 0
+n_clean: .word 0
+n_flush: .word 0
+n_inval: .word 0
+n_rewrites: .word 0
+n_rewrites2: .word 0
+n_flush2: .word 0
+n_calls: .word 0
+n_ladder: .word 0
+n_iter: .word 0
+
+  .section .rodata
+s_head: .string "irq_entry_smc_cbo: loop rounds 0x"
+s_ab: .string ", entries at the fence.i 0x"
+s_cl: .string ", cbo.clean 0x"
+s_fl: .string ", cbo.flush 0x"
+s_in: .string ", cbo.clean and cbo.inval 0x"
+s_rw: .string ", rewrites 0x"
+s_r2: .string ", rewrites of smc_fn2 0x"
+s_f2: .string ", cbo.flush of smc_fn2 0x"
+s_ca: .string ", calls 0x"
+s_la: .string ", calls of the eight 0x"
+s_nl: .string "\n"
+
+  .text
+  .globl main
+main:
+  la s3, smc_fn
+  la s4, expected
+  la s5, expected2
+  li s2, 0
+  ENTRY_IRQ_SETUP(handler)
+  ENTRY_START(ENTRY_KIND_FENCEI, ROUNDS)
+loop:
+  call smc_fn
+  lw t0, 0(s4)
+  CHECK_REGS(a0, t0, 1)
+  call smc_fn2
+  lw t0, 0(s5)
+  CHECK_REGS(a0, t0, 2)
+  addi s2, s2, 1
+  andi t2, s2, 0x1FF
+  WRITE_LI(t2, smc_fn, expected)
+  ori t2, t2, 0x200
+  WRITE_LI(t2, smc_fn2, expected2)
+  .globl smc_fencei
+smc_fencei:
+  fence.i
+  call smc_fn
+  lw t0, 0(s4)
+  CHECK_REGS(a0, t0, 3)
+  call smc_fn2
+  lw t0, 0(s5)
+  CHECK_REGS(a0, t0, 4)
+  la t0, n_iter
+  lw t1, 0(t0)
+  addi t1, t1, 1
+  sw t1, 0(t0)
+  j loop
+
+// The end: one more fence.i with interrupts off, both functions checked once more, the counts
+// printed and checked, the D-cache flushed (memory is compared with the model).
+finish:
+  csrci mstatus, IB_MSTATUS_MIE
+  la t0, count
+  lw t1, 0(t0)
+  CHECK_EQ(t1, 2 * ROUNDS, 5)
+  fence.i
+  call smc_fn
+  lw t0, 0(s4)
+  CHECK_REGS(a0, t0, 6)
+  call smc_fn2
+  lw t0, 0(s5)
+  CHECK_REGS(a0, t0, 7)
+  la a0, s_head
+  call ib_puts
+  la t0, n_iter
+  lw a0, 0(t0)
+  call ib_puthex
+  PRINT_COUNT(s_ab, n_abandoned)
+  PRINT_COUNT(s_cl, n_clean)
+  PRINT_COUNT(s_fl, n_flush)
+  PRINT_COUNT(s_in, n_inval)
+  PRINT_COUNT(s_rw, n_rewrites)
+  PRINT_COUNT(s_r2, n_rewrites2)
+  PRINT_COUNT(s_f2, n_flush2)
+  PRINT_COUNT(s_ca, n_calls)
+  PRINT_COUNT(s_la, n_ladder)
+  la a0, s_nl
+  call ib_puts
+  // The premise: enough fence.i attempts interrupted, each action run at least once, enough
+  // rewrites of the loop through to the end of their fence.i
+  la t0, n_abandoned
+  lw t1, 0(t0)
+  li t2, MIN_ABANDONED
+  bgeu t1, t2, 1f
+  li a0, 8
+  j ib_fail
+1:
+  NONZERO(n_clean, 9)
+  NONZERO(n_flush, 10)
+  NONZERO(n_inval, 11)
+  NONZERO(n_rewrites, 12)
+  NONZERO(n_rewrites2, 13)
+  NONZERO(n_flush2, 14)
+  NONZERO(n_calls, 15)
+  NONZERO(n_ladder, 16)
+  la t0, n_iter
+  lw t1, 0(t0)
+  li t2, MIN_ITER
+  bgeu t1, t2, 1f
+  li a0, 17
+  j ib_fail
+1:
+  DC_FLUSH_ALL
+  TEST_PASS
+
+// The controller handler of source 0 (ITCM): counts the entry (the last one returns to
+// finish); at the fence.i it calls h_body (Memory).
+  .balign 4
+handler:
+  addi sp, sp, -32
+  sw t0, 0(sp)
+  sw t1, 4(sp)
+  sw t2, 8(sp)
+  sw t3, 12(sp)
+  sw t6, 16(sp)
+  sw a0, 20(sp)
+  sw ra, 24(sp)
+  la t1, count
+  lw t0, 0(t1)
+  addi t0, t0, 1
+  sw t0, 0(t1)
+  addi t0, t0, -(2 * ROUNDS)
+  bnez t0, 1f
+  la t0, finish
+  csrw mepc, t0
+  j 9f
+1:
+  csrr t0, mepc
+  la t1, smc_fencei
+  bne t0, t1, 9f
+  call h_body
+9:
+  lw ra, 24(sp)
+  lw a0, 20(sp)
+  lw t6, 16(sp)
+  lw t3, 12(sp)
+  lw t2, 8(sp)
+  lw t1, 4(sp)
+  lw t0, 0(sp)
+  addi sp, sp, 32
+  mret
+
+// smc_fn and its never-rewritten neighbour smc_nb share one 32-byte line of Memory, the first
+// of .mem_text (0x8000_0000, the bench's +smc_line). smc_fn2 and the eight functions each have
+// a line of their own, 256 bytes apart (eight sets apart); h_body follows them.
+  .section .mem_text, "ax", @progbits
+  .option push
+  .option norvc
+  .option norelax
+  .balign 32
+  .globl smc_fn
+smc_fn:
+  li a0, 1
+  ret
+  .globl smc_nb
+smc_nb:
+  li a0, NB_VALUE
+  ret
+  .balign 256
+  .globl smc_fn2
+smc_fn2:
+  li a0, 2
+  ret
+  .balign 256
+ladder_0:
+  li a0, 0
+  ret
+  .balign 256
+ladder_1:
+  li a0, 1
+  ret
+  .balign 256
+ladder_2:
+  li a0, 2
+  ret
+  .balign 256
+ladder_3:
+  li a0, 3
+  ret
+  .balign 256
+ladder_4:
+  li a0, 4
+  ret
+  .balign 256
+ladder_5:
+  li a0, 5
+  ret
+  .balign 256
+ladder_6:
+  li a0, 6
+  ret
+  .balign 256
+ladder_7:
+  li a0, 7
+  ret
+  .option pop
+
+// A handler rewrite: smc_fn returns 0x400 | n (never a constant of the loop's, 0 to 0x3FF).
+// Uses t0, t1, t2.
+#define REWRITE                    \
+  la t1, h_val;                    \
+  lw t2, 0(t1);                    \
+  addi t2, t2, 1;                  \
+  sw t2, 0(t1);                    \
+  andi t2, t2, 0x3FF;              \
+  ori t2, t2, 0x400;               \
+  WRITE_LI(t2, smc_fn, expected);  \
+  BUMP(n_rewrites)
+
+// The body of the handler at the fence.i, in cacheable Memory (its lines are refilled between
+// the attempts). Uses t0 to t3, t6, a0; saves ra. t3 holds the draw.
+  .balign 256
+h_body:
+  addi sp, sp, -16
+  sw ra, 0(sp)
+  BUMP(n_abandoned)
+  // xorshift32 draw
+  la t1, rnd
+  lw t0, 0(t1)
+  slli t2, t0, 13
+  xor t0, t0, t2
+  srli t2, t0, 17
+  xor t0, t0, t2
+  slli t2, t0, 5
+  xor t0, t0, t2
+  sw t0, 0(t1)
+  mv t3, t0
+  // Bits [3:2] = 3: rewrite smc_fn before the cbo
+  andi t0, t3, 0xC
+  li t1, 0xC
+  bne t0, t1, 2f
+  REWRITE
+2:
+  // Bits [1:0]: the cbo on smc_fn's line
+  la t2, smc_fn
+  andi t0, t3, 3
+  beqz t0, 4f
+  li t1, 1
+  bne t0, t1, 3f
+  cbo.clean (t2)
+  BUMP(n_clean)
+  j 4f
+3:
+  li t1, 2
+  bne t0, t1, 3f
+  cbo.flush (t2)
+  BUMP(n_flush)
+  j 4f
+3:
+  cbo.clean (t2)
+  cbo.inval (t2)
+  BUMP(n_inval)
+4:
+  // Bits [3:2] = 1: rewrite smc_fn after the cbo
+  andi t0, t3, 0xC
+  li t1, 0x4
+  bne t0, t1, 2f
+  REWRITE
+2:
+  // Bit 4: rewrite smc_fn2 with 0x400 | n (the loop's constants for it are 0x200 to 0x3FF)
+  andi t0, t3, 0x10
+  beqz t0, 2f
+  la t1, h_val
+  lw t2, 0(t1)
+  addi t2, t2, 1
+  sw t2, 0(t1)
+  andi t2, t2, 0x3FF
+  ori t2, t2, 0x400
+  WRITE_LI(t2, smc_fn2, expected2)
+  BUMP(n_rewrites2)
+2:
+  // Bit 5: cbo.flush of smc_fn2's line
+  andi t0, t3, 0x20
+  beqz t0, 2f
+  la t2, smc_fn2
+  cbo.flush (t2)
+  BUMP(n_flush2)
+2:
+  // Bit 6: call the neighbour in smc_fn's line
+  andi t0, t3, 0x40
+  beqz t0, 2f
+  call smc_nb
+  FAR_CHECK_EQ(a0, NB_VALUE, 18)
+  BUMP(n_calls)
+2:
+  // Bit 7: call the eight functions of other sets
+  andi t0, t3, 0x80
+  beqz t0, 2f
+  call ladder_0
+  call ladder_1
+  call ladder_2
+  call ladder_3
+  call ladder_4
+  call ladder_5
+  call ladder_6
+  call ladder_7
+  FAR_CHECK_EQ(a0, 7, 19)
+  BUMP(n_ladder)
+2:
+  lw ra, 0(sp)
+  addi sp, sp, 16
+  ret
+
