@@ -494,16 +494,17 @@ Memory; 60-cycle data memory                                  every request ente
                                                               within 20 cycles; handlers
                                                               within the 80 cycles v assumes;
                                                               the loop's count), model, memory
-``irq_entry_smc``'s loop, handlers ``irq_entry_smc_cmd_*``   model (a stale fetch after the
-that run cache-control jobs between                           fence.i), self (the new constant
-the attempts: a whole D-cache clean                           after each fence.i; 16 or more
-waited for, a flush left running                              entries at the fence.i, each
-(the fence.i executed next waits                              action run), entry, memory,
-behind it), a clean then an                                   bench (a read of the function's
-invalidate, an I-cache invalidate                             line inside such a handler)
-waited for or left running, with
-rewrites and refills of the code's
-line, drawn at random; seeds 1-3
+The loop of ``irq_entry_smc``;      ``irq_entry_smc_cmd_*``   model (a stale fetch after the
+handlers that run cache-control                               fence.i), self (the new constant
+jobs between the attempts: a whole                            after each fence.i; 16 or more
+D-cache clean waited for, a flush                             entries at the fence.i, each
+left running (the fence.i executed                            action run), entry, memory,
+next waits behind it), a clean then                           bench (a read of the function's
+an invalidate, an I-cache                                     line inside such a handler)
+invalidate waited for or left
+running, with rewrites and refills
+of the code's line, drawn at
+random; seeds 1-3
 Two rewritten functions in lines    ``irq_entry_smc_cbo_*``   model (a stale fetch), self
 of two sets across fence.i                                    (both constants after each
 attempts; the handler's body runs                             fence.i; 16 or more entries at
