@@ -360,7 +360,8 @@ Maintenance
   ``maint_ready_o`` stays low until it has stopped. By the invariant, a resumed walk that
   completes leaves no dirty line, as a fresh one would, whatever ran between the attempts
   (stores, uncached stores, ``cbo.*``, another master writing Memory). Forward progress: every
-  attempt finishes at least one line copy or one set before it can stop, and between
+  attempt finishes at least one line copy or one set before it can stop (one stopped in the
+  final drain has no set left: its write-backs complete in the buffer), and between
   attempts only the sets in which a line was made dirty are put back, so a walk requested
   again after each stop completes after at most as many attempts as it has set visits and
   line copies to do: the sets of the mask plus its dirty lines, counting those made dirty
@@ -501,18 +502,19 @@ request, the I-cache's walk after reset is a fresh walk of every set. A debug ha
 ``fence.i`` like an interrupt.
 
 Bound on the attempts. Every abandoned attempt finishes at least one D-cache set (or one line
-copy) or one I-cache set before it stops. From a fresh start the work is at most Sd + Si set
-visits (the D-cache's sets plus the I-cache's: 256 + 256 on ftl, 64 + 64 on channel); the
-handlers put back only the sets they dirty (D-cache) or into which their fetches refill a line
-(I-cache). If the handlers between two attempts put back at most h sets and every attempt
-finishes at least v > h set visits, ``fence.i`` completes after at most
+copy) or one I-cache set before it stops, or stops in the D-cache's final drain, where no set
+is left and the write-backs it waited for complete in the buffer. From a fresh start the work
+is at most Sd + Si set visits (the D-cache's sets plus the I-cache's: 256 + 256 on ftl, 64 + 64
+on channel); the handlers put back only the sets they dirty (D-cache) or into which their
+fetches refill a line (I-cache). If the handlers between two attempts put back at most h sets
+and every attempt finishes at least v > h set visits, ``fence.i`` completes after at most
 1 + ceil((Sd + Si) / (v - h)) attempts. A D-cache set visit takes about four cycles (plus nine
 per dirty line copied, and the final drain of the write-back buffer, which waits for the write
-responses), an I-cache set one cycle. Example (a calculation, not a
-measurement): ftl, handlers that store one cacheable word (h = 1) and attempts of about 900
-cycles that finish at least v = 200 visits give at most 4 attempts. When the interrupts come
-so often, or the handlers dirty or refill so many sets, that an attempt finishes no more
-visits than the handlers put back (v <= h), there is no bound.
+responses), an I-cache set one cycle. Example (a calculation, not a measurement): ftl, handlers
+that store one cacheable word (h = 1) and attempts of about 900 cycles that finish at least
+v = 200 visits give at most 4 attempts. When the interrupts come so often, or the handlers
+dirty or refill so many sets, that an attempt finishes no more visits than the handlers put
+back (v <= h), there is no bound.
 
 Figures
 -------

@@ -216,18 +216,19 @@ handler, ``mepc`` pointing at it:
   invalidate over the sets it had not cleared and those into which a fetch refilled a line
   since (``doc/dcache.rst``, "Cache-control registers"; writes to Memory play no part).
 * Bound on the attempts of such a ``fence.i``: every abandoned attempt finishes at least one
-  D-cache set (or one line copy) or one I-cache set before it stops; from a fresh start the
-  work is at most Sd + Si set visits (the sets of the D-cache plus those of the I-cache: 256
-  + 256 on ftl, 64 + 64 on channel), and the handlers put back only the sets they dirty or
-  refill. If the handlers between two attempts put back at most h sets and every attempt
-  finishes at least v > h set visits, ``fence.i`` completes after at most
+  D-cache set (or one line copy) or one I-cache set before it stops, or stops in the D-cache's
+  final drain, where no set is left and the write-backs complete in the buffer; from a fresh
+  start the work is at most Sd + Si set visits (the sets of the D-cache plus those of the
+  I-cache: 256 + 256 on ftl, 64 + 64 on channel), and the handlers put back only the sets they
+  dirty or refill. If the handlers between two attempts put back at most h sets and every
+  attempt finishes at least v > h set visits, ``fence.i`` completes after at most
   1 + ceil((Sd + Si) / (v - h)) attempts. A D-cache set takes about four cycles (plus nine per
   dirty line copied, and the final drain of the write-back buffer, which waits for the write
-  responses), an I-cache set one cycle. For example (a calculation, not a measurement), on
-  ftl with handlers that store one cacheable word (h = 1) and attempts of about 900 cycles
-  that finish at least 200 visits, at most 4 attempts. Interrupts so frequent, or handlers
-  that dirty or refill so many sets, that an attempt finishes no more visits than the
-  handlers put back (v <= h) leave the ``fence.i`` without a bound.
+  responses), an I-cache set one cycle. For example (a calculation, not a measurement), on ftl
+  with handlers that store one cacheable word (h = 1) and attempts of about 900 cycles that
+  finish at least 200 visits, at most 4 attempts. Interrupts so frequent, or handlers that
+  dirty or refill so many sets, that an attempt finishes no more visits than the handlers put
+  back (v <= h) leave the ``fence.i`` without a bound.
 
 No side effect starts while an interrupt or NMI entry is requested (the load-store unit's
 ``lsu_nonspec`` is low then): an access that would begin after the request is held back,

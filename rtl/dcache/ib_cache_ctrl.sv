@@ -194,9 +194,10 @@ module ib_cache_ctrl #(
   // dropped the running walk is stopped: the D-cache's clean at its next line boundary once
   // this attempt has finished a line (dc_abort_q; the D-cache takes no new request before),
   // the I-cache's invalidate after its current set (ic_abort_q); every attempt thereby
-  // finishes at least one line or set. The sequence then ends without done. Each cache keeps
-  // a record of its whole-cache walk, the sets still to visit, to which it adds every set it
-  // makes dirty (D-cache) or refills (I-cache) meanwhile, whatever writes Memory. While a
+  // finishes at least one line or set, or stops in the D-cache's final drain with no set left
+  // (its write-backs complete in the buffer). The sequence then ends without done. Each cache
+  // keeps a record of its whole-cache walk, the sets still to visit, to which it adds every set
+  // it makes dirty (D-cache) or refills (I-cache) meanwhile, whatever writes Memory. While a
   // fence.i has been abandoned since the last completed one (fencei_abandoned_q), the
   // fence.i executed again resumes both walks: each then leaves its cache as a fresh walk
   // would, and only the sets that the work between the attempts touched are visited again.

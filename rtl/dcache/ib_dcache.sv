@@ -855,6 +855,14 @@ module ib_dcache #(
   // A line is not written back while it is still valid and dirty in the arrays.
   a_stop_or_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(maint_done_o && maint_stopped_o));
+  // The walk record's invariant (ib_dcache_maint): a set outside its mask holds no dirty line,
+  // so a resumed clean that completes leaves no dirty line, as a fresh one would.
+  logic [Sets-1:0] set_dirty;
+  always_comb begin
+    for (int s = 0; s < Sets; s++) set_dirty[s] = |dirty_q[s];
+  end
+  a_dirty_in_todo : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (set_dirty & ~u_maint.todo_q) == '0);
   // verilog_format: on
 `endif
 

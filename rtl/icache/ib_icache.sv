@@ -736,6 +736,21 @@ module ib_icache #(
   // A refill is allocated into a way in use.
   a_alloc_way_en : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                     alloc_valid && alloc_ready |-> way_en_q[alloc_way]);
+  // The walk record's invariant (ib_icache_walk): a set outside its mask holds no valid line,
+  // so a resumed invalidate that completes leaves no line, as a fresh one would.
+  // valid_set_q: a valid tag entry was written into the set at the array port since a walk
+  // last cleared all its ways (every set, until the walk after reset).
+  logic [Sets-1:0] valid_set_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_set_q <= '1;
+    end else begin
+      if (walk_active_q) valid_set_q[walk_set_q] <= 1'b0;
+      if (u_port.tag_we && u_port.tag_wdata[TagBits]) valid_set_q[u_port.tag_addr] <= 1'b1;
+    end
+  end
+  a_valid_in_todo : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                     (valid_set_q & ~u_walk.todo_q) == '0);
   // verilog_format: on
 `endif
 
