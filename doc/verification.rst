@@ -316,7 +316,9 @@ the configurations the product instantiates: ``ib_fifo`` (Depth 3, with and with
 fall-through), ``ib_arb_rr`` (N = 16, as the fault collector's event queue has it, and 8, 4
 and 3), the TCM bank arbiter ``ib_tcm_bank_arb`` (4 banks for ftl, 2 for channel, starvation
 limit 3, as ``ib_tcm`` has it) and the store buffer ``ib_store_buffer`` (4 entries for ftl, 2
-for channel, as ``ib_lsu`` has it), each in SymbiYosys prove mode with ``abc pdr``; the new
+for channel, as ``ib_lsu`` has it) and the lowest-set-bit finder ``ib_find_first`` (Width 256
+and 64, the set counts of the ftl and channel caches' walk records, and 2), each in SymbiYosys
+prove mode with ``abc pdr``; the new
 harnesses also have cover tasks (``mode cover``, ``smtbmc yices``) that must reach every cover
 statement, so that no proof holds for want of a reachable state (``build/formal/<cell>.result``
 is ``PASS`` only when every prove task proved and every cover task reached all its covers).
@@ -325,7 +327,7 @@ The proof front end takes one clocked expression per property, so each harness p
 rules. The same properties are written again as concurrent SVA (``s_*``, with ``disable iff``,
 ``|->``, ``|=>``, ``##1`` and ``$stable``) at the end of each harness, in its ```ifndef
 SYNTHESIS`` part (the proofs read with ``-DSYNTHESIS``), and ``dv/formal/tb_formal_sim.sv``
-runs all twelve proved configurations in Verilator (``--assert``, ``-Wall``) with random inputs
+runs all fifteen proved configurations in Verilator (``--assert``, ``-Wall``) with random inputs
 and a reset about every 1,000 cycles for 200,000 cycles; ``build/formal/tb_formal_sim.result``
 is part of ``make formal``. The cells' own concurrent assertions run there too. The harnesses
 keep their inputs legal by construction (a held core request, a commit only of a buffered
@@ -374,6 +376,16 @@ Where each property is (``dv/formal``, the harness file named after the cell):
    ``c_drain_after_wrap``, ``c_drain_after_flush``, ``c_drain_enq_commit`` (4 entries only: with
    2, a drain and a commit in one cycle leave no free entry). Forwarding is not part of the
    proof.
+``ib_find_first_formal.sv``
+   A free vector and a reference scan from the top bit down (the last set bit it meets is the
+   lowest). Proved at Width 256, 64 and 2: ``a_found`` (``found_o`` is the OR of the vector),
+   ``a_idx_set`` (when found, the bit at ``idx_o`` is set), ``a_idx_lowest`` (no bit below it is
+   set), ``a_idx_model`` (``idx_o`` is the scan's). Concurrent SVA: ``s_found``,
+   ``s_not_found``, ``s_idx_set``, ``s_idx_lowest``, ``s_idx_model`` (each ``|->``); the
+   simulation draws empty vectors, one bit, random bits above a random position and dense
+   vectors, a quarter each. Covers (each width): ``c_empty``, ``c_top_only``,
+   ``c_bottom_all``, ``c_upper_half``. The cell is combinational: its own assertions are
+   immediate ones, and the clock of the harness only samples the properties.
 
 ``ib_credit_counter`` was instantiated nowhere in the design: it and its proof and unit bench
 are gone from the repository.
@@ -383,7 +395,10 @@ changed: the TCM arbiter without the refused core request's claim
 (``core_prio = {Banks{core_prio_all}}``: ``a_core_third_cycle`` fails in 4 and 5 steps), the
 store buffer whose commit pointer jumps to the head on a drain (``a_drain_order`` fails), and
 the round-robin arbiter whose priority moves past the grant only (``~gnt_o``:
-``a_gnt_model`` fails at N = 16 and 8).
+``a_gnt_model`` fails at N = 16 and 8), and the find-first tree whose select prefers the upper
+half (``found_hi ? {1'b1, idx_hi} : {1'b0, idx_lo}``: ``a_idx_lowest`` and ``a_idx_model`` fail
+at Width 256 and 64, Width 2 has no split; in ``tb_formal_sim`` the harness's ``s_idx_lowest``
+and ``s_idx_model`` fail beside the cell's own assertions).
 
 The unit benches of the same cells (``dv/tb_common/tb_fifo_check.sv``, ``tb_arb_check.sv``)
 compare the cells with reference queues in procedural code every cycle; they hold no
@@ -392,6 +407,9 @@ concurrent SVA of their own, and the concurrent forms of the proved properties a
 
 Measured with ``make formal``: every proof ``PASS`` (15 tasks: 11 prove, 4 cover) and
 ``PASS tb_formal_sim``; wall clock 195 s (``make formal``, serial, on the shared machine).
+That run predates ``ib_find_first``, whose proof was run alone: ``make -f dv/formal/formal.mk
+build/formal/ib_find_first.result`` gives ``PASS ib_find_first`` (6 tasks: 3 prove, 3 cover,
+each under 10 s), and ``build/formal/tb_formal_sim.result`` with its three harnesses ``PASS``.
 
 ``make coverage``
 ~~~~~~~~~~~~~~~~~

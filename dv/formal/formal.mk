@@ -1,12 +1,13 @@
 # SymbiYosys proofs of control blocks at the configurations the product instantiates (the
 # common FIFO and round-robin arbiter, the TCM bank arbiter's core wait bound, the store
-# buffer's drain order). From the repository root:
+# buffer's drain order, the lowest-set-bit finder of the caches' walk records). From the
+# repository root:
 #   make -f dv/formal/formal.mk build/formal/<cell>.result     (or make formal: every result)
 # Each runs every task of dv/formal/<cell>.sby in prove mode under $(BUILD)/formal/ and writes
 # "PASS <cell>" when every task proved (prove tasks) or reached every cover statement (cover
 # tasks), else "FAIL <cell>" with the task statuses (a failed, undecided, timed-out or crashed
 # proof, or an unreached cover, is a failure).
-FORMAL_COMMON := ib_fifo ib_arb_rr ib_tcm_bank_arb ib_store_buffer
+FORMAL_COMMON := ib_fifo ib_arb_rr ib_tcm_bank_arb ib_store_buffer ib_find_first
 VERILATOR ?= verilator
 
 BUILD ?= build
@@ -38,8 +39,9 @@ $(FORMAL_OUT)/%.result: FORCE
 FORMAL_SIM_VFLAGS := --binary --assert --timing -Wall -Wno-SYNCASYNCNET -Wno-PROCASSINIT \
   -Wno-CMPCONST --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2
 FORMAL_SIM_FILES := rtl/common/ib_fifo.sv rtl/common/ib_arb_rr.sv rtl/tcm/ib_tcm_bank_arb.sv \
-  rtl/lsu/ib_store_buffer.sv dv/formal/ib_fifo_formal.sv dv/formal/ib_arb_rr_formal.sv \
-  dv/formal/ib_tcm_bank_arb_formal.sv dv/formal/ib_store_buffer_formal.sv \
+  rtl/lsu/ib_store_buffer.sv rtl/common/ib_find_first.sv dv/formal/ib_fifo_formal.sv \
+  dv/formal/ib_arb_rr_formal.sv dv/formal/ib_tcm_bank_arb_formal.sv \
+  dv/formal/ib_store_buffer_formal.sv dv/formal/ib_find_first_formal.sv \
   dv/formal/tb_formal_sim.sv
 FORMAL_RESULTS += $(FORMAL_OUT)/tb_formal_sim.result
 

@@ -2,11 +2,14 @@
 //
 // Instantiates every configuration that the .sby files prove (ib_fifo_formal with and without
 // fall-through, ib_arb_rr_formal with N = 16, 8, 4 and 3, ib_tcm_bank_arb_formal with 4 and 2
-// banks, ib_store_buffer_formal with 4 and 2 entries) and drives their free inputs with
+// banks, ib_store_buffer_formal with 4 and 2 entries, ib_find_first_formal with 256, 64 and 2
+// bits) and drives their free inputs with
 // $urandom draws after each rising edge, with a reset now and then. The harnesses' properties
 // run as concurrent SVA (their `ifndef SYNTHESIS part), beside the cells' own; a failed
 // assertion stops the run with an error. The harnesses keep their inputs legal themselves
-// (held core requests, commits only of buffered stores), so every draw is free.
+// (held core requests, commits only of buffered stores), so every draw is free. The vectors of
+// the find-first harnesses are drawn sparse as often as dense (empty, one bit, or random bits
+// above a random position), so that the lowest set bit falls anywhere, not only near bit 0.
 // Prints PASS tb_formal_sim after Cycles cycles.
 module tb_formal_sim #(
   parameter int unsigned Cycles = 200000
@@ -28,6 +31,9 @@ module tb_formal_sim #(
   logic [1:0]  tarb_enable;
   logic [27:0] sb4_in;       // free inputs of the 4-entry store buffer harness
   logic [27:0] sb2_in;       // and of the 2-entry one
+  logic [255:0] ff256_vec;   // vectors of the find-first harnesses
+  logic [63:0]  ff64_vec;
+  logic [1:0]   ff2_vec;
 
   initial begin
     clk = 1'b0;
@@ -178,6 +184,48 @@ module tb_formal_sim #(
     .fwd_be_i     (sb2_in[27:24])
   );
 
+  ib_find_first_formal #(
+    .Width(256)
+  ) u_ff256 (
+    .clk_i(clk),
+    .vec_i(ff256_vec)
+  );
+
+  ib_find_first_formal #(
+    .Width(64)
+  ) u_ff64 (
+    .clk_i(clk),
+    .vec_i(ff64_vec)
+  );
+
+  ib_find_first_formal #(
+    .Width(2)
+  ) u_ff2 (
+    .clk_i(clk),
+    .vec_i(ff2_vec)
+  );
+
+  // A vector of Bits (at most 256) low bits: empty, one bit, random bits above a random
+  // position, or dense random bits, each a quarter of the draws.
+  function automatic logic [255:0] draw_vec(int unsigned bits);
+    logic [255:0] dense;
+    logic [255:0] above;
+    int unsigned pos;
+    int unsigned kind;
+    for (int w = 0; w < 8; w++) begin
+      dense[32*w+:32] = $urandom;
+    end
+    pos = $urandom_range(0, bits - 1);
+    above = ~((256'(1) << pos) - 256'(1));
+    kind = $urandom_range(0, 3);
+    case (kind)
+      0: draw_vec = '0;
+      1: draw_vec = 256'(1) << pos;
+      2: draw_vec = (dense & above & (dense >> 7)) | (256'(1) << pos);
+      default: draw_vec = dense;
+    endcase
+  endfunction
+
   task automatic draw();
     fifo_flush = {$urandom_range(0, 31) == 0, $urandom_range(0, 31) == 0};
     fifo_valid = 2'($urandom);
@@ -195,6 +243,9 @@ module tb_formal_sim #(
     tarb_enable = {$urandom_range(0, 15) == 0, $urandom_range(0, 15) == 0};
     sb4_in = 28'($urandom);
     sb2_in = 28'($urandom);
+    ff256_vec = draw_vec(256);
+    ff64_vec = 64'(draw_vec(64));
+    ff2_vec = 2'(draw_vec(2));
   endtask
 
   initial begin
