@@ -281,8 +281,19 @@ read: its way out of use), ``prefetch_page`` (demand misses in the last lines of
 page: no line read past its end before the next page is fetched), ``maint`` (the
 image rewritten, an invalidate-all, only new data after it, then lines invalidated by
 address, which must give new data), ``throughput`` (the figures
-above). The bench does not stop or resume a walk (``maint_abort_i`` and ``maint_resume_i`` are
-tied low); the top-level tests ``irq_entry_fencei_1`` to ``_3`` abandon ``fence.i`` in its
+above), ``walk_resume`` (eight rounds of random fetches, a fresh invalidate-all stopped by
+``maint_abort_i`` after a random number of cycles, refills into sets already cleared and into
+sets not yet reached, up to two resumed attempts stopped again with refills between them, and
+a last request, resumed or in every fourth round fresh, run to its done with the image
+rewritten before it: then every fetch must answer the new image and every line that memory
+served since the last completed walk must be read again; after that, a resume following the
+completed walk, a resume with nothing to do, which must be done in the next cycle without
+clearing a set (also right after reset), and a resume after refills into a few sets. Monitors
+of the walk's set and of the arrays' refill writes check each attempt against a model of the
+walk record: sets cleared in increasing order, none outside the record, every set of the
+record cleared by a walk that completes and none below the set of a stop skipped, no refill
+written during a walk, one cycle a set). The top-level tests ``irq_entry_fencei_1`` to ``_3``
+abandon ``fence.i`` in its
 invalidate and resume it, with every retirement checked by the reference model, and
 ``irq_entry_smc_1`` to ``_3`` rewrite and refill code in Memory between the attempts. The
 assertions at the end of each module check the AR handshake, that every R beat

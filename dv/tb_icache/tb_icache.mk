@@ -1,7 +1,8 @@
 # Smoke bench of the I-cache (ib_icache): one Verilator build per configuration (ftl,
 # channel) into $(BUILD)/tb/icache/<cfg>/, one run per test; each writes the last
 # "PASS <name>" or "FAIL <name>" line of its log to $(BUILD)/test/icache/<name>.result.
-TB_IC_TESTS := random parity parity_transient stuck stuck_tag prefetch_page maint throughput
+TB_IC_TESTS := random parity parity_transient stuck stuck_tag prefetch_page maint throughput \
+  walk_resume
 TESTS_ICACHE := $(TB_IC_TESTS:%=icache_%) $(TB_IC_TESTS:%=icache_%_channel)
 
 BUILD ?= build
@@ -12,10 +13,10 @@ TB_IC_OUT := $(BUILD)/test/icache
 TB_IC_FILES := -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/icache/icache.f \
   dv/tb_icache/tb_icache_pkg.sv dv/tb_icache/tb_icache_mem.sv dv/tb_icache/tb_icache.sv
 TB_IC_DEPS := $(wildcard rtl/pkg/*.sv rtl/pkg/*.svh rtl/common/*.sv rtl/icache/*.sv \
-  rtl/*/*.f dv/tb_icache/*.sv dv/tb_icache/*.vlt)
+  rtl/*/*.f dv/tb_icache/*.sv dv/tb_icache/*.svh dv/tb_icache/*.vlt)
 TB_IC_VFLAGS := --binary --timing --assert -j 2 -Wall \
   lint/verilator.vlt dv/tb_icache/tb_icache.vlt \
-  --x-initial unique --x-assign unique -Irtl/pkg
+  --x-initial unique --x-assign unique -Irtl/pkg -Idv/tb_icache
 TB_IC_RUN_FLAGS := +verilator+seed+$(TB_IC_SEED) +verilator+rand+reset+2
 
 TEST_RESULTS_UNITS += $(TESTS_ICACHE:%=$(TB_IC_OUT)/%.result)

@@ -10,8 +10,9 @@
 // failed before, each after a clean read: corrected, no way disabled), stuck (data and tag
 // entries that fail on every read: their ways disabled, never the last one, no bus_err),
 // prefetch_page (no prefetch past a 4 KiB boundary), maint (image rewritten, invalidate-all,
-// only new data after it), throughput (hit rate from the arrays, one block a cycle). Prints
-// PASS or FAIL last.
+// only new data after it), throughput (hit rate from the arrays, one block a cycle),
+// walk_resume (whole-cache invalidates stopped by the abort and resumed, with refills between
+// the attempts: tb_icache_test_walk_resume.svh). Prints PASS or FAIL last.
 module tb_icache;
   import ib_if_pkg::*;
   import tb_icache_pkg::*;
@@ -24,6 +25,8 @@ module tb_icache;
   localparam string CfgSuffix = "";
 `endif
   localparam int unsigned Credits = 4;
+  localparam int unsigned Sets = Cfg.IcacheBytes / (Cfg.IcacheWays * 32);
+  localparam int unsigned SetBits = $clog2(Sets);
 
   `include "ib_axi_typedef.svh"
   `IB_AXI_TYPEDEF(axi, 32, Cfg.AxiDataWidth, Cfg.AxiIdWidth)
@@ -44,6 +47,9 @@ module tb_icache;
   ib_maint_req_t  maint_q;
   logic           maint_ready;
   logic           maint_done;
+  logic           maint_abort_q;
+  logic           maint_resume_q;
+  logic           maint_stopped;
   axi_req_t       axi_req;
   axi_rsp_t       axi_rsp;
   ib_err_event_t  err_event;
@@ -70,9 +76,9 @@ module tb_icache;
     .maint_req_i       (maint_q),
     .maint_req_ready_o (maint_ready),
     .maint_done_o      (maint_done),
-    .maint_abort_i     (1'b0),
-    .maint_resume_i    (1'b0),
-    .maint_stopped_o   (),
+    .maint_abort_i     (maint_abort_q),
+    .maint_resume_i    (maint_resume_q),
+    .maint_stopped_o   (maint_stopped),
     .axi_req_o         (axi_req),
     .axi_rsp_i         (axi_rsp),
     .err_event_o       (err_event),
@@ -251,6 +257,20 @@ module tb_icache;
     if (axi_req.ar_valid && axi_rsp.ar_ready) ar_lines.push_back(axi_req.ar.addr[31:5]);
   end
 
+  // Walk and refill monitors of the walk_resume test: the sets whose tags a walk writes invalid,
+  // in order, and the sets into which a refill writes a line block.
+  bit          walk_log_on = 0;
+  int unsigned walk_visits[$];
+  bit          refill_sets[int unsigned];
+  always @(posedge clk) begin
+    if (rst_n && walk_log_on && u_dut.walk_active_q) begin
+      walk_visits.push_back(int'(u_dut.walk_set_q));
+    end
+    if (rst_n && u_dut.wr_valid && u_dut.wr_ready) begin
+      refill_sets[int'(u_dut.wr_line[SetBits-1:0])] = 1;
+    end
+  end
+
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) expq.size() <= Credits);
   a_req_held :
@@ -313,9 +333,13 @@ module tb_icache;
   bit ok;
   string test_name;
 
+  `include "tb_icache_test_walk_resume.svh"
+
   initial begin
     maint_valid_q = 1'b0;
     maint_q = '0;
+    maint_abort_q = 1'b0;
+    maint_resume_q = 1'b0;
     inj_data_q = '0;
     inj_tag_q = '0;
     span_bytes = 2 * Cfg.IcacheBytes;
@@ -548,6 +572,7 @@ module tb_icache;
                  responses, kills, must_new.size());
         ok = responses > 3000;
       end
+      "walk_resume": run_walk_resume(ok);
       "throughput": begin
         longint t0;
         int unsigned n;
