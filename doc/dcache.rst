@@ -573,7 +573,22 @@ finds the error answers ``ecc_err``), ``wr_fatal`` (SLVERR and DECERR on two wri
 two posted stores: four fatal ``ERR_SRC_AXI_WRITE`` events), ``abort`` (six whole-cache
 cleans and flushes stopped by ``maint_abort_i`` at random points and requested again, with
 stores and loads between the attempts, also into sets already walked: memory equals the
-model after each, one done pulse each) and ``kill`` (``cbo.flush`` and ``cbo.clean`` of a dirty
+model after each, one done pulse each), ``walk_resume`` (six rounds: random lines made
+dirty, a fresh whole-cache clean stopped after a random number of cycles, stores into sets
+already walked and sets not yet walked, hits on clean and dirty lines and misses that install
+the line with the store, up to three resumed attempts, the last run to its done; then memory
+equals the model, every line was written back once per dirtying by a scoreboard of the stores
+and the write-back bursts, and a second, fresh clean writes nothing; in every third round the
+stores follow the stop while its write-backs are still in flight, and the count per line is
+not checked there), ``walk_record`` (three passes over a completed clean followed by stores
+and a resumed clean, which must read only the sets stored into and write only the lines
+stored into; a resumed clean with nothing to do, done within eight cycles without reading a
+set; a completed flush that replaces a stopped clean's record; a stopped flush resumed by a
+clean, which walks every set, and by a flush, which resumes; a completed invalidate; a
+stopped clean resumed by a flush), in both of which a monitor of the engine's tag reads checks
+each attempt against a model of the walk record (sets read in increasing order, none outside
+the record, every set of the record read by a walk that completes, none below the set of a
+stop skipped), and ``kill`` (``cbo.flush`` and ``cbo.clean`` of a dirty
 line killed while they run, then a load of the line; an LR killed while its refill runs, then
 an SC that must fail; an AMO killed in its lookup or in the replay queue, which must have no
 effect). In every test the bench checks ``posted_wr_o`` each cycle against its own count of

@@ -9,7 +9,12 @@ there is no factory, no phasing and no configuration database. It runs in Verila
 The unit benches (``dv/tb_*``) build the same way, with every warning on and fatal:
 ``lint/verilator.vlt`` waives for the design what ``make lint`` waives, and a ``.vlt`` file
 beside each bench (``dv/tb_<name>/tb_<name>.vlt``) holds the bench's own waivers, each scoped to
-its files and rule and with its reason. The test plan is ``doc/testplan.rst``.
+its files and rule and with its reason. The test plan is ``doc/testplan.rst``. The walk
+records of the caches' whole-cache maintenance (a walk stopped by the abort, work between the
+attempts, the resumed walk) are tested in the unit benches: ``icache_walk_resume`` of
+``dv/tb_icache`` and ``walk_resume`` and ``walk_record`` of ``dv/tb_dcache``, each on ftl and
+channel, against memory and a model of the record (``doc/icache.rst`` and ``doc/dcache.rst``,
+*Verification*).
 
 Structure
 ---------

@@ -6,6 +6,7 @@
 // outstanding operations and the memory image with blocking assignments that the same process
 // reads back at once (bench bookkeeping, not modelled hardware).
 lint_off -rule BLKSEQ -file "*dv/tb_dcache/tb_dcache_*.sv"
+lint_off -rule BLKSEQ -file "*dv/tb_dcache/tb_dcache_walk_model.svh"
 // The error count is raised by the checking processes and cleared by the test sequence before
 // a test starts.
 lint_off -rule MULTIDRIVENPROC -file "*dv/tb_dcache/tb_dcache_top.sv" -match "*'errors'*"

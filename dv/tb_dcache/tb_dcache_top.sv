@@ -23,6 +23,7 @@ module tb_dcache_top;
 `endif
   localparam int unsigned DataW = Cfg.AxiDataWidth;
   localparam int unsigned Sets = Cfg.DcacheBytes / (Cfg.DcacheWays * 32);
+  localparam int unsigned SetBits = $clog2(Sets);
   localparam logic [31:0] WayBytes = 32'(Sets * 32);
   localparam logic [31:0] ErrCached = 32'h8010_0000;
   localparam logic [31:0] ErrUncached = 32'hC010_0000;
@@ -103,6 +104,9 @@ module tb_dcache_top;
   ib_maint_req_t  ctrl_maint_req;
   logic           ctrl_maint_resume;
   logic           tb_maint_resume;
+  logic           tb_resume_auto;
+  logic           dw_resume_own;  // the walk-record tests give maint_resume themselves
+  logic           dw_resume;
   logic           sr_valid;
   ib_sysreg_req_t sr_req;
   ib_sysreg_rsp_t sr_rsp;
@@ -119,11 +123,13 @@ module tb_dcache_top;
   assign maint_req = use_ctrl ? ctrl_maint_req : tb_maint_req;
   assign maint_resume = use_ctrl ? ctrl_maint_resume : tb_maint_resume;
 
-  // A request on the direct port resumes the walk when the last one stopped.
+  // A request on the direct port resumes the walk when the last one stopped, unless the test
+  // gives maint_resume itself (the walk-record tests).
   always @(posedge clk) begin
-    if (!rst_n || maint_done) tb_maint_resume <= 1'b0;
-    else if (maint_stopped) tb_maint_resume <= 1'b1;
+    if (!rst_n || maint_done) tb_resume_auto <= 1'b0;
+    else if (maint_stopped) tb_resume_auto <= 1'b1;
   end
+  assign tb_maint_resume = dw_resume_own ? dw_resume : tb_resume_auto;
 
   ib_cache_ctrl #(
     .Cfg(Cfg)
@@ -612,6 +618,9 @@ module tb_dcache_top;
   `include "tb_dcache_test_perf.svh"
   `include "tb_dcache_test_ctrl.svh"
   `include "tb_dcache_test_order.svh"
+  `include "tb_dcache_walk_model.svh"
+  `include "tb_dcache_test_walk_resume.svh"
+  `include "tb_dcache_test_walk_record.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
@@ -627,6 +636,11 @@ module tb_dcache_top;
     tb_maint_valid = 1'b0;
     tb_maint_req = '0;
     maint_abort = 1'b0;
+    dw_resume_own = 1'b0;
+    dw_resume = 1'b0;
+    dw_aw_hs = 0;
+    dw_b_hs = 0;
+    dw_two_marks = 0;
     use_ctrl = 1'b0;
     sr_valid = 1'b0;
     sr_req = '0;
@@ -654,6 +668,8 @@ module tb_dcache_top;
       "wr_fatal": run_wr_fatal();
       "abort":    run_abort();
       "kill":     run_kill();
+      "walk_resume": run_walk_resume();
+      "walk_record": run_walk_record();
       default: begin
         $display("FAIL %s_%s (unknown test)", test, CfgName);
         $finish;
