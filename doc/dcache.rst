@@ -571,9 +571,10 @@ clean line of its set: loads, a store and an AMO of the clean line answer as usu
 fatal event per lost line although several lookups see it, a load of the lost line that
 finds the error answers ``ecc_err``), ``wr_fatal`` (SLVERR and DECERR on two write-backs and
 two posted stores: four fatal ``ERR_SRC_AXI_WRITE`` events), ``abort`` (six whole-cache
-cleans and flushes stopped by ``maint_abort_i`` at random points and requested again, with
-stores and loads between the attempts, also into sets already walked: memory equals the
-model after each, one done pulse each), ``walk_resume`` (six rounds: random lines made
+cleans and flushes stopped by ``maint_abort_i`` at random points and requested again with
+``maint_resume_i``, with stores and loads between the attempts, also into sets already walked,
+which the walk record must put back: memory equals the model after each, one done pulse
+each), ``walk_resume`` (six rounds: random lines made
 dirty, a fresh whole-cache clean stopped after a random number of cycles, stores into sets
 already walked and sets not yet walked, hits on clean and dirty lines and misses that install
 the line with the store, up to three resumed attempts, the last run to its done; then memory
