@@ -562,8 +562,15 @@ four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo
 uncached and device accesses, loads that get a bus error, cached and uncached loads killed
 0 to 12 cycles after their grant (waiting on a refill or in the replay queue),
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
-STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate; not an abandoned
-``fence.i``, whose stop and resume only the top-level tests run), ``perf``,
+STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate),
+``fencei_resume`` (``ib_cache_ctrl`` with a bench I-cache port that walks for 40 cycles and
+stops on its abort: in three rounds a ``fence.i`` abandoned in its clean, stores, one
+abandoned in its invalidate, stores, one that completes and one after it, a ``DC_CMD`` clean
+stopped by the load-store unit's abort and requested again, an ``IC_CMD``; each ``fence.i``'s
+first D-cache request and its I-cache request must resume exactly while a ``fence.i`` has
+been abandoned since the last completed one, a ``DC_CMD`` job's first request is fresh and
+its request after the abort resumes, ``IC_CMD`` is fresh; every D-cache attempt is checked
+against the walk-record model, memory and the write-back scoreboard), ``perf``,
 ``wb_once`` (in four sets, every way dirty, a refill of the set that answers SLVERR, then a
 store and a ``cbo.clean`` of every line: each line is written back exactly once and memory
 equals the model), ``tag_parity`` (a dirty line installed with a tag parity error beside a

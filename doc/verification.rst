@@ -12,9 +12,9 @@ beside each bench (``dv/tb_<name>/tb_<name>.vlt``) holds the bench's own waivers
 its files and rule and with its reason. The test plan is ``doc/testplan.rst``. The walk
 records of the caches' whole-cache maintenance (a walk stopped by the abort, work between the
 attempts, the resumed walk) are tested in the unit benches: ``icache_walk_resume`` of
-``dv/tb_icache`` and ``walk_resume`` and ``walk_record`` of ``dv/tb_dcache``, each on ftl and
-channel, against memory and a model of the record (``doc/icache.rst`` and ``doc/dcache.rst``,
-*Verification*).
+``dv/tb_icache`` and ``walk_resume``, ``walk_record`` and ``fencei_resume`` (through
+``ib_cache_ctrl``) of ``dv/tb_dcache``, each on ftl and channel, against memory and a model of
+the record (``doc/icache.rst`` and ``doc/dcache.rst``, *Verification*).
 
 Structure
 ---------

@@ -82,7 +82,7 @@ module tb_dcache_top;
     .maint_ready_o     (maint_ready),
     .maint_resume_i    (maint_resume),
     .maint_done_o      (maint_done),
-    .maint_abort_i     (maint_abort),
+    .maint_abort_i     (dc_abort),
     .maint_stopped_o   (maint_stopped),
     .busy_o            (busy),
     .axi_req_o         (axi_req),
@@ -95,8 +95,11 @@ module tb_dcache_top;
   );
 
   // ------------------------------------------------------------------ cache-control registers
-  // The ctrl test drives the D-cache's maintenance port through ib_cache_ctrl; the other
-  // tests drive it directly. The I-cache's maintenance port is answered here.
+  // The ctrl and fencei_resume tests drive the D-cache's maintenance port through
+  // ib_cache_ctrl (maint_abort is then the load-store unit's abort into it); the other tests
+  // drive it directly. The I-cache's maintenance port is answered here: by default done in the
+  // cycle after the request; with ic_walk_cycles set, done that many cycles after it or
+  // stopped by the abort before.
   logic           use_ctrl;
   logic           tb_maint_valid;
   ib_maint_req_t  tb_maint_req;
@@ -115,6 +118,15 @@ module tb_dcache_top;
   logic           ic_valid;
   ib_maint_req_t  ic_req;
   logic           ic_done;
+  logic           ic_resume;
+  logic           ic_abort;
+  logic           ic_stopped;
+  logic           ctrl_dc_abort;
+  logic           dc_abort;
+  int unsigned    ic_walk_cycles;
+  int unsigned    ic_left;
+  bit             ic_busy;
+  bit             ic_resume_log[$];  // maint_resume of each accepted I-cache request
   int unsigned    ic_invals;
   longint         ic_inval_cycle;
   longint         dc_done_cycle;
@@ -122,6 +134,7 @@ module tb_dcache_top;
   assign maint_valid = use_ctrl ? ctrl_maint_valid : tb_maint_valid;
   assign maint_req = use_ctrl ? ctrl_maint_req : tb_maint_req;
   assign maint_resume = use_ctrl ? ctrl_maint_resume : tb_maint_resume;
+  assign dc_abort = use_ctrl ? ctrl_dc_abort : maint_abort;
 
   // A request on the direct port resumes the walk when the last one stopped, unless the test
   // gives maint_resume itself (the walk-record tests).
@@ -149,20 +162,42 @@ module tb_dcache_top;
     .dc_maint_done_i   (maint_done),
     .dc_stopped_i      (maint_stopped),
     .dc_abort_i        (maint_abort),
-    .dc_maint_abort_o  (),
+    .dc_maint_abort_o  (ctrl_dc_abort),
     .dc_busy_i         (busy),
     .ic_maint_valid_o  (ic_valid),
     .ic_maint_req_o    (ic_req),
-    .ic_maint_resume_o (),
-    .ic_maint_ready_i  (1'b1),
+    .ic_maint_resume_o (ic_resume),
+    .ic_maint_ready_i  (!ic_busy),
     .ic_maint_done_i   (ic_done),
-    .ic_maint_abort_o  (),
-    .ic_maint_stopped_i(1'b0)
+    .ic_maint_abort_o  (ic_abort),
+    .ic_maint_stopped_i(ic_stopped)
   );
 
   always @(posedge clk) begin
-    ic_done <= rst_n && ic_valid;
-    if (rst_n && ic_valid) begin
+    ic_done <= 1'b0;
+    ic_stopped <= 1'b0;
+    if (!rst_n) begin
+      ic_busy <= 1'b0;
+    end else if (ic_busy) begin
+      if (ic_abort) begin
+        ic_stopped <= 1'b1;
+        ic_busy <= 1'b0;
+      end else if (ic_left <= 1) begin
+        ic_done <= 1'b1;
+        ic_busy <= 1'b0;
+      end else begin
+        ic_left <= ic_left - 1;
+      end
+    end else if (ic_valid) begin
+      ic_resume_log.push_back(ic_resume);
+      if (ic_walk_cycles == 0) begin
+        ic_done <= 1'b1;
+      end else begin
+        ic_busy <= 1'b1;
+        ic_left <= ic_walk_cycles;
+      end
+    end
+    if (rst_n && ic_valid && !ic_busy) begin
       if (ic_req.op != MAINT_INVAL || !ic_req.all) begin
         $display("ERROR I-cache request is not an invalidate-all");
         errors++;
@@ -621,6 +656,7 @@ module tb_dcache_top;
   `include "tb_dcache_walk_model.svh"
   `include "tb_dcache_test_walk_resume.svh"
   `include "tb_dcache_test_walk_record.svh"
+  `include "tb_dcache_test_fencei_resume.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "directed";
@@ -636,6 +672,7 @@ module tb_dcache_top;
     tb_maint_valid = 1'b0;
     tb_maint_req = '0;
     maint_abort = 1'b0;
+    ic_walk_cycles = 0;
     dw_resume_own = 1'b0;
     dw_resume = 1'b0;
     dw_aw_hs = 0;
@@ -670,6 +707,7 @@ module tb_dcache_top;
       "kill":     run_kill();
       "walk_resume": run_walk_resume();
       "walk_record": run_walk_record();
+      "fencei_resume": run_fencei_resume();
       default: begin
         $display("FAIL %s_%s (unknown test)", test, CfgName);
         $finish;

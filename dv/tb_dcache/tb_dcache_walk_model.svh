@@ -118,15 +118,9 @@ endtask
 task automatic dw_attempt(input ib_maint_op_e op, input bit resume, input int unsigned abort_at,
                           output bit stopped, output int unsigned cycles);
   int unsigned n;
-  int prev;
-  int unsigned last;
-  bit visited[int unsigned];
   bit effective;
-  string what;
-  string ending;
   wait_idle();
   effective = resume && dw_rec_valid && dw_rec_op == op;
-  what = {dw_kind(effective), " ", dw_op_name(op)};
   dw_model_pre(op, resume);
   dw_visits.delete();
   dw_log_on = 1;
@@ -150,13 +144,25 @@ task automatic dw_attempt(input ib_maint_op_e op, input bit resume, input int un
   end
   stopped = maint_stopped;
   cycles = n;
-  ending = dw_end(stopped);
   if (maint_done && maint_stopped) begin
     $display("ERROR done and stopped together");
     errors++;
   end
   maint_abort <= 1'b0;
   dw_log_on = 0;
+  dw_check_attempt(op, effective, stopped);
+endtask
+
+// The sets read by the attempt that just ended (dw_visits) against the record model, for a
+// request of op that resumed its record (effective) or not; then the model's update.
+function automatic void dw_check_attempt(ib_maint_op_e op, bit effective, bit stopped);
+  int prev;
+  int unsigned last;
+  bit visited[int unsigned];
+  string what;
+  string ending;
+  what = {dw_kind(effective), " ", dw_op_name(op)};
+  ending = dw_end(stopped);
   if (stopped) dw_stops++;
   if (effective) dw_resumed++;
   prev = -1;
@@ -203,7 +209,7 @@ task automatic dw_attempt(input ib_maint_op_e op, input bit resume, input int un
     end
   end
   dw_stored_sets.delete();
-endtask
+endfunction
 
 // Every line written back once per dirtying, and none left dirty (after a completed walk).
 function automatic void dw_check_wbs(string what);
