@@ -564,8 +564,9 @@ uncached and device accesses, loads that get a bus error, cached and uncached lo
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
 STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate),
 ``fencei_resume`` (``ib_cache_ctrl`` with a bench I-cache port that walks for 40 cycles and
-stops on its abort: in three rounds a ``fence.i`` abandoned in its clean, stores, one
-abandoned in its invalidate, stores, one that completes and one after it, a ``DC_CMD`` clean
+stops on its abort: in three rounds a ``fence.i`` abandoned in its clean, stores, in two of
+the rounds a ``DC_CMD`` flush or invalidate and stores, a ``fence.i`` abandoned in its
+invalidate, stores, one that completes and one after it, a ``DC_CMD`` clean
 stopped by the load-store unit's abort and requested again, an ``IC_CMD``; each ``fence.i``'s
 first D-cache request and its I-cache request must resume exactly while a ``fence.i`` has
 been abandoned since the last completed one, a ``DC_CMD`` job's first request is fresh and

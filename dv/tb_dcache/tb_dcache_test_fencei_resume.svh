@@ -3,7 +3,8 @@
 // abort) and plays the load-store unit, which abandons fence.i by dropping its request.
 //
 // Three rounds of: a fence.i abandoned in its D-cache clean after a random number of cycles;
-// stores into sets walked and not walked; a fence.i abandoned in its I-cache invalidate after
+// stores into sets walked and not walked; in the second and third round a DC_CMD flush or
+// invalidate and stores; a fence.i abandoned in its I-cache invalidate after
 // its clean completed; stores; a fence.i that completes; a fence.i after it; a DC_CMD clean
 // stopped by the load-store unit's abort and requested again by ib_cache_ctrl when the abort
 // drops; an IC_CMD invalidate. Expected from the rules, with a flag kept by the bench (a
@@ -155,6 +156,18 @@ task automatic run_fencei_resume();
     fi_fencei($urandom_range(6 * Sets, 20), 0, "fence.i abandoned in its clean");
     dw_quiesce();
     dw_stores(4, 4);
+    // A DC_CMD flush (round 1) or invalidate (round 2) between the attempts: a fresh walk
+    // that replaces the record, then stores.
+    if (round != 0) begin
+      ib_maint_op_e op;
+      op = (round == 1) ? MAINT_FLUSH : MAINT_INVAL;
+      wait_status_idle();
+      expect_err(1'b1, 12'h000, 32'(op), 1'b0, 1'b0, "DC_CMD between fence.i attempts");
+      fi_dc_attempt(op, 1'b0, 0, 0, stopped);
+      wait_status_idle();
+      dw_expect_wbs({"DC_CMD ", dw_op_name(op), " between fence.i attempts"});
+      dw_stores(4, 4);
+    end
     // Abandoned in the invalidate: the clean resumes and completes.
     fi_fencei(0, $urandom_range(30, 1), "fence.i abandoned in its invalidate");
     dw_cleared.delete();
