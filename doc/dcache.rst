@@ -564,8 +564,16 @@ four sets with eight lines each: loads, stores, AMOs, LR/SC, ``cbo.clean``/``cbo
 uncached and device accesses, loads that get a bus error, cached and uncached loads killed
 0 to 12 cycles after their grant (waiting on a refill or in the replay queue),
 a whole-cache clean or flush now and then), ``ctrl`` (``ib_cache_ctrl``: DC_CMD, IC_CMD,
-STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate; not an abandoned
-``fence.i``, whose stop and resume only the top-level tests run), ``perf``,
+STATUS and the err cases, ``fence.i`` with its order, whole-cache invalidate),
+``fencei_resume`` (``ib_cache_ctrl`` with a bench I-cache port that walks for 40 cycles and
+stops on its abort: in three rounds a ``fence.i`` abandoned in its clean, stores, in two of
+the rounds a ``DC_CMD`` flush or invalidate and stores, a ``fence.i`` abandoned in its
+invalidate, stores, one that completes and one after it, a ``DC_CMD`` clean
+stopped by the load-store unit's abort and requested again, an ``IC_CMD``; each ``fence.i``'s
+first D-cache request and its I-cache request must resume exactly while a ``fence.i`` has
+been abandoned since the last completed one, a ``DC_CMD`` job's first request is fresh and
+its request after the abort resumes, ``IC_CMD`` is fresh; every D-cache attempt is checked
+against the walk-record model, memory and the write-back scoreboard), ``perf``,
 ``wb_once`` (in four sets, every way dirty, a refill of the set that answers SLVERR, then a
 store and a ``cbo.clean`` of every line: each line is written back exactly once and memory
 equals the model), ``tag_parity`` (a dirty line installed with a tag parity error beside a
@@ -576,7 +584,22 @@ two posted stores: four fatal ``ERR_SRC_AXI_WRITE`` events), ``abort`` (six whol
 cleans and flushes stopped by ``maint_abort_i`` at random points and requested again with
 ``maint_resume_i``, with stores and loads between the attempts, also into sets already walked,
 which the walk record must put back: memory equals the model after each, one done pulse
-each) and ``kill`` (``cbo.flush`` and ``cbo.clean`` of a dirty
+each), ``walk_resume`` (six rounds: random lines made
+dirty, a fresh whole-cache clean stopped after a random number of cycles, stores into sets
+already walked and sets not yet walked, hits on clean and dirty lines and misses that install
+the line with the store, up to three resumed attempts, the last run to its done; then memory
+equals the model, every line was written back once per dirtying by a scoreboard of the stores
+and the write-back bursts, and a second, fresh clean writes nothing; in every third round the
+stores follow the stop while its write-backs are still in flight, and the count per line is
+not checked there), ``walk_record`` (three passes over a completed clean followed by stores
+and a resumed clean, which must read only the sets stored into and write only the lines
+stored into; a resumed clean with nothing to do, done within eight cycles without reading a
+set; a completed flush that replaces a stopped clean's record; a stopped flush resumed by a
+clean, which walks every set, and by a flush, which resumes; a completed invalidate; a
+stopped clean resumed by a flush), in both of which a monitor of the engine's tag reads checks
+each attempt against a model of the walk record (sets read in increasing order, none outside
+the record, every set of the record read by a walk that completes, none below the set of a
+stop skipped), and ``kill`` (``cbo.flush`` and ``cbo.clean`` of a dirty
 line killed while they run, then a load of the line; an LR killed while its refill runs, then
 an SC that must fail; an AMO killed in its lookup or in the replay queue, which must have no
 effect). In every test the bench checks ``posted_wr_o`` each cycle against its own count of
