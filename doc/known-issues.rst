@@ -84,9 +84,10 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
   ``irq_preempt_latency_cycles``, ``nmi_latency_cycles`` and ``irq_latency_device_cycles``
   (``make bench`` over ``irq_work_mix``'s workload: fence.i, cbo.flush of dirty lines, AMO
   misses with eviction, loads at 60-cycle memory, controller writes, peripheral loads with wait
-  states; target 20 cycles, device entries 20 plus the access): worst entry 31 cycles on ftl
-  and 37 on channel, preemption 36 and 21, NMI 40 and 75, device window 37 beyond the access
-  (``irq_work_mix``, seed 1); ``memev_irq_wait`` 36 on both, its NMI 25 on ftl and 73 on
+  states; target 20 cycles, device entries 20 plus the access): worst entry 37 cycles on ftl
+  and 38 on channel, preemption 39 and 40, NMI 74 and 57, device window 37 and 38 beyond the
+  access (``irq_work_mix``, seed 1; the ftl NMI entry of 74 came behind a device load of the
+  loop); ``memev_irq_wait`` 36 on both, its NMI 25 on ftl and 73 on
   channel. Traced on the trees of the two
   entry changes before they were merged: an interrupt asked for while the NMI handler runs
   waits for its ``mnret``, and on channel five entries during the main line's TCM work take 26
@@ -213,24 +214,23 @@ Weaknesses found by tests, probes or reading
   hold the interrupted load back.
 * A debug halt request does not hold back side effects as an interrupt request does: a halt
   still waits for a peripheral, device or DTCM SC/AMO access that began after the request.
-* ``fence.i`` under frequent interrupts (``doc/dcache.rst``, ``doc/icache.rst``): a
-  ``fence.i`` abandoned in its I-cache invalidate resumes it only when the data master has
-  presented no write since the clean before it; handlers that write Memory between every two
-  attempts make each attempt start the invalidate again at set 0, so the ``fence.i`` has no
-  bound on its attempts (each attempt also redoes a whole D-cache clean). Entries stay bounded;
-  the ``fence.i`` itself can be delayed for as long as such a stream lasts. Seen with
-  ``irq_entry_smc``, whose handlers write Memory at about four in ten of the entries at its
-  ``fence.i``: on ftl with the first request of a round at most 600 cycles in (the default of
-  ``ib_test_irq_entry``; the ftl binary of ``irq_entry_smc_1`` run with
-  ``+fencei_gap_max=600``), two of its ``fence.i`` ran to the end over 128 entries (125 at the
-  ``fence.i``, 103 of them in the clean), and its check of 16 failed; the suite runs it with
-  ``+fencei_gap_max=3000`` (45 to 54 on ftl).
-* ``irq_entry_smc`` rewrites code in one I-cache line only (set 0, at 0x8000_0000): it catches
-  a ``fence.i`` whose invalidate resumes after a write between the attempts (tried on a copy
-  of ``ib_cache_ctrl`` with that condition dropped: a model mismatch at 0x8000_0000 on ftl and
-  channel, seeds 1 to 3), but not an invalidate that resumes one set too far (tried on a copy
-  of ``ib_icache_walk``, the kept set one higher: channel, seeds 1 to 3, passed), since the
-  skipped set never holds rewritten code there.
+* Tests of ``fence.i`` executed again (``doc/integration.rst``, "Interrupts", the bound on
+  the attempts): ``fencei_progress`` derives each phase's bound from a lower bound of the set
+  visits an attempt finishes (the D-cache's four cycles a set charged to every visit, 80 cycles
+  of handler, 130 of drain); in its 300-cycle phase on ftl that bound is 33 attempts, more than
+  the phase's 32 interrupts, so the phase requires no completion (8 came). Its handler runs
+  from ITCM, so it puts back no I-cache set; the handlers of ``irq_entry_smc_cbo`` run from
+  Memory, without a count of attempts. In ``irq_entry_smc_sets`` few entries land in the
+  I-cache's invalidate (6 to 16 of about 300 at the ``fence.i``), so catching an invalidate
+  that skips one set depends on the draw (seen on channel, seeds 1 to 3, with the bit of the
+  set after a stop cleared on a copy). A store hit and an MSHR install that mark two D-cache
+  sets in one cycle were never seen in a test (no lookup appears to be granted while an
+  install runs; not proven). No test abandons ``fence.i`` by a debug halt with the debugger
+  writing memory between the attempts. ``irq_entry_smc`` runs with the first request of a
+  round at most 3,000 cycles in (``+fencei_gap_max=3000``): at the default of 600 its ftl runs
+  on seeds 1 and 3 miss the test's premises (an entry in the invalidate; a handler refill of
+  the watched line); ``irq_entry_smc_cmd`` and ``irq_entry_smc_cbo`` were written for and run
+  with the same setting only.
 * D-cache (``doc/dcache.rst``): the clean of a ``fence.i`` abandoned for an interrupt stops
   after at most one line copy plus the wait for a free write-back entry (memory write
   latency); the entry does not wait for it, but the handler's first access to the D-cache

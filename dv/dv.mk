@@ -251,6 +251,9 @@ $(foreach c,$(CFGS),$(foreach k,$(IRQ_ENTRY_KINDS),$(BUILD)/sw/$(c)/irq_entry_$(
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_device.elf): dv/tests/cases/irq_entry_periph.S
 $(foreach c,$(CFGS),$(foreach k,fencei smc,$(BUILD)/sw/$(c)/irq_entry_$(k).elf)): \
   dv/tests/cases/dcache_test.h
+# irq_entry_smc: the first request of a round at most 3,000 cycles in; at the test's default of
+# 600 the ftl runs of seeds 1 and 3 miss its premises (an entry in the I-cache's invalidate, a
+# handler refill of the watched line; doc/known-issues.rst).
 $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_ARGS_irq_entry_smc_$(s) += +smc_line=80000000 \
   +fencei_gap_max=3000))
 # Self-modifying code in Memory across fence.i attempts whose handlers run cache-control jobs

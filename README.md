@@ -60,6 +60,13 @@ failing tests, the parts not built and the weaknesses found.
   never written back twice, a lost write-back or posted store and a dirty line lost to a tag
   parity error are fatal events, the uncached answer is registered, and whole-cache walks stop
   at a line boundary and resume; fences and peripheral accesses wait for posted writes.
+- `fence.i` (a whole D-cache clean, then a whole I-cache invalidate) is abandoned by an
+  interrupt at any time but its two done cycles; executed again, it resumes both walks, which
+  visit only the sets they had not reached and those that the handlers dirtied or refilled
+  since, so its attempts are bounded when every attempt finishes more set visits than the
+  handlers put back (`doc/integration.rst`, "Interrupts"; `fencei_progress` in `make test`:
+  with interrupts every 1,000, 600 and 300 cycles whose handler stores to Memory, at most 3, 3
+  and 6 attempts per `fence.i` on ftl and 2, 2 and 3 on channel).
 - Load-store unit: a store buffer with load forwarding, TCM, D-cache, peripheral and
   system-register ports, locked read-modify-write AMOs in DTCM, peripheral wait states and
   error answers (`doc/lsu.rst`).
@@ -114,11 +121,12 @@ failing tests, the parts not built and the weaknesses found.
   memory agents on their own reset, a 1,020-fault campaign whose every entry is checked in
   full; unit benches for the common cells, execute units, frontend, TCMs, caches and fault
   collector; the sign-off checks in CI: `make formal` (SymbiYosys proofs of the FIFO, the
-  round-robin arbiter at the widths the product uses, the TCM bank arbiter's wait bound and the
-  store buffer's drain order, the same properties as concurrent SVA in Verilator), `make
-  coverage` (line and branch coverage of `rtl/` over every top-level test, 90 % required, and
-  the test plan's covergroup bins) and `make mutants` (30 deliberate one-line test bugs, each
-  applied to a copy of the source and caught by its test).
+  round-robin arbiter at the widths the product uses, the TCM bank arbiter's wait bound, the
+  store buffer's drain order and the lowest-set-bit finder of the caches' walks, the same
+  properties as concurrent SVA in Verilator), `make coverage` (line and branch coverage of
+  `rtl/` over every top-level test, 90 % required, and the test plan's covergroup bins) and
+  `make mutants` (30 deliberate one-line test bugs, each applied to a copy of the source and
+  caught by its test).
 
 ## Configurations
 
