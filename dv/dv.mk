@@ -256,6 +256,7 @@ $(foreach c,$(CFGS),$(foreach k,fencei smc,$(BUILD)/sw/$(c)/irq_entry_$(k).elf))
 # handler refill of the watched line; doc/known-issues.rst).
 $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_ARGS_irq_entry_smc_$(s) += +smc_line=80000000 \
   +fencei_gap_max=3000))
+$(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_smc.elf): dv/tests/cases/irq_entry_smc.h
 # Self-modifying code in Memory across fence.i attempts whose handlers run cache-control jobs
 # between them (irq_entry_smc_cmd): whole D-cache clean, flush left running, clean then
 # invalidate, I-cache invalidate waited for or left running, with rewrites and refills of the
@@ -267,7 +268,7 @@ $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_TEST_irq_entry_smc_cmd_$(s) := irq_entr
   $(eval TB_ARGS_irq_entry_smc_cmd_$(s) := +daxi_latency=60 +verilator+seed+$(s) \
   +smc_line=80000000 +fencei_gap_max=3000))
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_smc_cmd.elf): dv/tests/cases/irq_entry.h \
-  dv/tests/cases/dcache_test.h
+  dv/tests/cases/dcache_test.h dv/tests/cases/irq_entry_smc.h
 # Self-modifying code in two lines of Memory across fence.i attempts whose handlers run from
 # cacheable Memory and run cbo.clean, cbo.flush and cbo.inval on the rewritten lines, with
 # refills of lines in eight other sets (irq_entry_smc_cbo; ib_test_irq_entry, kind 5; +smc_line
@@ -279,7 +280,7 @@ $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_TEST_irq_entry_smc_cbo_$(s) := irq_entr
   $(eval TB_ARGS_irq_entry_smc_cbo_$(s) := +daxi_latency=60 +verilator+seed+$(s) \
   +smc_line=80000000 +fencei_gap_max=3000))
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_smc_cbo.elf): dv/tests/cases/irq_entry.h \
-  dv/tests/cases/dcache_test.h
+  dv/tests/cases/dcache_test.h dv/tests/cases/irq_entry_smc.h
 
 # fence.i executed again after interrupts that abandon it (ib_test_fencei_progress): a level
 # source raised every 1,000 cycles 32 times, then every 600 and every 300 cycles, over a loop of
@@ -301,7 +302,7 @@ $(foreach s,$(IRQ_ENTRY_SEEDS),$(eval TB_TEST_irq_entry_smc_sets_$(s) := irq_ent
   $(eval TB_ARGS_irq_entry_smc_sets_$(s) := +daxi_latency=60 +verilator+seed+$(s) \
   +smc_line=80000000))
 $(foreach c,$(CFGS),$(BUILD)/sw/$(c)/irq_entry_smc_sets.elf): dv/tests/cases/irq_entry.h \
-  dv/tests/cases/dcache_test.h
+  dv/tests/cases/dcache_test.h dv/tests/cases/irq_entry_smc.h
 
 # Fault collector: event queue, escalation, record across resets, watchdogs (doc/fault.rst).
 TESTS_TOP_FAULTC := fault_first_reset fault_esc fault_rwdt_halt fault_wdt_reset fault_flood

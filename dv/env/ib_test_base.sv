@@ -1,18 +1,20 @@
 // ib_test_base: what every test shares: the run of one program from reset to the tohost
-// store, the cycle watchdog (+timeout, counted from the core's start), the end-of-test checks
-// and the final report (cycles, retired instructions, IPC, then "PASS <name>" or
-// "FAIL <name>: <first failure>").
+// store, the cycle watchdog (+timeout, counted from the core's start), a test's own per-cycle
+// work beside the program until its end, the end-of-test checks and the final report (cycles,
+// retired instructions, IPC, then "PASS <name>" or "FAIL <name>: <first failure>").
 class ib_test_base;
   ib_env     env;
   ib_tb_cfg  cfg;
   bit        failed;
   string     fail_reason;
+  bit        stop;         // the program has ended: drive_and_watch leaves its loop
 
   function new(ib_env env);
     this.env = env;
     this.cfg = env.cfg;
     failed = 1'b0;
     fail_reason = "";
+    stop = 1'b0;
   endfunction
 
   virtual task run();
@@ -55,6 +57,23 @@ class ib_test_base;
         break;
       end
     end
+  endtask
+
+  // A test's work on each clock edge while the program runs (driving its inputs, watching its
+  // retirements); it loops until stop is set.
+  virtual task drive_and_watch();
+  endtask
+
+  // Runs drive_and_watch beside the program until the end of the test (wait_end), then sets
+  // stop (the loop ends at its next pass) and waits one core clock edge; the test lowers the
+  // lines it drives after that.
+  task drive_until_end();
+    fork
+      drive_and_watch();
+    join_none
+    wait_end();
+    stop = 1'b1;
+    @(env.ctrl.cb);
   endtask
 
   // The end-of-test comparison of the TCMs and the AXI memory image with the model, after

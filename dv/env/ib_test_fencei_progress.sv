@@ -35,7 +35,6 @@ class ib_test_fencei_progress extends ib_test_base;
   localparam bit [31:0] FenceiRaw = 32'h0000_100F;
   localparam bit [31:0] LoopWord = 32'h4000_0104;
 
-  bit              stop;
   longint unsigned now;
   bit              started;
   bit [31:0]       fencei_pc;
@@ -71,7 +70,6 @@ class ib_test_fencei_progress extends ib_test_base;
 
   function new(ib_env env);
     super.new(env);
-    stop = 1'b0;
     now = 0;
     started = 1'b0;
     fencei_pc = '0;
@@ -125,12 +123,7 @@ class ib_test_fencei_progress extends ib_test_base;
       ok = 1'b0;
     end
     if (ok) begin
-      fork
-        drive_and_watch();
-      join_none
-      wait_end();
-      stop = 1'b1;
-      @(env.ctrl.cb);
+      drive_until_end();
       env.irq.set_irq(0, 1'b0);
     end
     memory_check();
@@ -143,7 +136,7 @@ class ib_test_fencei_progress extends ib_test_base;
     return (k >= Phases * Raises) ? Phases - 1 : k / Raises;
   endfunction
 
-  task drive_and_watch();
+  virtual task drive_and_watch();
     while (!stop) begin
       ib_if_pkg::ib_retire_t [1:0] r;
       @(env.probe.cb);

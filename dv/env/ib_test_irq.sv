@@ -74,7 +74,6 @@ class ib_test_irq extends ib_test_base;
   localparam bit [31:0] DeviceBytes = 32'h2000_0000;
 
   bit              report_latency;
-  bit              stop;
   longint unsigned now;
   req_t            reqs[$];
   int unsigned     entries;
@@ -103,7 +102,6 @@ class ib_test_irq extends ib_test_base;
   function new(ib_env env);
     super.new(env);
     report_latency = $test$plusargs("irq_latency");
-    stop = 1'b0;
     now = 0;
     entries = 0;
     entries_unmatched = 0;
@@ -132,12 +130,7 @@ class ib_test_irq extends ib_test_base;
     bit ok;
     start_program(ok);
     if (ok) begin
-      fork
-        drive_and_watch();
-      join_none
-      wait_end();
-      stop = 1'b1;
-      @(env.ctrl.cb);
+      drive_until_end();
       env.irq.set_nmi(1'b0);
       if (dma_used) drain_dma();
     end
@@ -148,7 +141,7 @@ class ib_test_irq extends ib_test_base;
   endtask
 
   // One pass per core clock edge: new requests, line changes, captures, retire records.
-  task drive_and_watch();
+  virtual task drive_and_watch();
     while (!stop) begin
       bit [63:0] lines;
       ib_if_pkg::ib_retire_t [1:0] r;

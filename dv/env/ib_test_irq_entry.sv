@@ -98,7 +98,6 @@ class ib_test_irq_entry extends ib_test_base;
     bit [3:0]        id;
   } access_t;
 
-  bit              stop;
   longint unsigned now;
   int unsigned     kind;
   int unsigned     rounds;
@@ -131,7 +130,6 @@ class ib_test_irq_entry extends ib_test_base;
 
   function new(ib_env env);
     super.new(env);
-    stop = 1'b0;
     now = 0;
     kind = 0;
     rounds = 0;
@@ -172,12 +170,7 @@ class ib_test_irq_entry extends ib_test_base;
                     ib_axi_mem_agent::DirRead);
     start_program(ok);
     if (ok) begin
-      fork
-        drive_and_watch();
-      join_none
-      wait_end();
-      stop = 1'b1;
-      @(env.ctrl.cb);
+      drive_until_end();
       env.irq.set_irq(0, 1'b0);
       env.irq.set_nmi(1'b0);
     end
@@ -263,7 +256,7 @@ class ib_test_irq_entry extends ib_test_base;
     if (premise_msg == "") premise_msg = msg;
   endfunction
 
-  task drive_and_watch();
+  virtual task drive_and_watch();
     while (!stop) begin
       ib_if_pkg::ib_retire_t [1:0] r;
       int started;

@@ -16,7 +16,6 @@ class ib_test_nmi extends ib_test_base;
 
   int unsigned     wake_max;
   bit              report_latency;
-  bit              stop;
   int unsigned     pulses;
   int unsigned     wake_pulses;
   int unsigned     arm_pulses;
@@ -27,7 +26,6 @@ class ib_test_nmi extends ib_test_base;
     wake_max = 24;
     void'($value$plusargs("nmi_wake_max=%d", wake_max));
     report_latency = $test$plusargs("nmi_latency");
-    stop = 1'b0;
     pulses = 0;
     wake_pulses = 0;
     arm_pulses = 0;
@@ -37,12 +35,7 @@ class ib_test_nmi extends ib_test_base;
     bit ok;
     start_program(ok);
     if (ok) begin
-      fork
-        drive_nmi();
-      join_none
-      wait_end();
-      stop = 1'b1;
-      @(env.ctrl.cb);
+      drive_until_end();
       env.irq.set_nmi(1'b0);
     end
     memory_check();
@@ -53,7 +46,7 @@ class ib_test_nmi extends ib_test_base;
 
   // One decision per core clock edge: end the pulse in progress, respect the low time, start
   // an armed pulse that is due, or start a wake pulse once the sleep delay has run out.
-  task drive_nmi();
+  virtual task drive_and_watch();
     int unsigned high_left;
     int unsigned low_cycles;
     int          sleep_delay;

@@ -16,38 +16,9 @@
 // no store is dropped. The end prints the counts and fails unless 16 or more entries came at
 // the fence.i, each action ran and 16 or more rewrites by the loop ran their fence.i to the
 // end. Code = check number.
-#include "dcache_test.h"
-#include "irq_entry.h"
+#include "irq_entry_smc.h"
 
 #define ROUNDS 64
-#define LI_A0 0x513
-#define NB_VALUE 0x77
-#define MIN_ABANDONED 16
-#define MIN_ITER 16
-
-// Increments the word at label. Uses t0, t1.
-#define BUMP(label) \
-  la t0, label;     \
-  lw t1, 0(t0);     \
-  addi t1, t1, 1;   \
-  sw t1, 0(t0)
-
-// Fails with code when the word at label is zero. Uses t0, t1.
-#define NONZERO(label, code) \
-  la t0, label;              \
-  lw t1, 0(t0);              \
-  bnez t1, 6f;               \
-  li a0, code;               \
-  j ib_fail;                 \
-6:
-
-// Prints ", <text>0x<word at label>". Uses a0 and the caller-saved registers.
-#define PRINT_COUNT(text, label) \
-  la a0, text;                   \
-  call ib_puts;                  \
-  la t0, label;                  \
-  lw a0, 0(t0);                  \
-  call ib_puthex
 
 // CHECK_EQ for code in Memory, out of a jal's reach of ib_fail (ITCM). Uses t6.
 #define FAR_CHECK_EQ(reg, value, code) \
@@ -57,15 +28,6 @@
   la t6, ib_fail;                      \
   jr t6;                               \
 8:
-
-// Stores "li a0, value" over the function at fn and records value at rec. Uses t0, t1.
-#define WRITE_LI(value_reg, fn, rec) \
-  la t1, rec;                        \
-  sw value_reg, 0(t1);               \
-  slli t0, value_reg, 20;            \
-  ori t0, t0, LI_A0;                 \
-  la t1, fn;                         \
-  sw t0, 0(t1)
 
   .data
   .balign 4
@@ -108,12 +70,8 @@ main:
   ENTRY_IRQ_SETUP(handler)
   ENTRY_START(ENTRY_KIND_FENCEI, ROUNDS)
 loop:
-  call smc_fn
-  lw t0, 0(s4)
-  CHECK_REGS(a0, t0, 1)
-  call smc_fn2
-  lw t0, 0(s5)
-  CHECK_REGS(a0, t0, 2)
+  CALL_CHECK(smc_fn, s4, 1)
+  CALL_CHECK(smc_fn2, s5, 2)
   addi s2, s2, 1
   andi t2, s2, 0x1FF
   WRITE_LI(t2, smc_fn, expected)
@@ -122,37 +80,19 @@ loop:
   .globl smc_fencei
 smc_fencei:
   fence.i
-  call smc_fn
-  lw t0, 0(s4)
-  CHECK_REGS(a0, t0, 3)
-  call smc_fn2
-  lw t0, 0(s5)
-  CHECK_REGS(a0, t0, 4)
-  la t0, n_iter
-  lw t1, 0(t0)
-  addi t1, t1, 1
-  sw t1, 0(t0)
+  CALL_CHECK(smc_fn, s4, 3)
+  CALL_CHECK(smc_fn2, s5, 4)
+  BUMP(n_iter)
   j loop
 
 // The end: one more fence.i with interrupts off, both functions checked once more, the counts
 // printed and checked, the D-cache flushed (memory is compared with the model).
 finish:
-  csrci mstatus, IB_MSTATUS_MIE
-  la t0, count
-  lw t1, 0(t0)
-  CHECK_EQ(t1, 2 * ROUNDS, 5)
+  SMC_END_ENTRIES(5)
   fence.i
-  call smc_fn
-  lw t0, 0(s4)
-  CHECK_REGS(a0, t0, 6)
-  call smc_fn2
-  lw t0, 0(s5)
-  CHECK_REGS(a0, t0, 7)
-  la a0, s_head
-  call ib_puts
-  la t0, n_iter
-  lw a0, 0(t0)
-  call ib_puthex
+  CALL_CHECK(smc_fn, s4, 6)
+  CALL_CHECK(smc_fn2, s5, 7)
+  PRINT_COUNT(s_head, n_iter)
   PRINT_COUNT(s_ab, n_abandoned)
   PRINT_COUNT(s_cl, n_clean)
   PRINT_COUNT(s_fl, n_flush)
@@ -166,13 +106,7 @@ finish:
   call ib_puts
   // The premise: enough fence.i attempts interrupted, each action run at least once, enough
   // rewrites of the loop through to the end of their fence.i
-  la t0, n_abandoned
-  lw t1, 0(t0)
-  li t2, MIN_ABANDONED
-  bgeu t1, t2, 1f
-  li a0, 8
-  j ib_fail
-1:
+  AT_LEAST(n_abandoned, MIN_ABANDONED, 8)
   NONZERO(n_clean, 9)
   NONZERO(n_flush, 10)
   NONZERO(n_inval, 11)
@@ -181,13 +115,7 @@ finish:
   NONZERO(n_flush2, 14)
   NONZERO(n_calls, 15)
   NONZERO(n_ladder, 16)
-  la t0, n_iter
-  lw t1, 0(t0)
-  li t2, MIN_ITER
-  bgeu t1, t2, 1f
-  li a0, 17
-  j ib_fail
-1:
+  AT_LEAST(n_iter, MIN_ITER, 17)
   DC_FLUSH_ALL
   TEST_PASS
 
@@ -195,55 +123,18 @@ finish:
 // finish); at the fence.i it calls h_body (Memory).
   .balign 4
 handler:
-  addi sp, sp, -32
-  sw t0, 0(sp)
-  sw t1, 4(sp)
-  sw t2, 8(sp)
-  sw t3, 12(sp)
-  sw t6, 16(sp)
-  sw a0, 20(sp)
+  SMC_SAVE
   sw ra, 24(sp)
-  la t1, count
-  lw t0, 0(t1)
-  addi t0, t0, 1
-  sw t0, 0(t1)
-  addi t0, t0, -(2 * ROUNDS)
-  bnez t0, 1f
-  la t0, finish
-  csrw mepc, t0
-  j 9f
-1:
-  csrr t0, mepc
-  la t1, smc_fencei
-  bne t0, t1, 9f
+  SMC_ENTRY(smc_fencei)
   call h_body
 9:
   lw ra, 24(sp)
-  lw a0, 20(sp)
-  lw t6, 16(sp)
-  lw t3, 12(sp)
-  lw t2, 8(sp)
-  lw t1, 4(sp)
-  lw t0, 0(sp)
-  addi sp, sp, 32
-  mret
+  SMC_RETURN
 
 // smc_fn and its never-rewritten neighbour smc_nb share one 32-byte line of Memory, the first
 // of .mem_text (0x8000_0000, the bench's +smc_line). smc_fn2 and the eight functions each have
 // a line of their own, 256 bytes apart (eight sets apart); h_body follows them.
-  .section .mem_text, "ax", @progbits
-  .option push
-  .option norvc
-  .option norelax
-  .balign 32
-  .globl smc_fn
-smc_fn:
-  li a0, 1
-  ret
-  .globl smc_nb
-smc_nb:
-  li a0, NB_VALUE
-  ret
+  SMC_FN_LINE
   .balign 256
   .globl smc_fn2
 smc_fn2:
@@ -283,41 +174,21 @@ ladder_7:
   ret
   .option pop
 
-// A handler rewrite: smc_fn returns 0x400 | n (never a constant of the loop's, 0 to 0x3FF).
-// Uses t0, t1, t2.
-#define REWRITE                    \
-  la t1, h_val;                    \
-  lw t2, 0(t1);                    \
-  addi t2, t2, 1;                  \
-  sw t2, 0(t1);                    \
-  andi t2, t2, 0x3FF;              \
-  ori t2, t2, 0x400;               \
-  WRITE_LI(t2, smc_fn, expected);  \
-  BUMP(n_rewrites)
-
 // The body of the handler at the fence.i, in cacheable Memory (its lines are refilled between
-// the attempts). Uses t0 to t3, t6, a0; saves ra. t3 holds the draw.
+// the attempts). Uses t0 to t3, t6, a0; saves ra. t3 holds the draw; a rewrite makes its
+// function return 0x400 | n (never a constant of the loop's: 0 to 0x1FF for smc_fn, 0x200 to
+// 0x3FF for smc_fn2).
   .balign 256
 h_body:
   addi sp, sp, -16
   sw ra, 0(sp)
   BUMP(n_abandoned)
-  // xorshift32 draw
-  la t1, rnd
-  lw t0, 0(t1)
-  slli t2, t0, 13
-  xor t0, t0, t2
-  srli t2, t0, 17
-  xor t0, t0, t2
-  slli t2, t0, 5
-  xor t0, t0, t2
-  sw t0, 0(t1)
-  mv t3, t0
+  SMC_DRAW
   // Bits [3:2] = 3: rewrite smc_fn before the cbo
   andi t0, t3, 0xC
   li t1, 0xC
   bne t0, t1, 2f
-  REWRITE
+  H_REWRITE(t2, smc_fn, expected, n_rewrites)
 2:
   // Bits [1:0]: the cbo on smc_fn's line
   la t2, smc_fn
@@ -343,19 +214,12 @@ h_body:
   andi t0, t3, 0xC
   li t1, 0x4
   bne t0, t1, 2f
-  REWRITE
+  H_REWRITE(t2, smc_fn, expected, n_rewrites)
 2:
-  // Bit 4: rewrite smc_fn2 with 0x400 | n (the loop's constants for it are 0x200 to 0x3FF)
+  // Bit 4: rewrite smc_fn2
   andi t0, t3, 0x10
   beqz t0, 2f
-  la t1, h_val
-  lw t2, 0(t1)
-  addi t2, t2, 1
-  sw t2, 0(t1)
-  andi t2, t2, 0x3FF
-  ori t2, t2, 0x400
-  WRITE_LI(t2, smc_fn2, expected2)
-  BUMP(n_rewrites2)
+  H_REWRITE(t2, smc_fn2, expected2, n_rewrites2)
 2:
   // Bit 5: cbo.flush of smc_fn2's line
   andi t0, t3, 0x20
@@ -388,4 +252,3 @@ h_body:
   lw ra, 0(sp)
   addi sp, sp, 16
   ret
-

@@ -20,8 +20,7 @@
 // rewritten word happens between its store and the fence.i's retirement. The end prints the
 // counts and fails unless 16 or more entries came at the fence.i, the eviction ran and 16 or
 // more rounds of the loop ran their fence.i to the end. Code = check number.
-#include "dcache_test.h"
-#include "irq_entry.h"
+#include "irq_entry_smc.h"
 
 #ifdef IB_CFG_CHANNEL
 #define SETS 64
@@ -34,12 +33,7 @@
 #define GROUPS 4
 #define STRIDE (SETS / FNS)
 #define WAY_BYTES (SETS * 32)
-#define EVICT_BASE 0x80080000
 #define ROUNDS 256
-#define LI_A0 0x513
-#define NB_VALUE 0x77
-#define MIN_ABANDONED 16
-#define MIN_ITER 16
 
   .data
   .balign 4
@@ -95,8 +89,7 @@ loop:
   sw t0, 0(t2)
   add t2, s3, t1
   lw t2, 0(t2)
-  slli t0, t0, 20
-  ori t0, t0, LI_A0
+  LI_A0_CODE(t0, t0)
   sw t0, 0(t2)
   addi s5, s5, GROUPS
   li t0, FNS
@@ -105,10 +98,7 @@ loop:
 sets_fencei:
   fence.i
   call check_all
-  la t0, n_iter
-  lw t1, 0(t0)
-  addi t1, t1, 1
-  sw t1, 0(t0)
+  BUMP(n_iter)
   j loop
 
 // Calls every function and checks its constant (code 2). Uses t0-t2, t6, a0.
@@ -140,10 +130,7 @@ check_all:
 // last entry may have come between the loop's store of a record and its store of the code:
 // the end stores every recorded constant's code again before that fence.i.
 finish:
-  csrci mstatus, IB_MSTATUS_MIE
-  la t0, count
-  lw t1, 0(t0)
-  CHECK_EQ(t1, 2 * ROUNDS, 3)
+  SMC_END_ENTRIES(3)
   li s5, 0
 1:
   slli t1, s5, 2
@@ -151,115 +138,44 @@ finish:
   lw t0, 0(t2)
   add t2, s3, t1
   lw t2, 0(t2)
-  slli t0, t0, 20
-  ori t0, t0, LI_A0
+  LI_A0_CODE(t0, t0)
   sw t0, 0(t2)
   addi s5, s5, 1
   li t0, FNS
   bne s5, t0, 1b
   fence.i
   call check_all
-  la a0, s_head
-  call ib_puts
-  la t0, n_iter
-  lw a0, 0(t0)
-  call ib_puthex
-  la a0, s_ab
-  call ib_puts
-  la t0, n_abandoned
-  lw a0, 0(t0)
-  call ib_puthex
-  la a0, s_ev
-  call ib_puts
-  la t0, n_evicts
-  lw a0, 0(t0)
-  call ib_puthex
+  PRINT_COUNT(s_head, n_iter)
+  PRINT_COUNT(s_ab, n_abandoned)
+  PRINT_COUNT(s_ev, n_evicts)
   la a0, s_nl
   call ib_puts
-  la t0, n_abandoned
-  lw t1, 0(t0)
-  li t2, MIN_ABANDONED
-  bgeu t1, t2, 1f
-  li a0, 5
-  j ib_fail
-1:
-  la t0, n_evicts
-  lw t1, 0(t0)
-  bnez t1, 1f
-  li a0, 7
-  j ib_fail
-1:
-  la t0, n_iter
-  lw t1, 0(t0)
-  li t2, MIN_ITER
-  bgeu t1, t2, 1f
-  li a0, 9
-  j ib_fail
-1:
+  AT_LEAST(n_abandoned, MIN_ABANDONED, 5)
+  NONZERO(n_evicts, 7)
+  AT_LEAST(n_iter, MIN_ITER, 9)
   DC_FLUSH_ALL
   TEST_PASS
 
-// Increments the word at label. Uses t0, t1.
-#define BUMP(label) \
-  la t0, label;     \
-  lw t1, 0(t0);     \
-  addi t1, t1, 1;   \
-  sw t1, 0(t0)
-
 // Rewrites the function at t1 (index * 4 in a1) with the next handler constant 0x400 | n and
 // records it. Uses t0, t2.
-#define HANDLER_REWRITE \
-  la t0, h_val;         \
-  lw t2, 0(t0);         \
-  addi t2, t2, 1;       \
-  sw t2, 0(t0);         \
-  andi t2, t2, 0x3FF;   \
-  ori t2, t2, 0x400;    \
-  la t0, expected;      \
-  add t0, t0, a1;       \
-  sw t2, 0(t0);         \
-  slli t2, t2, 20;      \
-  ori t2, t2, LI_A0;    \
+#define HANDLER_REWRITE   \
+  NEXT_H_CONST(t2, t0);   \
+  la t0, expected;        \
+  add t0, t0, a1;         \
+  sw t2, 0(t0);           \
+  LI_A0_CODE(t2, t2);     \
   sw t2, 0(t1)
 
 // The controller handler of source 0 (ITCM): counts the entry (the last one returns to
 // finish); at the fence.i, the actions above.
   .balign 4
 handler:
-  addi sp, sp, -32
-  sw t0, 0(sp)
-  sw t1, 4(sp)
-  sw t2, 8(sp)
-  sw t3, 12(sp)
-  sw t6, 16(sp)
-  sw a0, 20(sp)
+  SMC_SAVE
   sw a1, 24(sp)
   sw ra, 28(sp)
-  la t1, count
-  lw t0, 0(t1)
-  addi t0, t0, 1
-  sw t0, 0(t1)
-  addi t0, t0, -(2 * ROUNDS)
-  bnez t0, 1f
-  la t0, finish
-  csrw mepc, t0
-  j 9f
-1:
-  csrr t0, mepc
-  la t1, sets_fencei
-  bne t0, t1, 9f
+  SMC_ENTRY(sets_fencei)
   BUMP(n_abandoned)
-  // xorshift32 draw
-  la t1, rnd
-  lw t0, 0(t1)
-  slli t2, t0, 13
-  xor t0, t0, t2
-  srli t2, t0, 17
-  xor t0, t0, t2
-  slli t2, t0, 5
-  xor t0, t0, t2
-  sw t0, 0(t1)
-  mv t3, t0
+  SMC_DRAW
   // Refill set 0's line: nb_0
   la t0, sets_fn_base + 8
   jalr t0
@@ -286,7 +202,7 @@ handler:
   lw t1, 0(t0)
   li t0, WAY_BYTES - 1
   and t0, t1, t0
-  li t2, EVICT_BASE
+  li t2, LINES
   add t0, t0, t2
   li t2, WAY_BYTES
   .rept WAYS
@@ -298,22 +214,11 @@ handler:
 9:
   lw ra, 28(sp)
   lw a1, 24(sp)
-  lw a0, 20(sp)
-  lw t6, 16(sp)
-  lw t3, 12(sp)
-  lw t2, 8(sp)
-  lw t1, 4(sp)
-  lw t0, 0(sp)
-  addi sp, sp, 32
-  mret
+  SMC_RETURN
 
 // The functions, at the Memory base (way-aligned: the line of function j is in set
 // STRIDE * j + j % STRIDE); the bench's +smc_line names the first.
-  .section .mem_text, "ax", @progbits
-  .option push
-  .option norvc
-  .option norelax
-  .balign 32
+  SMC_MEM_TEXT
   .globl sets_fn_base
 sets_fn_base:
   .set fj, 0
