@@ -86,9 +86,18 @@ smc_fencei:
   j loop
 
 // The end: one more fence.i with interrupts off, both functions checked once more, the counts
-// printed and checked, the D-cache flushed (memory is compared with the model).
+// printed and checked, the D-cache flushed (memory is compared with the model). The last entry
+// may have come between the loop's store of a record and its store of the code: the end
+// stores both recorded constants' code again before that fence.i.
 finish:
   SMC_END_ENTRIES(5)
+  lw t0, 0(s4)
+  LI_A0_CODE(t1, t0)
+  sw t1, 0(s3)
+  lw t0, 0(s5)
+  LI_A0_CODE(t1, t0)
+  la t2, smc_fn2
+  sw t1, 0(t2)
   fence.i
   CALL_CHECK(smc_fn, s4, 6)
   CALL_CHECK(smc_fn2, s5, 7)

@@ -74,9 +74,14 @@ s_nl: .string "\n"
 
 // The end: one more fence.i with interrupts off (a job a handler left running completes
 // first), smc_fn checked once more, the counts printed and checked, the D-cache flushed
-// (memory is compared with the model).
+// (memory is compared with the model). The last entry may have come between the loop's store
+// of the record and its store of the code: the end stores the recorded constant's code again
+// before that fence.i.
 finish:
   SMC_END_ENTRIES(3)
+  lw t0, 0(s4)
+  LI_A0_CODE(t1, t0)
+  sw t1, 0(s3)
   fence.i
   CALL_CHECK(smc_fn, s4, 4)
   PRINT_COUNT(s_head, n_iter)
