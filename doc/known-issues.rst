@@ -121,7 +121,7 @@ Missed targets
   (``covergroup_bins_target``) and do not stop ``make coverage`` (``doc/verification.rst``):
   in the ``.ci/run`` of this tree 1,418 bins, 1,084 hit, 133 excluded with a reason, 201
   neither (listed in ``build/coverage/coverage_user.txt``). Line and branch coverage meet their
-  target (97.4 % and 97.0 %).
+  target (97.3 % and 97.3 %).
 * ``make pnr``: not reached (above).
 * ``make mutants``: rows 15, 34 and 106 survive their tests with no new test or proof; they are
   listed known survivors, which ``make mutants`` reports without failing (row 8 is waived):

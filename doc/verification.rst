@@ -447,24 +447,24 @@ script fails when an exclusion has no reason or when no bin is found. A failing 
 stops on a failure writes no coverage file, so its points are not counted.
 
 Measured by ``make coverage`` in the ``.ci/run`` of this tree (``make lint test elab formal
-coverage mutants -j8`` on a clean clone, 8 cores shared with a layout run for its first
-50 minutes; the whole run took 79 minutes): 489 runs on both configurations (``ftl_bench`` is
-ftl only), 485 passing and the 4 listed failures (``irq_work_mix`` and ``memev_irq_wait`` on
+coverage mutants -j8`` on a clean clone, 8 cores shared with two ``make synth`` runs; the whole
+run took 87 minutes): 509 runs on both configurations (``ftl_bench`` is
+ftl only), 505 passing and the 4 listed failures (``irq_work_mix`` and ``memev_irq_wait`` on
 both). No line or branch is excluded:
 
 ========= ================== ======= ==================== =======
 Unit      Lines hit/total    %       Branches hit/total   %
 ========= ================== ======= ==================== =======
-common    64/64              100.0   62/64                96.9
+common    65/65              100.0   66/68                97.1
 core      7/7                100.0   14/14                100.0
 csr       132/137            96.4    132/138              95.7
-dcache    270/290            93.1    315/334              94.3
+dcache    277/298            93.0    312/326              95.7
 debug     100/101            99.0    127/130              97.7
 decode    161/164            98.2    49/50                98.0
 execute   236/240            98.3    182/182              100.0
 fault     354/362            97.8    377/392              96.2
 frontend  165/166            99.4    219/228              96.1
-icache    106/108            98.1    153/156              98.1
+icache    109/111            98.2    157/158              99.4
 irq       74/74              100.0   107/108              99.1
 lsu       185/191            96.9    217/222              97.7
 pmp       13/13              100.0   16/16                100.0
@@ -472,10 +472,10 @@ sysreg    8/8                100.0   6/6                  100.0
 tcm       89/94              94.7    200/204              98.0
 top       2/2                100.0   2/2                  100.0
 trace     74/74              100.0   140/144              97.2
-**total** **2040/2095**      97.4    **2318/2390**        97.0
+**total** **2051/2107**      97.3    **2323/2388**        97.3
 ========= ================== ======= ==================== =======
 
-Both totals meet the requirements' 90 %, and so does every unit; 127 points were never hit
+Both totals meet the requirements' 90 %, and so does every unit; 121 points were never hit
 (``build/coverage/coverage_line.dat.missed``). Covergroups of the same runs: 1,418 bins, 1,084
 hit, 133 never hit and excluded with a reason, 201 never hit and not excluded: the target's
 line reads FAIL until each of them is hit or excluded with a true reason. The exclusions were read

@@ -182,10 +182,10 @@ figure with a target is also a test of `make test`; these are from the `.ci/run`
 | `branch_mispredict_cycles` (worst over target alignments) | 4 | <= 4 |
 | `dma_write_beats_per_cycle` (64-bit AXI writes into DTCM, core idle) | 1.000 | >= 0.9 |
 | `dtcm_core_wait_max_cycles` (under continuous DMA) | 2 | <= 4 |
-| `irq_latency_cycles` (worst over `irq_work_mix`: fence.i, cbo.flush, AMO misses, 60-cycle loads, controller writes) | 31 (missed) | <= 20 |
-| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler, same workload) | 36 (missed) | <= 20 |
-| `nmi_latency_cycles` (worst NMI entry, same workload) | 40 (missed) | <= 20 |
-| `irq_latency_device_cycles` (entries behind a device or peripheral access on its bus) | 93, 37 beyond the accesses in its window (missed) | 20 + the access |
+| `irq_latency_cycles` (worst over `irq_work_mix`: fence.i, cbo.flush, AMO misses, 60-cycle loads, controller writes) | 37 (missed) | <= 20 |
+| `irq_preempt_latency_cycles` (worst, higher-priority source during a handler, same workload) | 39 (missed) | <= 20 |
+| `nmi_latency_cycles` (worst NMI entry, same workload) | 74 (missed) | <= 20 |
+| `irq_latency_device_cycles` (entries behind a device or peripheral access on its bus) | 96, 37 beyond the accesses in its window (missed) | 20 + the access |
 | `dcache_load_hit_use_cycles` (D-cache hit against DTCM) | 3.00 | equal to DTCM (3.00) |
 | `fault_campaign_injected`, `_silent`, `_extra`, `_missing`, `_lost_fatal`, `_hangs` (every entry checked in full) | 1000, 0, 0, 0, 0, 0 | >= 1000, 0 |
 | `axi_timeout_nmi_cycles` (data master: the limit's expiry to the NMI handler, worst of 16) | 14 | <= 16 |
@@ -195,16 +195,17 @@ figure with a target is also a test of `make test`; these are from the `.ci/run`
 | `trace_bits_per_instr`, `trace_overflow_drops` (FTL kernel with trace on) | 0.272, 0 | <= 1.0, 0 |
 
 The interrupt figures miss: an interrupt asked for while the NMI handler runs waits for its
-`mnret`, and the worst NMI entry (40 cycles) is not traced to its cause; no entry waits for a
-fence.i but in its two done cycles, and none for an access begun after its request: behind a
-peripheral, Device or Uncached load in progress the handler's first instruction comes at most
-20 cycles after the access's answer (`irq_entry_*` in `make test`; `doc/known-issues.rst`). Reported without a target:
+`mnret`, and the worst NMI entry (74 cycles) came behind a device load of the workload's loop;
+no entry waits for a fence.i but in its two done cycles, and none for an access begun after its
+request: behind a peripheral, Device or Uncached load in progress the handler's first
+instruction comes at most 20 cycles after the access's answer (`irq_entry_*` in `make test`;
+`doc/known-issues.rst`). Reported without a target:
 `icache_miss_first_instr_cycles` 18, `dcache_miss_first_use_cycles` 8,
 `dcache_stream_read_bytes_per_cycle` 1.103, `debug_halt_latency_cycles` 1,
 `debug_abstract_read_dbg_cycles` 7.
 
-Sign-off checks (the same `.ci/run`, `doc/verification.rst`): `make coverage` 97.4 % of the
-RTL's lines and 97.0 % of its branches over every top-level run (target 90 %), and of the test
+Sign-off checks (the same `.ci/run`, `doc/verification.rst`): `make coverage` 97.3 % of the
+RTL's lines and 97.3 % of its branches over every top-level run (target 90 %), and of the test
 plan's 1,418 covergroup bins 1,084 hit, 133 excluded with a reason and 201 neither (a missed
 target); `make mutants` 30 rows drawn over every RTL unit with more than 3 % of the logic
 lines, 25 killed by their tests, 1 proved equivalent by eqy, 1 waived with a reason, 3
