@@ -21,9 +21,9 @@ Features not yet complete
   disabled way (stuck bit) is reported by an uncorrected event only: ``way_disabled_o`` is not
   in a status register (unconnected at ``ib_top``). A prefetch's AXI error is logged (by the
   instruction master's adapter) even when the line is never used. The prefetch stops at 4 KiB
-  and at the end of Memory, not at PMP regions finer than 4 KiB. ``ib_icache.sv`` is 709 lines
-  (572 of logic).
-* Channel area (``doc/implementation.rst``): 208,845 cells after synthesis (run 15) against the
+  and at the end of Memory, not at PMP regions finer than 4 KiB. ``ib_icache.sv`` is 757 lines
+  (about 570 of logic).
+* Channel area (``doc/implementation.rst``): 212,699 cells after synthesis (run 22) against the
   budget of 100,000 and of 30,000 per layout unit; no per-unit cell budget is written yet. The
   D-cache's tags of channel (2 x 64 x 23 bits) stay in flops (the RAM wrapper maps arrays
   above 4,096 bits; the fakeram7_64x25 shape that the I-cache's tags now use would fit them).
@@ -68,9 +68,8 @@ Features not yet complete
   registers (system-register blocks 2 and 3) still take the RTL's value; a Device read that no
   load claims is not checked at the data master (the peripheral agent checks its own reads);
   ``mip``'s MSIP, MTIP and MEIP take the RTL's value (only the undefined bits are checked).
-* The 600-line rule: ``rtl/lsu/ib_lsu.sv`` (1,045 lines, about 800 of logic: the operation
-  state machine and registers), ``rtl/core/ib_backend.sv`` (714), ``rtl/dcache/ib_dcache.sv``
-  (about 740 of logic), ``rtl/fault/ib_axi_timeout_rd.sv`` (751, about 590 of logic) and
+* The 600-line rule: ``rtl/lsu/ib_lsu.sv`` (960 lines), ``rtl/core/ib_backend.sv`` (740), ``rtl/dcache/ib_dcache.sv``
+  (869 lines, about 720 of logic), ``rtl/fault/ib_axi_timeout_rd.sv`` (751, about 590 of logic) and
   ``rtl/fault/ib_axi_timeout_wr.sv`` (781, about 620 of logic; its W paths are in two
   sub-modules) are at or past the split point. The D-cache's AMO
   arithmetic is not shared with ``ib_lsu_amo``.
@@ -102,20 +101,22 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
 Missed targets
 --------------
 
-* 425 MHz after placement (``make synth``, ``doc/implementation.rst``). Run 15 (channel: the
-  registered memory wait, the AXI master adapters, the D-cache, interrupt and debug changes of
-  this tree; not yet the trace unit, the fault collector's rebuild, the I-cache's changes, the
-  interrupt abandon of cache operations or the registered peripheral pins): at the floorplan
-  stage -159 ps WC setup with 68 failing endpoints, every one a ``pp_*`` output reached from
-  ``pp_ready_i`` in the same cycle (run 12, the tree before: -403 ps and 1,499 endpoints);
-  after placement -363 ps with 83 failing endpoints (run 12: -567 ps and 2,778), and after the
-  post-placement repair -341 ps with 71: the 70 ``pp_*`` outputs and one bit of the load-store
-  unit's AMO result register at -1 ps (a path from the fault collector's memory-injection
-  registers through the D-cache's injected read and correction); BC setup and both holds pass.
-  The peripheral pins are now driven from registers of the peripheral timeout unit,
-  which takes that path out by construction (not timed). ftl was not run on this tree (run 9:
-  -3,564 ps after placement).
-* Channel area (above): 208,845 cells after synthesis against 100,000.
+* 425 MHz after placement (``make synth``, ``doc/implementation.rst`` runs 20 to 22). ftl on this
+  tree's RTL (run 21): WC setup -1,240 ps with 5,370 failing endpoints after placement (run 20,
+  the tree before the walk records: -993 ps, 4,318). The worst paths share one tail: the
+  interrupt decision (``irq_req``) and ``fence.i``'s abandon flag (``fencei_abandon_ok_o``,
+  combinational from the I-cache walk's done register) reach ``lsu_nonspec``, which gates the
+  store and SC requests into the TCM bank arbiters and on to the macro pins in the same cycle,
+  over long wires to the macros; then the D-cache's dirty bits set from the lookup's tag
+  compare (1,024 endpoints, -303 ps), the fetch queue (672) and the I-cache's data macro write
+  data (305). The walk record's mask of the D-cache adds 211 endpoints (worst -74 ps): its
+  marks are set from the lookup's hit in the same cycle as the dirty bits; setting them one
+  cycle later, from registers, would take them out (not built). Channel (run 22): -45 ps with
+  50 failing endpoints, all on the path from the fault collector's memory-injection registers
+  through the D-cache's injected read, correction and the AMO arithmetic; hold from the inputs
+  -27 ps before any hold repair. The post-placement repair of either run had not finished
+  when this list was written; no layout has met the clock.
+* Channel area (above): 212,699 cells after synthesis (run 22) against 100,000.
 * The test plan's covergroup bins (``make coverage``): every bin is now part of the target,
   hit or excluded with a reason; the bins not hit are printed as a failed target
   (``covergroup_bins_target``) and do not stop ``make coverage`` (``doc/verification.rst``):

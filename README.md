@@ -211,18 +211,20 @@ target); `make mutants` 30 rows drawn over every RTL unit with more than 3 % of 
 lines, 25 killed by their tests, 1 proved equivalent by eqy, 1 waived with a reason, 3
 survivors that are listed known issues (`mutant_units: 13 of 13`); `make formal` every proof passes.
 
-Timing (`make synth SYN_CFG=channel`, `doc/implementation.rst` run 15): 425 MHz is not met
-after placement. With the registered memory wait and the AXI master adapters, channel reaches
--341 ps at the slow corner after placement and the flow's post-placement repair (placement
-parasitics, 60 ps clock uncertainty) with 71 failing endpoints: 70 are `pp_*` outputs, on a
-path from `pp_ready_i` that the peripheral timeout unit now drives from registers (a change made
-after that run, not yet timed), and one is at -1 ps; BC setup and hold pass (that run's
-constraints gave the ports no minimum delay, so no hold path through a port was checked). Before the
-restructures (run 12) channel gave -567 ps with 2,778 failing endpoints, most of them from the
-pins into the backend's advance. ftl was not timed after placement on this tree (run 9: -3564 ps;
-run 19, with the ports' minimum delays of 0 ps, was stopped after global placement).
+Timing (`make synth`, `doc/implementation.rst` runs 20 to 22; placement parasitics, 60 ps
+clock uncertainty): 425 MHz is not met after placement. ftl on this tree's RTL (run 21):
+WC setup -1,240 ps with 5,370 failing endpoints after placement; BC setup and both holds
+pass, hold through the ports too. The worst paths share one tail: the interrupt decision
+and fence.i's abandon flag reach `lsu_nonspec`, which gates the store and SC requests into
+the TCM bank arbiters and on to the macro pins in the same cycle, with long wires to the
+macros; the D-cache's dirty bits and the fetch queue follow. Channel (run 22): WC setup
+-45 ps with 50 failing endpoints after placement, all on the path from the fault collector's
+memory-injection registers through the D-cache's injected read, its correction and the AMO
+arithmetic; BC hold from the inputs -27 ps (38 endpoints; the flow repairs hold in its
+clock-tree stage, which `make synth` does not run). The post-placement repair of both was
+still running when this was written (`doc/implementation.rst`).
 
 Layout (`make pnr`, `doc/implementation.rst`): the unit-by-unit flow is built; one unit
 (`ib_dbg_module`) was laid out: every net routed, 0 DRC violations, WC setup -148 ps on an
-input-to-output path of the unit. The other units were not run, and channel has 208,845 cells
-after synthesis against a budget of 100,000.
+input-to-output path of the unit. The other units were not run, and channel has 212,699 cells
+after synthesis (run 22) against a budget of 100,000.
