@@ -113,8 +113,10 @@ Missed targets
   marks are set from the lookup's hit in the same cycle as the dirty bits; setting them one
   cycle later, from registers, would take them out (not built). Channel (run 22): -45 ps with
   50 failing endpoints, all on the path from the fault collector's memory-injection registers
-  through the D-cache's injected read, correction and the AMO arithmetic; hold from the inputs
-  -27 ps before any hold repair. The post-placement repair of either run had not finished
+  through the D-cache's injected read, correction and the AMO arithmetic; the injection's
+  flip mask is decoded from the bit-number registers in that same cycle (``ib_fault_regs``),
+  which a mask register written with them would take off the path (not built); hold from
+  the inputs -27 ps before any hold repair. The post-placement repair of either run had not finished
   when this list was written; no layout has met the clock.
 * Channel area (above): 212,699 cells after synthesis (run 22) against 100,000.
 * The test plan's covergroup bins (``make coverage``): every bin is now part of the target,
