@@ -467,8 +467,9 @@ Error injection into the memories
 by ``INJ_MEM_CTRL.TARGET`` (0 ITCM, 1 DTCM, 2 I-cache data, 3 I-cache tag, 4 D-cache data, 5
 D-cache tag; 6 and 7 reach nothing) with ``addr`` = ``INJ_MEM_ADDR``, ``on_write`` =
 ``INJ_MEM_CTRL.ON_WRITE`` and ``mask`` = bit ``INJ_MEM_BITS.BIT0`` set, plus bit
-``INJ_MEM_BITS.BIT1`` when ``INJ_MEM_CTRL.TWO`` is set (an index above 38 sets no bit). The
-other outputs are not armed. The target's ``done`` pulse clears ``ARM`` in the next cycle;
+``INJ_MEM_BITS.BIT1`` when ``INJ_MEM_CTRL.TWO`` is set (an index above 38 sets no bit; the
+mask is a register, written with ``INJ_MEM_CTRL`` or ``INJ_MEM_BITS``, so that the memories'
+injected accesses start from a flop). The other outputs are not armed. The target's ``done`` pulse clears ``ARM`` in the next cycle;
 writing ``ARM`` = 0 disarms. The memory then flips those bits of the stored codeword of the
 next access of that kind to the word (``doc/architecture.rst``, ``ib_err_inject_t``); the
 resulting corrected or uncorrected error is reported by the memory as usual. A target that is

@@ -359,13 +359,30 @@ module ib_fault_regs #(
     end
   end
 
-  logic [EccCodeBits-1:0] inj_mask;
-
-  always_comb begin
-    inj_mask = '0;
+  // The flip mask of the armed injection: bit bit0, and bit bit1 when two. It is registered,
+  // written with the register that changes one of its inputs, so that the arrays' injected
+  // reads and writes (a D-cache read's codeword flip ahead of its correction) start from a
+  // flop and not from the bit-number decoders.
+  function automatic logic [EccCodeBits-1:0] inj_flip_mask(logic [5:0] bit0, logic [5:0] bit1,
+                                                           logic two);
+    logic [EccCodeBits-1:0] mask;
+    mask = '0;
     for (int unsigned b = 0; b < EccCodeBits; b++) begin
-      if (inj_mem_bit0_q == 6'(b)) inj_mask[b] = 1'b1;
-      if (inj_mem_two_q && (inj_mem_bit1_q == 6'(b))) inj_mask[b] = 1'b1;
+      if (bit0 == 6'(b)) mask[b] = 1'b1;
+      if (two && (bit1 == 6'(b))) mask[b] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  logic [EccCodeBits-1:0] inj_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_mask_q <= inj_flip_mask('0, '0, 1'b0);
+    end else if (wr_at(wr_ok, offset, RegInjMemCtrl)) begin
+      inj_mask_q <= inj_flip_mask(inj_mem_bit0_q, inj_mem_bit1_q, wdata[8]);
+    end else if (wr_at(wr_ok, offset, RegInjMemBits)) begin
+      inj_mask_q <= inj_flip_mask(wdata[5:0], wdata[13:8], inj_mem_two_q);
     end
   end
 
@@ -375,7 +392,7 @@ module ib_fault_regs #(
       inj_mem_o[t].armed = inj_mem_arm_q && (inj_mem_target_q == 3'(t));
       inj_mem_o[t].on_write = inj_mem_on_write_q;
       inj_mem_o[t].addr = inj_mem_addr_q;
-      inj_mem_o[t].mask = inj_mask;
+      inj_mem_o[t].mask = inj_mask_q;
     end
   end
 
@@ -537,6 +554,10 @@ module ib_fault_regs #(
 
 `ifndef SYNTHESIS
   // verilog_format: off  (keeps the assertions laid out by hand)
+  // The registered flip mask always equals the decode of the bit-number registers.
+  a_inj_mask_regs : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                     inj_mask_q == inj_flip_mask(inj_mem_bit0_q, inj_mem_bit1_q,
+                                                               inj_mem_two_q));
   // At most one memory array is armed.
   a_inj_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                   $onehot0({inj_mem_o[5].armed, inj_mem_o[4].armed,
