@@ -314,11 +314,16 @@ Each run took the sources of the working tree at its start; the RTL changed betw
     (``repair_timing``, no progress reported after 25 minutes) to leave the machine to run 21,
     so it has no repaired figure.
 21. ``make synth`` (ftl, ``SYN_NUM_CORES=2``) on a clone of commit 97c3f59 (the walk records
-    of both caches; the RTL of this tree but for assertions and comments), beside simulation
-    jobs, ``.ci/run`` and runs 20 and 22; its post-placement repair was still running when
-    this page was written (the repaired figures below say whether it finished).
-22. ``make synth SYN_CFG=channel`` (``SYN_NUM_CORES=3``) on a clone of commit c7fbb82 (this
-    tree's RTL), beside run 21.
+    of both caches; this tree's RTL but for assertions, comments and the injection-mask
+    register of run 23), beside simulation jobs, ``.ci/run`` and runs 20 and 22: synthesis to
+    the place stage's report in about three hours; the post-placement repair reported no
+    iteration in its first hour (5,370 violating endpoints) and was stopped, so the run has no
+    repaired figure.
+22. ``make synth SYN_CFG=channel`` (``SYN_NUM_CORES=3``) on a clone of commit c7fbb82 (the RTL
+    of run 21), beside run 21: every stage, 95 minutes.
+23. ``make synth SYN_CFG=channel`` (``SYN_NUM_CORES=4``) on a clone of commit b3e09a2 (run 22
+    plus the fault collector's registered injection mask, this tree's RTL), beside
+    ``.ci/run``: every stage, 118 minutes.
 
 Not run: ``make pnr`` over all units (about 16 units; at the rate of run 13 on a loaded
 machine several hours); the netlist test on the netlists of runs 4 to 11.
@@ -363,39 +368,54 @@ starts once an entry is requested), the load-store unit's store and SC requests,
 arbiter and the bank's address multiplexer to the macro's address pins: 3.24 ns, of which the
 last buffer, driving the long wire to a macro placed far from the core, takes 616 ps.
 
-Run 21 (ftl, this tree's walk records): 299,330 cells after synthesis (ib_dcache 41,687 against
-39,344 in run 20, ib_icache 21,790 against 20,520: the two 256-bit set masks, their set and clear
-decoders and the lowest-set-bit trees). Floorplan stage: WC setup -36 ps with 19 failing
-endpoints, every one a bit of the load-store unit's AMO result register ``amo_new_q`` on the
-fault collector's memory-injection path (as in run 19), BC setup +377 ps, hold -41 ps (WC) and
--34 ps (BC) before hold repair. After placement: WC setup -1,240 ps with 5,370 failing
-endpoints, BC setup +35 ps, WC hold +25 ps, BC hold 0 ps, hold through the ports met. By
-start unit the I-cache now leads (to the D-cache 1,150, the ITCM 836, itself 801, the frontend
-795, the DTCM 782), then the fault collector (to the D-cache 323, the backend 142), the DTCM to
-the load-store unit 228. The worst path starts at the I-cache walk's ``maint_done`` register
-and runs through ``ib_cache_ctrl``'s ``fencei_abandon_ok_o`` (combinational from that done),
-the load-store unit's side-effect flag, the writeback stage's interrupt decision and
-``lsu_nonspec`` into the store path and the ITCM bank to a macro's write data (3.48 ns; the
-last two buffers, on long wires, 734 ps): the same tail as run 20's worst path from another
-head. By endpoint: the
-D-cache's dirty bits 1,024 (worst -303 ps; run 20 -549 ps), the ITCM and DTCM macros 832 and
-761, the fetch queue 672, the I-cache's data macro write data 305, the D-cache walk record's
-mask ``todo_q`` 211 (worst -74 ps: its marks are set from the lookup's hit in the same cycle
-as the dirty bits, a path this tree adds), the I-cache's parity-invalidation set 3 (-741 ps).
-No endpoint of the I-cache walk's mask or next-set logic, nor of the D-cache walk's next set,
-fails.
+Run 21 (ftl, the walk records; this tree's RTL but the registered injection mask): 299,330
+cells after synthesis (ib_dcache 41,687 against 39,344 in run 20, ib_icache 21,790 against
+20,520: the two 256-bit set masks, their set and clear decoders and the lowest-set-bit trees).
+Floorplan stage: WC setup -36 ps with 19 failing endpoints, every one a bit of the load-store
+unit's AMO result register ``amo_new_q`` on the fault collector's memory-injection path (as in
+run 19), BC setup +377 ps, hold -41 ps (WC) and -34 ps (BC) before hold repair. After
+placement: WC setup -1,240 ps with 5,370 failing endpoints, BC setup +35 ps, WC hold +25 ps, BC
+hold 0 ps, hold through the ports met. By start unit the I-cache now leads (to the D-cache
+1,150, the ITCM 836, itself 801, the frontend 795, the DTCM 782), then the fault collector (to
+the D-cache 323, the backend 142), the DTCM to the load-store unit 228. The worst path starts
+at the I-cache walk's ``maint_done`` register and runs through ``ib_cache_ctrl``'s
+``fencei_abandon_ok_o`` (combinational from that done), the load-store unit's side-effect flag,
+the writeback stage's interrupt decision and ``lsu_nonspec`` into the store path and the ITCM
+bank to a macro's write data (3.48 ns; the last two buffers, on long wires, 734 ps): the same
+tail as run 20's worst path from another head. By endpoint: the D-cache's dirty bits 1,024
+(worst -303 ps; run 20 -549 ps), the ITCM and DTCM macros 832 and 761, the fetch queue 672, the
+I-cache's data macro write data 305, the D-cache walk record's mask ``todo_q`` 211 (worst -74
+ps: its marks are set from the lookup's hit in the same cycle as the dirty bits, a path this
+tree adds), the I-cache's parity-invalidation set 3 (-741 ps). No endpoint of the I-cache
+walk's mask or next-set logic, nor of the D-cache walk's next set, fails.
 
-Run 22 (channel, this tree): 212,699 cells after synthesis (ib_frontend 31,836, ib_dcache
-29,530, ib_ex_stage 17,086, ib_backend 14,805, ib_fault 13,720, ib_regfile 12,457, ib_icache
-9,204, ib_irq_ctrl 8,966, ib_axi_slave 7,437, ITCM 7,397, DTCM 6,651, ib_lsu 6,376,
-ib_dbg_triggers 4,888, ib_csr 4,683, ib_dbg_module 2,896). Floorplan stage: WC setup +33 ps,
-BC setup +375 ps, hold -41 ps (WC) and -34 ps (BC) before hold repair. After placement: WC
-setup -45 ps with 50 failing endpoints, every one from the fault collector's memory-injection
-registers (``inj_mem_two_q``): the injected read's codeword flip, the D-cache's syndrome and
-correction, the load data and the AMO arithmetic into ``amo_new_q`` (31), the writeback
-stage's register-file data (16) and 3 at the top level; BC setup +323 ps; hold from the inputs
--25 ps (WC, 5 endpoints) and -27 ps (BC, 38), the place stage having no hold repair; hold to
-the outputs met.
+Run 22 (channel, the tree before the registered injection mask): 212,699 cells after synthesis
+(ib_frontend 31,836, ib_dcache 29,530, ib_ex_stage 17,086, ib_backend 14,805, ib_fault 13,720,
+ib_regfile 12,457, ib_icache 9,204, ib_irq_ctrl 8,966, ib_axi_slave 7,437, ITCM 7,397, DTCM
+6,651, ib_lsu 6,376, ib_dbg_triggers 4,888, ib_csr 4,683, ib_dbg_module 2,896). Floorplan
+stage: WC setup +33 ps, BC setup +375 ps, hold -41 ps (WC) and -34 ps (BC) before hold repair.
+After placement: WC setup -45 ps with 50 failing endpoints, every one from the fault
+collector's memory-injection registers (``inj_mem_two_q``): the injected read's codeword flip,
+the D-cache's syndrome and correction, the load data and the AMO arithmetic into ``amo_new_q``
+(31), the writeback stage's register-file data (16) and 3 at the top level; BC setup +323 ps;
+hold from the inputs -25 ps (WC, 5 endpoints) and -27 ps (BC, 38), the place stage having no
+hold repair; hold to the outputs met. After the post-placement repair
+(``place_repair_timing_summary.txt``): WC setup -8 ps with 3 failing endpoints, all
+``amo_new_q`` bits on that injection path; BC setup +322 ps; WC hold +25 ps, BC hold 0 ps, hold
+through the ports met (429 inputs, 386 outputs). The flip mask of the injection was decoded
+from the bit-number registers in that cycle; run 23 times the tree where it is a register.
+
+Run 23 (channel, this tree): 213,320 cells after synthesis (ib_fault 14,291 against 13,720:
+the mask register). Floorplan stage: WC setup +118 ps (run 22: +33 ps), BC setup +374 ps,
+hold -41 ps (WC) and -34 ps (BC) before hold repair. After placement: WC setup -6 ps with 2
+failing endpoints (run 22: -45 ps, 50), both ``amo_new_q`` bits on a path that now starts at
+the injection's address register (``inj_mem_addr_q``: the compare with the lookup's address,
+qualified by the hit, ahead of the codeword flip, the correction and the AMO arithmetic); BC
+setup +253 ps; hold from the inputs -21 ps (WC, 4 endpoints) and -26 ps (BC, 18) before hold
+repair. After the post-placement repair: WC setup -11 ps with 9 failing endpoints on the same
+path (run 22: -8 ps, 3), BC setup +252 ps, WC hold +24 ps, BC hold 0 ps, hold through the
+ports met. Channel's best figure after the repair is run 22's -8 ps; both runs miss 425 MHz
+on that one path.
 
 Runs 1 to 15 had constraints with one delay per port, which served as the minimum too (40 %
 or 50 % of the period): their hold figures check no hold path through a port against a

@@ -23,7 +23,7 @@ Features not yet complete
   instruction master's adapter) even when the line is never used. The prefetch stops at 4 KiB
   and at the end of Memory, not at PMP regions finer than 4 KiB. ``ib_icache.sv`` is 757 lines
   (about 570 of logic).
-* Channel area (``doc/implementation.rst``): 212,699 cells after synthesis (run 22) against the
+* Channel area (``doc/implementation.rst``): 213,320 cells after synthesis (run 23) against the
   budget of 100,000 and of 30,000 per layout unit; no per-unit cell budget is written yet. The
   D-cache's tags of channel (2 x 64 x 23 bits) stay in flops (the RAM wrapper maps arrays
   above 4,096 bits; the fakeram7_64x25 shape that the I-cache's tags now use would fit them).
@@ -68,11 +68,12 @@ Features not yet complete
   registers (system-register blocks 2 and 3) still take the RTL's value; a Device read that no
   load claims is not checked at the data master (the peripheral agent checks its own reads);
   ``mip``'s MSIP, MTIP and MEIP take the RTL's value (only the undefined bits are checked).
-* The 600-line rule: ``rtl/lsu/ib_lsu.sv`` (960 lines), ``rtl/core/ib_backend.sv`` (740), ``rtl/dcache/ib_dcache.sv``
-  (869 lines, about 720 of logic), ``rtl/fault/ib_axi_timeout_rd.sv`` (751, about 590 of logic) and
+* The 600-line rule: ``rtl/lsu/ib_lsu.sv`` (960 lines), ``rtl/core/ib_backend.sv`` (740),
+  ``rtl/dcache/ib_dcache.sv`` (869 lines, about 720 of logic),
+  ``rtl/fault/ib_axi_timeout_rd.sv`` (751, about 590 of logic) and
   ``rtl/fault/ib_axi_timeout_wr.sv`` (781, about 620 of logic; its W paths are in two
-  sub-modules) are at or past the split point. The D-cache's AMO
-  arithmetic is not shared with ``ib_lsu_amo``.
+  sub-modules) are at or past the split point. The D-cache's AMO arithmetic is not shared with
+  ``ib_lsu_amo``.
 
 Failing tests
 -------------
@@ -101,9 +102,10 @@ Each is in ``dv/known_failing.txt``; ``make test`` counts it and does not fail o
 Missed targets
 --------------
 
-* 425 MHz after placement (``make synth``, ``doc/implementation.rst`` runs 20 to 22). ftl on this
-  tree's RTL (run 21): WC setup -1,240 ps with 5,370 failing endpoints after placement (run 20,
-  the tree before the walk records: -993 ps, 4,318). The worst paths share one tail: the
+* 425 MHz after placement (``make synth``, ``doc/implementation.rst`` runs 20 to 23). ftl on
+  this tree's RTL but the injection-mask register (run 21): WC setup -1,240 ps with 5,370
+  failing endpoints after placement (run 20, the tree before the walk records: -993 ps,
+  4,318). The worst paths share one tail: the
   interrupt decision (``irq_req``) and ``fence.i``'s abandon flag (``fencei_abandon_ok_o``,
   combinational from the I-cache walk's done register) reach ``lsu_nonspec``, which gates the
   store and SC requests into the TCM bank arbiters and on to the macro pins in the same cycle,
@@ -111,14 +113,17 @@ Missed targets
   compare (1,024 endpoints, -303 ps), the fetch queue (672) and the I-cache's data macro write
   data (305). The walk record's mask of the D-cache adds 211 endpoints (worst -74 ps): its
   marks are set from the lookup's hit in the same cycle as the dirty bits; setting them one
-  cycle later, from registers, would take them out (not built). Channel (run 22): -45 ps with
-  50 failing endpoints, all on the path from the fault collector's memory-injection registers
-  through the D-cache's injected read, correction and the AMO arithmetic; the injection's
-  flip mask is decoded from the bit-number registers in that same cycle (``ib_fault_regs``),
-  which a mask register written with them would take off the path (not built); hold from
-  the inputs -27 ps before any hold repair. The post-placement repair of either run had not finished
-  when this list was written; no layout has met the clock.
-* Channel area (above): 212,699 cells after synthesis (run 22) against 100,000.
+  cycle later, from registers, would take them out (not built). The post-placement repair of
+  run 21 reported no iteration in an hour and was stopped. Channel (run 22): -45 ps with 50
+  failing endpoints after placement and -8 ps with 3 after the repair, all on the path from
+  the fault collector's memory-injection registers through the D-cache's injected read,
+  correction and the AMO arithmetic; the flip mask was then decoded from the bit-number
+  registers in that cycle and is now a register: run 23 (this tree) gives -6 ps with 2
+  failing endpoints after placement and -11 ps with 9 after the repair, on the same path
+  from the injection's address compare (qualified by the lookup's hit) into the codeword flip
+  ahead of the correction; channel's best repaired figure stays run 22's -8 ps. No layout has
+  met the clock.
+* Channel area (above): 213,320 cells after synthesis (run 23) against 100,000.
 * The test plan's covergroup bins (``make coverage``): every bin is now part of the target,
   hit or excluded with a reason; the bins not hit are printed as a failed target
   (``covergroup_bins_target``) and do not stop ``make coverage`` (``doc/verification.rst``):

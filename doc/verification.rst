@@ -447,8 +447,8 @@ script fails when an exclusion has no reason or when no bin is found. A failing 
 stops on a failure writes no coverage file, so its points are not counted.
 
 Measured by ``make coverage`` in the ``.ci/run`` of this tree (``make lint test elab formal
-coverage mutants -j8`` on a clean clone, 8 cores shared with two ``make synth`` runs; the whole
-run took 87 minutes): 509 runs on both configurations (``ftl_bench`` is
+coverage mutants -j8`` on a clean clone, 8 cores shared with a ``make synth`` run; the whole
+run took 61 minutes): 509 runs on both configurations (``ftl_bench`` is
 ftl only), 505 passing and the 4 listed failures (``irq_work_mix`` and ``memev_irq_wait`` on
 both). No line or branch is excluded:
 
@@ -462,7 +462,7 @@ dcache    277/298            93.0    312/326              95.7
 debug     100/101            99.0    127/130              97.7
 decode    161/164            98.2    49/50                98.0
 execute   236/240            98.3    182/182              100.0
-fault     354/362            97.8    377/392              96.2
+fault     357/365            97.8    379/394              96.2
 frontend  165/166            99.4    219/228              96.1
 icache    109/111            98.2    157/158              99.4
 irq       74/74              100.0   107/108              99.1
@@ -472,7 +472,7 @@ sysreg    8/8                100.0   6/6                  100.0
 tcm       89/94              94.7    200/204              98.0
 top       2/2                100.0   2/2                  100.0
 trace     74/74              100.0   140/144              97.2
-**total** **2051/2107**      97.3    **2323/2388**        97.3
+**total** **2054/2110**      97.3    **2325/2390**        97.3
 ========= ================== ======= ==================== =======
 
 Both totals meet the requirements' 90 %, and so does every unit; 121 points were never hit

@@ -211,20 +211,23 @@ target); `make mutants` 30 rows drawn over every RTL unit with more than 3 % of 
 lines, 25 killed by their tests, 1 proved equivalent by eqy, 1 waived with a reason, 3
 survivors that are listed known issues (`mutant_units: 13 of 13`); `make formal` every proof passes.
 
-Timing (`make synth`, `doc/implementation.rst` runs 20 to 22; placement parasitics, 60 ps
-clock uncertainty): 425 MHz is not met after placement. ftl on this tree's RTL (run 21):
+Timing (`make synth`, `doc/implementation.rst` runs 20 to 23; placement parasitics, 60 ps
+clock uncertainty): 425 MHz is not met after placement. ftl (run 21, this tree's RTL but the
+injection-mask register below):
 WC setup -1,240 ps with 5,370 failing endpoints after placement; BC setup and both holds
 pass, hold through the ports too. The worst paths share one tail: the interrupt decision
 and fence.i's abandon flag reach `lsu_nonspec`, which gates the store and SC requests into
 the TCM bank arbiters and on to the macro pins in the same cycle, with long wires to the
-macros; the D-cache's dirty bits and the fetch queue follow. Channel (run 22): WC setup
--45 ps with 50 failing endpoints after placement, all on the path from the fault collector's
-memory-injection registers through the D-cache's injected read, its correction and the AMO
-arithmetic; BC hold from the inputs -27 ps (38 endpoints; the flow repairs hold in its
-clock-tree stage, which `make synth` does not run). The post-placement repair of both was
-still running when this was written (`doc/implementation.rst`).
+macros; the D-cache's dirty bits and the fetch queue follow; the flow's post-placement repair
+reported no iteration in an hour and was stopped. Channel (run 22, before the injection mask
+was a register): WC setup -45 ps with 50 failing endpoints after placement and -8 ps with 3
+after the post-placement repair, all on the path from the fault collector's memory-injection
+registers through the D-cache's injected read, its correction and the AMO arithmetic; after
+the repair BC setup and both holds pass, hold through the ports too. With the mask a
+register (run 23, this tree): -6 ps with 2 failing endpoints after placement, -11 ps with 9
+after the repair, on the same path from the injection's address compare.
 
 Layout (`make pnr`, `doc/implementation.rst`): the unit-by-unit flow is built; one unit
 (`ib_dbg_module`) was laid out: every net routed, 0 DRC violations, WC setup -148 ps on an
-input-to-output path of the unit. The other units were not run, and channel has 212,699 cells
-after synthesis (run 22) against a budget of 100,000.
+input-to-output path of the unit. The other units were not run, and channel has 213,320 cells
+after synthesis (run 23) against a budget of 100,000.
