@@ -105,8 +105,8 @@ Missed targets
 * 425 MHz after placement (``make synth``, ``doc/implementation.rst`` runs 20 to 23). ftl on
   this tree's RTL but the injection-mask register (run 21): WC setup -1,240 ps with 5,370
   failing endpoints after placement (run 20, the tree before the walk records: -993 ps,
-  4,318). The worst paths share one tail: the
-  interrupt decision (``irq_req``) and ``fence.i``'s abandon flag (``fencei_abandon_ok_o``,
+  4,318). The worst paths share one tail: the interrupt decision (``irq_req``) and
+  ``fence.i``'s abandon flag (``fencei_abandon_ok_o``,
   combinational from the I-cache walk's done register) reach ``lsu_nonspec``, which gates the
   store and SC requests into the TCM bank arbiters and on to the macro pins in the same cycle,
   over long wires to the macros; then the D-cache's dirty bits set from the lookup's tag

@@ -213,9 +213,8 @@ survivors that are listed known issues (`mutant_units: 13 of 13`); `make formal`
 
 Timing (`make synth`, `doc/implementation.rst` runs 20 to 23; placement parasitics, 60 ps
 clock uncertainty): 425 MHz is not met after placement. ftl (run 21, this tree's RTL but the
-injection-mask register below):
-WC setup -1,240 ps with 5,370 failing endpoints after placement; BC setup and both holds
-pass, hold through the ports too. The worst paths share one tail: the interrupt decision
+injection-mask register below): WC setup -1,240 ps with 5,370 failing endpoints after
+placement; BC setup and both holds pass, hold through the ports too. The worst paths share one tail: the interrupt decision
 and fence.i's abandon flag reach `lsu_nonspec`, which gates the store and SC requests into
 the TCM bank arbiters and on to the macro pins in the same cycle, with long wires to the
 macros; the D-cache's dirty bits and the fetch queue follow; the flow's post-placement repair
